@@ -62,7 +62,10 @@ module dorl_fifo #(
   end
 
   `DORL_ASSERT(no_overflow, push_valid_i && !push_ready_o |-> !push)
+  // constant for some depths
+  /* verilator lint_off CMPCONST */
   `DORL_ASSERT(count_in_range, count_q <= CountW'(Depth))
+  /* verilator lint_on CMPCONST */
   `DORL_ASSERT(push_held, push_valid_i && !push_ready_o |=> push_valid_i)
 
 endmodule

@@ -53,9 +53,16 @@ module dorl_ram_1r1w #(
     return mask;
   endfunction
 `else
+  // the kind and address only matter to the testbench fault hook
+  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDPARAM */
+  localparam int unsigned UnusedKind = Kind;
+
   function automatic logic [Width-1:0] fault_mask_of(input int unsigned addr);
     return '0;
   endfunction
+  /* verilator lint_on UNUSEDPARAM */
+  /* verilator lint_on UNUSEDSIGNAL */
 `endif
 
   `DORL_ASSERT(waddr_in_range, we_i |-> (32'(waddr_i) < Depth))

@@ -68,9 +68,16 @@ module dorl_ram_sp #(
     return mask;
   endfunction
 `else
+  // the kind and address only matter to the testbench fault hook
+  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDPARAM */
+  localparam int unsigned UnusedKind = Kind;
+
   function automatic logic [Width-1:0] fault_mask_of(input int unsigned addr);
     return '0;
   endfunction
+  /* verilator lint_on UNUSEDPARAM */
+  /* verilator lint_on UNUSEDSIGNAL */
 `endif
 
   `DORL_ASSERT(addr_in_range, req_i |-> (32'(addr_i) < Depth))

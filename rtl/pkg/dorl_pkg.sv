@@ -75,6 +75,7 @@ package dorl_pkg;
   localparam int unsigned NoticeDepth = 4;
   localparam int unsigned RspqDepth = 8;
   localparam int unsigned CeTableEntries = 8;
+  localparam int unsigned RepairEntries = 4;
 
   // line requests
   typedef enum logic [2:0] {
@@ -119,7 +120,8 @@ package dorl_pkg;
   typedef enum logic [1:0] {
     StsOk = 2'd0,
     StsSlvErr = 2'd1,
-    StsDecErr = 2'd2
+    StsDecErr = 2'd2,
+    StsRefused = 2'd3
   } rsp_status_e;
 
   typedef struct packed {
@@ -475,6 +477,8 @@ package dorl_pkg;
     return (NumSlices > 1) ? SliceW'(acc) : '0;
   endfunction
 
+  // each field takes only its own bits of the address
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [SetW-1:0] set_of(line_addr_t addr);
     return addr[InterleaveW+:SetW];
   endfunction
@@ -482,6 +486,7 @@ package dorl_pkg;
   function automatic logic [TagW-1:0] tag_of(line_addr_t addr);
     return addr[LineAddrW-1-:TagW];
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // rebuild a victim address from slice, set and tag
   function automatic line_addr_t line_addr_of(logic [SliceW-1:0] slice, logic [SetW-1:0] set,
