@@ -30,6 +30,9 @@ OPERATORS = [
     (r" \| ", " & "),
 ]
 
+NOTE = ("# Deliberate test bugs. Each row is a one-line fault that run_mutants.sh applies to a copy\n"
+        "# of the tree, never to the product, and the test named in the row must catch it.\n")
+
 CONTROL = re.compile(r"\b(if|case|valid|ready|state|count|credit|busy|full|empty|grant|hit|park)\w*", re.I)
 SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|input|output|parameter|localparam|typedef|\)|\(|assert|end|begin|default)")
 
@@ -70,7 +73,8 @@ def main():
     existing = []
     if os.path.exists(table):
         with open(table) as handle:
-            existing = [line.rstrip("\n").split("\t") for line in handle if line.strip()]
+            existing = [line.rstrip("\n").split("\t") for line in handle
+                        if line.strip() and not line.startswith("#")]
     header = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
     if not existing:
         existing = [header]
@@ -86,6 +90,7 @@ def main():
         existing.append([str(next_id), unit, path, str(number), kind, old, new, test])
         next_id += 1
     with open(table, "w") as handle:
+        handle.write(NOTE)
         for row in existing:
             handle.write("\t".join(row) + "\n")
     print(f"{len(picked)} rows added for {unit}")

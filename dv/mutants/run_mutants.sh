@@ -49,7 +49,7 @@ PY
 export -f run_one
 export root work
 
-tail -n +2 "$table" | while IFS=$'\t' read -r id unit file line kind old new test; do
+grep -v '^#' "$table" | tail -n +2 | while IFS=$'\t' read -r id unit file line kind old new test; do
   grep -qx "$unit" "$enabled" || continue
   printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$file" "$line" "$old" "$new" "$test"
 done | xargs -0 -n 7 -P "$jobs" bash -c 'run_one "$@"' _
