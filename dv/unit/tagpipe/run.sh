@@ -1,0 +1,72 @@
+#!/usr/bin/env bash
+set -u
+
+root=$(cd "$(dirname "${BASH_SOURCE[0]}")/../../.." && pwd)
+cd "$root" || exit 1
+
+jobs=${JOBS:-2}
+directed="init basic victim park hazard fill flip stuck isolation"
+sources=(
+  rtl/pkg/dorl_pkg.sv
+  dv/lib/dorl_ram_fault_pkg.sv
+  rtl/ecc/dorl_secded_pkg.sv
+  rtl/ecc/dorl_secded_enc.sv
+  rtl/ecc/dorl_secded_dec.sv
+  rtl/lib/dorl_ram_sp.sv
+  rtl/lib/dorl_ram_1r1w.sv
+  rtl/slice/dorl_part.sv
+  rtl/slice/dorl_tagpipe_cmp.sv
+  rtl/slice/dorl_tagpipe.sv
+  dv/unit/tagpipe/tb_tagpipe.sv
+  dv/unit/tagpipe/tb_fault.cpp
+)
+
+passed=0
+failed=0
+
+run_size() {
+  local size=$1
+  local random_seeds=$2
+  local dir=build/tag/$size
+  local defines=""
+  [ "$size" = pnr ] && defines="+define+DORL_PNR"
+
+  mkdir -p "$dir"
+  if ! verilator --binary --timing --timescale 1ns/1ps --assert -Wno-fatal -Wno-lint -Wno-style \
+      $defines +define+DORL_ASSERT_ON +define+DORL_RAM_FAULTS -Irtl/lib \
+      --x-assign unique --x-initial unique --build-jobs "$jobs" \
+      -CFLAGS -O1 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" \
+      -Mdir "$dir/obj" --top-module tb_tagpipe -o ../Vtb_tagpipe \
+      "${sources[@]}" > "$dir/build.log" 2>&1; then
+    echo "$size: build failed, see $dir/build.log"
+    failed=$((failed + 1))
+    return
+  fi
+
+  local runs=()
+  for test in $directed; do
+    runs+=("$test 1")
+  done
+  for seed in $random_seeds; do
+    runs+=("random $seed" "random_flip $seed" "reset_mid $seed")
+  done
+
+  for run in "${runs[@]}"; do
+    set -- $run
+    local log=$dir/$1_$2.log
+    timeout 120 "$dir/Vtb_tagpipe" +test="$1" +seed="$2" +verilator+rand+reset+2 \
+      +verilator+seed+"$2" > "$log" 2>&1
+    if grep -q "^TEST $1 PASS" "$log"; then
+      passed=$((passed + 1))
+    else
+      failed=$((failed + 1))
+      echo "$size $1 seed $2 failed, see $log"
+    fi
+  done
+}
+
+run_size full "1 2 3"
+run_size pnr "1 2"
+
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]
