@@ -1,0 +1,287 @@
+`include "dorl_assert.svh"
+
+module dorl_ras
+  import dorl_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic data_err_valid_i,
+    input err_evt_t data_err_i,
+    input line_addr_t data_err_addr_i,
+    input logic tag_err_valid_i,
+    input err_evt_t tag_err_i,
+    input logic ue_valid_i,
+    input line_addr_t ue_addr_i,
+
+    input logic rsv_timeout_i,
+    input logic [31:0] rsv_timeout_count_i,
+    input logic [31:0] stash_drop_count_i,
+    input logic [31:0] notice_drop_count_i,
+    input logic [31:0] marker_count_i,
+    input logic marker_overflow_i,
+
+    output logic occ_rd_valid_o,
+    output logic [PartW-1:0] occ_rd_part_o,
+    input logic [CapW-1:0] occ_rd_data_i,
+
+    input logic sreg_valid_i,
+    input sreg_req_t sreg_i,
+    output logic [31:0] sreg_rdata_o,
+    output slice_irq_t irq_o
+);
+
+  localparam int unsigned NumClasses = 4;
+  localparam int unsigned NumExt = 3;
+  localparam int unsigned ExtStash = 0;
+  localparam int unsigned ExtNotice = 1;
+  localparam int unsigned ExtRsv = 2;
+  localparam int unsigned MarkerCountW = $clog2(MarkerEntries + 1);
+
+  // error log and register fields
+  localparam int unsigned LogValidBit = 0;
+  localparam int unsigned LogOverflowBit = 1;
+  localparam int unsigned LogClassLsb = 2;
+  localparam int unsigned LogWordBit = 4;
+  localparam int unsigned LogWayLsb = 8;
+  localparam int unsigned LogSetLsb = 16;
+  localparam int unsigned UeValidBit = 31;
+  localparam int unsigned MarkerOverflowBit = 8;
+
+  function automatic logic [31:0] sat_add(logic [31:0] value, logic [1:0] amount);
+    logic [32:0] sum;
+    sum = {1'b0, value} + 33'(amount);
+    return sum[32] ? '1 : sum[31:0];
+  endfunction
+
+  logic wr;
+  logic rd;
+  logic data_ce;
+  logic data_ue;
+  logic tag_ce;
+  logic tag_ue;
+
+  logic [31:0] count_q[NumClasses];
+  logic [1:0] count_inc[NumClasses];
+  logic [NumClasses-1:0] count_clear;
+
+  logic [31:0] ext_count[NumExt];
+  logic [31:0] ext_base_q[NumExt];
+  logic [31:0] ext_diff_q[NumExt];
+  logic [NumExt-1:0] ext_clear;
+
+  logic log_clear;
+  logic log_valid_q;
+  logic log_overflow_q;
+  err_evt_t log_q;
+  logic log_held;
+
+  logic ue_clear;
+  logic ue_valid_q;
+  line_addr_t ue_addr_q;
+  logic ue_held;
+
+  logic [31:0] log_info;
+  logic [31:0] rdata_d;
+  logic [31:0] rdata_q;
+  logic occ_sel_q;
+  slice_irq_t irq_q;
+  logic unused_inputs;
+
+  assign wr = sreg_valid_i && sreg_i.write;
+  assign rd = sreg_valid_i && !sreg_i.write;
+
+  assign data_ce = data_err_valid_i && (data_err_i.cls == ErrDataCe);
+  assign data_ue = data_err_valid_i && (data_err_i.cls == ErrDataUe);
+  assign tag_ce = tag_err_valid_i && (tag_err_i.cls == ErrTagCe);
+  assign tag_ue = tag_err_valid_i && (tag_err_i.cls == ErrTagUe);
+
+  // error counters, an event in the same cycle as a clear is kept
+  assign count_inc[ErrDataCe] = 2'(data_ce);
+  assign count_inc[ErrDataUe] = 2'(data_ue) + 2'(ue_valid_i);
+  assign count_inc[ErrTagCe] = 2'(tag_ce);
+  assign count_inc[ErrTagUe] = 2'(tag_ue);
+
+  assign count_clear[ErrDataCe] = wr && (sreg_i.addr == SregDataCeCount);
+  assign count_clear[ErrDataUe] = wr && (sreg_i.addr == SregDataUeCount);
+  assign count_clear[ErrTagCe] = wr && (sreg_i.addr == SregTagCeCount);
+  assign count_clear[ErrTagUe] = wr && (sreg_i.addr == SregTagUeCount);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int c = 0; c < NumClasses; c++) begin
+        count_q[c] <= '0;
+      end
+    end else begin
+      for (int c = 0; c < NumClasses; c++) begin
+        count_q[c] <= sat_add(count_clear[c] ? '0 : count_q[c], count_inc[c]);
+      end
+    end
+  end
+
+  // counters kept in other units are cleared by moving a base
+  assign ext_count[ExtStash] = stash_drop_count_i;
+  assign ext_count[ExtNotice] = notice_drop_count_i;
+  assign ext_count[ExtRsv] = rsv_timeout_count_i;
+
+  assign ext_clear[ExtStash] = wr && (sreg_i.addr == SregStashDrop);
+  assign ext_clear[ExtNotice] = wr && (sreg_i.addr == SregNoticeDrop);
+  assign ext_clear[ExtRsv] = wr && (sreg_i.addr == SregRsvTimeoutCount);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int e = 0; e < NumExt; e++) begin
+        ext_base_q[e] <= '0;
+        ext_diff_q[e] <= '0;
+      end
+    end else begin
+      for (int e = 0; e < NumExt; e++) begin
+        if (ext_clear[e]) begin
+          ext_base_q[e] <= ext_count[e];
+          ext_diff_q[e] <= '0;
+        end else begin
+          ext_diff_q[e] <= ext_count[e] - ext_base_q[e];
+        end
+      end
+    end
+  end
+
+  // first error log, data events ahead of tag events in one cycle
+  assign log_clear = wr && (sreg_i.addr == SregErrLogInfo) && sreg_i.wdata[LogValidBit];
+  assign log_held = log_valid_q && !log_clear;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      log_valid_q <= 1'b0;
+      log_overflow_q <= 1'b0;
+      log_q <= '0;
+    end else begin
+      if (log_clear) begin
+        log_valid_q <= 1'b0;
+        log_overflow_q <= 1'b0;
+        log_q <= '0;
+      end
+
+      if (log_held) begin
+        if (data_err_valid_i || tag_err_valid_i) begin
+          log_overflow_q <= 1'b1;
+        end
+      end else if (data_err_valid_i) begin
+        log_valid_q <= 1'b1;
+        log_q <= data_err_i;
+        if (tag_err_valid_i) begin
+          log_overflow_q <= 1'b1;
+        end
+      end else if (tag_err_valid_i) begin
+        log_valid_q <= 1'b1;
+        log_q <= tag_err_i;
+      end
+    end
+  end
+
+  // first uncorrectable line address
+  assign ue_clear = wr && (sreg_i.addr == SregUeAddrHi) && sreg_i.wdata[UeValidBit];
+  assign ue_held = ue_valid_q && !ue_clear;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ue_valid_q <= 1'b0;
+      ue_addr_q <= '0;
+    end else begin
+      if (ue_clear) begin
+        ue_valid_q <= 1'b0;
+        ue_addr_q <= '0;
+      end
+
+      if (!ue_held) begin
+        if (data_ue) begin
+          ue_valid_q <= 1'b1;
+          ue_addr_q <= data_err_addr_i;
+        end else if (ue_valid_i) begin
+          ue_valid_q <= 1'b1;
+          ue_addr_q <= ue_addr_i;
+        end
+      end
+    end
+  end
+
+  // register reads, occupancy straight from the tag pipeline one cycle later
+  assign occ_rd_valid_o = rd && (sreg_i.addr >= SregOccBase);
+  assign occ_rd_part_o = sreg_i.addr[2+:PartW];
+
+  always_comb begin
+    log_info = '0;
+    log_info[LogValidBit] = log_valid_q;
+    log_info[LogOverflowBit] = log_overflow_q;
+    log_info[LogClassLsb+:2] = log_q.cls;
+    log_info[LogWordBit] = log_q.word;
+    log_info[LogWayLsb+:WayW] = log_q.way;
+    log_info[LogSetLsb+:SetW] = log_q.set;
+  end
+
+  always_comb begin
+    rdata_d = '0;
+    unique case (sreg_i.addr)
+      SregDataCeCount: rdata_d = count_q[ErrDataCe];
+      SregDataUeCount: rdata_d = count_q[ErrDataUe];
+      SregTagCeCount: rdata_d = count_q[ErrTagCe];
+      SregTagUeCount: rdata_d = count_q[ErrTagUe];
+      SregErrLogInfo: rdata_d = log_info;
+      SregErrLogSyn: rdata_d = 32'(log_q.syn);
+      SregUeAddrLo: rdata_d = {ue_addr_q[31-LineOffW:0], LineOffW'(0)};
+      SregUeAddrHi: begin
+        rdata_d[AddrW-33:0] = ue_addr_q[LineAddrW-1:32-LineOffW];
+        rdata_d[UeValidBit] = ue_valid_q;
+      end
+      SregStashDrop: rdata_d = ext_diff_q[ExtStash];
+      SregNoticeDrop: rdata_d = ext_diff_q[ExtNotice];
+      SregRsvTimeoutCount: rdata_d = ext_diff_q[ExtRsv];
+      SregMarkerCount: begin
+        rdata_d[MarkerCountW-1:0] = marker_count_i[MarkerCountW-1:0];
+        rdata_d[MarkerOverflowBit] = marker_overflow_i;
+      end
+      default: rdata_d = '0;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rdata_q <= '0;
+      occ_sel_q <= 1'b0;
+    end else begin
+      occ_sel_q <= occ_rd_valid_o;
+      if (rd) begin
+        rdata_q <= rdata_d;
+      end
+    end
+  end
+
+  assign sreg_rdata_o = occ_sel_q ? 32'(occ_rd_data_i) : rdata_q;
+
+  // interrupt events
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_q <= '0;
+    end else begin
+      irq_q.ce <= data_ce || tag_ce;
+      irq_q.ue <= data_ue || tag_ue || ue_valid_i;
+      irq_q.link <= rsv_timeout_i;
+    end
+  end
+
+  assign irq_o = irq_q;
+
+  assign unused_inputs = ^{marker_count_i[31:MarkerCountW]};
+
+  `DORL_ASSERT(data_err_class, data_err_valid_i |-> data_err_i.cls inside {ErrDataCe, ErrDataUe})
+  `DORL_ASSERT(tag_err_class, tag_err_valid_i |-> tag_err_i.cls inside {ErrTagCe, ErrTagUe})
+  `DORL_ASSERT(marker_count_range, 32'(marker_count_i) <= MarkerEntries)
+  `DORL_ASSERT(log_valid_fields, !log_valid_q |-> log_q == '0 && !log_overflow_q)
+  `DORL_ASSERT(occ_one_cycle, occ_sel_q |-> !$isunknown(occ_rd_data_i))
+  `DORL_ASSERT_KNOWN(sreg_valid_known, sreg_valid_i)
+  `DORL_ASSERT_KNOWN(data_err_valid_known, data_err_valid_i)
+  `DORL_ASSERT_KNOWN(tag_err_valid_known, tag_err_valid_i)
+  `DORL_ASSERT_KNOWN(ue_valid_known, ue_valid_i)
+  `DORL_ASSERT_KNOWN(irq_known, irq_o)
+
+endmodule
