@@ -353,6 +353,7 @@ package dorl_pkg;
     trk_id_t trk;
     line_addr_t addr;
     logic [PartW-1:0] part;
+    logic poison;
   } nalloc_req_t;
 
   typedef struct packed {

@@ -1,0 +1,592 @@
+`include "dorl_assert.svh"
+
+module dorl_evict
+  import dorl_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic vwr_valid_i,
+    input victim_t vwr_i,
+
+    input logic nreq_valid_i,
+    input nalloc_req_t nreq_i,
+    output logic nreq_ready_o,
+
+    output logic nevt_valid_o,
+    output nalloc_evt_t nevt_o,
+
+    output logic nrd_valid_o,
+    output trk_id_t nrd_trk_o,
+    input logic nrd_ready_i,
+    input code_line_t nrd_data_i,
+    input line_mask_t nrd_mask_i,
+
+    output logic vb_release_o,
+
+    input logic mrel_valid_i,
+    input line_addr_t mrel_i,
+
+    input line_addr_t lchk_addr_i,
+    output logic lchk_busy_o,
+    output logic lchk_marked_o,
+
+    output logic mem_awvalid_o,
+    input logic mem_awready_i,
+    output logic [MemIdW-1:0] mem_awid_o,
+    output logic [AddrW-1:0] mem_awaddr_o,
+    output logic [7:0] mem_awlen_o,
+    output logic [2:0] mem_awsize_o,
+    output logic [1:0] mem_awburst_o,
+    output logic [MemUserW-1:0] mem_awuser_o,
+
+    output logic mem_wvalid_o,
+    input logic mem_wready_i,
+    output logic [AxiDataW-1:0] mem_wdata_o,
+    output logic [AxiStrbW-1:0] mem_wstrb_o,
+    output logic mem_wlast_o,
+    output logic mem_wuser_o,
+
+    input logic mem_bvalid_i,
+    output logic mem_bready_o,
+    input logic [MemIdW-1:0] mem_bid_i,
+    input logic [1:0] mem_bresp_i,
+
+    output logic wb_ue_valid_o,
+    output line_addr_t wb_ue_addr_o,
+
+    output logic [31:0] marker_count_o,
+    output logic marker_overflow_o
+);
+
+  localparam int unsigned EntryW = CodeBits + WordBytes;
+  localparam int unsigned WordIdxW = $clog2(WordsPerLine);
+  localparam int unsigned MarkerW = $clog2(MarkerEntries);
+  localparam int unsigned MatchW = 20;
+  localparam int unsigned IssueDepth = 4;
+  localparam int unsigned IssueCountW = $clog2(IssueDepth + 1);
+
+  typedef logic [VbW-1:0] vb_idx_t;
+
+  typedef struct packed {
+    line_addr_t addr;
+    logic [PartW-1:0] part;
+    trk_id_t trk;
+    vb_idx_t pred;
+    logic poison;
+    logic nalloc;
+  } vb_meta_t;
+
+  typedef struct packed {
+    logic [AxiDataW-1:0] data;
+    logic [AxiStrbW-1:0] strb;
+    logic last;
+    logic user;
+  } w_beat_t;
+
+  typedef struct packed {
+    logic valid;
+    vb_idx_t idx;
+  } land_t;
+
+  // entry state
+  logic [VbEntries-1:0] vb_valid_q;
+  logic [VbEntries-1:0] vb_filled_q;
+  logic [VbEntries-1:0] vb_issued_q;
+  logic [VbEntries-1:0] vb_wait_q;
+  logic [VbEntries-1:0] vb_tail_q;
+  vb_meta_t vb_meta_q[VbEntries];
+
+  // allocation
+  logic [VbEntries-1:0] free_vec;
+  logic [VbEntries-1:0] live_vec;
+  vb_idx_t alloc_idx;
+  logic any_free;
+  logic nreq_fire;
+  logic alloc;
+  line_addr_t alloc_addr;
+  logic nrd_idle;
+  logic [VbEntries-1:0] alloc_match;
+  vb_idx_t alloc_pred;
+
+  // no-allocate data
+  logic nrd_req_valid_q;
+  trk_id_t nrd_req_trk_q;
+  vb_idx_t nrd_req_idx_q;
+  land_t land1_q;
+  land_t land2_q;
+  logic land_we;
+  logic land_lost;
+  logic ram_we;
+  vb_idx_t ram_waddr;
+  logic [WordsPerLine-1:0][EntryW-1:0] ram_wdata;
+
+  // write address
+  logic [VbEntries-1:0] ready_vec;
+  logic [VbEntries-1:0] issue_gnt;
+  vb_idx_t issue_idx;
+  logic issue_any;
+  logic aw_free;
+  logic issue_fire;
+  logic aw_valid_q;
+  vb_idx_t aw_idx_q;
+  line_addr_t aw_addr_q;
+  logic [PartW-1:0] aw_part_q;
+
+  // write data
+  logic issue_ready;
+  logic [IssueCountW-1:0] unused_issue_count;
+  logic wq_valid;
+  vb_idx_t wq_idx;
+  logic wq_pop;
+  logic [WordIdxW-1:0] wbeat_q;
+  logic w_rd;
+  logic w_move;
+  logic rd_valid_q;
+  logic [WordIdxW-1:0] rd_word_q;
+  logic rd_poison_q;
+  logic [WordsPerLine-1:0][EntryW-1:0] ram_rdata;
+  code_word_t w_code;
+  ecc_syn_t unused_w_syn;
+  logic w_clean;
+  w_beat_t w_beat;
+  logic unused_checks;
+  logic w_valid_q;
+  w_beat_t w_q;
+
+  // write response
+  logic bready_q;
+  logic b_fire;
+  vb_idx_t b_idx;
+  line_addr_t b_addr;
+  trk_id_t b_trk;
+  logic b_nalloc;
+  logic b_err;
+  logic [VbEntries-1:0] b_free;
+  logic vb_release_q;
+  logic nevt_valid_q;
+  nalloc_evt_t nevt_q;
+  logic wb_ue_valid_q;
+  line_addr_t wb_ue_addr_q;
+
+  // poison markers
+  logic [MarkerEntries-1:0] mk_valid_q;
+  line_addr_t mk_addr_q[MarkerEntries];
+  logic overflow_q;
+  logic mk_insert;
+  line_addr_t mk_cmp_addr;
+  logic [MarkerEntries-1:0] mk_match;
+  logic [MarkerEntries-1:0] mk_rel_match;
+  logic [MarkerEntries-1:0] mk_kept;
+  logic mk_has_free;
+  logic [MarkerW-1:0] mk_free_idx;
+  logic [MarkerW:0] mk_count;
+  logic [VbEntries-1:0] lchk_vb_match;
+
+  // one allocation per cycle, and a victim never waits
+  assign free_vec = ~vb_valid_q;
+  assign any_free = |free_vec;
+
+  always_comb begin
+    alloc_idx = '0;
+    for (int i = VbEntries - 1; i >= 0; i--) begin
+      if (free_vec[i]) begin
+        alloc_idx = vb_idx_t'(i);
+      end
+    end
+  end
+
+  assign nrd_idle = !nrd_req_valid_q && !land1_q.valid && !land2_q.valid;
+  assign nreq_ready_o = nrd_idle && any_free && !vwr_valid_i;
+  assign nreq_fire = nreq_valid_i && nreq_ready_o;
+  assign alloc = vwr_valid_i || nreq_fire;
+  assign alloc_addr = vwr_valid_i ? vwr_i.addr : nreq_i.addr;
+
+  // a new entry waits on the youngest live entry for its line. Entries are
+  // matched on the low MatchW bits of the line address only, because a false match merely
+  // delays a write and never reorders one.
+  assign live_vec = vb_valid_q & ~b_free;
+
+  always_comb begin
+    alloc_pred = '0;
+    for (int i = 0; i < VbEntries; i++) begin
+      alloc_match[i] = live_vec[i] && vb_tail_q[i]
+          && (vb_meta_q[i].addr[MatchW-1:0] == alloc_addr[MatchW-1:0]);
+      if (alloc_match[i]) begin
+        alloc_pred = vb_idx_t'(i);
+      end
+    end
+  end
+
+  // entry state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vb_valid_q  <= '0;
+      vb_filled_q <= '0;
+      vb_issued_q <= '0;
+      vb_wait_q   <= '0;
+      vb_tail_q   <= '0;
+    end else begin
+      for (int i = 0; i < VbEntries; i++) begin
+        if (b_free[i]) begin
+          vb_valid_q[i] <= 1'b0;
+          vb_tail_q[i]  <= 1'b0;
+        end
+        if (vb_wait_q[i] && b_fire && (vb_meta_q[i].pred == b_idx)) begin
+          vb_wait_q[i] <= 1'b0;
+        end
+        if (issue_fire && issue_gnt[i]) begin
+          vb_issued_q[i] <= 1'b1;
+        end
+        if (alloc && alloc_match[i]) begin
+          vb_tail_q[i] <= 1'b0;
+        end
+      end
+      if (land_we) begin
+        vb_filled_q[land2_q.idx] <= 1'b1;
+      end
+      if (alloc) begin
+        vb_valid_q[alloc_idx]  <= 1'b1;
+        vb_filled_q[alloc_idx] <= vwr_valid_i;
+        vb_issued_q[alloc_idx] <= 1'b0;
+        vb_wait_q[alloc_idx]   <= |alloc_match;
+        vb_tail_q[alloc_idx]   <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (alloc) begin
+      vb_meta_q[alloc_idx].addr <= alloc_addr;
+      vb_meta_q[alloc_idx].part <= vwr_valid_i ? vwr_i.part : nreq_i.part;
+      vb_meta_q[alloc_idx].trk <= nreq_i.trk;
+      vb_meta_q[alloc_idx].pred <= alloc_pred;
+      vb_meta_q[alloc_idx].poison <= vwr_valid_i ? vwr_i.poison : nreq_i.poison;
+      vb_meta_q[alloc_idx].nalloc <= !vwr_valid_i;
+    end
+  end
+
+  // no-allocate data from the line buffer, read again if it lands in the cycle of a victim
+  assign land_we   = land2_q.valid && !vwr_valid_i;
+  assign land_lost = land2_q.valid && vwr_valid_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      nrd_req_valid_q <= 1'b0;
+      land1_q <= '0;
+      land2_q <= '0;
+    end else begin
+      if (nreq_fire || land_lost) begin
+        nrd_req_valid_q <= 1'b1;
+      end else if (nrd_ready_i) begin
+        nrd_req_valid_q <= 1'b0;
+      end
+      land1_q.valid <= nrd_req_valid_q && nrd_ready_i;
+      land1_q.idx <= nrd_req_idx_q;
+      land2_q <= land1_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (nreq_fire) begin
+      nrd_req_trk_q <= nreq_i.trk;
+      nrd_req_idx_q <= alloc_idx;
+    end
+  end
+
+  assign nrd_valid_o = nrd_req_valid_q;
+  assign nrd_trk_o = nrd_req_trk_q;
+
+  assign ram_we = vwr_valid_i || land_we;
+
+  always_comb begin
+    ram_waddr = land2_q.idx;
+    for (int w = 0; w < WordsPerLine; w++) begin
+      ram_wdata[w] = {nrd_mask_i[w*WordBytes+:WordBytes], nrd_data_i[w]};
+    end
+    if (vwr_valid_i) begin
+      ram_waddr = alloc_idx;
+      for (int w = 0; w < WordsPerLine; w++) begin
+        ram_wdata[w] = {{WordBytes{1'b1}}, vwr_i.data[w]};
+      end
+    end
+  end
+
+  // entry data, one RAM per word
+  for (genvar w = 0; w < WordsPerLine; w++) begin : gen_word
+    dorl_ram_1r1w #(
+        .Depth(VbEntries),
+        .Width(EntryW),
+        .Kind (5)
+    ) u_ram (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .we_i(ram_we),
+        .waddr_i(ram_waddr),
+        .wdata_i(ram_wdata[w]),
+        .re_i(w_rd && (wbeat_q == WordIdxW'(w))),
+        .raddr_i(wq_idx),
+        .rdata_o(ram_rdata[w])
+    );
+  end
+
+  // pick an entry to send
+  assign ready_vec = vb_valid_q & vb_filled_q & ~vb_issued_q & ~vb_wait_q;
+  assign aw_free = !aw_valid_q || mem_awready_i;
+  assign issue_fire = issue_any && aw_free && issue_ready;
+
+  dorl_rr_arb #(
+      .N(VbEntries)
+  ) u_issue_arb (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .req_i(ready_vec),
+      .advance_i(issue_fire),
+      .gnt_o(issue_gnt),
+      .idx_o(issue_idx),
+      .valid_o(issue_any)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_valid_q <= 1'b0;
+    end else if (aw_free) begin
+      aw_valid_q <= issue_fire;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue_fire) begin
+      aw_idx_q  <= issue_idx;
+      aw_addr_q <= vb_meta_q[issue_idx].addr;
+      aw_part_q <= vb_meta_q[issue_idx].part;
+    end
+  end
+
+  assign mem_awvalid_o = aw_valid_q;
+  assign mem_awid_o = MemIdW'(aw_idx_q);
+  assign mem_awaddr_o = {aw_addr_q, {LineOffW{1'b0}}};
+  assign mem_awlen_o = 8'd1;
+  assign mem_awsize_o = 3'd5;
+  assign mem_awburst_o = BurstIncr;
+  assign mem_awuser_o = MemUserW'(aw_part_q);
+
+  // W beats follow the AW order
+  dorl_fifo #(
+      .Depth(IssueDepth),
+      .T(vb_idx_t)
+  ) u_issue_fifo (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .push_valid_i(issue_fire),
+      .push_ready_o(issue_ready),
+      .push_data_i(issue_idx),
+      .pop_valid_o(wq_valid),
+      .pop_ready_i(wq_pop),
+      .pop_data_o(wq_idx),
+      .count_o(unused_issue_count)
+  );
+
+  // the RAM output register holds a beat until the W register takes it
+  assign w_move = rd_valid_q && (!w_valid_q || mem_wready_i);
+  assign w_rd   = wq_valid && (!rd_valid_q || w_move);
+  assign wq_pop = w_rd && (wbeat_q == WordIdxW'(WordsPerLine - 1));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wbeat_q <= '0;
+      rd_valid_q <= 1'b0;
+      w_valid_q <= 1'b0;
+    end else begin
+      if (w_rd) begin
+        wbeat_q <= wq_pop ? '0 : wbeat_q + 1'b1;
+      end
+      if (w_rd) begin
+        rd_valid_q <= 1'b1;
+      end else if (w_move) begin
+        rd_valid_q <= 1'b0;
+      end
+      if (w_move) begin
+        w_valid_q <= 1'b1;
+      end else if (mem_wready_i) begin
+        w_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (w_rd) begin
+      rd_word_q   <= wbeat_q;
+      rd_poison_q <= vb_meta_q[wq_idx].poison;
+    end
+    if (w_move) begin
+      w_q <= w_beat;
+    end
+  end
+
+  // check each word as it leaves for memory
+  assign w_code = ram_rdata[rd_word_q][CodeBits-1:0];
+
+  dorl_ecc_syn u_syn (
+      .code_i(w_code),
+      .syn_o (unused_w_syn),
+      .zero_o(w_clean)
+  );
+
+  always_comb begin
+    w_beat.data = w_code[WordBits-1:0];
+    w_beat.strb = ram_rdata[rd_word_q][EntryW-1:CodeBits];
+    w_beat.last = (rd_word_q == WordIdxW'(WordsPerLine - 1));
+    w_beat.user = rd_poison_q || !w_clean;
+  end
+
+  assign mem_wvalid_o = w_valid_q;
+  assign mem_wdata_o  = w_q.data;
+  assign mem_wstrb_o  = w_q.strb;
+  assign mem_wlast_o  = w_q.last;
+  assign mem_wuser_o  = w_q.user;
+
+  // write responses
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bready_q <= 1'b0;
+    end else begin
+      bready_q <= 1'b1;
+    end
+  end
+
+  assign mem_bready_o = bready_q;
+  assign unused_checks = ^{mem_bid_i[MemIdW-1:VbW]};
+  assign b_fire = mem_bvalid_i && bready_q;
+  assign b_idx = vb_idx_t'(mem_bid_i);
+  assign b_addr = vb_meta_q[b_idx].addr;
+  assign b_trk = vb_meta_q[b_idx].trk;
+  assign b_nalloc = vb_meta_q[b_idx].nalloc;
+  assign b_err = (mem_bresp_i == AxiSlvErr) || (mem_bresp_i == AxiDecErr);
+
+  always_comb begin
+    b_free = '0;
+    if (b_fire) begin
+      b_free[b_idx] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vb_release_q  <= 1'b0;
+      nevt_valid_q  <= 1'b0;
+      wb_ue_valid_q <= 1'b0;
+    end else begin
+      vb_release_q  <= b_fire;
+      nevt_valid_q  <= b_fire && b_nalloc;
+      wb_ue_valid_q <= mk_insert;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (b_fire) begin
+      nevt_q.trk <= b_trk;
+      unique case (mem_bresp_i)
+        AxiSlvErr: nevt_q.status <= StsSlvErr;
+        AxiDecErr: nevt_q.status <= StsDecErr;
+        default:   nevt_q.status <= StsOk;
+      endcase
+      wb_ue_addr_q <= b_addr;
+    end
+  end
+
+  assign vb_release_o = vb_release_q;
+  assign nevt_valid_o = nevt_valid_q;
+  assign nevt_o = nevt_q;
+  assign wb_ue_valid_o = wb_ue_valid_q;
+  assign wb_ue_addr_o = wb_ue_addr_q;
+
+  // poison markers for failed write-backs
+  assign mk_insert = b_fire && !b_nalloc && b_err;
+
+  always_comb begin
+    mk_free_idx = '0;
+    for (int i = 0; i < MarkerEntries; i++) begin
+      mk_match[i] = mk_valid_q[i] && (mk_addr_q[i] == mk_cmp_addr);
+      mk_rel_match[i] = mrel_valid_i && mk_match[i];
+    end
+    mk_kept = mk_valid_q & ~mk_rel_match;
+    mk_has_free = !(&mk_kept);
+    for (int i = MarkerEntries - 1; i >= 0; i--) begin
+      if (!mk_kept[i]) begin
+        mk_free_idx = MarkerW'(i);
+      end
+    end
+  end
+
+  // a failed write-back that finds the table full sets the overflow flag, and only an mrel that
+  // arrives while the table is already empty clears it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mk_valid_q <= '0;
+      overflow_q <= 1'b0;
+    end else begin
+      mk_valid_q <= mk_kept;
+      if (mk_insert && mk_has_free) begin
+        mk_valid_q[mk_free_idx] <= 1'b1;
+      end
+      if (mk_insert && !mk_has_free) begin
+        overflow_q <= 1'b1;
+      end else if (mrel_valid_i && (mk_valid_q == '0) && !mk_insert) begin
+        overflow_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (mk_insert && mk_has_free) begin
+      mk_addr_q[mk_free_idx] <= b_addr;
+    end
+  end
+
+  always_comb begin
+    mk_count = '0;
+    for (int i = 0; i < MarkerEntries; i++) begin
+      mk_count = mk_count + (MarkerW + 1)'(mk_valid_q[i]);
+    end
+  end
+
+  assign marker_count_o = 32'(mk_count);
+  assign marker_overflow_o = overflow_q;
+
+  // same-line check for the read in hand. The marker compare is shared with mrel, and in an mrel
+  // cycle the read is told to wait instead.
+  assign mk_cmp_addr = mrel_valid_i ? mrel_i : lchk_addr_i;
+
+  always_comb begin
+    for (int i = 0; i < VbEntries; i++) begin
+      lchk_vb_match[i] = vb_valid_q[i]
+          && (vb_meta_q[i].addr[MatchW-1:0] == lchk_addr_i[MatchW-1:0]);
+    end
+  end
+
+  assign lchk_busy_o   = mrel_valid_i || (|lchk_vb_match);
+  assign lchk_marked_o = overflow_q || (|mk_match);
+
+  `DORL_ASSERT_KNOWN(vwr_valid_known, vwr_valid_i)
+  `DORL_ASSERT_KNOWN(nreq_valid_known, nreq_valid_i)
+  `DORL_ASSERT_KNOWN(mrel_valid_known, mrel_valid_i)
+  `DORL_ASSERT_KNOWN(bvalid_known, mem_bvalid_i)
+  `DORL_ASSERT_KNOWN(awready_known, mem_awready_i)
+  `DORL_ASSERT_KNOWN(wready_known, mem_wready_i)
+  `DORL_ASSERT_KNOWN(nrd_ready_known, nrd_ready_i)
+  `DORL_ASSERT(vwr_has_entry, vwr_valid_i |-> any_free)
+  `DORL_ASSERT(nreq_held, nreq_valid_i && !nreq_ready_o |=> nreq_valid_i && $stable(nreq_i))
+  `DORL_ASSERT(nrd_held, nrd_valid_o && !nrd_ready_i |=> nrd_valid_o && $stable(nrd_trk_o))
+  `DORL_ASSERT(aw_kept, mem_awvalid_o && !mem_awready_i |=> mem_awvalid_o)
+  `DORL_ASSERT(aw_stable, mem_awvalid_o && !mem_awready_i |=> $stable({aw_idx_q, aw_addr_q}))
+  `DORL_ASSERT(w_kept, mem_wvalid_o && !mem_wready_i |=> mem_wvalid_o)
+  `DORL_ASSERT(w_stable, mem_wvalid_o && !mem_wready_i |=> $stable(w_q))
+  `DORL_ASSERT(bid_in_range, b_fire |-> (32'(mem_bid_i) < VbEntries))
+  `DORL_ASSERT(b_for_issued, b_fire |-> vb_valid_q[b_idx] && vb_issued_q[b_idx])
+  `DORL_ASSERT(one_nrd_in_flight, $onehot0({nrd_req_valid_q, land1_q.valid, land2_q.valid}))
+  `DORL_ASSERT(issue_not_waiting, issue_fire |-> !vb_wait_q[issue_idx])
+  `DORL_ASSERT(one_tail_per_line, alloc |-> $onehot0(alloc_match))
+  `DORL_ASSERT(marker_count_in_range, 32'(mk_count) <= MarkerEntries)
+
+endmodule

@@ -1,0 +1,389 @@
+`include "dorl_assert.svh"
+
+module dorl_lbuf
+  import dorl_pkg::*;
+#(
+    localparam int unsigned WordIdxW = $clog2(WordsPerLine)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic [SliceW-1:0] slice_id_i,
+
+    input logic adm_wr_valid_i,
+    input trk_id_t adm_wr_trk_i,
+    input code_line_t adm_wr_data_i,
+    input line_mask_t adm_wr_mask_i,
+
+    input logic fbeat_valid_i,
+    input trk_id_t fbeat_trk_i,
+    input logic [WordIdxW-1:0] fbeat_word_i,
+    input code_word_t fbeat_data_i,
+
+    input logic lwr_valid_i,
+    input trk_id_t lwr_trk_i,
+    input code_line_t lwr_data_i,
+
+    input logic lrd_valid_i,
+    input trk_id_t lrd_trk_i,
+    output logic lrd_ready_o,
+    output code_line_t lrd_data_o,
+    output line_mask_t lrd_mask_o,
+
+    input logic nrd_valid_i,
+    input trk_id_t nrd_trk_i,
+    output logic nrd_ready_o,
+    output code_line_t nrd_data_o,
+    output line_mask_t nrd_mask_o,
+
+    input logic lrsp_req_valid_i,
+    input lbuf_rsp_req_t lrsp_req_i,
+    output logic lrsp_req_ready_o,
+
+    output logic lrsp_valid_o,
+    output line_rsp_t lrsp_o,
+    input logic lrsp_ready_i,
+
+    output logic [NumTrk-1:0] line_poison_o
+);
+
+  localparam int unsigned AdmW = CodeBits + WordBytes;
+  localparam int unsigned RspDepth = 2;
+  localparam int unsigned RspCountW = $clog2(RspDepth + 1);
+
+  // which writer holds the newest copy of a word
+  typedef enum logic [1:0] {
+    FromAdm  = 2'd0,
+    FromLwr  = 2'd1,
+    FromFill = 2'd2
+  } word_src_e;
+
+  typedef enum logic [1:0] {
+    RdMerge = 2'd0,
+    RdLrd   = 2'd1,
+    RdNrd   = 2'd2,
+    RdRsp   = 2'd3
+  } rd_kind_e;
+
+  typedef struct packed {
+    logic valid;
+    rd_kind_e kind;
+    trk_id_t trk;
+    logic [WordIdxW-1:0] word;
+    lbuf_rsp_req_t rsp;
+  } rd_stage_t;
+
+  typedef struct packed {
+    logic valid;
+    logic merge;
+    logic keep;
+    trk_id_t trk;
+    logic [WordIdxW-1:0] word;
+  } fill_stage_t;
+
+  word_src_e [WordsPerLine-1:0] src_q[NumTrk];
+  logic [WordsPerLine-1:0] mask_empty_q[NumTrk];
+  logic [WordsPerLine-1:0] mask_full_q[NumTrk];
+  logic [NumTrk-1:0] poison_q;
+
+  logic merge_rd;
+  logic rsp_room;
+  rd_stage_t rd_d;
+  rd_stage_t rd1_q;
+  rd_stage_t rd2_q;
+  word_src_e [WordsPerLine-1:0] rd2_src_q;
+
+  fill_stage_t fill_d;
+  fill_stage_t fill1_q;
+  fill_stage_t fill2_q;
+  code_word_t fill1_data_q;
+  code_word_t fill2_data_q;
+
+  logic [WordsPerLine-1:0][AdmW-1:0] adm_rdata;
+  code_line_t lwr_rdata;
+  code_line_t fill_rdata;
+  code_line_t line;
+  line_mask_t line_mask;
+
+  code_word_t stored;
+  logic [WordBits-1:0] stored_data;
+  logic [WordBits-1:0] fill_data;
+  logic [WordBits-1:0] merged_data;
+  logic [WordBytes-1:0] merge_mask;
+  code_word_t merged;
+  ecc_syn_t unused_stored_syn;
+  logic stored_clean;
+  logic fill_we;
+  code_word_t fill_wdata;
+
+  line_rsp_t rsp_out;
+  logic rsp_direct;
+  logic rsp_push;
+  logic rsp_push_ready;
+  logic unused_rsp_push_ready;
+  logic rsp_fifo_valid;
+  line_rsp_t rsp_fifo_data;
+  logic [RspCountW-1:0] rsp_count;
+
+  // the read pipeline below is built for this latency
+  if (LbufRdLatency != 2) begin : gen_latency_check
+    $error("dorl_lbuf supports LbufRdLatency 2 only");
+  end
+
+  // one read per cycle, partial fill words ahead of the data array, evict and responses
+  assign merge_rd = fbeat_valid_i && !mask_empty_q[fbeat_trk_i][fbeat_word_i]
+      && !mask_full_q[fbeat_trk_i][fbeat_word_i];
+  assign rsp_room = (32'(rsp_count) + 32'(rd1_q.valid && (rd1_q.kind == RdRsp))
+      + 32'(rd2_q.valid && (rd2_q.kind == RdRsp))) < RspDepth;
+  assign lrd_ready_o = !merge_rd;
+  assign nrd_ready_o = !merge_rd && !lrd_valid_i;
+  assign lrsp_req_ready_o = !merge_rd && !lrd_valid_i && !nrd_valid_i && rsp_room;
+
+  always_comb begin
+    rd_d = '0;
+    rd_d.rsp = lrsp_req_i;
+    if (merge_rd) begin
+      rd_d.valid = 1'b1;
+      rd_d.kind  = RdMerge;
+      rd_d.trk   = fbeat_trk_i;
+      rd_d.word  = fbeat_word_i;
+    end else if (lrd_valid_i) begin
+      rd_d.valid = 1'b1;
+      rd_d.kind  = RdLrd;
+      rd_d.trk   = lrd_trk_i;
+    end else if (nrd_valid_i) begin
+      rd_d.valid = 1'b1;
+      rd_d.kind  = RdNrd;
+      rd_d.trk   = nrd_trk_i;
+    end else if (lrsp_req_valid_i && rsp_room) begin
+      rd_d.valid = 1'b1;
+      rd_d.kind  = RdRsp;
+      rd_d.trk   = lrsp_req_i.trk;
+    end
+  end
+
+  // the request is registered before the RAM read, so a read accepted in the cycle of a write
+  // still sees the new data
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd1_q <= '0;
+      rd2_q <= '0;
+      rd2_src_q <= '0;
+    end else begin
+      rd1_q <= rd_d;
+      rd2_q <= rd1_q;
+      rd2_src_q <= src_q[rd1_q.trk];
+    end
+  end
+
+  // fill beats
+  always_comb begin
+    fill_d = '0;
+    fill_d.valid = fbeat_valid_i;
+    fill_d.merge = merge_rd;
+    fill_d.keep = mask_full_q[fbeat_trk_i][fbeat_word_i];
+    fill_d.trk = fbeat_trk_i;
+    fill_d.word = fbeat_word_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill1_q <= '0;
+      fill2_q <= '0;
+    end else begin
+      fill1_q <= fill_d;
+      fill2_q <= fill1_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fbeat_valid_i) begin
+      fill1_data_q <= fbeat_data_i;
+    end
+    if (fill1_q.valid) begin
+      fill2_data_q <= fill1_data_q;
+    end
+  end
+
+  // line storage, one RAM per word and writer
+  for (genvar w = 0; w < WordsPerLine; w++) begin : gen_word
+    dorl_ram_1r1w #(
+        .Depth(NumTrk),
+        .Width(AdmW),
+        .Kind (4)
+    ) u_adm (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .we_i(adm_wr_valid_i),
+        .waddr_i(adm_wr_trk_i),
+        .wdata_i({adm_wr_mask_i[w*WordBytes+:WordBytes], adm_wr_data_i[w]}),
+        .re_i(rd1_q.valid),
+        .raddr_i(rd1_q.trk),
+        .rdata_o(adm_rdata[w])
+    );
+
+    dorl_ram_1r1w #(
+        .Depth(NumTrk),
+        .Width(CodeBits),
+        .Kind (4)
+    ) u_lwr (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .we_i(lwr_valid_i),
+        .waddr_i(lwr_trk_i),
+        .wdata_i(lwr_data_i[w]),
+        .re_i(rd1_q.valid),
+        .raddr_i(rd1_q.trk),
+        .rdata_o(lwr_rdata[w])
+    );
+
+    dorl_ram_1r1w #(
+        .Depth(NumTrk),
+        .Width(CodeBits),
+        .Kind (4)
+    ) u_fill (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .we_i(fill_we && (fill2_q.word == WordIdxW'(w))),
+        .waddr_i(fill2_q.trk),
+        .wdata_i(fill_wdata),
+        .re_i(rd1_q.valid),
+        .raddr_i(rd1_q.trk),
+        .rdata_o(fill_rdata[w])
+    );
+
+    always_comb begin
+      unique case (rd2_src_q[w])
+        FromLwr:  line[w] = lwr_rdata[w];
+        FromFill: line[w] = fill_rdata[w];
+        default:  line[w] = adm_rdata[w][CodeBits-1:0];
+      endcase
+    end
+
+    assign line_mask[w*WordBytes+:WordBytes] = adm_rdata[w][AdmW-1:CodeBits];
+  end
+
+  // readers
+  assign lrd_data_o = line;
+  assign lrd_mask_o = line_mask;
+  assign nrd_data_o = line;
+  assign nrd_mask_o = line_mask;
+
+  // decode, merge and encode a partial fill word
+  assign stored = line[rd2_q.word];
+  assign stored_data = stored[WordBits-1:0];
+  assign fill_data = fill2_data_q[WordBits-1:0];
+  assign merge_mask = line_mask[rd2_q.word*WordBytes+:WordBytes];
+
+  always_comb begin
+    for (int b = 0; b < WordBytes; b++) begin
+      merged_data[b*8+:8] = merge_mask[b] ? stored_data[b*8+:8] : fill_data[b*8+:8];
+    end
+  end
+
+  dorl_ecc_enc u_enc (
+      .data_i(merged_data),
+      .code_o(merged)
+  );
+
+  dorl_ecc_syn u_syn (
+      .code_i(stored),
+      .syn_o (unused_stored_syn),
+      .zero_o(stored_clean)
+  );
+
+  assign fill_we = fill2_q.valid && !fill2_q.keep;
+  assign fill_wdata = fill2_q.merge ? merged : fill2_data_q;
+
+  // word sources, mask classes and merge poison
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int t = 0; t < NumTrk; t++) begin
+        src_q[t] <= {WordsPerLine{FromAdm}};
+        mask_empty_q[t] <= '1;
+        mask_full_q[t] <= '0;
+      end
+      poison_q <= '0;
+    end else begin
+      if (fill_we) begin
+        src_q[fill2_q.trk][fill2_q.word] <= FromFill;
+      end
+      if (fill_we && fill2_q.merge && !stored_clean) begin
+        poison_q[fill2_q.trk] <= 1'b1;
+      end
+      if (lwr_valid_i) begin
+        src_q[lwr_trk_i] <= {WordsPerLine{FromLwr}};
+      end
+      if (adm_wr_valid_i) begin
+        src_q[adm_wr_trk_i] <= {WordsPerLine{FromAdm}};
+        poison_q[adm_wr_trk_i] <= 1'b0;
+        for (int w = 0; w < WordsPerLine; w++) begin
+          mask_empty_q[adm_wr_trk_i][w] <= (adm_wr_mask_i[w*WordBytes+:WordBytes] == '0);
+          mask_full_q[adm_wr_trk_i][w]  <= (adm_wr_mask_i[w*WordBytes+:WordBytes] == '1);
+        end
+      end
+    end
+  end
+
+  assign line_poison_o = poison_q;
+
+  // responses leave straight from the RAM when nothing is queued ahead of them
+  always_comb begin
+    rsp_out = '0;
+    rsp_out.kind = RspData;
+    rsp_out.status = StsOk;
+    rsp_out.poison = rd2_q.rsp.poison || poison_q[rd2_q.trk];
+    rsp_out.data = line;
+    rsp_out.port = rd2_q.rsp.port;
+    rsp_out.src = rd2_q.rsp.src;
+    rsp_out.txn = rd2_q.rsp.txn;
+    rsp_out.slice = slice_id_i;
+  end
+
+  assign rsp_direct = rd2_q.valid && (rd2_q.kind == RdRsp) && !rsp_fifo_valid;
+  assign rsp_push   = rd2_q.valid && (rd2_q.kind == RdRsp) && !(rsp_direct && lrsp_ready_i);
+
+  dorl_fifo #(
+      .Depth(RspDepth),
+      .T(line_rsp_t)
+  ) u_rsp_fifo (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .push_valid_i(rsp_push),
+      .push_ready_o(rsp_push_ready),
+      .push_data_i(rsp_out),
+      .pop_valid_o(rsp_fifo_valid),
+      .pop_ready_i(lrsp_ready_i),
+      .pop_data_o(rsp_fifo_data),
+      .count_o(rsp_count)
+  );
+
+  assign unused_rsp_push_ready = rsp_push_ready;
+  assign lrsp_valid_o = rsp_fifo_valid || rsp_direct;
+  assign lrsp_o = rsp_fifo_valid ? rsp_fifo_data : rsp_out;
+
+  `DORL_ASSERT_KNOWN(adm_wr_valid_known, adm_wr_valid_i)
+  `DORL_ASSERT_KNOWN(fbeat_valid_known, fbeat_valid_i)
+  `DORL_ASSERT_KNOWN(lwr_valid_known, lwr_valid_i)
+  `DORL_ASSERT_KNOWN(lrd_valid_known, lrd_valid_i)
+  `DORL_ASSERT_KNOWN(nrd_valid_known, nrd_valid_i)
+  `DORL_ASSERT_KNOWN(lrsp_req_valid_known, lrsp_req_valid_i)
+  `DORL_ASSERT_KNOWN(lrsp_ready_known, lrsp_ready_i)
+  `DORL_ASSERT(adm_trk_in_range, adm_wr_valid_i |-> (32'(adm_wr_trk_i) < NumTrk))
+  `DORL_ASSERT(fbeat_trk_in_range, fbeat_valid_i |-> (32'(fbeat_trk_i) < NumTrk))
+  `DORL_ASSERT(lwr_trk_in_range, lwr_valid_i |-> (32'(lwr_trk_i) < NumTrk))
+  `DORL_ASSERT(rd_trk_in_range, rd_d.valid |-> (32'(rd_d.trk) < NumTrk))
+  `DORL_ASSERT(lrd_held, lrd_valid_i && !lrd_ready_o |=> lrd_valid_i && $stable(lrd_trk_i))
+  `DORL_ASSERT(nrd_held, nrd_valid_i && !nrd_ready_o |=> nrd_valid_i && $stable(nrd_trk_i))
+  `DORL_ASSERT(lrsp_req_kept, lrsp_req_valid_i && !lrsp_req_ready_o |=> lrsp_req_valid_i)
+  `DORL_ASSERT(lrsp_req_stable, lrsp_req_valid_i && !lrsp_req_ready_o |=> $stable(lrsp_req_i))
+  `DORL_ASSERT(lrsp_held, lrsp_valid_o && !lrsp_ready_i |=> lrsp_valid_o && $stable(lrsp_o))
+  `DORL_ASSERT(rsp_fifo_no_overflow, rsp_push |-> rsp_push_ready)
+  `DORL_ASSERT(one_writer_per_trk, !(adm_wr_valid_i && lwr_valid_i && (adm_wr_trk_i == lwr_trk_i)))
+  `DORL_ASSERT(fill_not_under_adm, !(adm_wr_valid_i && fill_we && (adm_wr_trk_i == fill2_q.trk)))
+  `DORL_ASSERT(fill_not_under_lwr, !(lwr_valid_i && fill_we && (lwr_trk_i == fill2_q.trk)))
+  `DORL_ASSERT(merge_aligned, fill2_q.merge |-> rd2_q.valid && (rd2_q.kind == RdMerge))
+  `DORL_ASSERT(merge_same_word,
+               fill2_q.merge |-> (rd2_q.trk == fill2_q.trk) && (rd2_q.word == fill2_q.word))
+  `DORL_ASSERT(merge_on_request_data, fill2_q.merge |-> (rd2_src_q[fill2_q.word] == FromAdm))
+
+endmodule

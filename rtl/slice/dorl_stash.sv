@@ -1,0 +1,75 @@
+`include "dorl_assert.svh"
+
+module dorl_stash
+  import dorl_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic notice_valid_i,
+    input notice_t notice_i,
+    input logic stash_drop_i,
+
+    output logic notice_valid_o,
+    output notice_t notice_o,
+    input logic notice_ready_i,
+
+    output logic [31:0] stash_drop_count_o,
+    output logic [31:0] notice_drop_count_o
+);
+
+  localparam int unsigned CountW = $clog2(NoticeDepth + 1);
+
+  logic queue_ready;
+  logic [CountW-1:0] queue_count;
+  logic unused_queue_count;
+  logic notice_lost;
+  logic [31:0] stash_drop_q;
+  logic [31:0] notice_drop_q;
+
+  // notice queue
+  dorl_fifo #(
+      .Depth(NoticeDepth),
+      .T(notice_t)
+  ) u_queue (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .push_valid_i(notice_valid_i && queue_ready),
+      .push_ready_o(queue_ready),
+      .push_data_i(notice_i),
+      .pop_valid_o(notice_valid_o),
+      .pop_ready_i(notice_ready_i),
+      .pop_data_o(notice_o),
+      .count_o(queue_count)
+  );
+
+  // a notice that meets a full queue is lost even if the head leaves in the same cycle
+  assign notice_lost = notice_valid_i && !queue_ready;
+
+  // drop counters, saturating
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stash_drop_q  <= '0;
+      notice_drop_q <= '0;
+    end else begin
+      if (stash_drop_i && (stash_drop_q != '1)) begin
+        stash_drop_q <= stash_drop_q + 1'b1;
+      end
+      if (notice_lost && (notice_drop_q != '1)) begin
+        notice_drop_q <= notice_drop_q + 1'b1;
+      end
+    end
+  end
+
+  assign unused_queue_count  = ^queue_count;
+  assign stash_drop_count_o  = stash_drop_q;
+  assign notice_drop_count_o = notice_drop_q;
+
+  `DORL_ASSERT_KNOWN(notice_valid_known, notice_valid_i)
+  `DORL_ASSERT_KNOWN(stash_drop_known, stash_drop_i)
+  `DORL_ASSERT_KNOWN(notice_ready_known, notice_ready_i)
+  `DORL_ASSERT(notice_kept, notice_valid_o && !notice_ready_i |=> notice_valid_o)
+  `DORL_ASSERT(notice_stable, notice_valid_o && !notice_ready_i |=> $stable(notice_o))
+  `DORL_ASSERT(lost_only_when_full, notice_lost |-> (queue_count == CountW'(NoticeDepth)))
+
+endmodule
