@@ -34,14 +34,21 @@ NOTE = ("# Deliberate test bugs. Each row is a one-line fault that run_mutants.s
         "# of the tree, never to the product, and the test named in the row must catch it.\n")
 
 CONTROL = re.compile(r"\b(if|case|valid|ready|state|count|credit|busy|full|empty|grant|hit|park)\w*", re.I)
-SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|input|output|parameter|localparam|typedef|\)|\(|assert|end|begin|default)")
+SKIP = re.compile(r"^\s*(//|`|for \(|import|module|endmodule|input|output|parameter|localparam|typedef|\)|\(|assert|end|begin|default)")
 
 
 def candidates(path):
     rows = []
+    in_assertions = False
     with open(path) as handle:
         for number, text in enumerate(handle, 1):
             line = text.rstrip("\n")
+            if line.strip().startswith("`ifdef DORL_ASSERT_ON"):
+                in_assertions = True
+            if in_assertions:
+                if line.strip().startswith("`endif"):
+                    in_assertions = False
+                continue
             if not line.strip() or SKIP.match(line) or "DORL_ASSERT" in line or "DORL_COVER" in line or "rst_ni" in line or "_check" in line:
                 continue
             code = line.split("//")[0]

@@ -6,6 +6,7 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 table=$root/dv/mutants/mutants.tsv
 enabled=$root/dv/mutants/enabled.txt
 waived=$root/dv/mutants/waived.txt
+equivalent=$root/dv/mutants/equivalent.txt
 work=$root/build/mutants
 jobs=${MUTANT_JOBS:-4}
 
@@ -48,7 +49,10 @@ killed=0
 failed=0
 for id in "${ids[@]}"; do
   verdict=$(cat "$work/$id.result" 2>/dev/null || echo missing)
-  if [ "$verdict" = survived ] && grep -q "^$id " "$waived" 2>/dev/null; then
+  if [ "$verdict" = survived ] && grep -q "^$id " "$equivalent" 2>/dev/null; then
+    verdict="survived, proved equivalent: $(grep "^$id " "$equivalent" | cut -d' ' -f2-)"
+    killed=$((killed + 1))
+  elif [ "$verdict" = survived ] && grep -q "^$id " "$waived" 2>/dev/null; then
     verdict="survived, waived: $(grep "^$id " "$waived" | cut -d' ' -f2-)"
     killed=$((killed + 1))
   elif [ "$verdict" = killed ]; then

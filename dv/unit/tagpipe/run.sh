@@ -1,4 +1,5 @@
 #!/usr/bin/env bash
+# With DORL_SIM_ONLY=1 (mutant runs) only the full size runs, and a build failure exits 3.
 set -u
 
 root=$(cd "$(dirname "${BASH_SOURCE[0]}")/../../.." && pwd)
@@ -39,6 +40,7 @@ run_size() {
       -Mdir "$dir/obj" --top-module tb_tagpipe -o ../Vtb_tagpipe \
       "${sources[@]}" > "$dir/build.log" 2>&1; then
     echo "$size: build failed, see $dir/build.log"
+    [ "${DORL_SIM_ONLY:-0}" = 1 ] && exit 3
     failed=$((failed + 1))
     return
   fi
@@ -65,8 +67,12 @@ run_size() {
   done
 }
 
-run_size full "1 2 3"
-run_size pnr "1 2"
+if [ "${DORL_SIM_ONLY:-0}" = 1 ]; then
+  run_size full "1 2"
+else
+  run_size full "1 2 3"
+  run_size pnr "1 2"
+fi
 
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]
