@@ -1,0 +1,36 @@
+rtl/pkg/dorl_pkg.sv
+rtl/ecc/dorl_ecc_tbl_pkg.sv
+rtl/ecc/dorl_secded_pkg.sv
+rtl/lib/dorl_fifo.sv
+rtl/lib/dorl_ram_1r1w.sv
+rtl/lib/dorl_ram_sp.sv
+rtl/lib/dorl_rr_arb.sv
+rtl/lib/dorl_rst_sync.sv
+rtl/ecc/dorl_ecc_enc.sv
+rtl/ecc/dorl_ecc_syn.sv
+rtl/ecc/dorl_ecc_cor.sv
+rtl/ecc/dorl_secded_enc.sv
+rtl/ecc/dorl_secded_dec.sv
+rtl/slice/dorl_part.sv
+rtl/slice/dorl_tagpipe_cmp.sv
+rtl/slice/dorl_tagpipe.sv
+rtl/slice/dorl_trk_adm.sv
+rtl/slice/dorl_trk_entry.sv
+rtl/slice/dorl_trk_retry.sv
+rtl/slice/dorl_trk.sv
+rtl/slice/dorl_data_wbuf.sv
+rtl/slice/dorl_data.sv
+rtl/slice/dorl_rspq.sv
+rtl/slice/dorl_ras.sv
+rtl/slice/dorl_lbuf.sv
+rtl/slice/dorl_mem.sv
+rtl/slice/dorl_evict.sv
+rtl/slice/dorl_stash.sv
+rtl/slice/dorl_slice.sv
+rtl/front/dorl_egress_chk.sv
+rtl/front/dorl_hash.sv
+rtl/front/dorl_xbar_req.sv
+rtl/front/dorl_xbar_rsp.sv
+rtl/front/dorl_cfg.sv
+rtl/front/dorl_notice_arb.sv
+rtl/core/dorl_core.sv
