@@ -6,7 +6,8 @@ root=$(cd "$(dirname "${BASH_SOURCE[0]}")/../../.." && pwd)
 cd "$root" || exit 1
 
 jobs=${JOBS:-2}
-directed="init basic victim park hazard fill flip stuck isolation"
+build=${DORL_TAG_BUILD:-build/tag}
+directed="init basic victim park maint hazard fill flip stuck isolation"
 sources=(
   rtl/pkg/dorl_pkg.sv
   dv/lib/dorl_ram_fault_pkg.sv
@@ -28,7 +29,7 @@ failed=0
 run_size() {
   local size=$1
   local random_seeds=$2
-  local dir=build/tag/$size
+  local dir=$build/$size
   local defines=""
   [ "$size" = pnr ] && defines="+define+DORL_PNR"
 

@@ -121,6 +121,7 @@ module tb_tagpipe;
   bit acc_seen;
   tp_rsp_t last_rsp;
   bit last_rsp_seen;
+  tp_rsp_t rsp_log[$];
   int result_count[8];
   int ce_count;
   int ue_count;
@@ -551,6 +552,8 @@ module tb_tagpipe;
           result_count[int'(rsp.result)]++;
           last_rsp = rsp;
           last_rsp_seen = 1'b1;
+          rsp_log.push_back(rsp);
+          if (rsp_log.size() > 64) void'(rsp_log.pop_front());
           if (exp.result == TpMissAlloc) begin
             alloc_t a;
             a.set  = int'(f.req.set);
@@ -1096,6 +1099,100 @@ module tb_tagpipe;
     check_occ();
   endtask
 
+  // maintenance by address while the victim buffer has no free entry
+  task automatic test_maint();
+    tp_rsp_t got;
+    tp_req_t list[$];
+    int s;
+    int way[4];
+    s = 24;
+
+    // dirty lines in ways 0, 1 and 3, a clean one in way 2
+    for (int i = 0; i < 4; i++) begin
+      lookup(OpRead, s, tags[i], 0, got);
+      expect_result(got, TpMissAlloc, "install");
+      way[i] = int'(got.way);
+      fill(s, way[i], tags[i], TagValid, i != 2, 1'b0);
+    end
+    lookup(OpWrite, s + 1, tags[4], 0, got);
+    fill(s + 1, int'(got.way), tags[4], TagValid, 1'b1, 1'b0);
+    lookup(OpWrite, s + 3, tags[5], 0, got);
+    fill(s + 3, int'(got.way), tags[5], TagValid, 1'b1, 1'b0);
+
+    // use up the victim buffer
+    set_part(4, '0, LineCount);
+    while (model_vb_free > 0) begin
+      lookup(OpWrite, s + 5, tags[10], 4, got);
+      expect_result(got, TpMissNoAlloc, "no-allocate write");
+    end
+
+    // invalidate discards the dirty data and needs no entry
+    lookup(OpInv, s, tags[1], 0, got);
+    expect_result(got, TpHit, "invalidate of a dirty line without an entry");
+    expect_way(got, way[1], "invalidate of a dirty line without an entry");
+    if (!got.line_dirty) fail("invalidate did not report the dirty line");
+    lookup(OpInv, s, tags[1], 0, got);
+    expect_result(got, TpDone, "second invalidate");
+    lookup(OpRead, s, tags[1], 0, got);
+    expect_result(got, TpMissAlloc, "read after the invalidate");
+    expect_way(got, way[1], "read after the invalidate");
+    if (got.victim_valid) fail("invalidated way still held a line");
+    fill(s, way[1], tags[1], TagValid, 1'b0, 1'b0);
+
+    // clean-invalidate of a dirty line waits for an entry
+    lookup(OpCleanInv, s, tags[0], 0, got);
+    expect_result(got, TpPark, "clean-invalidate of a dirty line without an entry");
+    lookup(OpRead, s, tags[0], 0, got);
+    expect_result(got, TpHit, "line kept by a parked clean-invalidate");
+    if (!got.line_dirty) fail("parked clean-invalidate cleaned the line");
+
+    // a clean line needs no entry either
+    lookup(OpCleanInv, s, tags[2], 0, got);
+    expect_result(got, TpHit, "clean-invalidate of a clean line without an entry");
+    lookup(OpRead, s, tags[2], 0, got);
+    expect_result(got, TpMissAlloc, "read after the clean-invalidate");
+    expect_way(got, way[2], "read after the clean-invalidate");
+    fill(s, way[2], tags[2], TagValid, 1'b0, 1'b0);
+
+    // the same by set and way
+    do_op(make_req(TpSetWay, OpCleanInv, s, '0, 0, way[3]), got);
+    expect_result(got, TpPark, "set-way clean-invalidate without an entry");
+    do_op(make_req(TpSetWay, OpInv, s, '0, 0, way[3]), got);
+    expect_result(got, TpDone, "set-way invalidate without an entry");
+    if (!got.victim_dirty || got.victim_tag != tags[3]) fail("set-way invalidate lost the line");
+    lookup(OpRead, s, tags[3], 0, got);
+    expect_result(got, TpMissAlloc, "read after the set-way invalidate");
+    fill(s, int'(got.way), tags[3], TagValid, 1'b0, 1'b0);
+    check_occ();
+
+    // an invalidate leaves the one free entry to a clean-invalidate
+    release_vb(1);
+    list.push_back(make_req(TpLookup, OpInv, s + 1, tags[4], 0, 0));
+    list.push_back(make_req(TpLookup, OpCleanInv, s + 3, tags[5], 0, 0));
+    list.push_back(make_req(TpLookup, OpCleanInv, s, tags[0], 0, 0));
+    rsp_log.delete();
+    issue_burst(list);
+    settle();
+    if (rsp_log.size() != 3) begin
+      fail($sformatf("%0d results for three requests", rsp_log.size()));
+    end else begin
+      expect_result(rsp_log[0], TpHit, "invalidate with one entry free");
+      expect_result(rsp_log[1], TpHit, "clean-invalidate takes the last entry");
+      expect_result(rsp_log[2], TpPark, "clean-invalidate after the last entry");
+    end
+    if (model_vb_free != 0) fail("invalidate took a victim-buffer entry");
+
+    release_vb(1);
+    lookup(OpCleanInv, s, tags[0], 0, got);
+    expect_result(got, TpHit, "clean-invalidate after a release");
+    if (!got.line_dirty) fail("clean-invalidate did not report the dirty line");
+    lookup(OpRead, s, tags[0], 0, got);
+    expect_result(got, TpMissAlloc, "read after the clean-invalidate");
+    expect_way(got, way[0], "read after the clean-invalidate");
+    release_vb(VbEntries);
+    check_occ();
+  endtask
+
   task automatic test_hazard();
     tp_rsp_t got;
     longint first_accept;
@@ -1368,7 +1465,9 @@ module tb_tagpipe;
   task automatic random_traffic(int cycles, int flip_rate);
     tp_req_t r;
     bit presenting;
+    int vb_hold;
     presenting = 1'b0;
+    vb_hold = 0;
     for (int c = 0; c < cycles; c++) begin
       @(negedge clk);
       part_wr_valid = 1'b0;
@@ -1387,7 +1486,12 @@ module tb_tagpipe;
       req_valid = presenting;
       req = r;
 
-      if (model_vb_free < VbEntries && $urandom_range(2) == 0) begin
+      // now and then the victim buffer drains nothing for a while, so its credit runs out
+      if (vb_hold > 0) begin
+        vb_hold--;
+      end else if ($urandom_range(1999) == 0) begin
+        vb_hold = 300 + $urandom_range(500);
+      end else if (model_vb_free < VbEntries && $urandom_range(2) == 0) begin
         vb_release = 1'b1;
       end
       if ($urandom_range(199) == 0) begin
@@ -1556,6 +1660,7 @@ module tb_tagpipe;
       "basic": test_basic();
       "victim": test_victim();
       "park": test_park();
+      "maint": test_maint();
       "hazard": test_hazard();
       "fill": test_fill();
       "flip": test_flip();
