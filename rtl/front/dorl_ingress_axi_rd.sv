@@ -1,0 +1,367 @@
+`include "dorl_assert.svh"
+
+module dorl_ingress_axi_rd
+  import dorl_pkg::*;
+#(
+    parameter  int unsigned PortId = 0,
+    localparam int unsigned BeatW  = 9,
+    localparam int unsigned SlotW  = $clog2(RobLines)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic item_valid_i,
+    input logic [SubIdW-1:0] item_id_i,
+    input line_addr_t item_line_i,
+    input logic [LineOffW-1:0] item_off_i,
+    input logic [2:0] item_size_i,
+    input logic [LineOffW-1:0] item_wrap_i,
+    input logic [BeatW-1:0] item_beats_i,
+    input logic item_last_i,
+    input logic item_refused_i,
+    input logic item_held_i,
+    input logic item_revisit_i,
+    input logic [PartW-1:0] item_part_i,
+    output logic item_done_o,
+
+    output logic rreq_valid_o,
+    output line_req_t rreq_o,
+    input logic rreq_ready_i,
+
+    input logic rsp_valid_i,
+    input logic [SlotW-1:0] rsp_slot_i,
+    input code_line_t rsp_data_i,
+    input logic rsp_bad_i,
+
+    output logic rvalid_o,
+    input logic rready_i,
+    output logic [SubIdW-1:0] rid_o,
+    output logic [AxiDataW-1:0] rdata_o,
+    output logic [1:0] rresp_o,
+    output logic rlast_o,
+    output logic ruser_o
+);
+
+  typedef struct packed {
+    logic [LineOffW-1:0] off;
+    logic [2:0] size;
+    logic [LineOffW-1:0] wrap;
+    logic [BeatW-1:0] beats;
+    logic last;
+    logic refused;
+    logic revisit;
+    logic [SlotW-1:0] row;
+  } desc_t;
+
+  logic next_valid_q;
+  logic [SlotW-1:0] next_slot_q;
+  logic [SlotW-1:0] held_slot_q;
+  logic [RobLines-1:0] held_q;
+  logic [RobLines-1:0] filled_q;
+  logic [RobLines-1:0] poison_q;
+  desc_t [RobLines-1:0] desc_q;
+
+  logic [RobLines-1:0] live;
+  logic [RobLines-1:0] head;
+  logic [RobLines-1:0][SubIdW-1:0] id;
+
+  logic needs_read;
+  logic alloc;
+  desc_t alloc_desc;
+  logic [RobLines-1:0] alloc_hot;
+  logic [RobLines-1:0] spare;
+  logic [SlotW-1:0] spare_slot;
+
+  logic direct;
+  logic ram_we;
+
+  logic [RobLines-1:0] ready;
+  logic pick_en;
+  logic [RobLines-1:0] pick_hot;
+  logic [SlotW-1:0] pick_slot;
+  logic any_ready;
+  logic pick;
+  desc_t pick_desc;
+  logic retire;
+  logic [SlotW-1:0] retire_slot;
+
+  logic out_valid_q;
+  desc_t out_desc_q;
+  logic out_poison_q;
+  logic [SubIdW-1:0] out_id_q;
+  code_line_t ram_rdata;
+
+  logic r_valid_q;
+  logic [LineBits-1:0] r_data_q;
+  logic [SubIdW-1:0] r_id_q;
+  logic [LineOffW-1:0] r_off_q;
+  logic [2:0] r_size_q;
+  logic [LineOffW-1:0] r_wrap_q;
+  logic [BeatW-1:0] r_count_q;
+  logic r_item_last_q;
+  logic r_final_q;
+  logic r_last_q;
+  logic [1:0] r_resp_q;
+  logic r_poison_q;
+
+  logic r_free;
+  logic r_beat;
+  logic load_out;
+  logic load;
+  code_line_t check_in;
+  logic [LineBits-1:0] check_data;
+  logic check_bad;
+  desc_t load_desc;
+  logic load_poison;
+  logic [LineOffW-1:0] r_unit;
+  logic [LineOffW-1:0] r_off_step;
+  logic unused_bits;
+
+  // slot for the next item
+  assign needs_read = !item_refused_i && !item_revisit_i;
+  assign rreq_valid_o = item_valid_i && next_valid_q && needs_read;
+  assign alloc = item_valid_i && next_valid_q && (!needs_read || rreq_ready_i);
+  assign item_done_o = alloc;
+
+  always_comb begin
+    rreq_o = '0;
+    rreq_o.op = OpRead;
+    rreq_o.admit = AdmitWait;
+    rreq_o.addr = item_line_i;
+    rreq_o.part = item_part_i;
+    rreq_o.port = PortW'(PortId);
+    rreq_o.txn = TxnW'(next_slot_q);
+  end
+
+  always_comb begin
+    alloc_desc.off = item_off_i;
+    alloc_desc.size = item_size_i;
+    alloc_desc.wrap = item_wrap_i;
+    alloc_desc.beats = item_beats_i;
+    alloc_desc.last = item_last_i;
+    alloc_desc.refused = item_refused_i;
+    alloc_desc.revisit = item_revisit_i;
+    alloc_desc.row = item_revisit_i ? held_slot_q : next_slot_q;
+  end
+
+  // The next slot is picked a cycle ahead and then held, so the txn of a
+  // waiting request never changes.
+  always_comb begin
+    alloc_hot = '0;
+    if (alloc) begin
+      alloc_hot[next_slot_q] = 1'b1;
+    end
+    spare = ~(live | held_q | alloc_hot);
+    spare_slot = '0;
+    for (int s = RobLines - 1; s >= 0; s--) begin
+      if (spare[s]) begin
+        spare_slot = SlotW'(s);
+      end
+    end
+  end
+
+  dorl_ingress_axi_order #(
+      .Entries(RobLines)
+  ) u_order (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .alloc_valid_i(alloc),
+      .alloc_idx_i(next_slot_q),
+      .alloc_id_i(item_id_i),
+      .retire_valid_i(retire),
+      .retire_idx_i(retire_slot),
+      .live_o(live),
+      .head_o(head),
+      .id_o(id)
+  );
+
+  // responses
+  assign direct = rsp_valid_i && head[rsp_slot_i] && !r_valid_q && !out_valid_q;
+  assign ram_we = rsp_valid_i && (!direct || held_q[rsp_slot_i]);
+
+  // oldest line of each id that can be sent
+  always_comb begin
+    for (int s = 0; s < RobLines; s++) begin
+      ready[s] = head[s] && (filled_q[s] || desc_q[s].refused || desc_q[s].revisit);
+    end
+  end
+
+  assign pick_en = !out_valid_q && !direct;
+
+  dorl_rr_arb #(
+      .N(RobLines)
+  ) u_arb (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .req_i(ready),
+      .advance_i(pick_en),
+      .gnt_o(pick_hot),
+      .idx_o(pick_slot),
+      .valid_o(any_ready)
+  );
+
+  assign pick = pick_en && any_ready;
+  assign pick_desc = desc_q[pick_slot];
+  assign retire = direct || pick;
+  assign retire_slot = direct ? rsp_slot_i : pick_slot;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_valid_q <= 1'b0;
+      next_slot_q <= '0;
+      held_slot_q <= '0;
+      held_q <= '0;
+      filled_q <= '0;
+      poison_q <= '0;
+      desc_q <= '0;
+    end else begin
+      if (!next_valid_q || alloc) begin
+        next_valid_q <= |spare;
+        next_slot_q  <= spare_slot;
+      end
+
+      if (alloc) begin
+        desc_q[next_slot_q]   <= alloc_desc;
+        filled_q[next_slot_q] <= 1'b0;
+        poison_q[next_slot_q] <= 1'b0;
+        if (item_held_i) begin
+          held_q[next_slot_q] <= 1'b1;
+          held_slot_q <= next_slot_q;
+        end
+      end
+
+      if (rsp_valid_i) begin
+        filled_q[rsp_slot_i] <= 1'b1;
+        poison_q[rsp_slot_i] <= rsp_bad_i;
+      end
+
+      // a revisit reads the row of its first visit, which is then released
+      if (pick && pick_desc.revisit) begin
+        held_q[pick_desc.row] <= 1'b0;
+      end
+    end
+  end
+
+  dorl_ram_1r1w #(
+      .Depth(RobLines),
+      .Width($bits(code_line_t)),
+      .Kind (8)
+  ) u_ram (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .we_i(ram_we),
+      .waddr_i(rsp_slot_i),
+      .wdata_i(rsp_data_i),
+      .re_i(pick && !pick_desc.refused),
+      .raddr_i(pick_desc.row),
+      .rdata_o(ram_rdata)
+  );
+
+  // buffer output stage, the RAM output holds the line until R takes it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+      out_desc_q <= '0;
+      out_poison_q <= 1'b0;
+      out_id_q <= '0;
+    end else begin
+      if (pick) begin
+        out_valid_q <= 1'b1;
+        out_desc_q <= pick_desc;
+        out_poison_q <= poison_q[pick_desc.row] && !pick_desc.refused;
+        out_id_q <= id[pick_slot];
+      end else if (load_out) begin
+        out_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // R register, loaded from the buffer or straight from the response
+  assign r_free = !r_valid_q || (rready_i && r_final_q);
+  assign load_out = out_valid_q && r_free;
+  assign load = direct || load_out;
+  assign check_in = direct ? rsp_data_i : ram_rdata;
+
+  dorl_egress_chk u_chk (
+      .code_i(check_in),
+      .data_o(check_data),
+      .bad_o (check_bad)
+  );
+
+  assign load_desc = direct ? desc_q[rsp_slot_i] : out_desc_q;
+  assign load_poison = !load_desc.refused && ((direct ? rsp_bad_i : out_poison_q) || check_bad);
+
+  assign r_beat = r_valid_q && rready_i;
+  assign r_unit = LineOffW'(1) << r_size_q;
+  assign r_off_step = (r_off_q & ~r_wrap_q) | (((r_off_q & ~(r_unit - 1'b1)) + r_unit) & r_wrap_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_valid_q <= 1'b0;
+      r_id_q <= '0;
+      r_off_q <= '0;
+      r_size_q <= '0;
+      r_wrap_q <= '0;
+      r_count_q <= '0;
+      r_item_last_q <= 1'b0;
+      r_final_q <= 1'b0;
+      r_last_q <= 1'b0;
+      r_resp_q <= AxiOkay;
+      r_poison_q <= 1'b0;
+    end else begin
+      if (load) begin
+        r_valid_q <= 1'b1;
+        r_id_q <= direct ? id[rsp_slot_i] : out_id_q;
+        r_off_q <= load_desc.off;
+        r_size_q <= load_desc.size;
+        r_wrap_q <= load_desc.wrap;
+        r_count_q <= load_desc.beats;
+        r_item_last_q <= load_desc.last;
+        r_final_q <= (load_desc.beats == BeatW'(1));
+        r_last_q <= load_desc.last && (load_desc.beats == BeatW'(1));
+        r_resp_q <= (load_poison || load_desc.refused) ? AxiSlvErr : AxiOkay;
+        r_poison_q <= load_poison;
+      end else if (r_beat) begin
+        r_valid_q <= !r_final_q;
+        r_off_q   <= r_off_step;
+        r_count_q <= r_count_q - 1'b1;
+        r_final_q <= (r_count_q == BeatW'(2));
+        r_last_q  <= r_item_last_q && (r_count_q == BeatW'(2));
+      end
+    end
+  end
+
+  // refused bursts return zero data
+  always_ff @(posedge clk_i) begin
+    if (load) begin
+      r_data_q <= load_desc.refused ? '0 : check_data;
+    end
+  end
+
+  assign rvalid_o = r_valid_q;
+  assign rid_o = r_id_q;
+  assign rdata_o = r_off_q[LineOffW-1] ? r_data_q[LineBits-1:AxiDataW] : r_data_q[AxiDataW-1:0];
+  assign rresp_o = r_resp_q;
+  assign rlast_o = r_last_q;
+  assign ruser_o = r_poison_q;
+
+  assign unused_bits = ^{pick_hot, load_desc.revisit, load_desc.row};
+
+  `DORL_ASSERT(rsp_expected, rsp_valid_i |-> live[rsp_slot_i] && !filled_q[rsp_slot_i])
+  `DORL_ASSERT(rsp_for_read,
+               rsp_valid_i |-> !desc_q[rsp_slot_i].refused && !desc_q[rsp_slot_i].revisit)
+  `DORL_ASSERT(next_slot_spare, next_valid_q |-> !live[next_slot_q] && !held_q[next_slot_q])
+  `DORL_ASSERT(revisit_row_held, item_valid_i && item_revisit_i |-> held_q[held_slot_q])
+  `DORL_ASSERT(direct_when_idle, direct |-> !r_valid_q && !out_valid_q && !pick)
+  `DORL_ASSERT(pick_when_out_free, pick |-> !out_valid_q)
+  `DORL_ASSERT(held_row_not_reused, (held_q & alloc_hot) == '0)
+  `DORL_ASSERT(rreq_held, rreq_valid_o && !rreq_ready_i |=> rreq_valid_o && $stable(rreq_o))
+  `DORL_ASSERT(rreq_ready_needs_valid, rreq_ready_i |-> rreq_valid_o)
+  `DORL_ASSERT(r_held, rvalid_o && !rready_i |=> rvalid_o && $stable
+                       ({rid_o, rdata_o, rresp_o, rlast_o, ruser_o}))
+  `DORL_ASSERT(r_count_nonzero, r_valid_q |-> r_count_q != '0)
+  `DORL_ASSERT(r_poison_is_slverr, r_valid_q && r_poison_q |-> r_resp_q == AxiSlvErr)
+  `DORL_ASSERT_KNOWN(rready_known, rready_i)
+  `DORL_ASSERT_KNOWN(rsp_valid_known, rsp_valid_i)
+
+endmodule
