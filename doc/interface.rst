@@ -497,7 +497,9 @@ A reservation is released without a tracker being used in two cases.
 * The ingress refuses a resend whose header parity is good (bad data parity or a failed field check). The source gets an error completion, and the ingress sends a release for that source to the home slice of the address, which frees one reservation of that source there. A release for a source with no reservation does nothing.
 * A reservation is not used within ``RegRsvTimeout`` cycles after its grant left the slice. It is released, counted in ``SregRsvTimeoutCount`` and logged as a link error. This covers a resend dropped for bad header parity and a source that does not resend.
 
-A resend that enters the port no later than ``RegRsvTimeout`` − 64 cycles after the grant appeared on the response link is admitted on its reservation, as long as the port keeps returning response credits. A resend that arrives after its reservation was released is answered with an error completion.
+A resend that enters the port no later than ``RegRsvTimeout`` − 64 cycles after the grant appeared on the response link is admitted on its reservation, as long as the port keeps returning response credits. A resend that arrives after its reservation was released is answered with an error completion. This also holds when the reservation times out while the grant or the resend is still on its way, so a well-formed resend can be refused, and a release that arrives after the time-out finds no reservation and is dropped. A reservation counts toward its port's tracker limit from the grant on.
+
+The handshake above and the slice's tag and data ordering are model-checked at their smallest colliding sizes (``make model``, described in doc/models.rst). The models show that each of these rules is needed: the level-triggered grant, skipping a port at its limit, the reservation time-out, the retry ahead of its grant on one response queue, the per-set hazard, busy ways kept out of victim choice, a read miss waiting for an older write of its line, the victim read ahead of any write into its way, a parked miss closing its set, the ordering of two memory writes of one line, victim choice among every usable way, and the release of line and set order by a request whose response cannot leave.
 
 AXI protocol
 ------------
@@ -521,14 +523,14 @@ part         [5:0]    partition
 Bursts and line requests
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-INCR bursts of 1 to 256 beats and WRAP bursts of 2, 4, 8 or 16 beats are supported with ``AxSIZE`` of 0 to 5 (1 to 32 bytes per beat). Narrow transfers and unaligned INCR start addresses follow AXI4, so each beat carries only the bytes of its own address range on their lanes, and the other lanes of a read beat are undefined. A burst is split into one line request per line that it touches. A write gathers the beats of each line into one line write whose byte mask is the union of the strobes of those beats within their lanes, and strobes outside a beat's lanes are ignored. A line whose mask is all ones is a full-line write. Write beats are accepted only after their AW has been accepted, and the beat count is taken from ``AWLEN``.
+INCR bursts of 1 to 256 beats and WRAP bursts of 2, 4, 8 or 16 beats are supported with ``AxSIZE`` of 0 to 5 (1 to 32 bytes per beat). Narrow transfers and unaligned INCR start addresses follow AXI4, so each beat carries only the bytes of its own address range on their lanes, and the other lanes of a read beat are undefined. A burst is split into one line request per line that it touches. A WRAP burst longer than a line that starts inside a line comes back to that line at its end, and both visits are served by one line request (a read returns both visits from the same line data, and a write gathers both into one line write). A write gathers the beats of each line into one line write whose byte mask is the union of the strobes of those beats within their lanes, and strobes outside a beat's lanes are ignored. A line whose mask is all ones is a full-line write. Write beats are accepted only after their AW has been accepted, and the beat count is taken from ``AWLEN``.
 
 A read with ``op`` normal and ``stash`` clear reads each line. A write with ``op`` normal writes each line, and with ``stash`` set each line it writes completely becomes a stash into ``part`` with a notice to ``stash_tgt``, while a line it writes partially becomes an ordinary write into ``part`` with no notice. A write with a maintenance ``op`` applies it to every line it touches. Its W beats must still be sent, and their data, strobes and ``WUSER`` are ignored.
 
 Responses and reorder buffer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each port has a reorder buffer of 32 lines (``RobLines``) for read data, and a line read is sent into the cache only when a slot is free, so at most 32 line reads of one port are outstanding in the cache. Read data is returned in order per ID, and different IDs may complete out of order, so a miss does not hold up a hit with another ID. R beats of different IDs may be interleaved between lines, and the beats of one line are consecutive, so the manager must accept read interleaving. A line that is the oldest outstanding line of its ID while R is idle goes straight to the R register without entering the buffer.
+Each port has a reorder buffer of 32 lines (``RobLines``) for read data, and a line read is sent into the cache only when a slot is free, so at most 32 line reads of one port are outstanding in the cache. Read data is returned in order per ID, and different IDs may complete out of order, so a miss does not hold up a hit with another ID. R beats of different IDs may be interleaved between lines, and the beats of one line are consecutive except for the two visits of a wrapped line described above, so the manager must accept read interleaving. A line that is the oldest outstanding line of its ID while R is idle goes straight to the R register without entering the buffer.
 
 A B response is returned once every line of the burst has completed, with the worst status of its lines in the order OKAY, SLVERR, DECERR. A line whose fill failed, or whose no-allocate write got an error response, takes the memory status. A write of poisoned data is answered OKAY. B responses are in AW order per ID and may be out of order across IDs.
 
@@ -658,7 +660,7 @@ The table gives the outcome wherever requests or events can meet on one line, se
      - admission order, so a clean after a write writes the new data back, and an invalidate after a write discards it
    * - read miss and a write-back of the same line in flight
      - the read waits for the write-back's B response and returns the written data, or poison if the write-back failed
-   * - write-back and no-allocate write of one line
+   * - two memory writes of one line (write-backs, no-allocate writes, dropped stashes, in any mix)
      - the later AW waits for the earlier B, so memory keeps the newer data
    * - dropped stash and a later read
      - the read waits for the stash's B response and returns the stash data from memory

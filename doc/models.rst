@@ -1,0 +1,531 @@
+Protocol and pipeline models
+============================
+
+The retry and credit-grant handshake and the slice pipeline are model-checked
+with two Murphi models in ``dv/model``. ``retry.m`` holds the messages of the
+handshake, and ``pipe.m`` holds the slice pipeline cycle by cycle at the
+smallest size at which requests collide. Both are checked by rumur, which
+explores every reachable state. They follow the Dorab-LLC architecture, in
+particular its sections Ring ingress, Trackers and ordering, Tag pipeline,
+Replacement and partitions, and Misses, fills and evictions. Where the
+architecture leaves a point open, the choice made is listed with each model.
+
+Running the models
+------------------
+
+``make model`` runs every check in turn and fails at the first one that does
+not give its expected result. It runs outside CI. Each check is made by
+``dv/model/run.sh``, which copies a model into ``build/model`` with some of its
+constants changed, generates the checker with rumur (two threads), compiles it
+with ``cc -O2 -mcx16 -pthread`` and runs it. A check expects either a pass or a
+counterexample whose report contains a given text. A check that runs for more
+than ten minutes fails, and the largest runs are kept under five minutes.
+
+Both models carry constants that switch one rule of the architecture off. A
+check with such a switch expects the counterexample that shows why the rule is
+there, so it also shows that the property that catches it is not vacuous.
+Other constants select a configuration or one of the changes proposed below.
+
+The pipeline model is clocked, so a state in which nothing can progress still
+has a clock edge that leaves it unchanged. Its checks therefore run with
+rumur's deadlock detection off and rely on its liveness property instead.
+Rumur checks a liveness property by proving that a state satisfying it can be
+reached from every reachable state.
+
+Retry model
+-----------
+
+Contents
+~~~~~~~~
+
+Two sources, each on its own port, send requests to one slice with two
+trackers and a tracker limit of one per port. Each source has two request
+slots. A new request carries allow-retry. The slice admits it if a free,
+unreserved tracker exists, the port is below its limit and no grant is pending
+at the slice. Otherwise it queues a retry and counts one pending grant for the
+source. While a free, unreserved tracker exists and a source below its limit
+has a pending grant, the slice reserves the tracker and queues a grant for the
+next such source in round-robin order. Each port has one ordered response
+queue, so a retry always leaves ahead of its grant.
+
+On a grant the ingress does one of three things with the resend. It forwards
+it with allow-retry clear, it refuses it with good header parity (error
+completion to the source and a release to the slice), or it loses it to bad
+header parity (nothing reaches the slice). The reserved tracker admits a
+resend, and a resend without a reservation is answered with an error
+completion. A reservation can time out at any time. Trackers complete in any
+order, and a tracker is freed when its response leaves the queue. One port may
+stop taking responses for good.
+
+A message that its receiver does not expect fails an assertion, as does a
+counter that would leave its range.
+
+Decisions
+~~~~~~~~~
+
+The architecture leaves these points open. The model decides them as follows.
+
+* A reserved tracker counts against its port's tracker limit. Without this a
+  grant can take a port past its limit (check ``retry_no_skip``).
+* A grant is not tied to a request. The source resends one of its retried
+  requests.
+* The release enters the port's request path behind that port's earlier
+  flits. On a path of its own the number of releases in flight has no bound,
+  because a source can refuse and reuse its request slots faster than the
+  slice takes the releases.
+* A release that finds no reservation for its source is dropped, because the
+  time-out can free the reservation first.
+* A resend lost to bad header parity is abandoned by its source. What the
+  source does then is outside the slice.
+* The time-out has no fixed value, so it can fire while the grant or the
+  resend is still in flight. This stands for a programmed value shorter than
+  the time a grant spends in a slow port's queue.
+
+Properties
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - kind
+   * - port tracker count matches the trackers held for it
+     - invariant
+   * - one tracker per reservation (at most one reserved tracker per source)
+     - invariant
+   * - one tracker per request
+     - invariant
+   * - pending grants plus queued grants equal queued retries plus retried
+       requests, per source
+     - invariant
+   * - no grant passes over an eligible source twice
+     - assertion
+   * - every message is expected by its receiver, no counter or queue
+       overflows
+     - assertions
+   * - trackers drain (every tracker not held by a stopped port can be freed)
+     - liveness
+   * - requests complete (every request of a running port can complete)
+     - liveness
+   * - no deadlock
+     - rumur deadlock detection
+
+Left out
+~~~~~~~~
+
+Link credits, flit parity other than the header on a resend, refusal of a
+first request (it never reaches a slice), the data path, more than one slice
+and more than two sources are not modelled.
+
+Pipeline model
+--------------
+
+Contents
+~~~~~~~~
+
+The slice has one set of two ways, three trackers and three lines (A, B and
+C), one partition that owns both ways, and one data bit per line. Each clock
+edge performs these steps in order.
+
+#. The data array starts the op chosen at the end of the previous cycle.
+#. The op in T3 compares tags and decides hit, merge onto a pending fill,
+   miss, park or set sweep.
+#. T0 starts a queued tag write if there is one, otherwise a replay of a
+   parked op, otherwise the oldest admitted request that its ordering allows.
+   It starts nothing while an op of the set is in T1 to T3.
+#. The pipeline shifts.
+#. Read misses issue their memory reads and victim-buffer entries issue their
+   writes, where the ordering rules allow.
+#. Finished trackers queue their responses, and the data op for the next
+   cycle is chosen.
+
+Between clock edges, requests arrive (read, write or set op), memory returns
+fills and completes write-backs in any order, and responses leave.
+
+Admission keeps the line order. A write is ordered after every older request
+to its line, a read after every older write, and reads to a line do not wait
+for each other. A set op closes the set and waits for every older tracker,
+and every later request waits for it. A request that waits holds back every
+younger request of its set, so the set decides in admission order. A tracker
+keeps its place in this order until its response has left.
+
+A miss picks its victim among the ways that are neither pending nor busy, an
+invalid way first, then by 2-bit SRRIP with insertion at 2, promotion to 0 on
+a hit or merge, and aging of the candidates only. It queues the pending tag
+write at T3. A dirty victim takes a victim-buffer entry and is read before any
+write into its way. A miss with no candidate parks and closes the set. A read
+that finds its line pending merges onto that fill. A fill writes the data
+array and rewrites its tag entry valid. A full-line write that misses
+allocates without a fill. A read hit may find a correctable error, in which
+case it writes the word back while it holds the way. A set op cleans and
+invalidates every way of its set.
+
+A read miss does not issue its memory read while a victim-buffer entry for
+its line is waiting for its write response, and a victim-buffer entry does not
+issue its write while an older entry for its line is waiting (see Findings).
+
+Decisions
+~~~~~~~~~
+
+* At one set, one tag op and one data op start per cycle, because both tag
+  banks and both data bank pairs are chosen by the set.
+* Every queued tag write (pending, fill, dirty update, invalidate) goes ahead
+  of lookups at T0, and a tag write holds T1 for one cycle.
+* T3 decides from the tag array as it stands. With the per-set hazard nothing
+  writes the set while its lookup is in T1 to T3.
+* A full-line write miss writes its entry pending at T3 and valid and dirty
+  after its data write.
+* Every parked op closes its set, whether it parked for its ways or for
+  victim-buffer entries, and replays as soon as its decision would no longer
+  park.
+* Trackers export as busy the way of a hit until its data access and tag
+  update are done, and the way of a miss until its fill or write is in the
+  data array and its tag entry is valid.
+* The data arbiter takes the oldest tracker first and, within a tracker, its
+  data write ahead of its victim read. That is the order the victim-read rule
+  has to override. Any data op can also lose its slot to another set for a
+  cycle.
+* Ops to one way are kept in order by making an op wait while an older
+  tracker has an op queued to the same way.
+* A fill answers its requester after its data write and valid tag write. A
+  merged read takes the fill data from the line buffer.
+* Response queues are deep enough never to park an op, and responses leave in
+  any order.
+* A set op holds a tracker and answers no port.
+* Every write inverts its line, so a read of any older value differs from the
+  expected one. Lines and the two data values are symmetric to the checker.
+* Trackers are kept in admission order, oldest first, and move down as older
+  ones retire. The hardware allocates trackers freely, and this ordering only
+  reduces the number of states.
+
+Properties
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - kind
+   * - no set holds a tag twice
+     - invariant
+   * - one tracker per reserved way
+     - invariant
+   * - every pending way has its miss
+     - invariant
+   * - read returns the latest older write (the value of the latest write
+       admitted before it)
+     - assertion at the response
+   * - line at rest holds its latest write (a line with no tracker and no
+       victim entry holds its latest write in the cache, or in memory if it is
+       clean or absent)
+     - invariant
+   * - set decides in admission order
+     - assertion at T3
+   * - merges only onto a read miss of the same line, no queue overflows
+     - assertions
+   * - trackers drain (every tracker not held by a stopped port can retire)
+     - liveness
+
+Left out
+~~~~~~~~
+
+To finish within five minutes a run admits at most six requests, and the
+two-port runs at most four. Scenarios that need more requests are not
+covered. The model has no way masks, capacity limits, occupancy counters,
+retired or lost entries, poison, uncorrectable errors, memory error
+responses, no-allocate writes, partial writes, stashes, second set or bank
+pair, response-queue parking or memory latency values. Ports and the
+per-port tracker limit appear only in the two-port runs.
+
+Findings
+--------
+
+The traces in this section and the next were printed by the checks named with
+them, run with ``RUMUR_SYMMETRY=off`` so that lines keep their names through a
+trace, and shortened to the steps that matter. With two checker threads a run
+can report a different trace of the same fault.
+
+Write-backs of one line can complete out of order
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The architecture orders a read miss and a write-buffer entry behind an older
+victim-buffer entry for the same line, but not a victim-buffer entry behind
+another. Two write-backs of one line can then reach memory in the wrong order
+(check ``pipe_write_back_order``).
+
+#. Write A misses and allocates way 0, so A is dirty with value 1.
+#. Read B misses into way 1. Read C misses and evicts A from way 0, and entry
+   E1 issues the write of value 1.
+#. B's fill returns and the read of B completes.
+#. Write A (value 2) misses and allocates way 1 in place of the clean B.
+#. Read B misses and evicts A from way 1, and entry E2 issues the write of
+   value 2 while E1 still waits for its write response.
+#. Memory completes E2 and then E1, so it holds value 1 for A and no copy of
+   value 2 is left. A later read of A returns value 1.
+
+The specification must state that a victim-buffer entry, like a write-buffer
+entry, does not issue its write while an older entry for the same line is
+waiting for its write response. The model includes this rule. The case
+becomes a top-level test with a memory model that completes writes newest
+first, running the steps above and then reading A.
+
+Miss count depends on fill timing
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Victim choice that excludes pending ways lets the order of fills decide which
+line is replaced. Read A, B, C, B from one port into the two-way partition
+(check ``pipe_fill_timing``).
+
+#. Read A misses into way 0 and read B misses into way 1.
+#. B's fill returns while A's fill is still outstanding.
+#. Read C misses. Way 0 is pending, so way 1 is the only candidate and C
+   replaces B.
+#. The fills of A and C return.
+#. Read B misses.
+
+That is four misses. When A's fill returns before C's lookup, C replaces A
+(both ways are at 2, aging brings both to 3 and the first is way 0) and the
+second read of B hits, which is three misses. A neighbour's traffic can change
+the order of memory returns, so this breaks the isolation target.
+
+With the change that the victim is chosen among all ways in the mask that are
+not retired or lost, and a miss whose chosen way is pending or busy parks until
+that way is free, the same requests take three misses in every fill order
+(check ``pipe_fill_timing_chosen_way``). The main configuration also passes
+with this change (check ``pipe_proposed``). The case becomes a top-level test
+that runs A, B, C, B with the fill of A delayed past the lookup of C and
+expects three misses.
+
+A stopped port blocks other ports at its set
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A request that has finished but whose response cannot leave keeps its place
+in the line and set order. With two ports, a tracker limit of two per port and
+port 0 stopping for good, requests of port 1 can wait indefinitely (check
+``pipe_port_stall``).
+
+#. Port 0 reads A. The read misses, the fill returns and the response leaves.
+#. Port 0 writes A, and port 1 writes A behind it.
+#. Port 0 stops taking responses. Its write completes, but the completion
+   cannot leave, so its tracker stays and port 1's write waits indefinitely.
+   Every later request of port 1 to the set waits behind that write.
+
+A set op waits in the same way (check ``pipe_port_stall_sweep``).
+
+#. Port 0 reads B, which misses.
+#. A set op arrives and waits for the read.
+#. Port 0 stops taking responses. The read's response cannot leave, so the
+   set op never runs and every later request to the set waits behind it.
+
+The per-port tracker limit keeps a stopped port from taking every tracker, but
+not from closing a set. Scrub and maintenance of that set stop as well. With
+the change that a tracker whose response is queued no longer holds the line
+and set order (its data has been read, and it keeps the tracker until the
+response leaves), the requests of the running port and the set ops always
+finish (check ``pipe_port_stall_order_at_queue``), and the main configuration
+still passes (check ``pipe_proposed``). Whether the specification takes this
+change is open. The case becomes a top-level test in which one port stops
+taking responses after a write to a line and another port then writes the
+same line and reads another line of the set.
+
+A well-formed resend can get an error completion
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The retry model meets every property with the rules of the architecture
+(check ``retry``). Its cover points show two outcomes that the specification
+must state. The first is an error completion for a resend whose link had no
+error.
+
+#. Source 0 sends two requests. The first takes a tracker and the second is
+   retried, because port 0 is at its limit.
+#. Source 1 sends a request, which is retried because a grant is pending.
+#. The slice reserves the free tracker for source 1 and sends its grant, and
+   source 1 resends.
+#. The reservation times out before the resend arrives.
+#. The resend finds no reservation and is answered with an error completion.
+
+This happens whenever the time-out is shorter than the time from the grant to
+the resend, which a slow port can stretch without bound. The second outcome is
+a release that finds no reservation.
+
+#. Source 0 sends two requests. The first takes a tracker and the second is
+   retried.
+#. The first completes and frees its tracker, and the slice reserves it for
+   source 0 and sends the grant.
+#. The ingress refuses the resend with good header parity, completes it with
+   an error and sends a release.
+#. The reservation times out before the release arrives.
+#. The release finds no reservation and is dropped.
+
+These two traces were printed by a copy of the model in which the cover point
+was turned into an assertion. Both become directed top-level tests with a
+reservation time-out of a few cycles and the responses of the port held
+back.
+
+The release is not needed by any property of the model. With it removed
+every property still holds, and only the cover point of a release without a
+reservation is not reached (check ``retry_no_release``). The time-out alone
+returns the reservation, and the release only shortens how long the tracker
+stays reserved, which the untimed model does not measure.
+
+Rule checks
+-----------
+
+Each rule below was switched off in turn, and the check found the
+counterexample shown. Each trace is also a directed test for the rule.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - check
+     - rule removed
+     - counterexample
+   * - ``retry_event_grant``
+     - grant on a level condition (a grant is sent only when a tracker is
+       freed)
+     - Each source sends a request and both take trackers. Port 0 stops.
+       Source 0 sends a second request, which is retried. Source 1's tracker
+       is freed while source 0 is at its limit, so no grant is sent. Source
+       1's next two requests are retried because a grant is pending, and no
+       tracker is ever freed again. One tracker stays free and source 1 is
+       never admitted (deadlock).
+   * - ``retry_no_skip``
+     - skip a source at its limit
+     - Source 1's request takes a tracker and port 1 stops. Its second request
+       is retried, and the grant reserves the free tracker for source 1, so
+       port 1 holds two trackers.
+   * - ``retry_no_timeout``
+     - reservation time-out
+     - Port 0 stops while holding a tracker. Source 1's requests are retried,
+       the slice reserves the free tracker for source 1 and the resend is
+       lost to bad header parity. The reservation is never returned and every
+       later request is retried (deadlock).
+   * - ``retry_unordered_queue``
+     - retry ahead of its grant
+     - Source 1's first request takes a tracker and its second is retried.
+       The first completes and its response leaves ahead of the retry. The
+       grant is taken before the retry, and source 1 has no retried request
+       to resend.
+   * - ``pipe_no_hazard``
+     - per-set hazard at T0
+     - Write A, read B and read B start on three consecutive cycles. The
+       first read of B reserves way 1, but its pending write is not performed
+       before the second read reaches T3, which reserves way 0. B is in both
+       ways.
+   * - ``pipe_no_busy``
+     - busy ways excluded from victim choice
+     - Reads of A and B miss into ways 0 and 1. A's fill returns and its tag
+       entry becomes valid while its data write waits. Read C then takes way 0,
+       which A's fill still owns.
+   * - ``pipe_read_before_write_back``
+     - read miss waits for an older victim entry of its line
+     - Write A leaves A dirty. A set op cleans and invalidates the set, and
+       A's victim entry issues its write. Read A misses and memory returns
+       the old A before performing the write-back.
+   * - ``pipe_fill_before_victim_read``
+     - victim read before any write into the reserved way
+     - Writes of A and B leave both ways dirty. Read C misses with A in way 0
+       as its victim. C's fill returns and its data write goes before the
+       victim read, which sends C's data to memory as A.
+   * - ``pipe_open_park``
+     - a parked op closes its set
+     - Write A, read B (pending in way 1), write C (evicts A) and write A
+       (evicts C) fill the victim buffer. Read C must evict the dirty A, so it
+       parks. A younger read of B passes it and merges onto B's fill, and the
+       set decides out of admission order.
+
+Results
+-------
+
+The table gives the result of ``make model`` on the project's build machine
+with two checker threads. The state count of a check that ends in a
+counterexample depends on thread timing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 40 14 12
+
+   * - check
+     - configuration
+     - states
+     - seconds
+   * - ``retry``
+     - architecture
+     - 1,253,832
+     - 52
+   * - ``retry_event_grant``
+     - no level grant
+     - 718
+     - 0
+   * - ``retry_no_skip``
+     - no skip at limit
+     - 102
+     - 0
+   * - ``retry_no_timeout``
+     - no time-out
+     - 1,329
+     - 0
+   * - ``retry_no_release``
+     - no release
+     - 573,192
+     - 13
+   * - ``retry_unordered_queue``
+     - unordered response queue
+     - 538
+     - 0
+   * - ``pipe``
+     - architecture, six requests
+     - 2,576,607
+     - 156
+   * - ``pipe_proposed``
+     - with both proposed changes
+     - 3,091,315
+     - 160
+   * - ``pipe_no_busy``
+     - no busy exclusion
+     - 20,858
+     - 1
+   * - ``pipe_no_hazard``
+     - no per-set hazard
+     - 3,730
+     - 0
+   * - ``pipe_read_before_write_back``
+     - read not held by victim entry
+     - 52,328
+     - 1
+   * - ``pipe_write_back_order``
+     - victim entries not ordered
+     - 601,618
+     - 11
+   * - ``pipe_fill_before_victim_read``
+     - no victim-read rule
+     - 64,820
+     - 1
+   * - ``pipe_open_park``
+     - park leaves the set open
+     - 1,724,186
+     - 31
+   * - ``pipe_fill_timing``
+     - read A, B, C, B
+     - 2,338
+     - 0
+   * - ``pipe_fill_timing_chosen_way``
+     - read A, B, C, B, chosen way
+     - 1,380
+     - 0
+   * - ``pipe_port_stall``
+     - two ports, port 0 stops, no set ops
+     - 911,206
+     - 46
+   * - ``pipe_port_stall_sweep``
+     - two ports, port 0 stops
+     - 1,027,703
+     - 64
+   * - ``pipe_port_stall_order_at_queue``
+     - two ports, port 0 stops, order released at the response queue
+     - 1,358,832
+     - 75
+
+Every check gave its expected result. The whole of ``make model`` took about
+12 minutes.

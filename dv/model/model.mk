@@ -1,0 +1,26 @@
+RUMUR_DIR := dv/model
+RUMUR_BUILD := build/model
+RUMUR_RUN := RUMUR_BUILD=$(RUMUR_BUILD) $(RUMUR_DIR)/run.sh
+RUMUR_PIPE := RUMUR_DEADLOCK=off $(RUMUR_RUN) $(RUMUR_DIR)/pipe.m
+
+.PHONY: model
+model:
+	$(RUMUR_RUN) $(RUMUR_DIR)/retry.m retry pass
+	$(RUMUR_RUN) $(RUMUR_DIR)/retry.m retry_event_grant deadlock LEVEL_GRANT=0
+	$(RUMUR_RUN) $(RUMUR_DIR)/retry.m retry_no_skip "port over its tracker limit" SKIP_AT_LIMIT=0
+	$(RUMUR_RUN) $(RUMUR_DIR)/retry.m retry_no_timeout deadlock RESERVATION_TIMEOUT=0
+	$(RUMUR_RUN) $(RUMUR_DIR)/retry.m retry_no_release 'cover "release without a reservation" not hit' RESEND_RELEASE=0
+	$(RUMUR_RUN) $(RUMUR_DIR)/retry.m retry_unordered_queue "grant with no retried request" ORDERED_QUEUE=0
+	$(RUMUR_PIPE) pipe pass
+	$(RUMUR_PIPE) pipe_proposed pass CHOSEN_WAY_WAIT=1 ORDER_AT_QUEUE=1
+	$(RUMUR_PIPE) pipe_no_busy "one tracker per reserved way" EXCLUDE_BUSY=0
+	$(RUMUR_PIPE) pipe_no_hazard "no set holds a tag twice" SET_HAZARD=0
+	$(RUMUR_PIPE) pipe_read_before_write_back "read returns the latest older write" READ_AFTER_VICTIM=0
+	$(RUMUR_PIPE) pipe_write_back_order "line at rest holds its latest write" WRITE_AFTER_VICTIM=0
+	$(RUMUR_PIPE) pipe_fill_before_victim_read "line at rest holds its latest write" VICTIM_READ_FIRST=0
+	$(RUMUR_PIPE) pipe_open_park "set decides out of admission order" PARK_CLOSES_SET=0
+	$(RUMUR_PIPE) pipe_fill_timing "misses three times" SCRIPTED=1
+	$(RUMUR_PIPE) pipe_fill_timing_chosen_way pass SCRIPTED=1 CHOSEN_WAY_WAIT=1
+	$(RUMUR_PIPE) pipe_port_stall "trackers drain" PORTS=2 PORT_LIMIT=2 PORT_STALL=1 REQUESTS=4 SET_OPERATIONS=0
+	$(RUMUR_PIPE) pipe_port_stall_sweep "trackers drain" PORTS=2 PORT_LIMIT=2 PORT_STALL=1 REQUESTS=4
+	$(RUMUR_PIPE) pipe_port_stall_order_at_queue pass PORTS=2 PORT_LIMIT=2 PORT_STALL=1 REQUESTS=4 ORDER_AT_QUEUE=1

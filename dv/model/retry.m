@@ -1,0 +1,507 @@
+const
+  SOURCES: 2;
+  TRANSACTIONS: 2;
+  TRACKERS: 2;
+  PORT_LIMIT: 1;
+  QUEUE_DEPTH: 4;
+  FIFO_DEPTH: 4;
+
+  -- rules of the architecture, cleared one at a time by the runner to show each is needed
+  LEVEL_GRANT: 1;
+  SKIP_AT_LIMIT: 1;
+  RESERVATION_TIMEOUT: 1;
+  RESEND_RELEASE: 1;
+  ORDERED_QUEUE: 1;
+
+type
+  source_t: 0 .. SOURCES - 1;
+  transaction_t: 0 .. TRANSACTIONS - 1;
+  fifo_index_t: 0 .. FIFO_DEPTH - 1;
+  tracker_t: 0 .. TRACKERS - 1;
+  queue_index_t: 0 .. QUEUE_DEPTH - 1;
+
+  transaction_state_t: enum {
+    request_idle,
+    request_sent,
+    request_retried,
+    request_resent
+  };
+
+  tracker_state_t: enum {
+    tracker_free,
+    tracker_reserved,
+    tracker_busy,
+    tracker_responding
+  };
+
+  message_kind_t: enum {
+    message_retry,
+    message_grant,
+    message_data,
+    message_error
+  };
+
+  resend_outcome_t: enum {
+    resend_forwarded,
+    resend_refused,
+    resend_lost
+  };
+
+  message_t: record
+    kind: message_kind_t;
+    transaction: transaction_t;
+    tracker: tracker_t;
+  end;
+
+  request_kind_t: enum {
+    request_new,
+    request_resend,
+    request_release
+  };
+
+  request_t: record
+    kind: request_kind_t;
+    transaction: transaction_t;
+  end;
+
+  tracker_entry_t: record
+    state: tracker_state_t;
+    source: source_t;
+    transaction: transaction_t;
+  end;
+
+var
+  transaction: array [source_t] of array [transaction_t] of transaction_state_t;
+  request_count: array [source_t] of 0 .. FIFO_DEPTH;
+  request_fifo: array [source_t] of array [fifo_index_t] of request_t;
+  response_count: array [source_t] of 0 .. QUEUE_DEPTH;
+  response_queue: array [source_t] of array [queue_index_t] of message_t;
+  tracker: array [tracker_t] of tracker_entry_t;
+  pending_grants: array [source_t] of 0 .. TRANSACTIONS;
+  port_trackers: array [source_t] of 0 .. TRACKERS;
+  overtaken: array [source_t] of 0 .. SOURCES - 1;
+  grant_pointer: source_t;
+  stopped: array [source_t] of boolean;
+
+-- request path and response queue
+
+procedure push_request(s: source_t; kind: request_kind_t; t: transaction_t);
+begin
+  assert "request fifo overflow" request_count[s] < FIFO_DEPTH;
+  request_fifo[s][request_count[s]].kind := kind;
+  if kind != request_release then
+    request_fifo[s][request_count[s]].transaction := t;
+  end;
+  request_count[s] := request_count[s] + 1;
+end;
+
+procedure push_response(s: source_t; kind: message_kind_t; t: transaction_t; k: tracker_t);
+begin
+  assert "response queue overflow" response_count[s] < QUEUE_DEPTH;
+  response_queue[s][response_count[s]].kind := kind;
+  if kind != message_grant then
+    response_queue[s][response_count[s]].transaction := t;
+  end;
+  if kind = message_data then
+    response_queue[s][response_count[s]].tracker := k;
+  end;
+  response_count[s] := response_count[s] + 1;
+end;
+
+procedure pop_response(s: source_t; position: queue_index_t);
+begin
+  for i: queue_index_t do
+    if i >= position & i + 1 < response_count[s] then
+      response_queue[s][i] := response_queue[s][i + 1];
+    end;
+  end;
+  response_count[s] := response_count[s] - 1;
+  undefine response_queue[s][response_count[s]];
+end;
+
+function deliverable(s: source_t; position: queue_index_t): boolean;
+begin
+  return position < response_count[s] & (position = 0 | ORDERED_QUEUE = 0);
+end;
+
+-- trackers and grants
+
+function free_tracker_exists(): boolean;
+begin
+  return exists k: tracker_t do tracker[k].state = tracker_free end;
+end;
+
+function eligible(s: source_t): boolean;
+begin
+  return pending_grants[s] > 0
+       & (port_trackers[s] < PORT_LIMIT | SKIP_AT_LIMIT = 0);
+end;
+
+function grant_ready(): boolean;
+begin
+  return free_tracker_exists() & exists s: source_t do eligible(s) end;
+end;
+
+procedure send_grant();
+var
+  chosen: source_t;
+  found: boolean;
+  candidate: source_t;
+  slot: tracker_t;
+begin
+  found := false;
+  for step: 0 .. SOURCES - 1 do
+    candidate := (grant_pointer + step) % SOURCES;
+    if !found & eligible(candidate) then
+      chosen := candidate;
+      found := true;
+    end;
+  end;
+  assert "grant without an eligible source" found;
+
+  for s: source_t do
+    if s != chosen & eligible(s) then
+      assert "round-robin overtaken twice" overtaken[s] < SOURCES - 1;
+      overtaken[s] := overtaken[s] + 1;
+    end;
+  end;
+  overtaken[chosen] := 0;
+
+  found := false;
+  for k: tracker_t do
+    if !found & tracker[k].state = tracker_free then
+      slot := k;
+      found := true;
+    end;
+  end;
+  tracker[slot].state := tracker_reserved;
+  tracker[slot].source := chosen;
+  port_trackers[chosen] := port_trackers[chosen] + 1;
+  assert "port over its tracker limit" port_trackers[chosen] <= PORT_LIMIT;
+  pending_grants[chosen] := pending_grants[chosen] - 1;
+  push_response(chosen, message_grant, 0, 0);
+  grant_pointer := (chosen + 1) % SOURCES;
+end;
+
+procedure free_tracker(k: tracker_t);
+begin
+  assert "port tracker count underflow" port_trackers[tracker[k].source] > 0;
+  port_trackers[tracker[k].source] := port_trackers[tracker[k].source] - 1;
+  undefine tracker[k];
+  tracker[k].state := tracker_free;
+
+  -- event-driven grant, only when the level rule is switched off
+  if LEVEL_GRANT = 0 & grant_ready() then
+    send_grant();
+  end;
+end;
+
+function reservation_of(s: source_t): 0 .. TRACKERS;
+var
+  result: 0 .. TRACKERS;
+begin
+  result := TRACKERS;
+  for k: tracker_t do
+    if tracker[k].state = tracker_reserved & tracker[k].source = s then
+      result := k;
+    end;
+  end;
+  return result;
+end;
+
+-- reset
+
+startstate
+begin
+  for s: source_t do
+    for t: transaction_t do
+      transaction[s][t] := request_idle;
+    end;
+    for i: fifo_index_t do
+      undefine request_fifo[s][i];
+    end;
+    for i: queue_index_t do
+      undefine response_queue[s][i];
+    end;
+    request_count[s] := 0;
+    response_count[s] := 0;
+    pending_grants[s] := 0;
+    port_trackers[s] := 0;
+    overtaken[s] := 0;
+    stopped[s] := false;
+  end;
+  for k: tracker_t do
+    undefine tracker[k];
+    tracker[k].state := tracker_free;
+  end;
+  grant_pointer := 0;
+end;
+
+ruleset s: source_t do
+
+  -- source side
+
+  ruleset t: transaction_t do
+    rule "source sends request"
+      transaction[s][t] = request_idle
+    ==>
+    begin
+      transaction[s][t] := request_sent;
+      push_request(s, request_new, t);
+    end;
+  end;
+
+  ruleset position: queue_index_t do
+    rule "port takes response"
+      !stopped[s]
+      & deliverable(s, position)
+      & response_queue[s][position].kind != message_grant
+    ==>
+    var
+      message: message_t;
+    begin
+      message := response_queue[s][position];
+      pop_response(s, position);
+
+      switch message.kind
+      case message_retry:
+        assert "retry for a request not waiting"
+          transaction[s][message.transaction] = request_sent;
+        transaction[s][message.transaction] := request_retried;
+
+      case message_data:
+        assert "data for a request not waiting"
+          transaction[s][message.transaction] = request_sent
+          | transaction[s][message.transaction] = request_resent;
+        transaction[s][message.transaction] := request_idle;
+        assert "data from a tracker not responding"
+          tracker[message.tracker].state = tracker_responding
+          & tracker[message.tracker].source = s
+          & tracker[message.tracker].transaction = message.transaction;
+        free_tracker(message.tracker);
+
+      case message_error:
+        assert "error completion for a request not resent"
+          transaction[s][message.transaction] = request_resent;
+        transaction[s][message.transaction] := request_idle;
+      end;
+    end;
+
+    ruleset outcome: resend_outcome_t do
+      rule "port takes grant"
+        !stopped[s]
+        & deliverable(s, position)
+        & response_queue[s][position].kind = message_grant
+      ==>
+      var
+        found: boolean;
+        chosen: transaction_t;
+      begin
+        pop_response(s, position);
+
+        found := false;
+        for t: transaction_t do
+          if !found & transaction[s][t] = request_retried then
+            chosen := t;
+            found := true;
+          end;
+        end;
+        assert "grant with no retried request" found;
+
+        switch outcome
+        case resend_forwarded:
+          transaction[s][chosen] := request_resent;
+          push_request(s, request_resend, chosen);
+        case resend_refused:
+          -- the ingress completes it with an error and releases the reservation
+          transaction[s][chosen] := request_idle;
+          if RESEND_RELEASE = 1 then
+            push_request(s, request_release, 0);
+          end;
+        case resend_lost:
+          -- bad header parity, so nothing reaches the slice
+          transaction[s][chosen] := request_idle;
+        end;
+      end;
+    end;
+  end;
+
+  rule "port stops taking responses"
+    forall p: source_t do !stopped[p] end
+  ==>
+  begin
+    stopped[s] := true;
+  end;
+
+  -- slice side
+
+  rule "slice takes request"
+    request_count[s] > 0
+  ==>
+  var
+    request: request_t;
+    slot: 0 .. TRACKERS;
+  begin
+    request := request_fifo[s][0];
+    for i: fifo_index_t do
+      if i + 1 < request_count[s] then
+        request_fifo[s][i] := request_fifo[s][i + 1];
+      end;
+    end;
+    request_count[s] := request_count[s] - 1;
+    undefine request_fifo[s][request_count[s]];
+
+    switch request.kind
+    case request_new:
+      slot := TRACKERS;
+      for k: tracker_t do
+        if tracker[k].state = tracker_free then
+          slot := k;
+        end;
+      end;
+      if slot < TRACKERS
+         & port_trackers[s] < PORT_LIMIT
+         & forall p: source_t do pending_grants[p] = 0 end then
+        tracker[slot].state := tracker_busy;
+        tracker[slot].source := s;
+        tracker[slot].transaction := request.transaction;
+        port_trackers[s] := port_trackers[s] + 1;
+      else
+        assert "pending grant counter overflow" pending_grants[s] < TRANSACTIONS;
+        pending_grants[s] := pending_grants[s] + 1;
+        push_response(s, message_retry, request.transaction, 0);
+      end;
+
+    case request_resend:
+      slot := reservation_of(s);
+      if slot < TRACKERS then
+        tracker[slot].state := tracker_busy;
+        tracker[slot].transaction := request.transaction;
+      else
+        cover "resend without a reservation" true;
+        push_response(s, message_error, request.transaction, 0);
+      end;
+
+    case request_release:
+      slot := reservation_of(s);
+      if slot < TRACKERS then
+        free_tracker(slot);
+      else
+        -- the time-out got there first
+        cover "release without a reservation" true;
+      end;
+    end;
+  end;
+end;
+
+ruleset k: tracker_t do
+  rule "tracker completes"
+    tracker[k].state = tracker_busy
+  ==>
+  begin
+    tracker[k].state := tracker_responding;
+    push_response(tracker[k].source, message_data, tracker[k].transaction, k);
+  end;
+
+  rule "reservation times out"
+    RESERVATION_TIMEOUT = 1 & tracker[k].state = tracker_reserved
+  ==>
+  begin
+    free_tracker(k);
+  end;
+end;
+
+rule "slice sends grant"
+  LEVEL_GRANT = 1 & grant_ready()
+==>
+begin
+  send_grant();
+end;
+
+-- bookkeeping
+
+function held_by(s: source_t; reserved_only: boolean): 0 .. TRACKERS;
+var
+  count: 0 .. TRACKERS;
+begin
+  count := 0;
+  for k: tracker_t do
+    if tracker[k].state != tracker_free
+       & tracker[k].source = s
+       & (!reserved_only | tracker[k].state = tracker_reserved) then
+      count := count + 1;
+    end;
+  end;
+  return count;
+end;
+
+function queued(s: source_t; kind: message_kind_t): 0 .. QUEUE_DEPTH;
+var
+  count: 0 .. QUEUE_DEPTH;
+begin
+  count := 0;
+  for i: queue_index_t do
+    if i < response_count[s] then
+      if response_queue[s][i].kind = kind then
+        count := count + 1;
+      end;
+    end;
+  end;
+  return count;
+end;
+
+function retried(s: source_t): 0 .. TRANSACTIONS;
+var
+  count: 0 .. TRANSACTIONS;
+begin
+  count := 0;
+  for t: transaction_t do
+    if transaction[s][t] = request_retried then
+      count := count + 1;
+    end;
+  end;
+  return count;
+end;
+
+invariant "port tracker count matches trackers"
+  forall s: source_t do port_trackers[s] = held_by(s, false) end;
+
+invariant "one tracker per reservation"
+  forall s: source_t do held_by(s, true) <= 1 end;
+
+invariant "one tracker per request"
+  forall k: tracker_t do
+    forall j: tracker_t do
+      k = j
+      | tracker[k].state = tracker_free
+      | tracker[k].state = tracker_reserved
+      | tracker[j].state = tracker_free
+      | tracker[j].state = tracker_reserved
+      | tracker[k].source != tracker[j].source
+      | tracker[k].transaction != tracker[j].transaction
+    end
+  end;
+
+invariant "every grant has a retried request"
+  forall s: source_t do
+    pending_grants[s] + queued(s, message_grant)
+      = queued(s, message_retry) + retried(s)
+  end;
+
+-- progress
+
+liveness "trackers drain"
+  forall k: tracker_t do
+    tracker[k].state = tracker_free | stopped[tracker[k].source]
+  end;
+
+liveness "requests complete"
+  forall s: source_t do
+    stopped[s] | forall t: transaction_t do transaction[s][t] = request_idle end
+  end;
+
+cover "grant skips a port at its limit"
+  exists s: source_t do
+    pending_grants[s] > 0 & port_trackers[s] = PORT_LIMIT
+  end
+  & exists k: tracker_t do tracker[k].state = tracker_free end;
