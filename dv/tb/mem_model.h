@@ -1,0 +1,107 @@
+#pragma once
+
+#include "env.h"
+
+namespace tb {
+
+// the AXI4 subordinate behind every slice manager port
+class MemModel {
+ public:
+  explicit MemModel(Env& env);
+  void reset();
+  void drive();
+  void sample();
+  void process();
+  bool busy() const;
+
+  int latency = 58;
+  bool reorder = false;
+  double err_read = 0;
+  double err_write = 0;
+  double poison_rate = 0;
+  double bp = 0;
+
+  uint64_t reads_by_part[kParts] = {};
+  uint64_t reads = 0;
+  uint64_t writes = 0;
+  uint64_t read_bytes = 0;
+  uint64_t read_errors = 0;
+  uint64_t write_errors = 0;
+  uint64_t poisoned = 0;
+  uint64_t poison_writes = 0;
+  std::unordered_map<uint64_t, int> reads_of_line;
+  std::unordered_map<uint64_t, int> writes_of_line;
+
+ private:
+  struct ReadJob {
+    int id = 0;
+    uint64_t line = 0;
+    LineData data{};
+    bool poison = false;
+    int resp[2] = {0, 0};
+    uint64_t ready = 0;
+    int beat = 0;
+  };
+  struct WriteJob {
+    int id = 0;
+    uint64_t line = 0;
+    int part = 0;
+    int beats = 0;
+    LineData data{};
+    uint64_t mask = 0;
+    bool user[2] = {false, false};
+  };
+  struct WriteBeat {
+    uint8_t data[32];
+    uint32_t strobe = 0;
+    bool last = false;
+    bool user = false;
+  };
+  struct BJob {
+    int id = 0;
+    int resp = 0;
+    uint64_t ready = 0;
+    uint64_t line = 0;
+  };
+  struct SliceState {
+    bool ar_ready = false;
+    bool aw_ready = false;
+    bool w_ready = false;
+    std::vector<ReadJob> reads;
+    int r_job = -1;
+    std::deque<WriteJob> aws;
+    std::deque<WriteBeat> beats;
+    std::vector<BJob> bs;
+    int b_job = -1;
+    uint64_t read_ids = 0;
+    uint64_t write_ids = 0;
+    std::unordered_map<uint64_t, int> write_lines;
+    bool ar_fire = false;
+    bool aw_fire = false;
+    bool w_fire = false;
+    bool r_fire = false;
+    bool b_fire = false;
+    int ar_id = 0;
+    uint64_t ar_addr = 0;
+    int ar_user = 0;
+    int aw_id = 0;
+    uint64_t aw_addr = 0;
+    int aw_user = 0;
+    WriteBeat w_beat;
+  };
+
+  void accept_ar(int slice);
+  void accept_aw(int slice);
+  void accept_w(int slice);
+  void accept_beat(int slice, const WriteBeat& beat);
+  void finish_write(int slice, WriteJob& job);
+  void pick_r(int slice);
+  void pick_b(int slice);
+
+  Env& env_;
+  Rng rng_;
+  SliceState s_[kSlices];
+  int write_failures_[kSlices] = {};
+};
+
+}  // namespace tb

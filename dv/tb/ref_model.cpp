@@ -1,0 +1,478 @@
+#include "ref_model.h"
+
+namespace tb {
+
+namespace {
+constexpr size_t kMemHistory = 16;
+constexpr uint64_t kNoticeWindow = 200000;
+
+bool same_value(const Version& a, const Version& b) {
+  if (a.mask != b.mask || a.pdef != b.pdef || a.mem != b.mem) return false;
+  if (a.pdef && a.poison != b.poison) return false;
+  for (int i = 0; i < kLineBytes; i++) {
+    if (((a.mask >> i) & 1) && a.data[i] != b.data[i]) return false;
+  }
+  return true;
+}
+}  // namespace
+
+MemVersion MemImage::current(uint64_t line) const {
+  auto it = lines_.find(line);
+  if (it == lines_.end() || it->second.empty()) {
+    MemVersion initial;
+    initial.data = initial_line(line);
+    return initial;
+  }
+  return it->second.back();
+}
+
+void MemImage::write(uint64_t line, const uint8_t* data, uint64_t mask, bool poison) {
+  MemVersion next = current(line);
+  next.time = g_now;
+  for (int i = 0; i < kLineBytes; i++) {
+    if ((mask >> i) & 1) next.data[i] = data[i];
+  }
+  if (poison) {
+    next.poison = true;
+  } else if (mask == kAllBytes) {
+    next.poison = false;
+  }
+  auto& history = lines_[line];
+  if (history.empty()) {
+    MemVersion initial;
+    initial.data = initial_line(line);
+    history.push_back(initial);
+  }
+  history.push_back(next);
+  if (history.size() > kMemHistory) history.erase(history.begin());
+}
+
+void MemImage::set_poison(uint64_t line) {
+  MemVersion next = current(line);
+  next.poison = true;
+  next.time = g_now;
+  auto& history = lines_[line];
+  if (history.empty()) {
+    MemVersion initial;
+    initial.data = initial_line(line);
+    history.push_back(initial);
+  }
+  history.push_back(next);
+  if (history.size() > kMemHistory) history.erase(history.begin());
+}
+
+void MemImage::versions_between(uint64_t line, uint64_t t_from, uint64_t t_to,
+                                std::vector<MemVersion>& out) const {
+  auto it = lines_.find(line);
+  if (it == lines_.end() || it->second.empty()) {
+    out.push_back(current(line));
+    return;
+  }
+  const auto& history = it->second;
+  for (size_t i = 0; i < history.size(); i++) {
+    const bool started = history[i].time <= t_to;
+    const bool alive = i + 1 == history.size() || history[i + 1].time >= t_from;
+    if (started && alive) out.push_back(history[i]);
+  }
+}
+
+void MemImage::log_error(uint64_t line, bool write, int resp) {
+  MemError error;
+  error.time = g_now;
+  error.write = write;
+  error.resp = resp;
+  errors_[line].push_back(error);
+}
+
+int MemImage::error_between(uint64_t line, uint64_t t_from, uint64_t t_to, bool* write_error) const {
+  auto it = errors_.find(line);
+  int worst = 0;
+  if (write_error) *write_error = false;
+  if (it == errors_.end()) return 0;
+  for (const MemError& error : it->second) {
+    if (error.time < t_from || error.time > t_to) continue;
+    worst = std::max(worst, error.resp);
+    if (write_error && error.write) *write_error = true;
+  }
+  return worst;
+}
+
+bool MemImage::write_failed_since(uint64_t line, uint64_t t_from) const {
+  auto it = errors_.find(line);
+  if (it == errors_.end()) return false;
+  for (const MemError& error : it->second) {
+    if (error.write && error.time >= t_from) return true;
+  }
+  return false;
+}
+
+RefModel::LineState& RefModel::state(uint64_t line) {
+  auto it = lines_.find(line);
+  if (it != lines_.end()) return it->second;
+  LineState& fresh = lines_[line];
+  MemVersion memory = mem_.current(line);
+  Version base;
+  base.data = memory.data;
+  base.mask = kAllBytes;
+  base.pdef = true;
+  base.poison = memory.poison;
+  fresh.settled.push_back(base);
+  fresh.ever_poison = memory.poison;
+  return fresh;
+}
+
+// add a completed write to the set of values a later read may return
+void RefModel::fold(std::vector<Version>& settled, const Version& value, bool optional) {
+  Version added = value;
+  if (!optional) {
+    for (const Version& other : settled) {
+      const bool follows = added.cls >= 0 && other.cls == added.cls && other.seq > added.seq;
+      if (!follows) continue;
+      added.mask &= ~other.mask;
+      if (other.pdef) added.pdef = false;
+    }
+    for (Version& other : settled) {
+      const bool precedes = other.t_done < added.t_issue ||
+                            (added.cls >= 0 && other.cls == added.cls && other.seq < added.seq);
+      if (!precedes) continue;
+      other.mask &= ~added.mask;
+      if (added.pdef) other.pdef = false;
+    }
+  }
+  settled.erase(std::remove_if(settled.begin(), settled.end(),
+                               [](const Version& v) { return v.mask == 0 && !v.pdef; }),
+                settled.end());
+  if (added.mask == 0 && !added.pdef) return;
+  for (Version& other : settled) {
+    if (!same_value(other, added)) continue;
+    other.t_done = std::max(other.t_done, added.t_done);
+    other.t_issue = std::min(other.t_issue, added.t_issue);
+    if (other.cls != added.cls) other.cls = -1;
+    other.seq = std::max(other.seq, added.seq);
+    return;
+  }
+  settled.push_back(added);
+}
+
+uint64_t RefModel::read_begin(uint64_t line, int cls, uint64_t seq) {
+  LineState& ls = state(line);
+  ReadRec rec;
+  rec.line = line;
+  rec.t_issue = g_now;
+  rec.cls = cls;
+  rec.seq = seq;
+  rec.snapshot = ls.settled;
+
+  // older writes of the same ordered stream still in flight come first, unless they are retried later
+  if (cls >= 0) {
+    for (uint64_t write_id : ls.writes) {
+      const WriteRec& write = writes_.at(write_id);
+      if (write.done || write.transient || write.value.cls != cls || write.value.seq >= seq) continue;
+      rec.prior.push_back(write_id);
+    }
+  }
+  ls.read_issues.insert(g_now);
+  const uint64_t id = next_id_++;
+  reads_[id] = std::move(rec);
+  return id;
+}
+
+ReadCheck RefModel::read_end(uint64_t id, const uint8_t* data, uint64_t need, bool poison,
+                             std::string& why) {
+  auto found = reads_.find(id);
+  if (found == reads_.end()) {
+    why = "read not known to the model";
+    return ReadCheck::BadData;
+  }
+  ReadRec rec = std::move(found->second);
+  reads_.erase(found);
+  LineState& ls = state(rec.line);
+  auto issue = ls.read_issues.find(rec.t_issue);
+  if (issue != ls.read_issues.end()) ls.read_issues.erase(issue);
+  checked_reads_++;
+
+  std::vector<Version> candidates = rec.snapshot;
+  for (uint64_t write_id : rec.prior) {
+    auto prior = writes_.find(write_id);
+    if (prior == writes_.end()) continue;
+    Version virtual_done = prior->second.value;
+    virtual_done.t_done = rec.t_issue;
+    fold(candidates, virtual_done, false);
+  }
+  for (uint64_t write_id : ls.writes) {
+    const WriteRec& write = writes_.at(write_id);
+    if (write.value.t_issue >= g_now) continue;
+    if (write.done && write.value.t_done < rec.t_issue) continue;
+    if (rec.cls >= 0 && write.value.cls == rec.cls && write.value.seq > rec.seq) continue;
+    candidates.push_back(write.value);
+  }
+  std::vector<Version> expanded;
+  for (const Version& candidate : candidates) {
+    if (!candidate.mem) {
+      expanded.push_back(candidate);
+      continue;
+    }
+    std::vector<MemVersion> memory;
+    mem_.versions_between(rec.line, candidate.t_issue, g_now, memory);
+    for (const MemVersion& version : memory) {
+      Version concrete;
+      concrete.data = version.data;
+      concrete.mask = kAllBytes;
+      concrete.pdef = true;
+      concrete.poison = version.poison;
+      expanded.push_back(concrete);
+    }
+  }
+
+  ReadCheck result = ReadCheck::Ok;
+  if (poison) {
+    bool allowed = false;
+    for (const Version& candidate : expanded) allowed |= candidate.pdef && candidate.poison;
+    if (!allowed && !poison_possible(rec.line, g_now)) {
+      why = "poison returned where the model allows only good data";
+      result = ReadCheck::BadPoison;
+    }
+  } else {
+    bool clean = false;
+    for (const Version& candidate : expanded) clean |= candidate.pdef && !candidate.poison;
+    if (!clean) {
+      why = "good data returned where the model requires poison";
+      result = ReadCheck::MissingPoison;
+    }
+    for (int i = 0; i < kLineBytes && result == ReadCheck::Ok; i++) {
+      if (!((need >> i) & 1)) continue;
+      bool match = false;
+      std::string options;
+      for (const Version& candidate : expanded) {
+        if (!((candidate.mask >> i) & 1)) continue;
+        match |= candidate.data[i] == data[i];
+        if (options.size() < 40) options += strf(" %02x", candidate.data[i]);
+      }
+      if (!match) {
+        why = strf("byte %d is %02x, model allows%s", i, data[i], options.c_str());
+        result = ReadCheck::BadData;
+      }
+    }
+    if (result == ReadCheck::BadData && !expanded.empty()) {
+      why += "\n    got      " + hex_line(data, need);
+      for (size_t c = 0; c < expanded.size() && c < 4; c++) {
+        why += "\n    expected " + hex_line(expanded[c].data.data(), expanded[c].mask & need);
+      }
+    }
+  }
+  prune(rec.line);
+  return result;
+}
+
+void RefModel::read_drop(uint64_t id) {
+  auto found = reads_.find(id);
+  if (found == reads_.end()) return;
+  const uint64_t line = found->second.line;
+  auto& issues = state(line).read_issues;
+  auto issue = issues.find(found->second.t_issue);
+  if (issue != issues.end()) issues.erase(issue);
+  reads_.erase(found);
+  prune(line);
+}
+
+uint64_t RefModel::write_begin(uint64_t line, const WriteInfo& info) {
+  LineState& ls = state(line);
+  WriteRec rec;
+  rec.line = line;
+  if (info.data) std::memcpy(rec.value.data.data(), info.data, kLineBytes);
+  rec.value.mask = info.mask;
+  rec.value.poison = info.poison;
+  rec.value.pdef = info.poison || info.mask == kAllBytes;
+  rec.value.mem = info.mem_value;
+  if (info.mem_value) {
+    rec.value.mask = kAllBytes;
+    rec.value.pdef = true;
+    rec.value.poison = false;
+  }
+  rec.value.t_issue = g_now;
+  rec.value.cls = info.cls;
+  rec.value.seq = info.seq;
+  rec.stash = info.stash;
+  rec.tgt = info.tgt;
+  rec.part = info.part;
+  if (info.poison) ls.ever_poison = true;
+  const uint64_t id = next_id_++;
+  writes_[id] = rec;
+  ls.writes.push_back(id);
+  return id;
+}
+
+void RefModel::complete(WriteRec& rec, bool optional) {
+  rec.done = true;
+  rec.folded = true;
+  rec.value.t_done = g_now;
+  fold(state(rec.line).settled, rec.value, optional);
+}
+
+void RefModel::write_end(uint64_t id, bool uncertain) {
+  auto found = writes_.find(id);
+  if (found == writes_.end()) return;
+  WriteRec& rec = found->second;
+  const uint64_t line = rec.line;
+  if (!rec.folded) {
+    complete(rec, uncertain);
+  } else {
+    rec.done = true;
+  }
+  if (rec.stash && !rec.notified) {
+    pending_notices_.push_back({line, rec.tgt, rec.part, g_now});
+  }
+  prune(line);
+}
+
+void RefModel::write_fail(uint64_t id) { write_drop(id); }
+
+void RefModel::write_drop(uint64_t id) {
+  auto found = writes_.find(id);
+  if (found == writes_.end()) return;
+  const uint64_t line = found->second.line;
+  auto& ids = state(line).writes;
+  ids.erase(std::remove(ids.begin(), ids.end(), id), ids.end());
+  writes_.erase(found);
+  prune(line);
+}
+
+bool RefModel::write_notified(uint64_t id) const {
+  auto found = writes_.find(id);
+  return found != writes_.end() && found->second.notified;
+}
+
+// a notice completes its stash, so a read sent after it must see the data
+bool RefModel::stash_notice(uint64_t line, int tgt, int part) {
+  auto ls = lines_.find(line);
+  if (ls != lines_.end()) {
+    for (uint64_t write_id : ls->second.writes) {
+      WriteRec& rec = writes_.at(write_id);
+      if (!rec.stash || rec.notified || rec.done || rec.tgt != tgt || rec.part != part) continue;
+      rec.notified = true;
+      complete(rec, false);
+      rec.done = false;
+      rec.value.t_done = g_now;
+      return true;
+    }
+  }
+  for (auto it = pending_notices_.begin(); it != pending_notices_.end(); ++it) {
+    if (it->line == line && it->tgt == tgt && it->part == part) {
+      pending_notices_.erase(it);
+      return true;
+    }
+  }
+  return false;
+}
+
+void RefModel::maybe_poison(uint64_t line) {
+  LineState& ls = state(line);
+  WriteRec rec;
+  rec.line = line;
+  rec.value.pdef = true;
+  rec.value.poison = true;
+  rec.value.t_issue = g_now;
+  rec.value.t_done = g_now;
+  rec.done = true;
+  rec.folded = true;
+  ls.ever_poison = true;
+  fold(ls.settled, rec.value, true);
+  const uint64_t id = next_id_++;
+  writes_[id] = rec;
+  ls.writes.push_back(id);
+  prune(line);
+}
+
+void RefModel::fill_error(uint64_t line, uint64_t window) {
+  LineState& ls = state(line);
+  WriteRec rec;
+  rec.line = line;
+  rec.value.pdef = true;
+  rec.value.poison = true;
+  rec.value.t_issue = g_now;
+  rec.value.t_done = g_now + window;
+  rec.done = true;
+  rec.folded = true;
+  rec.transient = true;
+  const uint64_t id = next_id_++;
+  writes_[id] = rec;
+  ls.writes.push_back(id);
+}
+
+void RefModel::maybe_memory(uint64_t line, uint64_t t_from) {
+  Version memory;
+  memory.mem = true;
+  memory.mask = kAllBytes;
+  memory.pdef = true;
+  memory.t_issue = t_from;
+  memory.t_done = g_now;
+  fold(state(line).settled, memory, true);
+}
+
+bool RefModel::poison_possible(uint64_t line, uint64_t t_to) {
+  const int slice = slice_of(line);
+  if (overflow_[slice]) return true;
+  if (Faults::get().tag_lost(slice, set_of(line), t_to)) return true;
+  if (Faults::get().bind_poison(slice, line, t_to)) {
+    maybe_poison(line);
+    return true;
+  }
+  return false;
+}
+
+bool RefModel::poison_seen(uint64_t line) {
+  auto it = lines_.find(line);
+  return it != lines_.end() && it->second.ever_poison;
+}
+
+bool RefModel::degraded(uint64_t line) const { return mem_.write_failed_since(line, t_reset_); }
+
+void RefModel::prune(uint64_t line) {
+  LineState& ls = state(line);
+  const uint64_t oldest = ls.read_issues.empty() ? ~0ull : *ls.read_issues.begin();
+  auto& ids = ls.writes;
+  ids.erase(std::remove_if(ids.begin(), ids.end(),
+                           [&](uint64_t write_id) {
+                             auto found = writes_.find(write_id);
+                             if (found == writes_.end()) return true;
+                             const WriteRec& rec = found->second;
+                             if (!rec.done || rec.value.t_done >= oldest || rec.value.t_done >= g_now) return false;
+                             if (rec.stash && !rec.notified && !rec.folded) return false;
+                             writes_.erase(found);
+                             return true;
+                           }),
+            ids.end());
+  while (!pending_notices_.empty() && pending_notices_.front().time + kNoticeWindow < g_now) {
+    pending_notices_.pop_front();
+  }
+}
+
+void RefModel::reset() {
+  lines_.clear();
+  writes_.clear();
+  reads_.clear();
+  pending_notices_.clear();
+  t_reset_ = g_now;
+  for (bool& flag : overflow_) flag = false;
+}
+
+size_t RefModel::writes_open() const {
+  size_t open = 0;
+  for (const auto& entry : writes_) open += !entry.second.done;
+  return open;
+}
+
+bool RefModel::settled_value(uint64_t line, LineData& data, bool& poison) {
+  LineState& ls = state(line);
+  if (ls.settled.size() != 1) return false;
+  data = ls.settled[0].data;
+  poison = ls.settled[0].poison;
+  return !ls.settled[0].mem;
+}
+
+void RefModel::touched(std::vector<uint64_t>& out) const {
+  for (const auto& entry : lines_) out.push_back(entry.first);
+  std::sort(out.begin(), out.end());
+}
+
+}  // namespace tb

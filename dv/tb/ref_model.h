@@ -1,0 +1,148 @@
+#pragma once
+
+#include "fault_hooks.h"
+#include "tb_common.h"
+
+namespace tb {
+
+// memory contents behind the cache, with a short history per line
+struct MemVersion {
+  uint64_t time = 0;
+  LineData data{};
+  bool poison = false;
+};
+
+struct MemError {
+  uint64_t time = 0;
+  bool write = false;
+  int resp = 0;
+};
+
+class MemImage {
+ public:
+  MemVersion current(uint64_t line) const;
+  void write(uint64_t line, const uint8_t* data, uint64_t mask, bool poison);
+  void set_poison(uint64_t line);
+  void versions_between(uint64_t line, uint64_t t_from, uint64_t t_to,
+                        std::vector<MemVersion>& out) const;
+  void log_error(uint64_t line, bool write, int resp);
+  // worst memory status seen for the line in the window, 0 if none
+  int error_between(uint64_t line, uint64_t t_from, uint64_t t_to, bool* write_error = nullptr) const;
+  bool write_failed_since(uint64_t line, uint64_t t_from) const;
+
+ private:
+  std::unordered_map<uint64_t, std::vector<MemVersion>> lines_;
+  std::unordered_map<uint64_t, std::vector<MemError>> errors_;
+};
+
+// one line value, or part of one, that a read may return
+struct Version {
+  LineData data{};
+  uint64_t mask = 0;
+  bool pdef = false;
+  bool poison = false;
+  bool mem = false;
+  uint64_t t_issue = 0;
+  uint64_t t_done = 0;
+  int cls = -1;
+  uint64_t seq = 0;
+};
+
+struct WriteInfo {
+  uint64_t mask = kAllBytes;
+  const uint8_t* data = nullptr;
+  bool poison = false;
+  bool mem_value = false;
+  bool stash = false;
+  int tgt = 0;
+  int part = 0;
+  int cls = -1;
+  uint64_t seq = 0;
+};
+
+enum class ReadCheck { Ok, BadData, BadPoison, MissingPoison };
+
+class RefModel {
+ public:
+  explicit RefModel(MemImage& mem) : mem_(mem) {}
+
+  uint64_t read_begin(uint64_t line, int cls, uint64_t seq);
+  ReadCheck read_end(uint64_t id, const uint8_t* data, uint64_t need, bool poison, std::string& why);
+  void read_drop(uint64_t id);
+
+  uint64_t write_begin(uint64_t line, const WriteInfo& info);
+  // a failed write may or may not have taken effect
+  void write_end(uint64_t id, bool uncertain);
+  void write_fail(uint64_t id);
+  void write_drop(uint64_t id);
+  bool write_notified(uint64_t id) const;
+
+  bool stash_notice(uint64_t line, int tgt, int part);
+  void maybe_poison(uint64_t line);
+  void fill_error(uint64_t line, uint64_t window);
+  void slice_overflow(int slice) { overflow_[slice] = true; }
+  void maybe_memory(uint64_t line, uint64_t t_from);
+  bool poison_possible(uint64_t line, uint64_t t_to);
+  bool poison_seen(uint64_t line);
+  bool degraded(uint64_t line) const;
+
+  void reset();
+  size_t reads_open() const { return reads_.size(); }
+  size_t writes_open() const;
+  uint64_t checked_reads() const { return checked_reads_; }
+  // expected value when the line has exactly one candidate, for directed tests
+  bool settled_value(uint64_t line, LineData& data, bool& poison);
+  void touched(std::vector<uint64_t>& out) const;
+
+ private:
+  struct WriteRec {
+    uint64_t line = 0;
+    Version value;
+    bool done = false;
+    bool folded = false;
+    bool transient = false;
+    bool stash = false;
+    bool notified = false;
+    int tgt = 0;
+    int part = 0;
+  };
+  struct ReadRec {
+    uint64_t line = 0;
+    uint64_t t_issue = 0;
+    int cls = -1;
+    uint64_t seq = 0;
+    std::vector<Version> snapshot;
+    std::vector<uint64_t> prior;
+  };
+  struct LineState {
+    std::vector<Version> settled;
+    std::vector<uint64_t> writes;
+    std::multiset<uint64_t> read_issues;
+    bool ever_poison = false;
+    bool write_failed = false;
+  };
+
+  LineState& state(uint64_t line);
+  static void fold(std::vector<Version>& settled, const Version& value, bool optional);
+  void complete(WriteRec& rec, bool optional);
+  void prune(uint64_t line);
+
+  struct PendingNotice {
+    uint64_t line;
+    int tgt;
+    int part;
+    uint64_t time;
+  };
+
+  MemImage& mem_;
+  std::unordered_map<uint64_t, LineState> lines_;
+  std::deque<PendingNotice> pending_notices_;
+  uint64_t t_reset_ = 0;
+  bool overflow_[kSlices] = {};
+  std::unordered_map<uint64_t, WriteRec> writes_;
+  std::unordered_map<uint64_t, ReadRec> reads_;
+  uint64_t next_id_ = 1;
+  uint64_t checked_reads_ = 0;
+};
+
+}  // namespace tb

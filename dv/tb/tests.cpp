@@ -1,0 +1,307 @@
+#include "apb_driver.h"
+#include "mem_model.h"
+#include "notice_agent.h"
+#include "tests.h"
+
+namespace tb {
+
+uint64_t g_fresh_tag = 0x30000;
+AddrPool g_pool;
+
+// a line never used before, in the given slice and set
+uint64_t fresh_line(int slice, int set) { return line_addr_of(slice, set, g_fresh_tag++); }
+
+uint64_t fresh_line(Rng& rng) { return fresh_line(int(rng.below(kSlices)), int(rng.below(kSets))); }
+
+Req read_req(uint64_t line, int part) {
+  Req req;
+  req.op = Op::Read;
+  req.line = line;
+  req.part = part;
+  return req;
+}
+
+Req write_req(Rng& rng, uint64_t line, uint64_t mask, bool poison, int part) {
+  Req req;
+  req.op = Op::Write;
+  req.line = line;
+  req.mask = mask;
+  req.poison = poison;
+  req.part = part;
+  for (uint8_t& byte : req.data) byte = uint8_t(rng.next());
+  return req;
+}
+
+Req stash_req(Rng& rng, uint64_t line, int part, int tgt) {
+  Req req = write_req(rng, line, kAllBytes, false, part);
+  req.op = Op::Stash;
+  req.tgt = tgt;
+  return req;
+}
+
+Req op_req(Op op, uint64_t line, int part) {
+  Req req;
+  req.op = op;
+  req.line = line;
+  req.part = part;
+  return req;
+}
+
+void expect_status(const Done& done, Status status, const char* what) {
+  if (done.status != status) fail("%s: status %d, expected %d", what, int(done.status), int(status));
+}
+
+void expect_poison(const Done& done, bool poison, const char* what) {
+  if (done.poison != poison) fail("%s: poison %d, expected %d", what, done.poison, poison);
+}
+
+int reads_of(Env& env, uint64_t line) {
+  auto found = env.memory->reads_of_line.find(line);
+  return found == env.memory->reads_of_line.end() ? 0 : found->second;
+}
+
+int writes_of(Env& env, uint64_t line) {
+  auto found = env.memory->writes_of_line.find(line);
+  return found == env.memory->writes_of_line.end() ? 0 : found->second;
+}
+
+void wait_idle(Env& env) {
+  if (!env.wait_until([&] { return env.pending() == 0; }, kDrainLimit)) fail("requests did not finish");
+  env.wait_until([&] { return !env.memory->busy(); }, kDrainLimit);
+  env.run(50);
+}
+
+void fill_mix(Traffic& traffic, double read, double write_full, double write_part, double stash, double clean,
+              double clean_inv, double inv) {
+  traffic.read = read;
+  traffic.write_full = write_full;
+  traffic.write_part = write_part;
+  traffic.stash = stash;
+  traffic.clean = clean;
+  traffic.clean_inv = clean_inv;
+  traffic.inv = inv;
+}
+
+void random_pool(Env& env) {
+  g_pool = AddrPool();
+  g_pool.fresh_next = kFreshBase + env.rng.below(1u << 20) * 64;
+  g_pool.fresh_share = 0.05;
+  g_pool.add_spread(env.rng, 1536, kHotBase, 1u << 16, 0xFF);
+  g_pool.add_conflict(env.rng, 6, 24, 0x100);
+}
+
+void traffic_on(Env& env, AddrPool* pool) {
+  for (int port = 0; port < kPorts; port++) {
+    Traffic& traffic = env.traffic[port];
+    traffic.enabled = true;
+    traffic.pool = pool;
+    traffic.parts = env.opt.partitions;
+    traffic.malformed = env.opt.malformed;
+  }
+}
+
+void configure(Env& env) {
+  if (env.opt.partitions < kParts) env.set_partitions(env.opt.partitions);
+}
+
+void random_config(Env& env) {
+  const int part = int(env.rng.below(uint32_t(std::min(env.opt.partitions, kParts))));
+  const uint32_t choice = env.rng.below(10);
+  if (choice < 6) {
+    uint32_t mask = uint32_t(env.rng.next()) & ((1u << kWays) - 1);
+    if (choice == 0) mask = 0;
+    if (choice == 1) mask = (1u << kWays) - 1;
+    env.set_mask(part, mask);
+  } else if (choice < 9) {
+    env.set_limit(part, env.rng.chance(0.5) ? uint32_t(kSets * kWays) : env.rng.below(4096));
+  } else {
+    for (int p = 0; p < kParts; p++) {
+      env.set_mask(p, (1u << kWays) - 1);
+      env.set_limit(p, kSets * kWays);
+    }
+  }
+}
+
+void reset_in_traffic(Env& env) {
+  note("reset in traffic at cycle %llu with %zu requests outstanding", (unsigned long long)g_now, env.pending());
+  env.reset_block(env.rng.range(2, 12));
+  env.wait_init();
+  configure(env);
+}
+
+// traffic for a number of cycles, with live mask writes and an optional reset in the middle
+void run_traffic(Env& env, uint64_t cycles, bool live_config) {
+  const uint64_t end = g_now + cycles;
+  uint64_t reset_at = env.opt.reset_mid ? g_now + cycles / 2 + env.rng.below(uint32_t(cycles / 8 + 1)) : ~0ull;
+  while (g_now < end && !g_stop) {
+    env.run(std::min<uint64_t>(400, end - g_now));
+    if (g_now >= reset_at) {
+      reset_in_traffic(env);
+      reset_at = ~0ull;
+    }
+    if (live_config && env.rng.chance(0.25)) random_config(env);
+  }
+}
+
+// read back every line the model knows, which catches data lost in memory
+void sweep(Env& env, size_t limit) {
+  std::vector<uint64_t> lines;
+  env.model.touched(lines);
+  if (lines.size() > limit) {
+    for (size_t i = 0; i < limit; i++) std::swap(lines[i], lines[i + env.rng.below(uint32_t(lines.size() - i))]);
+    lines.resize(limit);
+  }
+  size_t next = 0;
+  while (next < lines.size() && !g_stop) {
+    for (int port = 0; port < kPorts && next < lines.size(); port++) {
+      if (env.ports[port]->pending() < 8) env.offer(port, read_req(lines[next++]));
+    }
+    env.step();
+  }
+  wait_idle(env);
+}
+
+void finish(Env& env, bool sweep_lines) {
+  env.traffic_off();
+  for (auto& port : env.ports) port->stall_responses = false;
+  env.notices->stall = false;
+  env.drain(kDrainLimit);
+  if (sweep_lines && !g_stop) sweep(env, 768);
+  if (!g_stop) env.drain(kDrainLimit);
+  env.end_of_run_checks();
+}
+
+namespace {
+
+void traffic_case(Env& env) {
+  const std::string& mode = env.opt.traffic;
+  if (mode == "random") {
+    random_pool(env);
+    traffic_on(env, &g_pool);
+    run_traffic(env, env.opt.cycles, true);
+  } else if (mode == "hit_stream") {
+    AddrPool& pool = g_pool;
+    pool = AddrPool();
+    pool.add_spread(env.rng, 2048, kHotBase, 1u << 16, 0xFF);
+    traffic_on(env, &pool);
+    for (Traffic& traffic : env.traffic) {
+      fill_mix(traffic, 0.75, 0.15, 0.1, 0, 0, 0, 0);
+      traffic.load = 0.9;
+    }
+    run_traffic(env, env.opt.cycles, false);
+  } else if (mode == "miss_stream") {
+    g_pool = AddrPool();
+    g_pool.fresh_next = kFreshBase;
+    g_pool.fresh_share = 1.0;
+    traffic_on(env, &g_pool);
+    for (Traffic& traffic : env.traffic) {
+      fill_mix(traffic, 0.7, 0.2, 0.1, 0, 0, 0, 0);
+      traffic.load = 0.9;
+    }
+    run_traffic(env, env.opt.cycles, false);
+  } else if (mode == "stash_mix") {
+    random_pool(env);
+    const int parts = std::min(env.opt.partitions, 4);
+    env.set_mask(1, 0x000F);
+    if (parts > 2) env.set_mask(2, 0);
+    if (parts > 3) env.set_mask(3, 0xF000);
+    traffic_on(env, &g_pool);
+    for (Traffic& traffic : env.traffic) {
+      fill_mix(traffic, 0.35, 0.1, 0.1, 0.35, 0.03, 0.03, 0.04);
+      traffic.parts = parts;
+    }
+    env.notices->bp = std::max(env.opt.bp, 0.2);
+    run_traffic(env, env.opt.cycles, false);
+  } else if (mode == "isolation") {
+    measure_isolation(env);
+  } else {
+    fail("unknown traffic mode %s", mode.c_str());
+  }
+}
+
+struct Case {
+  const char* name;
+  void (*run)(Env&);
+  bool sweep;
+};
+
+const Case kCases[] = {
+    {"smoke", test_smoke, true},
+    {"merge", test_merge, false},
+    {"dirty_evict", test_dirty_evict, false},
+    {"partial_write", test_partial_write, true},
+    {"stash", test_stash, true},
+    {"notice_stall", test_notice_stall, false},
+    {"poison_writeback", test_poison_writeback, false},
+    {"mask_shrink", test_mask_shrink, false},
+    {"first_access", test_first_access, false},
+    {"stuck_port", test_stuck_port, true},
+    {"wb_error", test_wb_error, true},
+    {"marker_overflow", test_marker_overflow, false},
+    {"fill_error", test_fill_error, true},
+    {"ecc_dirty_victim", test_ecc_dirty_victim, false},
+    {"tag_ue_hit", test_tag_ue_hit, false},
+    {"tag_stuck_bit", test_tag_stuck_bit, false},
+    {"busy_way", test_busy_way, false},
+    {"full_write_dirty_victim", test_full_write_dirty_victim, true},
+    {"mem_write_order", test_mem_write_order, true},
+    {"regs", test_regs, false},
+#ifdef DORL_VARIANT_RING
+    {"parity", test_parity, true},
+    {"link_errors", test_link_errors, false},
+    {"refused_resend", test_refused_resend, false},
+    {"rsv_timeout", test_rsv_timeout, false},
+#endif
+#ifdef DORL_VARIANT_AXI
+    {"axi_bursts", test_axi_bursts, true},
+#endif
+};
+
+}  // namespace
+
+void run_case(Env& env) {
+  const Options& opt = env.opt;
+  env.reset_block(8);
+  env.wait_init();
+  if (g_stop) return;
+  if (opt.list_rams) Faults::get().print_rams();
+
+  if (!opt.test.empty()) {
+    const Case* found = nullptr;
+    for (const Case& entry : kCases) {
+      if (opt.test == entry.name) found = &entry;
+    }
+    if (!found) {
+      fail("no case named %s in the %s build", opt.test.c_str(), variant_name());
+      return;
+    }
+    configure(env);
+    found->run(env);
+    finish(env, found->sweep);
+    return;
+  }
+
+  configure(env);
+  if (opt.measure == "latency") {
+    measure_latency(env);
+  } else if (opt.measure == "bandwidth") {
+    measure_bandwidth(env);
+  } else if (opt.measure == "missbw") {
+    measure_missbw(env);
+  } else if (opt.measure == "isolation") {
+    measure_isolation(env);
+  } else if (opt.measure == "correction") {
+    measure_correction(env);
+  } else if (!opt.measure.empty()) {
+    fail("unknown measurement %s", opt.measure.c_str());
+    return;
+  } else {
+    traffic_case(env);
+  }
+  finish(env, opt.measure.empty() || opt.measure == "correction");
+  if (opt.measure == "correction") {
+    std::printf("measure correction %llu words\n", (unsigned long long)env.slice_sum(kSregDataCeCount));
+  }
+}
+
+}  // namespace tb

@@ -1,0 +1,90 @@
+#pragma once
+
+#include "axi_driver.h"
+#include "env.h"
+#include "ring_driver.h"
+
+namespace tb {
+
+constexpr uint64_t kHotBase = 0x0100000;
+constexpr uint64_t kFreshBase = 0x4000000;
+constexpr uint64_t kDrainLimit = 60000;
+constexpr int kLatencyTarget = 14;
+constexpr int kCorrectionTarget = 4;
+constexpr double kBandwidthTarget = 28.8;
+
+extern AddrPool g_pool;
+
+void run_case(Env& env);
+
+uint64_t fresh_line(int slice, int set);
+uint64_t fresh_line(Rng& rng);
+Req read_req(uint64_t line, int part = 0);
+Req write_req(Rng& rng, uint64_t line, uint64_t mask = kAllBytes, bool poison = false, int part = 0);
+Req stash_req(Rng& rng, uint64_t line, int part, int tgt);
+Req op_req(Op op, uint64_t line, int part = 0);
+void expect_status(const Done& done, Status status, const char* what);
+void expect_poison(const Done& done, bool poison, const char* what);
+int reads_of(Env& env, uint64_t line);
+int writes_of(Env& env, uint64_t line);
+void wait_idle(Env& env);
+void fill_mix(Traffic& traffic, double read, double write_full, double write_part, double stash, double clean,
+              double clean_inv, double inv);
+void random_pool(Env& env);
+void traffic_on(Env& env, AddrPool* pool);
+void configure(Env& env);
+void run_traffic(Env& env, uint64_t cycles, bool live_config);
+void sweep(Env& env, size_t limit);
+void finish(Env& env, bool sweep_lines);
+
+#ifdef DORL_VARIANT_RING
+inline RingPort& ring(Env& env, int port) { return static_cast<RingPort&>(*env.ports[port]); }
+#endif
+#ifdef DORL_VARIANT_AXI
+inline AxiPort& axi(Env& env, int port) { return static_cast<AxiPort&>(*env.ports[port]); }
+#endif
+
+
+void test_smoke(Env& env);
+void test_merge(Env& env);
+void test_dirty_evict(Env& env);
+void test_partial_write(Env& env);
+void test_stash(Env& env);
+void test_notice_stall(Env& env);
+void test_poison_writeback(Env& env);
+void test_mask_shrink(Env& env);
+void test_first_access(Env& env);
+void test_stuck_port(Env& env);
+void test_wb_error(Env& env);
+void test_marker_overflow(Env& env);
+void test_fill_error(Env& env);
+void test_ecc_dirty_victim(Env& env);
+void test_tag_ue_hit(Env& env);
+void test_tag_stuck_bit(Env& env);
+void test_busy_way(Env& env);
+void test_full_write_dirty_victim(Env& env);
+void test_mem_write_order(Env& env);
+void test_regs(Env& env);
+#ifdef DORL_VARIANT_RING
+void test_parity(Env& env);
+#endif
+#ifdef DORL_VARIANT_RING
+void test_link_errors(Env& env);
+#endif
+#ifdef DORL_VARIANT_RING
+void test_refused_resend(Env& env);
+#endif
+#ifdef DORL_VARIANT_RING
+void test_rsv_timeout(Env& env);
+#endif
+#ifdef DORL_VARIANT_AXI
+void test_axi_bursts(Env& env);
+#endif
+
+void measure_latency(Env& env);
+void measure_bandwidth(Env& env);
+void measure_missbw(Env& env);
+void measure_isolation(Env& env);
+void measure_correction(Env& env);
+
+}  // namespace tb

@@ -1,0 +1,111 @@
+#!/usr/bin/env bash
+# usage: run_tests.sh VARIANT [SEEDS] [CASE...]
+#   SEEDS is a list such as 1, 1,2,5 or 1-4. Seed k runs each case with its listed --seed plus k - 1.
+#   BUILD (default build) is where VARIANT/Vdorl_top is found, JOBS (default 2) how many cases run at once.
+set -u
+cd "$(dirname "$0")/../.."
+
+variant=${1:?usage: run_tests.sh VARIANT [SEEDS] [CASE...]}
+seeds=${2:-1}
+shift $(($# < 2 ? $# : 2))
+only=("$@")
+build=${BUILD:-build}
+jobs=${JOBS:-2}
+limit=${CASE_TIMEOUT:-600}
+list=dv/tests/tests.txt
+known_file=dv/tests/known_issues.txt
+logs=$build/$variant/logs
+binary=$build/$variant/Vdorl_top
+
+if [ ! -x "$binary" ]; then
+  echo "missing $binary"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+mkdir -p "$logs"
+
+expand_seeds() {
+  local part
+  for part in ${1//,/ }; do
+    if [[ $part == *-* ]]; then
+      seq "${part%-*}" "${part#*-}"
+    else
+      echo "$part"
+    fi
+  done
+}
+
+declare -A known
+if [ -f "$known_file" ]; then
+  while read -r name _; do
+    [[ -z $name || $name == \#* ]] && continue
+    known[$name]=1
+  done <"$known_file"
+fi
+
+names=()
+commands=()
+while read -r name variants command; do
+  [[ -z $name || $name == \#* ]] && continue
+  [[ ",$variants," == *",$variant,"* ]] || continue
+  if [ ${#only[@]} -gt 0 ]; then
+    match=0
+    for wanted in "${only[@]}"; do [ "$wanted" == "$name" ] && match=1; done
+    [ $match -eq 1 ] || continue
+  fi
+  for seed in $(expand_seeds "$seeds"); do
+    base=$(sed -n 's/.*--seed \([0-9]*\).*/\1/p' <<<"$command")
+    run=$command
+    [ -n "$base" ] && run=$(sed "s/--seed $base/--seed $((base + seed - 1))/" <<<"$command")
+    run=${run//.\/build\//$build\/}
+    run=${run//VARIANT/$variant}
+    names+=("$name@$seed")
+    commands+=("$run")
+  done
+done <"$list"
+
+run_one() {
+  local index=$1
+  local log="$logs/${names[$index]}.log"
+  local start=$SECONDS
+  timeout "$limit" bash -c "${commands[$index]}" >"$log" 2>&1
+  echo "$? $((SECONDS - start))" >"$log.status"
+}
+
+running=0
+for index in "${!names[@]}"; do
+  run_one "$index" &
+  running=$((running + 1))
+  if [ $running -ge "$jobs" ]; then
+    wait -n
+    running=$((running - 1))
+  fi
+done
+wait
+
+passed=0
+failed=0
+for index in "${!names[@]}"; do
+  entry=${names[$index]}
+  name=${entry%@*}
+  log="$logs/$entry.log"
+  read -r code seconds <"$log.status"
+  summary=$(grep -E '^(PASS|FAIL) ' "$log" | tail -1)
+  [ -z "$summary" ] && summary="no summary line, exit code $code"
+  listed=${known[$name]:-${known[$name:$variant]:-}}
+  if [ "$code" -eq 0 ] && [[ $summary == PASS* ]]; then
+    passed=$((passed + 1))
+    if [ -n "$listed" ]; then
+      echo "PASS   $entry ($variant, ${seconds}s) listed in known_issues.txt, remove it"
+    else
+      echo "PASS   $entry ($variant, ${seconds}s)"
+    fi
+  elif [ -n "$listed" ]; then
+    echo "KNOWN  $entry ($variant, ${seconds}s) $summary"
+  else
+    failed=$((failed + 1))
+    echo "FAIL   $entry ($variant, ${seconds}s) $summary, log $log"
+  fi
+done
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]
