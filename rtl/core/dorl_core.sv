@@ -91,6 +91,8 @@ module dorl_core
   cfg_glb_t cfg;
   logic part_wr_valid;
   part_wr_t part_wr;
+  logic [NumPorts-1:0] refused_q;
+  logic [NumPorts-1:0][SliceW-1:0] refused_slice_q;
 
   dorl_hash u_hash (
       .clk_i(clk_i),
@@ -169,6 +171,21 @@ module dorl_core
     );
   end
 
+  // A slice refuses only a resend that finds no reservation. It is a link
+  // error of that slice, logged as the ingress takes the completion.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      refused_q <= '0;
+      refused_slice_q <= '0;
+    end else begin
+      for (int p = 0; p < NumPorts; p++) begin
+        refused_q[p] <= rsp_valid_o[p] && rsp_ready_i[p] && (rsp_o[p].kind == RspComp) &&
+            (rsp_o[p].status == StsRefused);
+        refused_slice_q[p] <= rsp_o[p].slice;
+      end
+    end
+  end
+
   dorl_cfg #(
       .NumLinkCauses(NumLinkCauses)
   ) u_cfg (
@@ -191,6 +208,8 @@ module dorl_core
       .slice_irq_i(slice_irq),
       .slice_init_done_i(slice_init_done),
       .link_err_i(link_err_i),
+      .refused_i(refused_q),
+      .refused_slice_i(refused_slice_q),
       .init_done_o(init_done_o),
       .irq_ce_o(irq_ce_o),
       .irq_ue_o(irq_ue_o),
@@ -211,5 +230,10 @@ module dorl_core
   );
 
   `DORL_ASSERT(no_request_before_init, !init_done_o |-> !(|slice_req_valid))
+
+  for (genvar p = 0; p < NumPorts; p++) begin : gen_port
+    `DORL_ASSERT(refusal_is_completion,
+                 rsp_valid_o[p] && rsp_o[p].status == StsRefused |-> rsp_o[p].kind == RspComp)
+  end
 
 endmodule

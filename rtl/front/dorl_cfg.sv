@@ -29,6 +29,8 @@ module dorl_cfg
     input logic [NumSlices-1:0] slice_init_done_i,
 
     input logic [NumPorts-1:0][NumLinkCauses-1:0] link_err_i,
+    input logic [NumPorts-1:0] refused_i,
+    input logic [NumPorts-1:0][SliceW-1:0] refused_slice_i,
 
     output logic init_done_o,
     output logic irq_ce_o,
@@ -41,8 +43,15 @@ module dorl_cfg
   localparam logic [CapW-1:0] CapLimitReset = CapW'(NumSets * NumWays);
   localparam int unsigned RsvTimeoutMin = 128;
   localparam int unsigned CauseW = 3;
-  localparam int unsigned NumLinkEvents = NumPorts * NumLinkCauses + NumSlices;
+  localparam int unsigned CauseSlice = 4;
+  localparam int unsigned TimeoutBase = NumPorts * NumLinkCauses;
+  localparam int unsigned RefusedBase = TimeoutBase + NumSlices;
+  localparam int unsigned NumLinkEvents = RefusedBase + NumPorts;
   localparam int unsigned LinkEventW = $clog2(NumLinkEvents + 1);
+
+  if (NumLinkCauses > CauseSlice) begin : gen_cause_check
+    $error("ingress link error causes overlap the slice cause");
+  end
 
   // link error log fields
   localparam int unsigned LogValidBit = 0;
@@ -337,13 +346,14 @@ module dorl_cfg
   assign part_wr_valid_o = part_wr_valid_q;
   assign part_wr_o = part_wr_q;
 
-  // link error events, ingress causes by port first, then the slices
+  // link error events, ingress causes by port first, then slice time-outs and refused resends
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
       link_events[p*NumLinkCauses+:NumLinkCauses] = link_err_i[p];
+      link_events[RefusedBase+p] = refused_i[p];
     end
     for (int s = 0; s < NumSlices; s++) begin
-      link_events[NumPorts*NumLinkCauses+s] = slice_irq_i[s].link;
+      link_events[TimeoutBase+s] = slice_irq_i[s].link;
     end
 
     link_event_count = '0;
@@ -356,12 +366,16 @@ module dorl_cfg
       if (link_events[i]) begin
         first_event = '0;
         first_event.valid = 1'b1;
-        if (i < NumPorts * NumLinkCauses) begin
+        if (i < TimeoutBase) begin
           first_event.cause = CauseW'(i % NumLinkCauses);
           first_event.port  = PortW'(i / NumLinkCauses);
+        end else if (i < RefusedBase) begin
+          first_event.cause = CauseW'(CauseSlice);
+          first_event.slice = 3'(i - TimeoutBase);
         end else begin
-          first_event.cause = CauseW'(NumLinkCauses);
-          first_event.slice = 3'(i - NumPorts * NumLinkCauses);
+          first_event.cause = CauseW'(CauseSlice);
+          first_event.port  = PortW'(i - RefusedBase);
+          first_event.slice = 3'(refused_slice_i[i-RefusedBase]);
         end
       end
     end

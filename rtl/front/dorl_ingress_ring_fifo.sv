@@ -35,6 +35,8 @@ module dorl_ingress_ring_fifo
   logic [RamCountW-1:0] ram_count_q;
   flit_t ram_rdata;
   logic stage_valid_q;
+  logic stage_from_ram_q;
+  flit_t stage_q;
   logic head_valid_q;
   flit_t head_q;
   logic head_hdr_ok_q;
@@ -42,24 +44,25 @@ module dorl_ingress_ring_fifo
 
   logic head_free;
   logic stage_to_head;
-  logic bypass;
   logic stage_free;
+  logic bypass;
+  logic stage_push;
   logic ram_read;
   logic ram_write;
   flit_t push_flit;
+  flit_t stage_flit;
   flit_t head_d;
 
-  // the RAM output register is a stage of its own, so that the parity of a
-  // flit read from the RAM is checked before the head register and off the
-  // crossbar path. A flit that finds every stage empty skips the RAM. A head
-  // that stalls for one cycle with one flit behind it leaves a one-cycle gap,
-  // because that flit is still on its way through the RAM.
+  // A flit goes to the head, else the stage, else the RAM, so the head never
+  // waits a cycle for a RAM read. Parity is checked on the way into the head
+  // to keep it off the crossbar path.
   assign head_free = !head_valid_q || pop_ready_i;
   assign stage_to_head = head_free && stage_valid_q;
-  assign bypass = head_free && !stage_valid_q && (ram_count_q == '0) && push_valid_i;
   assign stage_free = !stage_valid_q || stage_to_head;
+  assign bypass = head_free && !stage_valid_q && (ram_count_q == '0) && push_valid_i;
+  assign stage_push = stage_free && (ram_count_q == '0) && push_valid_i && !bypass;
   assign ram_read = stage_free && (ram_count_q != '0);
-  assign ram_write = push_valid_i && !bypass;
+  assign ram_write = push_valid_i && !bypass && !stage_push;
 
   assign push_flit.hdr = push_hdr_i;
   assign push_flit.data = push_data_i;
@@ -79,12 +82,16 @@ module dorl_ingress_ring_fifo
       .rdata_o(ram_rdata)
   );
 
+  assign stage_flit = stage_from_ram_q ? ram_rdata : stage_q;
+  assign head_d = stage_valid_q ? stage_flit : push_flit;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wr_ptr_q <= '0;
       rd_ptr_q <= '0;
       ram_count_q <= '0;
       stage_valid_q <= 1'b0;
+      stage_from_ram_q <= 1'b0;
       head_valid_q <= 1'b0;
       head_hdr_ok_q <= 1'b0;
       head_data_ok_q <= 1'b0;
@@ -97,7 +104,8 @@ module dorl_ingress_ring_fifo
       end
       ram_count_q <= ram_count_q + RamCountW'(ram_write) - RamCountW'(ram_read);
       if (stage_free) begin
-        stage_valid_q <= ram_read;
+        stage_valid_q <= ram_read || stage_push;
+        stage_from_ram_q <= ram_read;
       end
       if (head_free) begin
         head_valid_q   <= stage_to_head || bypass;
@@ -109,9 +117,10 @@ module dorl_ingress_ring_fifo
     end
   end
 
-  assign head_d = stage_valid_q ? ram_rdata : push_flit;
-
   always_ff @(posedge clk_i) begin
+    if (stage_push) begin
+      stage_q <= push_flit;
+    end
     if (stage_to_head || bypass) begin
       head_q <= head_d;
     end
@@ -126,6 +135,9 @@ module dorl_ingress_ring_fifo
 
   `DORL_ASSERT(no_overflow, push_valid_i |-> ram_count_q < RamCountW'(RingFifoDepth))
   `DORL_ASSERT(count_in_range, count_o <= CountW'(RingFifoDepth))
+  `DORL_ASSERT(stage_behind_head, stage_valid_q |-> head_valid_q)
+  `DORL_ASSERT(ram_behind_stage, ram_count_q != '0 |-> stage_valid_q)
+  `DORL_ASSERT(one_destination, $onehot0({bypass, stage_push, ram_write}))
   `DORL_ASSERT(pop_needs_valid, pop_ready_i |-> pop_valid_o)
   `DORL_ASSERT(head_held, pop_valid_o && !pop_ready_i |=> pop_valid_o && $stable
                           ({pop_hdr_o, pop_data_o, pop_hdr_ok_o, pop_data_ok_o}))

@@ -617,6 +617,7 @@ module dorl_data
 
   `DORL_ASSERT(dop_held, dop_valid_i && !dop_ready_o |=> dop_valid_i && $stable(dop_i))
   `DORL_ASSERT(one_output, !(clean_out && cor_out))
+  `DORL_ASSERT(victim_before_event, vwr_valid_o |-> rd_done && devt_fifo_ready[0])
   `DORL_ASSERT(pairs_differ, !(rd_go && wr_pair_busy[rd_meta.op.set[0]]))
   `DORL_ASSERT(inflight_range, inflight_q <= InflightW'(InflightMax))
   `DORL_ASSERT(rd_done_room, rd_done |-> devt_fifo_ready[0])

@@ -146,9 +146,9 @@ module dorl_evict
   logic [WordIdxW-1:0] rd_word_q;
   logic rd_poison_q;
   logic [WordsPerLine-1:0][EntryW-1:0] ram_rdata;
-  code_word_t w_code;
-  ecc_syn_t unused_w_syn;
-  logic w_clean;
+  logic [WordBits-1:0] w_data;
+  ecc_syn_t [WordsPerLine-1:0] unused_w_syn;
+  logic [WordsPerLine-1:0] w_clean;
   w_beat_t w_beat;
   logic unused_checks;
   logic w_valid_q;
@@ -324,7 +324,7 @@ module dorl_evict
         .we_i(ram_we),
         .waddr_i(ram_waddr),
         .wdata_i(ram_wdata[w]),
-        .re_i(w_rd && (wbeat_q == WordIdxW'(w))),
+        .re_i(w_rd && (wbeat_q == '0)),
         .raddr_i(wq_idx),
         .rdata_o(ram_rdata[w])
     );
@@ -424,20 +424,23 @@ module dorl_evict
     end
   end
 
-  // check each word as it leaves for memory
-  assign w_code = ram_rdata[rd_word_q][CodeBits-1:0];
+  // Every word of the entry is read with the first beat and held in the RAM outputs until the
+  // last beat has moved, so a bad word anywhere sets WUSER on both beats of the line.
+  assign w_data = ram_rdata[rd_word_q][WordBits-1:0];
 
-  dorl_ecc_syn u_syn (
-      .code_i(w_code),
-      .syn_o (unused_w_syn),
-      .zero_o(w_clean)
-  );
+  for (genvar w = 0; w < WordsPerLine; w++) begin : gen_chk
+    dorl_ecc_syn u_syn (
+        .code_i(ram_rdata[w][CodeBits-1:0]),
+        .syn_o (unused_w_syn[w]),
+        .zero_o(w_clean[w])
+    );
+  end
 
   always_comb begin
-    w_beat.data = w_code[WordBits-1:0];
+    w_beat.data = w_data;
     w_beat.strb = ram_rdata[rd_word_q][EntryW-1:CodeBits];
     w_beat.last = (rd_word_q == WordIdxW'(WordsPerLine - 1));
-    w_beat.user = rd_poison_q || !w_clean;
+    w_beat.user = rd_poison_q || !(&w_clean);
   end
 
   assign mem_wvalid_o = w_valid_q;
@@ -501,8 +504,8 @@ module dorl_evict
   assign wb_ue_valid_o = wb_ue_valid_q;
   assign wb_ue_addr_o = wb_ue_addr_q;
 
-  // poison markers for failed write-backs
-  assign mk_insert = b_fire && !b_nalloc && b_err;
+  // poison markers for failed write-backs and no-allocate writes
+  assign mk_insert = b_fire && b_err;
 
   always_comb begin
     mk_free_idx = '0;
@@ -519,8 +522,8 @@ module dorl_evict
     end
   end
 
-  // a failed write-back that finds the table full sets the overflow flag, and only an mrel that
-  // arrives while the table is already empty clears it
+  // a failure that finds the table full sets the overflow flag, and the release that empties the
+  // table clears it
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mk_valid_q <= '0;
@@ -532,7 +535,7 @@ module dorl_evict
       end
       if (mk_insert && !mk_has_free) begin
         overflow_q <= 1'b1;
-      end else if (mrel_valid_i && (mk_valid_q == '0) && !mk_insert) begin
+      end else if (mrel_valid_i && (mk_kept == '0) && !mk_insert) begin
         overflow_q <= 1'b0;
       end
     end
@@ -588,5 +591,19 @@ module dorl_evict
   `DORL_ASSERT(issue_not_waiting, issue_fire |-> !vb_wait_q[issue_idx])
   `DORL_ASSERT(one_tail_per_line, alloc |-> $onehot0(alloc_match))
   `DORL_ASSERT(marker_count_in_range, 32'(mk_count) <= MarkerEntries)
+
+`ifdef DORL_ASSERT_ON
+  logic wuser_first_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wuser_first_q <= 1'b0;
+    end else if (mem_wvalid_o && mem_wready_i && !mem_wlast_o) begin
+      wuser_first_q <= mem_wuser_o;
+    end
+  end
+
+  `DORL_ASSERT(wuser_per_line, mem_wvalid_o && mem_wlast_o |-> mem_wuser_o == wuser_first_q)
+`endif
 
 endmodule

@@ -259,7 +259,9 @@ module dorl_lbuf
       endcase
     end
 
-    assign line_mask[w*WordBytes+:WordBytes] = adm_rdata[w][AdmW-1:CodeBits];
+    // a filled word is whole, whatever bytes the request wrote into it
+    assign line_mask[w*WordBytes+:WordBytes] = (rd2_src_q[w] == FromAdm) ?
+        adm_rdata[w][AdmW-1:CodeBits] : '1;
   end
 
   // readers

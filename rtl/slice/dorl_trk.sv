@@ -120,6 +120,7 @@ module dorl_trk
   logic [NumTrk-1:0] fill_poison;
   logic [NumTrk-1:0] active;
   logic [NumTrk-1:0] undecided;
+  logic [NumTrk-1:0] vic_live;
   logic [NumTrk-1:0] in_pipe;
   logic [NumTrk-1:0] hold;
   logic [NumTrk-1:0] write_class;
@@ -199,6 +200,7 @@ module dorl_trk
       .free_i(free),
       .hold_i(hold),
       .undecided_i(undecided),
+      .vic_live_i(vic_live),
       .in_pipe_i(in_pipe),
       .write_class_i(write_class),
       .busy_i(busy),
@@ -243,6 +245,8 @@ module dorl_trk
       owner_poison[n] = fill_poison[owner[n]];
     end
   end
+
+  logic dop_rsp;
 
   for (genvar n = 0; n < NumTrk; n++) begin : g_entry
     dorl_trk_entry u_entry (
@@ -320,6 +324,7 @@ module dorl_trk
         .port_o(port[n]),
         .free_o(free[n]),
         .busy_o(busy[n]),
+        .vic_live_o(vic_live[n]),
         .way_o(way[n])
     );
   end
@@ -496,7 +501,6 @@ module dorl_trk
   logic fresh_ok;
   logic fresh_last_q;
   logic dop_pick;
-  logic dop_rsp;
   logic [NumTrk-1:0] dop_gnt;
   trk_id_t dop_idx;
   logic dop_any;
@@ -919,6 +923,29 @@ module dorl_trk
   end
 
   `DORL_ASSERT(busy_ways_disjoint, !busy_clash)
+
+  // no memory read or no-allocate write of a line whose victim data is still on its way
+  logic mreq_vic_clash;
+  logic nreq_vic_clash;
+
+  // every line of the slice is named by its set and tag alone
+  always_comb begin
+    mreq_vic_clash = 1'b0;
+    nreq_vic_clash = 1'b0;
+    for (int n = 0; n < NumTrk; n++) begin
+      logic [TagW-1:0] victim_tag;
+      victim_tag = fill_owner[n] ? vtag_q[n] : tag_of(addr[n]);
+      if (vic_live[n] && set_of(addr[n]) == set_of(mreq_o.addr) && victim_tag == tag_of(mreq_o.addr)) begin
+        mreq_vic_clash = 1'b1;
+      end
+      if (vic_live[n] && set_of(addr[n]) == set_of(nreq_o.addr) && victim_tag == tag_of(nreq_o.addr)) begin
+        nreq_vic_clash = 1'b1;
+      end
+    end
+  end
+
+  `DORL_ASSERT(mreq_after_victim, mreq_valid_o && mreq_ready_i |-> !mreq_vic_clash)
+  `DORL_ASSERT(nreq_after_victim, nreq_valid_o && nreq_ready_i |-> !nreq_vic_clash)
 `endif
 
 endmodule

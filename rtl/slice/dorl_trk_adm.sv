@@ -16,6 +16,7 @@ module dorl_trk_adm
     input logic [NumTrk-1:0] free_i,
     input logic [NumTrk-1:0] hold_i,
     input logic [NumTrk-1:0] undecided_i,
+    input logic [NumTrk-1:0] vic_live_i,
     input logic [NumTrk-1:0] in_pipe_i,
     input logic [NumTrk-1:0] write_class_i,
     input logic [NumTrk-1:0] busy_i,
@@ -43,6 +44,7 @@ module dorl_trk_adm
   logic [NumTrk-1:0] busy_fall;
   logic [NumTrk-1:0] owner_hits;
   logic [NumTrk-1:0] blocked;
+  logic [NumTrk-1:0] set_closed;
 
   // line and set compare against every live tracker
   assign live = active_i & ~free_i;
@@ -54,14 +56,18 @@ module dorl_trk_adm
     end
   end
 
+  // A victim read closes its set until the data has reached the victim buffer, because a
+  // younger miss of the victim line would otherwise fetch or write memory ahead of it.
+  assign set_closed = undecided_i | vic_live_i;
+
   assign adm_clear_o = !(|(line_match & hold_i & (adm_write_class_i ? '1 : write_class_i))) &&
-                       !(|(set_match & undecided_i));
+                       !(|(set_match & set_closed));
 
   // a read waits for older writes of its line, anything else for every older op of its line
   always_comb begin
     for (int n = 0; n < NumTrk; n++) begin
       blocked[n] = |(line_older_q[n] & hold_i & (write_class_i[n] ? '1 : write_class_i)) ||
-                   |(set_older_q[n] & undecided_i);
+                   |(set_older_q[n] & set_closed);
     end
   end
 

@@ -5,18 +5,18 @@ module dorl_trk_entry
 #(
     parameter int unsigned BackoffCycles = 16
 ) (
-    input logic clk_i /* verilator public_flat_rd */,
-    input logic rst_ni /* verilator public_flat_rd */,
+    input logic clk_i,
+    input logic rst_ni,
 
-    input logic adm_i /* verilator public_flat_rd */,
-    input line_op_e adm_op_i /* verilator public_flat_rd */,
-    input logic adm_full_i /* verilator public_flat_rd */,
-    input logic adm_poison_i /* verilator public_flat_rd */,
-    input logic [PortW-1:0] adm_port_i /* verilator public_flat_rd */,
-    input logic adm_issued_i /* verilator public_flat_rd */,
+    input logic adm_i,
+    input line_op_e adm_op_i,
+    input logic adm_full_i,
+    input logic adm_poison_i,
+    input logic [PortW-1:0] adm_port_i,
+    input logic adm_issued_i,
 
-    input logic issue_ok_i /* verilator public_flat_rd */,
-    input logic wake_i /* verilator public_flat_rd */,
+    input logic issue_ok_i,
+    input logic wake_i,
 
     output logic tp_fill_want_o,
     output logic tp_replay_want_o,
@@ -25,43 +25,43 @@ module dorl_trk_entry
     output tag_state_e tp_state_o,
     output logic tp_dirty_o,
     output logic tp_poison_o,
-    input logic tp_take_i /* verilator public_flat_rd */,
-    input logic tp_rsp_valid_i /* verilator public_flat_rd */,
-    input tp_rsp_t tp_rsp_i /* verilator public_flat_rd */,
-    input trk_id_t merge_owner_i /* verilator public_flat_rd */,
+    input logic tp_take_i,
+    input logic tp_rsp_valid_i,
+    input tp_rsp_t tp_rsp_i,
+    input trk_id_t merge_owner_i,
 
     output logic dop_want_o,
     output data_op_e dop_kind_o,
     output logic dop_poison_o,
-    input logic dop_take_i /* verilator public_flat_rd */,
-    input logic dop_fresh_i /* verilator public_flat_rd */,
-    input logic dop_acc_i /* verilator public_flat_rd */,
-    input logic dop_rsp_i /* verilator public_flat_rd */,
-    input logic devt_valid_i /* verilator public_flat_rd */,
-    input ecc_status_e devt_status_i /* verilator public_flat_rd */,
+    input logic dop_take_i,
+    input logic dop_fresh_i,
+    input logic dop_acc_i,
+    input logic dop_rsp_i,
+    input logic devt_valid_i,
+    input ecc_status_e devt_status_i,
 
     output logic mreq_want_o,
-    input logic mreq_take_i /* verilator public_flat_rd */,
-    input logic fevt_valid_i /* verilator public_flat_rd */,
-    input fill_status_e fevt_status_i /* verilator public_flat_rd */,
+    input logic mreq_take_i,
+    input logic fevt_valid_i,
+    input fill_status_e fevt_status_i,
 
     output logic nreq_want_o,
     output logic nreq_poison_o,
-    input logic nreq_take_i /* verilator public_flat_rd */,
-    input logic nevt_valid_i /* verilator public_flat_rd */,
-    input rsp_status_e nevt_status_i /* verilator public_flat_rd */,
+    input logic nreq_take_i,
+    input logic nevt_valid_i,
+    input rsp_status_e nevt_status_i,
 
     output logic cred_want_o,
-    input logic cred_give_i /* verilator public_flat_rd */,
+    input logic cred_give_i,
     output logic credit_o,
     output logic crsp_want_o,
     output logic lrsp_want_o,
     output rsp_kind_e rsp_kind_o,
     output rsp_status_e rsp_status_o,
     output logic rsp_poison_o,
-    input logic crsp_take_i /* verilator public_flat_rd */,
-    input logic lrsp_take_i /* verilator public_flat_rd */,
-    input logic rsp_acc_i /* verilator public_flat_rd */,
+    input logic crsp_take_i,
+    input logic lrsp_take_i,
+    input logic rsp_acc_i,
 
     output logic mrel_want_o,
     output logic notice_want_o,
@@ -69,9 +69,9 @@ module dorl_trk_entry
     input  logic evt_take_i,
 
     output trk_id_t owner_o,
-    input logic owner_written_i /* verilator public_flat_rd */,
-    input logic owner_err_i /* verilator public_flat_rd */,
-    input logic owner_poison_i /* verilator public_flat_rd */,
+    input logic owner_written_i,
+    input logic owner_err_i,
+    input logic owner_poison_i,
     output logic fill_owner_o,
     output logic fill_written_o,
     output logic fill_err_o,
@@ -89,6 +89,7 @@ module dorl_trk_entry
     output logic [PortW-1:0] port_o,
     output logic free_o,
     output logic busy_o,
+    output logic vic_live_o,
     output logic [WayW-1:0] way_o
 );
 
@@ -119,6 +120,7 @@ module dorl_trk_entry
   trk_id_t owner_q, owner_d;
 
   logic vic_pend_q, vic_pend_d;
+  logic vic_out_q, vic_out_d;
   logic mreq_pend_q, mreq_pend_d;
   logic fill_wait_q, fill_wait_d;
   logic wr_pend_q, wr_pend_d;
@@ -131,6 +133,7 @@ module dorl_trk_entry
   logic tpf_pend_q, tpf_pend_d;
   logic tpu_pend_q, tpu_pend_d;
   logic tp_out_q, tp_out_d;
+  logic tp_fill_out_q, tp_fill_out_d;
   logic nreq_pend_q, nreq_pend_d;
   logic nevt_wait_q, nevt_wait_d;
   logic [1:0] dop_out_q, dop_out_d;
@@ -214,6 +217,7 @@ module dorl_trk_entry
     way_d = way_q;
     owner_d = owner_q;
     vic_pend_d = vic_pend_q;
+    vic_out_d = vic_out_q;
     mreq_pend_d = mreq_pend_q;
     fill_wait_d = fill_wait_q;
     wr_pend_d = wr_pend_q;
@@ -222,6 +226,7 @@ module dorl_trk_entry
     tpf_pend_d = tpf_pend_q;
     tpu_pend_d = tpu_pend_q;
     tp_out_d = tp_out_q;
+    tp_fill_out_d = tp_fill_out_q;
     nreq_pend_d = nreq_pend_q;
     nevt_wait_d = nevt_wait_q;
     dop_out_d = dop_out_q;
@@ -293,6 +298,8 @@ module dorl_trk_entry
             wr_poison_d = poison_q || (tp_rsp_i.line_poison && !full_q);
             wr_pend_d = !dop_fresh_i;
             notice_pend_d = is_stash;
+            // a cached line can still have a marker only while it is poisoned
+            mrel_pend_d = full_q && tp_rsp_i.line_poison;
           end else begin
             vic_pend_d   = (op_q != OpInv) && tp_rsp_i.line_dirty;
             vic_poison_d = tp_rsp_i.line_poison;
@@ -433,15 +440,17 @@ module dorl_trk_entry
       end
     end
 
-    // no-allocate write finished
+    // no-allocate write finished, a whole line written to memory ends any marker of the line
     if (nevt_wait_q && nevt_valid_i) begin
       nevt_wait_d  = 1'b0;
       rsp_status_d = nevt_status_i;
+      mrel_pend_d  = full_q && (nevt_status_i == StsOk);
     end
 
     // issued ops
     if (tp_take_i && state_q == StAccess) begin
       tp_out_d = 1'b1;
+      tp_fill_out_d = tpf_pend_q;
       if (tpf_pend_q) begin
         tpf_pend_d = 1'b0;
       end else begin
@@ -452,6 +461,16 @@ module dorl_trk_entry
       tp_out_d = 1'b0;
       if (!tpf_pend_q && !tpu_pend_q) begin
         alloc_d = 1'b0;
+      end
+    end
+
+    // a fill or update that met a tag error in its set is sent again after the repair
+    if (state_q != StLookup && tp_evt && result == TpReplay) begin
+      tp_out_d = 1'b0;
+      if (tp_fill_out_q) begin
+        tpf_pend_d = 1'b1;
+      end else begin
+        tpu_pend_d = 1'b1;
       end
     end
 
@@ -485,12 +504,25 @@ module dorl_trk_entry
       end
     end
     dop_out_d = dop_out_q + 2'(dop_take_i || dop_fresh_i) - 2'(devt_valid_i);
+
+    // the victim read counts as live until every op issued with it has reported
+    if (dop_take_i && vic_pend_q) begin
+      vic_out_d = 1'b1;
+    end else if (dop_out_d == '0) begin
+      vic_out_d = 1'b0;
+    end
     if (devt_valid_i && rd_out_q) begin
       rd_out_d = 1'b0;
       if (devt_status_i == EccUncorrectable) begin
         tpu_pend_d   = 1'b1;
         rsp_poison_d = 1'b1;
       end
+    end
+
+    // A read-modify-write that met an uncorrectable word has re-encoded it with good check bits,
+    // so the line is marked poisoned here. A write hit has no other op that could report.
+    if (devt_valid_i && is_write && !alloc_q && devt_status_i == EccUncorrectable) begin
+      tpu_pend_d = 1'b1;
     end
 
     if (mreq_take_i) begin
@@ -509,7 +541,7 @@ module dorl_trk_entry
       credit_d   = 1'b0;
     end
     if (evt_take_i) begin
-      mrel_pend_d   = 1'b0;
+      mrel_pend_d   = mrel_pend_d && !mrel_pend_q;
       notice_pend_d = notice_pend_q && !effect_done;
       drop_pend_d   = 1'b0;
     end
@@ -534,6 +566,7 @@ module dorl_trk_entry
       port_d = adm_port_i;
       backoff_d = '0;
       vic_pend_d = 1'b0;
+      vic_out_d = 1'b0;
       mreq_pend_d = 1'b0;
       fill_wait_d = 1'b0;
       wr_pend_d = 1'b0;
@@ -598,6 +631,7 @@ module dorl_trk_entry
       way_q <= '0;
       owner_q <= '0;
       vic_pend_q <= 1'b0;
+      vic_out_q <= 1'b0;
       mreq_pend_q <= 1'b0;
       fill_wait_q <= 1'b0;
       wr_pend_q <= 1'b0;
@@ -606,6 +640,7 @@ module dorl_trk_entry
       tpf_pend_q <= 1'b0;
       tpu_pend_q <= 1'b0;
       tp_out_q <= 1'b0;
+      tp_fill_out_q <= 1'b0;
       nreq_pend_q <= 1'b0;
       nevt_wait_q <= 1'b0;
       dop_out_q <= '0;
@@ -639,6 +674,7 @@ module dorl_trk_entry
       way_q <= way_d;
       owner_q <= owner_d;
       vic_pend_q <= vic_pend_d;
+      vic_out_q <= vic_out_d;
       mreq_pend_q <= mreq_pend_d;
       fill_wait_q <= fill_wait_d;
       wr_pend_q <= wr_pend_d;
@@ -647,6 +683,7 @@ module dorl_trk_entry
       tpf_pend_q <= tpf_pend_d;
       tpu_pend_q <= tpu_pend_d;
       tp_out_q <= tp_out_d;
+      tp_fill_out_q <= tp_fill_out_d;
       nreq_pend_q <= nreq_pend_d;
       nevt_wait_q <= nevt_wait_d;
       dop_out_q <= dop_out_d;
@@ -722,11 +759,13 @@ module dorl_trk_entry
   assign port_o = port_q;
   assign free_o = release_now;
   assign busy_o = busy_q;
+  assign vic_live_o = vic_pend_q || vic_out_q;
   assign way_o = way_q;
 
   // checks
   `DORL_ASSERT(adm_only_when_idle, adm_i |-> state_q == StIdle)
-  `DORL_ASSERT(tp_rsp_expected, tp_evt |-> state_q == StLookup || (tp_out_q && result == TpDone))
+  `DORL_ASSERT(tp_rsp_expected,
+               tp_evt |-> state_q == StLookup || (tp_out_q && result inside {TpDone, TpReplay}))
   `DORL_ASSERT(merge_only_reads, tp_evt && state_q == StLookup && result == TpMerge |-> is_read)
   `DORL_ASSERT(devt_expected, devt_valid_i |-> dop_out_q != '0)
   `DORL_ASSERT(fevt_expected, fevt_valid_i |-> fill_wait_q && !mreq_pend_q)

@@ -1,11 +1,17 @@
 #!/usr/bin/env bash
+# usage: dv/unit/trk/run.sh
+# Exits 0 when every run passes, 1 on a failed run and 3 when a build fails.
+# With DORL_SIM_ONLY=1 (mutant runs) only the full size is built and run.
 set -u
-cd "$(dirname "$0")/../../.."
+cd "$(dirname "$0")/../../.." || exit 2
 out=build/trk
-tests="order reads wide evict wait limit resend stop errors latency"
+tests="order reads wide evict victim wait limit resend stop errors latency"
 seeds="1 2"
+sizes="full pnr"
+[ "${DORL_SIM_ONLY:-0}" = 1 ] && sizes="full"
 passed=0
 failed=0
+no_build=0
 
 build() {
   local name=$1
@@ -19,7 +25,7 @@ build() {
     dv/unit/trk/tb_trk.sv >"$out/$name/build.log" 2>&1
 }
 
-for size in full pnr; do
+for size in $sizes; do
   if [ "$size" = pnr ]; then
     build "$size" +define+DORL_PNR
   else
@@ -27,7 +33,7 @@ for size in full pnr; do
   fi
   if [ $? -ne 0 ]; then
     echo "build $size failed, see $out/$size/build.log"
-    failed=$((failed + 1))
+    no_build=1
     continue
   fi
   for t in $tests; do
@@ -46,4 +52,6 @@ for size in full pnr; do
 done
 
 echo "$passed passed, $failed failed"
-[ "$failed" -eq 0 ]
+[ "$no_build" -eq 0 ] || exit 3
+[ "$failed" -eq 0 ] || exit 1
+exit 0

@@ -241,8 +241,10 @@ module tb_trk;
   rsp_kind_e e_kind[NumTrk];
   int t_dop_out[NumTrk];
   int t_tp_out[NumTrk];
+  int t_tpu_out[NumTrk];
   int t_way[NumTrk];
   line_addr_t t_vaddr[NumTrk];
+  int t_vic_fly[NumTrk];
   bit t_alloc[NumTrk];
   bit t_noalloc[NumTrk];
   int t_owner[NumTrk];
@@ -468,9 +470,10 @@ module tb_trk;
         t_dop_out[n] == 0 && t_tp_out[n] == 0;
   endfunction
 
+  // a poison update after a write's own read-modify-write may trail its completion
   function automatic bit trk_effect_done(int n);
     return t_decided[n] && !(e_vic[n] || e_mreq[n] || e_fwait[n] || e_wr[n] || e_tpf[n] ||
-                             e_nreq[n] || e_nwait[n]) && t_tp_out[n] == 0;
+                             e_nreq[n] || e_nwait[n]) && t_tp_out[n] == t_tpu_out[n];
   endfunction
 
   function automatic void trk_try_finish(int n);
@@ -499,6 +502,7 @@ module tb_trk;
     e_rsp[n] = RouteNone;
     t_dop_out[n] = 0;
     t_tp_out[n] = 0;
+    t_tpu_out[n] = 0;
     t_alloc[n] = 0;
     t_noalloc[n] = 0;
     t_owner[n] = -1;
@@ -507,6 +511,7 @@ module tb_trk;
     t_fill_poison[n] = 0;
     t_ue[n] = 0;
     t_rd_lbuf[n] = 0;
+    t_vic_fly[n] = 0;
     t_inpipe[n] = 0;
     t_decided[n] = 0;
   endfunction
@@ -832,6 +837,19 @@ module tb_trk;
       rsp.result = TpDone;
       rsp.way = q.way;
       t_tp_out[n]--;
+      if (q.kind == TpUpdate) begin
+        t_tpu_out[n]--;
+      end
+      // a tag error elsewhere in the set sends the write back to the tracker
+      if (chance(pct_replay)) begin
+        rsp.result = TpReplay;
+        if (q.kind == TpFill) begin
+          e_tpf[n] = 1;
+        end else begin
+          e_tpu[n] = 1;
+        end
+        return rsp;
+      end
       if (q.kind == TpFill) begin
         if (tag_state[set][w] != TagPending || tag_tag[set][w] != q.tag) begin
           fail("fill of a way that is not pending for the line");
@@ -956,6 +974,7 @@ module tb_trk;
           e_rsp[n] = RouteCtl;
           e_kind[n] = RspComp;
           e_notice[n] = (r.op == OpStash);
+          e_mrel[n] = &r.mask && rsp.line_poison;
           r.wr_outcome = WrOk;
         end else begin
           e_vic[n] = (r.op != OpInv) && rsp.line_dirty;
@@ -1112,6 +1131,7 @@ module tb_trk;
         end
         e_tpu[n] = 0;
         t_tp_out[n]++;
+        t_tpu_out[n]++;
       end
       default: fail("unexpected tag request kind");
     endcase
@@ -1126,6 +1146,9 @@ module tb_trk;
     if (data_q.size() != 0 && data_q[0].due <= cycle) begin
       dev_t e;
       e = data_q.pop_front();
+      if (e.op.op == DoRdVictim) begin
+        t_vic_fly[e.trk]--;
+      end
       devt_valid = 1;
       devt.trk = trk_id_t'(e.trk);
       devt.status = e.ue ? EccUncorrectable : EccClean;
@@ -1190,6 +1213,7 @@ module tb_trk;
         mem[dop.addr] = arr.exists(arr_key(set, way)) ? arr[arr_key(set, way)] : mem_rd(dop.addr);
         vic_unread[set][way] = 0;
         e_vic[n] = 0;
+        t_vic_fly[n]++;
       end
       DoWrLbuf: begin
         if (!e_wr[n] || e_vic[n] || e_fwait[n]) begin
@@ -1201,6 +1225,8 @@ module tb_trk;
         arr[arr_key(set, way)] = merge_bytes(
             arr.exists(arr_key(set, way)) ? arr[arr_key(set, way)] : '0, lb_data[n], lb_mask[n]);
         e_wr[n] = 0;
+        // the read of a read-modify-write may find an uncorrectable word
+        e.ue = !t_alloc[n] && !(&lb_mask[n]) && chance(pct_ue);
         t_fill_written[n] = t_alloc[n];
       end
       default: begin
@@ -1262,6 +1288,7 @@ module tb_trk;
       if (e.status == int'(StsOk)) begin
         mem[e.addr] = merge_bytes(mem_rd(e.addr), lb_data[n], lb_mask[n]);
         reqs[t_req[n]].wr_outcome = WrOk;
+        e_mrel[n] = &reqs[t_req[n]].mask;
       end else begin
         reqs[t_req[n]].wr_outcome = WrUnknown;
         reqs[t_req[n]].expect_status = rsp_status_e'(e.status);
@@ -1310,7 +1337,22 @@ module tb_trk;
     end
   endfunction
 
+  // a line goes to memory only after the victim data of that line has reached the victim buffer
+  function automatic void check_victim_gap(line_addr_t a, string what);
+    for (int m = 0; m < NumTrk; m++) begin
+      if (t_req[m] >= 0 && (e_vic[m] || t_vic_fly[m] != 0) && t_vaddr[m] == a) begin
+        fail($sformatf("%s of a line whose victim read by tracker %0d has not finished", what, m));
+      end
+    end
+  endfunction
+
   function automatic void observe_mem();
+    if (mreq_valid && mreq_ready) begin
+      check_victim_gap(mreq.addr, "memory read");
+    end
+    if (nreq_valid && nreq_ready) begin
+      check_victim_gap(nreq.addr, "no-allocate write");
+    end
     if (mreq_valid && mreq_ready) begin
       int   n;
       mev_t e;
@@ -1785,6 +1827,17 @@ module tb_trk;
         set_pool = 2;
         pct_write = 40;
         pct_noalloc = 2;
+      end
+      "victim": begin
+        line_pool = 3 * NumWays;
+        set_pool = 1;
+        pct_write = 50;
+        pct_stash = 5;
+        pct_maint = 5;
+        pct_noalloc = 20;
+        pct_dop_ready = 30;
+        mem_lat_min = 2;
+        mem_lat_max = 6;
       end
       "latency": begin
         busy_ports = 1;
