@@ -1,0 +1,83 @@
+VARIANT ?= ring
+VARIANTS := ring axi
+SEED ?= 1
+JOBS ?= 4
+BUILD := build
+
+VERILATOR ?= verilator
+YOSYS ?= yosys
+SLANG ?= slang
+
+LINT_FLAGS := --lint-only -Wall -Irtl/lib +define+DORL_ASSERT_ON rtl/lint/waivers.vlt
+VL_FLAGS := --cc --exe --build --hierarchical --assert -O2 --x-assign unique --x-initial unique \
+	-Wno-fatal -Irtl/lib +define+DORL_ASSERT_ON +define+DORL_RAM_FAULTS \
+	--build-jobs $(JOBS) -CFLAGS "-O1 -std=c++17" rtl/lint/waivers.vlt dv/tb/hier.vlt
+TB_SRCS := $(wildcard dv/tb/*.cpp)
+TB_HDRS := $(wildcard dv/tb/*.h)
+RTL_SRCS := $(shell find rtl -name '*.sv' -o -name '*.svh' -o -name '*.f')
+
+.PHONY: all lint test elab model mutants measure build unit top clean
+
+all: lint test elab
+
+$(BUILD)/%/Vdorl_top: $(RTL_SRCS) $(TB_SRCS) $(TB_HDRS) dv/lib/dorl_ram_fault_pkg.sv dv/tb/hier.vlt
+	@mkdir -p $(BUILD)/$*
+	$(VERILATOR) $(VL_FLAGS) -Mdir $(BUILD)/$*/obj --top-module dorl_top \
+		-CFLAGS "-DDORL_VARIANT_$(shell echo $* | tr a-z A-Z)" \
+		dv/lib/dorl_ram_fault_pkg.sv -f rtl/$*.f $(abspath $(TB_SRCS)) -o ../Vdorl_top
+
+build: $(BUILD)/$(VARIANT)/Vdorl_top
+
+LINT_TARGETS := $(foreach v,$(VARIANTS),lint-$(v) lint-$(v)-pnr slang-$(v))
+ELAB_TARGETS := $(foreach v,$(VARIANTS),elab-$(v) elab-$(v)-pnr)
+
+lint: $(LINT_TARGETS)
+
+lint-%-pnr:
+	$(VERILATOR) $(LINT_FLAGS) +define+DORL_PNR --top-module dorl_top -f rtl/$*.f
+
+lint-%:
+	$(VERILATOR) $(LINT_FLAGS) --top-module dorl_top -f rtl/$*.f
+
+slang-%:
+	$(SLANG) -q --top dorl_top -Irtl/lib -DDORL_ASSERT_ON -f rtl/$*.f
+	$(SLANG) -q --top dorl_top -Irtl/lib -DDORL_PNR -f rtl/$*.f
+
+elab: $(ELAB_TARGETS)
+
+elab-%-pnr:
+	bash syn/elab.sh $* -DDORL_PNR
+
+elab-%:
+	bash syn/elab.sh $*
+
+TEST_VARIANTS := $(if $(filter command line,$(origin VARIANT)),$(VARIANT),$(VARIANTS))
+UNITS := ecc tagpipe trk
+
+unit: $(addprefix unit-,$(UNITS))
+
+unit-%:
+	bash dv/unit/$*/run.sh
+
+top: top-$(VARIANT)
+
+top-%: $(BUILD)/%/Vdorl_top
+	bash dv/tests/run_tests.sh $* $(SEED)
+
+test: unit $(addprefix top-,$(TEST_VARIANTS))
+
+MEASURE_CASES := latency bandwidth isolation miss_bandwidth correction_1bit correction_2bit correction_3bit
+
+measure: $(addprefix measure-,$(TEST_VARIANTS))
+
+measure-%: $(BUILD)/%/Vdorl_top
+	-bash dv/tests/run_tests.sh $* $(SEED) $(MEASURE_CASES)
+	@grep -H '^measure ' $(BUILD)/$*/logs/*.log | sed 's|.*/logs/||' | tee $(BUILD)/$*/measure.txt
+
+mutants:
+	bash dv/mutants/run_mutants.sh
+
+-include dv/model/model.mk
+
+clean:
+	rm -rf $(BUILD)
