@@ -7,7 +7,7 @@ table=$root/dv/mutants/mutants.tsv
 enabled=$root/dv/mutants/enabled.txt
 waived=$root/dv/mutants/waived.txt
 equivalent=$root/dv/mutants/equivalent.txt
-work=$root/build/mutants
+work=$root/build/mutants${MUTANT_UNITS:+_run}
 jobs=${MUTANT_JOBS:-4}
 
 [ -f "$table" ] || { echo "mutants: no table $table"; exit 1; }
@@ -36,7 +36,11 @@ run_one() {
 
 ids=()
 while IFS=$'\t' read -r id unit file line kind old new test; do
-  grep -qx "$unit" "$enabled" || continue
+  if [ -n "${MUTANT_UNITS:-}" ]; then
+    [[ " $MUTANT_UNITS " == *" $unit "* ]] || continue
+  else
+    grep -qx "$unit" "$enabled" || continue
+  fi
   ids+=("$id")
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
     wait -n
@@ -57,6 +61,8 @@ for id in "${ids[@]}"; do
     killed=$((killed + 1))
   elif [ "$verdict" = killed ]; then
     killed=$((killed + 1))
+  elif [ "$verdict" = line-gone ] || [ "$verdict" = no-build ]; then
+    verdict="$verdict, row to be removed from the table"
   else
     failed=$((failed + 1))
   fi
