@@ -251,6 +251,46 @@ void test_mask_shrink(Env& env) {
   }
 }
 
+// a partition at its capacity limit replaces only its own lines, and a miss with no candidate allocates nothing
+void test_cap_limit(Env& env) {
+  Rng& rng = env.rng;
+  const int part = 9;
+  const int slice = int(rng.below(kSlices));
+  env.set_limit(part, 2);
+  std::vector<uint64_t> lines;
+  for (int i = 0; i < 4; i++) lines.push_back(fresh_line(slice, 2 * i + 1));
+  for (uint64_t line : lines) env.request(0, read_req(line, part));
+  const uint32_t occ = env.slice_reg(slice, uint16_t(kSregOccBase + 4 * part));
+  if (occ != 2) fail("occupancy of a partition limited to 2 lines is %u after 4 misses", occ);
+  for (int i = 0; i < 4; i++) {
+    const int before = reads_of(env, lines[i]);
+    env.request(1, read_req(lines[i], part));
+    const bool read_again = reads_of(env, lines[i]) != before;
+    if (read_again != (i >= 2)) {
+      fail("line %d of a partition limited to 2 lines %s memory again", i, read_again ? "read" : "did not read");
+    }
+  }
+
+  // at the limit a miss in the set of an own line replaces that line
+  const uint64_t other = fresh_line(slice, 1);
+  env.request(2, read_req(other, part));
+  int before = reads_of(env, other);
+  env.request(3, read_req(other, part));
+  if (reads_of(env, other) != before) fail("a miss at the limit did not replace the partition's own line in its set");
+  before = reads_of(env, lines[0]);
+  env.request(0, read_req(lines[0], part));
+  if (reads_of(env, lines[0]) == before) fail("the replaced own line still hits");
+  if (env.slice_reg(slice, uint16_t(kSregOccBase + 4 * part)) != 2) fail("occupancy changed by a replacement at the limit");
+
+  // raising the limit lets the partition allocate again
+  env.set_limit(part, kSets * kWays);
+  const uint64_t later = fresh_line(slice, 9);
+  env.request(1, read_req(later, part));
+  before = reads_of(env, later);
+  env.request(2, read_req(later, part));
+  if (reads_of(env, later) != before) fail("a miss after the limit was raised did not allocate");
+}
+
 void test_first_access(Env& env) {
   Rng& rng = env.rng;
   for (int round = 0; round < 2; round++) {
@@ -408,6 +448,27 @@ void test_ecc_dirty_victim(Env& env) {
   }
   const uint64_t ce = env.slice_sum(kSregDataCeCount);
   if (ce < 4) fail("SregDataCeCount sum %llu after four correctable victims", (unsigned long long)ce);
+}
+
+// a partial write that hits a line with an uncorrectable word must leave the line poisoned
+void test_ecc_rmw(Env& env) {
+  Rng& rng = env.rng;
+  for (int round = 0; round < 4; round++) {
+    const int slice = int(rng.below(kSlices));
+    const uint64_t line = fresh_line(slice, int(rng.below(kSets)));
+    wait_idle(env);
+    Faults::get().arm(kFaultData, 3, slice, 1);
+    env.request(round & 3, write_req(rng, line));
+    wait_idle(env);
+    Faults::get().disarm();
+    const uint64_t mask = (round & 1) ? 0xFFull : 0xFF00000000000000ull;
+    expect_status(env.request((round + 1) & 3, write_req(rng, line, mask)), Status::Ok, "partial write hit");
+    expect_poison(env.request((round + 2) & 3, read_req(line)), true, "line with an uncorrectable word after a partial write");
+    env.request((round + 3) & 3, write_req(rng, line));
+    expect_poison(env.request(round & 3, read_req(line)), false, "full write over the poisoned line");
+  }
+  const uint64_t ue = env.slice_sum(kSregDataUeCount);
+  if (ue < 4) fail("SregDataUeCount sum %llu after four uncorrectable words were read", (unsigned long long)ue);
 }
 
 void test_tag_ue_hit(Env& env) {

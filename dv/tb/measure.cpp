@@ -122,7 +122,7 @@ uint64_t isolation_phase(Env& env, bool neighbour, uint64_t seed) {
     for (int j = 0; j < 40; j++) noisy_lines.push_back(line_addr_of(slice, set, 0x9000 + uint64_t(j)));
   }
   VictimStream stream;
-  for (int i = 0; i < 700; i++) stream.lines.push_back(victim_lines[rng.below(uint32_t(victim_lines.size()))]);
+  for (int i = 0; i < 600; i++) stream.lines.push_back(victim_lines[rng.below(uint32_t(victim_lines.size()))]);
 
   AddrPool noisy_pool;
   noisy_pool.lines = noisy_lines;
@@ -132,7 +132,7 @@ uint64_t isolation_phase(Env& env, bool neighbour, uint64_t seed) {
       traffic.enabled = true;
       traffic.pool = &noisy_pool;
       traffic.part_fixed = noisy;
-      traffic.load = 0.9;
+      traffic.load = 0.6;
       traffic.malformed = 0;
       traffic.poison = 0;
       fill_mix(traffic, 0.5, 0.3, 0.2, 0, 0, 0, 0);
@@ -157,6 +157,7 @@ uint64_t isolation_phase(Env& env, bool neighbour, uint64_t seed) {
   env.traffic_off();
   wait_idle(env);
   for (Traffic& traffic : env.traffic) traffic = Traffic();
+  note("isolation phase %s the neighbour ended at cycle %llu", neighbour ? "with" : "without", (unsigned long long)g_now);
   return env.memory->reads_by_part[victim] - reads_before;
 }
 

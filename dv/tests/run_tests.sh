@@ -72,8 +72,15 @@ run_one() {
   echo "$? $((SECONDS - start))" >"$log.status"
 }
 
+# longest cases of the previous run start first
+order=$(for index in "${!names[@]}"; do
+  previous=0
+  [ -f "$logs/${names[$index]}.log.status" ] && read -r _ previous <"$logs/${names[$index]}.log.status"
+  echo "${previous:-0} $index"
+done | sort -rn | cut -d' ' -f2)
+
 running=0
-for index in "${!names[@]}"; do
+for index in $order; do
   run_one "$index" &
   running=$((running + 1))
   if [ $running -ge "$jobs" ]; then

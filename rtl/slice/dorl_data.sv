@@ -64,7 +64,7 @@ module dorl_data
   } wback_t;
 
   typedef struct packed {
-    err_evt_t evt;
+    err_evt_t   evt;
     line_addr_t addr;
   } err_rec_t;
 
@@ -223,17 +223,17 @@ module dorl_data
 
   // demand reads in flight, each may still write a corrected word back
   always_comb begin
-    stage_op[0] = rp1_q.op.op;
+    stage_op[0]  = rp1_q.op.op;
     stage_set[0] = rp1_q.op.set;
     stage_way[0] = rp1_q.op.way;
-    stage_op[1] = rp2_q.op.op;
+    stage_op[1]  = rp2_q.op.op;
     stage_set[1] = rp2_q.op.set;
     stage_way[1] = rp2_q.op.way;
-    stage_op[2] = rp3_q.op.op;
+    stage_op[2]  = rp3_q.op.op;
     stage_set[2] = rp3_q.op.set;
     stage_way[2] = rp3_q.op.way;
     for (int s = 0; s < CorDepth; s++) begin
-      stage_op[3+s] = sh_q[s].op.op;
+      stage_op[3+s]  = sh_q[s].op.op;
       stage_set[3+s] = sh_q[s].op.set;
       stage_way[3+s] = sh_q[s].op.way;
     end
@@ -256,10 +256,10 @@ module dorl_data
   end
 
   assign head_go = !wback_valid_q && head_valid && !head_hazard;
-  assign wr_go = wback_valid_q || head_go;
-  assign wr_set = wback_valid_q ? wback_q.set : head_set;
-  assign wr_way = wback_valid_q ? wback_q.way : head_way;
-  assign wr_we = wback_valid_q ? wback_q.we : head_we;
+  assign wr_go   = wback_valid_q || head_go;
+  assign wr_set  = wback_valid_q ? wback_q.set : head_set;
+  assign wr_way  = wback_valid_q ? wback_q.way : head_way;
+  assign wr_we   = wback_valid_q ? wback_q.we : head_we;
   assign wr_code = wback_valid_q ? wback_code_q : head_code;
   assign wr_addr = {wr_set[SetW-1:1], wr_way};
 
@@ -307,7 +307,7 @@ module dorl_data
       rd_meta.wb_idx = rmw_idx;
       rd_meta.used = rmw_words;
     end else begin
-      rd_meta.op = dop_i;
+      rd_meta.op   = dop_i;
       rd_meta.used = '1;
     end
   end
@@ -380,7 +380,7 @@ module dorl_data
 
     dorl_ecc_syn u_syn (
         .code_i(code2[w]),
-        .syn_o(syn2[w]),
+        .syn_o (syn2[w]),
         .zero_o(zero2[w])
     );
 
@@ -389,7 +389,7 @@ module dorl_data
 
   always_ff @(posedge clk_i) begin
     code3_q <= code2;
-    syn3_q <= syn2;
+    syn3_q  <= syn2;
   end
 
   // a nonzero syndrome replays the line through the correctors
@@ -413,14 +413,14 @@ module dorl_data
     );
 
     assign cor_dirty[w] = cor_meta[w][SynW];
-    assign cor_syn[w] = cor_meta[w][SynW-1:0];
+    assign cor_syn[w]   = cor_meta[w][SynW-1:0];
   end
 
-  assign cor_out = &cor_valid;
+  assign cor_out   = &cor_valid;
 
   // output stage, clean at the syndrome register or corrected four cycles later
   assign out_valid = clean_out || cor_out;
-  assign out_meta = cor_out ? sh_q[CorDepth-1] : rp3_q;
+  assign out_meta  = cor_out ? sh_q[CorDepth-1] : rp3_q;
 
   always_comb begin
     out_worst = EccClean;
@@ -491,7 +491,8 @@ module dorl_data
   // completions, reads at the output stage and writes at the array
   assign rd_done = out_valid && out_meta.op.op != DoWrLbuf && !out_wback;
   assign rd_done_evt = '{trk: out_meta.op.trk, status: out_worst};
-  assign wr_done_evt = wback_valid_q ? '{trk: wback_q.trk, status: wback_q.status} :
+  assign wr_done_evt = wback_valid_q ?
+      '{trk: wback_q.trk, status: wback_q.status} :
       '{trk: head_trk, status: head_status};
 
   dorl_fifo #(

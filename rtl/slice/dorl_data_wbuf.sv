@@ -3,8 +3,8 @@
 module dorl_data_wbuf
   import dorl_pkg::*;
 #(
-    parameter int unsigned Depth = 4,
-    localparam int unsigned IdxW = $clog2(Depth)
+    parameter  int unsigned Depth = 4,
+    localparam int unsigned IdxW  = $clog2(Depth)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -120,11 +120,11 @@ module dorl_data_wbuf
   // line buffer read, oldest entry first
   always_comb begin
     lrd_found = 1'b0;
-    lrd_idx = '0;
+    lrd_idx   = '0;
     for (int o = Depth - 1; o >= 0; o--) begin
       if (valid_q[head_q+idx_t'(o)] && !issued_q[head_q+idx_t'(o)]) begin
         lrd_found = 1'b1;
-        lrd_idx = head_q + idx_t'(o);
+        lrd_idx   = head_q + idx_t'(o);
       end
     end
   end
@@ -141,10 +141,10 @@ module dorl_data_wbuf
       end
     end else begin
       arr_valid_q[0] <= lrd_take;
-      arr_idx_q[0] <= lrd_idx;
+      arr_idx_q[0]   <= lrd_idx;
       for (int s = 1; s < LbufRdLatency; s++) begin
         arr_valid_q[s] <= arr_valid_q[s-1];
-        arr_idx_q[s] <= arr_idx_q[s-1];
+        arr_idx_q[s]   <= arr_idx_q[s-1];
       end
     end
   end
@@ -159,7 +159,7 @@ module dorl_data_wbuf
 
     dorl_ecc_syn u_syn (
         .code_i(lrd_data_i[w]),
-        .syn_o(arr_syn_unused[w]),
+        .syn_o (arr_syn_unused[w]),
         .zero_o(arr_zero[w])
     );
 
@@ -172,11 +172,11 @@ module dorl_data_wbuf
   // oldest entry that still needs its read-modify-write read
   always_comb begin
     rmw_found = 1'b0;
-    rmw_idx = '0;
+    rmw_idx   = '0;
     for (int o = Depth - 1; o >= 0; o--) begin
       if (need_q[head_q+idx_t'(o)]) begin
         rmw_found = 1'b1;
-        rmw_idx = head_q + idx_t'(o);
+        rmw_idx   = head_q + idx_t'(o);
       end
     end
   end
@@ -199,10 +199,10 @@ module dorl_data_wbuf
   end
 
   assign rmw_valid_o = rmw_found && !rmw_block;
-  assign rmw_idx_o = rmw_idx;
-  assign rmw_set_o = set_q[rmw_idx];
-  assign rmw_way_o = way_q[rmw_idx];
-  assign rmw_addr_o = addr_q[rmw_idx];
+  assign rmw_idx_o   = rmw_idx;
+  assign rmw_set_o   = set_q[rmw_idx];
+  assign rmw_way_o   = way_q[rmw_idx];
+  assign rmw_addr_o  = addr_q[rmw_idx];
   assign rmw_words_o = part_q[rmw_idx];
 
   // merge new bytes over the stored word and re-encode
@@ -212,7 +212,7 @@ module dorl_data_wbuf
     word_data_t merged;
 
     assign stored = merge_code_i[w][DataLsb+:WordBits];
-    assign fresh = code_q[merge_idx_i][w][DataLsb+:WordBits];
+    assign fresh  = code_q[merge_idx_i][w][DataLsb+:WordBits];
 
     for (genvar b = 0; b < WordBytes; b++) begin : g_byte
       assign merged[8*b+:8] = mask_q[merge_idx_i][w*WordBytes+b] ? fresh[8*b+:8] : stored[8*b+:8];
@@ -238,13 +238,13 @@ module dorl_data_wbuf
   // entry control
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q <= '0;
+      valid_q  <= '0;
       issued_q <= '0;
-      need_q <= '0;
-      ready_q <= '0;
-      head_q <= '0;
-      tail_q <= '0;
-      count_q <= '0;
+      need_q   <= '0;
+      ready_q  <= '0;
+      head_q   <= '0;
+      tail_q   <= '0;
+      count_q  <= '0;
       for (int i = 0; i < Depth; i++) begin
         trk_q[i] <= '0;
         set_q[i] <= '0;
@@ -260,10 +260,10 @@ module dorl_data_wbuf
       end
 
       if (arrive) begin
-        need_q[arrive_idx] <= |arr_part;
-        ready_q[arrive_idx] <= !(|arr_part);
-        full_q[arrive_idx] <= arr_full;
-        part_q[arrive_idx] <= arr_part;
+        need_q[arrive_idx]   <= |arr_part;
+        ready_q[arrive_idx]  <= !(|arr_part);
+        full_q[arrive_idx]   <= arr_full;
+        part_q[arrive_idx]   <= arr_part;
         status_q[arrive_idx] <= arr_err ? EccUncorrectable : EccClean;
       end
 
@@ -272,7 +272,7 @@ module dorl_data_wbuf
       end
 
       if (merge_valid_i) begin
-        ready_q[merge_idx_i] <= 1'b1;
+        ready_q[merge_idx_i]  <= 1'b1;
         status_q[merge_idx_i] <= merged_status;
       end
 

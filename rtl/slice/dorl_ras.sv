@@ -148,7 +148,7 @@ module dorl_ras
 
   // first error log, data events ahead of tag events in one cycle
   assign log_clear = wr && (sreg_i.addr == SregErrLogInfo) && sreg_i.wdata[LogValidBit];
-  assign log_held = log_valid_q && !log_clear;
+  assign log_held  = log_valid_q && !log_clear;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -181,25 +181,25 @@ module dorl_ras
 
   // first uncorrectable line address
   assign ue_clear = wr && (sreg_i.addr == SregUeAddrHi) && sreg_i.wdata[UeValidBit];
-  assign ue_held = ue_valid_q && !ue_clear;
+  assign ue_held  = ue_valid_q && !ue_clear;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ue_valid_q <= 1'b0;
-      ue_addr_q <= '0;
+      ue_addr_q  <= '0;
     end else begin
       if (ue_clear) begin
         ue_valid_q <= 1'b0;
-        ue_addr_q <= '0;
+        ue_addr_q  <= '0;
       end
 
       if (!ue_held) begin
         if (data_ue) begin
           ue_valid_q <= 1'b1;
-          ue_addr_q <= data_err_addr_i;
+          ue_addr_q  <= data_err_addr_i;
         end else if (ue_valid_i) begin
           ue_valid_q <= 1'b1;
-          ue_addr_q <= ue_addr_i;
+          ue_addr_q  <= ue_addr_i;
         end
       end
     end
@@ -207,7 +207,7 @@ module dorl_ras
 
   // register reads, occupancy straight from the tag pipeline one cycle later
   assign occ_rd_valid_o = rd && (sreg_i.addr >= SregOccBase);
-  assign occ_rd_part_o = sreg_i.addr[2+:PartW];
+  assign occ_rd_part_o  = sreg_i.addr[2+:PartW];
 
   always_comb begin
     log_info = '0;
@@ -237,7 +237,7 @@ module dorl_ras
       SregNoticeDrop: rdata_d = ext_diff_q[ExtNotice];
       SregRsvTimeoutCount: rdata_d = ext_diff_q[ExtRsv];
       SregMarkerCount: begin
-        rdata_d[MarkerCountW-1:0] = marker_count_i[MarkerCountW-1:0];
+        rdata_d[MarkerCountW-1:0]  = marker_count_i[MarkerCountW-1:0];
         rdata_d[MarkerOverflowBit] = marker_overflow_i;
       end
       default: rdata_d = '0;
@@ -246,7 +246,7 @@ module dorl_ras
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rdata_q <= '0;
+      rdata_q   <= '0;
       occ_sel_q <= 1'b0;
     end else begin
       occ_sel_q <= occ_rd_valid_o;
@@ -263,8 +263,8 @@ module dorl_ras
     if (!rst_ni) begin
       irq_q <= '0;
     end else begin
-      irq_q.ce <= data_ce || tag_ce;
-      irq_q.ue <= data_ue || tag_ue || ue_valid_i;
+      irq_q.ce   <= data_ce || tag_ce;
+      irq_q.ue   <= data_ue || tag_ue || ue_valid_i;
       irq_q.link <= rsv_timeout_i;
     end
   end

@@ -173,7 +173,7 @@ module dorl_rspq
 
   assign crsp_ready_o = |crsp_win;
   assign lrsp_ready_o = |lrsp_win;
-  assign rsp_free_o = free_q;
+  assign rsp_free_o   = free_q;
 
   `DORL_ASSERT(crsp_held, crsp_valid_i && !crsp_ready_o |=> crsp_valid_i && $stable(crsp_i))
   `DORL_ASSERT(lrsp_held, lrsp_valid_i && !lrsp_ready_o |=> lrsp_valid_i && $stable(lrsp_i))

@@ -64,9 +64,6 @@ module dorl_slice
     output logic init_done_o
 );
 
-  // with --hierarchical the eight slices share one verilated copy of this module
-  /* verilator hier_block */
-
   localparam int unsigned WordIdxW = $clog2(WordsPerLine);
 
   // tracker and tag pipeline

@@ -927,18 +927,25 @@ module dorl_trk
   // no memory read or no-allocate write of a line whose victim data is still on its way
   logic mreq_vic_clash;
   logic nreq_vic_clash;
+  logic [NumTrk-1:0][SetW-1:0] vic_set;
+  logic [NumTrk-1:0][TagW-1:0] vic_tag;
+  logic [SetW+TagW-1:0] mreq_line;
+  logic [SetW+TagW-1:0] nreq_line;
 
   // every line of the slice is named by its set and tag alone
+  assign mreq_line = {set_of(mreq_o.addr), tag_of(mreq_o.addr)};
+  assign nreq_line = {set_of(nreq_o.addr), tag_of(nreq_o.addr)};
+
   always_comb begin
     mreq_vic_clash = 1'b0;
     nreq_vic_clash = 1'b0;
     for (int n = 0; n < NumTrk; n++) begin
-      logic [TagW-1:0] victim_tag;
-      victim_tag = fill_owner[n] ? vtag_q[n] : tag_of(addr[n]);
-      if (vic_live[n] && set_of(addr[n]) == set_of(mreq_o.addr) && victim_tag == tag_of(mreq_o.addr)) begin
+      vic_set[n] = set_of(addr[n]);
+      vic_tag[n] = fill_owner[n] ? vtag_q[n] : tag_of(addr[n]);
+      if (vic_live[n] && {vic_set[n], vic_tag[n]} == mreq_line) begin
         mreq_vic_clash = 1'b1;
       end
-      if (vic_live[n] && set_of(addr[n]) == set_of(nreq_o.addr) && victim_tag == tag_of(nreq_o.addr)) begin
+      if (vic_live[n] && {vic_set[n], vic_tag[n]} == nreq_line) begin
         nreq_vic_clash = 1'b1;
       end
     end

@@ -2,38 +2,57 @@
 
 Each entry gives the command that reproduces the failure, the first wrong response and the value the specification requires. Cycle numbers count clock cycles from the start of the run. The ring build is meant unless the entry says otherwise.
 
-## Read hit on a line filled by a read miss returns poison
+## Open
+
+### Read-modify-write over an uncorrectable word writes it back as good data
+
+    ./build/ring/Vdorl_top --seed 28 --test ecc_rmw
+    ./build/axi/Vdorl_top --seed 28 --test ecc_rmw
+
+A full-line write of line 0x60001a00 is given a 3-bit error in one of its words, a write-unique then changes bytes 56 to 63, and the read at cycle 1192 (ring) or 1198 (axi) returns data without poison whose byte 40 is 0x80, where the line holds 0x91. SregDataUeCount counts the uncorrectable word, but the line is not poisoned. The specification (data protection, and the poison table) requires the line to be poisoned when the word is found uncorrectable and to stay poisoned through the partial write, so the read must return poison. Two of the four rounds of the case fail this way on both builds.
+
+The same failure shows up in random traffic:
+
+    ./build/ring/Vdorl_top --seed 33 --measure correction --inject data:3bit:1e-3 --cycles 6000
+
+Port 2 reads line 0x10b1ef at cycle 6678, which misses, and port 1 sends a write-unique of byte 18 of the same line at cycle 6719. The fill writes word 0 of the line (slice 3, bank pair 1, word 0, address 4576) at cycle 6758, and the write hook flips codeword bits 14, 176 and 189. The merge of the partial write rewrites the same word at cycle 6779. The read of the line at cycle 7957 returns data without poison in which exactly those three data bits are flipped (byte 1 is 0x9c, expected 0xdc). The specification (data protection) requires a word with three bit errors to be found uncorrectable, its line poisoned, and the read to return poison. The same sequence, a 3-bit error in a word followed by a partial write that hits the line, gives wrong data without poison on the axi build (for example --seed 1 --measure correction --inject data:3bit:1e-2 --cycles 4000) and on the ring build with --seed 2 at the same rate, where the error was injected at the fill and the partial write came later.
+
+## Fixed
+
+The failures below were found on earlier RTL. Their cases pass on the current RTL and stay in the list.
+
+### Read hit on a line filled by a read miss returns poison
 
     ./build/ring/Vdorl_top --seed 1 --test smoke
 
 Port 0 reads line 0x6000c337 (byte address 0x18030cdc0) at cycle 1411. It misses, memory slice 4 is read once (ARID 0, OKAY, no RUSER) and the read returns the memory data. The same port reads the line again at cycle 1495, and the hit returned at cycle 1512 has the poison bit set. The specification requires the memory data without poison, because no error was injected and memory returned the line without error or poison. Every filled line read a second time behaves the same way.
 
-## Reads merged onto a fill return poison
+### Reads merged onto a fill return poison
 
     ./build/ring/Vdorl_top --seed 2 --test merge
 
 Ports 0 to 3 read the missing line 0x60001327 (byte address 0x18004c9c0) in cycle 1039. Memory slice 2 is read once, which is correct. Port 0 gets the line, but ports 1, 2 and 3 get data responses with the poison bit set at cycles 1130 to 1132. The interface specification (ordering table, "two reads of a line being filled") requires the merged reads to return the same data as the first.
 
-## Partial write that misses merges the wrong fill data
+### Partial write that misses merges the wrong fill data
 
     ./build/ring/Vdorl_top --seed 5 --test partial_write
 
 Port 0 sends a write-unique to the missing line 0x600010d4 (byte address 0x1800043500) with mask 0x707273487c7e0614 at cycle 1039, and the slice reads the line from memory at cycle 1049. The read of the line at cycle 1127 returns byte 0 as 0x87, where the memory data is 0xb3. Every byte outside the mask is wrong and every byte inside it is right. The specification (cache behaviour table, partial write that misses) requires the fill data merged under the mask.
 
-## Resend without a reservation not counted as a link error
+### Request FIFO assertion fails under traffic
+
+    ./build/ring/Vdorl_top --seed 11 --traffic random --cycles 8000 --bp 0.2
+
+The assertion stage_behind_head in dorl_ingress_ring_fifo (line 126) failed at cycle 1047 on port 3, about 20 cycles after random traffic started on all four ports, and then on every port, in every case that sent flits back to back.
+
+### Resend without a reservation not counted as a link error
 
     ./build/ring/Vdorl_top --seed 42 --test link_errors
 
 The case causes three link errors: a flit sent with no credit held (cause 0), a response credit beyond eight (cause 3) and, at cycle 3687, a read on port 2 with allow_retry clear and no reservation (line 0x600b450d). The read gets the error completion it must get, but RegLinkErrCount reads 2 at the end of the run. The field check table requires the third request to be logged as a link error too, so the count must be 3.
 
-## Uncorrectable tag entry written by a miss hangs the slice
+### Uncorrectable tag entry written by a miss hangs the slice
 
     ./build/ring/Vdorl_top --seed 24 --test tag_ue_hit
 
 A full-line write misses in slice 2, and the tag write it causes gets two flipped bits in one 47-bit entry of the set. The assertion tp_rsp_expected in dorl_trk_entry (line 726) fails at cycle 1141, the write never completes and the watchdog fails the run at cycle 21073. The specification (tag errors) requires the entry to be written as lost and the request to complete.
-
-## Read-modify-write over an uncorrectable word writes it back as good data
-
-    ./build/ring/Vdorl_top --seed 33 --measure correction --inject data:3bit:1e-3 --cycles 6000
-
-Port 2 reads line 0x10b1ef at cycle 6678, which misses, and port 1 sends a write-unique of byte 18 of the same line at cycle 6719. The fill writes word 0 of the line (slice 3, bank pair 1, word 0, address 4576) at cycle 6758, and the write hook flips codeword bits 14, 176 and 189. The merge of the partial write rewrites the same word at cycle 6779. The read of the line at cycle 7957 returns data without poison in which exactly those three data bits are flipped (byte 1 is 0x9c, expected 0xdc). The specification (data protection) requires a word with three bit errors to be found uncorrectable, its line poisoned, and the read to return poison. The same sequence, a 3-bit error in a word followed by a partial write that hits the line, gives wrong data without poison on the axi build (for example --seed 1 --measure correction --inject data:3bit:1e-2 --cycles 4000) and on the ring build with --seed 2 at the same rate, where the error was injected at the fill and the partial write came later.
