@@ -5,5 +5,6 @@ set -u
 cd "$(dirname "$0")/../.."
 variant=$1
 shift
+mkdir -p build
 make -s build VARIANT="$variant" JOBS=2 >build/mutant_build.log 2>&1 || exit 3
 JOBS=2 bash dv/tests/run_tests.sh "$variant" 1 "$@"
