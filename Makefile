@@ -80,6 +80,7 @@ mutants:
 	bash dv/mutants/run_mutants.sh
 
 -include dv/model/model.mk
+-include syn/syn.mk
 
 clean:
 	rm -rf $(BUILD)

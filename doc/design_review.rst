@@ -56,7 +56,7 @@ The architecture was reviewed before design work by working concrete cases throu
      - The pnr configuration counted 45,000 to 52,000 cells before control logic, mostly flop FIFOs and the Chien search, more than the flow routes in reasonable time.
      - unroutable
      - FIFOs, queues and line buffers sit behind RAM wrappers, the Chien search shares terms, and the pnr configuration is planned at no more than 60,000 cells.
-     - SYN9
+     - Synthesis of the pnr size (``make synth-pnr``) counts 447,398 cells with 193 macros, far above the plan (known issues in the README). The layout run has not completed.
    * - 10
      - Each miss takes three tag-RAM slots (lookup, pending write, fill write), so one single-port tag RAM caps misses at one line every three cycles, two thirds of the memory port's 18.4 GB/s.
      - missed target
@@ -66,12 +66,12 @@ The architecture was reviewed before design work by working concrete cases throu
      - T3 held the mask and limit lookup, candidate choice, RRIP aging and the occupancy update in one path of about 33 gate levels, about 2.7 ns against 1.74 ns.
      - unbuildable
      - The mask, at-limit flag and busy ways are looked up during the RAM cycles with the previous update forwarded, and counters update in the cycle after T3.
-     - SYN11
+     - Synthesis timing of the pnr size (``make synth-pnr``) shows no failing path in ``dorl_tagpipe`` or ``dorl_part``.
    * - 12
      - Crossbar arbitration, the 48-entry line compare and tracker allocation in one cycle came to about 28 gate levels.
      - unbuildable
      - The crossbar output is registered, and admission takes the next cycle, which uses the spare cycle of the latency budget.
-     - SYN12. Top-level test latency (both builds)
+     - Synthesis timing of the pnr size (``make synth-pnr``) shows failing paths in ``dorl_trk`` (worst -3101 ps, in the retry unit's pending-grant update). Top-level test latency (both builds)
    * - 13
      - An AXI read hit written to and read back from the reorder buffer RAM adds three cycles, so the axi build misses the 14-cycle hit latency.
      - missed target

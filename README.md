@@ -42,6 +42,8 @@ The tools are Verilator 5.052, Yosys 0.69 with `read_slang`, slang, rumur and Py
 | `make measure` | the measurement cases, figures in `build/VARIANT/measure.txt` |
 | `make mutants` | the planted-fault runs of the units listed in `dv/mutants/enabled.txt` |
 | `make model` | the rumur models of the retry handshake and the slice pipeline (outside CI) |
+| `make synth`, `make synth-pnr` | Yosys synthesis of the full or pnr size with cells per unit and OpenSTA timing (outside CI, `doc/implementation.rst`) |
+| `make pnr` | the OpenROAD flow on the pnr size from `syn/config.mk` and `syn/dorl.sdc` (outside CI) |
 
 The testbench binary runs a case directly, for example:
 
@@ -70,5 +72,6 @@ Measured by `make measure` on both builds, seed 1, with the figures the cases pr
 
 - The miss-stream memory bandwidth is below the 32 B/cycle per slice of the memory port (figures above). A fill or tag update reads the tag row before writing it, because the tag RAM has no per-way write enable, so a miss takes four tag-RAM slots instead of three.
 - Maintenance by set and way, by address range and by partition, patrol scrub and way retirement are not built. Their registers are reserved, and the review cases that need them (sweeps under a hot set, a partition flush racing a stash) have no test yet.
-- SymbiYosys proofs (`make formal`), the coverage target and synthesis and layout sign-off (`make synth`, `make pnr`) are not part of this release's checks.
+- Synthesis of the pnr size (`make synth-pnr`, Yosys and OpenSTA at the slow corner without wire parasitics) gives 447,398 cells and 193 macros against the planned 60,000 cells, mostly in `dorl_trk` (161,738), the ring ingress (76,648) and `dorl_data` (67,946), and misses 575 MHz: worst slack -3101 ps in `dorl_trk` (pending-grant update of the retry unit), -2336 ps in `dorl_lbuf` and -145 ps in `dorl_ras`. The layout (`make pnr`) has not been run to completion, and the gate-level check has not been run on a routed netlist.
+- SymbiYosys proofs (`make formal`) and the coverage target do not exist yet.
 - Only the mutant rows of the units listed in `dv/mutants/enabled.txt` run in CI.

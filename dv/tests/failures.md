@@ -2,7 +2,9 @@
 
 Each entry gives the command that reproduces the failure, the first wrong response and the value the specification requires. Cycle numbers count clock cycles from the start of the run. The ring build is meant unless the entry says otherwise.
 
-## Open
+## Fixed
+
+No failure is open. The failures below were found on earlier RTL, and their cases pass on the current RTL and stay in the list.
 
 ### Read-modify-write over an uncorrectable word writes it back as good data
 
@@ -16,10 +18,6 @@ The same failure shows up in random traffic:
     ./build/ring/Vdorl_top --seed 33 --measure correction --inject data:3bit:1e-3 --cycles 6000
 
 Port 2 reads line 0x10b1ef at cycle 6678, which misses, and port 1 sends a write-unique of byte 18 of the same line at cycle 6719. The fill writes word 0 of the line (slice 3, bank pair 1, word 0, address 4576) at cycle 6758, and the write hook flips codeword bits 14, 176 and 189. The merge of the partial write rewrites the same word at cycle 6779. The read of the line at cycle 7957 returns data without poison in which exactly those three data bits are flipped (byte 1 is 0x9c, expected 0xdc). The specification (data protection) requires a word with three bit errors to be found uncorrectable, its line poisoned, and the read to return poison. The same sequence, a 3-bit error in a word followed by a partial write that hits the line, gives wrong data without poison on the axi build (for example --seed 1 --measure correction --inject data:3bit:1e-2 --cycles 4000) and on the ring build with --seed 2 at the same rate, where the error was injected at the fill and the partial write came later.
-
-## Fixed
-
-The failures below were found on earlier RTL. Their cases pass on the current RTL and stay in the list.
 
 ### Read hit on a line filled by a read miss returns poison
 
