@@ -1,0 +1,107 @@
+#!/usr/bin/env bash
+# usage: syn/synth.sh [full|pnr]
+set -euo pipefail
+cd "$(dirname "$0")/.."
+
+size=${1:-full}
+flow=${FLOW_HOME:-/opt/orfs/flow}
+platform=$flow/platforms/asap7
+lib=$platform/lib/NLDM
+out=build/syn/$size
+export TMPDIR=/tmp
+
+case $size in
+  full) defines="-DDORL_MACROS" ;;
+  pnr) defines="-DDORL_MACROS -DDORL_PNR" ;;
+  *) echo "unknown size $size"; exit 1 ;;
+esac
+
+std_libs="$lib/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz
+  $lib/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz
+  $lib/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz
+  $lib/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+  $lib/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz"
+macro_libs=$(sed "s|.*|$lib/&.lib|" syn/ram_macros.list)
+libs=$(echo $std_libs $macro_libs)
+dont_use="-dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_use ICG*"
+liberty_args=$(printf -- '-liberty %s ' $libs)
+
+mkdir -p "$out"
+printf 'set_driving_cell BUFx2_ASAP7_75t_R\nset_load 3.898\n' >"$out/abc.constr"
+
+# synthesis with the hierarchy kept for the per-unit report
+cat >"$out/synth.tcl" <<TCL
+yosys -import
+read_liberty -overwrite -setattr liberty_cell -lib $libs
+read_slang -Irtl/lib -DSYNTHESIS $defines --keep-hierarchy --compat=vcs --ignore-assertions \
+  --top dorl_top -f rtl/ring.f
+setattr -unset init
+hierarchy -check -top dorl_top
+synth -top dorl_top -run :fine
+
+# every RAM over 4096 bits must have been mapped to a macro, and only constant tables remain
+foreach path [split [string trim [tee -q -s result.string select -list t:\\\$mem_v2]] "\n"] {
+  if {\$path eq ""} { continue }
+  set slash [string first "/" \$path]
+  set module [string range \$path 0 [expr {\$slash - 1}]]
+  set cell [string range \$path [expr {\$slash + 1}] end]
+  set bits [expr {[rtlil::get_param -uint \$module \$cell SIZE] * [rtlil::get_param -uint \$module \$cell WIDTH]}]
+  if {\$bits > 4096 && [rtlil::get_param -uint \$module \$cell WR_PORTS] > 0} {
+    error "\$path: \$bits bits of RAM left to flops"
+  }
+}
+
+synth -top dorl_top -run fine: -noabc
+yosys rename -wire -suffix _reg t:\\\$_*DFF*
+opt -purge
+techmap -map $platform/yoSys/cells_latch_R.v
+dfflibmap -liberty $lib/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib $dont_use
+opt
+setundef -zero
+abc $liberty_args $dont_use -constr $out/abc.constr -D 1739
+splitnets
+opt_clean -purge
+hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
+check -assert -mapped
+tee -o $out/stat.txt stat -top dorl_top $liberty_args
+tee -q -o $out/stat.json stat -json -top dorl_top $liberty_args
+write_verilog -noattr -noexpr -nohex -nodec $out/dorl_top.v
+TCL
+yosys -q -l "$out/yosys.log" -c "$out/synth.tcl" >/dev/null
+python3 syn/cell_report.py "$out/stat.json" | tee "$out/units.txt"
+
+# timing at the WC corner on the unplaced netlist
+cat >"$out/sta.tcl" <<TCL
+foreach file {$libs} { read_liberty \$file }
+read_verilog $out/dorl_top.v
+link_design dorl_top
+read_sdc syn/dorl.sdc
+
+# the reset tree is buffered only after placement, so recovery and removal are checked by make pnr
+sta::set_recovery_removal_checks_enabled 0
+
+report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 -format summary
+report_wns
+report_tns
+report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 -fields {fanout} > $out/paths.txt
+report_checks -path_delay max -group_path_count 1000000 -endpoint_path_count 1 -format end > $out/endpoints.txt
+TCL
+sta -no_init -exit "$out/sta.tcl" 2>&1 | grep -v "^Warning" >"$out/timing.txt"
+
+# worst slack and failing endpoints per unit
+awk '$NF == "(VIOLATED)" || $NF == "(MET)" {
+  slack = $(NF-1)
+  n = split($1, part, "/")
+  if (n == 1) unit = "output ports"
+  else if ($1 ~ /^u_core\/gen_slice/) unit = (n > 4) ? "slice " part[3] : "slice own logic"
+  else if ($1 ~ /^u_core\//) unit = (n > 3) ? part[2] : "core own logic"
+  else unit = (n > 2) ? part[1] : "top own logic"
+  if (!(unit in worst) || slack < worst[unit]) worst[unit] = slack
+  failing[unit] += (slack < 0)
+}
+END {
+  for (unit in worst) printf "%-24s\t%10.1f\t%8d\n", unit, worst[unit], failing[unit]
+}' "$out/endpoints.txt" | sort -t$'\t' -k2,2n >"$out/unit_slack.txt"
+sed -n '/^Startpoint/,$p' "$out/timing.txt"
+printf '%-24s %10s %8s\n' unit "worst (ps)" failing
+cat "$out/unit_slack.txt"
