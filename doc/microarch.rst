@@ -261,7 +261,7 @@ Memory reads issue in ``dorl_mem`` only when no older victim-buffer entry for th
 Slice ports
 -----------
 
-``dorl_slice`` has the parameter ``SliceId`` and these ports. The memory ports are the scalar forms of the top-level ``mem_*`` ports of that slice.
+``dorl_slice`` has these ports, one module for all eight instances, so the slice number arrives on ``slice_id_i``. The memory ports are the scalar forms of the top-level ``mem_*`` ports of that slice.
 
 .. list-table::
    :header-rows: 1
@@ -270,6 +270,10 @@ Slice ports
      - direction
      - type
      - use
+   * - ``slice_id_i``
+     - in
+     - ``SliceW``
+     - slice number, tied to a constant by ``dorl_core``
    * - ``req_valid_i``, ``req_i``
      - in
      - 1, ``line_req_t``
