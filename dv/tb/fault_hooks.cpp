@@ -69,6 +69,7 @@ void Faults::disarm() {
 // the arrays are discarded by reset, so no earlier pattern can be read again
 void Faults::reset() {
   log_.clear();
+  events_.clear();
   live_.clear();
   stuck_key_ = ~0ull;
   if (stuck_bit_ >= 0) stuck_armed_ = true;
@@ -80,7 +81,9 @@ unsigned Faults::register_ram(const char* path, unsigned kind, unsigned depth, u
   ram.kind = kind;
   ram.depth = depth;
   ram.width = width;
-  ram.slice = kSlices == 1 ? 0 : scope_index(ram.path, "slice");
+  ram.slice = scope_index(ram.path, "slice");
+  if (kSlices == 1 && ram.path.find("slice") != std::string::npos) ram.slice = 0;
+  ram.port = ram.slice < 0 ? scope_index(ram.path, "port") : -1;
   ram.bank = scope_index(ram.path, "bank");
   rams_.push_back(ram);
   return unsigned(rams_.size() - 1);
@@ -162,6 +165,7 @@ unsigned Faults::write_hook(unsigned id, unsigned addr, unsigned* positions) {
   injection.kind = kind;
   injection.bits = bits;
   injection.slice = ram.slice;
+  injection.port = ram.port;
   injection.set = kind == kFaultTag ? set_of_write(ram, addr) : -1;
   injection.t_start = g_now;
   live_[key] = log_.size();
@@ -173,19 +177,42 @@ unsigned Faults::write_hook(unsigned id, unsigned addr, unsigned* positions) {
 }
 
 // a poisoned line at a port or on a memory write may be explained by one uncorrectable pattern
-bool Faults::bind_poison(int slice, uint64_t line, uint64_t t_to) {
-  for (Injection& injection : log_) {
-    if (injection.bound || injection.t_start > t_to) continue;
-    const bool uncorrectable = (injection.kind == kFaultData && injection.bits >= 3) ||
-                               injection.kind == kFaultBuffer;
-    if (!uncorrectable) continue;
-    if (slice >= 0 && injection.slice >= 0 && injection.slice != slice) continue;
-    injection.bound = true;
-    injection.line = line;
-    debug("poison of line %llx explained by pattern in ram %u addr %u", (unsigned long long)line,
-          injection.ram, injection.addr);
+// a pattern in a slice explains only lines of that slice, and one in a port buffer only reads of that port
+bool Faults::explains(const Injection& injection, const PoisonEvent& event) const {
+  if (injection.t_start > event.time) return false;
+  const bool uncorrectable = (injection.kind == kFaultData && injection.bits >= 3) || injection.kind == kFaultBuffer;
+  if (!uncorrectable) return false;
+  if (injection.slice >= 0) return injection.slice == event.slice;
+  return injection.port < 0 || injection.port == event.port;
+}
+
+bool Faults::assign(int event, std::vector<bool>& visited) {
+  for (size_t i = 0; i < log_.size(); i++) {
+    if (visited[i] || !explains(log_[i], events_[event])) continue;
+    visited[i] = true;
+    if (log_[i].event < 0 || assign(log_[i].event, visited)) {
+      log_[i].event = event;
+      events_[event].injection = int(i);
+      return true;
+    }
+  }
+  return false;
+}
+
+// each pattern explains one line, so a new event may move earlier events to other patterns
+bool Faults::bind_poison(int slice, int port, uint64_t line, uint64_t t_to) {
+  PoisonEvent event;
+  event.slice = slice;
+  event.port = port;
+  event.time = t_to;
+  event.line = line;
+  events_.push_back(event);
+  std::vector<bool> visited(log_.size(), false);
+  if (assign(int(events_.size() - 1), visited)) {
+    debug("poison of line %llx explained by pattern %d", (unsigned long long)line, events_.back().injection);
     return true;
   }
+  events_.pop_back();
   return false;
 }
 
@@ -226,8 +253,8 @@ int Faults::rams_of_kind(unsigned kind) const {
 void Faults::print_rams() const {
   for (size_t i = 0; i < rams_.size(); i++) {
     const RamInfo& ram = rams_[i];
-    note("ram %zu kind %u depth %u width %u slice %d bank %d writes %llu %s", i, ram.kind, ram.depth,
-         ram.width, ram.slice, ram.bank, (unsigned long long)ram.writes, ram.path.c_str());
+    note("ram %zu kind %u depth %u width %u slice %d port %d bank %d writes %llu %s", i, ram.kind, ram.depth,
+         ram.width, ram.slice, ram.port, ram.bank, (unsigned long long)ram.writes, ram.path.c_str());
   }
 }
 

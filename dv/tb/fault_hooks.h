@@ -12,6 +12,7 @@ struct RamInfo {
   unsigned depth = 0;
   unsigned width = 0;
   int slice = -1;
+  int port = -1;
   int bank = -1;
   uint64_t writes = 0;
 };
@@ -22,11 +23,20 @@ struct Injection {
   int kind = 0;
   int bits = 0;
   int slice = -1;
+  int port = -1;
   int set = -1;
   uint64_t t_start = 0;
   uint64_t t_end = ~0ull;
-  bool bound = false;
+  int event = -1;
+};
+
+// a poisoned line that only an uncorrectable pattern can explain
+struct PoisonEvent {
+  int slice = -1;
+  int port = -1;
+  uint64_t time = 0;
   uint64_t line = 0;
+  int injection = -1;
 };
 
 class Faults {
@@ -42,7 +52,7 @@ class Faults {
   unsigned register_ram(const char* path, unsigned kind, unsigned depth, unsigned width);
   unsigned write_hook(unsigned id, unsigned addr, unsigned* positions);
 
-  bool bind_poison(int slice, uint64_t line, uint64_t t_to);
+  bool bind_poison(int slice, int port, uint64_t line, uint64_t t_to);
   bool tag_lost(int slice, int set, uint64_t t_to) const;
   bool any_uncorrectable(int slice) const;
 
@@ -54,11 +64,14 @@ class Faults {
 
  private:
   int classify(const RamInfo& ram) const;
+  bool explains(const Injection& injection, const PoisonEvent& event) const;
+  bool assign(int event, std::vector<bool>& visited);
   int set_of_write(const RamInfo& ram, unsigned addr) const;
   void choose(const RamInfo& ram, int bits, unsigned* positions);
 
   std::vector<RamInfo> rams_;
   std::vector<Injection> log_;
+  std::vector<PoisonEvent> events_;
   std::unordered_map<uint64_t, size_t> live_;
   Rng rng_{7};
   int random_kind_ = kFaultNone;

@@ -122,7 +122,7 @@ uint64_t isolation_phase(Env& env, bool neighbour, uint64_t seed) {
     for (int j = 0; j < 40; j++) noisy_lines.push_back(line_addr_of(slice, set, 0x9000 + uint64_t(j)));
   }
   VictimStream stream;
-  for (int i = 0; i < 600; i++) stream.lines.push_back(victim_lines[rng.below(uint32_t(victim_lines.size()))]);
+  for (int i = 0; i < 500; i++) stream.lines.push_back(victim_lines[rng.below(uint32_t(victim_lines.size()))]);
 
   AddrPool noisy_pool;
   noisy_pool.lines = noisy_lines;

@@ -228,7 +228,7 @@ ReadCheck RefModel::read_end(uint64_t id, const uint8_t* data, uint64_t need, bo
   if (poison) {
     bool allowed = false;
     for (const Version& candidate : expanded) allowed |= candidate.pdef && candidate.poison;
-    if (!allowed && !poison_possible(rec.line, g_now)) {
+    if (!allowed && !poison_possible(rec.line, g_now, rec.cls >= 0 ? rec.cls % kPorts : -1)) {
       why = "poison returned where the model allows only good data";
       result = ReadCheck::BadPoison;
     }
@@ -409,11 +409,11 @@ void RefModel::maybe_memory(uint64_t line, uint64_t t_from) {
   fold(state(line).settled, memory, true);
 }
 
-bool RefModel::poison_possible(uint64_t line, uint64_t t_to) {
+bool RefModel::poison_possible(uint64_t line, uint64_t t_to, int port) {
   const int slice = slice_of(line);
   if (overflow_[slice]) return true;
   if (Faults::get().tag_lost(slice, set_of(line), t_to)) return true;
-  if (Faults::get().bind_poison(slice, line, t_to)) {
+  if (Faults::get().bind_poison(slice, port, line, t_to)) {
     maybe_poison(line);
     return true;
   }

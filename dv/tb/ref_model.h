@@ -82,7 +82,7 @@ class RefModel {
   void fill_error(uint64_t line, uint64_t window);
   void slice_overflow(int slice) { overflow_[slice] = true; }
   void maybe_memory(uint64_t line, uint64_t t_from);
-  bool poison_possible(uint64_t line, uint64_t t_to);
+  bool poison_possible(uint64_t line, uint64_t t_to, int port = -1);
   bool poison_seen(uint64_t line);
   bool degraded(uint64_t line) const;
 

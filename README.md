@@ -63,8 +63,8 @@ Measured by `make measure` on both builds, seed 1, with the figures the cases pr
 | unloaded read-hit latency | 14 cycles or less | 13 cycles | 13 cycles |
 | added latency of a corrected read | 4 cycles or less | 4 cycles | 4 cycles |
 | hit bandwidth per loaded slice, 25 % writes, 10 % malformed | 28.8 B/cycle | 40.4 B/cycle | 30.9 B/cycle |
-| victim partition misses alone and with a thrashing neighbour | identical | 454 and 454 | 454 and 454 |
-| memory read bandwidth per slice on a miss stream | 32 B/cycle (0.5 misses per cycle) | 21.3 B/cycle | 7.8 B/cycle |
+| victim partition misses alone and with a thrashing neighbour | identical | 260 and 260 | 260 and 260 |
+| memory read bandwidth per slice on a miss stream, averaged over the eight slices | 32 B/cycle (0.5 misses per cycle) | 21.3 B/cycle | 7.8 B/cycle |
 | injected 1- and 2-bit data errors at 1e-3 per word | all corrected | all corrected | all corrected |
 | injected 3-bit data errors at 1e-3 per word | all detected | all detected | all detected |
 
