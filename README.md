@@ -70,7 +70,7 @@ Measured by `make measure` on both builds, seed 1, with the figures the cases pr
 
 ## Known issues
 
-- The miss-stream memory bandwidth is below the 32 B/cycle per slice of the memory port (figures above). A fill or tag update reads the tag row before writing it, because the tag RAM has no per-way write enable, so a miss takes four tag-RAM slots instead of three.
+- The miss-stream memory bandwidth is below the 32 B/cycle per slice of the memory port (figures above). A fill or tag update reads the tag row before writing it, because the tag RAM has no per-way write enable, so a miss takes four tag-RAM slots instead of three. On the axi build the four 32-byte subordinate ports shared by eight slices bound the figure at 16 B/cycle per slice.
 - A read miss of a line held in the poison marker table installs a poisoned clean line, where the specification (poison marker table) says nothing is installed. Reads still return poison, so only occupancy and later victim choice differ. No case checks it yet.
 - Maintenance by set and way, by address range and by partition, patrol scrub and way retirement are not built. Their registers are reserved, and the review cases that need them (sweeps under a hot set, a partition flush racing a stash) have no test yet.
 - Synthesis of the pnr size (`make synth-pnr`, Yosys and OpenSTA at the slow corner without wire parasitics) gives 447,398 cells and 193 macros against the planned 60,000 cells, mostly in `dorl_trk` (161,738), the ring ingress (76,648) and `dorl_data` (67,946), and misses 575 MHz: worst slack -3101 ps in `dorl_trk` (pending-grant update of the retry unit), -2336 ps in `dorl_lbuf` and -145 ps in `dorl_ras`. The layout (`make pnr`) has not been run to completion, and the gate-level check has not been run on a routed netlist.
