@@ -160,7 +160,7 @@ After the flow's ``finish`` stage, ``make pnr`` runs ``make gl_check`` and then 
 Gate-level check
 ----------------
 
-``syn/gl_check.sh`` first compares each wrapper size used by the design, with and without ``DORL_MACROS``, over 20,000 cycles of random requests in Icarus. The two read-data traces must be identical cycle by cycle. It then simulates the flow's synthesized netlist of the pnr size (``1_2_yosys.v``) with the ASAP7 RVT cell models and the macro models. Every flop and macro starts unknown, reset is asserted for 8 cycles with the inputs idle, and the testbench ``syn/gl_tb.sv`` checks for 1200 cycles after the release that every control output is known (``ring_req_crd_o``, ``ring_rsp_valid_o``, the AXI valid and ready outputs, ``apb_pready_o``, ``apb_pslverr_o``, ``notice_valid_o`` and the three interrupts) and that each ring port returns exactly ``RingFifoDepth`` credits after initialization.
+``syn/gl_check.sh`` first compares each wrapper size used by the design, with and without ``DORL_MACROS``, over 20,000 cycles of random requests in Icarus. The two read-data traces must be identical cycle by cycle. It then simulates the flow's synthesized netlist of the pnr size (``1_2_yosys.v``) with the ASAP7 RVT cell models and the macro models. Every flop and macro starts unknown, reset is asserted for 8 cycles with the inputs idle, and the testbench ``syn/dorl_gl_tb.sv`` checks for 1200 cycles after the release that every control output is known (``ring_req_crd_o``, ``ring_rsp_valid_o``, the AXI valid and ready outputs, ``apb_pready_o``, ``apb_pslverr_o``, ``notice_valid_o`` and the three interrupts) and that each ring port returns exactly ``RingFifoDepth`` credits after initialization.
 
 Results
 -------

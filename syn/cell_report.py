@@ -76,7 +76,7 @@ def main():
                                    key=lambda key: -rows[key][1]):
             instances, unit_cells, unit_macros, unit_area = rows[key]
             label = key[0] if not key[1] else "  " + key[1]
-            print(f"{label:<34}{instances:>10}{unit_cells:>10}{unit_macros:>8}{unit_area:>13.1f}")
+            print(f"{label:<34}{instances:>10}{unit_cells:>10}{unit_macros:>8}{round(unit_area, 1) + 0.0:>13.1f}")
     print(f"{'total':<34}{'':>10}{cells:>10}{macros:>8}{area:>13.1f}")
 
 

@@ -36,6 +36,11 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
 export MACRO_PLACE_HALO = 2 2
+
+# Rows stop 3 um from a macro. Macros placed 5.3 um apart otherwise leave a 1.3 um strip of rows
+# between their 2 um halos that the power grid cannot reach.
+export MACRO_ROWS_HALO_X = 3
+export MACRO_ROWS_HALO_Y = 3
 export PLACE_DENSITY = 0.55
 
 export NUM_CORES ?= 4

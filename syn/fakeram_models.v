@@ -1,8 +1,4 @@
-// simulation models of the ASAP7 fakeram and fakeregfile macros for the gate-level check
-// The platform models do not match the fakeregfile pins, so these follow the Liberty pins.
-// Read data is held while the macro is not read, and a read of the row written at the
-// same edge returns the old contents.
-
+// read data is held while the macro is not read
 module dorl_fakeram_model #(
     parameter integer BITS = 39,
     parameter integer WORD_DEPTH = 2048,
@@ -30,6 +26,8 @@ module dorl_fakeram_model #(
 
 endmodule
 
+// The platform's fakeregfile models have single-port pins, so this one follows the Liberty view.
+// A row read and written at the same edge returns its old contents.
 module dorl_fakeregfile_model #(
     parameter integer BITS = 64,
     parameter integer WORD_DEPTH = 64,

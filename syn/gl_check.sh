@@ -21,8 +21,8 @@ while read -r dual depth width; do
     defines=""
     [ "$build" = macros ] && defines="-DDORL_MACROS"
     iverilog -g2012 -Irtl/lib $defines -o "$out/ram_$build" \
-      -Pram_map_tb.Dual="$dual" -Pram_map_tb.Depth="$depth" -Pram_map_tb.Width="$width" \
-      rtl/lib/dorl_ram_sp.sv rtl/lib/dorl_ram_1r1w.sv syn/fakeram_models.v syn/ram_map_tb.sv \
+      -Pdorl_ram_map_tb.Dual="$dual" -Pdorl_ram_map_tb.Depth="$depth" -Pdorl_ram_map_tb.Width="$width" \
+      rtl/lib/dorl_ram_sp.sv rtl/lib/dorl_ram_1r1w.sv syn/fakeram_models.v syn/dorl_ram_map_tb.sv \
       2>"$out/ram_$build.log"
     vvp -n "$out/ram_$build" >"$out/ram_$build.txt"
   done
@@ -47,8 +47,8 @@ done <<LIST
 LIST
 
 # gate-level netlist from unknown state through reset
-iverilog -g2012 -DDORL_PNR -o "$out/gl_sim" -s gl_tb \
-  rtl/pkg/dorl_pkg.sv syn/gl_tb.sv "$netlist" syn/fakeram_models.v \
+iverilog -g2012 -DDORL_PNR -o "$out/gl_sim" -s dorl_gl_tb \
+  rtl/pkg/dorl_pkg.sv syn/dorl_gl_tb.sv "$netlist" syn/fakeram_models.v \
   "$cells"/asap7sc7p5t_AO_RVT_TT_201020.v "$cells"/asap7sc7p5t_INVBUF_RVT_TT_201020.v \
   "$cells"/asap7sc7p5t_OA_RVT_TT_201020.v "$cells"/asap7sc7p5t_SEQ_RVT_TT_220101.v \
   "$cells"/asap7sc7p5t_SIMPLE_RVT_TT_201020.v 2>"$out/gl_compile.log"

@@ -19,5 +19,10 @@ if [ $# -gt 0 ]; then
 fi
 
 flow finish
-bash syn/gl_check.sh
+status=0
+bash syn/gl_check.sh || status=1
+
+# the flow's run target pipes through tee, so the verdict is taken from the log
 flow run RUN_SCRIPT="$PWD/syn/signoff.tcl" RUN_LOG_NAME_STEM=signoff
+grep -q "^sign-off checks failed: 0$" "$work/logs/asap7/dorl_ring_pnr/base/signoff.log" || status=1
+exit $status

@@ -70,23 +70,38 @@ TCL
 yosys -q -l "$out/yosys.log" -c "$out/synth.tcl" >/dev/null
 python3 syn/cell_report.py "$out/stat.json" | tee "$out/units.txt"
 
-# timing at the WC corner on the unplaced netlist
+# Slices 1 to 7 are the netlist of slice 0 with another slice number, so only slice 0 and the
+# shared units are timed. The whole design does not fit in memory for buffering.
+awk '
+/^module / { skip = ($2 ~ /u_core\.gen_slice\[[1-7]\]/) }
+/^  \\dorl_slice\$.*gen_slice\[[1-7]\]\.u_slice / { inst = 1 }
+!skip && !inst { print }
+inst && /^  \);$/ { inst = 0 }
+/^endmodule/ { skip = 0 }
+' "$out/dorl_top.v" >"$out/dorl_top_timed.v"
+
+# timing at the WC corner after buffering without placement
 cat >"$out/sta.tcl" <<TCL
 foreach file {$libs} { read_liberty \$file }
-read_verilog $out/dorl_top.v
+read_lef $platform/lef/asap7_tech_1x_201209.lef
+read_lef $platform/lef/asap7sc7p5t_28_R_1x_220121a.lef
+foreach macro {$(echo $(cat syn/ram_macros.list))} { read_lef $platform/lef/\$macro.lef }
+read_verilog $out/dorl_top_timed.v
 link_design dorl_top
 read_sdc syn/dorl.sdc
 
 # the reset tree is buffered only after placement, so recovery and removal are checked by make pnr
 sta::set_recovery_removal_checks_enabled 0
 
+set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+repair_design -pre_placement
 report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 -format summary
 report_wns
 report_tns
 report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 -fields {fanout} > $out/paths.txt
 report_checks -path_delay max -group_path_count 1000000 -endpoint_path_count 1 -format end > $out/endpoints.txt
 TCL
-sta -no_init -exit "$out/sta.tcl" 2>&1 | grep -v "^Warning" >"$out/timing.txt"
+openroad -no_init -no_splash -threads 2 -exit "$out/sta.tcl" 2>&1 | grep -v "^\\[WARNING STA-1212\\]" >"$out/timing.txt"
 
 # worst slack and failing endpoints per unit
 awk '$NF == "(VIOLATED)" || $NF == "(MET)" {

@@ -1,4 +1,4 @@
-module ram_map_tb;
+module dorl_ram_map_tb;
 
   parameter int unsigned Dual = 0;
   parameter int unsigned Depth = 64;

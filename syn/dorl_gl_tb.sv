@@ -1,6 +1,6 @@
 `timescale 1ps / 1ps
 
-module gl_tb;
+module dorl_gl_tb;
   import dorl_pkg::*;
 
   localparam int unsigned ResetCycles = 8;
