@@ -3,6 +3,7 @@ import json
 import sys
 
 CONTAINERS = ("dorl_top", "dorl_core", "dorl_slice")
+TOP = sys.argv[2] if len(sys.argv) > 2 else "dorl_top"
 
 
 def unit_of(name):
@@ -65,8 +66,11 @@ def main():
                 add((unit, "own logic"), (count,) + tuple(count * v for v in part_local))
         add((unit_of(name) + " own logic", ""), (1,) + tuple(local))
 
-    top = next(name for name in modules if unit_of(name) == "dorl_top")
-    walk(top)
+    top = next(name for name in modules if unit_of(name) == TOP)
+    if TOP in CONTAINERS:
+        walk(top)
+    else:
+        add((TOP, ""), (1,) + subtree(top))
     cells, macros, area = subtree(top)
 
     print(f"{'unit':<34}{'instances':>10}{'cells':>10}{'macros':>8}{'area (um2)':>13}")

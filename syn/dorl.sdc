@@ -1,5 +1,3 @@
-current_design dorl_top
-
 set clock_period 1739
 set input_max [expr {0.25 * $clock_period}]
 set input_min [expr {0.05 * $clock_period}]

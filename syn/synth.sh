@@ -1,13 +1,18 @@
 #!/usr/bin/env bash
-# usage: syn/synth.sh [full|pnr]
+# usage: syn/synth.sh [full|pnr] [module]
+#   a module other than dorl_top is synthesized and timed alone, into build/syn/SIZE-MODULE
 set -euo pipefail
 cd "$(dirname "$0")/.."
 
 size=${1:-full}
+top=${2:-dorl_top}
 flow=${FLOW_HOME:-/opt/orfs/flow}
 platform=$flow/platforms/asap7
 lib=$platform/lib/NLDM
 out=build/syn/$size
+[ "$top" = dorl_top ] || out=$out-$top
+filelist=rtl/ring.f
+case $top in *axi*) filelist=rtl/axi.f ;; esac
 export TMPDIR=/tmp
 
 case $size in
@@ -34,10 +39,10 @@ cat >"$out/synth.tcl" <<TCL
 yosys -import
 read_liberty -overwrite -setattr liberty_cell -lib $libs
 read_slang -Irtl/lib -DSYNTHESIS $defines --keep-hierarchy --compat=vcs --ignore-assertions \
-  --top dorl_top -f rtl/ring.f
+  --top $top -f $filelist
 setattr -unset init
-hierarchy -check -top dorl_top
-synth -top dorl_top -run :fine
+hierarchy -check -top $top
+synth -top $top -run :fine
 
 # every RAM over 4096 bits must have been mapped to a macro, and only constant tables remain
 foreach path [split [string trim [tee -q -s result.string select -list t:\\\$mem_v2]] "\n"] {
@@ -51,7 +56,7 @@ foreach path [split [string trim [tee -q -s result.string select -list t:\\\$mem
   }
 }
 
-synth -top dorl_top -run fine: -noabc
+synth -top $top -run fine: -noabc
 yosys rename -wire -suffix _reg t:\\\$_*DFF*
 opt -purge
 techmap -map $platform/yoSys/cells_latch_R.v
@@ -63,12 +68,12 @@ splitnets
 opt_clean -purge
 hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
 check -assert -mapped
-tee -o $out/stat.txt stat -top dorl_top $liberty_args
-tee -q -o $out/stat.json stat -json -top dorl_top $liberty_args
-write_verilog -noattr -noexpr -nohex -nodec $out/dorl_top.v
+tee -o $out/stat.txt stat -top $top $liberty_args
+tee -q -o $out/stat.json stat -json -top $top $liberty_args
+write_verilog -noattr -noexpr -nohex -nodec $out/$top.v
 TCL
 yosys -q -l "$out/yosys.log" -c "$out/synth.tcl" >/dev/null
-python3 syn/cell_report.py "$out/stat.json" | tee "$out/units.txt"
+python3 syn/cell_report.py "$out/stat.json" "$top" | tee "$out/units.txt"
 
 # Slices 1 to 7 are the netlist of slice 0 with another slice number, so only slice 0 and the
 # shared units are timed. The whole design does not fit in memory for buffering.
@@ -78,7 +83,7 @@ awk '
 !skip && !inst { print }
 inst && /^  \);$/ { inst = 0 }
 /^endmodule/ { skip = 0 }
-' "$out/dorl_top.v" >"$out/dorl_top_timed.v"
+' "$out/$top.v" >"$out/${top}_timed.v"
 
 # timing at the WC corner after buffering without placement
 cat >"$out/sta.tcl" <<TCL
@@ -86,8 +91,8 @@ foreach file {$libs} { read_liberty \$file }
 read_lef $platform/lef/asap7_tech_1x_201209.lef
 read_lef $platform/lef/asap7sc7p5t_28_R_1x_220121a.lef
 foreach macro {$(echo $(cat syn/ram_macros.list))} { read_lef $platform/lef/\$macro.lef }
-read_verilog $out/dorl_top_timed.v
-link_design dorl_top
+read_verilog $out/${top}_timed.v
+link_design $top
 read_sdc syn/dorl.sdc
 
 # the reset tree is buffered only after placement, so recovery and removal are checked by make pnr

@@ -335,7 +335,8 @@ package dorl_pkg;
   typedef enum logic [1:0] {
     FillOk = 2'd0,
     FillPoison = 2'd1,
-    FillErr = 2'd2
+    FillErr = 2'd2,
+    FillMarked = 2'd3
   } fill_status_e;
 
   typedef struct packed {
