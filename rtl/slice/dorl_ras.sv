@@ -63,9 +63,11 @@ module dorl_ras
 
   logic [31:0] count_q[NumClasses];
   logic [1:0] count_inc[NumClasses];
+  logic [1:0] count_inc_q[NumClasses];
   logic [NumClasses-1:0] count_clear;
 
   logic [31:0] ext_count[NumExt];
+  logic [31:0] ext_count_q[NumExt];
   logic [31:0] ext_base_q[NumExt];
   logic [31:0] ext_diff_q[NumExt];
   logic [NumExt-1:0] ext_clear;
@@ -111,10 +113,12 @@ module dorl_ras
     if (!rst_ni) begin
       for (int c = 0; c < NumClasses; c++) begin
         count_q[c] <= '0;
+        count_inc_q[c] <= '0;
       end
     end else begin
       for (int c = 0; c < NumClasses; c++) begin
-        count_q[c] <= sat_add(count_clear[c] ? '0 : count_q[c], count_inc[c]);
+        count_inc_q[c] <= count_inc[c];
+        count_q[c] <= count_clear[c] ? 32'(count_inc_q[c]) : sat_add(count_q[c], count_inc_q[c]);
       end
     end
   end
@@ -131,16 +135,18 @@ module dorl_ras
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int e = 0; e < NumExt; e++) begin
+        ext_count_q[e] <= '0;
         ext_base_q[e] <= '0;
         ext_diff_q[e] <= '0;
       end
     end else begin
       for (int e = 0; e < NumExt; e++) begin
+        ext_count_q[e] <= ext_count[e];
         if (ext_clear[e]) begin
-          ext_base_q[e] <= ext_count[e];
+          ext_base_q[e] <= ext_count_q[e];
           ext_diff_q[e] <= '0;
         end else begin
-          ext_diff_q[e] <= ext_count[e] - ext_base_q[e];
+          ext_diff_q[e] <= ext_count_q[e] - ext_base_q[e];
         end
       end
     end
