@@ -68,7 +68,8 @@ top-%: $(BUILD)/%/Vdorl_top
 
 test: unit $(addprefix top-,$(TEST_VARIANTS))
 
-MEASURE_CASES := latency bandwidth isolation miss_bandwidth correction_1bit correction_2bit correction_3bit
+MEASURE_CASES := latency bandwidth isolation miss_bandwidth correction_1bit correction_2bit correction_3bit \
+	ecc_words_1bit ecc_words_2bit ecc_words_3bit
 
 measure: $(addprefix measure-,$(TEST_VARIANTS))
 

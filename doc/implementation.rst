@@ -1,7 +1,7 @@
 Implementation
 ==============
 
-The ring build is synthesized with Yosys and laid out with the stock OpenROAD flow scripts on the ASAP7 PDK at 575 MHz (1739 ps) on the single clock ``clk_i``. Every RAM of more than 4096 bits is mapped to the platform's fakeram and fakeregfile macros, and smaller memories stay in flops. The full size (eight slices) is synthesized and timed, and the pnr size (one slice of 512 sets and 8 ways with the shared units, ``DORL_PNR``) goes through the whole flow. All scripts run from the repository root and write only below ``build/``.
+The design is synthesized with Yosys and laid out with the stock OpenROAD flow scripts on the ASAP7 PDK at 575 MHz (1739 ps) on the single clock ``clk_i``. Every RAM of more than 4096 bits is mapped to the platform's fakeram and fakeregfile macros, and smaller memories stay in flops. The full size (eight slices) is synthesized and timed. The pnr size (one slice of 512 sets and 8 ways with the shared units, ``DORL_PNR``) is synthesized whole for the cell budgets and the gate-level check, and is laid out block by block, because a whole-design layout is far past the 40,000 cells that the flow routes here. All scripts run from the repository root and write only below ``build/``.
 
 .. list-table:: Make targets
    :header-rows: 1
@@ -13,17 +13,25 @@ The ring build is synthesized with Yosys and laid out with the stock OpenROAD fl
    * - ``make synth``
      - ``syn/synth.sh full``
      - ``build/syn/full/``
-     - Yosys synthesis of the full-size ring build with the hierarchy kept, cells per unit, and OpenSTA timing of the netlist at the WC corner
+     - Yosys synthesis of the full-size ring build with the hierarchy kept, cells per unit, and OpenSTA timing at the WC corner
+   * - ``make synth-pnr``
+     - ``syn/synth.sh pnr``
+     - ``build/syn/pnr/``
+     - the same at the pnr size, plus the axi ingress from ``rtl/axi.f`` and the cells per budget group (``budget.txt``)
    * - ``make pnr``
      - ``syn/pnr.sh``
      - ``build/pnr/``
-     - OpenROAD flow on the pnr size from ``syn/config.mk`` and ``syn/dorl.sdc``, then ``make gl_check``, then the sign-off checks of ``syn/signoff.tcl``
+     - OpenROAD flow of every block, or of ``BLOCK``, from ``syn/config.mk`` and ``syn/dorl.sdc`` up to ``PNR_STAGE`` (default ``floorplan``)
+   * - ``make boundary``
+     - ``syn/boundary.sh``
+     - ``build/pnr/boundary.txt``
+     - OpenSTA list of the block ports that meet logic before a flop or are not driven from a flop
    * - ``make gl_check``
      - ``syn/gl_check.sh``
-     - ``build/pnr/gl/``
-     - RAM mapping check and the gate-level reset check of the flow's synthesized netlist in Icarus
+     - ``build/syn/gl/``
+     - RAM mapping check and the gate-level reset check of the ``make synth-pnr`` netlist in Icarus
 
-``syn/synth.sh pnr`` synthesizes the pnr size the same way into ``build/syn/pnr/``, and ``syn/pnr.sh`` given flow targets (``synth``, ``floorplan``, ``place`` and so on) runs only those. The flow is found through ``FLOW_HOME`` (default ``/opt/orfs/flow``) and uses ``NUM_CORES`` threads (default 4).
+``syn/synth.sh SIZE MODULE`` synthesizes and times one module alone into ``build/syn/SIZE-MODULE/``, with every input arriving at 25 % of the cycle. The flow is found through ``FLOW_HOME`` (default ``/opt/orfs/flow``) and uses ``NUM_CORES`` threads (default 4).
 
 RAM macros
 ----------
@@ -93,7 +101,7 @@ The fakeram macros are single-port and return read data one cycle after the requ
 Constraints
 -----------
 
-``syn/dorl.sdc`` is the only constraint file and is used by both targets.
+``syn/dorl.sdc`` is the only constraint file. It names no design, so the same file serves the whole design in ``make synth`` and every block in ``make pnr``.
 
 .. list-table:: Constraints
    :header-rows: 1
@@ -111,20 +119,24 @@ Constraints
    * - output load
      - 3.9 fF
 
-There is one timing exception. ``rst_ni`` is a false path because it is asserted asynchronously and released through ``dorl_rst_sync``, so the port has no timing relation to ``clk_i``. The synchronized reset drives the asynchronous reset pins of every control flop as one net, which is buffered only when the flow resizes the placed design. The floorplan and global placement stages therefore time data pins only (``syn/pre_place.tcl``, run through the flow's ``PRE_FLOORPLAN_TCL`` and ``PRE_GLOBAL_PLACE_TCL`` hooks), and the timing of ``make synth`` does the same. Recovery and removal are checked from the resize stage on and at sign-off.
+There is one timing exception. The ``rst_ni`` port of ``dorl_top`` is a false path because it is asserted asynchronously and released through ``dorl_rst_sync``, so the port has no timing relation to ``clk_i``. The SDC applies it only when the design contains the synchronizer (``u_rst_sync``). A block's ``rst_ni`` is driven by that synchronizer and is timed like any other input. The synchronized reset drives the asynchronous reset pins of every control flop as one net, which is buffered only when the flow resizes the placed design. The floorplan and global placement stages therefore time data pins only (``syn/pre_place.tcl``, run through the flow's ``PRE_FLOORPLAN_TCL`` and ``PRE_GLOBAL_PLACE_TCL`` hooks), and the timing of ``make synth`` does the same. Recovery and removal are checked from the resize stage on and at sign-off.
 
 Synthesis
 ---------
 
-``syn/synth.sh`` reads ``rtl/ring.f`` with the Yosys slang front end (``-DSYNTHESIS -DDORL_MACROS``, ``--keep-hierarchy``, assertions ignored) and maps to the ASAP7 RVT cells at the SS corner with the flow's dont-use list. Flops are mapped with ``dfflibmap`` and logic with ``abc`` at a delay target of 1739 ps. Before mapping, the script fails if any memory above 4096 bits with a write port is left for flops. The netlist is timed by OpenSTA with the SS libraries and ``syn/dorl.sdc``, without wire parasitics and with the clock ideal.
+``syn/synth.sh`` reads the build's file list with the Yosys slang front end (``-DSYNTHESIS -DDORL_MACROS``, ``--keep-hierarchy``, assertions ignored) and maps to the ASAP7 RVT cells at the SS corner with the flow's dont-use list. Flops are mapped with ``dfflibmap`` and logic with ``abc`` at a delay target of 1739 ps. Before mapping, the script fails if any memory above 4096 bits with a write port is left for flops. The netlist is timed by OpenSTA with the SS libraries and ``syn/dorl.sdc`` after ``repair_design``, without wire parasitics and with the clock ideal.
 
-.. list-table:: Reports of ``make synth``
+The slang front end gives every instance its own copy of its module, so at the full size the eight slices were eight separate slice netlists of the same logic, each mapped and counted on its own, in one Yosys process. ``make synth`` therefore synthesizes ``dorl_slice`` once (``build/syn/full-dorl_slice/``) and reads it as a black box in the whole design, whose cell report then counts the slice netlist once per instance. Slices 1 to 7 differ from slice 0 only in their slice number input, so the timing run keeps slice 0 and the shared units.
+
+.. list-table:: Reports of ``make synth`` and ``make synth-pnr``
    :header-rows: 1
 
    * - file
      - content
    * - ``units.txt``
      - cells, macros and area per unit and per submodule
+   * - ``budget.txt``
+     - cells per budget group beside the budget (``make synth-pnr``)
    * - ``stat.txt``
      - the Yosys hierarchical statistics
    * - ``timing.txt``
@@ -134,10 +146,63 @@ Synthesis
    * - ``unit_slack.txt``
      - worst setup slack and failing endpoints per unit
 
+The budget groups of ``syn/cell_report.py --budget`` count a slice unit's submodules with it, so the ECC units inside ``dorl_data`` count in the data group and ``dorl_part`` in the tag pipeline group. A slice module that belongs to no group is listed as other slice logic, and the glue of ``dorl_core`` and ``dorl_top`` is counted in the shared units.
+
 Layout
 ------
 
-``syn/config.mk`` runs the ring build at the pnr size through the flow. The flow's slang front end is given the files of ``rtl/ring.f``, the include directory ``rtl/lib`` and the defines ``DORL_PNR`` and ``DORL_MACROS``, with ``SYNTH_ARGS = -noabc`` so that the only technology mapping is the flow's own ABC pass. ``SYNTH_MEMORY_MAX_BITS`` is raised from 4096 to 4608 because the GF(2^9) inverse table of ``dorl_ecc_cor`` is a 512 x 9 constant ROM that becomes logic. Every RAM is a macro, so the limit admits nothing else.
+``make pnr`` runs each block through the flow on its own. A block is one module at the pnr size, read with the defines ``DORL_PNR`` and ``DORL_MACROS`` from the file list of its build, and the table in ``syn/config.mk`` gives its build, its flow nickname and the macros it contains. ``make pnr BLOCK=dorl_trk`` runs one block, and ``PNR_STAGE`` names the last flow stage (``synth``, ``floorplan``, ``place``, ``cts``, ``route`` or ``finish``). Every boundary between blocks must be registered on at least one side, so that the port delays of the SDC hold for the neighbour, and no block may exceed 60,000 cells. ``syn/pnr.sh`` reads the cell count of the flow's own synthesis and fails for a block over that limit.
+
+.. list-table:: Blocks
+   :header-rows: 1
+
+   * - block
+     - build
+     - macros
+   * - ``dorl_ingress_ring``
+     - ring
+     - ``fakeregfile_32x46``
+   * - ``dorl_ingress_axi``
+     - axi
+     - ``fakeregfile_32x46``
+   * - ``dorl_hash`` (hash and both crossbars)
+     - ring
+     - none
+   * - ``dorl_cfg``
+     - ring
+     - none
+   * - ``dorl_notice_arb``
+     - ring
+     - none
+   * - ``dorl_trk``
+     - ring
+     - none
+   * - ``dorl_tagpipe`` (with ``dorl_part``)
+     - ring
+     - ``fakeram7_256x256``, ``fakeregfile_128x64``, ``fakeregfile_64x64``
+   * - ``dorl_data`` (with the ECC units)
+     - ring
+     - ``fakeram7_2048x39``
+   * - ``dorl_lbuf``
+     - ring
+     - ``fakeregfile_64x64``
+   * - ``dorl_evict``
+     - ring
+     - ``fakeregfile_32x46``
+   * - ``dorl_rspq``
+     - ring
+     - ``fakeregfile_32x46``
+   * - ``dorl_mem``
+     - ring
+     - none
+   * - ``dorl_stash``
+     - ring
+     - none
+   * - ``dorl_ras``
+     - ring
+     - none
+
+The flow's slang front end is used with ``SYNTH_ARGS = -noabc`` so that the only technology mapping is the flow's own ABC pass. ``SYNTH_MEMORY_MAX_BITS`` is raised from 4096 to 4608 because the GF(2^9) inverse table of ``dorl_ecc_cor`` is a 512 x 9 constant ROM that becomes logic. Every RAM is a macro, so the limit admits nothing else. A macro missing from a block's list stops the flow's synthesis with an unknown module.
 
 .. list-table:: Flow settings
    :header-rows: 1
@@ -155,16 +220,59 @@ Layout
    * - GDS
      - the fakeram and fakeregfile macros have no layout (``GDS_ALLOW_EMPTY``)
 
-After the flow's ``finish`` stage, ``make pnr`` runs ``make gl_check`` and then ``syn/signoff.tcl`` on the final database. The sign-off script fails if any net with two or more pins has no routed wire, if the router's DRC report lists a violation, or if the worst setup or hold slack at WC or BC is negative, using the flow's extracted parasitics where they exist. Its log is ``build/pnr/logs/asap7/dorl_ring_pnr/base/signoff.log``.
+With ``PNR_STAGE=finish`` each block is then checked by ``syn/signoff.tcl`` on its final database, and ``make gl_check`` follows the last block. The sign-off script fails if any net with two or more pins has no routed wire, if the router's DRC report lists a violation, or if the worst setup or hold slack at WC or BC is negative, using the flow's extracted parasitics where they exist. Its log is ``build/pnr/logs/asap7/NICKNAME/base/signoff.log``.
+
+``make boundary`` reads each block's netlist from the flow's synthesis with OpenSTA and lists every port with the number of logic cells between it and the nearest flops or macros, found with ``get_fanout`` and ``get_fanin``. Buffers, inverters and tie cells are not counted. An input that reaches an output without a flop, or an output that depends on an input, is marked as such. A boundary where the output of one block and the input of the next both show logic is unregistered on both sides.
 
 Gate-level check
 ----------------
 
-``syn/gl_check.sh`` first compares each wrapper size used by the design, with and without ``DORL_MACROS``, over 20,000 cycles of random requests in Icarus. The two read-data traces must be identical cycle by cycle. It then simulates the flow's synthesized netlist of the pnr size (``1_2_yosys.v``) with the ASAP7 RVT cell models and the macro models. Every flop and macro starts unknown, reset is asserted for 8 cycles with the inputs idle, and the testbench ``syn/dorl_gl_tb.sv`` checks for 1200 cycles after the release that every control output is known (``ring_req_crd_o``, ``ring_rsp_valid_o``, the AXI valid and ready outputs, ``apb_pready_o``, ``apb_pslverr_o``, ``notice_valid_o`` and the three interrupts) and that each ring port returns exactly ``RingFifoDepth`` credits after initialization.
+``syn/gl_check.sh`` first compares each wrapper size used by the design, with and without ``DORL_MACROS``, over 20,000 cycles of random requests in Icarus. The two read-data traces must be identical cycle by cycle. It then simulates the whole-design netlist of ``make synth-pnr`` (``build/syn/pnr/dorl_top.v``, synthesized first if it is missing) with the ASAP7 RVT cell models and the macro models. Every flop and macro starts unknown, reset is asserted for 8 cycles with the inputs idle, and the testbench ``syn/dorl_gl_tb.sv`` checks for 1200 cycles after the release that every control output is known (``ring_req_crd_o``, ``ring_rsp_valid_o``, the AXI valid and ready outputs, ``apb_pready_o``, ``apb_pslverr_o``, ``notice_valid_o`` and the three interrupts) and that each ring port returns exactly ``RingFifoDepth`` credits after initialization.
 
 Results
 -------
 
-Synthesis of the pnr size (``make synth-pnr``) gave 447,398 cells and 193 macros, against the 60,000 cells the pnr configuration was planned at. The largest units are ``dorl_trk`` (161,738 cells), the ring ingress (76,648), ``dorl_data`` (67,946) and ``dorl_tagpipe`` (48,464). OpenSTA on that netlist at the slow corner, without wire parasitics, gives a worst setup slack of -3101 ps in ``dorl_trk`` (from a tracker state flop into the pending-grant counters of the retry unit), -2336 ps in ``dorl_lbuf`` and -145 ps in ``dorl_ras``, and no failing path in the other units. These are RTL faults to fix, not constraints to relax.
+The figures below were measured on commit 9c492e8 by ``make synth-pnr`` (ring build at the pnr size, Yosys and ABC at the SS corner). The design has 450,089 cells and 193 macros. A group in the slice counts one slice.
 
-The full-size synthesis (``make synth``) was started but had not finished when this was written, and the layout (``make pnr``) had reached floorplanning with no routed result. The gate-level check (``make gl_check``) has not been run on a completed flow netlist.
+.. list-table:: Cells per budget group at the pnr size
+   :header-rows: 1
+
+   * - group
+     - cells
+     - budget
+   * - ``dorl_trk``
+     - 162,446
+     - 40,000
+   * - ``dorl_tagpipe`` with ``dorl_part``
+     - 48,464
+     - 20,000
+   * - ``dorl_data`` with the ECC units
+     - 67,946
+     - 25,000
+   * - line buffer, victim buffer, response queues, memory port, stash, RAS
+     - 73,438
+     - 30,000
+   * - slice
+     - 352,294
+     - 115,000
+   * - ring ingress
+     - 76,648
+     - 24,000
+   * - hash and crossbars
+     - 13,361
+     - 8,000
+   * - configuration with maintenance sequencing, notice arbiter, reset
+     - 7,755
+     - 10,000
+   * - shared units (the three rows above and 31 cells of core and top glue)
+     - 97,795
+     - 42,000
+   * - axi ingress (``rtl/axi.f``)
+     - not measured yet
+     - none given
+
+OpenSTA on that netlist at the WC corner, without wire parasitics, fails 575 MHz in three units. The worst setup slack is -3470.6 ps in ``dorl_trk`` (17,154 failing endpoints), -2245.9 ps in ``dorl_lbuf`` (442) and -421.7 ps in ``dorl_ras`` (126). The smallest positive slack is 18.2 ps in ``dorl_tagpipe`` and 143.7 ps in ``dorl_data``, and every other unit has at least 150 ps.
+
+Only the floorplan of ``dorl_notice_arb`` (480 cells in the flow's synthesis) had completed when this was written. The flow's synthesis of ``dorl_ingress_ring`` gave 60,891 cells, over the 60,000-cell limit. The other blocks had not finished synthesis, and no block has been placed or routed. The gate-level check has not been run to its end on the ``make synth-pnr`` netlist. Its RAM mapping comparison passed for all eleven wrapper sizes.
+
+The full size (``make synth``) has not been run with the separate slice synthesis. The pnr-size run above took 1,403 s in Yosys (789 s of CPU) with a peak of 1.16 GB and about 8 minutes of timing, and the full-size slice is larger, so mapping eight separate copies of it in one process takes more than eight times as long.

@@ -11,9 +11,13 @@ def unit_of(name):
 
 
 def main():
-    text = open(sys.argv[1]).read()
-    report = json.loads(text[text.index("{"):])
-    modules = {name.lstrip("\\"): info for name, info in report["modules"].items()}
+    modules = load(sys.argv[1])
+
+    # a module synthesized on its own and kept as a black box in this netlist
+    for extra in sys.argv[3:]:
+        for name, info in load(extra).items():
+            if not modules.get(name, {}).get("num_cells_by_type"):
+                modules[name] = info
 
     # yosys reports each module's area with its submodules included
     def subtree(name):
@@ -84,4 +88,115 @@ def main():
     print(f"{'total':<34}{'':>10}{cells:>10}{macros:>8}{area:>13.1f}")
 
 
-main()
+
+# budgets at the pnr size, cells per slice and for the shared units
+BUDGETS = [
+    ("dorl_trk", 40000),
+    ("dorl_tagpipe with dorl_part", 20000),
+    ("dorl_data with the ECC units", 25000),
+    ("line buffer, victim buffer, response queues, memory port, stash, RAS", 30000),
+    ("other slice logic", None),
+    ("slice", 115000),
+    ("ring ingress", 24000),
+    ("hash and crossbars", 8000),
+    ("configuration, notice arbiter, reset", 10000),
+    ("core and top own logic", None),
+    ("shared units", 42000),
+]
+
+SLICE_GROUPS = [
+    (("dorl_trk",), "dorl_trk"),
+    (("dorl_tagpipe", "dorl_part", "dorl_secded"), "dorl_tagpipe with dorl_part"),
+    (("dorl_data", "dorl_ecc"), "dorl_data with the ECC units"),
+    (("dorl_lbuf", "dorl_evict", "dorl_rspq", "dorl_mem", "dorl_stash", "dorl_ras"),
+     "line buffer, victim buffer, response queues, memory port, stash, RAS"),
+]
+
+SHARED_GROUPS = [
+    (("dorl_ingress_ring",), "ring ingress"),
+    (("dorl_hash", "dorl_xbar"), "hash and crossbars"),
+    (("dorl_cfg", "dorl_notice_arb", "dorl_rst_sync"), "configuration, notice arbiter, reset"),
+]
+
+
+def load(path):
+    text = open(path).read()
+    report = json.loads(text[text.index("{"):])
+    return {name.lstrip("\\"): info for name, info in report["modules"].items()}
+
+
+def cell_count(modules, name):
+    count = 0
+    for kind, number in modules[name]["num_cells_by_type"].items():
+        if kind in modules:
+            count += number * cell_count(modules, kind)
+        elif not kind.startswith("fake"):
+            count += number
+    return count
+
+
+def group_of(unit, groups, default):
+    for prefixes, group in groups:
+        if unit.startswith(prefixes):
+            return group
+    return default
+
+
+def budget(stat, axi_stat):
+    modules = load(stat)
+    cells = {}
+    slices = 0
+
+    def add(group, count):
+        cells[group] = cells.get(group, 0) + count
+
+    def walk(name):
+        nonlocal slices
+        for kind, number in modules[name]["num_cells_by_type"].items():
+            if kind not in modules:
+                if not kind.startswith("fake"):
+                    add("core and top own logic", number)
+                continue
+            unit = unit_of(kind)
+            if unit in ("dorl_core",):
+                walk(kind)
+            elif unit == "dorl_slice":
+                slices += number
+                for part, count in modules[kind]["num_cells_by_type"].items():
+                    size = cell_count(modules, part) if part in modules else int(not part.startswith("fake"))
+                    group = group_of(unit_of(part), SLICE_GROUPS, "other slice logic")
+                    add(group, number * count * size)
+            else:
+                add(group_of(unit, SHARED_GROUPS, "core and top own logic"),
+                    number * cell_count(modules, kind))
+
+    top = next(name for name in modules if unit_of(name) == "dorl_top")
+    walk(top)
+    slices = max(slices, 1)
+    for group in [group for _, group in SLICE_GROUPS] + ["other slice logic"]:
+        cells[group] = cells.get(group, 0) // slices
+    cells["slice"] = sum(cells[g] for _, g in SLICE_GROUPS) + cells["other slice logic"]
+    cells["shared units"] = sum(cells.get(g, 0) for _, g in SHARED_GROUPS) + \
+        cells.get("core and top own logic", 0)
+
+    print(f"{'group (per slice where it is in the slice)':<72}{'cells':>10}{'budget':>10}")
+    over = 0
+    for group, limit in BUDGETS:
+        count = cells.get(group, 0)
+        mark = ""
+        if limit is not None and count > limit:
+            mark = "  over"
+            over += 1
+        limit_text = f"{limit:>10}" if limit is not None else f"{'-':>10}"
+        print(f"{group:<72}{count:>10}{limit_text}{mark}")
+    if axi_stat:
+        axi = load(axi_stat)
+        top = next(name for name in axi if unit_of(name) == "dorl_ingress_axi")
+        print(f"{'axi ingress':<72}{cell_count(axi, top):>10}{'-':>10}")
+    print(f"slices in the netlist: {slices}")
+
+
+if len(sys.argv) > 1 and sys.argv[1] == "--budget":
+    budget(sys.argv[2], sys.argv[3] if len(sys.argv) > 3 else None)
+else:
+    main()

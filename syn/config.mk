@@ -1,15 +1,37 @@
 DORL_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
-DORL_MACROS := $(shell cat $(DORL_ROOT)/syn/ram_macros.list)
+
+# blocks at the pnr size: nickname, build, macros
+block.dorl_ingress_ring := ingress_ring ring fakeregfile_32x46
+block.dorl_ingress_axi := ingress_axi axi fakeregfile_32x46
+block.dorl_hash := hash ring
+block.dorl_cfg := cfg ring
+block.dorl_notice_arb := notice_arb ring
+block.dorl_trk := trk ring
+block.dorl_tagpipe := tagpipe ring fakeram7_256x256 fakeregfile_128x64 fakeregfile_64x64
+block.dorl_data := data ring fakeram7_2048x39
+block.dorl_lbuf := lbuf ring fakeregfile_64x64
+block.dorl_evict := evict ring fakeregfile_32x46
+block.dorl_rspq := rspq ring fakeregfile_32x46
+block.dorl_mem := mem ring
+block.dorl_stash := stash ring
+block.dorl_ras := ras ring
+
+BLOCK ?= dorl_trk
+DORL_BLOCK := $(block.$(BLOCK))
+ifeq ($(DORL_BLOCK),)
+$(error unknown block $(BLOCK))
+endif
+DORL_BUILD := $(word 2,$(DORL_BLOCK))
+DORL_MACROS := $(wordlist 3,$(words $(DORL_BLOCK)),$(DORL_BLOCK))
 
 export PLATFORM = asap7
-export DESIGN_NAME = dorl_top
-export DESIGN_NICKNAME = dorl_ring_pnr
+export DESIGN_NAME = $(BLOCK)
+export DESIGN_NICKNAME = $(word 1,$(DORL_BLOCK))
 
-# ring build at the pnr size
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export VERILOG_FILES := $(addprefix $(DORL_ROOT)/,$(shell cd $(DORL_ROOT) && \
-	awk '/^-f /{while ((getline line < $$2) > 0) print line; next} {print}' rtl/ring.f))
+	awk '/^-f /{while ((getline line < $$2) > 0) print line; next} {print}' rtl/$(DORL_BUILD).f))
 export VERILOG_INCLUDE_DIRS = $(DORL_ROOT)/rtl/lib
 export VERILOG_DEFINES = -DDORL_PNR -DDORL_MACROS
 export SDC_FILE = $(DORL_ROOT)/syn/dorl.sdc

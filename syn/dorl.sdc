@@ -15,6 +15,9 @@ set_output_delay -clock clk -min $output_min [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 3.9 [all_outputs]
 
-# rst_ni is asserted asynchronously and released through dorl_rst_sync, so the port has no
-# timing relation to clk_i. The synchronized reset is timed by recovery and removal checks.
-set_false_path -from [get_ports rst_ni]
+# rst_ni of the whole design is asserted asynchronously and released through dorl_rst_sync, so
+# that port has no timing relation to clk_i. A block's rst_ni comes from the synchronizer and is
+# timed like any other input.
+if {[llength [get_cells -quiet -hierarchical u_rst_sync*]] > 0} {
+  set_false_path -from [get_ports rst_ni]
+}

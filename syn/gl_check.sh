@@ -5,13 +5,13 @@ cd "$(dirname "$0")/.."
 
 flow=${FLOW_HOME:-/opt/orfs/flow}
 cells=$flow/platforms/asap7/verilog/stdcell
-out=build/pnr/gl
+out=build/syn/gl
 mkdir -p "$out"
 
-netlist=${1:-}
-if [ -z "$netlist" ]; then
-  bash syn/pnr.sh synth
-  netlist=build/pnr/results/asap7/dorl_ring_pnr/base/1_2_yosys.v
+# the whole design at the pnr size, as synthesized by make synth-pnr
+netlist=${1:-build/syn/pnr/dorl_top.v}
+if [ ! -f "$netlist" ]; then
+  bash syn/synth.sh pnr
 fi
 
 # the macro mapping must read exactly like the behavioural RAM models

@@ -21,6 +21,19 @@ case $size in
   *) echo "unknown size $size"; exit 1 ;;
 esac
 
+# The front end gives every slice instance its own copy of the slice modules, so at the full size
+# eight copies were mapped one after the other. The slice is synthesized once instead and the
+# whole design takes its netlist in place of a black box.
+slice_args=""
+slice_stat=""
+slice_netlist=""
+if [ "$size" = full ] && [ "$top" = dorl_top ]; then
+  bash syn/synth.sh full dorl_slice
+  slice_args="--blackboxed-module dorl_slice"
+  slice_stat=build/syn/full-dorl_slice/stat.json
+  slice_netlist=build/syn/full-dorl_slice/dorl_slice.v
+fi
+
 std_libs="$lib/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz
   $lib/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz
   $lib/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz
@@ -38,7 +51,7 @@ printf 'set_driving_cell BUFx2_ASAP7_75t_R\nset_load 3.898\n' >"$out/abc.constr"
 cat >"$out/synth.tcl" <<TCL
 yosys -import
 read_liberty -overwrite -setattr liberty_cell -lib $libs
-read_slang -Irtl/lib -DSYNTHESIS $defines --keep-hierarchy --compat=vcs --ignore-assertions \
+read_slang -Irtl/lib -DSYNTHESIS $defines --keep-hierarchy --compat=vcs --ignore-assertions $slice_args \
   --top $top -f $filelist
 setattr -unset init
 hierarchy -check -top $top
@@ -73,13 +86,13 @@ tee -q -o $out/stat.json stat -json -top $top $liberty_args
 write_verilog -noattr -noexpr -nohex -nodec $out/$top.v
 TCL
 yosys -q -l "$out/yosys.log" -c "$out/synth.tcl" >/dev/null
-python3 syn/cell_report.py "$out/stat.json" "$top" | tee "$out/units.txt"
+python3 syn/cell_report.py "$out/stat.json" "$top" $slice_stat | tee "$out/units.txt"
 
 # Slices 1 to 7 are the netlist of slice 0 with another slice number, so only slice 0 and the
 # shared units are timed. The whole design does not fit in memory for buffering.
 awk '
 /^module / { skip = ($2 ~ /u_core\.gen_slice\[[1-7]\]/) }
-/^  \\dorl_slice\$.*gen_slice\[[1-7]\]\.u_slice / { inst = 1 }
+/^  \\?dorl_slice[ $].*gen_slice\[[1-7]\]\.u_slice / { inst = 1 }
 !skip && !inst { print }
 inst && /^  \);$/ { inst = 0 }
 /^endmodule/ { skip = 0 }
@@ -91,7 +104,7 @@ foreach file {$libs} { read_liberty \$file }
 read_lef $platform/lef/asap7_tech_1x_201209.lef
 read_lef $platform/lef/asap7sc7p5t_28_R_1x_220121a.lef
 foreach macro {$(echo $(cat syn/ram_macros.list))} { read_lef $platform/lef/\$macro.lef }
-read_verilog $out/${top}_timed.v
+foreach netlist {$out/${top}_timed.v $slice_netlist} { read_verilog \$netlist }
 link_design $top
 read_sdc syn/dorl.sdc
 

@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Apply each mutant of an enabled unit to a copy of the tree and run the test named in its row.
-# A test that exits 3 did not build, which is no kill.
+# The test exits 1 when it catches the mutant, 3 when it did not build and 124 when it ran out
+# of wall-clock time. Only exit 1 is a kill.
 set -uo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 table=$root/dv/mutants/mutants.tsv
@@ -15,9 +16,13 @@ jobs=${MUTANT_JOBS:-4}
 rm -rf "$work"
 mkdir -p "$work"
 
+# Copies sit at one depth below the root, so ccache finds the objects of other builds.
+export CCACHE_BASEDIR=${CCACHE_BASEDIR:-$root}
+
 run_one() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
   local copy=$work/m$id
+  local start=$SECONDS
   mkdir -p "$copy"
   (cd "$root" && tar --exclude=./build --exclude=./.git -cf - .) | (cd "$copy" && tar -xf -)
   if ! python3 "$root/dv/mutants/apply.py" "$copy/$file" "$line" "$old" "$new"; then
@@ -25,14 +30,27 @@ run_one() {
     return
   fi
   (cd "$copy" && timeout 1200 bash -c "$test" >"$work/$id.log" 2>&1)
-  case $? in
-    0) echo survived >"$work/$id.result" ;;
-    3) echo no-build >"$work/$id.result" ;;
-    124) echo timeout >"$work/$id.result" ;;
-    *) echo killed >"$work/$id.result" ;;
-  esac
+  local code=$?
+  # a survivor listed as equivalent is proved again on this tree
+  if [ "$code" -eq 0 ] && grep -q "^$id " "$equivalent" 2>/dev/null; then
+    bash "$root/dv/mutants/prove_equiv.sh" "$id" >"$work/$id.equiv.log" 2>&1 && code=10 || code=11
+  fi
+  case $code in
+    0) echo survived ;;
+    10) echo proved ;;
+    11) echo proof-failed ;;
+    1) echo killed ;;
+    3) echo no-build ;;
+    124) echo timeout ;;
+    *) echo "error, exit code $code" ;;
+  esac >"$work/$id.result"
+  echo "$((SECONDS - start))" >"$work/$id.seconds"
   rm -rf "$copy"
 }
+
+# top-level rows first, because they take longest
+rows=$(grep -v '^#' "$table" | tail -n +2 | awk -F'\t' '{ print ($8 ~ /top_case/ ? 0 : 1) "\t" $0 }' |
+  sort -s -t$'\t' -k1,1n | cut -f2-)
 
 ids=()
 while IFS=$'\t' read -r id unit file line kind old new test; do
@@ -46,16 +64,20 @@ while IFS=$'\t' read -r id unit file line kind old new test; do
     wait -n
   done
   run_one "$id" "$file" "$line" "$old" "$new" "$test" &
-done < <(grep -v '^#' "$table" | tail -n +2)
+done <<<"$rows"
 wait
 
 killed=0
 failed=0
-for id in "${ids[@]}"; do
+for id in $(printf '%s\n' "${ids[@]}" | sort -n); do
   verdict=$(cat "$work/$id.result" 2>/dev/null || echo missing)
-  if [ "$verdict" = survived ] && grep -q "^$id " "$equivalent" 2>/dev/null; then
+  seconds=$(cat "$work/$id.seconds" 2>/dev/null || echo -)
+  if [ "$verdict" = proved ]; then
     verdict="survived, proved equivalent: $(grep "^$id " "$equivalent" | cut -d' ' -f2-)"
     killed=$((killed + 1))
+  elif [ "$verdict" = proof-failed ]; then
+    verdict="survived, equivalence proof failed (log $work/$id.equiv.log)"
+    failed=$((failed + 1))
   elif [ "$verdict" = survived ] && grep -q "^$id " "$waived" 2>/dev/null; then
     verdict="survived, waived: $(grep "^$id " "$waived" | cut -d' ' -f2-)"
     killed=$((killed + 1))
@@ -63,10 +85,11 @@ for id in "${ids[@]}"; do
     killed=$((killed + 1))
   elif [ "$verdict" = line-gone ] || [ "$verdict" = no-build ]; then
     verdict="$verdict, row to be removed from the table"
+    failed=$((failed + 1))
   else
     failed=$((failed + 1))
   fi
-  echo "mutant $id: $verdict"
+  echo "mutant $id: $verdict (${seconds}s)"
 done
 echo "$killed passed, $failed failed"
 [ ${#ids[@]} -gt 0 ] || { echo "mutants: no enabled mutant ran"; exit 1; }
