@@ -357,3 +357,123 @@ Slice datapath channels
      - units to ``dorl_ras``
      - 32-bit values
      - level, read through the slice register bus decoded in ``dorl_ras``
+
+Tag pipeline
+------------
+
+``dorl_tagpipe`` makes every tag decision of the slice. It accepts at most one operation per cycle at T0, presents its result (``tp_rsp_o``) at T3, three cycles later, and performs the tag write that goes with the decision at T4. Nothing after T0 stalls. The tag array is two banks of ``dorl_ram_sp`` interleaved by set parity, each row holding the ``NumWays`` entries of a set as ``tag_code_t`` (entry and ``TagEccW`` SECDED check bits). The macros have no write mask, so every tag write rewrites the whole row.
+
+.. list-table:: Stages
+   :header-rows: 1
+
+   * - stage
+     - work
+   * - T0
+     - The request is accepted if initialization is done, no operation of its set is in T1 to T3, and the T4 write is not in its bank. The bank of the set is read.
+   * - T1
+     - First RAM cycle. The RRIP row, the partition's mask, limit and counts are read, and the set is matched against the repair table.
+   * - T2
+     - The tag row arrives, and entries held in the repair table replace their RAM entries. Every entry gets its syndrome and its tag compare. The busy ways, the at-limit flags and a victim for each of the two limit cases are found.
+   * - T3
+     - The result is decided from registered flags. Entries with a nonzero syndrome are corrected (or made lost) from the T2 syndrome.
+   * - T4
+     - Tag row write, RRIP write, repair table update and the tag error event (``tag_err_valid_o``).
+
+A bank serves the initialization walk first, then the T4 write, then the T0 read. Because a set is never in T1 to T3 twice, the RRIP row read at T1 already holds the last write of its set, and no RRIP forwarding path is needed.
+
+.. list-table:: Ports of ``dorl_tagpipe``
+   :header-rows: 1
+
+   * - port
+     - direction
+     - type
+     - use
+   * - ``tp_req_valid_i``, ``tp_req_i``, ``tp_req_ready_o``
+     - in, in, out
+     - 1, ``tp_req_t``, 1
+     - request, accepted at T0 when valid and ready
+   * - ``tp_rsp_valid_o``, ``tp_rsp_o``
+     - out
+     - 1, ``tp_rsp_t``
+     - result at T3, one per accepted request
+   * - ``busy_i``
+     - in
+     - ``busy_way_t [NumTrk-1:0]``
+     - ways in use, sampled when the operation is at T2
+   * - ``vb_release_i``
+     - in
+     - 1
+     - one victim-buffer entry freed
+   * - ``part_wr_valid_i``, ``part_wr_i``
+     - in
+     - 1, ``part_wr_t``
+     - mask and limit of one partition, used by operations accepted from the same cycle on
+   * - ``tag_err_valid_o``, ``tag_err_o``
+     - out
+     - 1, ``err_evt_t``
+     - tag error at T4
+   * - ``occ_rd_valid_i``, ``occ_rd_part_i``, ``occ_rd_data_o``
+     - in, in, out
+     - 1, ``PartW``, ``CapW``
+     - occupancy read, data in the next cycle
+   * - ``init_done_o``
+     - out
+     - 1
+     - initialization finished (level)
+   * - ``cfg_i``
+     - in
+     - ``cfg_glb_t``
+     - not used by tag decisions
+
+Tag errors
+~~~~~~~~~~
+
+If any entry of the row has a nonzero syndrome, the operation gets ``TpReplay`` and its T4 write rewrites the row with every bad entry corrected, or written as lost if it is uncorrectable. One error event is raised for the pass. It is uncorrectable if any entry was, and it names the lowest bad way and carries that entry's 7-bit syndrome in the low bits of ``syn.s1``.
+
+The repair table holds ``RepairEntries`` corrected entries (set, way and code). The bad ways of a replay pass are entered at T4 in ring order from a pointer, lowest way first, and replace the oldest entries. Every later T4 write to a held set and way also updates the held code. An entry taken at T4 in cycle d+1 is matched by an operation at T1 in the same cycle, so a repair decided at T3 in cycle d is used by every operation that reaches T3 from cycle d+3 on.
+
+Victim-buffer credit
+~~~~~~~~~~~~~~~~~~~~
+
+A counter starts at ``VbEntries`` free entries. A result that sends a line to the victim buffer takes one entry at T3, which is counted at T4, and ``vb_release_i`` returns one. An operation that needs an entry parks (``TpPark``) when the counter, less a take still being counted, is zero.
+
+Initialization
+~~~~~~~~~~~~~~
+
+After reset the pipeline walks all ``NumSets`` sets, writing every entry invalid with correct check bits and clearing its RRIP row, and then raises ``init_done_o`` and opens T0. The partition counts are cleared in the first ``NumParts`` cycles of that walk.
+
+Partitions and replacement
+--------------------------
+
+``dorl_part`` holds the partition state and chooses the victim. The masks and limits are kept in a ``dorl_ram_1r1w`` of ``NumParts`` words, read at T1. A partition that has not been written since reset reads as all ways with a limit of ``NumSets * NumWays`` lines, which is tracked by one flag per partition, so the table itself needs no initialization.
+
+Occupancy is the difference of two counts per partition, lines allocated and lines freed, taken modulo ``2 ** CapW``. An allocation counts one line allocated to the requester, and replacing or invalidating a valid or pending line, or a failed fill, counts one line freed to its owner. This way each count table takes at most one write per cycle. An update decided at T3 is read from its table at T4 and written back incremented at T5. Each count table is kept in three copies written alike, one for each read port (the update read, the T1 lookup and the register read).
+
+.. list-table:: Partition RAMs (``dorl_ram_1r1w``, one ``fakeregfile_64x64`` each)
+   :header-rows: 1
+
+   * - array
+     - words x bits
+     - copies
+     - read at
+   * - mask and limit
+     - ``NumParts`` x (``NumWays`` + ``CapW``)
+     - 1
+     - T1
+   * - lines allocated
+     - ``NumParts`` x ``CapW``
+     - 3
+     - T4, T1, register read
+   * - lines freed
+     - ``NumParts`` x ``CapW``
+     - 3
+     - T4, T1, register read
+
+The at-limit flag of an operation includes the update of every older operation. The T1 read misses the updates of the operations then at T4 and T5, which are added at T1, and of the operation then at T3, which is added at T2. The update of the operation one stage ahead is decided while this one is at T2, so three flags are formed at T2 (for a net change of minus one, zero and plus one lines) and the matching one is picked at T3.
+
+Victim choice
+~~~~~~~~~~~~~
+
+The candidates are the ways of the partition's mask that are neither retired nor lost, and at the limit only those holding a valid or pending line of the partition. The first invalid candidate is chosen without aging. Otherwise every candidate is aged by 3 minus the highest RRIP value among the candidates, and the first candidate at 3 is chosen. A choice is made at T2 for both the below-limit and at-limit candidate sets, together with whether that way is pending or busy, and T3 takes the one named by the at-limit flag. A chosen way that is pending or busy parks the operation, and no candidate at all gives a miss without allocation.
+
+An allocation writes RRIP 2 to the chosen way and the aged values to the other candidates. A hit or merge of a read, write or stash writes 0 to its way.

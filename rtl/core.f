@@ -11,6 +11,8 @@ rtl/ecc/dorl_ecc_syn.sv
 rtl/ecc/dorl_ecc_cor.sv
 rtl/ecc/dorl_secded_enc.sv
 rtl/ecc/dorl_secded_dec.sv
+rtl/ecc/dorl_secded_fix.sv
+rtl/slice/dorl_part_count.sv
 rtl/slice/dorl_part.sv
 rtl/slice/dorl_tagpipe_cmp.sv
 rtl/slice/dorl_tagpipe.sv

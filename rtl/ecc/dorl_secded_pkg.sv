@@ -25,4 +25,23 @@ package dorl_secded_pkg;
     return column;
   endfunction
 
+  // check bits of a constant word, formed as the encoder forms them
+  function automatic logic [7:0] check_of(logic [63:0] data, int unsigned data_width);
+    logic [7:0] check;
+    int unsigned bits;
+    bits  = hamming_bits(data_width);
+    check = '0;
+    for (int unsigned index = 0; index < data_width; index++) begin
+      int unsigned column;
+      column = data_column(index);
+      if (data[index]) begin
+        for (int unsigned row = 0; row < bits; row++) begin
+          check[row] ^= column[row];
+        end
+        check[bits] ^= !(^column);
+      end
+    end
+    return check;
+  endfunction
+
 endpackage

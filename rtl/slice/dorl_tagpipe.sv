@@ -39,6 +39,7 @@ module dorl_tagpipe
 
   typedef tag_code_t [NumWays-1:0] tag_row_t;
   typedef logic [NumWays-1:0][RripW-1:0] rrip_row_t;
+  typedef logic [NumWays-1:0][TagEccW-1:0] syn_row_t;
 
   // the global configuration does not affect tag decisions
   cfg_glb_t unused_cfg;
@@ -55,6 +56,10 @@ module dorl_tagpipe
   logic t3_valid_q;
   tp_req_t t3_req_q;
   tag_row_t t3_row_q;
+  syn_row_t t3_syn_q;
+  logic [NumWays-1:0] t3_hit_valid_q;
+  logic [NumWays-1:0] t3_hit_pending_q;
+  rrip_row_t t3_rrip_q;
 
   logic t4_we_q;
   logic [SetW-1:0] t4_set_q;
@@ -65,7 +70,7 @@ module dorl_tagpipe
   logic [NumWays-1:0] t4_repair_ways_q;
   logic t4_ue_q;
   logic [NumWays-1:0] t4_report_q;
-  tag_code_t t4_raw_q;
+  logic [TagEccW-1:0] t4_syn_q;
   logic t4_rrip_we_q;
   rrip_row_t t4_rrip_q;
 
@@ -74,6 +79,9 @@ module dorl_tagpipe
   logic [RepairEntries-1:0][NumWays-1:0] repair_onehot_q;
   tag_code_t [RepairEntries-1:0] repair_code_q;
   logic [RepairW-1:0] repair_ptr_q;
+  logic [NumWays-1:0][RepairEntries-1:0] row_repair_q;
+  logic [NumWays-1:0] row_bank0_q;
+  logic [NumWays-1:0] row_bank1_q;
 
   logic [VbCountW-1:0] vb_free_q;
   logic vb_take_q;
@@ -132,12 +140,8 @@ module dorl_tagpipe
       if (t0_accept) begin
         t1_req_q <= tp_req_i;
       end
-      if (t1_valid_q) begin
-        t2_req_q <= t1_req_q;
-      end
-      if (t2_valid_q) begin
-        t3_req_q <= t2_req_q;
-      end
+      t2_req_q <= t1_req_q;
+      t3_req_q <= t2_req_q;
     end
   end
 
@@ -187,39 +191,17 @@ module dorl_tagpipe
     );
   end
 
-  // T2 row, with repaired entries taken from the repair table
-  tag_row_t t2_row;
-
-  always_comb begin
-    t2_row = bank_rdata[t2_req_q.set[0]];
-    for (int i = 0; i < RepairEntries; i++) begin
-      if (repair_valid_q[i] && repair_set_q[i] == t2_req_q.set) begin
-        for (int w = 0; w < NumWays; w++) begin
-          if (repair_onehot_q[i][w]) begin
-            t2_row[w] = repair_code_q[i];
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (t2_valid_q) begin
-      t3_row_q <= t2_row;
-    end
-  end
-
-  // RRIP, read at T2 and written in the cycle after T3
+  // RRIP, read at T1 and written in the cycle after T3
   logic rrip_we;
   logic [SetW-1:0] rrip_waddr;
   logic [RripRowW-1:0] rrip_wdata;
   logic [RripRowW-1:0] rrip_rdata;
-  rrip_row_t t3_rrip;
+  rrip_row_t t2_rrip;
 
   assign rrip_we = init_busy_q || t4_rrip_we_q;
   assign rrip_waddr = init_busy_q ? init_set_q : t4_set_q;
   assign rrip_wdata = init_busy_q ? '0 : t4_rrip_q;
-  assign t3_rrip = rrip_rdata;
+  assign t2_rrip = rrip_rdata;
 
   dorl_ram_1r1w #(
       .Depth(NumSets),
@@ -231,10 +213,64 @@ module dorl_tagpipe
       .we_i   (rrip_we),
       .waddr_i(rrip_waddr),
       .wdata_i(rrip_wdata),
-      .re_i   (t2_valid_q),
-      .raddr_i(t2_req_q.set),
+      .re_i   (t1_valid_q),
+      .raddr_i(t1_req_q.set),
       .rdata_o(rrip_rdata)
   );
+
+  // T2 row, with repaired entries taken from the repair table
+  tag_row_t t2_row;
+
+  always_comb begin
+    for (int w = 0; w < NumWays; w++) begin
+      t2_row[w] = row_bank0_q[w] ? bank_rdata[0][w] : '0;
+      t2_row[w] |= row_bank1_q[w] ? bank_rdata[1][w] : '0;
+      for (int e = 0; e < RepairEntries; e++) begin
+        t2_row[w] |= row_repair_q[w][e] ? repair_code_q[e] : '0;
+      end
+    end
+  end
+
+  // T2 syndrome and tag compare of every way
+  syn_row_t t2_syn;
+  logic [NumWays-1:0] t2_hit_valid;
+  logic [NumWays-1:0] t2_hit_pending;
+  tag_entry_t [NumWays-1:0] t2_entries;
+
+  for (genvar w = 0; w < NumWays; w++) begin : gen_way
+    logic [TagEccW-1:0] check;
+
+    dorl_secded_enc #(
+        .DataWidth(TagEntryW)
+    ) u_enc (
+        .data_i (t2_row[w].entry),
+        .check_o(check)
+    );
+
+    assign t2_syn[w] = check ^ t2_row[w].check;
+    assign t2_entries[w] = t2_row[w].entry;
+    assign t2_hit_valid[w] = (t2_row[w].entry.state == TagValid)
+        && (t2_row[w].entry.tag == t2_req_q.tag);
+    assign t2_hit_pending[w] = (t2_row[w].entry.state == TagPending)
+        && (t2_row[w].entry.tag == t2_req_q.tag);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      t3_hit_valid_q   <= '0;
+      t3_hit_pending_q <= '0;
+    end else if (t2_valid_q) begin
+      t3_hit_valid_q   <= t2_hit_valid;
+      t3_hit_pending_q <= t2_hit_pending;
+    end
+  end
+
+  // the wide stage registers load every cycle and are read only behind a valid op
+  always_ff @(posedge clk_i) begin
+    t3_row_q  <= t2_row;
+    t3_syn_q  <= t2_syn;
+    t3_rrip_q <= t2_rrip;
+  end
 
   // partitions and victim choice
   logic victim_found;
@@ -259,13 +295,16 @@ module dorl_tagpipe
       .rst_ni             (rst_ni),
       .part_wr_valid_i    (part_wr_valid_i),
       .part_wr_i          (part_wr_i),
+      .t1_valid_i         (t1_valid_q),
       .t1_part_i          (t1_req_q.part),
       .t2_set_i           (t2_req_q.set),
       .t2_part_i          (t2_req_q.part),
+      .t2_entries_i       (t2_entries),
+      .t2_rrip_i          (t2_rrip),
       .busy_i             (busy_i),
       .t3_part_i          (t3_req_q.part),
       .t3_entries_i       (t3_entries),
-      .t3_rrip_i          (t3_rrip),
+      .t3_rrip_i          (t3_rrip_q),
       .t3_victim_found_o  (victim_found),
       .t3_victim_onehot_o (victim_onehot),
       .t3_victim_blocked_o(victim_blocked),
@@ -289,7 +328,7 @@ module dorl_tagpipe
   logic [NumWays-1:0] repair_ways;
   logic repair_ue;
   logic [NumWays-1:0] report_onehot;
-  tag_code_t report_raw;
+  logic [TagEccW-1:0] report_syn;
   logic rrip_update;
   rrip_row_t rrip_new;
   logic vb_take;
@@ -304,7 +343,10 @@ module dorl_tagpipe
       .valid_i         (t3_valid_q),
       .req_i           (t3_req_q),
       .row_i           (t3_row_q),
-      .rrip_i          (t3_rrip),
+      .syndrome_i      (t3_syn_q),
+      .hit_valid_i     (t3_hit_valid_q),
+      .hit_pending_i   (t3_hit_pending_q),
+      .rrip_i          (t3_rrip_q),
       .vb_empty_i      (vb_empty),
       .victim_found_i  (victim_found),
       .victim_onehot_i (victim_onehot),
@@ -319,7 +361,7 @@ module dorl_tagpipe
       .repair_ways_o   (repair_ways),
       .repair_ue_o     (repair_ue),
       .report_onehot_o (report_onehot),
-      .report_raw_o    (report_raw),
+      .report_syn_o    (report_syn),
       .rrip_we_o       (rrip_update),
       .rrip_o          (rrip_new),
       .occ_inc_o       (occ_inc),
@@ -358,6 +400,7 @@ module dorl_tagpipe
       t4_repair_ways_q <= '0;
       t4_ue_q <= 1'b0;
       t4_report_q <= '0;
+      t4_syn_q <= '0;
       t4_rrip_we_q <= 1'b0;
     end else begin
       t4_we_q <= wr_valid;
@@ -370,16 +413,14 @@ module dorl_tagpipe
         t4_repair_ways_q <= repair_ways;
         t4_ue_q <= repair_ue;
         t4_report_q <= report_onehot;
+        t4_syn_q <= report_syn;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (t3_valid_q) begin
-      t4_row_q  <= t3_row_out;
-      t4_raw_q  <= report_raw;
-      t4_rrip_q <= rrip_new;
-    end
+    t4_row_q  <= t3_row_out;
+    t4_rrip_q <= rrip_new;
   end
 
   logic [TagEccW-1:0] new_check;
@@ -418,6 +459,26 @@ module dorl_tagpipe
     end
   end
 
+  logic [RepairEntries-1:0][RepairW-1:0] repair_slot;
+  logic [RepairEntries-1:0] repair_take;
+  logic [RepairEntries-1:0][NumWays-1:0] repair_way;
+  tag_code_t [RepairEntries-1:0] repair_capture;
+  logic [RepairEntries-1:0] repair_follow;
+
+  always_comb begin
+    for (int e = 0; e < RepairEntries; e++) begin
+      repair_slot[e] = RepairW'(e) - repair_ptr_q;
+      repair_take[e] = {1'b0, repair_slot[e]} < repair_count;
+      repair_way[e] = repair_new[repair_slot[e]];
+      repair_capture[e] = '0;
+      for (int w = 0; w < NumWays; w++) begin
+        repair_capture[e] |= repair_way[e][w] ? t4_row_q[w] : '0;
+      end
+      repair_follow[e] = repair_valid_q[e] && t4_we_q && (repair_set_q[e] == t4_set_q)
+          && ((repair_onehot_q[e] & t4_onehot_q) != '0);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       repair_valid_q <= '0;
@@ -425,11 +486,11 @@ module dorl_tagpipe
       repair_onehot_q <= '0;
       repair_ptr_q <= '0;
     end else begin
-      for (int k = 0; k < RepairEntries; k++) begin
-        if (repair_new[k] != '0) begin
-          repair_valid_q[repair_ptr_q+RepairW'(k)] <= 1'b1;
-          repair_set_q[repair_ptr_q+RepairW'(k)] <= t4_set_q;
-          repair_onehot_q[repair_ptr_q+RepairW'(k)] <= repair_new[k];
+      for (int e = 0; e < RepairEntries; e++) begin
+        if (repair_take[e]) begin
+          repair_valid_q[e] <= 1'b1;
+          repair_set_q[e] <= t4_set_q;
+          repair_onehot_q[e] <= repair_way[e];
         end
       end
       repair_ptr_q <= repair_ptr_q + RepairW'(repair_count);
@@ -437,31 +498,52 @@ module dorl_tagpipe
   end
 
   always_ff @(posedge clk_i) begin
-    for (int i = 0; i < RepairEntries; i++) begin
-      if (repair_valid_q[i] && t4_we_q && repair_set_q[i] == t4_set_q
-          && (repair_onehot_q[i] & t4_onehot_q) != '0) begin
-        repair_code_q[i] <= new_code;
-      end
-    end
-    for (int k = 0; k < RepairEntries; k++) begin
-      for (int w = 0; w < NumWays; w++) begin
-        if (repair_new[k][w]) begin
-          repair_code_q[repair_ptr_q+RepairW'(k)] <= t4_row_q[w];
-        end
+    for (int e = 0; e < RepairEntries; e++) begin
+      if (repair_take[e]) begin
+        repair_code_q[e] <= repair_capture[e];
+      end else if (repair_follow[e]) begin
+        repair_code_q[e] <= new_code;
       end
     end
   end
 
-  // tag error report
-  logic [TagEccW-1:0] raw_check;
-  logic [WayW-1:0] t4_way;
+  // Each way's source at T2 is decoded at T1, with an entry taken in that cycle matched by
+  // its new set and way. This keeps the repair compare and its fanout off the T2 path.
+  logic repair_new_here;
+  logic [RepairEntries-1:0] repair_here;
+  logic [NumWays-1:0][RepairEntries-1:0] row_repair;
+  logic [NumWays-1:0] row_repaired;
 
-  dorl_secded_enc #(
-      .DataWidth(TagEntryW)
-  ) u_syn_enc (
-      .data_i (t4_raw_q.entry),
-      .check_o(raw_check)
-  );
+  assign repair_new_here = t4_set_q == t1_req_q.set;
+
+  always_comb begin
+    for (int e = 0; e < RepairEntries; e++) begin
+      repair_here[e] = repair_take[e] ? repair_new_here
+          : repair_valid_q[e] && (repair_set_q[e] == t1_req_q.set);
+    end
+    for (int w = 0; w < NumWays; w++) begin
+      for (int e = 0; e < RepairEntries; e++) begin
+        row_repair[w][e] = repair_here[e]
+            && (repair_take[e] ? repair_way[e][w] : repair_onehot_q[e][w]);
+      end
+      row_repaired[w] = row_repair[w] != '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_repair_q <= '0;
+      row_bank0_q  <= '0;
+      row_bank1_q  <= '0;
+    end else begin
+      row_repair_q <= row_repair;
+      row_bank0_q  <= ~row_repaired & {NumWays{!t1_req_q.set[0]}};
+      row_bank1_q  <= ~row_repaired & {NumWays{t1_req_q.set[0]}};
+    end
+  end
+
+  // tag error report
+  logic [WayW-1:0] t4_way;
 
   always_comb begin
     t4_way = '0;
@@ -475,7 +557,7 @@ module dorl_tagpipe
     tag_err_o.cls = t4_ue_q ? ErrTagUe : ErrTagCe;
     tag_err_o.set = t4_set_q;
     tag_err_o.way = t4_way;
-    tag_err_o.syn.s1 = 9'(raw_check ^ t4_raw_q.check);
+    tag_err_o.syn.s1 = 9'(t4_syn_q);
   end
 
   assign tag_err_valid_o = t4_repair_q;
@@ -502,6 +584,15 @@ module dorl_tagpipe
       || (t1_valid_q && t3_valid_q && t1_req_q.set == t3_req_q.set)
       || (t2_valid_q && t3_valid_q && t2_req_q.set == t3_req_q.set);
 
+  logic row_single;
+
+  always_comb begin
+    row_single = 1'b1;
+    for (int w = 0; w < NumWays; w++) begin
+      row_single &= $onehot({row_repair_q[w], row_bank0_q[w], row_bank1_q[w]});
+    end
+  end
+
   logic [RepairEntries-1:0] repair_same;
 
   always_comb begin
@@ -521,10 +612,11 @@ module dorl_tagpipe
   `DORL_ASSERT(no_accept_in_init, t0_accept |-> init_done_q)
   `DORL_ASSERT(t4_write_own_bank, t4_we_q |-> !(t0_accept && tp_req_i.set[0] == t4_set_q[0]))
   `DORL_ASSERT(one_op_per_set, !set_clash)
-  `DORL_ASSERT(rrip_read_after_write, t4_rrip_we_q && t2_valid_q |-> t4_set_q != t2_req_q.set)
+  `DORL_ASSERT(rrip_read_after_write, t4_rrip_we_q && t1_valid_q |-> t4_set_q != t1_req_q.set)
   `DORL_ASSERT(vb_no_underflow, vb_take_q && !vb_release_i |-> vb_free_q != '0)
   `DORL_ASSERT(vb_no_overflow, vb_release_i && !vb_take_q |-> vb_free_q < VbCountW'(VbEntries))
   `DORL_ASSERT(repair_unique, repair_same == '0)
+  `DORL_ASSERT(row_one_source, t2_valid_q |-> row_single)
   `DORL_ASSERT(repair_is_write, t4_repair_q |-> t4_we_q)
   `DORL_ASSERT(write_onehot, t4_we_q && !t4_repair_q |-> $onehot(t4_onehot_q))
   `DORL_ASSERT(repair_writes_row, t4_repair_q |-> t4_onehot_q == '0 && t4_repair_ways_q != '0)

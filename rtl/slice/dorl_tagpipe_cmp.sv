@@ -9,6 +9,9 @@ module dorl_tagpipe_cmp
     input logic valid_i,
     input tp_req_t req_i,
     input tag_code_t [NumWays-1:0] row_i,
+    input logic [NumWays-1:0][TagEccW-1:0] syndrome_i,
+    input logic [NumWays-1:0] hit_valid_i,
+    input logic [NumWays-1:0] hit_pending_i,
     input logic [NumWays-1:0][RripW-1:0] rrip_i,
     input logic vb_empty_i,
 
@@ -26,7 +29,7 @@ module dorl_tagpipe_cmp
     output logic [NumWays-1:0] repair_ways_o,
     output logic repair_ue_o,
     output logic [NumWays-1:0] report_onehot_o,
-    output tag_code_t report_raw_o,
+    output logic [TagEccW-1:0] report_syn_o,
     output logic rrip_we_o,
     output logic [NumWays-1:0][RripW-1:0] rrip_o,
     output logic occ_inc_o,
@@ -50,28 +53,20 @@ module dorl_tagpipe_cmp
       owner: '0
   };
 
+  localparam tag_code_t LostCode = '{
+      entry: LostEntry,
+      check: TagEccW'(dorl_secded_pkg::check_of(64'(LostEntry), TagEntryW))
+  };
+
   tag_entry_t [NumWays-1:0] entry;
   tag_code_t [NumWays-1:0] fixed;
-  tag_code_t lost_code;
-  logic [TagEccW-1:0] lost_check;
   logic [NumWays-1:0] err;
   logic [NumWays-1:0] ue;
-  logic [NumWays-1:0] hit_valid;
-  logic [NumWays-1:0] hit_pending;
   logic [NumWays-1:0] lost_way;
   logic [NumWays-1:0] req_onehot;
   logic [NumWays-1:0] sel_onehot;
   logic [NumWays-1:0] ue_err;
   logic [NumWays-1:0] report;
-
-  dorl_secded_enc #(
-      .DataWidth(TagEntryW)
-  ) u_lost_enc (
-      .data_i (LostEntry),
-      .check_o(lost_check)
-  );
-
-  assign lost_code = '{entry: LostEntry, check: lost_check};
 
   // lowest set bit, with a log-depth prefix OR in place of a borrow chain
   function automatic logic [NumWays-1:0] first_one(logic [NumWays-1:0] bits);
@@ -83,26 +78,25 @@ module dorl_tagpipe_cmp
     return bits & ~below;
   endfunction
 
-  // compare and check every way
+  // correct every way from the syndrome found at T2
   for (genvar w = 0; w < NumWays; w++) begin : gen_way
     assign entry[w] = row_i[w].entry;
-    assign hit_valid[w] = (entry[w].state == TagValid) && (entry[w].tag == req_i.tag);
-    assign hit_pending[w] = (entry[w].state == TagPending) && (entry[w].tag == req_i.tag);
     assign lost_way[w] = entry[w].state == TagLost;
     assign req_onehot[w] = req_i.way == WayW'(w);
 
-    dorl_secded_dec #(
+    dorl_secded_fix #(
         .DataWidth(TagEntryW)
-    ) u_dec (
-        .data_i (row_i[w].entry),
-        .check_i(row_i[w].check),
-        .data_o (fixed[w].entry),
-        .check_o(fixed[w].check),
-        .err_o  (err[w]),
-        .ue_o   (ue[w])
+    ) u_fix (
+        .data_i    (row_i[w].entry),
+        .check_i   (row_i[w].check),
+        .syndrome_i(syndrome_i[w]),
+        .data_o    (fixed[w].entry),
+        .check_o   (fixed[w].check),
+        .err_o     (err[w]),
+        .ue_o      (ue[w])
     );
 
-    assign row_o[w] = !err[w] ? row_i[w] : ue[w] ? lost_code : fixed[w];
+    assign row_o[w] = !err[w] ? row_i[w] : ue[w] ? LostCode : fixed[w];
   end
 
   // one event per pass, placed at the first bad way and uncorrectable if any way was
@@ -117,7 +111,7 @@ module dorl_tagpipe_cmp
   logic [NumWays-1:0] hit_onehot;
   tag_entry_t old;
   tag_entry_t victim;
-  tag_code_t report_raw;
+  logic [TagEccW-1:0] report_syn;
   logic [WayW-1:0] hit_way;
   logic [WayW-1:0] victim_way;
   logic old_live;
@@ -126,21 +120,21 @@ module dorl_tagpipe_cmp
 
   assign is_lookup = req_i.kind == TpLookup;
   assign alloc_op = (req_i.op == OpRead) || (req_i.op == OpWrite) || (req_i.op == OpStash);
-  assign hit = |hit_valid;
-  assign merge = |hit_pending;
-  assign hit_onehot = hit_valid | hit_pending;
+  assign hit = |hit_valid_i;
+  assign merge = |hit_pending_i;
+  assign hit_onehot = hit_valid_i | hit_pending_i;
   assign sel_onehot = is_lookup ? hit_onehot : req_onehot;
 
   always_comb begin
     old = '0;
     victim = '0;
-    report_raw = '0;
+    report_syn = '0;
     hit_way = '0;
     victim_way = '0;
     for (int w = 0; w < NumWays; w++) begin
       old |= sel_onehot[w] ? entry[w] : '0;
       victim |= victim_onehot_i[w] ? entry[w] : '0;
-      report_raw |= report[w] ? row_i[w] : '0;
+      report_syn |= report[w] ? syndrome_i[w] : '0;
       hit_way |= hit_onehot[w] ? WayW'(w) : '0;
       victim_way |= victim_onehot_i[w] ? WayW'(w) : '0;
     end
@@ -372,7 +366,7 @@ module dorl_tagpipe_cmp
   assign repair_ways_o = err;
   assign repair_ue_o = ue_err != '0;
   assign report_onehot_o = report;
-  assign report_raw_o = report_raw;
+  assign report_syn_o = report_syn;
   assign rrip_we_o = valid_i && rrip_we;
   assign rrip_o = rrip_new;
   assign occ_inc_o = valid_i && occ_inc;

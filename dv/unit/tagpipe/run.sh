@@ -13,9 +13,10 @@ sources=(
   dv/lib/dorl_ram_fault_pkg.sv
   rtl/ecc/dorl_secded_pkg.sv
   rtl/ecc/dorl_secded_enc.sv
-  rtl/ecc/dorl_secded_dec.sv
+  rtl/ecc/dorl_secded_fix.sv
   rtl/lib/dorl_ram_sp.sv
   rtl/lib/dorl_ram_1r1w.sv
+  rtl/slice/dorl_part_count.sv
   rtl/slice/dorl_part.sv
   rtl/slice/dorl_tagpipe_cmp.sv
   rtl/slice/dorl_tagpipe.sv

@@ -3,7 +3,7 @@
 
 #include "svdpi.h"
 
-#define MAX_RAMS 8
+#define MAX_RAMS 16
 #define MAX_ROWS 4096
 #define NUM_BANKS 2
 
