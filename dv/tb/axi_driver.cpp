@@ -221,7 +221,7 @@ void AxiPort::drive() {
   } else {
     if (!ar_valid_ && !ar_queue_.empty() && !env_.bp_rng.chance(env_.opt.bp)) ar_valid_ = true;
     if (!aw_valid_ && !aw_queue_.empty() && !env_.bp_rng.chance(env_.opt.bp)) aw_valid_ = true;
-    if (!w_valid_ && !w_queue_.empty() && !env_.bp_rng.chance(env_.opt.bp)) w_valid_ = true;
+    if (!w_valid_ && !w_queue_.empty() && !env_.bp_rng.chance(env_.opt.bp) && !rng_.chance(w_hold)) w_valid_ = true;
     r_ready_ = !stall_responses && !env_.bp_rng.chance(env_.opt.bp);
     b_ready_ = !stall_responses && !env_.bp_rng.chance(env_.opt.bp);
   }

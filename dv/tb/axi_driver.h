@@ -59,6 +59,8 @@ class AxiPort : public PortDriver {
   uint64_t read_lines = 0;
   uint64_t write_lines = 0;
   uint64_t first_ar = 0;
+  // chance per cycle that a W beat is held back, so a line is gathered over many cycles
+  double w_hold = 0;
 
  private:
   struct Beat {

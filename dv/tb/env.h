@@ -31,6 +31,7 @@ struct Options {
   bool reset_mid = false;
   std::string measure;
   uint64_t watchdog = 20000;
+  uint64_t min_words = 1;
   bool verbose = false;
   bool list_rams = false;
 };

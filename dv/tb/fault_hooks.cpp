@@ -50,6 +50,16 @@ void Faults::arm(int kind, int bits, int slice, int count) {
   armed_bits_ = bits;
   armed_slice_ = slice;
   armed_count_ = count;
+  armed_skip_ = 0;
+  armed_word_ = -1;
+}
+
+// one pattern in one word of the next line written to the slice, found by the name of its RAM, by its place
+// in a row of two codewords, or else by the order of the writes
+void Faults::arm_word(int kind, int bits, int slice, int word) {
+  arm(kind, bits, slice, 1);
+  armed_skip_ = word;
+  armed_word_ = word;
 }
 
 void Faults::stick(int slice, int bit) {
@@ -61,6 +71,8 @@ void Faults::stick(int slice, int bit) {
 
 void Faults::disarm() {
   armed_count_ = 0;
+  armed_skip_ = 0;
+  armed_word_ = -1;
   stuck_bit_ = -1;
   stuck_armed_ = false;
   stuck_key_ = ~0ull;
@@ -85,6 +97,7 @@ unsigned Faults::register_ram(const char* path, unsigned kind, unsigned depth, u
   if (kSlices == 1 && ram.path.find("slice") != std::string::npos) ram.slice = 0;
   ram.port = ram.slice < 0 ? scope_index(ram.path, "port") : -1;
   ram.bank = scope_index(ram.path, "bank");
+  ram.word = scope_index(ram.path, "word");
   rams_.push_back(ram);
   return unsigned(rams_.size() - 1);
 }
@@ -103,7 +116,7 @@ int Faults::set_of_write(const RamInfo& ram, unsigned addr) const {
 }
 
 // distinct positions inside one codeword or one tag entry
-void Faults::choose(const RamInfo& ram, int bits, unsigned* positions) {
+void Faults::choose(const RamInfo& ram, int bits, int word, unsigned* positions) {
   unsigned base = 0;
   unsigned span = ram.width;
   const int kind = classify(ram);
@@ -111,7 +124,8 @@ void Faults::choose(const RamInfo& ram, int bits, unsigned* positions) {
     base = rng_.below(ram.width / kTagCodeW) * kTagCodeW;
     span = kTagCodeW;
   } else if (kind != kFaultTag && ram.width > unsigned(kCodeBits) && ram.width % kCodeBits == 0) {
-    base = rng_.below(ram.width / kCodeBits) * kCodeBits;
+    const unsigned words = ram.width / kCodeBits;
+    base = (word >= 0 ? unsigned(word) % words : rng_.below(words)) * kCodeBits;
     span = kCodeBits;
   }
   for (int i = 0; i < bits; i++) {
@@ -150,15 +164,25 @@ unsigned Faults::write_hook(unsigned id, unsigned addr, unsigned* positions) {
       return 1;
     }
   }
-  if (armed_count_ > 0 && kind == armed_kind_ && (armed_slice_ < 0 || ram.slice == armed_slice_)) {
+  const bool armed = armed_count_ > 0 && kind == armed_kind_ && (armed_slice_ < 0 || ram.slice == armed_slice_);
+  bool take = armed;
+  if (armed && armed_word_ >= 0 && ram.word >= 0) {
+    take = ram.word == armed_word_;
+  } else if (armed && armed_skip_ > 0 && ram.width < 2u * unsigned(kCodeBits)) {
+    armed_skip_--;
+    take = false;
+  }
+  int word = -1;
+  if (take) {
     bits = armed_bits_;
+    word = armed_word_;
     armed_count_--;
   } else if (kind != kFaultNone && kind == random_kind_ && rng_.chance(random_rate_)) {
     bits = random_bits_;
   }
   if (bits <= 0) return 0;
 
-  choose(ram, bits, positions);
+  choose(ram, bits, word, positions);
   Injection injection;
   injection.ram = id;
   injection.addr = addr;
@@ -167,6 +191,7 @@ unsigned Faults::write_hook(unsigned id, unsigned addr, unsigned* positions) {
   injection.slice = ram.slice;
   injection.port = ram.port;
   injection.set = kind == kFaultTag ? set_of_write(ram, addr) : -1;
+  injection.word = ram.word >= 0 ? ram.word : (ram.width >= 2u * unsigned(kCodeBits) ? int(positions[0] / kCodeBits) : -1);
   injection.t_start = g_now;
   live_[key] = log_.size();
   log_.push_back(injection);
@@ -244,6 +269,22 @@ uint64_t Faults::count_slice(int kind, int bits, int slice) const {
   return total;
 }
 
+uint64_t Faults::live(int kind, int bits) const {
+  uint64_t total = 0;
+  for (const Injection& injection : log_) total += injection.kind == kind && injection.bits == bits && injection.t_end == ~0ull;
+  return total;
+}
+
+// live patterns counted once per slice and row address, so two words of one line count once
+uint64_t Faults::live_words(int kind, int bits) const {
+  std::set<uint64_t> rows;
+  for (const Injection& injection : log_) {
+    if (injection.kind != kind || injection.bits != bits || injection.t_end != ~0ull) continue;
+    rows.insert((uint64_t(injection.slice + 1) << 32) | injection.addr);
+  }
+  return rows.size();
+}
+
 int Faults::rams_of_kind(unsigned kind) const {
   int total = 0;
   for (const RamInfo& ram : rams_) total += ram.kind == kind;
@@ -253,8 +294,8 @@ int Faults::rams_of_kind(unsigned kind) const {
 void Faults::print_rams() const {
   for (size_t i = 0; i < rams_.size(); i++) {
     const RamInfo& ram = rams_[i];
-    note("ram %zu kind %u depth %u width %u slice %d port %d bank %d writes %llu %s", i, ram.kind, ram.depth,
-         ram.width, ram.slice, ram.port, ram.bank, (unsigned long long)ram.writes, ram.path.c_str());
+    note("ram %zu kind %u depth %u width %u slice %d port %d bank %d word %d writes %llu %s", i, ram.kind, ram.depth,
+         ram.width, ram.slice, ram.port, ram.bank, ram.word, (unsigned long long)ram.writes, ram.path.c_str());
   }
 }
 

@@ -14,6 +14,7 @@ struct RamInfo {
   int slice = -1;
   int port = -1;
   int bank = -1;
+  int word = -1;
   uint64_t writes = 0;
 };
 
@@ -25,6 +26,7 @@ struct Injection {
   int slice = -1;
   int port = -1;
   int set = -1;
+  int word = -1;
   uint64_t t_start = 0;
   uint64_t t_end = ~0ull;
   int event = -1;
@@ -45,6 +47,7 @@ class Faults {
 
   void set_random(int kind, int bits, double rate, uint64_t seed);
   void arm(int kind, int bits, int slice, int count);
+  void arm_word(int kind, int bits, int slice, int word);
   void stick(int slice, int bit);
   void disarm();
   void reset();
@@ -58,6 +61,10 @@ class Faults {
 
   uint64_t count(int kind, int bits) const { return injected_[kind & 3][bits & 3]; }
   uint64_t count_slice(int kind, int bits, int slice) const;
+  uint64_t live(int kind, int bits) const;
+  uint64_t live_words(int kind, int bits) const;
+  uint64_t explained() const { return events_.size(); }
+  const Injection* last() const { return log_.empty() ? nullptr : &log_.back(); }
   const std::vector<RamInfo>& rams() const { return rams_; }
   void print_rams() const;
   int rams_of_kind(unsigned kind) const;
@@ -67,7 +74,7 @@ class Faults {
   bool explains(const Injection& injection, const PoisonEvent& event) const;
   bool assign(int event, std::vector<bool>& visited);
   int set_of_write(const RamInfo& ram, unsigned addr) const;
-  void choose(const RamInfo& ram, int bits, unsigned* positions);
+  void choose(const RamInfo& ram, int bits, int word, unsigned* positions);
 
   std::vector<RamInfo> rams_;
   std::vector<Injection> log_;
@@ -81,6 +88,8 @@ class Faults {
   int armed_bits_ = 0;
   int armed_slice_ = -1;
   int armed_count_ = 0;
+  int armed_skip_ = 0;
+  int armed_word_ = -1;
   int stuck_slice_ = -1;
   int stuck_bit_ = -1;
   bool stuck_armed_ = false;

@@ -10,8 +10,8 @@ void usage() {
       "usage: Vdorl_top [--seed N] [--traffic random|hit_stream|miss_stream|stash_mix|isolation|malformed:P]\n"
       "                 [--inject data|tag|buffer:Nbit:RATE] [--partitions N] [--cycles N] [--test NAME]\n"
       "                 [--bp P] [--mem-lat N] [--mem-reorder] [--mem-err read|write:RATE] [--mem-poison RATE]\n"
-      "                 [--reset-mid] [--measure latency|bandwidth|isolation|missbw|correction]\n"
-      "                 [--watchdog N] [--verbose] [--list-rams]\n");
+      "                 [--reset-mid] [--measure latency|bandwidth|isolation|missbw|correction|ecc_words]\n"
+      "                 [--watchdog N] [--min-words N] [--verbose] [--list-rams]\n");
 }
 
 bool parse_inject(const std::string& text, tb::Options& opt) {
@@ -85,6 +85,8 @@ bool parse(int argc, char** argv, tb::Options& opt) {
       opt.measure = value();
     } else if (arg == "--watchdog") {
       opt.watchdog = std::strtoull(value().c_str(), nullptr, 0);
+    } else if (arg == "--min-words") {
+      opt.min_words = std::strtoull(value().c_str(), nullptr, 0);
     } else if (arg == "--verbose") {
       opt.verbose = true;
     } else if (arg == "--list-rams") {

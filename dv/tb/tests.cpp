@@ -256,6 +256,14 @@ const Case kCases[] = {
 #endif
 #ifdef DORL_VARIANT_AXI
     {"axi_bursts", test_axi_bursts, true},
+    {"axi_slow_write", test_axi_slow_write, true},
+#endif
+    {"ecc_line_word", test_ecc_line_word, false},
+    {"stuck_port_limit", test_stuck_port_limit, true},
+    {"slice_flood", test_slice_flood, false},
+    {"limit_one", test_limit_one, false},
+#ifdef DORL_VARIANT_RING
+    {"rsv_expiry", test_rsv_expiry, false},
 #endif
 };
 
@@ -294,6 +302,8 @@ void run_case(Env& env) {
     measure_isolation(env);
   } else if (opt.measure == "correction") {
     measure_correction(env);
+  } else if (opt.measure == "ecc_words") {
+    measure_ecc_words(env);
   } else if (!opt.measure.empty()) {
     fail("unknown measurement %s", opt.measure.c_str());
     return;

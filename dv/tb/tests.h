@@ -82,11 +82,22 @@ void test_rsv_timeout(Env& env);
 #ifdef DORL_VARIANT_AXI
 void test_axi_bursts(Env& env);
 #endif
+void test_ecc_line_word(Env& env);
+void test_stuck_port_limit(Env& env);
+void test_slice_flood(Env& env);
+void test_limit_one(Env& env);
+#ifdef DORL_VARIANT_AXI
+void test_axi_slow_write(Env& env);
+#endif
+#ifdef DORL_VARIANT_RING
+void test_rsv_expiry(Env& env);
+#endif
 
 void measure_latency(Env& env);
 void measure_bandwidth(Env& env);
 void measure_missbw(Env& env);
 void measure_isolation(Env& env);
 void measure_correction(Env& env);
+void measure_ecc_words(Env& env);
 
 }  // namespace tb

@@ -48,6 +48,7 @@ commands=()
 while read -r name variants command; do
   [[ -z $name || $name == \#* ]] && continue
   [[ ",$variants," == *",$variant,"* ]] || continue
+  [[ ",$variants," == *",measure,"* && ${#only[@]} -eq 0 ]] && continue
   if [ ${#only[@]} -gt 0 ]; then
     match=0
     for wanted in "${only[@]}"; do [ "$wanted" == "$name" ] && match=1; done

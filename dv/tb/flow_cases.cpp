@@ -1,0 +1,274 @@
+#include "apb_driver.h"
+#include "mem_model.h"
+#include "notice_agent.h"
+#include "tests.h"
+
+namespace tb {
+
+// port 0 sends at full rate into one slice and stops taking responses, so it climbs to its tracker limit with
+// its next request right behind, while the other ports keep sending to the same slice
+void test_stuck_port_limit(Env& env) {
+  constexpr int kLimit = 4;
+  constexpr uint64_t kStuck = 1500;
+  constexpr uint64_t kMinDone = 60;
+  env.apb_write(kRegTrkLimit, kLimit);
+  env.trk_limit = kLimit;
+
+  // grants held behind the withheld response credits would otherwise time out, which is legal but not the point
+  env.apb_write(kRegRsvTimeout, DORL_RSV_TIMEOUT_MAX);
+  env.rsv_timeout = DORL_RSV_TIMEOUT_MAX;
+  for (int round = 0; round < 3 && !g_stop; round++) {
+    const int slice = (2 + 3 * round) % kSlices;
+    AddrPool pool;
+    for (int i = 0; i < 192; i++) pool.lines.push_back(fresh_line(slice, int(env.rng.below(kSets))));
+    traffic_on(env, &pool);
+    for (int port = 0; port < kPorts; port++) {
+      Traffic& traffic = env.traffic[port];
+      traffic.load = port == 0 ? 1.0 : 0.6;
+      traffic.max_pending = 40;
+      traffic.poison = 0;
+#ifdef DORL_VARIANT_RING
+      // a port keeps one request per set outstanding, because a read that overtakes its own port's write to the
+      // line whose retry is still on its way has two legal values and the model checks only one
+      traffic.serial_sets = true;
+#endif
+      if (round == 1) fill_mix(traffic, 0.8, 0.1, 0.1, 0, 0, 0, 0);
+      if (round == 2) fill_mix(traffic, 0.3, 0.4, 0.2, 0.1, 0, 0, 0);
+    }
+    env.run(400);
+    env.ports[0]->stall_responses = true;
+    env.run(300);
+    uint64_t before[kPorts];
+    for (int port = 0; port < kPorts; port++) before[port] = env.ports[port]->completed;
+    env.run(kStuck);
+    for (int port = 1; port < kPorts; port++) {
+      const uint64_t moved = env.ports[port]->completed - before[port];
+      if (moved < kMinDone) {
+        fail("round %d: port %d completed %llu requests to slice %d in %llu cycles while port 0 was stuck at a tracker "
+             "limit of %d", round, port, (unsigned long long)moved, slice, (unsigned long long)kStuck, kLimit);
+      }
+    }
+    note("round %d: ports 1 to 3 completed %llu, %llu and %llu requests to slice %d while port 0 was stuck", round,
+         (unsigned long long)(env.ports[1]->completed - before[1]), (unsigned long long)(env.ports[2]->completed - before[2]),
+         (unsigned long long)(env.ports[3]->completed - before[3]), slice);
+    env.traffic_off();
+    env.ports[0]->stall_responses = false;
+    env.progress();
+    wait_idle(env);
+  }
+  env.apb_write(kRegTrkLimit, DORL_TRK_LIMIT_RESET);
+  env.trk_limit = DORL_TRK_LIMIT_RESET;
+}
+
+namespace {
+
+void flood_slice(Env& env, int slice, int limit, uint64_t cycles) {
+  constexpr uint64_t kMinDone = 20;
+  env.apb_write(kRegTrkLimit, uint32_t(limit));
+  env.trk_limit = limit;
+  AddrPool pool;
+  for (int i = 0; i < 128; i++) pool.lines.push_back(fresh_line(slice, int(env.rng.below(kSets))));
+  traffic_on(env, &pool);
+  uint64_t before[kPorts];
+  for (int port = 0; port < kPorts; port++) {
+    Traffic& traffic = env.traffic[port];
+    traffic.load = 1.0;
+    traffic.max_pending = 16;
+    traffic.poison = 0;
+    fill_mix(traffic, 0.5, 0.2, 0.2, 0.05, 0.05, 0, 0);
+#ifdef DORL_VARIANT_RING
+    traffic.serial_sets = true;
+#endif
+    before[port] = env.ports[port]->completed;
+  }
+  env.run(cycles);
+  env.traffic_off();
+  wait_idle(env);
+  for (int port = 0; port < kPorts; port++) {
+    const uint64_t done = env.ports[port]->completed - before[port];
+    if (done < kMinDone) {
+      fail("port %d completed %llu requests to slice %d at a tracker limit of %d", port, (unsigned long long)done,
+           slice, limit);
+    }
+  }
+  env.apb_write(kRegTrkLimit, DORL_TRK_LIMIT_RESET);
+  env.trk_limit = DORL_TRK_LIMIT_RESET;
+}
+
+}  // namespace
+
+// every port floods one slice at tracker limits of 4 and 2, so the crossbar holds line requests back from ports
+// that are at their limit or lose the arbitration
+void test_slice_flood(Env& env) {
+  flood_slice(env, 1, 4, 1500);
+  flood_slice(env, 4, 2, 1500);
+}
+
+// a single read at a tracker limit of 1, then every port floods one slice at that limit
+void test_limit_one(Env& env) {
+  const int slice = 6;
+  env.apb_write(kRegTrkLimit, 1);
+  env.trk_limit = 1;
+  const uint64_t line = fresh_line(slice, int(env.rng.below(kSets)));
+  bool done = false;
+  env.offer(0, read_req(line), [&](const Done&) { done = true; });
+  env.wait_until([&] { return done; }, 2000);
+  if (!done) {
+    fail("port 0 read of line %012llx at a tracker limit of 1 got no response in 2000 cycles", (unsigned long long)line);
+    g_stop = true;
+    return;
+  }
+  flood_slice(env, slice, 1, 1500);
+}
+
+#ifdef DORL_VARIANT_AXI
+
+// write beats trickle in, so a port gathers each line over many cycles while its read lines and the other
+// ports' requests go past, and every line is read back at the end
+void test_axi_slow_write(Env& env) {
+  random_pool(env);
+  traffic_on(env, &g_pool);
+  for (int port = 0; port < kPorts; port++) {
+    Traffic& traffic = env.traffic[port];
+    fill_mix(traffic, 0.4, 0.3, 0.3, 0, 0, 0, 0);
+    traffic.load = 0.5;
+    traffic.narrow = 0.5;
+    traffic.poison = 0;
+    axi(env, port).w_hold = port == 3 ? 0.3 : 0.85;
+  }
+  env.run(env.opt.cycles / 2);
+  for (int port = 0; port < kPorts; port++) axi(env, port).stall_responses = port == 1;
+  env.run(env.opt.cycles / 2);
+  env.traffic_off();
+  for (int port = 0; port < kPorts; port++) {
+    axi(env, port).stall_responses = false;
+    axi(env, port).w_hold = 0;
+  }
+}
+
+#endif
+
+#ifdef DORL_VARIANT_RING
+
+// resends held back for a swept number of cycles around RegRsvTimeout, one port per slice
+void test_rsv_expiry(Env& env) {
+  constexpr uint64_t kTimeout = 128;
+  constexpr int kFirst = -24;
+  constexpr int kLast = 8;
+  env.apb_write(kRegRsvTimeout, kTimeout);
+  env.rsv_timeout = kTimeout;
+  env.apb_write(kRegTrkLimit, 1);
+  env.trk_limit = 1;
+  const bool exact = env.counters_exact;
+
+  struct Outcome {
+    int delay = 0;
+    bool refused = false;
+  };
+  std::vector<Outcome> outcomes;
+  std::vector<int> slices;
+  for (int port = 0; port < kPorts; port++) slices.push_back((1 + 2 * port) % kSlices);
+
+  for (int first = kFirst; first <= kLast && !g_stop; first += kPorts) {
+    int done = 0;
+    int expected = 0;
+    Status status[kPorts];
+    uint64_t sent[kPorts] = {};
+    uint64_t retries[kPorts];
+    uint32_t timeouts[kPorts];
+    int delay[kPorts];
+    const uint32_t links = env.apb_read(kRegLinkErrCount);
+    for (int port = 0; port < kPorts; port++) {
+      delay[port] = first + port;
+      if (delay[port] > kLast) continue;
+      RingPort& ring_port = ring(env, port);
+      ring_port.resend_delay = uint64_t(int(kTimeout) + delay[port]);
+      retries[port] = ring_port.retries;
+      timeouts[port] = env.slice_reg(slices[port], kSregRsvTimeoutCount);
+      status[port] = Status::Ok;
+      Req holder = read_req(fresh_line(slices[port], int(env.rng.below(kSets))));
+      holder.src = 1;
+      Req retried = read_req(fresh_line(slices[port], int(env.rng.below(kSets))));
+      retried.src = 2;
+      env.offer(port, holder, [&](const Done&) { done++; });
+      env.offer(port, retried, [&, port](const Done& response) {
+        done++;
+        status[port] = response.status;
+        sent[port] = response.t_issue;
+      });
+      expected += 2;
+    }
+    env.wait_until([&] { return done == expected; }, 5000);
+    uint64_t last_grant = 0;
+    for (int port = 0; port < kPorts; port++) last_grant = std::max(last_grant, ring(env, port).last_grant);
+    if (last_grant + kTimeout + 64 > g_now) env.run(last_grant + kTimeout + 64 - g_now);
+
+    uint32_t refused = 0;
+    for (int port = 0; port < kPorts; port++) {
+      if (delay[port] > kLast) continue;
+      RingPort& ring_port = ring(env, port);
+      const int hold = int(kTimeout) + delay[port];
+      if (ring_port.retries != retries[port] + 1) {
+        fail("port %d: the second read at a tracker limit of one was retried %llu times", port,
+             (unsigned long long)(ring_port.retries - retries[port]));
+        continue;
+      }
+      if (sent[port] != ring_port.last_grant + uint64_t(hold)) {
+        fail("port %d: resend left %lld cycles after its grant, %d were planned", port,
+             (long long)(sent[port] - ring_port.last_grant), hold);
+      }
+      const bool was_refused = status[port] == Status::Err;
+      const uint32_t counted = env.slice_reg(slices[port], kSregRsvTimeoutCount) - timeouts[port];
+      if (counted != (was_refused ? 1u : 0u)) {
+        fail("port %d: resend %d cycles after its grant was %s, and slice %d counted %u reservation time-outs", port,
+             hold, was_refused ? "refused" : "admitted", slices[port], counted);
+      }
+      if (was_refused) {
+        refused++;
+        env.timeouts_expected++;
+        env.timeouts_by_slice[slices[port]]++;
+        env.link_errors_expected += 2;
+      }
+      outcomes.push_back({hold, was_refused});
+    }
+    const uint32_t logged = env.apb_read(kRegLinkErrCount) - links;
+    if (logged != 2 * refused) {
+      fail("resends %d to %d cycles after their grants: %u refused and %u link errors logged, expected %u", int(kTimeout) + first,
+           int(kTimeout) + first + kPorts - 1, refused, logged, 2 * refused);
+    }
+    env.counters_exact = exact;
+  }
+  for (int port = 0; port < kPorts; port++) ring(env, port).resend_delay = 0;
+
+  std::sort(outcomes.begin(), outcomes.end(), [](const Outcome& a, const Outcome& b) { return a.delay < b.delay; });
+  int admitted_last = -1;
+  int refused_first = -1;
+  for (const Outcome& outcome : outcomes) {
+    if (!outcome.refused) admitted_last = outcome.delay;
+    if (outcome.refused && refused_first < 0) refused_first = outcome.delay;
+  }
+  note("resends admitted up to %d cycles after the grant, refused from %d, RegRsvTimeout %llu", admitted_last,
+       refused_first, (unsigned long long)kTimeout);
+  if (admitted_last < 0 || refused_first < 0) {
+    fail("the sweep of resend delays from %d to %d never crossed the reservation time-out", int(kTimeout) + kFirst,
+         int(kTimeout) + kLast);
+  }
+
+  // every tracker of the slices is used again, which finds one freed under a live request
+  env.apb_write(kRegTrkLimit, DORL_TRK_LIMIT_RESET);
+  env.trk_limit = DORL_TRK_LIMIT_RESET;
+  AddrPool pool;
+  for (int i = 0; i < 1024; i++) pool.lines.push_back(fresh_line(slices[i % kPorts], int(env.rng.below(kSets))));
+  traffic_on(env, &pool);
+  for (Traffic& traffic : env.traffic) {
+    traffic.load = 0.9;
+    traffic.max_pending = 48;
+  }
+  env.run(1500);
+  env.traffic_off();
+  wait_idle(env);
+}
+
+#endif
+
+}  // namespace tb
