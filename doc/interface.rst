@@ -162,7 +162,7 @@ Ports of both builds
      - out
      - ``StashTgtW`` (4), 48, ``PartW`` (6)
      - stash target, line-aligned byte address, partition
-   * - ``irq_ce_o``, ``irq_ue_o``, ``irq_link_o``
+   * - ``irq_ce_o``, ``irq_ue_o``, ``irq_link_o``, ``irq_maint_o``
      - out
      - 1
      - interrupt lines, level
@@ -266,7 +266,7 @@ Byte ``i`` of a line (byte address line base plus ``i``) is carried on bits ``[8
 Reset and initialization
 ------------------------
 
-The block has one clock and one reset domain, so a reset always covers the whole block. While ``rst_ni`` is low every valid, ready and credit output is low, the interrupt lines are low and ``apb_prdata_o`` is zero. Reset clears every register to its reset value, abandons every request in flight without a response, discards the cache contents (dirty lines included) and clears the poison marker tables, counters and logs. Memory transactions in flight are abandoned, so the memory subordinates and the agents on the request ports must be reset together with the block.
+The block has one clock and one reset domain, so a reset always covers the whole block. The outputs are undefined from power-on until ``rst_ni`` is first driven low, so ``rst_ni`` must be low at power-on and stay low for at least two rising edges of ``clk_i``. Reset is asserted asynchronously and released synchronously. From the moment ``rst_ni`` falls, without waiting for a clock edge, and for as long as it stays low, every valid, ready and credit output, ``apb_pready_o``, ``apb_pslverr_o`` and the interrupt lines are low and ``apb_prdata_o`` is zero. Reset clears every register to its reset value, abandons every request in flight without a response, discards the cache contents (dirty lines included) and clears the poison marker tables, counters and logs. Memory transactions in flight are abandoned, so the memory subordinates and the agents on the request ports must be reset together with the block.
 
 After ``rst_ni`` is released, each slice writes every tag entry invalid with correct check bits and clears its replacement state. Initialization ends within 2 × ``NumSets`` cycles of the release and is shown in ``RegInitStatus``. The ports start as follows.
 
@@ -284,11 +284,11 @@ After ``rst_ni`` is released, each slice writes every tag entry invalid with cor
    * - AXI subordinate
      - ``sub_awready_o``, ``sub_wready_o`` and ``sub_arready_o`` stay low until initialization ends.
    * - memory manager
-     - No AR or AW is issued before initialization ends. ``mem_rready_o`` and ``mem_bready_o`` are high from the end of initialization on.
+     - No AR or AW is issued before initialization ends. ``mem_rready_o`` and ``mem_bready_o`` are high from the end of initialization on, and either value is allowed between the release and the end of initialization, when no transaction can be outstanding.
    * - stash notice
      - ``notice_valid_o`` stays low until the first stash completes.
 
-A maintenance command written over APB during initialization starts when initialization ends.
+A maintenance command written over APB during initialization starts when initialization ends, and patrol scrub does not run before it ends. A reset abandons a running maintenance operation and scrub pass (see Maintenance operations).
 
 Address mapping
 ---------------
@@ -490,11 +490,11 @@ A request with ``allow_retry`` set is admitted by its home slice if the slice ha
 
 Whenever the slice has a free unreserved tracker and grants are pending, it reserves the tracker and sends a grant to the next pending source in round-robin order over the 32 sources of the four ports. It skips a source whose port is at its tracker limit at that slice or whose response path is full. This is a level condition and does not wait for a tracker to be freed. Each retry from a slice is followed by exactly one grant from that slice to the same source, on the same port and after the retry.
 
-A source that receives a grant from slice ``s`` resends one request that it was retried for, with ``allow_retry`` clear, to an address whose home slice is ``s``. The reserved tracker admits it. The block does not check that the resend matches a retried request. A source may have several grants outstanding at one slice, and each is used by one resend. The pending-grant count saturates at 255 per source and slice, so a source must not keep more than 255 requests waiting for grants from one slice.
+A source that receives a grant from slice ``s`` resends one request that it was retried for, with ``allow_retry`` clear, to an address whose home slice is ``s``. The reserved tracker admits it. The block does not check that the resend matches a retried request. A source may have several grants outstanding at one slice, and each is used by one resend. A resend takes the oldest reservation that its source holds at that slice, so a source that resends in grant order uses each reservation within the time given below. The pending-grant count saturates at 255 per source and slice, so a source must not keep more than 255 requests waiting for grants from one slice.
 
 A reservation is released without a tracker being used in two cases.
 
-* The ingress refuses a resend whose header parity is good (bad data parity or a failed field check). The source gets an error completion, and the ingress sends a release for that source to the home slice of the address, which frees one reservation of that source there. A release for a source with no reservation does nothing.
+* The ingress refuses a resend whose header parity is good (bad data parity or a failed field check). The source gets an error completion, and the ingress sends a release for that source to the home slice of the address, which frees the oldest reservation of that source there. A release for a source with no reservation does nothing.
 * A reservation is not used within ``RegRsvTimeout`` cycles after its grant left the slice. It is released, counted in ``SregRsvTimeoutCount`` and logged as a link error. This covers a resend dropped for bad header parity and a source that does not resend.
 
 A resend that enters the port no later than ``RegRsvTimeout`` − 64 cycles after the grant appeared on the response link is admitted on its reservation, as long as the port keeps returning response credits. A resend that arrives after its reservation was released is answered with an error completion. This also holds when the reservation times out while the grant or the resend is still on its way, so a well-formed resend can be refused, and a release that arrives after the time-out finds no reservation and is dropped. A reservation counts toward its port's tracker limit from the grant on.
@@ -518,7 +518,7 @@ stash        [6]      the write is a stash
 part         [5:0]    partition
 ===========  =======  ======================================================
 
-``WUSER`` is the poison of the beat. A line of a write is poisoned if ``WUSER`` is set on any beat that carries bytes of that line. ``RUSER`` is the poison of the line and is set on each beat that carries bytes of a poisoned line.
+``WUSER`` is the poison of the bytes that its beat writes. A line of a write is poisoned if ``WUSER`` is set on a beat that has at least one strobe set within its lanes for that line. ``WUSER`` on a beat without such a strobe is ignored, so a line whose beats write no bytes is left unchanged, poison included. This differs from the ring build, where the poison bit belongs to the request and also applies to a write of no bytes. ``RUSER`` is the poison of the line and is set on each beat that carries bytes of a poisoned line.
 
 Bursts and line requests
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -578,16 +578,16 @@ Slice ``s`` uses element ``s`` of the ``mem_*`` ports for the lines whose home s
 * A read uses the tracker number as ARID, so a slice has at most 48 reads outstanding. The two beats of one ID are in order, and beats of different IDs may be interleaved. ``mem_rlast_i`` must be set on the second beat. SLVERR or DECERR on either beat fails the fill, and EXOKAY is treated as SLVERR. ``mem_ruser_i`` set on either beat of a fill that did not fail makes the line poisoned.
 * A write uses its write-buffer entry (0 to 31) as AWID, so a slice has at most 32 writes outstanding and no AWID is reused before its B response. W beats follow AW order, two per write with ``mem_wlast_o`` on the second. ``mem_wstrb_o`` is all ones for a write-back of a victim or a clean and carries the byte mask for a partial no-allocate write. ``mem_wuser_o`` is the poison of the line on both beats.
 * A write of a line is not issued while an older write of the same line waits for its B response, and a read of a line is not issued while a write of that line waits for its B response. Reads of one line may be outstanding together.
-* ``mem_awuser_o`` is the owner partition for a write-back and the requesting partition for a no-allocate write. ``mem_aruser_o`` is the requesting partition.
+* ``mem_awuser_o`` is the owner partition for a write-back (including one caused by maintenance or retirement) and the requesting partition for a no-allocate write. ``mem_aruser_o`` is the requesting partition.
 
 The memory subordinate is expected to keep poison per line in the same way as the cache. A write with ``WUSER`` set on a beat poisons the line, a write with all strobes set and ``WUSER`` clear clears it, and a partial write leaves it unchanged.
 
 Stash notice port
 -----------------
 
-When a stash completes, its slice queues a notice (``notice_t``: target, line address, partition) in its four-entry notice queue (``NoticeDepth``). The queues of all slices share the notice port, which is a valid and ready handshake with a round-robin arbiter over the slices. The payload is held stable while ``notice_valid_o`` is high and ``notice_ready_i`` is low. A notice is queued only after the stash data is in the cache, so a read sent after the notice is received sees it. Notices from one slice leave in completion order, and notices from different slices in any order.
+When a stash completes, its slice queues a notice (``notice_t``: target, line address, partition) in its four-entry notice queue (``NoticeDepth``). Behind the queue, each slice has two registers on the way to the shared port, so a slice holds up to six notices that the port has not yet taken. The queues of all slices share the notice port, which is a valid and ready handshake with a round-robin arbiter over the slices. The payload is held stable while ``notice_valid_o`` is high and ``notice_ready_i`` is low. A notice is queued only after the stash data is in the cache, so a read sent after the notice is received sees it. Notices from one slice leave in completion order, and notices from different slices in any order.
 
-A notice that finds its slice's queue full is discarded and counted in ``SregNoticeDrop``. A target agent that holds ``notice_ready_i`` low therefore loses notices but does not stall the cache.
+A notice that finds its slice's queue full is discarded and counted in ``SregNoticeDrop``. While ``notice_ready_i`` is held low, a slice keeps at least four and at most six of its notices, so of ``n`` notices that one slice queues during the stall, at least ``n`` − 6 and at most ``n`` − 4 are discarded. A target agent that holds ``notice_ready_i`` low therefore loses notices but does not stall the cache.
 
 Cache behaviour
 ---------------
@@ -676,16 +676,38 @@ The table gives the outcome wherever requests or events can meet on one line, se
      - the fill finishes in its reserved way, and lines left outside the new mask stay valid and can hit until replaced or invalidated
    * - partition count or tracker limit write and requests in flight
      - as for a mask write
-   * - stash and a partition flush of its set (when built)
-     - admission order, so a stash admitted before the flush's step for that set is flushed and one admitted after stays
-   * - patrol scrub and a demand write of one line (when built)
+   * - a set-level operation (scrub step, set step of a sweep, set-and-way operation) and requests to its set
+     - the operation closes the set as it arrives at admission, runs after the requests admitted before it and before those admitted after it, so a set that is always busy is still swept
+   * - two set-level operations on one set
+     - admission order, each as a whole
+   * - stash and a partition flush of its set
+     - admission order, so a stash admitted before the flush's step for that set is flushed and one admitted after stays. The stash is completed and notified in both cases
+   * - line request and a range or partition operation covering its line
+     - admission order at the set step, so requests completed before the command write are covered, requests presented after busy clears are not, and others may be either
+   * - patrol scrub and a demand write of one line
      - admission order, so a scrub write-back never overwrites newer data
+   * - scrub and a demand read finding the same correctable word
+     - the first to read the word corrects it and writes it back while holding the line, and the other reads corrected data, so the word is counted once
+   * - retirement and requests to the retired line
+     - the read that found the error returns corrected data, and requests admitted after it miss and allocate in another way
+   * - set-and-way invalidate of a lost entry and read misses in its set
+     - admission order, so misses admitted before it return poison and misses admitted after it do not, unless another entry of the set is lost
+   * - maintenance command written while an operation is busy
+     - refused with ``apb_pslverr_o``, and the running operation continues
+   * - maintenance parameter write while an operation is busy
+     - no effect on the running operation
+   * - mask, limit or partition count write during a partition operation
+     - the operation still selects lines by owner, and only later allocations follow the new values
+   * - scrub enable or interval write and a running scrub step
+     - the step finishes, and the new values apply from the next step
    * - maintenance or a full-line write and a poison marker of the line
      - admission order, so reads admitted before the release return poison and reads after do not
    * - APB access and requests in the same cycle
      - free, except as stated for mask, limit, partition count and tracker limit
    * - reset and any request
      - abandoned without a response
+   * - reset and a maintenance operation or scrub pass
+     - abandoned, no further step is performed, and after initialization the status reads idle and scrub is off
 
 Way partitioning and capacity limits
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -721,7 +743,9 @@ Data protection
 
 Each 32-byte word is stored as a 275-bit codeword (256 data bits, 18 BCH check bits and an overall parity bit) that corrects any two bit errors and detects any three in the word. Four or more errors in one word are outside this guarantee. Write data is encoded at the ingress, and each buffer that holds data (tracker line buffers, victim buffer, reorder buffers) keeps the codewords.
 
-* A word read from the data array with one or two bit errors is corrected, the correct data is returned, the corrected word is written back, ``SregDataCeCount`` is incremented and the CE interrupt is raised.
+These rules hold for every read of the data array, whether by a request, an eviction, a maintenance operation or patrol scrub.
+
+* A word read from the data array with one or two bit errors is corrected, the correct data is returned, the corrected word is written back while the line is still held, ``SregDataCeCount`` is incremented, the location is counted in the correctable-error table and the CE interrupt is raised.
 * A word read from the data array with three bit errors is uncorrectable. Its line becomes poisoned and dirty, the read that found it returns poison, ``SregDataUeCount`` is incremented, the line address is logged and the UE interrupt is raised. A dirty victim found uncorrectable during eviction is written to memory with ``WUSER`` set.
 * A word found with a nonzero syndrome where it leaves any buffer is not corrected. It is returned poisoned at a port, or written to memory with ``WUSER`` set when it leaves the victim buffer. These cases are not counted.
 
@@ -735,7 +759,7 @@ Poison is kept per line. Poisoned data is not returned as good data, and poison 
 
    * - event
      - effect
-   * - write carrying poison (ring ``poison``, ``WUSER`` on any beat of the line)
+   * - write carrying poison (ring ``poison``, or ``WUSER`` on a beat that writes bytes of the line)
      - line poisoned, including a partial write
    * - full-line write or stash with poison clear
      - line data replaced and poison cleared
@@ -773,7 +797,7 @@ Tag errors
 
 Tag entries carry SECDED check bits. A lookup that finds a single-bit error in its set is replayed once after the entry has been corrected in place, ``SregTagCeCount`` is incremented and the CE interrupt is raised. The corrected entry is also placed in a table of the four most recently repaired entries of the slice. Later lookups use the table entry in place of the RAM entry for the compare and are neither replayed nor counted, so a stuck RAM bit costs one replay, not one per lookup. No request is replayed for tag errors more than once.
 
-A lookup that finds an uncorrectable entry writes it as lost, increments ``SregTagUeCount`` and raises the UE interrupt. The occupancy counts are not adjusted, because the owner field can no longer be trusted. Until software clears the entry with set-and-way maintenance (not yet built), requests to that set behave as follows.
+A lookup that finds an uncorrectable entry writes it as lost, increments ``SregTagUeCount`` and raises the UE interrupt. The occupancy counts are not adjusted, because the owner field can no longer be trusted. Until software clears the entry with a set-and-way clean-invalidate or invalidate, requests to that set behave as follows.
 
 * A request that hits a good way is served normally.
 * A read that misses returns poison and installs nothing.
@@ -781,7 +805,88 @@ A lookup that finds an uncorrectable entry writes it as lost, increments ``SregT
 * A partial write that misses leaves a poisoned line (installed poisoned and dirty, or written to memory with ``WUSER`` set if it cannot allocate).
 * A maintenance request that misses completes normally.
 
-A lost way is not a candidate for allocation.
+A lost way is not a candidate for allocation. The set-and-way operation returns the entry to invalid with correct check bits and does not adjust the occupancy either, and once no entry of the set is lost, misses in the set behave normally again.
+
+Patrol scrub
+~~~~~~~~~~~~
+
+Each slice walks its sets from set 0 to set ``NumSets`` − 1 and then starts again at set 0, one set per scrub step. Scrub runs while the enable bit of ``RegScrubCtrl`` is set and initialization has ended. A step starts ``RegScrubInterval`` cycles after the previous step of the slice finished, or at once when the interval is zero. Clearing the enable lets a running step finish and stops the walk there, and setting it again continues from the next set. The slices walk independently.
+
+A scrub step is a set-level operation. It closes its set as it arrives at admission, runs once the requests to the set admitted before it have retired, and holds the set until it has finished. A step does the following in its set.
+
+#. Every tag entry is checked. A single-bit error is corrected in place and an uncorrectable entry is made lost, with the counts and interrupts given under Tag errors.
+#. Both words of every valid line that is not poisoned are read through the ECC path, with the corrections, counts, table updates, logs and interrupts given under Data protection. A line found uncorrectable becomes poisoned and dirty.
+#. Nothing else changes. Scrub writes memory only to clean a line that it retires, changes a dirty bit only for an uncorrectable word, and changes neither replacement state nor occupancy.
+
+``SregScrubPos`` shows the next set of the slice to be scrubbed, and ``SregScrubPasses`` counts completed walks. On a slice without other traffic a step takes at most 64 cycles, so a pass takes at most ``NumSets`` × (``RegScrubInterval`` + 64) cycles. Requests delay a step but cannot hold it off, because it waits only for requests admitted before it.
+
+Correctable-error table and retirement
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each slice keeps a table of eight data-array locations, each a set and way with a count of the corrected words found there, shown in ``SregCeEntry``. Every corrected word counted in ``SregDataCeCount`` updates the table as follows.
+
+#. If an entry holds the location, its count is incremented, saturating at 255.
+#. Otherwise the location takes the lowest-numbered free entry with a count of 1.
+#. If no entry is free, it replaces the entry with the lowest count among those not retired, and of equal counts the one that took its entry first. The replaced location is forgotten.
+#. If all eight entries are retired, the location is not recorded and the overflow bit of ``SregCeTableInfo`` is set.
+
+When an increment brings a count to ``RegRetireThreshold`` or above, and the threshold is not zero, the location is retired. Its line is cleaned (dirty data written to memory, with ``WUSER`` set if the line is poisoned) and removed, the owner's occupancy drops by one, the tag entry is written retired and ``SregRetireCount`` is incremented. This happens while the request or scrub step that found the error still holds the line, and a read that found it returns the corrected data. A failed write of the cleaned line enters the poison marker table as for any write-back. A retired way is never a candidate for allocation, so every partition whose mask includes it has one way fewer in that set, and lines in the other ways of the set are not affected.
+
+A retired entry keeps its place in the table with its final count until a set-and-way clean-invalidate or invalidate of its location returns the way to invalid and frees the entry, or until reset. A threshold of zero turns retirement off, and a new threshold applies from the next corrected word.
+
+Maintenance operations
+----------------------
+
+Software cleans and invalidates lines by set and way, by address range or by partition through the maintenance registers. The operations act on a valid line as the line requests of the same name do.
+
+.. list-table::
+   :header-rows: 1
+
+   * - op
+     - value
+     - effect on a valid line it covers
+   * - clean
+     - 1
+     - written to memory if dirty, with ``WUSER`` set if poisoned, and kept clean with its poison
+   * - clean-invalidate
+     - 2
+     - written to memory if dirty as for clean, then removed
+   * - invalidate
+     - 3
+     - removed, and dirty data is discarded
+
+Removing a line lowers its owner's occupancy and releases its poison marker if it has one, so later reads return what memory holds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - scope
+     - value
+     - covers
+   * - set and way
+     - 0
+     - the entry named by ``RegMaintSetWay``
+   * - address range
+     - 1
+     - every valid line from the address in ``RegMaintAddrLo`` and ``RegMaintAddrHi`` to the one in ``RegMaintLimitLo`` and ``RegMaintLimitHi``, both lines included, and every poison marker of such a line
+   * - partition
+     - 2
+     - every valid line owned by partition ``RegMaintPart``
+
+A range or partition operation sweeps every set of every slice and tests each way against the range or the owner, so its time does not depend on the size of the range. It leaves retired and lost entries alone. A set-and-way operation also acts on an entry that is not valid. Clean-invalidate and invalidate return a retired or lost entry to invalid with correct check bits and free its correctable-error table entry, clean leaves it, and an invalid entry is left alone. A poison marker whose line is not in the cache is released only by a range clean-invalidate or invalidate that covers its address. A partition operation selects lines by their owner, whatever the partition's way mask and limit, and any partition number is accepted.
+
+Starting and completion
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The parameter registers of the scope are written first, and writing ``RegMaintCmd`` starts the operation. The parameters are copied when the command is accepted, so later writes to them apply only to the next command. The busy bit of ``RegMaintStatus`` is set by the command write and stays set until every set step has been performed in every slice and every memory write caused by the operation has received its B response. Busy then clears, done is set and bit 3 of ``RegIrqStatus`` is set. If any of those writes was answered SLVERR or DECERR, the error bit is set too, and the line enters the poison marker table as for any failed write-back. Done and error stay set until cleared.
+
+A write to ``RegMaintCmd`` is answered with ``apb_pslverr_o`` and changes nothing when its op is 0, its scope is 3, the scope is an address range whose first line is above its last line, or an operation is busy, including one that waits for initialization. Software starts one operation at a time.
+
+Each set step of a range or partition operation, and a set-and-way operation, is a set-level operation. It closes its set as it arrives at admission, runs once the requests to the set admitted before it have retired, and is ordered as if it wrote every line of the set. A line request admitted before the step for its set is covered, and one admitted after it is not. The slices sweep their sets in order from set 0, independently, so seen from the ports the lines written or filled before the command write are covered, lines written after busy clears are not, and a line written while busy is set may be either. A line that a partition allocates during its own partition operation stays if its set has already been swept.
+
+On a cache without other traffic and without lines to write back, a range or partition operation is done within 4 × ``NumSets`` cycles of the command write and a set-and-way operation within 64 cycles. Each line written back adds its memory write.
+
+A command written during initialization is accepted, busy reads 1 from the write on, and the operation starts when initialization ends. A reset abandons a running operation. No further step is performed, the memory writes it issued are abandoned with the cache contents, and ``RegMaintStatus`` reads 0 after the reset. Reset also clears ``RegScrubCtrl``, so scrub stays off until software enables it again, and sets the scrub position and pass count to zero.
 
 Progress and isolation
 ----------------------
@@ -846,22 +951,22 @@ Global registers
      - ``RegScrubInterval``
      - RW
      - 0
-     - [31:0] cycles between patrol scrub steps, stored only
+     - [31:0] cycles from the end of one scrub step to the start of the next in each slice
    * - 0x0018
      - ``RegRetireThreshold``
      - RW
      - 0
-     - [7:0] correctable errors at one location before retirement, stored only
+     - [7:0] corrected words at one location that retire it, 0 turns retirement off
    * - 0x0020
      - ``RegIrqStatus``
      - W1C
      - 0
-     - [0] CE, [1] UE, [2] link
+     - [0] CE, [1] UE, [2] link, [3] maintenance done
    * - 0x0024
      - ``RegIrqEnable``
      - RW
      - 0
-     - [0] CE, [1] UE, [2] link
+     - [0] CE, [1] UE, [2] link, [3] maintenance done
    * - 0x0028
      - ``RegInitStatus``
      - RO
@@ -877,6 +982,51 @@ Global registers
      - W1C, RO
      - 0
      - [0] valid (W1C, clears the log), [1] overflow, [6:4] cause, [9:8] port, [14:12] slice
+   * - 0x0080
+     - ``RegMaintCmd``
+     - RW
+     - 0
+     - [1:0] op, 1 to 3, [5:4] scope, 0 to 2. A write starts an operation
+   * - 0x0084
+     - ``RegMaintStatus``
+     - RO, W1C
+     - 0
+     - [0] busy (RO), [1] done (W1C), [2] error (W1C)
+   * - 0x0088
+     - ``RegMaintAddrLo``
+     - RW
+     - 0
+     - [31:6] address bits 31 to 6 of the first line of a range
+   * - 0x008C
+     - ``RegMaintAddrHi``
+     - RW
+     - 0
+     - [15:0] address bits 47 to 32 of the first line of a range
+   * - 0x0090
+     - ``RegMaintLimitLo``
+     - RW
+     - 0
+     - [31:6] address bits 31 to 6 of the last line of a range
+   * - 0x0094
+     - ``RegMaintLimitHi``
+     - RW
+     - 0
+     - [15:0] address bits 47 to 32 of the last line of a range
+   * - 0x0098
+     - ``RegMaintPart``
+     - RW
+     - 0
+     - [5:0] partition of a partition operation
+   * - 0x009C
+     - ``RegMaintSetWay``
+     - RW
+     - 0
+     - [3:0] way, below ``NumWays``, [25:16] set, below ``NumSets``, [30:28] slice, below ``NumSlices``
+   * - 0x00A0
+     - ``RegScrubCtrl``
+     - RW
+     - 0
+     - [0] patrol scrub enable
    * - 0x0100 + 4 ``p``
      - ``RegWayMask`` [``p``]
      - RW
@@ -950,7 +1100,7 @@ Offsets are from the slice base 0x1000 + 0x200 ``s``.
      - ``SregErrLogInfo``
      - W1C, RO
      - 0
-     - [0] valid (W1C, clears this register and ``SregErrLogSyn``), [1] overflow, [3:2] class (``err_class_e``), [4] word, [11:8] way, [25:16] set
+     - [0] valid (W1C, clears this register and ``SregErrLogSyn``), [1] overflow, [3:2] class (``err_class_e``), [4] word, [6:5] source, [11:8] way, [25:16] set
    * - 0x014
      - ``SregErrLogSyn``
      - RO
@@ -986,13 +1136,38 @@ Offsets are from the slice base 0x1000 + 0x200 ``s``.
      - RO
      - 0
      - [4:0] markers held, 0 to 16, [8] overflow state
+   * - 0x030
+     - ``SregScrubPos``
+     - RO
+     - 0
+     - [``SetW`` − 1:0] next set to be scrubbed
+   * - 0x034
+     - ``SregScrubPasses``
+     - WC
+     - 0
+     - completed scrub passes
+   * - 0x038
+     - ``SregRetireCount``
+     - WC
+     - 0
+     - locations retired
+   * - 0x03C
+     - ``SregCeTableInfo``
+     - RO, W1C
+     - 0
+     - [3:0] entries in use, [11:8] entries retired, [16] overflow (W1C)
+   * - 0x040 + 4 ``i``
+     - ``SregCeEntry`` [``i``]
+     - RO
+     - 0
+     - [7:0] count, [11:8] way, [21:12] set, [30] retired, [31] valid, ``i`` from 0 to 7
    * - 0x100 + 4 ``p``
      - ``SregOcc`` [``p``]
      - RO
      - 0
      - [``CapW`` − 1:0] valid and pending lines owned by partition ``p``
 
-The error log captures the first data or tag error (correctable or not) found in the arrays after it was last cleared, and ``overflow`` is set by any further one while ``valid`` is set. The UE address registers capture the line address of the first uncorrectable data word or failed memory write. Both are per slice.
+The error log captures the first data or tag error (correctable or not) found in the arrays after it was last cleared, and ``overflow`` is set by any further one while ``valid`` is set. ``source`` is 0 for an error found by a request or an eviction, 1 for one found by patrol scrub and 2 for one found by a maintenance operation. The UE address registers capture the line address of the first uncorrectable data word or failed memory write. Both are per slice.
 
 Interrupts
 ~~~~~~~~~~
@@ -1014,25 +1189,11 @@ A status bit in ``RegIrqStatus`` is set by its event whether or not it is enable
    * - 2
      - ``irq_link_o``
      - any link error
+   * - 3
+     - ``irq_maint_o``
+     - maintenance operation done
 
 Fill errors and poison received from memory raise no interrupt, because the requester is answered with poison or an error.
-
-Features not yet built
-----------------------
-
-Maintenance by set and way, by address range and by partition, patrol scrub, and way retirement after repeated correctable errors are not yet built. ``RegScrubInterval`` and ``RegRetireThreshold`` hold their values and have no effect. The ranges below are reserved for them and are answered with ``apb_pslverr_o`` until then.
-
-.. list-table::
-   :header-rows: 1
-
-   * - range
-     - reserved for
-   * - 0x0080 to 0x00FC
-     - maintenance command, address range, partition, set and way, and status
-   * - slice base + 0x030 to 0x0FC
-     - correctable-error location table, retired entries and scrub position
-
-When built, a set-level operation (a scrub step, a set-and-way operation, or one set step of a range or partition sweep) closes its set on arrival, and requests to the set admitted later wait behind it. Set-and-way invalidate will also return a lost or retired entry to invalid.
 
 Performance targets
 -------------------

@@ -347,12 +347,14 @@ void AxiPort::on_aw(const BurstPtr& burst) {
       const Beat& beat = b.beats[n];
       LinePart& part = b.lines[beat.line_index];
       const uint64_t base = beat.addr & 32;
+      bool strobed = false;
       for (int lane = beat.lo; lane <= beat.hi; lane++) {
         if (!((b.wstrb[n] >> lane) & 1)) continue;
         part.data[base + uint64_t(lane)] = b.wdata[n][lane];
         part.need |= 1ull << (base + uint64_t(lane));
+        strobed = true;
       }
-      if (b.wuser[n]) part.poison = true;
+      if (b.wuser[n] && strobed) part.poison = true;
     }
     for (LinePart& part : b.lines) {
       env_.part_begin(part.line, b.shape.part);

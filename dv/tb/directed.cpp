@@ -183,8 +183,9 @@ void test_notice_stall(Env& env) {
   }
   env.run(100);
   const uint32_t discarded = env.slice_reg(slice, kSregNoticeDrop);
-  if (discarded == 0 || discarded > 12 - kNoticeDepth) {
-    fail("SregNoticeDrop is %u after 12 stashes with notices held and a %d-entry queue", discarded, kNoticeDepth);
+  if (discarded < 12 - kNoticePath || discarded > 12 - kNoticeDepth) {
+    fail("SregNoticeDrop is %u after 12 stashes with notices held, a slice keeps %d to %d", discarded, kNoticeDepth,
+         kNoticePath);
   }
   env.notices->stall = false;
   env.run(100);
@@ -630,8 +631,8 @@ void test_regs(Env& env) {
   env.apb_write(DORL_REG_WAY_MASK(10), 0xFFFFFFFFu);
   if (env.apb_read(DORL_REG_WAY_MASK(10)) != all_ways) fail("unused way mask bits do not read as zero");
 
-  const uint16_t unlisted[] = {0x0004, 0x001C, 0x0030, 0x0048, 0x0080, 0x00FC, 0x0300, 0x0FFC,
-                               uint16_t(kRegSliceBase + 0x030), uint16_t(kRegSliceBase + 0x0FC),
+  const uint16_t unlisted[] = {0x0004, 0x001C, 0x0030, 0x0048, 0x00A4, 0x00FC, 0x0300, 0x0FFC,
+                               uint16_t(kRegSliceBase + 0x060), uint16_t(kRegSliceBase + 0x0FC),
                                uint16_t(kRegSliceBase + kRegSliceStride * kSlices)};
   for (uint16_t addr : unlisted) {
     bool error = false;
@@ -657,6 +658,7 @@ void test_regs(Env& env) {
   env.apb_write(DORL_REG_WAY_MASK(10), all_ways);
   env.apb_write(DORL_REG_CAP_LIMIT(9), DORL_CAP_LIMIT_RESET);
   env.part_count = kParts;
+  check_counter_writes(env);
 }
 
 #ifdef DORL_VARIANT_RING

@@ -1,5 +1,7 @@
 #include "ref_model.h"
 
+#include "regs.h"
+
 namespace tb {
 
 namespace {
@@ -447,7 +449,48 @@ void RefModel::prune(uint64_t line) {
   }
 }
 
+// an invalidate by range removes each covered line, so reads after it return what memory holds
+// a set-and-way or partition operation covers lines that the model cannot name, so each line that it may cover
+// can also read back as memory from the start of the operation on, and a clean-invalidate keeps the data either way
+uint64_t RefModel::maint_begin(Op op, const std::vector<uint64_t>& exact, const std::vector<uint64_t>& maybe) {
+  MaintRec rec;
+  rec.op = op;
+  rec.t_begin = g_now;
+  rec.maybe = maybe;
+  if (op == Op::Inv) {
+    WriteInfo info;
+    info.mem_value = true;
+    for (uint64_t line : exact) rec.writes.push_back(write_begin(line, info));
+  } else if (op == Op::CleanInv) {
+    for (uint64_t line : exact) {
+      if (degraded(line)) rec.maybe.push_back(line);
+    }
+  }
+  const uint64_t id = next_id_++;
+  maints_[id] = std::move(rec);
+  return id;
+}
+
+void RefModel::maint_end(uint64_t id) {
+  auto found = maints_.find(id);
+  if (found == maints_.end()) return;
+  MaintRec rec = std::move(found->second);
+  maints_.erase(found);
+  for (uint64_t write_id : rec.writes) write_end(write_id, false);
+  for (uint64_t line : rec.maybe) {
+    if (rec.op == Op::Inv || (rec.op == Op::CleanInv && degraded(line))) maybe_memory(line, rec.t_begin);
+  }
+}
+
+void RefModel::lines_in_set(int slice, int set, std::vector<uint64_t>& out) const {
+  for (const auto& entry : lines_) {
+    if (slice_of(entry.first) == slice && set_of(entry.first) == set) out.push_back(entry.first);
+  }
+  std::sort(out.begin(), out.end());
+}
+
 void RefModel::reset() {
+  maints_.clear();
   lines_.clear();
   writes_.clear();
   reads_.clear();
@@ -473,6 +516,78 @@ bool RefModel::settled_value(uint64_t line, LineData& data, bool& poison) {
 void RefModel::touched(std::vector<uint64_t>& out) const {
   for (const auto& entry : lines_) out.push_back(entry.first);
   std::sort(out.begin(), out.end());
+}
+
+int CeTable::find(int set, int way) const {
+  for (int i = 0; i < kEntries; i++) {
+    if (entries_[i].valid && entries_[i].set == set && entries_[i].way == way) return i;
+  }
+  return -1;
+}
+
+bool CeTable::record(int set, int way, int threshold) {
+  int index = find(set, way);
+  if (index >= 0 && entries_[index].retired) return false;
+  if (index < 0) {
+    for (int i = 0; i < kEntries && index < 0; i++) {
+      if (!entries_[i].valid) index = i;
+    }
+  }
+
+  // a full table gives up the live entry with the lowest count, the oldest of equal counts
+  if (index < 0) {
+    for (int i = 0; i < kEntries; i++) {
+      const CeEntry& entry = entries_[i];
+      if (entry.retired) continue;
+      if (index < 0 || entry.count < entries_[index].count ||
+          (entry.count == entries_[index].count && entry.order < entries_[index].order)) {
+        index = i;
+      }
+    }
+  }
+  if (index < 0) {
+    overflow_ = true;
+    return false;
+  }
+  CeEntry& entry = entries_[index];
+  if (!entry.valid || entry.set != set || entry.way != way) {
+    entry = CeEntry();
+    entry.valid = true;
+    entry.set = set;
+    entry.way = way;
+    entry.order = next_order_++;
+  }
+  entry.count = std::min(entry.count + 1, kCountMax);
+  if (threshold > 0 && entry.count >= threshold) {
+    entry.retired = true;
+    retired_total_++;
+    return true;
+  }
+  return false;
+}
+
+void CeTable::release(int set, int way) {
+  const int index = find(set, way);
+  if (index >= 0 && entries_[index].retired) entries_[index] = CeEntry();
+}
+
+void CeTable::reset() { *this = CeTable(); }
+
+uint32_t CeTable::entry_reg(int index) const {
+  const CeEntry& entry = entries_[index];
+  if (!entry.valid) return 0;
+  return uint32_t(entry.count) << DORL_CE_COUNT_LSB | uint32_t(entry.way) << DORL_CE_WAY_LSB |
+         uint32_t(entry.set) << DORL_CE_SET_LSB | (entry.retired ? DORL_CE_RETIRED : 0u) | DORL_CE_VALID;
+}
+
+uint32_t CeTable::info_reg() const {
+  uint32_t valid = 0;
+  uint32_t retired = 0;
+  for (const CeEntry& entry : entries_) {
+    valid += entry.valid;
+    retired += entry.retired;
+  }
+  return valid << DORL_CE_INFO_VALID_LSB | retired << DORL_CE_INFO_RETIRED_LSB | (overflow_ ? DORL_CE_INFO_OVERFLOW : 0u);
 }
 
 }  // namespace tb

@@ -62,6 +62,39 @@ struct WriteInfo {
 
 enum class ReadCheck { Ok, BadData, BadPoison, MissingPoison };
 
+// correctable-error location table of one slice
+struct CeEntry {
+  bool valid = false;
+  bool retired = false;
+  int set = 0;
+  int way = 0;
+  int count = 0;
+  uint64_t order = 0;
+};
+
+class CeTable {
+ public:
+  static constexpr int kEntries = 8;
+  static constexpr int kCountMax = 255;
+
+  // one corrected word at a location, true when the location retires with it
+  bool record(int set, int way, int threshold);
+  // set-and-way clean-invalidate or invalidate of the location
+  void release(int set, int way);
+  void clear_overflow() { overflow_ = false; }
+  void reset();
+  int find(int set, int way) const;
+  uint32_t entry_reg(int index) const;
+  uint32_t info_reg() const;
+  uint64_t retired_total() const { return retired_total_; }
+
+ private:
+  std::array<CeEntry, kEntries> entries_{};
+  bool overflow_ = false;
+  uint64_t next_order_ = 0;
+  uint64_t retired_total_ = 0;
+};
+
 class RefModel {
  public:
   explicit RefModel(MemImage& mem) : mem_(mem) {}
@@ -85,6 +118,12 @@ class RefModel {
   bool poison_possible(uint64_t line, uint64_t t_to, int port = -1);
   bool poison_seen(uint64_t line);
   bool degraded(uint64_t line) const;
+
+  // a maintenance sweep or set-and-way operation, which is not a line request
+  // exact: lines it removes for certain, maybe: lines that it may remove, nothing else changes
+  uint64_t maint_begin(Op op, const std::vector<uint64_t>& exact, const std::vector<uint64_t>& maybe);
+  void maint_end(uint64_t id);
+  void lines_in_set(int slice, int set, std::vector<uint64_t>& out) const;
 
   void reset();
   size_t reads_open() const { return reads_.size(); }
@@ -134,7 +173,15 @@ class RefModel {
     uint64_t time;
   };
 
+  struct MaintRec {
+    Op op = Op::Clean;
+    uint64_t t_begin = 0;
+    std::vector<uint64_t> writes;
+    std::vector<uint64_t> maybe;
+  };
+
   MemImage& mem_;
+  std::unordered_map<uint64_t, MaintRec> maints_;
   std::unordered_map<uint64_t, LineState> lines_;
   std::deque<PendingNotice> pending_notices_;
   uint64_t t_reset_ = 0;

@@ -56,6 +56,7 @@ constexpr int kAxiDataW = 256;
 constexpr int kAxUserW = 14;
 constexpr int kMemIdW = 6;
 constexpr int kNoticeDepth = 4;
+constexpr int kNoticePath = kNoticeDepth + 2;
 constexpr int kMarkerEntries = 16;
 constexpr int kRobLines = 32;
 constexpr int kMemReadIds = kTrk;

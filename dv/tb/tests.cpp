@@ -273,6 +273,7 @@ void run_case(Env& env) {
     for (const Case& entry : kCases) {
       if (opt.test == entry.name) found = &entry;
     }
+    if (!found && run_ras_case(env, opt.test)) return;
     if (!found) {
       fail("no case named %s in the %s build", opt.test.c_str(), variant_name());
       return;

@@ -83,6 +83,9 @@ void test_rsv_timeout(Env& env);
 void test_axi_bursts(Env& env);
 #endif
 
+void check_counter_writes(Env& env);
+bool run_ras_case(Env& env, const std::string& name);
+
 void measure_latency(Env& env);
 void measure_bandwidth(Env& env);
 void measure_missbw(Env& env);

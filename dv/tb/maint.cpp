@@ -1,0 +1,885 @@
+#include "apb_driver.h"
+#include "mem_model.h"
+#include "notice_agent.h"
+#include "tests.h"
+
+namespace tb {
+
+namespace {
+
+constexpr uint64_t kSweepLimit = 40ull * kSets + 40000;
+constexpr uint64_t kScrubStepSlack = 64;
+constexpr uint32_t kCeTableEntries = DORL_CE_ENTRIES;
+constexpr int kNoWays = 62;
+
+uint16_t slice_addr(int slice, uint16_t offset) { return uint16_t(kRegSliceBase + kRegSliceStride * slice + offset); }
+
+uint16_t occ_addr(int slice, int part) { return slice_addr(slice, uint16_t(kSregOccBase + 4 * part)); }
+
+uint32_t must_read(Env& env, uint16_t addr, const char* name) {
+  bool error = false;
+  const uint32_t value = env.apb_read(addr, &error);
+  if (error) fail("%s (%04x) read answered with pslverr", name, addr);
+  return value;
+}
+
+bool must_write(Env& env, uint16_t addr, uint32_t value, const char* name) {
+  if (env.apb_write(addr, value)) return true;
+  fail("%s (%04x) write of %08x answered with pslverr", name, addr, value);
+  return false;
+}
+
+// irq_maint_o is read only where the build has it, so a build without the port fails the check
+template <class Top>
+auto maint_line(Top* top, int) -> decltype(uint32_t(top->irq_maint_o)) {
+  return uint32_t(top->irq_maint_o);
+}
+template <class Top>
+uint32_t maint_line(Top*, long) {
+  return 2;
+}
+
+struct MaintCmd {
+  uint32_t op = DORL_MAINT_CLEAN_INV;
+  uint32_t scope = DORL_MAINT_PART;
+  uint64_t first = 0;
+  uint64_t last = 0;
+  int part = 0;
+  int slice = 0;
+  int set = 0;
+  int way = 0;
+};
+
+Op model_op(uint32_t op) {
+  if (op == DORL_MAINT_CLEAN) return Op::Clean;
+  if (op == DORL_MAINT_CLEAN_INV) return Op::CleanInv;
+  return Op::Inv;
+}
+
+bool maint_params(Env& env, const MaintCmd& cmd) {
+  bool ok = true;
+  if (cmd.scope == DORL_MAINT_RANGE) {
+    const uint64_t first = cmd.first << 6;
+    const uint64_t last = cmd.last << 6;
+    ok &= must_write(env, DORL_REG_MAINT_ADDR_LO, uint32_t(first), "RegMaintAddrLo");
+    ok &= must_write(env, DORL_REG_MAINT_ADDR_HI, uint32_t(first >> 32), "RegMaintAddrHi");
+    ok &= must_write(env, DORL_REG_MAINT_LIMIT_LO, uint32_t(last), "RegMaintLimitLo");
+    ok &= must_write(env, DORL_REG_MAINT_LIMIT_HI, uint32_t(last >> 32), "RegMaintLimitHi");
+  } else if (cmd.scope == DORL_MAINT_PART) {
+    ok &= must_write(env, DORL_REG_MAINT_PART, uint32_t(cmd.part), "RegMaintPart");
+  } else {
+    ok &= must_write(env, DORL_REG_MAINT_SET_WAY, DORL_SET_WAY(uint32_t(cmd.slice), uint32_t(cmd.set), uint32_t(cmd.way)),
+                     "RegMaintSetWay");
+  }
+  return ok;
+}
+
+bool maint_start(Env& env, const MaintCmd& cmd) {
+  if (!maint_params(env, cmd)) return false;
+  return must_write(env, DORL_REG_MAINT_CMD, DORL_MAINT_CMD(cmd.op, cmd.scope), "RegMaintCmd");
+}
+
+bool maint_busy(Env& env) {
+  bool error = false;
+  const uint32_t status = env.apb_read(DORL_REG_MAINT_STATUS, &error);
+  return !error && (status & DORL_MAINT_BUSY);
+}
+
+// polls for the end of the running operation, checks and clears its done bit, returns the cycles waited or -1
+int64_t maint_wait(Env& env, uint64_t limit, bool expect_error = false) {
+  const uint64_t start = g_now;
+  uint32_t status = 0;
+  bool error = false;
+  do {
+    status = env.apb_read(DORL_REG_MAINT_STATUS, &error);
+    if (error) {
+      fail("RegMaintStatus read answered with pslverr");
+      return -1;
+    }
+  } while ((status & DORL_MAINT_BUSY) && g_now - start < limit && !g_stop);
+  if (status & DORL_MAINT_BUSY) {
+    fail("maintenance still busy %llu cycles after it started", (unsigned long long)(g_now - start));
+    return -1;
+  }
+  if (!(status & DORL_MAINT_DONE)) fail("RegMaintStatus %08x at the end of an operation, done not set", status);
+  if (bool(status & DORL_MAINT_ERROR) != expect_error) {
+    fail("RegMaintStatus %08x, error expected %d", status, expect_error);
+  }
+  if (!(env.apb_read(kRegIrqStatus) & DORL_IRQ_MAINT)) fail("maintenance interrupt status not set at done");
+  if (env.apb_read(kRegIrqEnable) & DORL_IRQ_MAINT) {
+    env.run(2);
+    const uint32_t line = maint_line(env.top, 0);
+    if (line == 2) fail("dorl_top has no irq_maint_o port");
+    if (line == 0) fail("irq_maint_o low with the maintenance interrupt pending and enabled");
+  }
+  must_write(env, DORL_REG_MAINT_STATUS, DORL_MAINT_DONE | DORL_MAINT_ERROR, "RegMaintStatus");
+  must_write(env, kRegIrqStatus, DORL_IRQ_MAINT, "RegIrqStatus");
+  return int64_t(g_now - start);
+}
+
+// a whole operation, with the model told which lines it covers
+int64_t maint_run(Env& env, const MaintCmd& cmd, const std::vector<uint64_t>& exact, const std::vector<uint64_t>& maybe,
+                  uint64_t limit = kSweepLimit) {
+  if (!maint_start(env, cmd)) return -1;
+  const uint64_t id = env.model.maint_begin(model_op(cmd.op), exact, maybe);
+  const int64_t taken = maint_wait(env, limit);
+  env.model.maint_end(id);
+  return taken;
+}
+
+bool scrub_on(Env& env, uint32_t interval) {
+  return must_write(env, kRegScrubInterval, interval, "RegScrubInterval") &&
+         must_write(env, DORL_REG_SCRUB_CTRL, DORL_SCRUB_ENABLE, "RegScrubCtrl");
+}
+
+void scrub_off(Env& env) { must_write(env, DORL_REG_SCRUB_CTRL, 0, "RegScrubCtrl"); }
+
+// waits until the slice has finished a pass that started after this call
+bool scrub_pass(Env& env, int slice, uint64_t limit) {
+  const uint16_t passes = slice_addr(slice, DORL_SREG_SCRUB_PASSES);
+  const uint32_t before = must_read(env, passes, "SregScrubPasses");
+  const uint64_t start = g_now;
+  while (g_now - start < limit && !g_stop) {
+    bool error = false;
+    const uint32_t now = env.apb_read(passes, &error);
+    if (error) return false;
+    if (now >= before + 2) return true;
+    env.run(64);
+  }
+  fail("slice %d finished no full scrub pass in %llu cycles", slice, (unsigned long long)limit);
+  return false;
+}
+
+uint64_t scrub_pass_limit(uint32_t interval) { return 2 * uint64_t(kSets) * (interval + kScrubStepSlack) + 2000; }
+
+int log_field(uint32_t value, unsigned lsb, unsigned width) { return int(DORL_FIELD(value, lsb, width)); }
+
+// a read with a partition that allocates nothing, so memory traffic shows whether the line was held
+bool held(Env& env, int port, uint64_t line) {
+  const int before = reads_of(env, line);
+  env.request(port, read_req(line, kNoWays));
+  return reads_of(env, line) == before;
+}
+
+void no_ways_partition(Env& env) { env.set_mask(kNoWays, 0); }
+
+uint32_t occupancy(Env& env, int slice, int part) { return must_read(env, occ_addr(slice, part), "SregOcc"); }
+
+// one full-line write with a correctable error in one word, read back so the error is found
+void corrected_write(Env& env, int port, uint64_t line, int part, int bits, bool poison = false) {
+  wait_idle(env);
+  Faults::get().arm(kFaultData, bits, slice_of(line), 1);
+  env.request(port, write_req(env.rng, line, kAllBytes, poison, part));
+  wait_idle(env);
+  Faults::get().disarm();
+}
+
+void compare_ce_table(Env& env, int slice, const CeTable& table, const char* when) {
+  for (uint32_t i = 0; i < kCeTableEntries; i++) {
+    const uint32_t got = must_read(env, slice_addr(slice, uint16_t(DORL_SREG_CE_ENTRY(i))), "SregCeEntry");
+    if (got != table.entry_reg(int(i))) {
+      fail("%s: slice %d SregCeEntry[%u] is %08x, the model has %08x", when, slice, i, got, table.entry_reg(int(i)));
+    }
+  }
+  const uint32_t info = must_read(env, slice_addr(slice, DORL_SREG_CE_TABLE_INFO), "SregCeTableInfo");
+  if (info != table.info_reg()) fail("%s: slice %d SregCeTableInfo is %08x, the model has %08x", when, slice, info, table.info_reg());
+}
+
+std::string reset_outputs_wrong(Env& env, bool in_reset) {
+  Vdorl_top* top = env.top;
+  std::string wrong;
+  auto check = [&](uint64_t value, const char* name) {
+    if (value) wrong += strf(" %s=%llx", name, (unsigned long long)value);
+  };
+#ifdef DORL_VARIANT_RING
+  check(top->ring_req_crd_o, "ring_req_crd_o");
+  check(top->ring_rsp_valid_o, "ring_rsp_valid_o");
+#endif
+#ifdef DORL_VARIANT_AXI
+  check(top->sub_awready_o, "sub_awready_o");
+  check(top->sub_wready_o, "sub_wready_o");
+  check(top->sub_arready_o, "sub_arready_o");
+  check(top->sub_rvalid_o, "sub_rvalid_o");
+  check(top->sub_bvalid_o, "sub_bvalid_o");
+#endif
+  check(top->mem_awvalid_o, "mem_awvalid_o");
+  check(top->mem_wvalid_o, "mem_wvalid_o");
+  check(top->mem_arvalid_o, "mem_arvalid_o");
+  check(top->notice_valid_o, "notice_valid_o");
+  check(top->irq_ce_o, "irq_ce_o");
+  check(top->irq_ue_o, "irq_ue_o");
+  check(top->irq_link_o, "irq_link_o");
+  if (in_reset) {
+    check(top->mem_rready_o, "mem_rready_o");
+    check(top->mem_bready_o, "mem_bready_o");
+    check(top->apb_pready_o, "apb_pready_o");
+    check(top->apb_pslverr_o, "apb_pslverr_o");
+    check(top->apb_prdata_o, "apb_prdata_o");
+  }
+  return wrong;
+}
+
+}  // namespace
+
+// a write to any other slice register leaves the corrected-error counts alone
+void check_counter_writes(Env& env) {
+  Rng& rng = env.rng;
+  const int slice = int(rng.below(kSlices));
+  const uint64_t line = fresh_line(slice, int(rng.below(kSets)));
+  corrected_write(env, 0, line, 0, 1);
+  expect_poison(env.request(1, read_req(line)), false, "read of a line with a 1-bit error");
+  wait_idle(env);
+  const uint32_t counted = env.slice_reg(slice, kSregDataCeCount);
+  if (counted == 0) {
+    fail("slice %d SregDataCeCount is 0 after a corrected read", slice);
+    return;
+  }
+
+  std::vector<uint16_t> writable;
+  for (uint16_t offset = 0; offset <= kSregMarkerCount; offset += 4) writable.push_back(offset);
+  for (int part : {0, 17, 63}) writable.push_back(uint16_t(kSregOccBase + 4 * part));
+  for (int target = 0; target < kSlices; target++) {
+    for (uint16_t offset : writable) {
+      if (target == slice && offset == kSregDataCeCount) continue;
+      env.apb_write(slice_addr(target, offset), 0xFFFFFFFFu);
+      const uint32_t now = env.slice_reg(slice, kSregDataCeCount);
+      if (now != counted) {
+        fail("slice %d SregDataCeCount went from %u to %u on a write to slice %d offset %03x", slice, counted, now,
+             target, offset);
+        return;
+      }
+    }
+  }
+  env.apb_write(slice_addr(slice, kSregDataCeCount), 0);
+  if (env.slice_reg(slice, kSregDataCeCount) != 0) fail("SregDataCeCount not cleared by a write to it");
+  for (int target = 0; target < kSlices; target++) {
+    for (uint16_t offset = 0; offset <= kSregTagUeCount; offset += 4) env.apb_write(slice_addr(target, offset), 0);
+  }
+  env.apb_write(kRegIrqStatus, DORL_IRQ_CE | DORL_IRQ_UE);
+}
+
+// a read miss of a marked line returns poison and installs nothing
+void test_marker_read_miss(Env& env) {
+  Rng& rng = env.rng;
+  const int part = 11;
+  no_ways_partition(env);
+  for (int round = 0; round < 4; round++) {
+    const int slice = int(rng.below(kSlices));
+    const int set = int(rng.below(kSets));
+    const uint64_t line = fresh_line(slice, set);
+    env.request(round & 3, write_req(rng, line, kAllBytes, false, part));
+    wait_idle(env);
+    env.memory->err_write = 1.0;
+    expect_status(env.request((round + 1) & 3, op_req(Op::CleanInv, line, part)), Status::Ok, "clean-invalidate");
+    wait_idle(env);
+    env.memory->err_write = 0;
+    const uint32_t markers = env.slice_reg(slice, kSregMarkerCount);
+    if (DORL_FIELD(markers, DORL_MARKER_COUNT_LSB, DORL_MARKER_COUNT_W) == 0) {
+      fail("no marker after the write-back of %012llx failed (SregMarkerCount %08x)", (unsigned long long)line, markers);
+      continue;
+    }
+
+    const uint32_t occ_before = occupancy(env, slice, part);
+    const Done miss = env.request((round + 2) & 3, read_req(line, part));
+    expect_poison(miss, true, "read miss of a marked line");
+    const uint32_t occ_after = occupancy(env, slice, part);
+    if (occ_after != occ_before) {
+      fail("read miss of marked line %012llx changed partition %d occupancy in slice %d from %u to %u",
+           (unsigned long long)line, part, slice, occ_before, occ_after);
+    }
+
+    // the line is still out of the cache, and a full write then allocates without poison
+    expect_poison(env.request((round + 3) & 3, read_req(line, kNoWays)), true, "second read of a marked line");
+    env.request(round & 3, write_req(rng, line, kAllBytes, false, part));
+    expect_poison(env.request((round + 1) & 3, read_req(line, part)), false, "full write over a marked line");
+  }
+}
+
+// outputs take their reset values as rst_ni falls, before any clock edge, and hold them until initialization ends
+void test_reset_outputs(Env& env) {
+  Rng& rng = env.rng;
+  random_pool(env);
+  traffic_on(env, &g_pool);
+  env.apb_write(kRegIrqEnable, DORL_IRQ_CE | DORL_IRQ_UE | DORL_IRQ_LINK);
+  for (int round = 0; round < 3; round++) {
+    env.run(300 + rng.below(300));
+    env.top->rst_ni = 0;
+    env.top->eval();
+    std::string wrong = reset_outputs_wrong(env, true);
+    if (!wrong.empty()) fail("as rst_ni fell at cycle %llu, before a clock edge:%s", (unsigned long long)g_now, wrong.c_str());
+
+    env.reset_block(1);
+    env.in_reset = true;
+    for (int i = 0; i < 4 + round && !g_stop; i++) {
+      env.step();
+      wrong = reset_outputs_wrong(env, true);
+      if (!wrong.empty()) fail("cycle %llu with rst_ni low:%s", (unsigned long long)g_now, wrong.c_str());
+    }
+    env.in_reset = false;
+    env.t_release = g_now;
+    env.last_progress = g_now;
+    for (int i = 0; i < 16 && !g_stop; i++) {
+      env.step();
+      wrong = reset_outputs_wrong(env, false);
+      if (!wrong.empty()) fail("cycle %d after the release of rst_ni:%s", i + 1, wrong.c_str());
+    }
+    env.wait_init();
+    configure(env);
+    env.apb_write(kRegIrqEnable, DORL_IRQ_CE | DORL_IRQ_UE | DORL_IRQ_LINK);
+  }
+  env.traffic_off();
+  wait_idle(env);
+  for (int port = 0; port < kPorts; port++) {
+    const uint64_t line = fresh_line(rng);
+    env.request(port, write_req(rng, line));
+    env.request((port + 1) % kPorts, read_req(line));
+  }
+}
+
+// a partition flush racing stashes into the flushed partition and the same set
+void test_partition_flush_stash(Env& env) {
+  Rng& rng = env.rng;
+  const int part = 3;
+  const int other = 4;
+  const uint32_t half = (1u << (kWays / 2)) - 1;
+  no_ways_partition(env);
+  env.set_mask(part, half);
+  env.set_mask(other, half << (kWays / 2));
+  env.apb_write(kRegIrqEnable, DORL_IRQ_MAINT);
+
+  // every line the partition ever wrote may be flushed, so the model is told about all of them
+  std::vector<uint64_t> owned;
+  for (uint32_t op : {DORL_MAINT_CLEAN_INV, DORL_MAINT_INV}) {
+    const int slice = int(rng.below(kSlices));
+    const int set = int(rng.below(kSets));
+    std::vector<uint64_t> written;
+    std::vector<uint64_t> kept;
+    for (int i = 0; i < 4; i++) written.push_back(fresh_line(slice, set));
+    for (int i = 0; i < 8; i++) written.push_back(fresh_line(rng));
+    for (int i = 0; i < 3; i++) kept.push_back(fresh_line(slice, set));
+    for (uint64_t line : written) env.request(int(line & 3), write_req(rng, line, kAllBytes, false, part));
+    owned.insert(owned.end(), written.begin(), written.end());
+    for (uint64_t line : kept) env.request(int(line & 3), write_req(rng, line, kAllBytes, false, other));
+    wait_idle(env);
+    const uint32_t other_occ = occupancy(env, slice, other);
+
+    // stashes to the flushed set around the command, some admitted before its step and some after
+    std::vector<uint64_t> racing;
+    std::vector<Req> racing_reqs;
+    for (int i = 0; i < 6; i++) {
+      racing.push_back(fresh_line(slice, set));
+      racing_reqs.push_back(stash_req(rng, racing.back(), part, i));
+    }
+    int done = 0;
+    for (int i = 0; i < 2; i++) env.offer(i, racing_reqs[size_t(i)], [&](const Done&) { done++; });
+    MaintCmd cmd;
+    cmd.op = op;
+    cmd.scope = DORL_MAINT_PART;
+    cmd.part = part;
+    const bool started = maint_start(env, cmd);
+    std::vector<uint64_t> covered = owned;
+    covered.insert(covered.end(), racing.begin(), racing.end());
+    const uint64_t model_id = env.model.maint_begin(model_op(op), {}, covered);
+    for (int i = 2; i < 6; i++) {
+      env.offer(i & 3, racing_reqs[size_t(i)], [&](const Done&) { done++; });
+      env.run(rng.below(40));
+    }
+    if (started && maint_busy(env)) {
+      MaintCmd second = cmd;
+      second.part = other;
+      if (env.apb_write(DORL_REG_MAINT_CMD, DORL_MAINT_CMD(second.op, second.scope))) {
+        fail("a second maintenance command was accepted while one was running");
+      }
+    }
+    env.wait_until([&] { return done == 6; }, 20000);
+    const int64_t taken = started ? maint_wait(env, kSweepLimit) : -1;
+    env.model.maint_end(model_id);
+    if (taken < 0) fail("partition %s of partition %d did not complete", op == DORL_MAINT_INV ? "invalidate" : "flush", part);
+    wait_idle(env);
+
+    // lines written before the command are gone, racing stashes are held or flushed, and the neighbour keeps its lines
+    const uint32_t part_occ = occupancy(env, slice, part);
+    if (occupancy(env, slice, other) != other_occ) fail("partition %d occupancy changed by the flush of %d", other, part);
+    for (uint64_t line : owned) {
+      if (held(env, int(line & 3), line)) fail("line %012llx of partition %d still held after its flush", (unsigned long long)line, part);
+    }
+    uint32_t racing_held = 0;
+    for (size_t i = 0; i < racing.size(); i++) {
+      LineData expected;
+      bool poison = false;
+      const bool exact = env.model.settled_value(racing[i], expected, poison);
+      const int before = reads_of(env, racing[i]);
+      const Done read = env.request(int(i & 3), read_req(racing[i], kNoWays));
+      const bool hit = reads_of(env, racing[i]) == before;
+      racing_held += hit;
+      if (hit && std::memcmp(read.data.data(), racing_reqs[i].data.data(), kLineBytes) != 0) {
+        fail("racing stash %012llx held after the flush without its data", (unsigned long long)racing[i]);
+      }
+      if (op == DORL_MAINT_CLEAN_INV && exact && read.data != expected) {
+        fail("racing stash %012llx lost its data in a partition flush", (unsigned long long)racing[i]);
+      }
+    }
+    if (racing_held != part_occ) {
+      fail("partition %d occupancy in slice %d is %u after the flush, but %u racing stashes are held", part, slice,
+           part_occ, racing_held);
+    }
+    for (uint64_t line : kept) {
+      if (!held(env, int(line & 3), line)) fail("line %012llx of partition %d lost in the flush of %d", (unsigned long long)line, other, part);
+    }
+
+    // a stash after the command stays
+    const uint64_t later = fresh_line(slice, set);
+    env.request(0, stash_req(rng, later, part, 9));
+    if (!held(env, 1, later)) fail("stash after the flush was not held");
+    owned.insert(owned.end(), racing.begin(), racing.end());
+    owned.push_back(later);
+  }
+}
+
+// a partition flush and a scrub pass complete while two ports keep reading one set
+void test_hot_set_sweep(Env& env) {
+  Rng& rng = env.rng;
+  const int part = 5;
+  const int hot_part = 6;
+  const int slice = int(rng.below(kSlices));
+  const int set = int(rng.below(kSets));
+  env.set_mask(part, 0x0003);
+  env.set_mask(hot_part, 0x000C);
+  env.apb_write(kRegIrqEnable, DORL_IRQ_MAINT);
+
+  std::vector<uint64_t> owned;
+  for (int i = 0; i < 2; i++) owned.push_back(fresh_line(slice, set));
+  for (int i = 0; i < 6; i++) owned.push_back(fresh_line(rng));
+  for (uint64_t line : owned) env.request(int(line & 3), write_req(rng, line, kAllBytes, false, part));
+  AddrPool hot;
+  for (int i = 0; i < 2; i++) hot.lines.push_back(fresh_line(slice, set));
+  for (uint64_t line : hot.lines) env.request(0, write_req(rng, line, kAllBytes, false, hot_part));
+  wait_idle(env);
+
+  // ports 0 and 1 keep the set busy with hits
+  traffic_on(env, &hot);
+  for (int port = 0; port < kPorts; port++) {
+    env.traffic[port].enabled = port < 2;
+    fill_mix(env.traffic[port], 1.0, 0, 0, 0, 0, 0, 0);
+    env.traffic[port].load = 1.0;
+    env.traffic[port].part_fixed = hot_part;
+    env.traffic[port].malformed = 0;
+  }
+  env.run(200);
+  uint64_t completed[2] = {env.ports[0]->completed, env.ports[1]->completed};
+
+  const uint32_t interval = 0;
+  const bool scrubbing = scrub_on(env, interval);
+  MaintCmd cmd;
+  cmd.scope = DORL_MAINT_PART;
+  cmd.part = part;
+  const int64_t taken = maint_run(env, cmd, {}, owned);
+  if (taken < 0) fail("partition flush under a hot set did not complete");
+  if (scrubbing) scrub_pass(env, slice, scrub_pass_limit(interval) + 20000);
+  scrub_off(env);
+  for (int port = 0; port < 2; port++) {
+    if (env.ports[port]->completed - completed[port] < 100) {
+      fail("port %d completed only %llu reads of the hot set during the sweeps", port,
+           (unsigned long long)(env.ports[port]->completed - completed[port]));
+    }
+  }
+  env.traffic_off();
+  wait_idle(env);
+  for (uint64_t line : owned) {
+    if (held(env, 2, line)) fail("line %012llx of the flushed partition still held", (unsigned long long)line);
+  }
+  for (uint64_t line : hot.lines) {
+    if (!held(env, 3, line)) fail("hot line %012llx lost in the sweeps", (unsigned long long)line);
+  }
+}
+
+// scrub finds errors in lines that demand reads also find, and leaves a dirty line dirty
+void test_scrub_ce_demand(Env& env) {
+  Rng& rng = env.rng;
+  const int slice = int(rng.below(kSlices));
+  const uint64_t shared = fresh_line(slice, int(rng.below(kSets)));
+  const uint64_t dirty = fresh_line(slice, int(rng.below(kSets)));
+  const uint64_t clean = fresh_line(slice, int(rng.below(kSets)));
+  const uint64_t broken = fresh_line(slice, int(rng.below(kSets)));
+  const uint32_t ce_before = env.slice_reg(slice, kSregDataCeCount);
+  env.apb_write(slice_addr(slice, kSregErrLogInfo), DORL_ERR_LOG_VALID);
+
+  corrected_write(env, 0, shared, 0, 1);
+  corrected_write(env, 1, dirty, 0, 2);
+  Faults::get().arm(kFaultData, 1, slice, 1);
+  env.request(2, read_req(clean));
+  wait_idle(env);
+  Faults::get().disarm();
+  corrected_write(env, 3, broken, 0, 3);
+
+  // demand reads of the shared line race the scrub step that finds the same word
+  AddrPool pool;
+  pool.lines.push_back(shared);
+  traffic_on(env, &pool);
+  for (int port = 0; port < kPorts; port++) {
+    env.traffic[port].enabled = port == 1;
+    fill_mix(env.traffic[port], 1.0, 0, 0, 0, 0, 0, 0);
+    env.traffic[port].load = 0.3;
+    env.traffic[port].part_fixed = 0;
+  }
+  const uint32_t interval = 4;
+  const bool scrubbing = scrub_on(env, interval);
+  if (scrubbing) scrub_pass(env, slice, scrub_pass_limit(interval));
+  scrub_off(env);
+  env.traffic_off();
+  wait_idle(env);
+
+  const uint32_t corrected = env.slice_reg(slice, kSregDataCeCount) - ce_before;
+  if (corrected != 3) fail("slice %d corrected %u words, expected 3 (one per line, each written back once)", slice, corrected);
+  if (env.slice_reg(slice, kSregDataUeCount) != 1) fail("slice %d SregDataUeCount is not 1 after a scrub found a 3-bit word", slice);
+  const uint32_t log = must_read(env, slice_addr(slice, kSregErrLogInfo), "SregErrLogInfo");
+  if (!(log & DORL_ERR_LOG_VALID) || !(log & DORL_ERR_LOG_OVERFLOW)) fail("SregErrLogInfo %08x after four errors", log);
+  const uint32_t position = must_read(env, slice_addr(slice, DORL_SREG_SCRUB_POS), "SregScrubPos");
+  if (position >= uint32_t(kSets)) fail("SregScrubPos %u out of range", position);
+
+  // scrub writes nothing to memory and keeps dirty and clean lines as they were
+  if (writes_of(env, dirty) || writes_of(env, clean) || writes_of(env, shared)) fail("scrub wrote a line to memory");
+  expect_poison(env.request(0, read_req(broken)), true, "line with a 3-bit word found by scrub");
+  env.request(1, op_req(Op::Clean, dirty));
+  env.request(2, op_req(Op::Clean, clean));
+  env.request(3, op_req(Op::Clean, broken));
+  wait_idle(env);
+  if (writes_of(env, dirty) != 1) fail("dirty line under scrub written %d times by its clean", writes_of(env, dirty));
+  if (writes_of(env, clean) != 0) fail("clean line under scrub written back by a clean");
+  if (writes_of(env, broken) != 1 || !env.mem.current(broken).poison) fail("line poisoned by scrub not written back with poison");
+  LineData expected;
+  bool poison = false;
+  if (env.model.settled_value(dirty, expected, poison) && env.mem.current(dirty).data != expected) {
+    fail("corrected dirty line %012llx reached memory with wrong data", (unsigned long long)dirty);
+  }
+}
+
+// repeated correctable errors at one entry retire it, and the neighbours notice nothing
+void test_ce_retire(Env& env) {
+  Rng& rng = env.rng;
+  const int part = 7;
+  const int other = 8;
+  const int threshold = 3;
+  const int slice = int(rng.below(kSlices));
+  const int set = int(rng.below(kSets));
+  no_ways_partition(env);
+  env.set_mask(part, 0x000F);
+  env.set_mask(other, 0x00F0);
+  must_write(env, kRegRetireThreshold, threshold, "RegRetireThreshold");
+  CeTable table;
+
+  std::vector<uint64_t> neighbours;
+  for (int i = 0; i < 3; i++) neighbours.push_back(fresh_line(slice, set));
+  for (uint64_t line : neighbours) env.request(2, write_req(rng, line, kAllBytes, false, other));
+  const uint64_t line = fresh_line(slice, set);
+  const uint32_t other_occ = occupancy(env, slice, other);
+  int way = -1;
+  for (int round = 1; round <= threshold; round++) {
+    corrected_write(env, 0, line, part, 1, round == threshold);
+    const uint32_t occ_before = occupancy(env, slice, part);
+    env.request(1, read_req(line, part));
+    wait_idle(env);
+    if (way < 0) {
+      for (uint32_t i = 0; i < kCeTableEntries && way < 0; i++) {
+        const uint32_t entry = must_read(env, slice_addr(slice, uint16_t(DORL_SREG_CE_ENTRY(i))), "SregCeEntry");
+        if ((entry & DORL_CE_VALID) && log_field(entry, DORL_CE_SET_LSB, DORL_CE_SET_W) == set) {
+          way = log_field(entry, DORL_CE_WAY_LSB, DORL_CE_WAY_W);
+        }
+      }
+      if (way < 0) {
+        fail("no SregCeEntry names set %d of slice %d after a corrected read", set, slice);
+        way = 0;
+      }
+    }
+    const bool retired = table.record(set, way, threshold);
+    compare_ce_table(env, slice, table, strf("after corrected error %d", round).c_str());
+    const uint32_t occ_after = occupancy(env, slice, part);
+    if (retired) {
+      if (occ_after != occ_before - 1) fail("retirement moved partition %d occupancy from %u to %u", part, occ_before, occ_after);
+      if (writes_of(env, line) != 1) fail("retired dirty line written to memory %d times", writes_of(env, line));
+      if (!env.mem.current(line).poison) fail("retired poisoned line reached memory without poison");
+    } else if (occ_after != occ_before) {
+      fail("a corrected read moved partition %d occupancy", part);
+    }
+  }
+  if (env.slice_reg(slice, DORL_SREG_RETIRE_COUNT) != 1) fail("SregRetireCount is not 1 after one retirement");
+  if (occupancy(env, slice, other) != other_occ) fail("retirement changed partition %d occupancy", other);
+  for (uint64_t neighbour : neighbours) {
+    if (!held(env, 3, neighbour)) fail("line %012llx of partition %d lost by a retirement in its set", (unsigned long long)neighbour, other);
+  }
+
+  // the retired way is never allocated again, so four new lines of the partition keep only three
+  const uint32_t occ_base = occupancy(env, slice, part);
+  for (int i = 0; i < 4; i++) env.request(i, write_req(rng, fresh_line(slice, set), kAllBytes, false, part));
+  wait_idle(env);
+  if (occupancy(env, slice, part) != occ_base + 3) {
+    fail("partition %d holds %u lines in a set with one of its four ways retired", part, occupancy(env, slice, part) - occ_base);
+  }
+
+  // set-and-way invalidate returns the way
+  MaintCmd cmd;
+  cmd.op = DORL_MAINT_INV;
+  cmd.scope = DORL_MAINT_SET_WAY;
+  cmd.slice = slice;
+  cmd.set = set;
+  cmd.way = way;
+  std::vector<uint64_t> in_set;
+  env.model.lines_in_set(slice, set, in_set);
+  if (maint_run(env, cmd, {}, in_set) < 0) fail("set-and-way invalidate of a retired entry did not complete");
+  table.release(set, way);
+  compare_ce_table(env, slice, table, "after the set-and-way invalidate");
+  const uint32_t occ_freed = occupancy(env, slice, part);
+  env.request(0, write_req(rng, fresh_line(slice, set), kAllBytes, false, part));
+  if (occupancy(env, slice, part) != occ_freed + 1) fail("the way returned by set-and-way invalidate was not allocated");
+}
+
+// set-and-way invalidate of a lost entry ends poisoned misses in its set
+void test_lost_entry_setway(Env& env) {
+  Rng& rng = env.rng;
+  for (int round = 0; round < 2; round++) {
+    const int slice = int(rng.below(kSlices));
+    const int set = int(rng.below(kSets));
+    const uint64_t line = fresh_line(slice, set);
+    const uint64_t victim = fresh_line(slice, set);
+    env.request(0, write_req(rng, line));
+    wait_idle(env);
+    env.apb_write(slice_addr(slice, kSregErrLogInfo), DORL_ERR_LOG_VALID);
+    const uint32_t lost_before = env.slice_reg(slice, kSregTagUeCount);
+    Faults::get().arm(kFaultTag, 2, slice, 1);
+    env.request(1, write_req(rng, victim));
+    wait_idle(env);
+    Faults::get().disarm();
+    env.request(2, read_req(line));
+    expect_poison(env.request(3, read_req(fresh_line(slice, set))), true, "read miss in a set with a lost entry");
+    if (env.slice_reg(slice, kSregTagUeCount) != lost_before + 1) fail("slice %d lost entry not counted once", slice);
+
+    const uint32_t log = env.slice_reg(slice, kSregErrLogInfo);
+    if (!(log & DORL_ERR_LOG_VALID) || log_field(log, DORL_ERR_LOG_CLASS_LSB, DORL_ERR_LOG_CLASS_W) != int(DORL_ERR_TAG_UE) ||
+        log_field(log, DORL_ERR_LOG_SET_LSB, DORL_ERR_LOG_SET_W) != set) {
+      fail("SregErrLogInfo %08x does not log the lost entry in set %d", log, set);
+      continue;
+    }
+    MaintCmd cmd;
+    cmd.op = DORL_MAINT_INV;
+    cmd.scope = DORL_MAINT_SET_WAY;
+    cmd.slice = slice;
+    cmd.set = set;
+    cmd.way = log_field(log, DORL_ERR_LOG_WAY_LSB, DORL_ERR_LOG_WAY_W);
+    std::vector<uint64_t> in_set;
+    env.model.lines_in_set(slice, set, in_set);
+    if (maint_run(env, cmd, {}, in_set) < 0) fail("set-and-way invalidate of a lost entry did not complete");
+
+    // the model still allows poison in a set that once held a lost entry, so these reads check it directly
+    for (int i = 0; i < 4; i++) {
+      expect_poison(env.request(i, read_req(fresh_line(slice, set))), false, "read miss after the lost entry was cleared");
+    }
+    expect_poison(env.request(0, read_req(line)), false, "read of a good line in the cleared set");
+    for (int i = 0; i < kWays; i++) env.request(i & 3, write_req(rng, fresh_line(slice, set)));
+    wait_idle(env);
+  }
+}
+
+// a range operation covering a marked line releases its marker, and a clean by range does not
+void test_range_marker(Env& env) {
+  Rng& rng = env.rng;
+  const int slice = int(rng.below(kSlices));
+  std::vector<uint64_t> marked;
+  for (int i = 0; i < 2; i++) marked.push_back(fresh_line(slice, int(rng.below(kSets))));
+  for (uint64_t line : marked) env.request(0, write_req(rng, line));
+  wait_idle(env);
+  env.memory->err_write = 1.0;
+  for (uint64_t line : marked) env.request(1, op_req(Op::CleanInv, line));
+  wait_idle(env);
+  env.memory->err_write = 0;
+  const uint32_t markers = DORL_FIELD(env.slice_reg(slice, kSregMarkerCount), DORL_MARKER_COUNT_LSB, DORL_MARKER_COUNT_W);
+  if (markers < 2) fail("slice %d holds %u markers after two failed write-backs", slice, markers);
+  for (uint64_t line : marked) expect_poison(env.request(2, read_req(line)), true, "read of a marked line");
+
+  // clean by range keeps the marker, clean-invalidate by range releases it
+  MaintCmd cmd;
+  cmd.scope = DORL_MAINT_RANGE;
+  cmd.op = DORL_MAINT_CLEAN;
+  cmd.first = marked[0] - 3;
+  cmd.last = marked[0] + 3;
+  std::vector<uint64_t> covered;
+  for (uint64_t line = cmd.first; line <= cmd.last; line++) covered.push_back(line);
+  maint_run(env, cmd, covered, {});
+  expect_poison(env.request(3, read_req(marked[0])), true, "marked line after a clean by range");
+  cmd.op = DORL_MAINT_CLEAN_INV;
+  maint_run(env, cmd, covered, {});
+  const uint32_t left = DORL_FIELD(env.slice_reg(slice, kSregMarkerCount), DORL_MARKER_COUNT_LSB, DORL_MARKER_COUNT_W);
+  if (left != markers - 1) fail("SregMarkerCount %u after a range covering one of %u marked lines", left, markers);
+  expect_poison(env.request(0, read_req(marked[0])), false, "marked line after a clean-invalidate by range");
+  expect_poison(env.request(1, read_req(marked[1])), true, "marked line outside the range");
+  cmd.op = DORL_MAINT_INV;
+  cmd.first = marked[1];
+  cmd.last = marked[1];
+  maint_run(env, cmd, {marked[1]}, {});
+  expect_poison(env.request(2, read_req(marked[1])), false, "marked line after an invalidate by range");
+
+  // a range of one line and one of the whole address space take the same time on a clean cache
+  cmd.op = DORL_MAINT_CLEAN;
+  cmd.first = 0;
+  cmd.last = (1ull << kLineAddrW) - 1;
+  maint_run(env, cmd, {}, {});
+  const int64_t whole = maint_run(env, cmd, {}, {});
+  cmd.first = cmd.last = marked[0];
+  const int64_t single = maint_run(env, cmd, {marked[0]}, {});
+  if (whole < 0 || single < 0 || std::llabs(whole - single) > 64 + whole / 10) {
+    fail("clean by range took %lld cycles for the whole space and %lld for one line", (long long)whole, (long long)single);
+  }
+}
+
+// reset in the middle of a sweep and of a scrub pass abandons both
+void test_reset_sweep(Env& env) {
+  Rng& rng = env.rng;
+  const int part = 2;
+  for (int round = 0; round < 2; round++) {
+    std::vector<uint64_t> lines;
+    for (int i = 0; i < 64; i++) lines.push_back(fresh_line(rng));
+    for (uint64_t line : lines) env.offer(int(line & 3), write_req(rng, line, kAllBytes, false, part));
+    wait_idle(env);
+    if (round == 0) {
+      MaintCmd cmd;
+      cmd.part = part;
+      if (maint_start(env, cmd)) {
+        env.run(kSets / 2);
+        if (!maint_busy(env)) fail("partition flush finished before the reset meant to cut it");
+      }
+    } else if (scrub_on(env, 2)) {
+      env.run(kSets);
+      if (must_read(env, slice_addr(0, DORL_SREG_SCRUB_POS), "SregScrubPos") == 0) fail("scrub did not move before the reset");
+    }
+    const uint64_t writes = env.memory->writes;
+    env.reset_block(3 + round);
+    if (env.memory->writes != writes) fail("memory writes issued while rst_ni was low");
+    env.wait_init();
+    configure(env);
+
+    const uint32_t status = must_read(env, DORL_REG_MAINT_STATUS, "RegMaintStatus");
+    if (status != 0) fail("RegMaintStatus %08x after a reset in mid-sweep", status);
+    if (must_read(env, DORL_REG_SCRUB_CTRL, "RegScrubCtrl") != DORL_SCRUB_CTRL_RESET) fail("scrub still enabled after reset");
+    if (env.apb_read(kRegIrqStatus) != 0) fail("interrupt status set after reset");
+    env.run(4 * kSets);
+    for (int slice = 0; slice < kSlices; slice++) {
+      if (must_read(env, slice_addr(slice, DORL_SREG_SCRUB_POS), "SregScrubPos") != 0 ||
+          must_read(env, slice_addr(slice, DORL_SREG_SCRUB_PASSES), "SregScrubPasses") != 0) {
+        fail("slice %d scrub position or pass count moved after reset", slice);
+      }
+    }
+    if (env.memory->writes != writes) fail("memory written after reset without a request");
+
+    // the next command runs normally
+    MaintCmd again;
+    again.part = part;
+    if (maint_run(env, again, {}, {}) < 0) fail("maintenance after a reset in mid-sweep did not complete");
+  }
+}
+
+// a maintenance command written in the first cycle after reset waits for initialization
+void test_maint_first_access(Env& env) {
+  Rng& rng = env.rng;
+  env.reset_block(4);
+  uint32_t status = 0;
+  bool write_done = false;
+  bool write_error = true;
+  bool read_done = false;
+  env.apb->push(true, DORL_REG_MAINT_PART, 0, nullptr);
+  env.apb->push(true, DORL_REG_MAINT_CMD, DORL_MAINT_CMD(DORL_MAINT_CLEAN_INV, DORL_MAINT_PART), [&](uint32_t, bool err) {
+    write_done = true;
+    write_error = err;
+  });
+  env.apb->push(false, DORL_REG_MAINT_STATUS, 0, [&](uint32_t data, bool) {
+    status = data;
+    read_done = true;
+  });
+  env.wait_until([&] { return read_done; }, 60);
+  if (!write_done || write_error) fail("RegMaintCmd write in the first cycles after reset refused or not finished");
+  if (!(status & DORL_MAINT_BUSY)) fail("RegMaintStatus %08x during initialization after a command, expected busy", status);
+  const uint32_t init = env.apb_read(kRegInitStatus);
+  if (init & DORL_INIT_ALL) fail("initialization ended before the status read, so the case does not test the wait");
+  env.wait_init();
+  if (maint_wait(env, kSweepLimit) < 0) fail("maintenance written during initialization never finished");
+
+  // reset values and ranges of the maintenance and scrub registers
+  struct Reset {
+    uint16_t addr;
+    uint32_t value;
+  };
+  const Reset resets[] = {{DORL_REG_MAINT_ADDR_LO, 0},   {DORL_REG_MAINT_ADDR_HI, 0}, {DORL_REG_MAINT_LIMIT_LO, 0},
+                          {DORL_REG_MAINT_LIMIT_HI, 0},  {DORL_REG_SCRUB_CTRL, 0},     {slice_addr(0, DORL_SREG_SCRUB_POS), 0},
+                          {slice_addr(0, DORL_SREG_SCRUB_PASSES), 0}, {slice_addr(0, DORL_SREG_RETIRE_COUNT), 0},
+                          {slice_addr(0, DORL_SREG_CE_TABLE_INFO), 0}, {slice_addr(0, DORL_SREG_CE_ENTRY(7)), 0}};
+  for (const Reset& reg : resets) {
+    const uint32_t value = must_read(env, reg.addr, "maintenance or RAS register");
+    if (value != reg.value) fail("register %04x resets to %08x, expected %08x", reg.addr, value, reg.value);
+  }
+  if (env.apb_write(DORL_REG_MAINT_CMD, DORL_MAINT_CMD(0u, DORL_MAINT_PART))) fail("RegMaintCmd with op 0 accepted");
+  if (env.apb_write(DORL_REG_MAINT_CMD, DORL_MAINT_CMD(DORL_MAINT_CLEAN, 3u))) fail("RegMaintCmd with scope 3 accepted");
+  if (kSlices < 8 && env.apb_write(DORL_REG_MAINT_SET_WAY, DORL_SET_WAY(uint32_t(kSlices), 0u, 0u))) fail("set-and-way slice out of range accepted");
+  if (kSets < 1024 && env.apb_write(DORL_REG_MAINT_SET_WAY, DORL_SET_WAY(0u, uint32_t(kSets), 0u))) fail("set-and-way set out of range accepted");
+  if (kWays < 16 && env.apb_write(DORL_REG_MAINT_SET_WAY, DORL_SET_WAY(0u, 0u, uint32_t(kWays)))) fail("set-and-way way out of range accepted");
+  must_write(env, DORL_REG_MAINT_ADDR_LO, 0x1000, "RegMaintAddrLo");
+  must_write(env, DORL_REG_MAINT_LIMIT_LO, 0x0FC0, "RegMaintLimitLo");
+  if (env.apb_write(DORL_REG_MAINT_CMD, DORL_MAINT_CMD(DORL_MAINT_CLEAN, DORL_MAINT_RANGE))) fail("range with its start above its limit accepted");
+  must_write(env, DORL_REG_MAINT_ADDR_LO, 0x1007F, "RegMaintAddrLo");
+  if (must_read(env, DORL_REG_MAINT_ADDR_LO, "RegMaintAddrLo") != 0x10040) fail("RegMaintAddrLo keeps its unused bits");
+  if (maint_busy(env)) fail("a refused command left maintenance busy");
+  for (int port = 0; port < kPorts; port++) env.request(port, read_req(fresh_line(rng)));
+}
+
+#ifdef DORL_VARIANT_AXI
+
+// WUSER poisons a line only on a beat that writes bytes of it
+void test_wuser_empty_beat(Env& env) {
+  Rng& rng = env.rng;
+  for (int round = 0; round < 8; round++) {
+    const uint64_t line = fresh_line(rng);
+    env.request(round & 3, write_req(rng, line));
+    const uint64_t mask = round < 4 ? 0 : (round & 1 ? 0xFFull << 32 : 0xFFull);
+    expect_status(env.request((round + 1) & 3, write_req(rng, line, mask, true)), Status::Ok, "poisoned write");
+    expect_poison(env.request((round + 2) & 3, read_req(line)), mask != 0,
+                  mask ? "line after a poisoned beat with strobes" : "line after poisoned beats without strobes");
+  }
+}
+
+#endif
+
+namespace {
+
+struct RasCase {
+  const char* name;
+  void (*run)(Env&);
+  bool sweep;
+};
+
+const RasCase kRasCases[] = {
+    {"marker_read_miss", test_marker_read_miss, false},
+    {"reset_outputs", test_reset_outputs, true},
+    {"partition_flush_stash", test_partition_flush_stash, true},
+    {"hot_set_sweep", test_hot_set_sweep, true},
+    {"scrub_ce_demand", test_scrub_ce_demand, false},
+    {"ce_retire", test_ce_retire, false},
+    {"lost_entry_setway", test_lost_entry_setway, false},
+    {"range_marker", test_range_marker, false},
+    {"reset_sweep", test_reset_sweep, true},
+    {"maint_first_access", test_maint_first_access, false},
+#ifdef DORL_VARIANT_AXI
+    {"wuser_empty_beat", test_wuser_empty_beat, true},
+#endif
+};
+
+}  // namespace
+
+bool run_ras_case(Env& env, const std::string& name) {
+  for (const RasCase& entry : kRasCases) {
+    if (name != entry.name) continue;
+    configure(env);
+    entry.run(env);
+    finish(env, entry.sweep);
+    return true;
+  }
+  return false;
+}
+
+}  // namespace tb

@@ -71,8 +71,9 @@ Measured by `make measure` on both builds, seed 1, with the figures the cases pr
 ## Known issues
 
 - The miss-stream memory bandwidth is below the 32 B/cycle per slice of the memory port (figures above). A fill or tag update reads the tag row before writing it, because the tag RAM has no per-way write enable, so a miss takes four tag-RAM slots instead of three. On the axi build the four 32-byte subordinate ports shared by eight slices bound the figure at 16 B/cycle per slice.
-- A read miss of a line held in the poison marker table installs a poisoned clean line, where the specification (poison marker table) says nothing is installed. Reads still return poison, so only occupancy and later victim choice differ. No case checks it yet.
-- Maintenance by set and way, by address range and by partition, patrol scrub and way retirement are not built. Their registers are reserved, and the review cases that need them (sweeps under a hot set, a partition flush racing a stash) have no test yet.
+- A read miss of a line held in the poison marker table installs a poisoned clean line, where the specification (poison marker table) says nothing is installed. Reads still return poison, so only occupancy and later victim choice differ. The case `marker_read_miss` fails on it.
+- Maintenance by set and way, by address range and by partition, patrol scrub, the correctable-error table and retirement are specified but not built, and their registers answer with an error. Their cases (`partition_flush_stash`, `hot_set_sweep`, `scrub_ce_demand`, `ce_retire`, `lost_entry_setway`, `range_marker`, `reset_sweep`, `maint_first_access`) are listed as planned in `dv/tests/tests.txt` and are skipped by the runner. Run by hand, each fails first on the missing registers.
+- `dorl_top` has no `irq_maint_o` output yet, which the specification gives for the maintenance interrupt.
 - Synthesis of the pnr size (`make synth-pnr`, Yosys and OpenSTA at the slow corner without wire parasitics) gives 447,398 cells and 193 macros against the planned 60,000 cells, mostly in `dorl_trk` (161,738), the ring ingress (76,648) and `dorl_data` (67,946), and misses 575 MHz: worst slack -3101 ps in `dorl_trk` (pending-grant update of the retry unit), -2336 ps in `dorl_lbuf` and -145 ps in `dorl_ras`. The layout (`make pnr`) has not been run to completion, and the gate-level check has not been run on a routed netlist.
 - SymbiYosys proofs (`make formal`) and the coverage target do not exist yet.
 - Mutants (`dv/mutants/mutants.tsv`, 30 rows, deliberate test bugs applied to copies only): rows 19 (`dorl_ras`, a write to another slice register clears the corrected-error count) and 28 (`dorl_ingress_axi_port`, `&&` to `||` on the line-request handshake) survive their named cases, and row 30 (`dorl_ingress_axi_wr`, a lint sink) has no equivalence proof yet, so the `ras` and `axi` rows do not run in CI. Row 4 is proved equivalent by eqy (`dv/mutants/equivalent.txt`) and row 8 is waived with its reason (`dv/mutants/waived.txt`). Every other row is caught.

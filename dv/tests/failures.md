@@ -2,9 +2,24 @@
 
 Each entry gives the command that reproduces the failure, the first wrong response and the value the specification requires. Cycle numbers count clock cycles from the start of the run. The ring build is meant unless the entry says otherwise.
 
+## Open
+
+### Read miss of a marked line installs the line
+
+    ./build/ring/Vdorl_top --seed 61 --test marker_read_miss
+    ./build/axi/Vdorl_top --seed 61 --test marker_read_miss
+
+Line 0x60001f0e (byte address 0x18007c380, slice 0) is written in full by partition 11, and its clean-invalidate write-back is answered with an error at cycle 1129, so the line leaves the cache and enters the poison marker table. Port 2 then reads it with partition 11 at cycle 1219. The read returns poison, as it must, but SregOcc[11] of slice 0 reads 1 at cycle 1243 (ring) or 1249 (axi) where it read 0 before the read. The specification (poison marker table) requires a read of a marked line to return poison and install nothing, so the occupancy must stay 0. All four rounds of the case fail this way on both builds.
+
+### WUSER on beats without strobes poisons the line
+
+    ./build/axi/Vdorl_top --seed 63 --test wuser_empty_beat --cycles 1000
+
+Line 0x60001054 (byte address 0x180041500) is written in full without poison, and port 1 then sends a two-beat write of the line with WSTRB zero and WUSER set on both beats. The read of the line sent by port 2 at cycle 1079 returns RRESP SLVERR with RUSER set at cycle 1093. The specification (AXI user fields) ignores WUSER on a beat that writes no bytes, so the line must read back with the data of the full write, RRESP OKAY and RUSER clear. Every round with an all-zero strobe fails this way, and the rounds where a poisoned beat has strobes pass.
+
 ## Fixed
 
-No failure is open. The failures below were found on earlier RTL, and their cases pass on the current RTL and stay in the list.
+The failures below were found on earlier RTL, and their cases pass on the current RTL and stay in the list.
 
 ### Read-modify-write over an uncorrectable word writes it back as good data
 
