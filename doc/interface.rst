@@ -815,7 +815,7 @@ Each slice walks its sets from set 0 to set ``NumSets`` − 1 and then starts ag
 A scrub step is a set-level operation. It closes its set as it arrives at admission, runs once the requests to the set admitted before it have retired, and holds the set until it has finished. A step does the following in its set.
 
 #. Every tag entry is checked. A single-bit error is corrected in place and an uncorrectable entry is made lost, with the counts and interrupts given under Tag errors.
-#. Both words of every valid line that is not poisoned are read through the ECC path, with the corrections, counts, table updates, logs and interrupts given under Data protection. A line found uncorrectable becomes poisoned and dirty.
+#. Both words of every valid line are read through the ECC path, with the corrections, counts, table updates, logs and interrupts given under Data protection. A line found uncorrectable becomes poisoned and dirty. An uncorrectable word in a line that is already poisoned changes nothing and is not counted, so one bad word is not counted again on every pass.
 #. Nothing else changes. Scrub writes memory only to clean a line that it retires, changes a dirty bit only for an uncorrectable word, and changes neither replacement state nor occupancy.
 
 ``SregScrubPos`` shows the next set of the slice to be scrubbed, and ``SregScrubPasses`` counts completed walks. On a slice without other traffic a step takes at most 64 cycles, so a pass takes at most ``NumSets`` × (``RegScrubInterval`` + 64) cycles. Requests delay a step but cannot hold it off, because it waits only for requests admitted before it.
