@@ -616,6 +616,31 @@ void test_ce_retire(Env& env) {
     fail("partition %d holds %u lines in a set with one of its four ways retired", part, occupancy(env, slice, part) - occ_base);
   }
 
+  // more locations fill the table, and the last one replaces the oldest entry of the lowest count
+  std::vector<int> sets;
+  for (int i = 1; sets.size() < kCeTableEntries; i++) sets.push_back((set + 37 * i) % kSets);
+  for (size_t i = 0; i < sets.size(); i++) {
+    const uint64_t spare = fresh_line(slice, sets[i]);
+    for (int repeat = 0; repeat < (i == 0 ? 2 : 1); repeat++) {
+      corrected_write(env, int(i & 3), spare, 0, 1);
+      env.request(int((i + 1) & 3), read_req(spare));
+      wait_idle(env);
+      int spare_way = -1;
+      for (uint32_t k = 0; k < kCeTableEntries && spare_way < 0; k++) {
+        const uint32_t entry = must_read(env, slice_addr(slice, uint16_t(DORL_SREG_CE_ENTRY(k))), "SregCeEntry");
+        if ((entry & DORL_CE_VALID) && log_field(entry, DORL_CE_SET_LSB, DORL_CE_SET_W) == sets[i]) {
+          spare_way = log_field(entry, DORL_CE_WAY_LSB, DORL_CE_WAY_W);
+        }
+      }
+      if (spare_way < 0) {
+        fail("no SregCeEntry names set %d after a corrected read", sets[i]);
+        spare_way = 0;
+      }
+      table.record(sets[i], spare_way, threshold);
+      compare_ce_table(env, slice, table, strf("after a corrected error in set %d", sets[i]).c_str());
+    }
+  }
+
   // set-and-way invalidate returns the way
   MaintCmd cmd;
   cmd.op = DORL_MAINT_INV;

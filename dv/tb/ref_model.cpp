@@ -560,7 +560,6 @@ bool CeTable::record(int set, int way, int threshold) {
   entry.count = std::min(entry.count + 1, kCountMax);
   if (threshold > 0 && entry.count >= threshold) {
     entry.retired = true;
-    retired_total_++;
     return true;
   }
   return false;
@@ -570,8 +569,6 @@ void CeTable::release(int set, int way) {
   const int index = find(set, way);
   if (index >= 0 && entries_[index].retired) entries_[index] = CeEntry();
 }
-
-void CeTable::reset() { *this = CeTable(); }
 
 uint32_t CeTable::entry_reg(int index) const {
   const CeEntry& entry = entries_[index];

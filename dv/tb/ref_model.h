@@ -81,18 +81,14 @@ class CeTable {
   bool record(int set, int way, int threshold);
   // set-and-way clean-invalidate or invalidate of the location
   void release(int set, int way);
-  void clear_overflow() { overflow_ = false; }
-  void reset();
   int find(int set, int way) const;
   uint32_t entry_reg(int index) const;
   uint32_t info_reg() const;
-  uint64_t retired_total() const { return retired_total_; }
 
  private:
   std::array<CeEntry, kEntries> entries_{};
   bool overflow_ = false;
   uint64_t next_order_ = 0;
-  uint64_t retired_total_ = 0;
 };
 
 class RefModel {
