@@ -384,6 +384,12 @@ void test_partition_flush_stash(Env& env) {
       env.offer(i & 3, racing_reqs[size_t(i)], [&](const Done&) { done++; });
       env.run(rng.below(40));
     }
+
+    // the invalidate selects by owner, so lines left outside a mask shrunk during the sweep go as well
+    if (op == DORL_MAINT_INV) {
+      env.set_mask(part, 0x3);
+      env.set_limit(part, 8);
+    }
     if (started && maint_busy(env)) {
       MaintCmd second = cmd;
       second.part = other;
@@ -428,6 +434,8 @@ void test_partition_flush_stash(Env& env) {
     }
 
     // a stash after the command stays
+    env.set_mask(part, half);
+    env.set_limit(part, DORL_CAP_LIMIT_RESET);
     const uint64_t later = fresh_line(slice, set);
     env.request(0, stash_req(rng, later, part, 9));
     if (!held(env, 1, later)) fail("stash after the flush was not held");
@@ -853,6 +861,72 @@ void test_maint_first_access(Env& env) {
   for (int port = 0; port < kPorts; port++) env.request(port, read_req(fresh_line(rng)));
 }
 
+#ifdef DORL_VARIANT_RING
+
+// a resend or a release takes the oldest reservation of its source, so the younger one is the one that times out
+void test_resend_oldest(Env& env) {
+  Rng& rng = env.rng;
+  const uint32_t timeout = 512;
+  RingPort& port = ring(env, 0);
+  env.apb_write(kRegRsvTimeout, timeout);
+  env.rsv_timeout = timeout;
+  env.apb_write(kRegTrkLimit, 2);
+  env.trk_limit = 2;
+
+  // the second resend is admitted in the first round and refused for data parity in the second
+  for (int second_kind : {3, 0}) {
+    const int slice = int(rng.below(kSlices));
+    const uint64_t hit = fresh_line(slice, int(rng.below(kSets)));
+    env.request(0, write_req(rng, hit));
+    wait_idle(env);
+    env.memory->latency = 250;
+    const uint32_t before = env.slice_reg(slice, kSregRsvTimeoutCount);
+    const uint64_t grants = port.grants;
+
+    // the hit frees its tracker long before the miss, so the two grants are far apart
+    port.refuse_plan = {2, second_kind};
+    Req first = read_req(hit);
+    first.src = 0;
+    Req miss = read_req(fresh_line(slice, int(rng.below(kSets))));
+    miss.src = 1;
+    env.offer(0, first);
+    env.offer(0, miss);
+    for (int i = 0; i < 2; i++) {
+      Req retried = read_req(fresh_line(slice, int(rng.below(kSets))));
+      retried.src = 2;
+      env.offer(0, retried);
+    }
+    env.wait_until([&] { return port.grants >= grants + 1; }, 2000);
+    const uint64_t t_first = g_now;
+    env.wait_until([&] { return port.grants >= grants + 2; }, 2000);
+    const uint64_t t_second = g_now;
+    if (port.grants != grants + 2 || t_second < t_first + 100 || t_second + 64 > t_first + timeout) {
+      fail("grants at %llu and %llu do not bracket the test window (%llu grants)", (unsigned long long)t_first,
+           (unsigned long long)t_second, (unsigned long long)(port.grants - grants));
+      return;
+    }
+
+    // the first resend was lost, and the second used or released one reservation, so the other times out
+    const char* what = second_kind == 0 ? "release" : "resend";
+    uint32_t counted = 0;
+    while (g_now < t_first + timeout + 64 && !g_stop) counted = env.slice_reg(slice, kSregRsvTimeoutCount) - before;
+    if (counted != 0) {
+      fail("a reservation timed out %llu cycles after the first grant, so the %s took the younger one",
+           (unsigned long long)(g_now - t_first), what);
+    }
+    while (g_now < t_second + timeout + 64 && !g_stop) counted = env.slice_reg(slice, kSregRsvTimeoutCount) - before;
+    if (counted != 1) {
+      fail("%u reservations timed out by %llu cycles after the second grant and the %s, expected 1", counted,
+           (unsigned long long)(g_now - t_second), what);
+    }
+    wait_idle(env);
+    env.memory->latency = env.opt.mem_lat;
+    port.refuse_plan.clear();
+  }
+}
+
+#endif
+
 #ifdef DORL_VARIANT_AXI
 
 // WUSER poisons a line only on a beat that writes bytes of it
@@ -889,6 +963,9 @@ const RasCase kRasCases[] = {
     {"range_marker", test_range_marker, false},
     {"reset_sweep", test_reset_sweep, true},
     {"maint_first_access", test_maint_first_access, false},
+#ifdef DORL_VARIANT_RING
+    {"resend_oldest", test_resend_oldest, false},
+#endif
 #ifdef DORL_VARIANT_AXI
     {"wuser_empty_beat", test_wuser_empty_beat, true},
 #endif
