@@ -93,6 +93,9 @@ void test_axi_slow_write(Env& env);
 void test_rsv_expiry(Env& env);
 #endif
 
+void check_counter_writes(Env& env);
+bool run_ras_case(Env& env, const std::string& name);
+
 void measure_latency(Env& env);
 void measure_bandwidth(Env& env);
 void measure_missbw(Env& env);
