@@ -76,5 +76,5 @@ Measured by `make measure` on both builds, seed 1, with the figures the cases pr
 - `dorl_top` has no `irq_maint_o` output yet, which the specification gives for the maintenance interrupt.
 - Synthesis of the pnr size (`make synth-pnr`, Yosys and OpenSTA at the slow corner without wire parasitics) gives 447,398 cells and 193 macros against the planned 60,000 cells, mostly in `dorl_trk` (161,738), the ring ingress (76,648) and `dorl_data` (67,946), and misses 575 MHz: worst slack -3101 ps in `dorl_trk` (pending-grant update of the retry unit), -2336 ps in `dorl_lbuf` and -145 ps in `dorl_ras`. The layout (`make pnr`) has not been run to completion, and the gate-level check has not been run on a routed netlist.
 - SymbiYosys proofs (`make formal`) and the coverage target do not exist yet.
-- Mutants (`dv/mutants/mutants.tsv`, 30 rows, deliberate test bugs applied to copies only): rows 19 (`dorl_ras`, a write to another slice register clears the corrected-error count) and 28 (`dorl_ingress_axi_port`, `&&` to `||` on the line-request handshake) survive their named cases, and row 30 (`dorl_ingress_axi_wr`, a lint sink) has no equivalence proof yet, so the `ras` and `axi` rows do not run in CI. Row 4 is proved equivalent by eqy (`dv/mutants/equivalent.txt`) and row 8 is waived with its reason (`dv/mutants/waived.txt`). Every other row is caught.
+- Mutants (`dv/mutants/mutants.tsv`, 30 rows, deliberate test bugs applied to copies only): row 28 (`dorl_ingress_axi_port`, `&&` to `||` on the line-request handshake) survives its named cases and row 30 (`dorl_ingress_axi_wr`, a lint sink) has no equivalence proof yet, so the `axi` rows do not run in CI. Row 19 (`dorl_ras`, a write to another slice register clears the corrected-error count) is caught by the `regs` case, but the `ras` rows are not yet enabled in CI. Row 4 is proved equivalent by eqy (`dv/mutants/equivalent.txt`) and row 8 is waived with its reason (`dv/mutants/waived.txt`). Every other row is caught.
 - A full `.ci/run` takes about 45 minutes on eight cores, above the 30-minute aim, mostly for the top-level mutant builds.
