@@ -13,8 +13,8 @@ proc logic_cells {cells} {
   set count 0
   set tie 0
   foreach cell $cells {
-    set name [get_full_name $cell]
-    if {$name eq $::env(BLOCK) || [dict exists $registered $name]} { continue }
+    if {[get_property $cell is_hierarchical]} { continue }
+    if {[dict exists $registered [get_full_name $cell]]} { continue }
     set kind [get_property $cell ref_name]
     if {[string match fake* $kind]} { continue }
     if {[get_property $cell is_buffer] || [get_property $cell is_inverter]} { continue }
