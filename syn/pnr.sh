@@ -38,7 +38,7 @@ for name in $blocks; do
 
   # cell count of the flow's own synthesis
   stat=$work/reports/asap7/$nickname/base/synth_stat.txt
-  cells=$(awk '/^ +[0-9]+ +[0-9.]+ +cells$/ { print $1; exit } /Number of cells:/ { print $NF; exit }' "$stat")
+  cells=$(awk '/^ +[0-9]+ +[0-9.Ee+-]+ +cells$/ { print $1; exit } /Number of cells:/ { print $NF; exit }' "$stat")
   if [ -z "$cells" ]; then
     echo "$name: no cell count in $stat"
     status=1
