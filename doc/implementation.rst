@@ -232,7 +232,7 @@ Gate-level check
 Results
 -------
 
-The figures below were measured on commit 9c492e8 by ``make synth-pnr`` (ring build at the pnr size, Yosys and ABC at the SS corner). The design has 450,089 cells and 193 macros. A group in the slice counts one slice.
+The figures below were measured by ``make synth-pnr`` (Yosys and ABC at the SS corner) on commit 9c492e8 for the ring build and on commit e7eb3c7 for the axi ingress, whose RTL is the same as that of 9c492e8 but for one package enum. The ring build has 450,089 cells and 193 macros at the pnr size. A group in the slice counts one slice.
 
 .. list-table:: Cells per budget group at the pnr size
    :header-rows: 1
@@ -268,11 +268,13 @@ The figures below were measured on commit 9c492e8 by ``make synth-pnr`` (ring bu
      - 97,795
      - 42,000
    * - axi ingress (``rtl/axi.f``)
-     - not measured yet
+     - 133,764
      - none given
 
 OpenSTA on that netlist at the WC corner, without wire parasitics, fails 575 MHz in three units. The worst setup slack is -3470.6 ps in ``dorl_trk`` (17,154 failing endpoints), -2245.9 ps in ``dorl_lbuf`` (442) and -421.7 ps in ``dorl_ras`` (126). The smallest positive slack is 18.2 ps in ``dorl_tagpipe`` and 143.7 ps in ``dorl_data``, and every other unit has at least 150 ps.
 
-Only the floorplan of ``dorl_notice_arb`` (480 cells in the flow's synthesis) had completed when this was written. The flow's synthesis of ``dorl_ingress_ring`` gave 60,891 cells, over the 60,000-cell limit. The other blocks had not finished synthesis, and no block has been placed or routed. The gate-level check has not been run to its end on the ``make synth-pnr`` netlist. Its RAM mapping comparison passed for all eleven wrapper sizes.
+The axi ingress holds 48 macros, and its cells are spent in the four ports' read paths (68,438 cells), write paths (37,938), B response paths (11,293) and burst splitters (9,915), with 6,180 in the ports' own logic. Its timing was not run.
+
+``make pnr`` on the RTL of commit e7eb3c7 (nice 5, two blocks at a time, ``NUM_CORES=2``) completed synthesis and floorplan for ``dorl_notice_arb`` (480 cells in the flow's synthesis) and ``dorl_ingress_ring`` (60,891 cells, over the limit, at 41 % utilization of a 15,319 um2 core). The other blocks had not finished the flow's synthesis when this was written, and no block has been placed or routed. The gate-level check has not been run to its end on the ``make synth-pnr`` netlist. Its RAM mapping comparison passed for all eleven wrapper sizes.
 
 The full size (``make synth``) has not been run with the separate slice synthesis. The pnr-size run above took 1,403 s in Yosys (789 s of CPU) with a peak of 1.16 GB and about 8 minutes of timing, and the full-size slice is larger, so mapping eight separate copies of it in one process takes more than eight times as long.
