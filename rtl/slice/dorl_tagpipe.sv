@@ -507,8 +507,8 @@ module dorl_tagpipe
     end
   end
 
-  // Each way's source at T2 is decoded at T1, with an entry taken in that cycle matched by
-  // its new set and way. This keeps the repair compare and its fanout off the T2 path.
+  // each way's T2 source is decoded at T1 to keep the repair compare and its fanout off the
+  // T2 path, and an entry taken in that cycle is matched by its new set and way
   logic repair_new_here;
   logic [RepairEntries-1:0] repair_here;
   logic [NumWays-1:0][RepairEntries-1:0] row_repair;
