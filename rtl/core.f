@@ -18,7 +18,6 @@ rtl/slice/dorl_trk_adm.sv
 rtl/slice/dorl_trk_entry.sv
 rtl/slice/dorl_trk_retry.sv
 rtl/slice/dorl_trk.sv
-rtl/slice/dorl_data_wbuf.sv
 rtl/slice/dorl_data.sv
 rtl/slice/dorl_rspq.sv
 rtl/slice/dorl_ras.sv

@@ -2,7 +2,9 @@
 
 module dorl_data
   import dorl_pkg::*;
-(
+#(
+    localparam int unsigned WordIdxW = $clog2(WordsPerLine)
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic [SliceW-1:0] slice_id_i,
@@ -16,11 +18,17 @@ module dorl_data
     output logic drsp_valid_o,
     output line_rsp_t drsp_o,
 
+    output trk_id_t lcls_trk_o,
+    input logic [WordsPerLine-1:0] lcls_part_i,
+    input logic [WordsPerLine-1:0] lcls_empty_i,
+
     output logic lrd_valid_o,
     output trk_id_t lrd_trk_o,
+    output logic [WordIdxW-1:0] lrd_word_o,
     input logic lrd_ready_i,
-    input code_line_t lrd_data_i,
-    input line_mask_t lrd_mask_i,
+    input code_word_t lrd_data_i,
+    input logic [WordBytes-1:0] lrd_mask_i,
+    input logic lrd_bad_i,
 
     output logic lwr_valid_o,
     output trk_id_t lwr_trk_o,
@@ -37,132 +45,198 @@ module dorl_data
   localparam int unsigned NumPairs = 2;
   localparam int unsigned BankDepth = NumSets / NumPairs * NumWays;
   localparam int unsigned BankAddrW = $clog2(BankDepth);
-  localparam int unsigned WbDepth = 4;
-  localparam int unsigned WbIdxW = $clog2(WbDepth);
+  localparam int unsigned WqDepth = 4;
+  localparam int unsigned WqW = $clog2(WqDepth);
   localparam int unsigned InflightMax = 16;
   localparam int unsigned InflightW = $clog2(InflightMax + 1);
-  localparam int unsigned ErrDepth = 4;
-  localparam int unsigned ErrCredW = $clog2(ErrDepth + 1);
+  localparam int unsigned NumSlots = 4;
+  localparam int unsigned SlotAhead = LbufRdLatency + 1;
   localparam int unsigned SynW = $bits(ecc_syn_t);
-  localparam int unsigned CorMetaW = SynW + 1;
-  localparam int unsigned CorDepth = EccCorLatency;
-  localparam int unsigned NumStages = 3 + CorDepth;
 
-  // op carried along the read pipeline, DoWrLbuf marks a read-modify-write read
+  typedef logic [BankAddrW-1:0] bank_addr_t;
+  typedef logic [WordBits-1:0] word_data_t;
+
+  // a line in the read pipeline, DoWrLbuf marks the array read of a read-modify-write
   typedef struct packed {
     data_op_t op;
-    logic [WbIdxW-1:0] wb_idx;
     logic [WordsPerLine-1:0] used;
-  } rd_meta_t;
+  } rd_line_t;
+
+  typedef struct packed {
+    logic valid;
+    logic word;
+    logic pair;
+    logic used;
+  } rd_beat_t;
+
+  // one planned use of the write port
+  typedef struct packed {
+    logic valid;
+    logic write;
+    logic wback;
+    logic pair;
+    logic word;
+    logic last;
+    logic partial;
+    bank_addr_t addr;
+    trk_id_t trk;
+  } wr_slot_t;
 
   typedef struct packed {
     trk_id_t trk;
     logic [SetW-1:0] set;
     logic [WayW-1:0] way;
-    logic [WordsPerLine-1:0] we;
-    ecc_status_e status;
-  } wback_t;
+    line_addr_t addr;
+  } wr_op_t;
 
   typedef struct packed {
-    err_evt_t   evt;
-    line_addr_t addr;
-  } err_rec_t;
+    code_word_t code;
+    logic [WordBytes-1:0] mask;
+    logic bad;
+  } lbuf_word_t;
+
+  typedef enum logic [1:0] {
+    EngStart = 2'd0,
+    EngRmw   = 2'd1,
+    EngWrite = 2'd2
+  } eng_state_e;
+
+  if (WordsPerLine != 2) begin : g_words_check
+    $error("dorl_data moves a line as two words");
+  end
 
   function automatic ecc_status_e worse(ecc_status_e a, ecc_status_e b);
     return (a > b) ? a : b;
   endfunction
 
-  // write buffer
-  logic wb_full;
-  logic wb_hit;
-  logic rmw_valid;
-  logic [WbIdxW-1:0] rmw_idx;
-  logic [SetW-1:0] rmw_set;
-  logic [WayW-1:0] rmw_way;
-  line_addr_t rmw_addr;
-  logic [WordsPerLine-1:0] rmw_words;
-  logic merge_valid;
-  logic head_valid;
-  trk_id_t head_trk;
-  logic [SetW-1:0] head_set;
-  logic [WayW-1:0] head_way;
-  logic [WordsPerLine-1:0] head_we;
-  code_line_t head_code;
-  ecc_status_e head_status;
+  function automatic bank_addr_t bank_addr_of(logic [SetW-2:0] row, logic [WayW-1:0] way);
+    return {row, way};
+  endfunction
 
-  // ports of the array
-  logic wback_valid_q;
-  wback_t wback_q;
-  code_line_t wback_code_q;
-  logic [NumStages-1:0] stage_valid;
-  logic [NumStages-1:0] stage_demand;
-  data_op_e stage_op[NumStages];
-  logic [SetW-1:0] stage_set[NumStages];
-  logic [WayW-1:0] stage_way[NumStages];
-  logic head_hazard;
-  logic head_go;
-  logic wr_go;
-  logic [SetW-1:0] wr_set;
-  logic [WayW-1:0] wr_way;
-  logic [WordsPerLine-1:0] wr_we;
-  code_line_t wr_code;
-  logic [BankAddrW-1:0] wr_addr;
-  logic [NumPairs-1:0] wr_pair_busy;
-  logic [WordsPerLine-1:0] err_room;
-  logic rd_slot;
-  logic rmw_go;
+  function automatic logic is_demand(data_op_e op);
+    return (op == DoRdRsp) || (op == DoRdLbuf);
+  endfunction
+
+  function automatic logic same_way(data_op_e op, logic [SetW-1:0] op_set, logic [WayW-1:0] op_way,
+                                    logic [SetW-1:0] set, logic [WayW-1:0] way);
+    return is_demand(op) && (op_set == set) && (op_way == way);
+  endfunction
+
+  // a read starting on a pair meets a word-0 write there now or a word-1 write next cycle
+  function automatic logic pair_free(logic pair, logic [NumPairs-1:0] word0_now,
+                                     logic [NumPairs-1:0] word1_next);
+    return !word0_now[pair] && !word1_next[pair];
+  endfunction
+
+  // read port
   logic dop_is_rd;
-  logic room;
-  logic wback_hit;
-  logic cor_hit;
   logic dop_take;
+  logic rd_hazard;
+  logic room;
+  logic rd_slot;
+  logic [NumPairs-1:0] word0_now;
+  logic [NumPairs-1:0] word1_next;
+  logic rmw_go;
   logic rd_go;
-  rd_meta_t rd_meta;
-  logic [BankAddrW-1:0] rd_addr;
+  rd_line_t rd_line;
+  logic rd_second_q;
   logic [InflightW-1:0] inflight_q;
 
   // read pipeline
+  rd_line_t line_a_q;
+  rd_line_t line_b_q;
+  rd_line_t line_c_q;
+  rd_line_t line_d_q;
+  logic line_a_valid_q;
+  logic line_b_valid_q;
+  logic move_ab;
+  rd_beat_t beat_req;
+  rd_beat_t beat1_q;
+  rd_beat_t beat2_q;
   code_word_t bank_rdata[NumPairs][WordsPerLine];
-  logic rp1_valid_q;
-  logic rp2_valid_q;
-  logic rp3_valid_q;
-  rd_meta_t rp1_q;
-  rd_meta_t rp2_q;
-  rd_meta_t rp3_q;
-  code_line_t code2;
-  ecc_syn_t syn2[WordsPerLine];
-  logic [WordsPerLine-1:0] zero2;
-  logic [WordsPerLine-1:0] dirty2;
-  code_line_t code3_q;
-  ecc_syn_t syn3_q[WordsPerLine];
-  logic [WordsPerLine-1:0] dirty3_q;
-  logic to_cor;
+  code_word_t code2;
+  ecc_syn_t syn2;
+  logic zero2;
+  logic syn_valid_q;
+  logic syn_word_q;
+  code_word_t syn_code_q;
+  ecc_syn_t syn_q;
+  logic syn_zero_q;
+  code_word_t hold0_code_q;
+  logic hold0_zero_q;
+  logic decide;
   logic clean_out;
-  logic cor_block_q;
-  logic [CorDepth-1:0] sh_valid_q;
-  rd_meta_t sh_q[CorDepth];
-  logic [WordsPerLine-1:0] cor_valid;
-  code_line_t cor_code;
-  ecc_status_e cor_status[WordsPerLine];
-  logic [CorMetaW-1:0] cor_meta[WordsPerLine];
-  logic [WordsPerLine-1:0] cor_dirty;
-  ecc_syn_t cor_syn[WordsPerLine];
+  logic dirty;
+  logic [3:0] dirty_q;
+  logic cor_valid;
+  code_word_t cor_code;
+  ecc_status_e cor_status;
+  ecc_syn_t cor_syn;
+  code_word_t cor0_code_q;
+  ecc_status_e cor0_status_q;
   logic cor_out;
 
-  // output stage
+  // line output
   logic out_valid;
-  rd_meta_t out_meta;
+  rd_line_t out_line;
   code_line_t out_code;
   ecc_status_e out_status[WordsPerLine];
-  logic [WordsPerLine-1:0] out_err;
-  logic [WordsPerLine-1:0] out_fixed;
   ecc_status_e out_worst;
-  logic out_demand;
-  logic out_wback;
   logic out_poison;
+  logic out_rmw;
+  logic wback_now;
+
+  // write queue and engine
+  wr_op_t wq_q[WqDepth];
+  logic [WqDepth-1:0] wq_valid_q;
+  logic [WqW:0] wq_head_q;
+  logic [WqW:0] wq_cur_q;
+  logic [WqW:0] wq_tail_q;
+  logic wq_full;
+  logic wq_push;
+  logic wq_pop;
+  logic cur_valid;
+  wr_op_t cur_op;
+  eng_state_e eng_state_q;
+  logic [WordsPerLine-1:0] eng_part_q;
+  logic [WordsPerLine-1:0] eng_empty_q;
+  logic eng_word_q;
+  logic [WordsPerLine-1:0] cls_part_q;
+  logic [WordsPerLine-1:0] cls_empty_q;
+  logic [WqW:0] cls_cur_q;
+  logic cls_valid_q;
+  logic cls_fresh;
+  logic eng_hazard;
+  logic eng_writes_pending;
+  logic eng_rmw_want;
+  logic eng_slot_free;
+  logic eng_null;
+  logic eng_plan;
+  logic eng_last;
+  logic lrd_take;
+  word_data_t hold_data_q[WordsPerLine];
+  logic [WordsPerLine-1:0] hold_ue_q;
+
+  // write port
+  wr_slot_t slot_q[NumSlots];
+  wr_slot_t slot_d[NumSlots];
+  wr_slot_t slot_plan;
+  wr_slot_t slot_now;
+  logic [LbufRdLatency-1:0] lrd_pipe_q;
+  lbuf_word_t lbuf_word_q;
+  logic lbuf_word_valid_q;
+  word_data_t merged;
+  code_word_t merged_code;
+  ecc_status_e word_status;
+  ecc_status_e op_status;
+  ecc_status_e eng_acc_q;
+  logic wr_go;
+  logic [NumPairs-1:0][WordsPerLine-1:0] wr_bank;
+  code_word_t wr_code;
 
   // events
   logic rd_done;
+  logic wr_done;
   data_evt_t rd_done_evt;
   data_evt_t wr_done_evt;
   logic [1:0] devt_req;
@@ -172,125 +246,57 @@ module dorl_data
   logic [1:0] devt_fifo_ready;
   logic [InflightW-1:0] rd_done_count_unused;
   logic [InflightW-1:0] wr_done_count_unused;
-  logic [ErrCredW-1:0] err_cred_q[WordsPerLine];
-  logic [WordsPerLine-1:0] err_fifo_ready;
-  logic [WordsPerLine-1:0] err_req;
-  logic [WordsPerLine-1:0] err_gnt;
-  logic [$clog2(WordsPerLine)-1:0] err_sel;
-  err_rec_t err_head[WordsPerLine];
-  err_rec_t err_rec[WordsPerLine];
+  logic err_valid_q;
+  err_evt_t err_q;
+  line_addr_t err_addr_q;
   logic unused_checks;
 
-  dorl_data_wbuf #(
-      .Depth(WbDepth)
-  ) u_wbuf (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .alloc_valid_i(dop_take && !dop_is_rd),
-      .alloc_trk_i(dop_i.trk),
-      .alloc_set_i(dop_i.set),
-      .alloc_way_i(dop_i.way),
-      .alloc_addr_i(dop_i.addr),
-      .full_o(wb_full),
-      .chk_set_i(dop_i.set),
-      .chk_way_i(dop_i.way),
-      .chk_hit_o(wb_hit),
-      .lrd_valid_o(lrd_valid_o),
-      .lrd_trk_o(lrd_trk_o),
-      .lrd_ready_i(lrd_ready_i),
-      .lrd_data_i(lrd_data_i),
-      .lrd_mask_i(lrd_mask_i),
-      .rmw_valid_o(rmw_valid),
-      .rmw_idx_o(rmw_idx),
-      .rmw_set_o(rmw_set),
-      .rmw_way_o(rmw_way),
-      .rmw_addr_o(rmw_addr),
-      .rmw_words_o(rmw_words),
-      .rmw_go_i(rmw_go),
-      .merge_valid_i(merge_valid),
-      .merge_idx_i(out_meta.wb_idx),
-      .merge_code_i(out_code),
-      .merge_status_i(out_worst),
-      .head_valid_o(head_valid),
-      .head_trk_o(head_trk),
-      .head_set_o(head_set),
-      .head_way_o(head_way),
-      .head_we_o(head_we),
-      .head_code_o(head_code),
-      .head_status_o(head_status),
-      .head_go_i(head_go)
-  );
-
-  // demand reads in flight, each may still write a corrected word back
+  // read ops wait for older writes and pending write-backs of their way
   always_comb begin
-    stage_op[0]  = rp1_q.op.op;
-    stage_set[0] = rp1_q.op.set;
-    stage_way[0] = rp1_q.op.way;
-    stage_op[1]  = rp2_q.op.op;
-    stage_set[1] = rp2_q.op.set;
-    stage_way[1] = rp2_q.op.way;
-    stage_op[2]  = rp3_q.op.op;
-    stage_set[2] = rp3_q.op.set;
-    stage_way[2] = rp3_q.op.way;
-    for (int s = 0; s < CorDepth; s++) begin
-      stage_op[3+s]  = sh_q[s].op.op;
-      stage_set[3+s] = sh_q[s].op.set;
-      stage_way[3+s] = sh_q[s].op.way;
-    end
-  end
-
-  for (genvar s = 0; s < NumStages; s++) begin : g_stage
-    assign stage_demand[s] = stage_valid[s] && (stage_op[s] == DoRdRsp || stage_op[s] == DoRdLbuf);
-  end
-
-  assign stage_valid = {sh_valid_q, rp3_valid_q, rp2_valid_q, rp1_valid_q};
-
-  // write port, a corrected write-back always goes first
-  always_comb begin
-    head_hazard = wback_valid_q && wback_q.set == head_set && wback_q.way == head_way;
-    for (int s = 0; s < NumStages; s++) begin
-      if (stage_demand[s] && stage_set[s] == head_set && stage_way[s] == head_way) begin
-        head_hazard = 1'b1;
+    rd_hazard = 1'b0;
+    for (int i = 0; i < WqDepth; i++) begin
+      if (wq_valid_q[i] && (wq_q[i].set == dop_i.set) && (wq_q[i].way == dop_i.way)) begin
+        rd_hazard = 1'b1;
       end
     end
+    if ((|dirty_q[1:0]) && same_way(
+            line_c_q.op.op, line_c_q.op.set, line_c_q.op.way, dop_i.set, dop_i.way
+        )) begin
+      rd_hazard = 1'b1;
+    end
+    if ((|dirty_q[3:2]) && same_way(
+            line_d_q.op.op, line_d_q.op.set, line_d_q.op.way, dop_i.set, dop_i.way
+        )) begin
+      rd_hazard = 1'b1;
+    end
+    if (dirty && same_way(
+            line_b_q.op.op, line_b_q.op.set, line_b_q.op.way, dop_i.set, dop_i.way
+        )) begin
+      rd_hazard = 1'b1;
+    end
   end
 
-  assign head_go = !wback_valid_q && head_valid && !head_hazard;
-  assign wr_go   = wback_valid_q || head_go;
-  assign wr_set  = wback_valid_q ? wback_q.set : head_set;
-  assign wr_way  = wback_valid_q ? wback_q.way : head_way;
-  assign wr_we   = wback_valid_q ? wback_q.we : head_we;
-  assign wr_code = wback_valid_q ? wback_code_q : head_code;
-  assign wr_addr = {wr_set[SetW-1:1], wr_way};
-
-  for (genvar p = 0; p < NumPairs; p++) begin : g_wr_pair
-    assign wr_pair_busy[p] = wr_go && (wr_set[0] == 1'(p)) && |wr_we;
+  for (genvar p = 0; p < NumPairs; p++) begin : g_pair_busy
+    assign word0_now[p] = slot_q[0].valid && slot_q[0].write && !slot_q[0].word &&
+        (slot_q[0].pair == 1'(p));
+    assign word1_next[p] = slot_q[1].valid && slot_q[1].write && slot_q[1].word &&
+        (slot_q[1].pair == 1'(p));
   end
 
-  // read port, read-modify-write reads go first
-  assign rd_slot = !cor_block_q && &err_room;
-  assign rmw_go = rmw_valid && rd_slot && !wr_pair_busy[rmw_set[0]];
+  // A dirty line blocks the read start in its decision cycle, because a line started then would
+  // reach the output in the cycle of the corrected one.
+  assign rd_slot = !rd_second_q && !dirty;
+  assign rmw_go = eng_rmw_want && rd_slot && pair_free(cur_op.set[0], word0_now, word1_next);
 
   assign dop_is_rd = (dop_i.op != DoWrLbuf);
   assign room = (inflight_q != InflightW'(InflightMax));
-  assign wback_hit = wback_valid_q && wback_q.set == dop_i.set && wback_q.way == dop_i.way;
-
-  // a line with a correction on its way is not read again until it is written back
-  always_comb begin
-    cor_hit = 1'b0;
-    for (int s = 3; s < NumStages; s++) begin
-      if (stage_demand[s] && stage_set[s] == dop_i.set && stage_way[s] == dop_i.way) begin
-        cor_hit = 1'b1;
-      end
-    end
-  end
 
   always_comb begin
     if (dop_is_rd) begin
-      dop_ready_o = rd_slot && !rmw_go && !wr_pair_busy[dop_i.set[0]] && !wb_hit && !wback_hit &&
-          !cor_hit && room;
+      dop_ready_o = rd_slot && !rmw_go && pair_free(dop_i.set[0], word0_now, word1_next) &&
+          !rd_hazard && room;
     end else begin
-      dop_ready_o = !wb_full && room;
+      dop_ready_o = !wq_full && room;
     end
   end
 
@@ -298,30 +304,44 @@ module dorl_data
   assign rd_go = rmw_go || (dop_take && dop_is_rd);
 
   always_comb begin
-    rd_meta = '0;
+    rd_line = '0;
     if (rmw_go) begin
-      rd_meta.op.op = DoWrLbuf;
-      rd_meta.op.set = rmw_set;
-      rd_meta.op.way = rmw_way;
-      rd_meta.op.addr = rmw_addr;
-      rd_meta.wb_idx = rmw_idx;
-      rd_meta.used = rmw_words;
+      rd_line.op.op = DoWrLbuf;
+      rd_line.op.trk = cur_op.trk;
+      rd_line.op.set = cur_op.set;
+      rd_line.op.way = cur_op.way;
+      rd_line.op.addr = cur_op.addr;
+      rd_line.used = cls_part_q;
     end else begin
-      rd_meta.op   = dop_i;
-      rd_meta.used = '1;
+      rd_line.op   = dop_i;
+      rd_line.used = '1;
     end
   end
 
-  assign rd_addr = {rd_meta.op.set[SetW-1:1], rd_meta.op.way};
+  // word 0 is read in the start cycle and word 1 in the next
+  always_comb begin
+    beat_req = '0;
+    if (rd_go) begin
+      beat_req = '{valid: 1'b1, word: 1'b0, pair: rd_line.op.set[0], used: rd_line.used[0]};
+    end else if (rd_second_q) begin
+      beat_req = '{valid: 1'b1, word: 1'b1, pair: line_a_q.op.set[0], used: line_a_q.used[1]};
+    end
+  end
 
-  // banks, set[0] picks the pair
+  // banks, set[0] picks the pair and the word picks the bank
   for (genvar p = 0; p < NumPairs; p++) begin : g_pair
     for (genvar w = 0; w < WordsPerLine; w++) begin : g_word
       logic rd_req;
       logic wr_req;
+      bank_addr_t rd_addr;
 
-      assign rd_req = rd_go && (rd_meta.op.set[0] == 1'(p));
-      assign wr_req = wr_pair_busy[p] && wr_we[w];
+      assign rd_req = beat_req.valid && (beat_req.pair == 1'(p)) && (beat_req.word == 1'(w));
+      assign wr_req = wr_bank[p][w];
+      assign rd_addr = (w == 0) ? bank_addr_of(
+          rd_line.op.set[SetW-1:1], rd_line.op.way
+      ) : bank_addr_of(
+          line_a_q.op.set[SetW-1:1], line_a_q.op.way
+      );
 
       dorl_ram_sp #(
           .Depth(BankDepth),
@@ -332,8 +352,8 @@ module dorl_data
           .rst_ni(rst_ni),
           .req_i(rd_req || wr_req),
           .we_i(wr_req),
-          .addr_i(wr_req ? wr_addr : rd_addr),
-          .wdata_i(wr_code[w]),
+          .addr_i(wr_req ? slot_now.addr : rd_addr),
+          .wdata_i(wr_code),
           .rdata_o(bank_rdata[p][w])
       );
 
@@ -341,159 +361,430 @@ module dorl_data
     end
   end
 
-  // pipeline control
+  // read pipeline control
+  assign move_ab = beat2_q.valid && !beat2_q.word;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rp1_valid_q <= 1'b0;
-      rp2_valid_q <= 1'b0;
-      rp3_valid_q <= 1'b0;
-      rp1_q <= '0;
-      rp2_q <= '0;
-      rp3_q <= '0;
-      dirty3_q <= '0;
-      cor_block_q <= 1'b0;
-      sh_valid_q <= '0;
-      for (int s = 0; s < CorDepth; s++) begin
-        sh_q[s] <= '0;
-      end
+      rd_second_q <= 1'b0;
+      line_a_valid_q <= 1'b0;
+      line_b_valid_q <= 1'b0;
+      line_a_q <= '0;
+      line_b_q <= '0;
+      line_c_q <= '0;
+      line_d_q <= '0;
+      beat1_q <= '0;
+      beat2_q <= '0;
+      syn_valid_q <= 1'b0;
+      syn_word_q <= 1'b0;
+      dirty_q <= '0;
     end else begin
-      rp1_valid_q <= rd_go;
-      rp1_q <= rd_meta;
-      rp2_valid_q <= rp1_valid_q;
-      rp2_q <= rp1_q;
-      rp3_valid_q <= rp2_valid_q;
-      rp3_q <= rp2_q;
-      dirty3_q <= rp2_valid_q ? dirty2 : '0;
-      cor_block_q <= to_cor;
-      sh_valid_q[0] <= to_cor;
-      sh_q[0] <= rp3_q;
-      for (int s = 1; s < CorDepth; s++) begin
-        sh_valid_q[s] <= sh_valid_q[s-1];
-        sh_q[s] <= sh_q[s-1];
+      rd_second_q <= rd_go;
+      beat1_q <= beat_req;
+      beat2_q <= beat1_q;
+      syn_valid_q <= beat2_q.valid;
+      syn_word_q <= beat2_q.word;
+      dirty_q <= {dirty_q[2:0], dirty};
+
+      if (rd_go) begin
+        line_a_q <= rd_line;
+        line_a_valid_q <= 1'b1;
+      end else if (move_ab) begin
+        line_a_valid_q <= 1'b0;
+      end
+
+      if (move_ab) begin
+        line_b_q <= line_a_q;
+        line_b_valid_q <= 1'b1;
+      end else if (decide) begin
+        line_b_valid_q <= 1'b0;
+      end
+
+      if (dirty) begin
+        line_c_q <= line_b_q;
+      end
+      if (dirty_q[1]) begin
+        line_d_q <= line_c_q;
       end
     end
   end
 
-  // syndrome after the array
-  for (genvar w = 0; w < WordsPerLine; w++) begin : g_syn
-    assign code2[w] = bank_rdata[rp2_q.op.set[0]][w];
+  // syndrome of the word leaving the array, an unused word of a read-modify-write counts as clean
+  assign code2 = bank_rdata[beat2_q.pair][beat2_q.word];
 
-    dorl_ecc_syn u_syn (
-        .code_i(code2[w]),
-        .syn_o (syn2[w]),
-        .zero_o(zero2[w])
-    );
+  dorl_ecc_syn u_syn (
+      .code_i(code2),
+      .syn_o (syn2),
+      .zero_o(zero2)
+  );
 
-    assign dirty2[w] = rp2_q.used[w] && !zero2[w];
+  always_ff @(posedge clk_i) begin
+    syn_code_q <= code2;
+    syn_q <= beat2_q.used ? syn2 : '0;
+    syn_zero_q <= zero2 || !beat2_q.used;
+    if (syn_valid_q && !syn_word_q) begin
+      hold0_code_q <= syn_code_q;
+      hold0_zero_q <= syn_zero_q;
+    end
+  end
+
+  // both syndromes are known once word 1 is in the syndrome register
+  assign decide = syn_valid_q && syn_word_q;
+  assign clean_out = decide && hold0_zero_q && syn_zero_q;
+  assign dirty = decide && !(hold0_zero_q && syn_zero_q);
+
+  // every word enters the corrector, and only a dirty line takes its output
+  dorl_ecc_cor #(
+      .MetaWidth(SynW)
+  ) u_cor (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .valid_i(syn_valid_q),
+      .code_i(syn_code_q),
+      .syn_i(syn_q),
+      .meta_i(syn_q),
+      .valid_o(cor_valid),
+      .code_o(cor_code),
+      .status_o(cor_status),
+      .meta_o(cor_syn)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cor0_status_q <= EccClean;
+    end else if (dirty_q[2]) begin
+      cor0_status_q <= cor_status;
+    end
   end
 
   always_ff @(posedge clk_i) begin
-    code3_q <= code2;
-    syn3_q  <= syn2;
-  end
-
-  // a nonzero syndrome replays the line through the correctors
-  assign to_cor = rp3_valid_q && |dirty3_q;
-  assign clean_out = rp3_valid_q && !(|dirty3_q);
-
-  for (genvar w = 0; w < WordsPerLine; w++) begin : g_cor
-    dorl_ecc_cor #(
-        .MetaWidth(CorMetaW)
-    ) u_cor (
-        .clk_i(clk_i),
-        .rst_ni(rst_ni),
-        .valid_i(to_cor),
-        .code_i(code3_q[w]),
-        .syn_i(dirty3_q[w] ? syn3_q[w] : '0),
-        .meta_i({dirty3_q[w], syn3_q[w]}),
-        .valid_o(cor_valid[w]),
-        .code_o(cor_code[w]),
-        .status_o(cor_status[w]),
-        .meta_o(cor_meta[w])
-    );
-
-    assign cor_dirty[w] = cor_meta[w][SynW];
-    assign cor_syn[w]   = cor_meta[w][SynW-1:0];
-  end
-
-  assign cor_out   = &cor_valid;
-
-  // output stage, clean at the syndrome register or corrected four cycles later
-  assign out_valid = clean_out || cor_out;
-  assign out_meta  = cor_out ? sh_q[CorDepth-1] : rp3_q;
-
-  always_comb begin
-    out_worst = EccClean;
-    for (int w = 0; w < WordsPerLine; w++) begin
-      out_code[w] = cor_out ? cor_code[w] : code3_q[w];
-      out_status[w] = (cor_out && cor_dirty[w]) ? cor_status[w] : EccClean;
-      out_err[w] = cor_out && cor_dirty[w] && (cor_status[w] != EccClean);
-      out_fixed[w] = (out_status[w] == EccCorrected);
-      out_worst = worse(out_worst, out_status[w]);
+    if (dirty_q[2]) begin
+      cor0_code_q <= cor_code;
     end
   end
 
-  assign out_demand = (out_meta.op.op == DoRdRsp) || (out_meta.op.op == DoRdLbuf);
-  assign out_wback = out_valid && out_demand && |out_fixed;
-  assign out_poison = out_meta.op.poison || (out_worst == EccUncorrectable);
+  assign cor_out = dirty_q[3];
 
-  assign drsp_valid_o = out_valid && (out_meta.op.op == DoRdRsp);
+  // output, clean from the syndrome registers or corrected four cycles later
+  assign out_valid = clean_out || cor_out;
+  assign out_line = cor_out ? line_d_q : line_b_q;
+  assign out_code[0] = cor_out ? cor0_code_q : hold0_code_q;
+  assign out_code[1] = cor_out ? cor_code : syn_code_q;
+  assign out_status[0] = cor_out ? cor0_status_q : EccClean;
+  assign out_status[1] = cor_out ? cor_status : EccClean;
+  assign out_worst = worse(out_status[0], out_status[1]);
+  assign out_poison = out_line.op.poison || (out_worst == EccUncorrectable);
+  assign out_rmw = out_valid && (out_line.op.op == DoWrLbuf);
+
+  assign drsp_valid_o = out_valid && (out_line.op.op == DoRdRsp);
   assign drsp_o = '{
           kind: RspData,
           status: StsOk,
           poison: out_poison,
           data: out_code,
-          port: out_meta.op.port,
-          src: out_meta.op.src,
-          txn: out_meta.op.txn,
+          port: out_line.op.port,
+          src: out_line.op.src,
+          txn: out_line.op.txn,
           slice: slice_id_i
       };
 
-  assign lwr_valid_o = out_valid && (out_meta.op.op == DoRdLbuf);
-  assign lwr_trk_o = out_meta.op.trk;
+  assign lwr_valid_o = out_valid && (out_line.op.op == DoRdLbuf);
+  assign lwr_trk_o = out_line.op.trk;
   assign lwr_data_o = out_code;
 
-  assign vwr_valid_o = out_valid && (out_meta.op.op == DoRdVictim);
+  assign vwr_valid_o = out_valid && (out_line.op.op == DoRdVictim);
   assign vwr_o = '{
-          addr: out_meta.op.addr,
-          part: out_meta.op.part,
+          addr: out_line.op.addr,
+          part: out_line.op.part,
           data: out_code,
           poison: out_poison
       };
 
-  assign merge_valid = out_valid && (out_meta.op.op == DoWrLbuf);
-
-  // corrected words go back to the array in the next cycle
+  // the old line of a read-modify-write
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wback_valid_q <= 1'b0;
-      wback_q <= '0;
-    end else begin
-      wback_valid_q <= out_wback;
-      if (out_wback) begin
-        wback_q <= '{
-            trk: out_meta.op.trk,
-            set: out_meta.op.set,
-            way: out_meta.op.way,
-            we: out_fixed,
-            status: out_worst
-        };
+      hold_ue_q <= '0;
+    end else if (out_rmw) begin
+      for (int w = 0; w < WordsPerLine; w++) begin
+        hold_ue_q[w] <= (out_status[w] == EccUncorrectable);
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (out_wback) begin
-      wback_code_q <= out_code;
+    if (out_rmw) begin
+      for (int w = 0; w < WordsPerLine; w++) begin
+        hold_data_q[w] <= out_code[w][WordBits-1:0];
+      end
     end
   end
 
-  // completions, reads at the output stage and writes at the array
-  assign rd_done = out_valid && out_meta.op.op != DoWrLbuf && !out_wback;
-  assign rd_done_evt = '{trk: out_meta.op.trk, status: out_worst};
-  assign wr_done_evt = wback_valid_q ?
-      '{trk: wback_q.trk, status: wback_q.status} :
-      '{trk: head_trk, status: head_status};
+  // a dirty demand read writes its fixed words back as they leave the corrector
+  assign wback_now = dirty && is_demand(line_b_q.op.op);
+
+  // write queue
+  assign wq_full = (wq_tail_q - wq_head_q) == (WqW + 1)'(WqDepth);
+  assign wq_push = dop_take && !dop_is_rd;
+  assign cur_valid = (wq_cur_q != wq_tail_q);
+  assign cur_op = wq_q[wq_cur_q[WqW-1:0]];
+  assign lcls_trk_o = cur_op.trk;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wq_valid_q <= '0;
+      wq_head_q  <= '0;
+      wq_tail_q  <= '0;
+      for (int i = 0; i < WqDepth; i++) begin
+        wq_q[i] <= '0;
+      end
+    end else begin
+      if (wq_pop) begin
+        wq_valid_q[wq_head_q[WqW-1:0]] <= 1'b0;
+        wq_head_q <= wq_head_q + 1'b1;
+      end
+      if (wq_push) begin
+        wq_valid_q[wq_tail_q[WqW-1:0]] <= 1'b1;
+        wq_q[wq_tail_q[WqW-1:0]] <= '{
+            trk: dop_i.trk,
+            set: dop_i.set,
+            way: dop_i.way,
+            addr: dop_i.addr
+        };
+        wq_tail_q <= wq_tail_q + 1'b1;
+      end
+    end
+  end
+
+  // the engine waits for demand reads of its way, whose write-back must land first
+  always_comb begin
+    eng_hazard = 1'b0;
+    if (line_a_valid_q && same_way(
+            line_a_q.op.op, line_a_q.op.set, line_a_q.op.way, cur_op.set, cur_op.way
+        )) begin
+      eng_hazard = 1'b1;
+    end
+    if (line_b_valid_q && same_way(
+            line_b_q.op.op, line_b_q.op.set, line_b_q.op.way, cur_op.set, cur_op.way
+        )) begin
+      eng_hazard = 1'b1;
+    end
+    if ((|dirty_q[1:0]) && same_way(
+            line_c_q.op.op, line_c_q.op.set, line_c_q.op.way, cur_op.set, cur_op.way
+        )) begin
+      eng_hazard = 1'b1;
+    end
+    if ((|dirty_q[3:2]) && same_way(
+            line_d_q.op.op, line_d_q.op.set, line_d_q.op.way, cur_op.set, cur_op.way
+        )) begin
+      eng_hazard = 1'b1;
+    end
+  end
+
+  always_comb begin
+    eng_writes_pending = 1'b0;
+    for (int k = 0; k < NumSlots; k++) begin
+      if (slot_q[k].valid && !slot_q[k].wback) begin
+        eng_writes_pending = 1'b1;
+      end
+    end
+  end
+
+  // The word classes of the op are registered before the engine uses them, to keep the line
+  // buffer lookup off the read-port path.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cls_part_q  <= '0;
+      cls_empty_q <= '0;
+      cls_cur_q   <= '0;
+      cls_valid_q <= 1'b0;
+    end else begin
+      cls_part_q  <= lcls_part_i;
+      cls_empty_q <= lcls_empty_i;
+      cls_cur_q   <= wq_cur_q;
+      cls_valid_q <= cur_valid;
+    end
+  end
+
+  assign cls_fresh = cls_valid_q && (cls_cur_q == wq_cur_q);
+
+  // a read-modify-write reads the array only after every older write has landed
+  assign eng_rmw_want = (eng_state_q == EngStart) && cls_fresh && !eng_hazard && (|cls_part_q) &&
+      !eng_writes_pending;
+
+  assign eng_slot_free = !slot_q[SlotAhead].valid && !wback_now;
+  assign eng_null = &eng_empty_q;
+  assign eng_last = eng_word_q || eng_empty_q[1];
+  assign lrd_valid_o = (eng_state_q == EngWrite) && !eng_null && eng_slot_free;
+  assign lrd_trk_o = cur_op.trk;
+  assign lrd_word_o = WordIdxW'(eng_word_q);
+  assign lrd_take = lrd_valid_o && lrd_ready_i;
+  assign eng_plan = lrd_take || ((eng_state_q == EngWrite) && eng_null && eng_slot_free);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      eng_state_q <= EngStart;
+      eng_part_q <= '0;
+      eng_empty_q <= '0;
+      eng_word_q <= 1'b0;
+      wq_cur_q <= '0;
+    end else begin
+      unique case (eng_state_q)
+        EngStart: begin
+          if (cls_fresh && !eng_hazard && !(|cls_part_q)) begin
+            eng_state_q <= EngWrite;
+            eng_part_q  <= '0;
+            eng_empty_q <= cls_empty_q;
+            eng_word_q  <= cls_empty_q[0];
+          end else if (rmw_go) begin
+            eng_state_q <= EngRmw;
+            eng_part_q  <= cls_part_q;
+            eng_empty_q <= cls_empty_q;
+            eng_word_q  <= cls_empty_q[0];
+          end
+        end
+        EngRmw: begin
+          if (out_rmw) begin
+            eng_state_q <= EngWrite;
+          end
+        end
+        default: begin
+          if (eng_plan) begin
+            if (eng_null || eng_last) begin
+              eng_state_q <= EngStart;
+              wq_cur_q <= wq_cur_q + 1'b1;
+            end else begin
+              eng_word_q <= 1'b1;
+            end
+          end
+        end
+      endcase
+    end
+  end
+
+  // write-port schedule, the engine plans SlotAhead cycles out and a write-back one cycle later
+  always_comb begin
+    slot_plan = '{
+        valid: 1'b1,
+        write: !eng_null,
+        wback: 1'b0,
+        pair: cur_op.set[0],
+        word: eng_word_q,
+        last: eng_null || eng_last,
+        partial: eng_part_q[eng_word_q],
+        addr: bank_addr_of(cur_op.set[SetW-1:1], cur_op.way),
+        trk: cur_op.trk
+    };
+  end
+
+  always_comb begin
+    for (int k = 0; k < NumSlots - 1; k++) begin
+      slot_d[k] = slot_q[k+1];
+    end
+    slot_d[NumSlots-1] = '0;
+    if (eng_plan) begin
+      slot_d[SlotAhead-1] = slot_plan;
+    end
+    if (wback_now) begin
+      for (int w = 0; w < WordsPerLine; w++) begin
+        slot_d[SlotAhead-1+w] = '{
+            valid: 1'b1,
+            write: 1'b1,
+            wback: 1'b1,
+            pair: line_b_q.op.set[0],
+            word: 1'(w),
+            last: 1'b0,
+            partial: 1'b0,
+            addr: bank_addr_of(line_b_q.op.set[SetW-1:1], line_b_q.op.way),
+            trk: line_b_q.op.trk
+        };
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int k = 0; k < NumSlots; k++) begin
+        slot_q[k] <= '0;
+      end
+    end else begin
+      for (int k = 0; k < NumSlots; k++) begin
+        slot_q[k] <= slot_d[k];
+      end
+    end
+  end
+
+  assign slot_now = slot_q[0];
+
+  // line buffer words arrive LbufRdLatency cycles after the request and are registered
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lrd_pipe_q <= '0;
+      lbuf_word_valid_q <= 1'b0;
+    end else begin
+      lrd_pipe_q <= {lrd_pipe_q[LbufRdLatency-2:0], lrd_take};
+      lbuf_word_valid_q <= lrd_pipe_q[LbufRdLatency-1];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (lrd_pipe_q[LbufRdLatency-1]) begin
+      lbuf_word_q <= '{code: lrd_data_i, mask: lrd_mask_i, bad: lrd_bad_i};
+    end
+  end
+
+  // merge a partial word over the held old word and encode
+  always_comb begin
+    for (int b = 0; b < WordBytes; b++) begin
+      merged[8*b+:8] = lbuf_word_q.mask[b] ? lbuf_word_q.code[8*b+:8] :
+          hold_data_q[slot_now.word][8*b+:8];
+    end
+  end
+
+  dorl_ecc_enc u_enc (
+      .data_i(merged),
+      .code_o(merged_code)
+  );
+
+  // write port
+  assign word_status = (slot_now.write && (lbuf_word_q.bad ||
+      (slot_now.partial && hold_ue_q[slot_now.word]))) ? EccUncorrectable : EccClean;
+  assign op_status = worse(eng_acc_q, word_status);
+  assign wr_go = slot_now.valid && slot_now.write &&
+      (!slot_now.wback || (cor_status == EccCorrected));
+
+  // A whole word keeps the line buffer's codeword, so a bit flipped in the buffer stays visible to
+  // the array's own check instead of being sealed under new check bits.
+  always_comb begin
+    if (slot_now.wback) begin
+      wr_code = cor_code;
+    end else if (slot_now.partial) begin
+      wr_code = merged_code;
+    end else begin
+      wr_code = lbuf_word_q.code;
+    end
+  end
+
+  for (genvar p = 0; p < NumPairs; p++) begin : g_wr_pair
+    for (genvar w = 0; w < WordsPerLine; w++) begin : g_wr_word
+      assign wr_bank[p][w] = wr_go && (slot_now.pair == 1'(p)) && (slot_now.word == 1'(w));
+    end
+  end
+
+  assign wr_done = slot_now.valid && !slot_now.wback && slot_now.last;
+  assign wq_pop  = wr_done;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      eng_acc_q <= EccClean;
+    end else if (slot_now.valid && !slot_now.wback) begin
+      eng_acc_q <= slot_now.last ? EccClean : op_status;
+    end
+  end
+
+  // completions, reads at the output and writes at their last word
+  assign rd_done = out_valid && !out_rmw;
+  assign rd_done_evt = '{trk: out_line.op.trk, status: out_worst};
+  assign wr_done_evt = '{trk: slot_now.trk, status: op_status};
 
   dorl_fifo #(
       .Depth(InflightMax),
@@ -516,7 +807,7 @@ module dorl_data
   ) u_wr_done (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .push_valid_i(wr_go),
+      .push_valid_i(wr_done),
       .push_ready_o(devt_fifo_ready[1]),
       .push_data_i(wr_done_evt),
       .pop_valid_o(devt_req[1]),
@@ -548,89 +839,61 @@ module dorl_data
     end
   end
 
-  // error events, one queue per word with slots reserved at the read port
-  for (genvar w = 0; w < WordsPerLine; w++) begin : g_err
-    logic pop;
-    logic [ErrCredW-1:0] count_unused;
-
-    assign err_rec[w] = '{
-            evt: '{
-                cls: (cor_status[w] == EccUncorrectable) ? ErrDataUe : ErrDataCe,
-                set: out_meta.op.set,
-                way: out_meta.op.way,
-                word: 1'(w),
-                syn: cor_syn[w]
-            },
-            addr: out_meta.op.addr
+  // error events leave the corrector one word per cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_valid_q <= 1'b0;
+      err_q <= '0;
+      err_addr_q <= '0;
+    end else begin
+      err_valid_q <= (|dirty_q[3:2]) && (cor_status != EccClean);
+      if ((|dirty_q[3:2]) && (cor_status != EccClean)) begin
+        err_q <= '{
+            cls: (cor_status == EccUncorrectable) ? ErrDataUe : ErrDataCe,
+            set: line_d_q.op.set,
+            way: line_d_q.op.way,
+            word: dirty_q[3],
+            syn: cor_syn
         };
-
-    dorl_fifo #(
-        .Depth(ErrDepth),
-        .T(err_rec_t)
-    ) u_err_fifo (
-        .clk_i(clk_i),
-        .rst_ni(rst_ni),
-        .push_valid_i(out_err[w]),
-        .push_ready_o(err_fifo_ready[w]),
-        .push_data_i(err_rec[w]),
-        .pop_valid_o(err_req[w]),
-        .pop_ready_i(err_gnt[w]),
-        .pop_data_o(err_head[w]),
-        .count_o(count_unused)
-    );
-
-    assign pop = err_req[w] && err_gnt[w];
-    assign err_room[w] = (err_cred_q[w] != '0);
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        err_cred_q[w] <= ErrCredW'(ErrDepth);
-      end else begin
-        err_cred_q[w] <= err_cred_q[w] - ErrCredW'(rd_go) +
-            ErrCredW'(rp3_valid_q && !dirty3_q[w]) +
-            ErrCredW'(cor_out && cor_dirty[w] && !out_err[w]) + ErrCredW'(pop);
+        err_addr_q <= line_d_q.op.addr;
       end
     end
-
-    `DORL_ASSERT(err_no_overflow, out_err[w] |-> err_fifo_ready[w])
-    `DORL_ASSERT(err_cred_range, err_cred_q[w] <= ErrCredW'(ErrDepth))
-    `DORL_ASSERT(cor_aligned, cor_valid[w] == sh_valid_q[CorDepth-1])
-    `DORL_ASSERT(clean_word_stays_clean, cor_out && !cor_dirty[w] |-> cor_status[w] == EccClean)
   end
 
-  dorl_rr_arb #(
-      .N(WordsPerLine)
-  ) u_err_arb (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .req_i(err_req),
-      .advance_i(1'b1),
-      .gnt_o(err_gnt),
-      .idx_o(err_sel),
-      .valid_o(data_err_valid_o)
-  );
-
-  assign data_err_o = err_head[err_sel].evt;
-  assign data_err_addr_o = err_head[err_sel].addr;
+  assign data_err_valid_o = err_valid_q;
+  assign data_err_o = err_q;
+  assign data_err_addr_o = err_addr_q;
 
   // read only by assertions
-  assign unused_checks = ^{devt_fifo_ready, err_fifo_ready, out_meta.used};
+  assign unused_checks = ^{devt_fifo_ready, rd_done_count_unused, wr_done_count_unused,
+                           out_line.used, lbuf_word_valid_q};
 
   `DORL_ASSERT(dop_held, dop_valid_i && !dop_ready_o |=> dop_valid_i && $stable(dop_i))
   `DORL_ASSERT(one_output, !(clean_out && cor_out))
-  `DORL_ASSERT(victim_before_event, vwr_valid_o |-> rd_done && devt_fifo_ready[0])
-  `DORL_ASSERT(pairs_differ, !(rd_go && wr_pair_busy[rd_meta.op.set[0]]))
+  `DORL_ASSERT(decide_has_line, decide |-> line_b_valid_q)
+  `DORL_ASSERT(dirty_spaced, dirty |-> !(|dirty_q[0]))
+  `DORL_ASSERT(corrector_aligned, (|dirty_q[3:2]) |-> cor_valid)
+  `DORL_ASSERT(start_not_second, !(rd_go && rd_second_q))
   `DORL_ASSERT(inflight_range, inflight_q <= InflightW'(InflightMax))
   `DORL_ASSERT(rd_done_room, rd_done |-> devt_fifo_ready[0])
-  `DORL_ASSERT(wr_done_room, wr_go |-> devt_fifo_ready[1])
-  `DORL_ASSERT(no_read_past_write, dop_take && dop_is_rd |-> !wb_hit && !wback_hit)
-  `DORL_ASSERT(wback_written, wback_valid_q |-> wr_go && wr_pair_busy[wback_q.set[0]])
-  `DORL_ASSERT(corrected_latency, to_cor |-> ##CorDepth cor_out)
+  `DORL_ASSERT(wr_done_room, wr_done |-> devt_fifo_ready[1])
+  `DORL_ASSERT(no_read_past_write, dop_take && dop_is_rd |-> !rd_hazard)
+  `DORL_ASSERT(plan_slot_free, eng_plan |-> !slot_q[SlotAhead].valid && !wback_now)
+  `DORL_ASSERT(wback_slots_free, wback_now |-> !slot_q[SlotAhead].valid)
+  `DORL_ASSERT(engine_word_arrives,
+               slot_now.valid && slot_now.write && !slot_now.wback |-> lbuf_word_valid_q)
+  `DORL_ASSERT(wback_word_aligned,
+               slot_now.valid && slot_now.wback |-> dirty_q[2+32'(slot_now.word)])
+  `DORL_ASSERT(rmw_after_writes, rmw_go |-> (wq_cur_q == wq_head_q))
+  `DORL_ASSERT(rmw_one_at_a_time, out_rmw |-> (eng_state_q == EngRmw))
+  `DORL_ASSERT(queue_order, wq_pop |-> wq_valid_q[wq_head_q[WqW-1:0]] && (wq_head_q != wq_cur_q))
+  `DORL_ASSERT(error_known, data_err_valid_o |-> !$isunknown(data_err_o))
   `DORL_ASSERT_KNOWN(dop_ready_known, dop_valid_i && dop_ready_o)
   `DORL_ASSERT_KNOWN(devt_valid_known, devt_valid_o)
   `DORL_ASSERT_KNOWN(drsp_valid_known, drsp_valid_o)
   `DORL_ASSERT_KNOWN(lwr_valid_known, lwr_valid_o)
   `DORL_ASSERT_KNOWN(vwr_valid_known, vwr_valid_o)
+  `DORL_ASSERT_KNOWN(lrd_valid_known, lrd_valid_o)
   `DORL_ASSERT_KNOWN(data_err_valid_known, data_err_valid_o)
 
 endmodule

@@ -23,11 +23,17 @@ module dorl_lbuf
     input trk_id_t lwr_trk_i,
     input code_line_t lwr_data_i,
 
+    input trk_id_t lcls_trk_i,
+    output logic [WordsPerLine-1:0] lcls_part_o,
+    output logic [WordsPerLine-1:0] lcls_empty_o,
+
     input logic lrd_valid_i,
     input trk_id_t lrd_trk_i,
+    input logic [WordIdxW-1:0] lrd_word_i,
     output logic lrd_ready_o,
-    output code_line_t lrd_data_o,
-    output line_mask_t lrd_mask_o,
+    output code_word_t lrd_data_o,
+    output logic [WordBytes-1:0] lrd_mask_o,
+    output logic lrd_bad_o,
 
     input logic nrd_valid_i,
     input trk_id_t nrd_trk_i,
@@ -150,6 +156,7 @@ module dorl_lbuf
       rd_d.valid = 1'b1;
       rd_d.kind  = RdLrd;
       rd_d.trk   = lrd_trk_i;
+      rd_d.word  = lrd_word_i;
     end else if (nrd_valid_i) begin
       rd_d.valid = 1'b1;
       rd_d.kind  = RdNrd;
@@ -264,13 +271,23 @@ module dorl_lbuf
         adm_rdata[w][AdmW-1:CodeBits] : '1;
   end
 
-  // readers
-  assign lrd_data_o = line;
-  assign lrd_mask_o = line_mask;
+  // word classes for the data array's write engine
+  for (genvar w = 0; w < WordsPerLine; w++) begin : gen_cls
+    logic from_adm;
+
+    assign from_adm = (src_q[lcls_trk_i][w] == FromAdm);
+    assign lcls_empty_o[w] = from_adm && mask_empty_q[lcls_trk_i][w];
+    assign lcls_part_o[w] = from_adm && !mask_empty_q[lcls_trk_i][w] && !mask_full_q[lcls_trk_i][w];
+  end
+
+  // readers, a word read for the data array carries its own check
+  assign lrd_data_o = line[rd2_q.word];
+  assign lrd_mask_o = line_mask[rd2_q.word*WordBytes+:WordBytes];
+  assign lrd_bad_o = !stored_clean;
   assign nrd_data_o = line;
   assign nrd_mask_o = line_mask;
 
-  // decode, merge and encode a partial fill word
+  // merge and encode a partial fill word
   assign stored = line[rd2_q.word];
   assign stored_data = stored[WordBits-1:0];
   assign fill_data = fill2_data_q[WordBits-1:0];
@@ -374,7 +391,7 @@ module dorl_lbuf
   `DORL_ASSERT(fbeat_trk_in_range, fbeat_valid_i |-> (32'(fbeat_trk_i) < NumTrk))
   `DORL_ASSERT(lwr_trk_in_range, lwr_valid_i |-> (32'(lwr_trk_i) < NumTrk))
   `DORL_ASSERT(rd_trk_in_range, rd_d.valid |-> (32'(rd_d.trk) < NumTrk))
-  `DORL_ASSERT(lrd_held, lrd_valid_i && !lrd_ready_o |=> lrd_valid_i && $stable(lrd_trk_i))
+  `DORL_ASSERT(lcls_trk_in_range, 32'(lcls_trk_i) < NumTrk)
   `DORL_ASSERT(nrd_held, nrd_valid_i && !nrd_ready_o |=> nrd_valid_i && $stable(nrd_trk_i))
   `DORL_ASSERT(lrsp_req_kept, lrsp_req_valid_i && !lrsp_req_ready_o |=> lrsp_req_valid_i)
   `DORL_ASSERT(lrsp_req_stable, lrsp_req_valid_i && !lrsp_req_ready_o |=> $stable(lrsp_req_i))

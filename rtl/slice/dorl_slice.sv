@@ -89,11 +89,16 @@ module dorl_slice
   data_evt_t devt;
   logic drsp_valid;
   line_rsp_t drsp;
+  trk_id_t lcls_trk;
+  logic [WordsPerLine-1:0] lcls_part;
+  logic [WordsPerLine-1:0] lcls_empty;
   logic lrd_valid;
   trk_id_t lrd_trk;
+  logic [WordIdxW-1:0] lrd_word;
   logic lrd_ready;
-  code_line_t lrd_data;
-  line_mask_t lrd_mask;
+  code_word_t lrd_data;
+  logic [WordBytes-1:0] lrd_mask;
+  logic lrd_bad;
   logic lwr_valid;
   trk_id_t lwr_trk;
   code_line_t lwr_data;
@@ -245,11 +250,16 @@ module dorl_slice
       .devt_o(devt),
       .drsp_valid_o(drsp_valid),
       .drsp_o(drsp),
+      .lcls_trk_o(lcls_trk),
+      .lcls_part_i(lcls_part),
+      .lcls_empty_i(lcls_empty),
       .lrd_valid_o(lrd_valid),
       .lrd_trk_o(lrd_trk),
+      .lrd_word_o(lrd_word),
       .lrd_ready_i(lrd_ready),
       .lrd_data_i(lrd_data),
       .lrd_mask_i(lrd_mask),
+      .lrd_bad_i(lrd_bad),
       .lwr_valid_o(lwr_valid),
       .lwr_trk_o(lwr_trk),
       .lwr_data_o(lwr_data),
@@ -292,11 +302,16 @@ module dorl_slice
       .lwr_valid_i(lwr_valid),
       .lwr_trk_i(lwr_trk),
       .lwr_data_i(lwr_data),
+      .lcls_trk_i(lcls_trk),
+      .lcls_part_o(lcls_part),
+      .lcls_empty_o(lcls_empty),
       .lrd_valid_i(lrd_valid),
       .lrd_trk_i(lrd_trk),
+      .lrd_word_i(lrd_word),
       .lrd_ready_o(lrd_ready),
       .lrd_data_o(lrd_data),
       .lrd_mask_o(lrd_mask),
+      .lrd_bad_o(lrd_bad),
       .nrd_valid_i(nrd_valid),
       .nrd_trk_i(nrd_trk),
       .nrd_ready_o(nrd_ready),
