@@ -315,6 +315,93 @@ Slice ports
      - 1
      - tag and RRIP initialization finished (level)
 
+Data array
+----------
+
+The data array of a slice has four single-port banks of 275-bit codewords behind ``dorl_ram_sp``, two bank pairs chosen by ``set[0]``, with word 0 of a line in bank 0 of its pair and word 1 in bank 1. The read port and the write port each move one codeword per cycle. A line op takes word 0 in its start cycle and word 1 in the next, so it holds its pair for two cycles and a read op or a write op can start at most every second cycle. Because the two words of a line sit in different banks and are taken one cycle apart, a read and a write collide only if they start on the same pair in the same cycle. The write port keeps a schedule of its next four cycles, and a read start is held while the schedule has a word-0 write on its pair in the start cycle or a word-1 write on its pair in the next.
+
+Read pipeline
+~~~~~~~~~~~~~
+
+Cycles are counted from the cycle ``x`` in which ``dorl_data`` accepts a read op or starts the array read of a read-modify-write.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - word 0
+     - word 1
+   * - x
+     - bank read
+     -
+   * - x+1
+     - RAM second cycle
+     - bank read
+   * - x+2
+     - bank multiplexer and syndrome unit
+     - RAM second cycle
+   * - x+3
+     - syndrome register, enters the corrector
+     - bank multiplexer and syndrome unit
+   * - x+4
+     - word-0 hold register
+     - syndrome register, enters the corrector, line decided
+   * - x+7
+     - corrector output, word-0 hold register
+     -
+   * - x+8
+     -
+     - corrector output, corrected line leaves
+
+The slice has one syndrome unit and one corrector. Every word enters the corrector in the cycle after its syndrome is registered, at the read port's own rate of one word per cycle, so the corrector never stalls the pipeline. When both syndromes of a line are zero the line leaves at x+4 and its copy in the corrector is dropped. Otherwise the line leaves at x+8 with both words taken from the corrector. A dirty line holds off the read start in its decision cycle, because a line started then would reach the output in the same cycle as the corrected one. An unused word of a read-modify-write is treated as clean.
+
+A line leaves in one cycle with both words, as a data response (``DoRdRsp``), a line buffer write (``DoRdLbuf``), a victim write (``DoRdVictim``) or the old line of a read-modify-write. It never leaves before both syndromes are known, and its poison bit is the op's poison or an uncorrectable word in either half. A line whose second word is uncorrectable is therefore poisoned as a whole, and the AXI build sets ``RUSER`` on both beats.
+
+A demand read (``DoRdRsp`` or ``DoRdLbuf``) whose line was dirty reserves the write port for x+7 and x+8 and writes back the words that the corrector fixed as they leave it. The data event of a read is sent when its line leaves, which for a corrected demand read is also the cycle of its last write-back. Error events are taken from the corrector output one word per cycle, with the word index and syndrome, and are passed to ``dorl_ras`` in the next cycle.
+
+Write path
+~~~~~~~~~~
+
+Accepted ``DoWrLbuf`` ops wait in a four-entry queue that holds the tracker, set, way and line address. The write engine takes them in order and first registers the word classes of the op's tracker from ``dorl_lbuf`` (a word is empty, whole, or partial when only some of its bytes are written). A line with no partial word is read from the line buffer one word per cycle, and each word is written to the array in the cycle it returns, ``LbufRdLatency`` cycles after the request. A whole word keeps the line buffer's codeword, so a bit flipped in the buffer is still found by the array's check when the line is read. An empty word is neither read nor written.
+
+A line with a partial word is a read-modify-write. The engine waits until its older writes have landed, reads the line through the read pipeline ahead of new read ops, and keeps the 512 data bits and an uncorrectable flag per word in one hold register. It then reads the line buffer as above, merges each partial word over the held word under its byte mask and encodes it with the write path's encoder. One read-modify-write is in progress at a time. An op without a partial word occupies the engine for two cycles to register its word classes and one cycle per word, and its writes overlap the next op's start.
+
+The data event of a write is sent with its last word. Its status is uncorrectable when a word read from the line buffer had a nonzero syndrome or a partial word was merged over an uncorrectable held word, and clean otherwise.
+
+Ordering
+~~~~~~~~
+
+Ops to one set and way are performed in the order ``dorl_data`` accepts them.
+
+* A read op is not accepted while a queued write op to the same set and way is unfinished, or while a demand read of that set and way has a corrected write-back pending.
+* The write engine starts no op while a demand read of the same set and way is in the read pipeline, so a corrected write-back never lands after a younger write.
+* A write accepted after a read of the same way reaches the array at least four cycles after the read's last word, which keeps a victim read ahead of every write into its way.
+
+Hit latency
+~~~~~~~~~~~
+
+The unloaded read hit takes 14 cycles from the request handshake at a port to response data valid at that port on both builds, and a corrected hit takes 4 more. The measured values are the ``latency`` case of the top-level tests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - cycles
+   * - ingress, request crossbar, admission and tag pipeline T0 to T3, up to the data op accepted by ``dorl_data``
+     - 7
+   * - data array, both words of the line (RAM 2, second word 1)
+     - 3
+   * - syndrome register of word 1 and line decision
+     - 1
+   * - response queue output register (its RAM is bypassed when the queue is empty)
+     - 1
+   * - response crossbar register
+     - 1
+   * - port register
+     - 1
+
+The zero-syndrome bypass skips the corrector, and the response queue's RAM and the AXI reorder buffer are bypassed for an unloaded hit. The syndrome of word 0 is computed while word 1 is read and adds no cycle.
+
 Slice datapath channels
 -----------------------
 
@@ -325,10 +412,14 @@ Slice datapath channels
      - from, to
      - payload
      - rule
+   * - word classes
+     - ``dorl_data`` to ``dorl_lbuf``
+     - tracker in, partial and empty flags per word out
+     - combinational lookup, registered by ``dorl_data``
    * - line buffer read
      - ``dorl_data`` to ``dorl_lbuf``
-     - tracker in, ``code_line_t`` and ``line_mask_t`` out
-     - valid and ready, data ``LbufRdLatency`` cycles after the accepted request
+     - tracker and word index in, ``code_word_t``, its byte mask and a nonzero-syndrome flag out
+     - request taken when ready, data ``LbufRdLatency`` cycles after the request
    * - line buffer write
      - ``dorl_data`` to ``dorl_lbuf``
      - tracker, ``code_line_t``
@@ -337,6 +428,10 @@ Slice datapath channels
      - ``dorl_data`` to ``dorl_evict``
      - ``victim_t``
      - event, entry credited by the tag pipeline
+   * - data response
+     - ``dorl_data`` to ``dorl_rspq``
+     - ``line_rsp_t``
+     - event, credit already taken
    * - fill beat
      - ``dorl_mem`` to ``dorl_lbuf``
      - tracker, word index, ``code_word_t``

@@ -72,13 +72,11 @@ module dorl_ecc_cor
   assign numerator  = syn_i.s3 ^ gf_mul(gf_mul(syn_i.s1, syn_i.s1), syn_i.s1);
 
   always_ff @(posedge clk_i) begin
-    if (valid_i) begin
-      s1_q         <= syn_i.s1;
-      s1_inverse_q <= s1_inverse;
-      numerator_q  <= numerator;
-      parity_q1    <= syn_i.parity;
-      code_q[0]    <= code_i;
-    end
+    s1_q         <= syn_i.s1;
+    s1_inverse_q <= s1_inverse;
+    numerator_q  <= numerator;
+    parity_q1    <= syn_i.parity;
+    code_q[0]    <= code_i;
   end
 
   // stage 2: sigma2 and locator shape
@@ -102,12 +100,10 @@ module dorl_ecc_cor
   end
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[0]) begin
-      sigma1_q  <= s1_q;
-      sigma2_q  <= sigma2;
-      parity_q2 <= parity_q1;
-      code_q[1] <= code_q[0];
-    end
+    sigma1_q  <= s1_q;
+    sigma2_q  <= sigma2;
+    parity_q2 <= parity_q1;
+    code_q[1] <= code_q[0];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -158,14 +154,12 @@ module dorl_ecc_cor
   end
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[1]) begin
-      hits_q    <= hits[BchBits-1:0];
-      parity_q3 <= parity_q2;
-      code_q[2] <= code_q[1];
-      for (int unsigned group = 0; group < Groups; group++) begin
-        group_any_q[group] <= |hits[GroupBits*group+:GroupBits];
-        group_odd_q[group] <= ^hits[GroupBits*group+:GroupBits];
-      end
+    hits_q    <= hits[BchBits-1:0];
+    parity_q3 <= parity_q2;
+    code_q[2] <= code_q[1];
+    for (int unsigned group = 0; group < Groups; group++) begin
+      group_any_q[group] <= |hits[GroupBits*group+:GroupBits];
+      group_odd_q[group] <= ^hits[GroupBits*group+:GroupBits];
     end
   end
 
@@ -220,9 +214,7 @@ module dorl_ecc_cor
   end
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[2]) begin
-      code_o <= code_q[2] ^ {flip_parity, hits_q & {BchBits{flip_bch}}};
-    end
+    code_o <= code_q[2] ^ {flip_parity, hits_q & {BchBits{flip_bch}}};
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -47,10 +47,11 @@ module dorl_data
   localparam int unsigned BankAddrW = $clog2(BankDepth);
   localparam int unsigned WqDepth = 4;
   localparam int unsigned WqW = $clog2(WqDepth);
-  localparam int unsigned InflightMax = 16;
+  localparam int unsigned InflightMax = 8;
   localparam int unsigned InflightW = $clog2(InflightMax + 1);
   localparam int unsigned NumSlots = 4;
-  localparam int unsigned SlotAhead = LbufRdLatency + 1;
+  localparam int unsigned SlotAhead = LbufRdLatency;
+  localparam int unsigned WbackAhead = EccCorLatency - 1;
   localparam int unsigned SynW = $bits(ecc_syn_t);
 
   typedef logic [BankAddrW-1:0] bank_addr_t;
@@ -88,12 +89,6 @@ module dorl_data
     logic [WayW-1:0] way;
     line_addr_t addr;
   } wr_op_t;
-
-  typedef struct packed {
-    code_word_t code;
-    logic [WordBytes-1:0] mask;
-    logic bad;
-  } lbuf_word_t;
 
   typedef enum logic [1:0] {
     EngStart = 2'd0,
@@ -172,7 +167,6 @@ module dorl_data
   code_word_t cor_code;
   ecc_status_e cor_status;
   ecc_syn_t cor_syn;
-  code_word_t cor0_code_q;
   ecc_status_e cor0_status_q;
   logic cor_out;
 
@@ -223,8 +217,7 @@ module dorl_data
   wr_slot_t slot_plan;
   wr_slot_t slot_now;
   logic [LbufRdLatency-1:0] lrd_pipe_q;
-  lbuf_word_t lbuf_word_q;
-  logic lbuf_word_valid_q;
+  logic lbuf_word_valid;
   word_data_t merged;
   code_word_t merged_code;
   ecc_status_e word_status;
@@ -422,7 +415,9 @@ module dorl_data
     syn_code_q <= code2;
     syn_q <= beat2_q.used ? syn2 : '0;
     syn_zero_q <= zero2 || !beat2_q.used;
-    if (syn_valid_q && !syn_word_q) begin
+    if (dirty_q[2]) begin
+      hold0_code_q <= cor_code;
+    end else if (syn_valid_q && !syn_word_q) begin
       hold0_code_q <= syn_code_q;
       hold0_zero_q <= syn_zero_q;
     end
@@ -457,18 +452,14 @@ module dorl_data
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (dirty_q[2]) begin
-      cor0_code_q <= cor_code;
-    end
-  end
-
   assign cor_out = dirty_q[3];
 
-  // output, clean from the syndrome registers or corrected four cycles later
+  // Output, clean from the syndrome registers or corrected four cycles later. The word-0 hold
+  // register is free while a corrected line leaves, because no read starts in the dirty line's
+  // decision cycle, so it also keeps the corrected word 0.
   assign out_valid = clean_out || cor_out;
   assign out_line = cor_out ? line_d_q : line_b_q;
-  assign out_code[0] = cor_out ? cor0_code_q : hold0_code_q;
+  assign out_code[0] = hold0_code_q;
   assign out_code[1] = cor_out ? cor_code : syn_code_q;
   assign out_status[0] = cor_out ? cor0_status_q : EccClean;
   assign out_status[1] = cor_out ? cor_status : EccClean;
@@ -611,7 +602,7 @@ module dorl_data
   assign eng_rmw_want = (eng_state_q == EngStart) && cls_fresh && !eng_hazard && (|cls_part_q) &&
       !eng_writes_pending;
 
-  assign eng_slot_free = !slot_q[SlotAhead].valid && !wback_now;
+  assign eng_slot_free = !slot_q[SlotAhead].valid;
   assign eng_null = &eng_empty_q;
   assign eng_last = eng_word_q || eng_empty_q[1];
   assign lrd_valid_o = (eng_state_q == EngWrite) && !eng_null && eng_slot_free;
@@ -661,7 +652,7 @@ module dorl_data
     end
   end
 
-  // write-port schedule, the engine plans SlotAhead cycles out and a write-back one cycle later
+  // write-port schedule, the engine plans SlotAhead cycles out and a write-back WbackAhead out
   always_comb begin
     slot_plan = '{
         valid: 1'b1,
@@ -686,7 +677,7 @@ module dorl_data
     end
     if (wback_now) begin
       for (int w = 0; w < WordsPerLine; w++) begin
-        slot_d[SlotAhead-1+w] = '{
+        slot_d[WbackAhead-1+w] = '{
             valid: 1'b1,
             write: 1'b1,
             wback: 1'b1,
@@ -715,28 +706,21 @@ module dorl_data
 
   assign slot_now = slot_q[0];
 
-  // line buffer words arrive LbufRdLatency cycles after the request and are registered
+  // line buffer words arrive LbufRdLatency cycles after the request, in their write cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lrd_pipe_q <= '0;
-      lbuf_word_valid_q <= 1'b0;
     end else begin
       lrd_pipe_q <= {lrd_pipe_q[LbufRdLatency-2:0], lrd_take};
-      lbuf_word_valid_q <= lrd_pipe_q[LbufRdLatency-1];
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (lrd_pipe_q[LbufRdLatency-1]) begin
-      lbuf_word_q <= '{code: lrd_data_i, mask: lrd_mask_i, bad: lrd_bad_i};
-    end
-  end
+  assign lbuf_word_valid = lrd_pipe_q[LbufRdLatency-1];
 
   // merge a partial word over the held old word and encode
   always_comb begin
     for (int b = 0; b < WordBytes; b++) begin
-      merged[8*b+:8] = lbuf_word_q.mask[b] ? lbuf_word_q.code[8*b+:8] :
-          hold_data_q[slot_now.word][8*b+:8];
+      merged[8*b+:8] = lrd_mask_i[b] ? lrd_data_i[8*b+:8] : hold_data_q[slot_now.word][8*b+:8];
     end
   end
 
@@ -746,7 +730,7 @@ module dorl_data
   );
 
   // write port
-  assign word_status = (slot_now.write && (lbuf_word_q.bad ||
+  assign word_status = (slot_now.write && (lrd_bad_i ||
       (slot_now.partial && hold_ue_q[slot_now.word]))) ? EccUncorrectable : EccClean;
   assign op_status = worse(eng_acc_q, word_status);
   assign wr_go = slot_now.valid && slot_now.write &&
@@ -760,7 +744,7 @@ module dorl_data
     end else if (slot_now.partial) begin
       wr_code = merged_code;
     end else begin
-      wr_code = lbuf_word_q.code;
+      wr_code = lrd_data_i;
     end
   end
 
@@ -866,7 +850,7 @@ module dorl_data
 
   // read only by assertions
   assign unused_checks = ^{devt_fifo_ready, rd_done_count_unused, wr_done_count_unused,
-                           out_line.used, lbuf_word_valid_q};
+                           out_line.used, lbuf_word_valid};
 
   `DORL_ASSERT(dop_held, dop_valid_i && !dop_ready_o |=> dop_valid_i && $stable(dop_i))
   `DORL_ASSERT(one_output, !(clean_out && cor_out))
@@ -878,10 +862,11 @@ module dorl_data
   `DORL_ASSERT(rd_done_room, rd_done |-> devt_fifo_ready[0])
   `DORL_ASSERT(wr_done_room, wr_done |-> devt_fifo_ready[1])
   `DORL_ASSERT(no_read_past_write, dop_take && dop_is_rd |-> !rd_hazard)
-  `DORL_ASSERT(plan_slot_free, eng_plan |-> !slot_q[SlotAhead].valid && !wback_now)
-  `DORL_ASSERT(wback_slots_free, wback_now |-> !slot_q[SlotAhead].valid)
+  `DORL_ASSERT(plan_slot_free, eng_plan |-> !slot_q[SlotAhead].valid)
+  `DORL_ASSERT(wback_slots_free, wback_now |-> !slot_q[WbackAhead].valid)
+  `DORL_ASSERT(hold_free_for_corrected, dirty_q[2] |-> !(syn_valid_q && !syn_word_q))
   `DORL_ASSERT(engine_word_arrives,
-               slot_now.valid && slot_now.write && !slot_now.wback |-> lbuf_word_valid_q)
+               slot_now.valid && slot_now.write && !slot_now.wback |-> lbuf_word_valid)
   `DORL_ASSERT(wback_word_aligned,
                slot_now.valid && slot_now.wback |-> dirty_q[2+32'(slot_now.word)])
   `DORL_ASSERT(rmw_after_writes, rmw_go |-> (wq_cur_q == wq_head_q))
