@@ -86,7 +86,7 @@ Syndrome stage
 Corrector
 ---------
 
-``dorl_ecc_cor`` takes a codeword together with its registered syndrome and returns the corrected codeword and its class exactly ``EccCorLatency`` (4) cycles later. A new word can enter every cycle. ``meta_i`` is carried alongside unchanged.
+``dorl_ecc_cor`` takes a codeword together with its registered syndrome and returns the corrected codeword and its class exactly ``EccCorLatency`` (4) cycles later. A new word can enter every cycle. ``meta_i`` is carried alongside unchanged. The data registers of the stages load in every cycle, and the outputs are defined only in the cycles in which ``valid_o`` is set.
 
 The error locator is solved in closed form. For two errors at positions X1 and X2, S1 = X1 + X2 and S3 + S1^3 = S1 X1 X2, so sigma1 = S1 and sigma2 = (S3 + S1^3) / S1. For one error sigma2 is 0. The inverse of S1 is read from a 512-entry constant table in which 0 maps to 0.
 

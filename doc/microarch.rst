@@ -362,9 +362,9 @@ A demand read (``DoRdRsp`` or ``DoRdLbuf``) whose line was dirty reserves the wr
 Write path
 ~~~~~~~~~~
 
-Accepted ``DoWrLbuf`` ops wait in a four-entry queue that holds the tracker, set, way and line address. The write engine takes them in order and first registers the word classes of the op's tracker from ``dorl_lbuf`` (a word is empty, whole, or partial when only some of its bytes are written). A line with no partial word is read from the line buffer one word per cycle, and each word is written to the array in the cycle it returns, ``LbufRdLatency`` cycles after the request. A whole word keeps the line buffer's codeword, so a bit flipped in the buffer is still found by the array's check when the line is read. An empty word is neither read nor written.
+Accepted ``DoWrLbuf`` ops wait in a four-entry queue that holds the tracker, set, way and line address. The write engine takes them in order and first registers the word classes of the op's tracker from ``dorl_lbuf`` (a word is empty, whole, or partial when only some of its bytes are written). A line with no partial word is read from the line buffer in one request, which returns both codewords with their byte masks and a flag per word for a nonzero syndrome. Word 0 is written to the array in the cycle the line returns, ``LbufRdLatency`` cycles after the request, and word 1 in the next cycle. A whole word keeps the line buffer's codeword, so a bit flipped in the buffer is still found by the array's check when the line is read. An empty word is neither read nor written.
 
-A line with a partial word is a read-modify-write. The engine waits until its older writes have landed, reads the line through the read pipeline ahead of new read ops, and keeps the 512 data bits and an uncorrectable flag per word in one hold register. It then reads the line buffer as above, merges each partial word over the held word under its byte mask and encodes it with the write path's encoder. One read-modify-write is in progress at a time. An op without a partial word occupies the engine for two cycles to register its word classes and one cycle per word, and its writes overlap the next op's start.
+A line with a partial word is a read-modify-write. The engine waits until its older writes have landed, reads the line through the read pipeline ahead of new read ops, and keeps the 512 data bits and an uncorrectable flag per word in one hold register. It then reads the line buffer as above, merges each partial word over the held word under its byte mask and encodes it with the write path's encoder. One read-modify-write is in progress at a time. The engine registers the word classes of the next op while it writes the current one, so lines without a partial word start every second cycle, which is the write port's rate.
 
 The data event of a write is sent with its last word. Its status is uncorrectable when a word read from the line buffer had a nonzero syndrome or a partial word was merged over an uncorrectable held word, and clean otherwise.
 
@@ -376,6 +376,7 @@ Ops to one set and way are performed in the order ``dorl_data`` accepts them.
 * A read op is not accepted while a queued write op to the same set and way is unfinished, or while a demand read of that set and way has a corrected write-back pending.
 * The write engine starts no op while a demand read of the same set and way is in the read pipeline, so a corrected write-back never lands after a younger write.
 * A write accepted after a read of the same way reaches the array at least four cycles after the read's last word, which keeps a victim read ahead of every write into its way.
+* A fill merge in the line buffer takes precedence over the engine's line-buffer read, and the engine claims its write-port slots only when its read is taken.
 
 Hit latency
 ~~~~~~~~~~~
@@ -418,7 +419,7 @@ Slice datapath channels
      - combinational lookup, registered by ``dorl_data``
    * - line buffer read
      - ``dorl_data`` to ``dorl_lbuf``
-     - tracker and word index in, ``code_word_t``, its byte mask and a nonzero-syndrome flag out
+     - tracker in, ``code_line_t``, ``line_mask_t`` and a nonzero-syndrome flag per word out
      - request taken when ready, data ``LbufRdLatency`` cycles after the request
    * - line buffer write
      - ``dorl_data`` to ``dorl_lbuf``

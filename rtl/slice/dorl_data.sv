@@ -2,9 +2,7 @@
 
 module dorl_data
   import dorl_pkg::*;
-#(
-    localparam int unsigned WordIdxW = $clog2(WordsPerLine)
-) (
+(
     input logic clk_i,
     input logic rst_ni,
     input logic [SliceW-1:0] slice_id_i,
@@ -24,11 +22,10 @@ module dorl_data
 
     output logic lrd_valid_o,
     output trk_id_t lrd_trk_o,
-    output logic [WordIdxW-1:0] lrd_word_o,
     input logic lrd_ready_i,
-    input code_word_t lrd_data_i,
-    input logic [WordBytes-1:0] lrd_mask_i,
-    input logic lrd_bad_i,
+    input code_line_t lrd_data_i,
+    input line_mask_t lrd_mask_i,
+    input logic [WordsPerLine-1:0] lrd_bad_i,
 
     output logic lwr_valid_o,
     output trk_id_t lwr_trk_o,
@@ -189,24 +186,21 @@ module dorl_data
   logic wq_full;
   logic wq_push;
   logic wq_pop;
-  logic cur_valid;
   wr_op_t cur_op;
   eng_state_e eng_state_q;
   logic [WordsPerLine-1:0] eng_part_q;
   logic [WordsPerLine-1:0] eng_empty_q;
-  logic eng_word_q;
   logic [WordsPerLine-1:0] cls_part_q;
   logic [WordsPerLine-1:0] cls_empty_q;
-  logic [WqW:0] cls_cur_q;
+  logic [WqW:0] cls_idx;
+  logic [WqW:0] cls_idx_q;
   logic cls_valid_q;
   logic cls_fresh;
   logic eng_hazard;
   logic eng_writes_pending;
   logic eng_rmw_want;
   logic eng_slot_free;
-  logic eng_null;
   logic eng_plan;
-  logic eng_last;
   logic lrd_take;
   word_data_t hold_data_q[WordsPerLine];
   logic [WordsPerLine-1:0] hold_ue_q;
@@ -214,10 +208,16 @@ module dorl_data
   // write port
   wr_slot_t slot_q[NumSlots];
   wr_slot_t slot_d[NumSlots];
-  wr_slot_t slot_plan;
+  wr_slot_t slot_plan[WordsPerLine];
   wr_slot_t slot_now;
-  logic [LbufRdLatency-1:0] lrd_pipe_q;
+  logic [LbufRdLatency:0] lrd_pipe_q;
   logic lbuf_word_valid;
+  code_word_t lbuf_code;
+  logic [WordBytes-1:0] lbuf_mask;
+  logic lbuf_bad;
+  code_word_t lbuf_code1_q;
+  logic [WordBytes-1:0] lbuf_mask1_q;
+  logic lbuf_bad1_q;
   word_data_t merged;
   code_word_t merged_code;
   ecc_status_e word_status;
@@ -516,9 +516,12 @@ module dorl_data
   // write queue
   assign wq_full = (wq_tail_q - wq_head_q) == (WqW + 1)'(WqDepth);
   assign wq_push = dop_take && !dop_is_rd;
-  assign cur_valid = (wq_cur_q != wq_tail_q);
   assign cur_op = wq_q[wq_cur_q[WqW-1:0]];
-  assign lcls_trk_o = cur_op.trk;
+
+  // The engine looks up the classes of the op after the one it is writing, so that a line
+  // without a partial word starts two cycles after the previous one.
+  assign cls_idx = (eng_state_q == EngStart) ? wq_cur_q : wq_cur_q + 1'b1;
+  assign lcls_trk_o = wq_q[cls_idx[WqW-1:0]].trk;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -586,37 +589,34 @@ module dorl_data
     if (!rst_ni) begin
       cls_part_q  <= '0;
       cls_empty_q <= '0;
-      cls_cur_q   <= '0;
+      cls_idx_q   <= '0;
       cls_valid_q <= 1'b0;
     end else begin
       cls_part_q  <= lcls_part_i;
       cls_empty_q <= lcls_empty_i;
-      cls_cur_q   <= wq_cur_q;
-      cls_valid_q <= cur_valid;
+      cls_idx_q   <= cls_idx;
+      cls_valid_q <= (cls_idx != wq_tail_q);
     end
   end
 
-  assign cls_fresh = cls_valid_q && (cls_cur_q == wq_cur_q);
+  assign cls_fresh = cls_valid_q && (cls_idx_q == wq_cur_q);
 
   // a read-modify-write reads the array only after every older write has landed
   assign eng_rmw_want = (eng_state_q == EngStart) && cls_fresh && !eng_hazard && (|cls_part_q) &&
       !eng_writes_pending;
 
-  assign eng_slot_free = !slot_q[SlotAhead].valid;
-  assign eng_null = &eng_empty_q;
-  assign eng_last = eng_word_q || eng_empty_q[1];
-  assign lrd_valid_o = (eng_state_q == EngWrite) && !eng_null && eng_slot_free;
+  // a line takes two write slots, word 0 SlotAhead cycles after its read and word 1 next
+  assign eng_slot_free = !slot_q[SlotAhead].valid && !slot_q[SlotAhead+1].valid && !wback_now;
+  assign lrd_valid_o = (eng_state_q == EngWrite) && eng_slot_free;
   assign lrd_trk_o = cur_op.trk;
-  assign lrd_word_o = WordIdxW'(eng_word_q);
   assign lrd_take = lrd_valid_o && lrd_ready_i;
-  assign eng_plan = lrd_take || ((eng_state_q == EngWrite) && eng_null && eng_slot_free);
+  assign eng_plan = lrd_take;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       eng_state_q <= EngStart;
       eng_part_q <= '0;
       eng_empty_q <= '0;
-      eng_word_q <= 1'b0;
       wq_cur_q <= '0;
     end else begin
       unique case (eng_state_q)
@@ -625,12 +625,10 @@ module dorl_data
             eng_state_q <= EngWrite;
             eng_part_q  <= '0;
             eng_empty_q <= cls_empty_q;
-            eng_word_q  <= cls_empty_q[0];
           end else if (rmw_go) begin
             eng_state_q <= EngRmw;
             eng_part_q  <= cls_part_q;
             eng_empty_q <= cls_empty_q;
-            eng_word_q  <= cls_empty_q[0];
           end
         end
         EngRmw: begin
@@ -640,12 +638,8 @@ module dorl_data
         end
         default: begin
           if (eng_plan) begin
-            if (eng_null || eng_last) begin
-              eng_state_q <= EngStart;
-              wq_cur_q <= wq_cur_q + 1'b1;
-            end else begin
-              eng_word_q <= 1'b1;
-            end
+            eng_state_q <= EngStart;
+            wq_cur_q <= wq_cur_q + 1'b1;
           end
         end
       endcase
@@ -654,17 +648,19 @@ module dorl_data
 
   // write-port schedule, the engine plans SlotAhead cycles out and a write-back WbackAhead out
   always_comb begin
-    slot_plan = '{
-        valid: 1'b1,
-        write: !eng_null,
-        wback: 1'b0,
-        pair: cur_op.set[0],
-        word: eng_word_q,
-        last: eng_null || eng_last,
-        partial: eng_part_q[eng_word_q],
-        addr: bank_addr_of(cur_op.set[SetW-1:1], cur_op.way),
-        trk: cur_op.trk
-    };
+    for (int w = 0; w < WordsPerLine; w++) begin
+      slot_plan[w] = '{
+          valid: 1'b1,
+          write: !eng_empty_q[w],
+          wback: 1'b0,
+          pair: cur_op.set[0],
+          word: 1'(w),
+          last: (w == WordsPerLine - 1),
+          partial: eng_part_q[w],
+          addr: bank_addr_of(cur_op.set[SetW-1:1], cur_op.way),
+          trk: cur_op.trk
+      };
+    end
   end
 
   always_comb begin
@@ -673,7 +669,9 @@ module dorl_data
     end
     slot_d[NumSlots-1] = '0;
     if (eng_plan) begin
-      slot_d[SlotAhead-1] = slot_plan;
+      for (int w = 0; w < WordsPerLine; w++) begin
+        slot_d[SlotAhead-1+w] = slot_plan[w];
+      end
     end
     if (wback_now) begin
       for (int w = 0; w < WordsPerLine; w++) begin
@@ -711,16 +709,27 @@ module dorl_data
     if (!rst_ni) begin
       lrd_pipe_q <= '0;
     end else begin
-      lrd_pipe_q <= {lrd_pipe_q[LbufRdLatency-2:0], lrd_take};
+      lrd_pipe_q <= {lrd_pipe_q[LbufRdLatency-1:0], lrd_take};
     end
   end
 
-  assign lbuf_word_valid = lrd_pipe_q[LbufRdLatency-1];
+  assign lbuf_word_valid = lrd_pipe_q[LbufRdLatency-1+32'(slot_now.word)];
+
+  // word 1 of the line is written one cycle after word 0
+  always_ff @(posedge clk_i) begin
+    lbuf_code1_q <= lrd_data_i[1];
+    lbuf_mask1_q <= lrd_mask_i[WordBytes+:WordBytes];
+    lbuf_bad1_q  <= lrd_bad_i[1];
+  end
+
+  assign lbuf_code = slot_now.word ? lbuf_code1_q : lrd_data_i[0];
+  assign lbuf_mask = slot_now.word ? lbuf_mask1_q : lrd_mask_i[WordBytes-1:0];
+  assign lbuf_bad  = slot_now.word ? lbuf_bad1_q : lrd_bad_i[0];
 
   // merge a partial word over the held old word and encode
   always_comb begin
     for (int b = 0; b < WordBytes; b++) begin
-      merged[8*b+:8] = lrd_mask_i[b] ? lrd_data_i[8*b+:8] : hold_data_q[slot_now.word][8*b+:8];
+      merged[8*b+:8] = lbuf_mask[b] ? lbuf_code[8*b+:8] : hold_data_q[slot_now.word][8*b+:8];
     end
   end
 
@@ -730,7 +739,7 @@ module dorl_data
   );
 
   // write port
-  assign word_status = (slot_now.write && (lrd_bad_i ||
+  assign word_status = (slot_now.write && (lbuf_bad ||
       (slot_now.partial && hold_ue_q[slot_now.word]))) ? EccUncorrectable : EccClean;
   assign op_status = worse(eng_acc_q, word_status);
   assign wr_go = slot_now.valid && slot_now.write &&
@@ -744,7 +753,7 @@ module dorl_data
     end else if (slot_now.partial) begin
       wr_code = merged_code;
     end else begin
-      wr_code = lrd_data_i;
+      wr_code = lbuf_code;
     end
   end
 
@@ -862,7 +871,7 @@ module dorl_data
   `DORL_ASSERT(rd_done_room, rd_done |-> devt_fifo_ready[0])
   `DORL_ASSERT(wr_done_room, wr_done |-> devt_fifo_ready[1])
   `DORL_ASSERT(no_read_past_write, dop_take && dop_is_rd |-> !rd_hazard)
-  `DORL_ASSERT(plan_slot_free, eng_plan |-> !slot_q[SlotAhead].valid)
+  `DORL_ASSERT(plan_slot_free, eng_plan |-> !slot_q[SlotAhead].valid && !wback_now)
   `DORL_ASSERT(wback_slots_free, wback_now |-> !slot_q[WbackAhead].valid)
   `DORL_ASSERT(hold_free_for_corrected, dirty_q[2] |-> !(syn_valid_q && !syn_word_q))
   `DORL_ASSERT(engine_word_arrives,

@@ -29,11 +29,10 @@ module dorl_lbuf
 
     input logic lrd_valid_i,
     input trk_id_t lrd_trk_i,
-    input logic [WordIdxW-1:0] lrd_word_i,
     output logic lrd_ready_o,
-    output code_word_t lrd_data_o,
-    output logic [WordBytes-1:0] lrd_mask_o,
-    output logic lrd_bad_o,
+    output code_line_t lrd_data_o,
+    output line_mask_t lrd_mask_o,
+    output logic [WordsPerLine-1:0] lrd_bad_o,
 
     input logic nrd_valid_i,
     input trk_id_t nrd_trk_i,
@@ -110,13 +109,13 @@ module dorl_lbuf
   code_line_t line;
   line_mask_t line_mask;
 
-  code_word_t stored;
   logic [WordBits-1:0] stored_data;
   logic [WordBits-1:0] fill_data;
   logic [WordBits-1:0] merged_data;
   logic [WordBytes-1:0] merge_mask;
   code_word_t merged;
-  ecc_syn_t unused_stored_syn;
+  ecc_syn_t [WordsPerLine-1:0] unused_line_syn;
+  logic [WordsPerLine-1:0] line_clean;
   logic stored_clean;
   logic fill_we;
   code_word_t fill_wdata;
@@ -156,7 +155,6 @@ module dorl_lbuf
       rd_d.valid = 1'b1;
       rd_d.kind  = RdLrd;
       rd_d.trk   = lrd_trk_i;
-      rd_d.word  = lrd_word_i;
     end else if (nrd_valid_i) begin
       rd_d.valid = 1'b1;
       rd_d.kind  = RdNrd;
@@ -280,18 +278,17 @@ module dorl_lbuf
     assign lcls_part_o[w] = from_adm && !mask_empty_q[lcls_trk_i][w] && !mask_full_q[lcls_trk_i][w];
   end
 
-  // readers, a word read for the data array carries its own check
-  assign lrd_data_o = line[rd2_q.word];
-  assign lrd_mask_o = line_mask[rd2_q.word*WordBytes+:WordBytes];
-  assign lrd_bad_o = !stored_clean;
-  assign nrd_data_o = line;
-  assign nrd_mask_o = line_mask;
+  // readers, a line read for the data array carries the check of each word
+  assign lrd_data_o  = line;
+  assign lrd_mask_o  = line_mask;
+  assign lrd_bad_o   = ~line_clean;
+  assign nrd_data_o  = line;
+  assign nrd_mask_o  = line_mask;
 
   // merge and encode a partial fill word
-  assign stored = line[rd2_q.word];
-  assign stored_data = stored[WordBits-1:0];
-  assign fill_data = fill2_data_q[WordBits-1:0];
-  assign merge_mask = line_mask[rd2_q.word*WordBytes+:WordBytes];
+  assign stored_data = line[rd2_q.word][WordBits-1:0];
+  assign fill_data   = fill2_data_q[WordBits-1:0];
+  assign merge_mask  = line_mask[rd2_q.word*WordBytes+:WordBytes];
 
   always_comb begin
     for (int b = 0; b < WordBytes; b++) begin
@@ -304,11 +301,15 @@ module dorl_lbuf
       .code_o(merged)
   );
 
-  dorl_ecc_syn u_syn (
-      .code_i(stored),
-      .syn_o (unused_stored_syn),
-      .zero_o(stored_clean)
-  );
+  for (genvar w = 0; w < WordsPerLine; w++) begin : gen_chk
+    dorl_ecc_syn u_syn (
+        .code_i(line[w]),
+        .syn_o (unused_line_syn[w]),
+        .zero_o(line_clean[w])
+    );
+  end
+
+  assign stored_clean = line_clean[rd2_q.word];
 
   assign fill_we = fill2_q.valid && !fill2_q.keep;
   assign fill_wdata = fill2_q.merge ? merged : fill2_data_q;

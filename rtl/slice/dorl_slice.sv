@@ -94,11 +94,10 @@ module dorl_slice
   logic [WordsPerLine-1:0] lcls_empty;
   logic lrd_valid;
   trk_id_t lrd_trk;
-  logic [WordIdxW-1:0] lrd_word;
   logic lrd_ready;
-  code_word_t lrd_data;
-  logic [WordBytes-1:0] lrd_mask;
-  logic lrd_bad;
+  code_line_t lrd_data;
+  line_mask_t lrd_mask;
+  logic [WordsPerLine-1:0] lrd_bad;
   logic lwr_valid;
   trk_id_t lwr_trk;
   code_line_t lwr_data;
@@ -255,7 +254,6 @@ module dorl_slice
       .lcls_empty_i(lcls_empty),
       .lrd_valid_o(lrd_valid),
       .lrd_trk_o(lrd_trk),
-      .lrd_word_o(lrd_word),
       .lrd_ready_i(lrd_ready),
       .lrd_data_i(lrd_data),
       .lrd_mask_i(lrd_mask),
@@ -307,7 +305,6 @@ module dorl_slice
       .lcls_empty_o(lcls_empty),
       .lrd_valid_i(lrd_valid),
       .lrd_trk_i(lrd_trk),
-      .lrd_word_i(lrd_word),
       .lrd_ready_o(lrd_ready),
       .lrd_data_o(lrd_data),
       .lrd_mask_o(lrd_mask),
