@@ -214,7 +214,8 @@ module dorl_data
   logic lbuf_word_valid;
   code_word_t lbuf_code;
   logic [WordBytes-1:0] lbuf_mask;
-  logic lbuf_bad;
+  logic lbuf_bad0_q;
+  logic lbuf_write0_q;
   code_word_t lbuf_code1_q;
   logic [WordBytes-1:0] lbuf_mask1_q;
   logic lbuf_bad1_q;
@@ -717,14 +718,15 @@ module dorl_data
 
   // word 1 of the line is written one cycle after word 0
   always_ff @(posedge clk_i) begin
-    lbuf_code1_q <= lrd_data_i[1];
-    lbuf_mask1_q <= lrd_mask_i[WordBytes+:WordBytes];
-    lbuf_bad1_q  <= lrd_bad_i[1];
+    lbuf_code1_q  <= lrd_data_i[1];
+    lbuf_mask1_q  <= lrd_mask_i[WordBytes+:WordBytes];
+    lbuf_bad0_q   <= lrd_bad_i[0];
+    lbuf_bad1_q   <= lrd_bad_i[1];
+    lbuf_write0_q <= slot_now.write;
   end
 
   assign lbuf_code = slot_now.word ? lbuf_code1_q : lrd_data_i[0];
   assign lbuf_mask = slot_now.word ? lbuf_mask1_q : lrd_mask_i[WordBytes-1:0];
-  assign lbuf_bad  = slot_now.word ? lbuf_bad1_q : lrd_bad_i[0];
 
   // merge a partial word over the held old word and encode
   always_comb begin
@@ -738,9 +740,11 @@ module dorl_data
       .code_o(merged_code)
   );
 
-  // write port
-  assign word_status = (slot_now.write && (lbuf_bad ||
-      (slot_now.partial && hold_ue_q[slot_now.word]))) ? EccUncorrectable : EccClean;
+  // The check flags of both words are registered and counted with word 1, to keep the line
+  // buffer's syndrome units off the status path.
+  assign word_status = ((slot_now.partial && hold_ue_q[slot_now.word]) || (slot_now.word &&
+      ((lbuf_write0_q && lbuf_bad0_q) || (slot_now.write && lbuf_bad1_q)))) ?
+      EccUncorrectable : EccClean;
   assign op_status = worse(eng_acc_q, word_status);
   assign wr_go = slot_now.valid && slot_now.write &&
       (!slot_now.wback || (cor_status == EccCorrected));
