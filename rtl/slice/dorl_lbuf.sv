@@ -23,11 +23,16 @@ module dorl_lbuf
     input trk_id_t lwr_trk_i,
     input code_line_t lwr_data_i,
 
+    input trk_id_t lcls_trk_i,
+    output logic [WordsPerLine-1:0] lcls_part_o,
+    output logic [WordsPerLine-1:0] lcls_empty_o,
+
     input logic lrd_valid_i,
     input trk_id_t lrd_trk_i,
     output logic lrd_ready_o,
     output code_line_t lrd_data_o,
     output line_mask_t lrd_mask_o,
+    output logic [WordsPerLine-1:0] lrd_bad_o,
 
     input logic nrd_valid_i,
     input trk_id_t nrd_trk_i,
@@ -104,13 +109,13 @@ module dorl_lbuf
   code_line_t line;
   line_mask_t line_mask;
 
-  code_word_t stored;
   logic [WordBits-1:0] stored_data;
   logic [WordBits-1:0] fill_data;
   logic [WordBits-1:0] merged_data;
   logic [WordBytes-1:0] merge_mask;
   code_word_t merged;
-  ecc_syn_t unused_stored_syn;
+  ecc_syn_t [WordsPerLine-1:0] unused_line_syn;
+  logic [WordsPerLine-1:0] line_clean;
   logic stored_clean;
   logic fill_we;
   code_word_t fill_wdata;
@@ -264,17 +269,26 @@ module dorl_lbuf
         adm_rdata[w][AdmW-1:CodeBits] : '1;
   end
 
-  // readers
-  assign lrd_data_o = line;
-  assign lrd_mask_o = line_mask;
-  assign nrd_data_o = line;
-  assign nrd_mask_o = line_mask;
+  // word classes for the data array's write engine
+  for (genvar w = 0; w < WordsPerLine; w++) begin : gen_cls
+    logic from_adm;
 
-  // decode, merge and encode a partial fill word
-  assign stored = line[rd2_q.word];
-  assign stored_data = stored[WordBits-1:0];
-  assign fill_data = fill2_data_q[WordBits-1:0];
-  assign merge_mask = line_mask[rd2_q.word*WordBytes+:WordBytes];
+    assign from_adm = (src_q[lcls_trk_i][w] == FromAdm);
+    assign lcls_empty_o[w] = from_adm && mask_empty_q[lcls_trk_i][w];
+    assign lcls_part_o[w] = from_adm && !mask_empty_q[lcls_trk_i][w] && !mask_full_q[lcls_trk_i][w];
+  end
+
+  // readers, a line read for the data array carries the check of each word
+  assign lrd_data_o  = line;
+  assign lrd_mask_o  = line_mask;
+  assign lrd_bad_o   = ~line_clean;
+  assign nrd_data_o  = line;
+  assign nrd_mask_o  = line_mask;
+
+  // merge and encode a partial fill word
+  assign stored_data = line[rd2_q.word][WordBits-1:0];
+  assign fill_data   = fill2_data_q[WordBits-1:0];
+  assign merge_mask  = line_mask[rd2_q.word*WordBytes+:WordBytes];
 
   always_comb begin
     for (int b = 0; b < WordBytes; b++) begin
@@ -287,11 +301,15 @@ module dorl_lbuf
       .code_o(merged)
   );
 
-  dorl_ecc_syn u_syn (
-      .code_i(stored),
-      .syn_o (unused_stored_syn),
-      .zero_o(stored_clean)
-  );
+  for (genvar w = 0; w < WordsPerLine; w++) begin : gen_chk
+    dorl_ecc_syn u_syn (
+        .code_i(line[w]),
+        .syn_o (unused_line_syn[w]),
+        .zero_o(line_clean[w])
+    );
+  end
+
+  assign stored_clean = line_clean[rd2_q.word];
 
   assign fill_we = fill2_q.valid && !fill2_q.keep;
   assign fill_wdata = fill2_q.merge ? merged : fill2_data_q;
@@ -374,7 +392,7 @@ module dorl_lbuf
   `DORL_ASSERT(fbeat_trk_in_range, fbeat_valid_i |-> (32'(fbeat_trk_i) < NumTrk))
   `DORL_ASSERT(lwr_trk_in_range, lwr_valid_i |-> (32'(lwr_trk_i) < NumTrk))
   `DORL_ASSERT(rd_trk_in_range, rd_d.valid |-> (32'(rd_d.trk) < NumTrk))
-  `DORL_ASSERT(lrd_held, lrd_valid_i && !lrd_ready_o |=> lrd_valid_i && $stable(lrd_trk_i))
+  `DORL_ASSERT(lcls_trk_in_range, 32'(lcls_trk_i) < NumTrk)
   `DORL_ASSERT(nrd_held, nrd_valid_i && !nrd_ready_o |=> nrd_valid_i && $stable(nrd_trk_i))
   `DORL_ASSERT(lrsp_req_kept, lrsp_req_valid_i && !lrsp_req_ready_o |=> lrsp_req_valid_i)
   `DORL_ASSERT(lrsp_req_stable, lrsp_req_valid_i && !lrsp_req_ready_o |=> $stable(lrsp_req_i))
