@@ -156,9 +156,78 @@ The ring request header is ``ring_req_hdr_t`` and the response header ``ring_rsp
 Inside the block
 ----------------
 
-Each ingress build turns its port protocol into line requests (``line_req_t``), with the write data already encoded into two 275-bit codewords (``code_line_t``) by ``dorl_ecc_enc``. Every buffer that holds data keeps the codewords and checks them where the data leaves it. Responses (``line_rsp_t``) also carry codewords, and the port egress checks each word's syndrome. A nonzero syndrome found outside the data array turns the response into a poisoned one.
+Each ingress build turns its port protocol into line requests (``line_req_t``) with the write data encoded into two 275-bit codewords (``code_line_t``). Every port has one ``dorl_ecc_enc``, which encodes one word per cycle. Every buffer that holds data keeps the codewords and checks them where the data leaves it. Responses (``line_rsp_t``) also carry codewords, and the port egress checks each word. A word found bad outside the data array turns the response into a poisoned one.
 
-``dorl_hash`` holds for every slice a round-robin arbiter over the four ports' head requests that hash to that slice and that the slice can accept, and the registered output toward the slice. A slice exports two ready vectors per port, registered and conservative: ``acc_trk_o[p]`` (a request that must wait for a tracker, ``AdmitWait``, can be taken) and ``acc_rsp_o[p]`` (a request that can be refused, ``AdmitRetry`` or ``AdmitReserved``, can be taken because the port's response path has room for a retry or an error completion). The register toward the slice holds one request, which the slice admits in the next cycle without back-pressure.
+Ring ingress
+~~~~~~~~~~~~
+
+Each port has a request path (``dorl_ingress_ring_req`` with ``dorl_ingress_ring_fifo``) and a response path (``dorl_ingress_ring_rsp``).
+
+Request flits are written into the 8-entry FIFO RAM. The RAM output register is the head of the FIFO, and the parity checks, the field checks and the encoder work from it directly, so no copy of a flit is kept in flops. A flit without data (a read or a maintenance request) that arrives while the FIFO is empty and the output register is free does not enter the RAM. It is checked on the port bus and loaded straight into the output register, which keeps an unloaded read at one ingress cycle.
+
+The output register holds the request fields that every opcode uses (op, admit, address, partition, source, txn) and the check bits of both words. The data bits, the byte mask, the poison bit and the stash target of a write are taken from the FIFO head, which is held until the crossbar takes the request. The head advances only while the output register is free, so a waiting request never changes. A write stays at the head for three cycles: word 0 is encoded in the first, word 1 in the second, and the request is valid from the third. A read, a maintenance request and a refused flit take one cycle.
+
+Data parity is checked on the RAM output, or on the port bus for a flit that skips the RAM. A bit flipped in the FIFO therefore ends in an error completion before any of the flit is encoded.
+
+The response crossbar may load a response for a port only in a cycle in which that port's ingress asserts ``rsp_ready_o``, a registered grant, and the ingress takes every response that arrives in the following cycle. Each grant holds one response credit until then. The ingress's own error completions use the cycles in which no granted response arrives, and a completion that had to wait holds back the next grant, so it is sent within two cycles of a credit being free.
+
+``dorl_egress_chk`` computes S1 and the overall parity of each word of a data response. Together they are nonzero for every pattern of one to three flipped bits in a word, so S3 is not computed at a port. The data parity of the flit is the XOR of both words' overall parity and check bits, so the 512 data bits are not summed again. The port register loads in every cycle, and its data is zero for every flit but a data response.
+
+AXI ingress
+~~~~~~~~~~~
+
+The write path gathers beats into two line slots. One encoder serves both slots, a word per cycle, in the order in which the slots were completed, so the second slot can be encoded while the first waits for the crossbar. A slot is offered as a line request once both of its words are encoded. The read path checks lines with the same ``dorl_egress_chk`` as the ring, after the reorder buffer or on the direct path to the R register.
+
+Crossbars
+~~~~~~~~~
+
+``dorl_hash`` holds for every slice a round-robin arbiter over the four ports' head requests that hash to that slice and that the slice can accept, and the registered output toward the slice. A slice exports two ready vectors per port, registered and conservative: ``acc_trk_o[p]`` (a request that must wait for a tracker, ``AdmitWait``, can be taken) and ``acc_rsp_o[p]`` (a request that can be refused, ``AdmitRetry`` or ``AdmitReserved``, can be taken because the port's response path has room for a retry or an error completion). The register toward the slice holds one request, which the slice admits in the next cycle without back-pressure. It loads the winner in every cycle, and its contents count only while its valid bit is set.
+
+The response crossbar has one register per port. It loads the head chosen by the port's round-robin arbiter over the slices in every cycle, and its valid bit is set only when that port's ingress granted the cycle. A slice's head leaves its response queue in the same cycle. Both crossbars move one whole line per transfer.
+
+Block boundaries
+~~~~~~~~~~~~~~~~
+
+The ingress, the crossbars and each slice are laid out as separate blocks. A signal between them leaves a register or enters one with no more than a select or a few gates in front of it, except the axi request ready noted in the table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - boundary
+     - signals
+     - registered in
+   * - ring ports to ``dorl_ingress_ring``
+     - request flits
+     - the ingress (FIFO RAM write, or the output register through the checks for a flit that skips the RAM)
+   * - ``dorl_ingress_ring`` to ring ports
+     - response flits, request credits
+     - the ingress (port register, credit register)
+   * - ingress to ``dorl_hash``
+     - ``req_valid``, ``req``
+     - the ring ingress (output register and FIFO RAM output). The axi ingress drives them from its burst and slot registers through the read and write select.
+   * - ``dorl_hash`` to ingress
+     - ``req_ready``
+     - the ring ingress, where it is the last term of the output register and FIFO enables. The axi ingress uses it in the reorder buffer allocation and the burst splitter, so this signal is registered on neither side on the axi build.
+   * - ``dorl_hash`` to ingress
+     - ``rsp_valid``, ``rsp``
+     - the crossbar (per-port register)
+   * - ingress to ``dorl_hash``
+     - ``rsp_ready``
+     - the ingress (grant register, or a constant on the axi build)
+   * - ``dorl_hash`` to slice
+     - ``req_valid``, ``req``
+     - the crossbar (per-slice register)
+   * - slice to ``dorl_hash``
+     - ``acc_trk``, ``acc_rsp``, ``rsp_valid``, ``rsp``
+     - the slice (ready registers, response queue output register)
+   * - ``dorl_hash`` to slice
+     - ``rsp_ready``
+     - the slice response queue. The crossbar forms it from the ingress grant register and the slice's registered valid through the arbiter.
+
+Front-end latency
+~~~~~~~~~~~~~~~~~
+
+An unloaded ring read spends one cycle in the ingress (port bus to output register), one in the request crossbar register, one in the response crossbar register and one in the ring port register. The axi read uses the burst splitter's register in place of the ingress output register and the R register in place of the port register. The ``latency`` test measures 13 cycles for an unloaded read hit on both builds.
 
 Slice
 -----

@@ -172,14 +172,15 @@ module dorl_core
   end
 
   // A slice refuses only a resend that finds no reservation. It is a link
-  // error of that slice, logged as the ingress takes the completion.
+  // error of that slice, logged as the ingress takes the completion, which
+  // it does in every cycle that the response crossbar presents one.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       refused_q <= '0;
       refused_slice_q <= '0;
     end else begin
       for (int p = 0; p < NumPorts; p++) begin
-        refused_q[p] <= rsp_valid_o[p] && rsp_ready_i[p] && (rsp_o[p].kind == RspComp) &&
+        refused_q[p] <= rsp_valid_o[p] && (rsp_o[p].kind == RspComp) &&
             (rsp_o[p].status == StsRefused);
         refused_slice_q[p] <= rsp_o[p].slice;
       end

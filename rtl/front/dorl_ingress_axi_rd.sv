@@ -111,6 +111,7 @@ module dorl_ingress_axi_rd
   code_line_t check_in;
   logic [LineBits-1:0] check_data;
   logic check_bad;
+  logic check_parity;
   desc_t load_desc;
   logic load_poison;
   logic [LineOffW-1:0] r_unit;
@@ -283,9 +284,10 @@ module dorl_ingress_axi_rd
   assign check_in = direct ? rsp_data_i : ram_rdata;
 
   dorl_egress_chk u_chk (
-      .code_i(check_in),
-      .data_o(check_data),
-      .bad_o (check_bad)
+      .code_i  (check_in),
+      .data_o  (check_data),
+      .bad_o   (check_bad),
+      .parity_o(check_parity)
   );
 
   assign load_desc = direct ? desc_q[rsp_slot_i] : out_desc_q;
@@ -345,7 +347,7 @@ module dorl_ingress_axi_rd
   assign rlast_o = r_last_q;
   assign ruser_o = r_poison_q;
 
-  assign unused_bits = ^{pick_hot, load_desc.revisit, load_desc.row};
+  assign unused_bits = ^{pick_hot, load_desc.revisit, load_desc.row, check_parity};
 
   `DORL_ASSERT(rsp_expected, rsp_valid_i |-> live[rsp_slot_i] && !filled_q[rsp_slot_i])
   `DORL_ASSERT(rsp_for_read,

@@ -3,7 +3,7 @@
 module dorl_ingress_ring_fifo
   import dorl_pkg::*;
 #(
-    localparam int unsigned CountW = $clog2(RingFifoDepth + 3)
+    localparam int unsigned CountW = $clog2(RingFifoDepth + 2)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -12,12 +12,12 @@ module dorl_ingress_ring_fifo
     input ring_req_hdr_t push_hdr_i,
     input logic [LineBits-1:0] push_data_i,
 
-    output logic pop_valid_o,
-    output ring_req_hdr_t pop_hdr_o,
-    output logic [LineBits-1:0] pop_data_o,
-    output logic pop_hdr_ok_o,
-    output logic pop_data_ok_o,
-    input logic pop_ready_i,
+    output logic head_valid_o,
+    output ring_req_hdr_t head_hdr_o,
+    output logic [LineBits-1:0] head_data_o,
+    output logic head_data_ok_o,
+    input logic pop_i,
+    input logic fetch_i,
 
     output logic [CountW-1:0] count_o
 );
@@ -33,36 +33,16 @@ module dorl_ingress_ring_fifo
   logic [PtrW-1:0] wr_ptr_q;
   logic [PtrW-1:0] rd_ptr_q;
   logic [RamCountW-1:0] ram_count_q;
-  flit_t ram_rdata;
-  logic stage_valid_q;
-  logic stage_from_ram_q;
-  flit_t stage_q;
   logic head_valid_q;
-  flit_t head_q;
-  logic head_hdr_ok_q;
-  logic head_data_ok_q;
-
-  logic head_free;
-  logic stage_to_head;
-  logic stage_free;
-  logic bypass;
-  logic stage_push;
-  logic ram_read;
-  logic ram_write;
   flit_t push_flit;
-  flit_t stage_flit;
-  flit_t head_d;
+  flit_t ram_rdata;
+  logic ram_read;
 
-  // A flit goes to the head, else the stage, else the RAM, so the head never
-  // waits a cycle for a RAM read. Parity is checked on the way into the head
-  // to keep it off the crossbar path.
-  assign head_free = !head_valid_q || pop_ready_i;
-  assign stage_to_head = head_free && stage_valid_q;
-  assign stage_free = !stage_valid_q || stage_to_head;
-  assign bypass = head_free && !stage_valid_q && (ram_count_q == '0) && push_valid_i;
-  assign stage_push = stage_free && (ram_count_q == '0) && push_valid_i && !bypass;
-  assign ram_read = stage_free && (ram_count_q != '0);
-  assign ram_write = push_valid_i && !bypass && !stage_push;
+  // The RAM output register is the head, so the flit is checked and
+  // encoded straight from the macro and no copy of it is kept in flops.
+  // The head changes only when the user allows it, because a waiting line
+  // request takes its data from here.
+  assign ram_read = (ram_count_q != '0) && (!head_valid_q || pop_i) && fetch_i;
 
   assign push_flit.hdr = push_hdr_i;
   assign push_flit.data = push_data_i;
@@ -74,7 +54,7 @@ module dorl_ingress_ring_fifo
   ) u_ram (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .we_i(ram_write),
+      .we_i(push_valid_i),
       .waddr_i(wr_ptr_q),
       .wdata_i(push_flit),
       .re_i(ram_read),
@@ -82,65 +62,40 @@ module dorl_ingress_ring_fifo
       .rdata_o(ram_rdata)
   );
 
-  assign stage_flit = stage_from_ram_q ? ram_rdata : stage_q;
-  assign head_d = stage_valid_q ? stage_flit : push_flit;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wr_ptr_q <= '0;
       rd_ptr_q <= '0;
       ram_count_q <= '0;
-      stage_valid_q <= 1'b0;
-      stage_from_ram_q <= 1'b0;
       head_valid_q <= 1'b0;
-      head_hdr_ok_q <= 1'b0;
-      head_data_ok_q <= 1'b0;
     end else begin
-      if (ram_write) begin
+      if (push_valid_i) begin
         wr_ptr_q <= wr_ptr_q + 1'b1;
       end
       if (ram_read) begin
         rd_ptr_q <= rd_ptr_q + 1'b1;
       end
-      ram_count_q <= ram_count_q + RamCountW'(ram_write) - RamCountW'(ram_read);
-      if (stage_free) begin
-        stage_valid_q <= ram_read || stage_push;
-        stage_from_ram_q <= ram_read;
-      end
-      if (head_free) begin
-        head_valid_q   <= stage_to_head || bypass;
-
-        // parity checks
-        head_hdr_ok_q  <= !(^head_d.hdr);
-        head_data_ok_q <= !(^head_d.data ^ head_d.hdr.data_parity);
+      ram_count_q <= ram_count_q + RamCountW'(push_valid_i) - RamCountW'(ram_read);
+      if (ram_read) begin
+        head_valid_q <= 1'b1;
+      end else if (pop_i) begin
+        head_valid_q <= 1'b0;
       end
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (stage_push) begin
-      stage_q <= push_flit;
-    end
-    if (stage_to_head || bypass) begin
-      head_q <= head_d;
-    end
-  end
-
-  assign pop_valid_o = head_valid_q;
-  assign pop_hdr_o = head_q.hdr;
-  assign pop_data_o = head_q.data;
-  assign pop_hdr_ok_o = head_hdr_ok_q;
-  assign pop_data_ok_o = head_data_ok_q;
-  assign count_o = CountW'(ram_count_q) + CountW'(stage_valid_q) + CountW'(head_valid_q);
+  assign head_valid_o = head_valid_q;
+  assign head_hdr_o = ram_rdata.hdr;
+  assign head_data_o = ram_rdata.data;
+  assign head_data_ok_o = !(^{ram_rdata.data, ram_rdata.hdr.data_parity});
+  assign count_o = CountW'(ram_count_q) + CountW'(head_valid_q);
 
   `DORL_ASSERT(no_overflow, push_valid_i |-> ram_count_q < RamCountW'(RingFifoDepth))
   `DORL_ASSERT(count_in_range, count_o <= CountW'(RingFifoDepth))
-  `DORL_ASSERT(stage_behind_head, stage_valid_q |-> head_valid_q)
-  `DORL_ASSERT(ram_behind_stage, ram_count_q != '0 |-> stage_valid_q)
-  `DORL_ASSERT(one_destination, $onehot0({bypass, stage_push, ram_write}))
-  `DORL_ASSERT(pop_needs_valid, pop_ready_i |-> pop_valid_o)
-  `DORL_ASSERT(head_held, pop_valid_o && !pop_ready_i |=> pop_valid_o && $stable
-                          ({pop_hdr_o, pop_data_o, pop_hdr_ok_o, pop_data_ok_o}))
+  `DORL_ASSERT(pop_needs_valid, pop_i |-> head_valid_o)
+  `DORL_ASSERT(pop_fetches, pop_i |-> fetch_i)
+  `DORL_ASSERT(head_held, head_valid_o && !pop_i |=> head_valid_o && $stable
+                          ({head_hdr_o, head_data_o}))
   `DORL_ASSERT_KNOWN(push_valid_known, push_valid_i)
 
 endmodule

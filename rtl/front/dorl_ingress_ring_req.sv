@@ -32,8 +32,14 @@ module dorl_ingress_ring_req
 );
 
   localparam int unsigned CrdW = $clog2(RingFifoDepth + 1);
-  localparam int unsigned FifoCountW = $clog2(RingFifoDepth + 3);
+  localparam int unsigned FifoCountW = $clog2(RingFifoDepth + 2);
   localparam int unsigned CplDepth = 2;
+
+  typedef enum logic [1:0] {
+    EncIdle,
+    EncSecond,
+    EncDone
+  } enc_state_e;
 
   typedef struct packed {
     logic [SrcW-1:0]   src;
@@ -48,21 +54,53 @@ module dorl_ingress_ring_req
   logic take;
 
   logic head_valid;
+  ring_req_hdr_t head_hdr;
+  logic [LineBits-1:0] head_data;
+  logic head_data_ok;
+  logic [FifoCountW-1:0] fifo_count;
+  logic push;
+  logic head_pop;
+  logic pop;
+
+  logic out_valid_q;
+  line_op_e out_op_q;
+  admit_e out_admit_q;
+  line_addr_t out_addr_q;
+  logic [PartW-1:0] out_part_q;
+  logic [SrcW-1:0] out_src_q;
+  logic [TxnW-1:0] out_txn_q;
+  logic out_mask_hdr_q;
+  logic out_mask_full_q;
+  logic out_poison_q;
+  logic out_stash_q;
+  logic [WordsPerLine-1:0][CheckBits-1:0] check_q;
+  enc_state_e enc_q;
+  logic out_free;
+  logic out_load;
+  logic taken;
+
+  logic fifo_empty;
+  logic bypass;
+  logic ready_to_act;
+  logic port_data_ok;
   ring_req_hdr_t hdr;
-  logic [LineBits-1:0] data;
-  logic hdr_ok;
   logic data_ok;
+  logic hdr_ok;
   logic op_known;
   logic size_ok;
   logic aligned;
   logic part_ok;
+  logic carries_data;
   logic refuse;
   logic drop;
   logic forward;
   logic release_source;
-  logic pop;
-  logic [FifoCountW-1:0] fifo_count;
-  code_line_t code;
+  logic act;
+  logic act_pop;
+  line_op_e op;
+
+  logic [WordBits-1:0] enc_data;
+  logic [CodeBits-1:0] enc_code;
 
   logic cpl_room;
   logic cpl_push;
@@ -74,25 +112,39 @@ module dorl_ingress_ring_req
   logic data_parity_q;
   logic unused_checks;
 
+  function automatic logic has_data(logic [3:0] opcode);
+    return (opcode == RingWriteBack) || (opcode == RingWriteUnique) || (opcode == RingStash);
+  endfunction
+
   // flits without a credit never enter the FIFO
   assign take = flit_valid_i && (crd_out_q != '0);
+
+  // A flit without data that finds the FIFO empty is checked on its way in
+  // and skips the RAM, which keeps an unloaded read at one ingress cycle.
+  assign bypass = take && fifo_empty && out_free && cpl_room && !has_data(flit_hdr_i.opcode);
+  assign push = take && !bypass;
+  assign port_data_ok = !(^{flit_data_i, flit_hdr_i.data_parity});
 
   dorl_ingress_ring_fifo u_fifo (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .push_valid_i(take),
+      .push_valid_i(push),
       .push_hdr_i(flit_hdr_i),
       .push_data_i(flit_data_i),
-      .pop_valid_o(head_valid),
-      .pop_hdr_o(hdr),
-      .pop_data_o(data),
-      .pop_hdr_ok_o(hdr_ok),
-      .pop_data_ok_o(data_ok),
-      .pop_ready_i(pop),
+      .head_valid_o(head_valid),
+      .head_hdr_o(head_hdr),
+      .head_data_o(head_data),
+      .head_data_ok_o(head_data_ok),
+      .pop_i(head_pop),
+      .fetch_i(out_free),
       .count_o(fifo_count)
   );
 
-  // field checks
+  // field checks, on the port flit while the FIFO is empty
+  assign fifo_empty = (fifo_count == '0);
+  assign hdr = fifo_empty ? flit_hdr_i : head_hdr;
+  assign data_ok = fifo_empty ? port_data_ok : head_data_ok;
+  assign hdr_ok = !(^hdr);
   assign op_known = (hdr.opcode >= RingRead) && (hdr.opcode <= RingInv);
   assign size_ok = (hdr.opcode == RingRead) ? (hdr.size != 3'd7) : (hdr.size == 3'd6);
   assign aligned = (hdr.addr[LineOffW-1:0] & ~({LineOffW{1'b1}} << hdr.size)) == '0;
@@ -102,66 +154,119 @@ module dorl_ingress_ring_req
   assign refuse = hdr_ok && !(data_ok && op_known && size_ok && aligned && part_ok);
   assign forward = hdr_ok && !refuse;
   assign release_source = refuse && !hdr.allow_retry;
+  assign carries_data = forward && has_data(hdr.opcode);
 
-  // write data is encoded as it leaves the FIFO
-  for (genvar w = 0; w < WordsPerLine; w++) begin : gen_enc
-    dorl_ecc_enc u_enc (
-        .data_i(data[w*WordBits+:WordBits]),
-        .code_o(code[w])
-    );
-  end
-
-  // line request of the head flit
   always_comb begin
-    req_o.admit = hdr.allow_retry ? AdmitRetry : AdmitReserved;
-    req_o.addr = hdr.addr[AddrW-1:LineOffW];
-    req_o.part = hdr.part;
-    req_o.data = code;
-    req_o.poison = 1'b0;
-    req_o.stash_tgt = '0;
-    req_o.mask = '0;
-    req_o.port = PortId[PortW-1:0];
-    req_o.src = hdr.src;
-    req_o.txn = hdr.txn;
-
     unique case (hdr.opcode)
-      RingWriteBack: begin
-        req_o.op = OpWrite;
-        req_o.mask = '1;
-        req_o.poison = hdr.poison;
-      end
-      RingWriteUnique: begin
-        req_o.op = OpWrite;
-        req_o.mask = hdr.mask;
-        req_o.poison = hdr.poison;
-      end
-      RingStash: begin
-        req_o.op = OpStash;
-        req_o.mask = '1;
-        req_o.poison = hdr.poison;
-        req_o.stash_tgt = hdr.stash_tgt;
-      end
-      RingClean: req_o.op = OpClean;
-      RingCleanInv: req_o.op = OpCleanInv;
-      RingInv: req_o.op = OpInv;
-      default: req_o.op = OpRead;
+      RingWriteBack, RingWriteUnique: op = OpWrite;
+      RingStash: op = OpStash;
+      RingClean: op = OpClean;
+      RingCleanInv: op = OpCleanInv;
+      RingInv: op = OpInv;
+      default: op = OpRead;
     endcase
 
     // a refused resend frees the reservation its grant made
     if (release_source) begin
-      req_o.op = OpRelease;
+      op = OpRelease;
     end
   end
 
-  // a refused resend goes to its slice as a release and waits for room for
-  // its error completion first, so both leave in the same cycle.
-  assign req_valid_o = head_valid && (forward || (release_source && cpl_room));
-  assign pop = head_valid && (drop || (req_valid_o && req_ready_i) ||
-                              (refuse && !release_source && cpl_room));
-  assign cpl_push = pop && refuse;
-  assign cpl_in.src = hdr.src;
-  assign cpl_in.txn = hdr.txn;
-  assign cpl_in.slice = slice_of(req_o.addr);
+  // The output register takes the flit only when it is free, and a refused
+  // flit waits for room for its error completion, so a release and its
+  // completion leave in the same cycle. req_ready_i enters these terms last
+  // because it arrives late from the crossbar.
+  assign out_free = !out_valid_q || req_ready_i;
+  assign taken = out_valid_q && req_ready_i;
+  assign ready_to_act = (head_valid && enc_q == EncIdle) && (!refuse || cpl_room);
+  assign act = bypass || (ready_to_act && out_free);
+  assign act_pop = act && !carries_data;
+  assign out_load = act && (forward || release_source);
+  assign head_pop = (act_pop && !bypass) || (taken && enc_q == EncDone);
+  assign pop = bypass || head_pop;
+  assign cpl_push = act && refuse;
+
+  // write data, one word per cycle
+  assign enc_data = (enc_q == EncSecond) ? head_data[WordBits+:WordBits] : head_data[0+:WordBits];
+
+  dorl_ecc_enc u_enc (
+      .data_i(enc_data),
+      .code_o(enc_code)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+      enc_q <= EncIdle;
+    end else begin
+      unique case (enc_q)
+        EncSecond: begin
+          out_valid_q <= 1'b1;
+          enc_q <= EncDone;
+        end
+        EncDone: begin
+          if (taken) begin
+            out_valid_q <= 1'b0;
+            enc_q <= EncIdle;
+          end
+        end
+        default: begin
+          if (out_load) begin
+            out_valid_q <= !carries_data;
+            enc_q <= carries_data ? EncSecond : EncIdle;
+          end else if (taken) begin
+            out_valid_q <= 1'b0;
+          end
+        end
+      endcase
+    end
+  end
+
+  // line request fields, the data and write-only fields stay in the RAM output
+  always_ff @(posedge clk_i) begin
+    if (out_load) begin
+      out_op_q <= op;
+      out_admit_q <= hdr.allow_retry ? AdmitRetry : AdmitReserved;
+      out_addr_q <= hdr.addr[AddrW-1:LineOffW];
+      out_part_q <= hdr.part;
+      out_src_q <= hdr.src;
+      out_txn_q <= hdr.txn;
+      out_mask_hdr_q <= carries_data && (hdr.opcode == RingWriteUnique);
+      out_mask_full_q <= carries_data && (hdr.opcode != RingWriteUnique);
+      out_poison_q <= carries_data;
+      out_stash_q <= carries_data && (hdr.opcode == RingStash);
+    end
+    if (out_load && carries_data) begin
+      check_q[0] <= enc_code[WordBits+:CheckBits];
+    end
+    if (enc_q == EncSecond) begin
+      check_q[1] <= enc_code[WordBits+:CheckBits];
+    end
+  end
+
+  always_comb begin
+    req_o = '0;
+    req_o.op = out_op_q;
+    req_o.admit = out_admit_q;
+    req_o.addr = out_addr_q;
+    req_o.part = out_part_q;
+    req_o.mask = out_mask_hdr_q ? head_hdr.mask : {LineBytes{out_mask_full_q}};
+    req_o.poison = out_poison_q && head_hdr.poison;
+    req_o.stash_tgt = out_stash_q ? head_hdr.stash_tgt : '0;
+    req_o.port = PortId[PortW-1:0];
+    req_o.src = out_src_q;
+    req_o.txn = out_txn_q;
+    for (int w = 0; w < WordsPerLine; w++) begin
+      req_o.data[w] = {check_q[w], head_data[w*WordBits+:WordBits]};
+    end
+  end
+
+  assign req_valid_o  = out_valid_q;
+
+  // error completions
+  assign cpl_in.src   = hdr.src;
+  assign cpl_in.txn   = hdr.txn;
+  assign cpl_in.slice = slice_of(hdr.addr[AddrW-1:LineOffW]);
 
   dorl_fifo #(
       .Depth(CplDepth),
@@ -208,8 +313,8 @@ module dorl_ingress_ring_req
       data_parity_q <= 1'b0;
     end else begin
       no_credit_q   <= flit_valid_i && !take;
-      hdr_parity_q  <= pop && drop;
-      data_parity_q <= pop && hdr_ok && !data_ok;
+      hdr_parity_q  <= act && drop;
+      data_parity_q <= act && hdr_ok && !data_ok;
     end
   end
 
@@ -217,7 +322,9 @@ module dorl_ingress_ring_req
   assign link_hdr_parity_o = hdr_parity_q;
   assign link_data_parity_o = data_parity_q;
 
-  assign unused_checks = ^{fifo_count, cpl_count, hdr.data_parity, hdr.hdr_parity};
+  assign unused_checks = ^{cpl_count, enc_code[WordBits-1:0], head_hdr.data_parity,
+                           head_hdr.hdr_parity, head_hdr.opcode, head_hdr.txn, head_hdr.src,
+                           head_hdr.addr, head_hdr.size, head_hdr.part, head_hdr.allow_retry};
 
   `DORL_ASSERT(credits_conserved,
                32'(fifo_count) + 32'(crd_out_q) + 32'(crd_owed_q) + 32'(crd_q) == RingFifoDepth)
@@ -225,8 +332,11 @@ module dorl_ingress_ring_req
   `DORL_ASSERT(req_held, req_valid_o && !req_ready_i |=> req_valid_o && $stable(req_o))
   `DORL_ASSERT(ready_needs_valid, req_ready_i |-> req_valid_o)
   `DORL_ASSERT(cpl_not_lost, cpl_push |-> cpl_room)
-  `DORL_ASSERT(refused_never_forwarded, req_valid_o && refuse |-> req_o.op == OpRelease)
-  `DORL_ASSERT(release_is_resend, req_valid_o && req_o.op == OpRelease |-> !hdr.allow_retry)
+  `DORL_ASSERT(refused_never_forwarded, out_load && refuse |-> op == OpRelease)
+  `DORL_ASSERT(release_is_resend, out_load && op == OpRelease |-> !hdr.allow_retry)
+  `DORL_ASSERT(bypass_without_data, bypass |-> !carries_data)
+  `DORL_ASSERT(write_stays_at_head, enc_q != EncIdle |-> head_valid && !bypass)
+  `DORL_ASSERT(write_output_busy, enc_q == EncSecond |-> !out_valid_q)
   `DORL_ASSERT(cpl_count_range, 32'(cpl_count) <= CplDepth)
   `DORL_ASSERT_KNOWN(flit_valid_known, flit_valid_i)
   `DORL_ASSERT(flit_hdr_known, flit_valid_i |-> !$isunknown(flit_hdr_i))

@@ -63,10 +63,9 @@ module dorl_xbar_req
       end
     end
 
+    // the register loads in every cycle, its contents count only when valid
     always_ff @(posedge clk_i) begin
-      if (any_eligible[s]) begin
-        out_q[s] <= req_i[winner[s]];
-      end
+      out_q[s] <= req_i[winner[s]];
     end
 
     `DORL_ASSERT(grant_onehot, $onehot0(grant[s]))
