@@ -176,7 +176,7 @@ The response crossbar may load a response for a port only in a cycle in which th
 AXI ingress
 ~~~~~~~~~~~
 
-The write path gathers beats into two line slots. One encoder serves both slots, a word per cycle, in the order in which the slots were completed, so the second slot can be encoded while the first waits for the crossbar. A slot is offered as a line request once both of its words are encoded. The read path checks lines with the same ``dorl_egress_chk`` as the ring, after the reorder buffer or on the direct path to the R register.
+The write path gathers beats into two line slots. Full slots leave in the order in which they were completed, and one encoder takes the oldest full slot a word per cycle through the slot select that the line request already uses. The slot is offered as a line request once both of its words are encoded, so a line write takes at least three cycles, while the other slot keeps gathering beats. The read path checks lines with the same ``dorl_egress_chk`` as the ring, after the reorder buffer or on the direct path to the R register.
 
 Crossbars
 ~~~~~~~~~

@@ -99,13 +99,10 @@ module dorl_ingress_axi_wr
   logic head;
   logic full_line;
   code_line_t code;
-  logic [Slots-1:0] coded_q;
-  logic [Slots-1:0][WordsPerLine-1:0][CheckBits-1:0] check_q;
+  logic coded_q;
+  logic [WordsPerLine-1:0][CheckBits-1:0] check_q;
   logic enc_busy_q;
-  logic enc_slot_q;
   logic enc_start;
-  logic enc_pick;
-  logic enc_slot;
   logic [WordBits-1:0] enc_data;
   logic [CodeBits-1:0] enc_code;
   logic unused_bits;
@@ -228,23 +225,10 @@ module dorl_ingress_axi_wr
     end
   end
 
-  // One encoder takes a word per cycle. Full slots are encoded in the order
-  // they completed, and the second slot can be encoded while the first waits.
-  always_comb begin
-    enc_start = 1'b0;
-    enc_pick  = head;
-    if (!enc_busy_q && (full_count_q != '0)) begin
-      if (!coded_q[head]) begin
-        enc_start = 1'b1;
-      end else if (full_count_q == 2'd2 && !coded_q[!head]) begin
-        enc_start = 1'b1;
-        enc_pick  = !head;
-      end
-    end
-  end
-
-  assign enc_slot = enc_busy_q ? enc_slot_q : enc_pick;
-  assign enc_data = data_q[enc_slot][32'(enc_busy_q)*WordBits+:WordBits];
+  // One encoder takes the oldest full slot a word per cycle, through the
+  // slot select that the line request already uses.
+  assign enc_start = !enc_busy_q && (full_count_q != '0) && !coded_q;
+  assign enc_data  = data_q[head][32'(enc_busy_q)*WordBits+:WordBits];
 
   dorl_ecc_enc u_enc (
       .data_i(enc_data),
@@ -253,36 +237,34 @@ module dorl_ingress_axi_wr
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      coded_q <= '0;
+      coded_q <= 1'b0;
       enc_busy_q <= 1'b0;
-      enc_slot_q <= 1'b0;
     end else begin
       if (enc_start) begin
         enc_busy_q <= 1'b1;
-        enc_slot_q <= enc_pick;
       end else if (enc_busy_q) begin
         enc_busy_q <= 1'b0;
-        coded_q[enc_slot_q] <= 1'b1;
+        coded_q <= 1'b1;
       end
       if (issue) begin
-        coded_q[head] <= 1'b0;
+        coded_q <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (enc_start) begin
-      check_q[enc_pick][0] <= enc_code[WordBits+:CheckBits];
+      check_q[0] <= enc_code[WordBits+:CheckBits];
     end
     if (enc_busy_q) begin
-      check_q[enc_slot_q][1] <= enc_code[WordBits+:CheckBits];
+      check_q[1] <= enc_code[WordBits+:CheckBits];
     end
   end
 
   // line request of the oldest full slot
   always_comb begin
     for (int w = 0; w < WordsPerLine; w++) begin
-      code[w] = {check_q[head][w], data_q[head][w*WordBits+:WordBits]};
+      code[w] = {check_q[w], data_q[head][w*WordBits+:WordBits]};
     end
   end
 
@@ -309,7 +291,7 @@ module dorl_ingress_axi_wr
     endcase
   end
 
-  assign wreq_valid_o = (full_count_q != '0) && coded_q[head];
+  assign wreq_valid_o = (full_count_q != '0) && coded_q;
   assign wready_o = wready_q;
 
   // burst progress for the write response
@@ -329,8 +311,8 @@ module dorl_ingress_axi_wr
                gather && open_q && !item_revisit_i |-> state_q[target] == SlotGather)
   `DORL_ASSERT(revisit_slot_held, gather && item_revisit_i |-> state_q[target] == SlotHeld)
   `DORL_ASSERT(head_is_full, wreq_valid_o |-> state_q[head] == SlotFull)
-  `DORL_ASSERT(encode_full_slot, enc_start |-> state_q[enc_pick] == SlotFull && !coded_q[enc_pick])
-  `DORL_ASSERT(encode_stays_full, enc_busy_q |-> state_q[enc_slot_q] == SlotFull)
+  `DORL_ASSERT(encode_full_slot, enc_start |-> state_q[head] == SlotFull)
+  `DORL_ASSERT(encode_head_held, enc_busy_q |-> state_q[head] == SlotFull && !issue)
   `DORL_ASSERT(full_count_range, full_count_q <= 2'd2)
   `DORL_ASSERT(no_gather_into_issue, !(gather && issue && target == head))
   `DORL_ASSERT(wreq_held, wreq_valid_o && !wreq_ready_i |=> wreq_valid_o && $stable(wreq_o))
