@@ -275,6 +275,6 @@ OpenSTA on that netlist at the WC corner, without wire parasitics, fails 575 MHz
 
 The axi ingress holds 48 macros, and its cells are spent in the four ports' read paths (68,438 cells), write paths (37,938), B response paths (11,293) and burst splitters (9,915), with 6,180 in the ports' own logic. Its timing was not run.
 
-``make pnr`` on the RTL of commit e7eb3c7 (nice 5, two blocks at a time, ``NUM_CORES=2``) completed synthesis and floorplan for ``dorl_notice_arb`` (480 cells in the flow's synthesis) and ``dorl_ingress_ring`` (60,891 cells, over the limit, at 41 % utilization of a 15,319 um2 core). The other blocks had not finished the flow's synthesis when this was written, and no block has been placed or routed. The gate-level check has not been run to its end on the ``make synth-pnr`` netlist. Its RAM mapping comparison passed for all eleven wrapper sizes.
+``make pnr`` on the RTL of commit e7eb3c7 (nice 5, two blocks at a time, ``NUM_CORES=2``) completed synthesis and floorplan for ``dorl_notice_arb`` (480 cells in the flow's synthesis) and ``dorl_ingress_ring`` (60,891 cells, over the limit, at 41 % utilization of a 15,319 um2 core). The other blocks had not finished the flow's synthesis when this was written, and no block has been placed or routed. The gate-level check (``make gl_check``) passed on the ``make synth-pnr`` netlist of commit 9c492e8. The RAM mapping comparison gave the same read data for all eleven wrapper sizes, and the netlist left reset with every control output known and the expected credits on every ring port (0 errors).
 
-The full size (``make synth``) has not been run with the separate slice synthesis. The pnr-size run above took 1,403 s in Yosys (789 s of CPU) with a peak of 1.16 GB and about 8 minutes of timing, and the full-size slice is larger, so mapping eight separate copies of it in one process takes more than eight times as long.
+The full size (``make synth``) with the separate slice synthesis was started on commit 3307768 at nice 10 and had not finished the slice synthesis when this was written, so it has no figures yet. The earlier runs mapped eight separate copies of the slice in one process. The pnr-size run above took 1,403 s in Yosys (789 s of CPU) with a peak of 1.16 GB, and the full-size slice is larger, so those runs needed more than eight times as long.
