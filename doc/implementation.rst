@@ -277,4 +277,4 @@ The axi ingress holds 48 macros, and its cells are spent in the four ports' read
 
 ``make pnr`` on the RTL of commit e7eb3c7 (nice 5, two blocks at a time, ``NUM_CORES=2``) completed synthesis and floorplan for ``dorl_notice_arb`` (480 cells in the flow's synthesis) and ``dorl_ingress_ring`` (60,891 cells, over the limit, at 41 % utilization of a 15,319 um2 core). The other blocks had not finished the flow's synthesis when this was written, and no block has been placed or routed. The gate-level check (``make gl_check``) passed on the ``make synth-pnr`` netlist of commit 9c492e8. The RAM mapping comparison gave the same read data for all eleven wrapper sizes, and the netlist left reset with every control output known and the expected credits on every ring port (0 errors).
 
-The full size (``make synth``) with the separate slice synthesis was started on commit 3307768 at nice 10 and had not finished the slice synthesis when this was written, so it has no figures yet. The earlier runs mapped eight separate copies of the slice in one process. The pnr-size run above took 1,403 s in Yosys (789 s of CPU) with a peak of 1.16 GB, and the full-size slice is larger, so those runs needed more than eight times as long.
+The full size (``make synth``) with the separate slice synthesis was started on commit 3307768 at nice 10 and had not finished the slice synthesis when this was written, so it has no figures yet. The earlier runs mapped eight separate copies of the slice in one process. The pnr-size run above took 1,403 s in Yosys (789 s of CPU) with a peak of 1.16 GB, and the full-size slice is larger, so mapping eight copies takes more than eight times as long.
