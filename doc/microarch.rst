@@ -256,7 +256,107 @@ A tracker is allocated at admission and freed when its last response has been ha
 
 Data ops to one set and way are performed in the order ``dorl_data`` accepts them. A tracker sends a write into a reserved way only after the victim read of that way has been accepted. A read that has no response credit is sent with ``DoRdLbuf``, which puts the line in the tracker's line buffer, so the tracker can drop its way and line ordering and answer later from the line buffer.
 
-Memory reads issue in ``dorl_mem`` only when no older victim-buffer entry for the same line waits for its write response. A read miss of a line held in the poison marker table completes at once with ``FillPoison`` and installs nothing. Failed write-backs leave the victim buffer and go to the marker table. When the marker table is full, every later fill of the slice completes with ``FillPoison`` until the markers are released.
+Memory reads issue in ``dorl_mem`` only when no older victim-buffer entry for the same line waits for its write response. Failed write-backs leave the victim buffer and go to the poison marker table.
+
+Tracker storage
+~~~~~~~~~~~~~~~
+
+Only state that is compared or decided every cycle is held in flops. Request fields that one output channel reads at a time are written once at admission into payload RAMs (``dorl_ram_1r1w``, one per reading channel), and the victim tag and owner are written into a victim RAM when ``TpMissAlloc`` arrives.
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - unit
+     - held in
+   * - line address of each tracker (line and set compare, ``busy_o`` set)
+     - ``dorl_trk_adm``
+     - flops
+   * - ``line_older_q`` and ``set_older_q``, 48 x 48 each
+     - ``dorl_trk_adm``
+     - flops
+   * - state machine, op, port, full, poison, way, fill owner and progress flags
+     - ``dorl_trk_entry``
+     - flops
+   * - reservation valid, source, armed flag and rank
+     - ``dorl_trk_retry``
+     - flops
+   * - reservation arm time (17 bits)
+     - ``dorl_trk_retry``
+     - register file
+   * - ``trk_pay_t`` (line address, partition, source, transaction, stash target)
+     - ``dorl_trk``
+     - payload RAMs for the tag request, data op, control response, line-buffer response, memory read, no-allocate write and event channels
+   * - ``trk_victim_t`` (victim tag and owner)
+     - ``dorl_trk``
+     - victim RAM read by the data op channel
+
+Each channel puts the tracker chosen by its arbiter on its RAM read address with read enable equal to its output register load. The read data arrives one cycle later and forms the payload half of the output register, and it holds while read enable is low, so a stalled channel keeps a stable output. Control fields are taken from the entry flops into the output register. A lookup issued in its own admission cycle cannot read the RAM written in that cycle, so its set, tag and partition go through a bypass register selected by a registered flag. No other channel can choose a tracker in its admission cycle, because every request of an idle entry is low, and assertions check that no payload read meets the write of the same tracker. A victim read (``DoRdVictim`` of a read, write or stash) takes its address from the slice number, its own set and the victim tag (``line_addr_of``) and its partition from the victim RAM.
+
+Merged reads
+~~~~~~~~~~~~
+
+A read whose lookup returns ``TpMerge`` waits in ``StMerge`` for the tracker that owns the fill of its line. The owner is the older tracker of the same line with an allocation, taken from the merged tracker's ``line_older_q`` row in the cycle after the tag result, together with the owner's written, error and poison flags at that time. Later changes reach the merged tracker as events that carry the owner's number: fill written and fill failed (from the tag result or the fill event). The merged tracker acts from the cycle after it has taken its owner.
+
+``dorl_data`` reads the line buffer of a write only after it has accepted the op, so an allocated line counts as written at the data event of its write, not at acceptance. An uncorrectable status in that event poisons the line, so merged reads are answered with poison and the ``TpFill`` carries poison. The ``TpFill`` of an allocated line waits for that event. A tracker is never released while one of its data ops is outstanding, so its line buffer is not reused before the data unit has read it. This relies on ``dorl_data`` reporting the ops of one tracker in the order it accepted them, which holds because it performs ops to one set and way in that order.
+
+Admission, counters and grants
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Admission takes the lowest free unreserved tracker for a new request and the reservation of rank 0 of the source for a resend or a release. The free count and the per-port counts used by admission and grants are registered counters.
+
+.. list-table::
+   :header-rows: 1
+
+   * - counter
+     - up
+     - down
+   * - ``free_count_q``
+     - tracker released, reservation released or expired
+     - new admission, grant
+   * - ``port_count_q[p]`` (trackers and reservations of port ``p``)
+     - new admission, grant to a source of ``p``
+     - tracker of ``p`` released, reservation of ``p`` released or expired
+   * - ``rsv_count_q[s]`` (reservations of source ``s``)
+     - grant to ``s``
+     - reservation of ``s`` used, released or expired
+
+A resend that uses its reservation moves one tracker from the reservation count to the active count of the same port, so neither ``free_count_q`` nor ``port_count_q`` changes. Every counter is updated with the net change of the cycle, so two events on one counter in one cycle are both counted. Releases of trackers come from flops and are summed early, and the remaining events of the cycle (-2 to +2) select one of five sums formed in parallel. Concurrent assertions compare each counter every cycle with the population count it replaces, which is computed only in simulation.
+
+Grants go round robin over the 32 sources with a pending grant whose port is below its limit (counting the request that the crossbar may pick this cycle) and whose control queue has room, both judged from registered counts. This cycle's admission or refusal on the same port can still take the last tracker or queue slot, and then the grant waits one cycle, when the registered counts show the port full and the arbiter skips it. A grant also needs a free tracker after this cycle's admission and one for the request that the crossbar may already hold.
+
+The ready vectors ``acc_trk_o`` and ``acc_rsp_o`` are registered. For port ``p``, ``acc_trk_o[p]`` is set when ``port_count_q[p]`` plus the request in the crossbar register if it is admitted this cycle, the request that the crossbar may pick this cycle, this cycle's grant to ``p`` and one more request stays within ``trk_limit``, and a free tracker remains for it. The request in the crossbar register is counted explicitly because ``port_count_q`` does not include it yet, so a port at its limit minus one is never offered a second waiting request that would sit in the slice's only input register. Releases of the cycle are not credited, which delays a ready by at most one cycle.
+
+Reservations
+~~~~~~~~~~~~
+
+A grant reserves the highest free unreserved tracker and gives it the rank ``rsv_count_q[s]`` of its source, less any reservation of that source cleared in the same cycle. When a reservation of a source is cleared, every reservation of that source with a higher rank drops by one for each clear below it, so rank 0 is always the oldest. Grants of one source leave through one control queue in order, so rank order is also arm order.
+
+The reservation is armed when its grant leaves the control queue, and the arm time (a 17-bit cycle count) is written into a register file at the tracker number. One tracker per cycle is checked in turn. A reserved, armed tracker whose age has reached ``rsv_timeout`` expires and is counted in ``rsv_timeout_count_o``, so a reservation expires between ``rsv_timeout`` and ``rsv_timeout`` + 47 cycles after its grant left. The check of a tracker whose arm time is written in the cycle it is read is skipped. A reservation that is used by its resend or released in the cycle in which it would expire is used or released and not expired, and the counters and the time-out count see exactly one clear.
+
+Fill status
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``fill_status_e``
+     - read (owner and merged reads)
+     - partial write
+   * - ``FillOk``
+     - line installed, data from the line buffer
+     - line installed dirty with the bytes merged
+   * - ``FillPoison``
+     - line installed poisoned, poisoned data
+     - line installed poisoned and dirty with the bytes merged
+   * - ``FillErr``
+     - nothing installed, way written invalid, poisoned data with status OK
+     - nothing installed, way written invalid, completion with SLVERR
+   * - ``FillMarked``
+     - nothing installed, way written invalid, poisoned data with status OK
+     - line installed poisoned and dirty with the bytes merged, completion OK
+
+``FillMarked`` is the status of a fill of a line held in the poison marker table, and of every fill while the table is in its overflow state. A way freed after ``FillErr`` or a read with ``FillMarked`` is written invalid by ``TpFill`` with state ``TagInvalid``, which the tag pipeline counts as a failed fill in the occupancy counters. A full-line write never fetches, so it never sees a fill status.
 
 Slice ports
 -----------

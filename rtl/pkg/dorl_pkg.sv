@@ -305,6 +305,20 @@ package dorl_pkg;
     logic [WayW-1:0] way;
   } busy_way_t;
 
+  // tracker payload, kept in RAM and read by one output channel at a time
+  typedef struct packed {
+    line_addr_t addr;
+    logic [PartW-1:0] part;
+    logic [SrcW-1:0] src;
+    logic [TxnW-1:0] txn;
+    logic [StashTgtW-1:0] stash_tgt;
+  } trk_pay_t;
+
+  typedef struct packed {
+    logic [TagW-1:0] tag;
+    logic [PartW-1:0] part;
+  } trk_victim_t;
+
   // data array ops
   typedef enum logic [2:0] {
     DoRdRsp = 3'd0,

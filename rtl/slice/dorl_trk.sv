@@ -110,14 +110,13 @@ module dorl_trk
   logic [NumTrk-1:0] notice_want;
   logic [NumTrk-1:0] drop_want;
   logic [NumTrk-1:0] evt_take;
-  trk_id_t [NumTrk-1:0] owner;
-  logic [NumTrk-1:0] owner_written;
-  logic [NumTrk-1:0] owner_err;
-  logic [NumTrk-1:0] owner_poison;
   logic [NumTrk-1:0] fill_owner;
   logic [NumTrk-1:0] fill_written;
   logic [NumTrk-1:0] fill_err;
   logic [NumTrk-1:0] fill_poison;
+  logic [NumTrk-1:0] fill_written_rise;
+  logic [NumTrk-1:0] fill_poison_next;
+  logic [NumTrk-1:0] fill_err_rise;
   logic [NumTrk-1:0] active;
   logic [NumTrk-1:0] undecided;
   logic [NumTrk-1:0] vic_live;
@@ -134,14 +133,6 @@ module dorl_trk
   logic [NumTrk-1:0][WayW-1:0] way;
   line_addr_t [NumTrk-1:0] addr;
 
-  // request fields kept beside the trackers
-  logic [NumTrk-1:0][PartW-1:0] part_q;
-  logic [NumTrk-1:0][SrcW-1:0] src_q;
-  logic [NumTrk-1:0][TxnW-1:0] txn_q;
-  logic [NumTrk-1:0][StashTgtW-1:0] stash_tgt_q;
-  logic [NumTrk-1:0][TagW-1:0] vtag_q;
-  logic [NumTrk-1:0][PartW-1:0] vpart_q;
-
   // admission
   logic adm_new;
   logic adm_rsv;
@@ -155,6 +146,9 @@ module dorl_trk
   logic [NumPorts-1:0] ctrl_pop;
   trk_id_t merge_owner;
   logic merge_owner_found;
+  logic merge_q;
+  trk_id_t merge_trk_q;
+  logic [NumTrk-1:0] merge_load;
   logic unused_owner_found;
 
   assign req_write_class = (req_i.op != OpRead);
@@ -173,6 +167,7 @@ module dorl_trk
       .req_src_i(req_i.src),
       .req_txn_i(req_i.txn),
       .active_i(active),
+      .free_i(free),
       .port_i(port),
       .adm_new_o(adm_new),
       .adm_rsv_o(adm_rsv),
@@ -208,41 +203,94 @@ module dorl_trk
       .addr_o(addr),
       .issue_ok_o(issue_ok),
       .wake_o(wake),
-      .merge_trk_i(tp_rsp_i.trk),
+      .merge_trk_i(merge_trk_q),
       .merge_owner_o(merge_owner),
       .merge_owner_found_o(merge_owner_found)
   );
 
-  always_ff @(posedge clk_i) begin
-    if (adm_valid) begin
-      part_q[adm_trk] <= req_i.part;
-      src_q[adm_trk] <= req_i.src;
-      txn_q[adm_trk] <= req_i.txn;
-      stash_tgt_q[adm_trk] <= req_i.stash_tgt;
-    end
-    if (tp_rsp_valid_i && tp_rsp_i.result == TpMissAlloc) begin
-      vtag_q[tp_rsp_i.trk]  <= tp_rsp_i.victim_tag;
-      vpart_q[tp_rsp_i.trk] <= tp_rsp_i.victim_part;
-    end
-  end
+  // Request and victim fields are written once into a RAM per output channel, and each channel
+  // reads its copy with the tracker its arbiter picks. The read data is the payload half of the
+  // channel's output register and holds while the channel is stalled.
+  trk_pay_t adm_pay;
+  trk_victim_t adm_victim;
+  logic victim_we;
+
+  assign adm_pay = '{
+          addr: req_i.addr,
+          part: req_i.part,
+          src: req_i.src,
+          txn: req_i.txn,
+          stash_tgt: req_i.stash_tgt
+      };
+  assign adm_victim = '{tag: tp_rsp_i.victim_tag, part: tp_rsp_i.victim_part};
+  assign victim_we = tp_rsp_valid_i && (tp_rsp_i.result == TpMissAlloc);
 
   // data and mask into the line buffer, an empty mask for ops that carry no data
   assign adm_wr_valid_o = adm_valid;
-  assign adm_wr_trk_o   = adm_trk;
-  assign adm_wr_data_o  = req_i.data;
-  assign adm_wr_mask_o  = req_writes_data ? req_i.mask : '0;
+  assign adm_wr_trk_o = adm_trk;
+  assign adm_wr_data_o = req_i.data;
+  assign adm_wr_mask_o = req_writes_data ? req_i.mask : '0;
 
   // event routing
   always_comb begin
     for (int n = 0; n < NumTrk; n++) begin
-      adm_sel[n] = adm_valid && (adm_trk == trk_id_t'(n));
-      tp_evt[n] = tp_rsp_valid_i && (tp_rsp_i.trk == trk_id_t'(n));
+      adm_sel[n]  = adm_valid && (adm_trk == trk_id_t'(n));
+      tp_evt[n]   = tp_rsp_valid_i && (tp_rsp_i.trk == trk_id_t'(n));
       devt_sel[n] = devt_valid_i && (devt_i.trk == trk_id_t'(n));
       fevt_sel[n] = fevt_valid_i && (fevt_i.trk == trk_id_t'(n));
       nevt_sel[n] = nevt_valid_i && (nevt_i.trk == trk_id_t'(n));
-      owner_written[n] = fill_written[owner[n]];
-      owner_err[n] = fill_err[owner[n]];
-      owner_poison[n] = fill_poison[owner[n]];
+    end
+  end
+
+  // The owner of a merged read is looked up in the cycle after the tag result, from registered
+  // ordering state, to keep the result's tracker number off the 48-row select.
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      merge_q <= 1'b0;
+      merge_trk_q <= '0;
+    end else begin
+      merge_q <= tp_rsp_valid_i && (tp_rsp_i.result == TpMerge) && in_pipe[tp_rsp_i.trk];
+      merge_trk_q <= tp_rsp_i.trk;
+    end
+  end
+
+  always_comb begin
+    for (int n = 0; n < NumTrk; n++) begin
+      merge_load[n] = merge_q && (merge_trk_q == trk_id_t'(n));
+    end
+  end
+
+  // fill progress of owners, sampled once at a merge and broadcast as events after it
+  logic merge_written;
+  logic merge_err;
+  logic merge_poison;
+  logic written_evt_q;
+  trk_id_t written_evt_trk_q;
+  logic written_evt_poison_q;
+  logic [1:0] err_evt_q;
+  trk_id_t [1:0] err_evt_trk_q;
+
+  assign merge_written = fill_written[merge_owner];
+  assign merge_err = fill_err[merge_owner];
+  assign merge_poison = fill_poison[merge_owner];
+
+  // a fill counts as written at the data event of its write, which names the owner
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      written_evt_q <= 1'b0;
+      written_evt_trk_q <= '0;
+      written_evt_poison_q <= 1'b0;
+      err_evt_q <= '0;
+      err_evt_trk_q <= '0;
+    end else begin
+      written_evt_q <= |fill_written_rise;
+      written_evt_trk_q <= devt_i.trk;
+      written_evt_poison_q <= |(fill_written_rise & fill_poison_next);
+      err_evt_q[0] <= |(fill_err_rise & tp_evt);
+      err_evt_trk_q[0] <= tp_rsp_i.trk;
+      err_evt_q[1] <= |(fill_err_rise & fevt_sel);
+      err_evt_trk_q[1] <= fevt_i.trk;
     end
   end
 
@@ -270,7 +318,11 @@ module dorl_trk
         .tp_take_i(tp_take[n]),
         .tp_rsp_valid_i(tp_evt[n]),
         .tp_rsp_i(tp_rsp_i),
+        .merge_load_i(merge_load[n]),
         .merge_owner_i(merge_owner),
+        .merge_written_i(merge_written),
+        .merge_err_i(merge_err),
+        .merge_poison_i(merge_poison),
         .dop_want_o(dop_want[n]),
         .dop_kind_o(dop_kind[n]),
         .dop_poison_o(dop_poison[n]),
@@ -304,14 +356,18 @@ module dorl_trk
         .notice_want_o(notice_want[n]),
         .drop_want_o(drop_want[n]),
         .evt_take_i(evt_take[n]),
-        .owner_o(owner[n]),
-        .owner_written_i(owner_written[n]),
-        .owner_err_i(owner_err[n]),
-        .owner_poison_i(owner_poison[n]),
+        .written_evt_valid_i(written_evt_q),
+        .written_evt_trk_i(written_evt_trk_q),
+        .written_evt_poison_i(written_evt_poison_q),
+        .err_evt_valid_i(err_evt_q),
+        .err_evt_trk_i(err_evt_trk_q),
         .fill_owner_o(fill_owner[n]),
         .fill_written_o(fill_written[n]),
         .fill_err_o(fill_err[n]),
         .fill_poison_o(fill_poison[n]),
+        .fill_written_rise_o(fill_written_rise[n]),
+        .fill_poison_next_o(fill_poison_next[n]),
+        .fill_err_rise_o(fill_err_rise[n]),
         .active_o(active[n]),
         .undecided_o(undecided[n]),
         .in_pipe_o(in_pipe[n]),
@@ -356,7 +412,7 @@ module dorl_trk
   assign tp_fresh = tp_load && adm_valid && adm_clear && !(|tp_cand);
   assign tp_pick = tp_load && tp_any;
 
-  dorl_rr_arb #(
+  dorl_trk_arb #(
       .N(NumTrk)
   ) u_tp_arb (
       .clk_i(clk_i),
@@ -377,6 +433,13 @@ module dorl_trk
     end
   end
 
+  // a lookup issued in its admission cycle bypasses the payload RAM
+  logic tp_fresh_q;
+  logic [SetW-1:0] tp_fresh_set_q;
+  logic [TagW-1:0] tp_fresh_tag_q;
+  logic [PartW-1:0] tp_fresh_part_q;
+  trk_pay_t tp_pay;
+
   always_comb begin
     tp_next = '0;
     if (tp_fresh) begin
@@ -385,9 +448,6 @@ module dorl_trk
       tp_next.op = req_i.op;
       tp_next.full = &req_i.mask;
       tp_next.poison = req_i.poison;
-      tp_next.set = set_of(req_i.addr);
-      tp_next.tag = tag_of(req_i.addr);
-      tp_next.part = req_i.part;
       tp_next.state = TagInvalid;
     end else begin
       tp_next.kind = tp_kind[tp_idx];
@@ -395,20 +455,33 @@ module dorl_trk
       tp_next.op = op[tp_idx];
       tp_next.full = full[tp_idx];
       tp_next.poison = tp_poison[tp_idx] || (tp_kind[tp_idx] == TpFill && lbuf_poison_i[tp_idx]);
-      tp_next.set = set_of(addr[tp_idx]);
-      tp_next.tag = tag_of(addr[tp_idx]);
-      tp_next.part = part_q[tp_idx];
       tp_next.way = way[tp_idx];
       tp_next.state = tp_state[tp_idx];
       tp_next.dirty = tp_dirty[tp_idx];
     end
   end
 
+  dorl_ram_1r1w #(
+      .Depth(NumTrk),
+      .Width($bits(trk_pay_t))
+  ) u_pay_tp (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .we_i(adm_valid),
+      .waddr_i(adm_trk),
+      .wdata_i(adm_pay),
+      .re_i(tp_pick),
+      .raddr_i(tp_idx),
+      .rdata_o(tp_pay)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tp_valid_q <= 1'b0;
+      tp_fresh_q <= 1'b0;
     end else if (tp_load) begin
       tp_valid_q <= tp_fresh || tp_pick;
+      tp_fresh_q <= tp_fresh;
     end
   end
 
@@ -416,10 +489,21 @@ module dorl_trk
     if (tp_load && (tp_fresh || tp_pick)) begin
       tp_q <= tp_next;
     end
+    if (tp_fresh) begin
+      tp_fresh_set_q  <= set_of(req_i.addr);
+      tp_fresh_tag_q  <= tag_of(req_i.addr);
+      tp_fresh_part_q <= req_i.part;
+    end
+  end
+
+  always_comb begin
+    tp_req_o = tp_q;
+    tp_req_o.set = tp_fresh_q ? tp_fresh_set_q : set_of(tp_pay.addr);
+    tp_req_o.tag = tp_fresh_q ? tp_fresh_tag_q : tag_of(tp_pay.addr);
+    tp_req_o.part = tp_fresh_q ? tp_fresh_part_q : tp_pay.part;
   end
 
   assign tp_req_valid_o = tp_valid_q;
-  assign tp_req_o = tp_q;
 
   // response credits, one counter per port
   logic [NumPorts-1:0][CredW-1:0] credit_q;
@@ -445,7 +529,7 @@ module dorl_trk
       cred_cand[p][NumTrk] = ctrl_valid[p] && !head_credit_q[p];
     end
 
-    dorl_rr_arb #(
+    dorl_trk_arb #(
         .N(NumTrk + 1)
     ) u_cred_arb (
         .clk_i(clk_i),
@@ -514,7 +598,7 @@ module dorl_trk
   assign dop_pick = dop_load && !fresh_ok && dop_any;
   assign fresh_credit = (credit_q[port[rsp_trk]] != '0);
 
-  dorl_rr_arb #(
+  dorl_trk_arb #(
       .N(NumTrk)
   ) u_dop_arb (
       .clk_i(clk_i),
@@ -544,65 +628,102 @@ module dorl_trk
     end
   end
 
+  logic dop_victim;
+  logic dop_victim_q;
+  logic dop_read;
+  trk_id_t dop_trk;
+  trk_pay_t dop_pay;
+  trk_victim_t dop_vic;
+
   always_comb begin
     dop_next = '0;
-    dop_rsp  = 1'b0;
+    dop_rsp = 1'b0;
+    dop_victim = 1'b0;
     if (fresh_ok) begin
       dop_rsp = is_read[rsp_trk] && fresh_credit;
       dop_next.op = is_read[rsp_trk] ? (fresh_credit ? DoRdRsp : DoRdLbuf) : DoWrLbuf;
       dop_next.trk = rsp_trk;
-      dop_next.set = set_of(addr[rsp_trk]);
       dop_next.way = tp_rsp_i.way;
       dop_next.poison = is_read[rsp_trk] ? tp_rsp_i.line_poison :
           (poison[rsp_trk] || (tp_rsp_i.line_poison && !full[rsp_trk]));
       dop_next.port = port[rsp_trk];
-      dop_next.src = src_q[rsp_trk];
-      dop_next.txn = txn_q[rsp_trk];
-      dop_next.addr = addr[rsp_trk];
-      dop_next.part = part_q[rsp_trk];
     end else begin
       dop_next.op = dop_kind[dop_idx];
       dop_next.trk = dop_idx;
-      dop_next.set = set_of(addr[dop_idx]);
       dop_next.way = way[dop_idx];
       dop_next.poison = dop_poison[dop_idx] ||
           (dop_kind[dop_idx] == DoWrLbuf && lbuf_poison_i[dop_idx]);
       dop_next.port = port[dop_idx];
-      dop_next.src = src_q[dop_idx];
-      dop_next.txn = txn_q[dop_idx];
-      dop_next.addr = addr[dop_idx];
-      dop_next.part = part_q[dop_idx];
       if (dop_kind[dop_idx] == DoRdRsp) begin
         dop_rsp = credit[dop_idx];
         dop_next.op = credit[dop_idx] ? DoRdRsp : DoRdLbuf;
       end
       // a victim address is rebuilt from its tag, a dirty maintenance hit writes its own line
-      if (dop_kind[dop_idx] == DoRdVictim && (op[dop_idx] == OpRead || op[dop_idx] == OpWrite ||
-                                              op[dop_idx] == OpStash)) begin
-        dop_next.addr = line_addr_of(slice_id_i, set_of(addr[dop_idx]), vtag_q[dop_idx]);
-        dop_next.part = vpart_q[dop_idx];
-      end
+      dop_victim = (dop_kind[dop_idx] == DoRdVictim) &&
+          (op[dop_idx] == OpRead || op[dop_idx] == OpWrite || op[dop_idx] == OpStash);
     end
   end
+
+  assign dop_read = dop_load && (fresh_ok || dop_pick);
+  assign dop_trk  = fresh_ok ? rsp_trk : dop_idx;
+
+  dorl_ram_1r1w #(
+      .Depth(NumTrk),
+      .Width($bits(trk_pay_t))
+  ) u_pay_dop (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .we_i(adm_valid),
+      .waddr_i(adm_trk),
+      .wdata_i(adm_pay),
+      .re_i(dop_read),
+      .raddr_i(dop_trk),
+      .rdata_o(dop_pay)
+  );
+
+  dorl_ram_1r1w #(
+      .Depth(NumTrk),
+      .Width($bits(trk_victim_t))
+  ) u_victim_dop (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .we_i(victim_we),
+      .waddr_i(tp_rsp_i.trk),
+      .wdata_i(adm_victim),
+      .re_i(dop_read),
+      .raddr_i(dop_trk),
+      .rdata_o(dop_vic)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dop_valid_q  <= 1'b0;
       fresh_last_q <= 1'b0;
+      dop_victim_q <= 1'b0;
     end else if (dop_load) begin
       dop_valid_q  <= fresh_ok || dop_pick;
       fresh_last_q <= fresh_ok;
+      dop_victim_q <= dop_victim;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (dop_load && (fresh_ok || dop_pick)) begin
+    if (dop_read) begin
       dop_q <= dop_next;
     end
   end
 
+  always_comb begin
+    dop_o = dop_q;
+    dop_o.set = set_of(dop_pay.addr);
+    dop_o.src = dop_pay.src;
+    dop_o.txn = dop_pay.txn;
+    dop_o.addr = dop_victim_q ? line_addr_of(slice_id_i, set_of(dop_pay.addr), dop_vic.tag) :
+        dop_pay.addr;
+    dop_o.part = dop_victim_q ? dop_vic.part : dop_pay.part;
+  end
+
   assign dop_valid_o = dop_valid_q;
-  assign dop_o = dop_q;
 
   // control responses: queued refusals and grants per port, and tracker responses
   logic crsp_valid_q;
@@ -623,7 +744,7 @@ module dorl_trk
   assign crsp_pick = crsp_load && crsp_any;
   assign crsp_trk  = trk_id_t'(crsp_idx);
 
-  dorl_rr_arb #(
+  dorl_trk_arb #(
       .N(CrspN)
   ) u_crsp_arb (
       .clk_i(clk_i),
@@ -638,8 +759,13 @@ module dorl_trk
   assign crsp_take = crsp_pick ? crsp_gnt[NumTrk-1:0] : '0;
   assign ctrl_pop  = crsp_pick ? crsp_gnt[CrspN-1:NumTrk] : '0;
 
+  logic crsp_from_trk;
+  trk_pay_t crsp_pay;
+
+  assign crsp_from_trk = (32'(crsp_idx) < NumTrk);
+
   always_comb begin
-    if (32'(crsp_idx) >= NumTrk) begin
+    if (!crsp_from_trk) begin
       crsp_next = ctrl[PortW'(32'(crsp_idx)-NumTrk)];
     end else begin
       crsp_next = '0;
@@ -647,11 +773,23 @@ module dorl_trk
       crsp_next.status = rsp_status[crsp_trk];
       crsp_next.poison = rsp_poison[crsp_trk];
       crsp_next.port = port[crsp_trk];
-      crsp_next.src = src_q[crsp_trk];
-      crsp_next.txn = txn_q[crsp_trk];
       crsp_next.slice = slice_id_i;
     end
   end
+
+  dorl_ram_1r1w #(
+      .Depth(NumTrk),
+      .Width($bits(trk_pay_t))
+  ) u_pay_crsp (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .we_i(adm_valid),
+      .waddr_i(adm_trk),
+      .wdata_i(adm_pay),
+      .re_i(crsp_pick && crsp_from_trk),
+      .raddr_i(crsp_trk),
+      .rdata_o(crsp_pay)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -660,7 +798,7 @@ module dorl_trk
       crsp_trk_q <= '0;
     end else if (crsp_load) begin
       crsp_valid_q <= crsp_pick;
-      crsp_from_trk_q <= crsp_pick && (32'(crsp_idx) < NumTrk);
+      crsp_from_trk_q <= crsp_pick && crsp_from_trk;
       crsp_trk_q <= crsp_trk;
     end
   end
@@ -672,8 +810,15 @@ module dorl_trk
   end
 
 
+  always_comb begin
+    crsp_o = crsp_q;
+    if (crsp_from_trk_q) begin
+      crsp_o.src = crsp_pay.src;
+      crsp_o.txn = crsp_pay.txn;
+    end
+  end
+
   assign crsp_valid_o = crsp_valid_q;
-  assign crsp_o = crsp_q;
 
   // responses from the line buffer
   logic lrsp_valid_q;
@@ -687,7 +832,7 @@ module dorl_trk
   assign lrsp_load = !lrsp_valid_q || lrsp_req_ready_i;
   assign lrsp_pick = lrsp_load && lrsp_any;
 
-  dorl_rr_arb #(
+  dorl_trk_arb #(
       .N(NumTrk)
   ) u_lrsp_arb (
       .clk_i(clk_i),
@@ -709,20 +854,41 @@ module dorl_trk
     end
   end
 
+  trk_pay_t lrsp_pay;
+
+  dorl_ram_1r1w #(
+      .Depth(NumTrk),
+      .Width($bits(trk_pay_t))
+  ) u_pay_lrsp (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .we_i(adm_valid),
+      .waddr_i(adm_trk),
+      .wdata_i(adm_pay),
+      .re_i(lrsp_pick),
+      .raddr_i(lrsp_idx),
+      .rdata_o(lrsp_pay)
+  );
+
   always_ff @(posedge clk_i) begin
     if (lrsp_pick) begin
       lrsp_q <= '{
           trk: lrsp_idx,
           port: port[lrsp_idx],
-          src: src_q[lrsp_idx],
-          txn: txn_q[lrsp_idx],
+          src: '0,
+          txn: '0,
           poison: rsp_poison[lrsp_idx]
       };
     end
   end
 
+  always_comb begin
+    lrsp_req_o = lrsp_q;
+    lrsp_req_o.src = lrsp_pay.src;
+    lrsp_req_o.txn = lrsp_pay.txn;
+  end
+
   assign lrsp_req_valid_o = lrsp_valid_q;
-  assign lrsp_req_o = lrsp_q;
 
   // a tracker stays allocated until its response has left the output register
   always_comb begin
@@ -737,7 +903,6 @@ module dorl_trk
 
   // memory reads
   logic mreq_valid_q;
-  mem_req_t mreq_q;
   logic mreq_load;
   logic mreq_pick;
   logic [NumTrk-1:0] mreq_gnt;
@@ -747,7 +912,7 @@ module dorl_trk
   assign mreq_load = !mreq_valid_q || mreq_ready_i;
   assign mreq_pick = mreq_load && mreq_any;
 
-  dorl_rr_arb #(
+  dorl_trk_arb #(
       .N(NumTrk)
   ) u_mreq_arb (
       .clk_i(clk_i),
@@ -769,18 +934,34 @@ module dorl_trk
     end
   end
 
+  trk_id_t  mreq_trk_q;
+  trk_pay_t mreq_pay;
+
+  dorl_ram_1r1w #(
+      .Depth(NumTrk),
+      .Width($bits(trk_pay_t))
+  ) u_pay_mreq (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .we_i(adm_valid),
+      .waddr_i(adm_trk),
+      .wdata_i(adm_pay),
+      .re_i(mreq_pick),
+      .raddr_i(mreq_idx),
+      .rdata_o(mreq_pay)
+  );
+
   always_ff @(posedge clk_i) begin
     if (mreq_pick) begin
-      mreq_q <= '{trk: mreq_idx, addr: addr[mreq_idx], part: part_q[mreq_idx]};
+      mreq_trk_q <= mreq_idx;
     end
   end
 
+  assign mreq_o = '{trk: mreq_trk_q, addr: mreq_pay.addr, part: mreq_pay.part};
   assign mreq_valid_o = mreq_valid_q;
-  assign mreq_o = mreq_q;
 
   // no-allocate writes
   logic nreq_valid_q;
-  nalloc_req_t nreq_q;
   logic nreq_load;
   logic nreq_pick;
   logic [NumTrk-1:0] nreq_gnt;
@@ -790,7 +971,7 @@ module dorl_trk
   assign nreq_load = !nreq_valid_q || nreq_ready_i;
   assign nreq_pick = nreq_load && nreq_any;
 
-  dorl_rr_arb #(
+  dorl_trk_arb #(
       .N(NumTrk)
   ) u_nreq_arb (
       .clk_i(clk_i),
@@ -812,19 +993,38 @@ module dorl_trk
     end
   end
 
+  trk_id_t nreq_trk_q;
+  logic nreq_poison_q;
+  trk_pay_t nreq_pay;
+
+  dorl_ram_1r1w #(
+      .Depth(NumTrk),
+      .Width($bits(trk_pay_t))
+  ) u_pay_nreq (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .we_i(adm_valid),
+      .waddr_i(adm_trk),
+      .wdata_i(adm_pay),
+      .re_i(nreq_pick),
+      .raddr_i(nreq_idx),
+      .rdata_o(nreq_pay)
+  );
+
   always_ff @(posedge clk_i) begin
     if (nreq_pick) begin
-      nreq_q <= '{
-          trk: nreq_idx,
-          addr: addr[nreq_idx],
-          part: part_q[nreq_idx],
-          poison: nreq_poison[nreq_idx] || lbuf_poison_i[nreq_idx]
-      };
+      nreq_trk_q <= nreq_idx;
+      nreq_poison_q <= nreq_poison[nreq_idx] || lbuf_poison_i[nreq_idx];
     end
   end
 
+  assign nreq_o = '{
+          trk: nreq_trk_q,
+          addr: nreq_pay.addr,
+          part: nreq_pay.part,
+          poison: nreq_poison_q
+      };
   assign nreq_valid_o = nreq_valid_q;
-  assign nreq_o = nreq_q;
 
   // marker releases, stash notices and drops, one tracker per cycle
   logic [NumTrk-1:0] evt_want;
@@ -832,14 +1032,13 @@ module dorl_trk
   trk_id_t evt_idx;
   logic evt_any;
   logic mrel_valid_q;
-  line_addr_t mrel_q;
   logic notice_valid_q;
-  notice_t notice_q;
   logic drop_q;
+  trk_pay_t evt_pay;
 
   assign evt_want = mrel_want | notice_want | drop_want;
 
-  dorl_rr_arb #(
+  dorl_trk_arb #(
       .N(NumTrk)
   ) u_evt_arb (
       .clk_i(clk_i),
@@ -865,18 +1064,29 @@ module dorl_trk
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (evt_any) begin
-      mrel_q   <= addr[evt_idx];
-      notice_q <= '{tgt: stash_tgt_q[evt_idx], addr: addr[evt_idx], part: part_q[evt_idx]};
-    end
-  end
+  dorl_ram_1r1w #(
+      .Depth(NumTrk),
+      .Width($bits(trk_pay_t))
+  ) u_pay_evt (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .we_i(adm_valid),
+      .waddr_i(adm_trk),
+      .wdata_i(adm_pay),
+      .re_i(evt_any),
+      .raddr_i(evt_idx),
+      .rdata_o(evt_pay)
+  );
 
   assign mrel_valid_o = mrel_valid_q;
-  assign mrel_o = mrel_q;
+  assign mrel_o = evt_pay.addr;
   assign notice_valid_o = notice_valid_q;
-  assign notice_o = notice_q;
+  assign notice_o = '{tgt: evt_pay.stash_tgt, addr: evt_pay.addr, part: evt_pay.part};
   assign stash_drop_o = drop_q;
+
+  // each channel uses only some payload fields
+  logic unused_pay;
+  assign unused_pay = ^{tp_pay, dop_pay, crsp_pay, lrsp_pay, mreq_pay, nreq_pay, evt_pay};
 
   // checks
   `DORL_ASSERT_KNOWN(tp_req_valid_known, tp_req_valid_o)
@@ -898,10 +1108,19 @@ module dorl_trk
                               (lrsp_req_o))
   `DORL_ASSERT(mreq_held, mreq_valid_o && !mreq_ready_i |=> mreq_valid_o && $stable(mreq_o))
   `DORL_ASSERT(nreq_held, nreq_valid_o && !nreq_ready_i |=> nreq_valid_o && $stable(nreq_o))
-  `DORL_ASSERT(
-      merge_has_owner,
-      tp_rsp_valid_i && tp_rsp_i.result == TpMerge && in_pipe[rsp_trk] |-> merge_owner_found)
+  `DORL_ASSERT(merge_has_owner, merge_q |-> merge_owner_found)
   `DORL_ASSERT(no_request_before_init, req_valid_i |-> init_done_i)
+
+  // no channel reads the payload of the tracker admitted in the same cycle
+  `DORL_ASSERT(tp_pay_not_written, tp_pick && adm_valid |-> tp_idx != adm_trk)
+  `DORL_ASSERT(dop_pay_not_written, dop_read && adm_valid |-> dop_trk != adm_trk)
+  `DORL_ASSERT(dop_victim_not_written, dop_read && victim_we |-> dop_trk != tp_rsp_i.trk)
+  `DORL_ASSERT(crsp_pay_not_written,
+               crsp_pick && crsp_from_trk && adm_valid |-> crsp_trk != adm_trk)
+  `DORL_ASSERT(lrsp_pay_not_written, lrsp_pick && adm_valid |-> lrsp_idx != adm_trk)
+  `DORL_ASSERT(mreq_pay_not_written, mreq_pick && adm_valid |-> mreq_idx != adm_trk)
+  `DORL_ASSERT(nreq_pay_not_written, nreq_pick && adm_valid |-> nreq_idx != adm_trk)
+  `DORL_ASSERT(evt_pay_not_written, evt_any && adm_valid |-> evt_idx != adm_trk)
 
 `ifdef DORL_ASSERT_ON
   logic busy_clash;
@@ -931,6 +1150,13 @@ module dorl_trk
   logic [NumTrk-1:0][TagW-1:0] vic_tag;
   logic [SetW+TagW-1:0] mreq_line;
   logic [SetW+TagW-1:0] nreq_line;
+  logic [NumTrk-1:0][TagW-1:0] vtag_q;
+
+  always_ff @(posedge clk_i) begin
+    if (victim_we) begin
+      vtag_q[tp_rsp_i.trk] <= tp_rsp_i.victim_tag;
+    end
+  end
 
   // every line of the slice is named by its set and tag alone
   assign mreq_line = {set_of(mreq_o.addr), tag_of(mreq_o.addr)};

@@ -28,7 +28,11 @@ module dorl_trk_entry
     input logic tp_take_i,
     input logic tp_rsp_valid_i,
     input tp_rsp_t tp_rsp_i,
+    input logic merge_load_i,
     input trk_id_t merge_owner_i,
+    input logic merge_written_i,
+    input logic merge_err_i,
+    input logic merge_poison_i,
 
     output logic dop_want_o,
     output data_op_e dop_kind_o,
@@ -68,14 +72,18 @@ module dorl_trk_entry
     output logic drop_want_o,
     input  logic evt_take_i,
 
-    output trk_id_t owner_o,
-    input logic owner_written_i,
-    input logic owner_err_i,
-    input logic owner_poison_i,
+    input logic written_evt_valid_i,
+    input trk_id_t written_evt_trk_i,
+    input logic written_evt_poison_i,
+    input logic [1:0] err_evt_valid_i,
+    input trk_id_t [1:0] err_evt_trk_i,
     output logic fill_owner_o,
     output logic fill_written_o,
     output logic fill_err_o,
     output logic fill_poison_o,
+    output logic fill_written_rise_o,
+    output logic fill_poison_next_o,
+    output logic fill_err_rise_o,
 
     output logic active_o,
     output logic undecided_o,
@@ -118,6 +126,10 @@ module dorl_trk_entry
   logic [BackoffW-1:0] backoff_q, backoff_d;
   logic [WayW-1:0] way_q, way_d;
   trk_id_t owner_q, owner_d;
+  logic own_valid_q, own_valid_d;
+  logic own_written_q, own_written_d;
+  logic own_err_q, own_err_d;
+  logic own_poison_q, own_poison_d;
 
   logic vic_pend_q, vic_pend_d;
   logic vic_out_q, vic_out_d;
@@ -157,6 +169,7 @@ module dorl_trk_entry
   logic wr_poison_q, wr_poison_d;
   tag_state_e fill_state_q, fill_state_d;
   logic fill_dirty_q, fill_dirty_d;
+  logic fill_acc_q, fill_acc_d;
   logic fill_written_q, fill_written_d;
   logic fill_err_q, fill_err_d;
   logic fill_bad_q, fill_bad_d;
@@ -173,6 +186,11 @@ module dorl_trk_entry
   logic release_now;
   logic tp_evt;
   tp_result_e result;
+  logic owner_written;
+  logic owner_err;
+  logic owner_poison;
+  logic fill_failed;
+  logic fill_poisoned;
 
   // op classes
   assign is_read = (op_q == OpRead);
@@ -183,6 +201,16 @@ module dorl_trk_entry
 
   assign tp_evt = tp_rsp_valid_i;
   assign result = tp_rsp_i.result;
+
+  // A marked line is never installed for a read, while a partial write installs it poisoned.
+  assign fill_failed = (fevt_status_i == FillErr) || (fevt_status_i == FillMarked && !is_write);
+  assign fill_poisoned = (fevt_status_i == FillPoison) || (fevt_status_i == FillMarked);
+
+  // owner found in the cycle after the merge result, later changes arrive as events
+  assign owner_written = own_written_q || (written_evt_valid_i && written_evt_trk_i == owner_q);
+  assign owner_err = own_err_q || (err_evt_valid_i[0] && err_evt_trk_i[0] == owner_q) ||
+      (err_evt_valid_i[1] && err_evt_trk_i[1] == owner_q);
+  assign owner_poison = own_written_q ? own_poison_q : written_evt_poison_i;
 
   // progress of the array access
   assign way_ops_done = !(vic_pend_q || mreq_pend_q || fill_wait_q || wr_pend_q || rd_pend_q ||
@@ -216,6 +244,10 @@ module dorl_trk_entry
     backoff_d = backoff_q;
     way_d = way_q;
     owner_d = owner_q;
+    own_valid_d = own_valid_q;
+    own_written_d = own_written_q;
+    own_err_d = own_err_q;
+    own_poison_d = own_poison_q;
     vic_pend_d = vic_pend_q;
     vic_out_d = vic_out_q;
     mreq_pend_d = mreq_pend_q;
@@ -247,6 +279,7 @@ module dorl_trk_entry
     wr_poison_d = wr_poison_q;
     fill_state_d = fill_state_q;
     fill_dirty_d = fill_dirty_q;
+    fill_acc_d = fill_acc_q;
     fill_written_d = fill_written_q;
     fill_err_d = fill_err_q;
     fill_bad_d = fill_bad_q;
@@ -309,9 +342,9 @@ module dorl_trk_entry
 
         TpMerge: begin
           state_d = StMerge;
-          busy_d  = 1'b1;
-          way_d   = tp_rsp_i.way;
-          owner_d = merge_owner_i;
+          busy_d = 1'b1;
+          way_d = tp_rsp_i.way;
+          own_valid_d = 1'b0;
         end
 
         TpMissAlloc: begin
@@ -396,17 +429,24 @@ module dorl_trk_entry
     end
 
     // merged read waits for the owner of the fill
-    if (state_q == StMerge) begin
-      if (owner_err_i) begin
+    if (merge_load_i) begin
+      owner_d = merge_owner_i;
+      own_valid_d = 1'b1;
+      own_written_d = merge_written_i;
+      own_err_d = merge_err_i;
+      own_poison_d = merge_poison_i;
+    end
+    if (state_q == StMerge && own_valid_q) begin
+      if (owner_err) begin
         state_d = StAccess;
         rsp_pend_d = 1'b1;
         route_d = RouteCtl;
         rsp_kind_d = RspData;
         rsp_poison_d = 1'b1;
-      end else if (owner_written_i) begin
+      end else if (owner_written) begin
         state_d = StAccess;
         rd_pend_d = 1'b1;
-        rd_poison_d = owner_poison_i;
+        rd_poison_d = owner_poison;
       end
     end
 
@@ -415,7 +455,7 @@ module dorl_trk_entry
       fill_wait_d  = 1'b0;
       rsp_pend_d   = 1'b1;
       rsp_status_d = StsOk;
-      if (fevt_status_i == FillErr) begin
+      if (fill_failed) begin
         route_d = RouteCtl;
         rsp_kind_d = is_read ? RspData : RspComp;
         rsp_status_d = is_read ? StsOk : StsSlvErr;
@@ -428,13 +468,13 @@ module dorl_trk_entry
       end else begin
         route_d = is_read ? RouteLbuf : RouteCtl;
         rsp_kind_d = is_read ? RspData : RspComp;
-        rsp_poison_d = is_read && (fevt_status_i == FillPoison);
+        rsp_poison_d = is_read && fill_poisoned;
         if (alloc_q) begin
           wr_pend_d = 1'b1;
-          wr_poison_d = (fevt_status_i == FillPoison) || (is_write && (poison_q || lost_q));
+          wr_poison_d = fill_poisoned || (is_write && (poison_q || lost_q));
           tpf_pend_d = 1'b1;
           fill_state_d = TagValid;
-          fill_bad_d = (fevt_status_i == FillPoison);
+          fill_bad_d = fill_poisoned;
           notice_pend_d = is_stash;
         end
       end
@@ -476,8 +516,8 @@ module dorl_trk_entry
 
     // an op sits in the output register until the data unit accepts it
     if (dop_acc_i) begin
-      in_slot_d = 1'b0;
-      fill_written_d = fill_written_q || (slot_wr_q && alloc_q);
+      in_slot_d  = 1'b0;
+      fill_acc_d = fill_acc_q || (slot_wr_q && alloc_q);
     end
     if (dop_fresh_i) begin
       in_slot_d = 1'b1;
@@ -516,6 +556,16 @@ module dorl_trk_entry
       if (devt_status_i == EccUncorrectable) begin
         tpu_pend_d   = 1'b1;
         rsp_poison_d = 1'b1;
+      end
+    end
+
+    // The data unit reads the line buffer after it has accepted the write, so an allocated line
+    // counts as written only at the data event of its write, which also reports a bad buffer word.
+    if (fill_acc_q && !fill_written_q && dop_out_d == '0) begin
+      fill_written_d = 1'b1;
+      if (devt_valid_i && devt_status_i == EccUncorrectable) begin
+        fill_bad_d  = 1'b1;
+        wr_poison_d = 1'b1;
       end
     end
 
@@ -595,6 +645,7 @@ module dorl_trk_entry
       wr_poison_d = 1'b0;
       fill_state_d = TagInvalid;
       fill_dirty_d = 1'b0;
+      fill_acc_d = 1'b0;
       fill_written_d = 1'b0;
       fill_err_d = 1'b0;
       fill_bad_d = 1'b0;
@@ -630,6 +681,10 @@ module dorl_trk_entry
       backoff_q <= '0;
       way_q <= '0;
       owner_q <= '0;
+      own_valid_q <= 1'b0;
+      own_written_q <= 1'b0;
+      own_err_q <= 1'b0;
+      own_poison_q <= 1'b0;
       vic_pend_q <= 1'b0;
       vic_out_q <= 1'b0;
       mreq_pend_q <= 1'b0;
@@ -661,6 +716,7 @@ module dorl_trk_entry
       wr_poison_q <= 1'b0;
       fill_state_q <= TagInvalid;
       fill_dirty_q <= 1'b0;
+      fill_acc_q <= 1'b0;
       fill_written_q <= 1'b0;
       fill_err_q <= 1'b0;
       fill_bad_q <= 1'b0;
@@ -673,6 +729,10 @@ module dorl_trk_entry
       backoff_q <= backoff_d;
       way_q <= way_d;
       owner_q <= owner_d;
+      own_valid_q <= own_valid_d;
+      own_written_q <= own_written_d;
+      own_err_q <= own_err_d;
+      own_poison_q <= own_poison_d;
       vic_pend_q <= vic_pend_d;
       vic_out_q <= vic_out_d;
       mreq_pend_q <= mreq_pend_d;
@@ -704,6 +764,7 @@ module dorl_trk_entry
       wr_poison_q <= wr_poison_d;
       fill_state_q <= fill_state_d;
       fill_dirty_q <= fill_dirty_d;
+      fill_acc_q <= fill_acc_d;
       fill_written_q <= fill_written_d;
       fill_err_q <= fill_err_d;
       fill_bad_q <= fill_bad_d;
@@ -714,7 +775,8 @@ module dorl_trk_entry
   assign tp_lookup_want_o = (state_q == StWait) && issue_ok_i;
   assign tp_replay_want_o = (state_q == StPark) && (backoff_q == '0);
   assign tp_fill_want_o = (state_q == StAccess) && !tp_out_q && !in_slot_q &&
-      ((tpf_pend_q && !vic_pend_q && !wr_pend_q && !fill_wait_q) || (tpu_pend_q && !rd_out_q));
+      ((tpf_pend_q && !vic_pend_q && !wr_pend_q && !fill_wait_q &&
+        (!fill_acc_q || fill_written_q)) || (tpu_pend_q && !rd_out_q));
   assign tp_kind_o = (state_q != StAccess) ? TpLookup : (tpf_pend_q ? TpFill : TpUpdate);
   assign tp_state_o = tpf_pend_q ? fill_state_q : TagValid;
   assign tp_dirty_o = tpf_pend_q ? fill_dirty_q : 1'b1;
@@ -741,11 +803,13 @@ module dorl_trk_entry
   assign notice_want_o = notice_pend_q && effect_done;
   assign drop_want_o = drop_pend_q;
 
-  assign owner_o = owner_q;
   assign fill_owner_o = alloc_q;
   assign fill_written_o = fill_written_q;
   assign fill_err_o = fill_err_q;
   assign fill_poison_o = fill_bad_q || lost_q;
+  assign fill_written_rise_o = fill_written_d && !fill_written_q;
+  assign fill_poison_next_o = fill_bad_d || lost_d;
+  assign fill_err_rise_o = fill_err_d && !fill_err_q;
 
   assign active_o = (state_q != StIdle);
   assign undecided_o = (state_q == StWait) || (state_q == StLookup) || (state_q == StPark);
@@ -767,6 +831,7 @@ module dorl_trk_entry
   `DORL_ASSERT(tp_rsp_expected,
                tp_evt |-> state_q == StLookup || (tp_out_q && result inside {TpDone, TpReplay}))
   `DORL_ASSERT(merge_only_reads, tp_evt && state_q == StLookup && result == TpMerge |-> is_read)
+  `DORL_ASSERT(owner_after_merge, merge_load_i |-> state_q == StMerge && !own_valid_q)
   `DORL_ASSERT(devt_expected, devt_valid_i |-> dop_out_q != '0)
   `DORL_ASSERT(fevt_expected, fevt_valid_i |-> fill_wait_q && !mreq_pend_q)
   `DORL_ASSERT(nevt_expected, nevt_valid_i |-> nevt_wait_q && !nreq_pend_q)
@@ -777,6 +842,7 @@ module dorl_trk_entry
   `DORL_ASSERT(credit_used_once, cred_give_i |-> !credit_q)
   `DORL_ASSERT(rsp_take_ready, crsp_take_i || lrsp_take_i |-> rsp_ready && credit_q)
   `DORL_ASSERT(free_without_credit, release_now |-> !credit_q)
+  `DORL_ASSERT(free_after_data_events, release_now |-> dop_out_q == '0 && !in_slot_q)
 
   logic unused_rsp_fields;
   assign unused_rsp_fields = ^{tp_rsp_i.trk, tp_rsp_i.victim_tag, tp_rsp_i.victim_part};

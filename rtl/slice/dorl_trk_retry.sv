@@ -20,6 +20,7 @@ module dorl_trk_retry
     input logic [TxnW-1:0] req_txn_i,
 
     input logic [NumTrk-1:0] active_i,
+    input logic [NumTrk-1:0] free_i,
     input logic [NumTrk-1:0][PortW-1:0] port_i,
 
     output logic adm_new_o,
@@ -40,9 +41,11 @@ module dorl_trk_retry
   localparam int unsigned SrcIdxW = PortW + SrcW;
   localparam int unsigned CtrlPtrW = $clog2(CtrlDepth);
   localparam int unsigned CtrlCntW = $clog2(CtrlDepth + 1);
+  localparam int unsigned RoomW = CtrlCntW + 1;
   localparam int unsigned CntW = TrkW + 1;
   localparam int unsigned PendW = 8;
-  localparam int unsigned TimerW = 16;
+  localparam int unsigned StampW = 17;
+  localparam int unsigned SweepLast = NumTrk - 1;
 
   typedef struct packed {
     rsp_kind_e kind;
@@ -56,10 +59,14 @@ module dorl_trk_retry
   logic [NumTrk-1:0] rsv_q;
   logic [NumTrk-1:0][SrcIdxW-1:0] rsv_src_q;
   logic [NumTrk-1:0] rsv_armed_q;
-  logic [NumTrk-1:0][TimerW-1:0] rsv_timer_q;
-  logic [NumTrk-1:0][NumTrk-1:0] rsv_older_q;
+  logic [NumTrk-1:0][CntW-1:0] rsv_rank_q;
+  logic [NumSrc-1:0][CntW-1:0] rsv_count_q;
   logic rsv_timeout_q;
   logic [31:0] rsv_timeout_count_q;
+
+  // tracker counters
+  logic [CntW-1:0] free_count_q;
+  logic [NumPorts-1:0][CntW-1:0] port_count_q;
 
   // pending grants and control queues
   logic [NumSrc-1:0][PendW-1:0] pend_q;
@@ -73,16 +80,11 @@ module dorl_trk_retry
   logic [NumTrk-1:0] free_vec;
   logic [NumTrk-1:0] rsv_match;
   logic [NumTrk-1:0] rsv_oldest;
-  logic [NumTrk-1:0] rsv_expired;
-  logic [NumTrk-1:0] rsv_arm;
   logic [NumTrk-1:0] rsv_clear;
   trk_id_t oldest_idx;
-  trk_id_t expire_idx;
   trk_id_t free_low;
   trk_id_t free_high;
   logic free_any;
-  logic [CntW-1:0] free_count;
-  logic [NumPorts-1:0][CntW-1:0] port_count;
   logic [NumSrc-1:0] pend_nz;
   logic pend_any;
   logic port_ok;
@@ -91,60 +93,50 @@ module dorl_trk_retry
   logic adm_new;
   logic adm_rsv;
   logic rel_rsv;
+  logic use_rsv;
   logic refuse_retry;
   logic refuse_err;
   logic [NumPorts-1:0] refuse_push;
+  logic [NumPorts-1:0] adm_port;
 
   logic [NumSrc-1:0] grant_elig;
   logic [NumSrc-1:0] grant_onehot;
   logic [$clog2(NumSrc)-1:0] grant_src;
   logic grant_any;
   logic grant_go;
+  logic grant_free_ok;
   logic [PortW-1:0] grant_port;
   logic [NumPorts-1:0] grant_push;
-  logic [NumPorts-1:0] grant_room;
-  logic [NumPorts-1:0][CtrlCntW:0] ctrl_room;
-
-  logic expire;
+  logic [NumPorts-1:0] grant_port_ok;
+  logic [NumPorts-1:0][RoomW-1:0] ctrl_room;
 
   assign req_source = {req_port_i, req_src_i};
   assign free_vec   = ~active_i & ~rsv_q;
-  assign free_any   = |free_vec;
+  assign free_any   = (free_count_q != '0);
+
+  // tracker number of a one-hot vector, an OR tree rather than a priority chain
+  function automatic trk_id_t index_of(logic [NumTrk-1:0] onehot);
+    trk_id_t index;
+    index = '0;
+    for (int k = 0; k < NumTrk; k++) begin
+      index = index | (onehot[k] ? trk_id_t'(k) : '0);
+    end
+    return index;
+  endfunction
 
   // lowest free tracker for admission, highest for a grant
-  always_comb begin
-    free_low  = '0;
-    free_high = '0;
-    for (int k = NumTrk - 1; k >= 0; k--) begin
-      if (free_vec[k]) begin
-        free_low = trk_id_t'(k);
-      end
-    end
-    for (int k = 0; k < NumTrk; k++) begin
-      if (free_vec[k]) begin
-        free_high = trk_id_t'(k);
-      end
-    end
-  end
+  logic [NumTrk-1:0] free_below;
+  logic [NumTrk-1:0] free_above;
 
   always_comb begin
-    free_count = '0;
-    for (int k = 0; k < NumTrk; k++) begin
-      free_count = free_count + CntW'(free_vec[k]);
+    free_below[0] = 1'b0;
+    free_above[NumTrk-1] = 1'b0;
+    for (int k = 1; k < NumTrk; k++) begin
+      free_below[k] = |(free_vec & ((NumTrk'(1) << k) - 1'b1));
+      free_above[NumTrk-1-k] = |(free_vec & ~((NumTrk'(1) << (NumTrk - k)) - 1'b1));
     end
-  end
-
-  // trackers held per port, reservations included
-  always_comb begin
-    for (int p = 0; p < NumPorts; p++) begin
-      port_count[p] = '0;
-      for (int k = 0; k < NumTrk; k++) begin
-        if ((active_i[k] && port_i[k] == PortW'(p)) ||
-            (rsv_q[k] && rsv_src_q[k][SrcIdxW-1-:PortW] == PortW'(p))) begin
-          port_count[p] = port_count[p] + 1'b1;
-        end
-      end
-    end
+    free_low  = index_of(free_vec & ~free_below);
+    free_high = index_of(free_vec & ~free_above);
   end
 
   always_comb begin
@@ -153,27 +145,40 @@ module dorl_trk_retry
     end
   end
 
+  // per-port limit flags come from registered counts, the request only selects one
+  logic [NumPorts-1:0] below_limit;
+
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      below_limit[p] = port_count_q[p] < CntW'(cfg_i.trk_limit);
+    end
+  end
+
   assign pend_any = |pend_nz;
-  assign port_ok  = (port_count[req_port_i] < CntW'(cfg_i.trk_limit));
+  assign port_ok  = below_limit[req_port_i];
 
-  // oldest reservation of the requesting source
+  // Whether the source holds a reservation comes from its registered count, so the decision
+  // does not wait for the compare against every reservation.
+  logic [NumSrc-1:0] src_has_rsv;
+  logic req_has_rsv;
+
   always_comb begin
-    for (int k = 0; k < NumTrk; k++) begin
-      rsv_match[k] = rsv_q[k] && (rsv_src_q[k] == req_source);
-    end
-    for (int k = 0; k < NumTrk; k++) begin
-      rsv_oldest[k] = rsv_match[k] && !(|(rsv_match & rsv_older_q[k]));
+    for (int s = 0; s < NumSrc; s++) begin
+      src_has_rsv[s] = (rsv_count_q[s] != '0);
     end
   end
 
+  assign req_has_rsv = src_has_rsv[req_source];
+
+  // oldest reservation of the requesting source has rank zero
   always_comb begin
-    oldest_idx = '0;
-    for (int k = NumTrk - 1; k >= 0; k--) begin
-      if (rsv_oldest[k]) begin
-        oldest_idx = trk_id_t'(k);
-      end
+    for (int k = 0; k < NumTrk; k++) begin
+      rsv_match[k]  = rsv_q[k] && (rsv_src_q[k] == req_source);
+      rsv_oldest[k] = rsv_match[k] && (rsv_rank_q[k] == '0);
     end
   end
+
+  assign oldest_idx = index_of(rsv_oldest);
 
   // admission decision
   assign is_release = (req_op_i == OpRelease);
@@ -186,12 +191,12 @@ module dorl_trk_retry
     refuse_err = 1'b0;
     if (req_valid_i) begin
       if (is_release) begin
-        rel_rsv = |rsv_match;
+        rel_rsv = req_has_rsv;
       end else begin
         unique case (req_admit_i)
           AdmitReserved: begin
-            adm_rsv = |rsv_match;
-            refuse_err = !(|rsv_match);
+            adm_rsv = req_has_rsv;
+            refuse_err = !req_has_rsv;
           end
           AdmitRetry: begin
             adm_new = free_any && port_ok && !pend_any;
@@ -205,29 +210,53 @@ module dorl_trk_retry
     end
   end
 
+  assign use_rsv   = adm_rsv || rel_rsv;
   assign adm_new_o = adm_new;
   assign adm_rsv_o = adm_rsv;
   assign adm_trk_o = adm_rsv ? oldest_idx : free_low;
 
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
+      adm_port[p] = adm_new && (req_port_i == PortW'(p));
       refuse_push[p] = (refuse_retry || refuse_err) && (req_port_i == PortW'(p));
-      ctrl_room[p] = (CtrlCntW + 1)'(CtrlDepth) - (CtrlCntW + 1)'(ctrl_count_q[p]);
-      grant_room[p] = ctrl_room[p] >=
-          (CtrlCntW + 1)'(refuse_push[p]) + (CtrlCntW + 1)'(acc_rsp_q[p]) + 1'b1;
+      ctrl_room[p] = RoomW'(CtrlDepth) - RoomW'(ctrl_count_q[p]);
     end
   end
+
+  // The arbiter picks among sources that are eligible by registered counts alone. This cycle's
+  // admission or refusal can still take the last slot of the picked port, and then the grant
+  // waits a cycle, when the counts have caught up and the port is skipped.
+  logic [NumPorts-1:0] port_room_idle;
+  logic [NumPorts-1:0] port_room_adm;
+  logic [NumPorts-1:0] queue_room_idle;
+  logic [NumPorts-1:0] queue_room_refused;
+  logic free_room_idle;
+  logic free_room_adm;
+
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      port_room_idle[p] = port_count_q[p] + CntW'(acc_trk_q[p]) < CntW'(cfg_i.trk_limit);
+      port_room_adm[p] = port_count_q[p] + CntW'(acc_trk_q[p]) + 1'b1 < CntW'(cfg_i.trk_limit);
+      queue_room_idle[p] = ctrl_room[p] >= RoomW'(acc_rsp_q[p]) + 1'b1;
+      queue_room_refused[p] = ctrl_room[p] >= RoomW'(acc_rsp_q[p]) + RoomW'(2);
+      grant_port_ok[p] = (adm_port[p] ? port_room_adm[p] : port_room_idle[p]) &&
+          (refuse_push[p] ? queue_room_refused[p] : queue_room_idle[p]);
+    end
+  end
+
+  assign free_room_idle = free_count_q >= CntW'(|acc_trk_q) + 1'b1;
+  assign free_room_adm  = free_count_q >= CntW'(|acc_trk_q) + CntW'(2);
+  assign grant_free_ok  = adm_new ? free_room_adm : free_room_idle;
 
   // grants go round robin to sources whose port is below its limit and has queue room
   always_comb begin
     for (int s = 0; s < NumSrc; s++) begin
-      grant_elig[s] = pend_nz[s] && grant_room[s/NumSrcPerPort] &&
-          (port_count[s/NumSrcPerPort] + CntW'(adm_new && req_port_i == PortW'(s / NumSrcPerPort)) +
-           CntW'(acc_trk_q[s/NumSrcPerPort]) < CntW'(cfg_i.trk_limit));
+      grant_elig[s] = pend_nz[s] && port_room_idle[s/NumSrcPerPort] &&
+          queue_room_idle[s/NumSrcPerPort];
     end
   end
 
-  dorl_rr_arb #(
+  dorl_trk_arb #(
       .N(NumSrc)
   ) u_grant_arb (
       .clk_i(clk_i),
@@ -240,8 +269,8 @@ module dorl_trk_retry
   );
 
   // a grant leaves one tracker for a waiting request the crossbar may already hold
-  assign grant_go   = grant_any && (free_count >= CntW'(adm_new) + CntW'(|acc_trk_q) + 1'b1);
   assign grant_port = grant_src[$clog2(NumSrc)-1-:PortW];
+  assign grant_go   = grant_any && grant_free_ok && grant_port_ok[grant_port];
 
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
@@ -249,35 +278,100 @@ module dorl_trk_retry
     end
   end
 
-  // the time-out runs from the cycle the grant leaves, one expiry per cycle
+  // reservation time-out
+  logic [StampW-1:0] now_q;
+  trk_id_t sweep_q;
+  trk_id_t check_q;
+  logic check_stale_q;
+  logic arm_any;
+  trk_id_t arm_trk;
+  logic [StampW-1:0] arm_stamp;
+  logic [StampW-1:0] check_age;
+  logic expire;
+  logic [SrcIdxW-1:0] expire_src;
+  logic [CntW-1:0] expire_rank;
+
   always_comb begin
-    rsv_arm = '0;
+    arm_any = 1'b0;
+    arm_trk = '0;
     for (int p = 0; p < NumPorts; p++) begin
       if (ctrl_pop_i[p] && ctrl_q[p][ctrl_head_q[p]].kind == RspGrant) begin
-        rsv_arm[ctrl_q[p][ctrl_head_q[p]].trk] = 1'b1;
-      end
-    end
-    for (int k = 0; k < NumTrk; k++) begin
-      rsv_expired[k] = rsv_q[k] && rsv_armed_q[k] && (rsv_timer_q[k] == '0) &&
-                       !((adm_rsv || rel_rsv) && oldest_idx == trk_id_t'(k));
-    end
-    expire_idx = '0;
-    for (int k = NumTrk - 1; k >= 0; k--) begin
-      if (rsv_expired[k]) begin
-        expire_idx = trk_id_t'(k);
+        arm_any = 1'b1;
+        arm_trk = ctrl_q[p][ctrl_head_q[p]].trk;
       end
     end
   end
 
-  assign expire = |rsv_expired;
+  // Arm times sit in a register file and one tracker is checked per cycle, so a reservation
+  // is released between rsv_timeout and rsv_timeout + NumTrk cycles after its grant left.
+  dorl_ram_1r1w #(
+      .Depth(NumTrk),
+      .Width(StampW)
+  ) u_stamp (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .we_i(arm_any),
+      .waddr_i(arm_trk),
+      .wdata_i(now_q),
+      .re_i(1'b1),
+      .raddr_i(sweep_q),
+      .rdata_o(arm_stamp)
+  );
+
+  logic expire_due;
+
+  // a reservation used or released in the cycle it falls due is used, not expired
+  assign check_age = now_q - arm_stamp;
+  assign expire_due = rsv_q[check_q] && rsv_armed_q[check_q] && !check_stale_q &&
+                      (check_age >= StampW'(cfg_i.rsv_timeout));
+  assign expire = expire_due && !(use_rsv && rsv_oldest[check_q]);
+  assign expire_src = rsv_src_q[check_q];
+  assign expire_rank = rsv_rank_q[check_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      now_q <= '0;
+      sweep_q <= '0;
+      check_q <= '0;
+      check_stale_q <= 1'b1;
+    end else begin
+      now_q <= now_q + 1'b1;
+      sweep_q <= (sweep_q == trk_id_t'(SweepLast)) ? '0 : sweep_q + 1'b1;
+      check_q <= sweep_q;
+      check_stale_q <= arm_any && (arm_trk == sweep_q);
+    end
+  end
 
   always_comb begin
     rsv_clear = '0;
-    if (adm_rsv || rel_rsv) begin
+    if (use_rsv) begin
       rsv_clear[oldest_idx] = 1'b1;
     end
     if (expire) begin
-      rsv_clear[expire_idx] = 1'b1;
+      rsv_clear[check_q] = 1'b1;
+    end
+  end
+
+  // the saturated increment is formed from the register alone, the late expiry only loads it
+  logic [31:0] timeout_count_next;
+
+  assign timeout_count_next = rsv_timeout_count_q + 32'(rsv_timeout_count_q != '1);
+
+  // reservation flags and ranks
+  logic [NumSrc-1:0] src_granted;
+  logic [NumSrc-1:0] src_used;
+  logic [NumSrc-1:0] src_expired;
+  logic [  CntW-1:0] grant_rank;
+
+  always_comb begin
+    grant_rank = '0;
+    for (int s = 0; s < NumSrc; s++) begin
+      src_granted[s] = grant_go && grant_onehot[s];
+      src_used[s] = use_rsv && (req_source == SrcIdxW'(s));
+      src_expired[s] = expire && (expire_src == SrcIdxW'(s));
+      if (grant_onehot[s]) begin
+        grant_rank = rsv_count_q[s] - CntW'(src_used[s]) - CntW'(src_expired[s]);
+      end
     end
   end
 
@@ -286,33 +380,96 @@ module dorl_trk_retry
       rsv_q <= '0;
       rsv_src_q <= '0;
       rsv_armed_q <= '0;
-      rsv_timer_q <= '0;
-      rsv_older_q <= '0;
+      rsv_rank_q <= '0;
+      rsv_count_q <= '0;
       rsv_timeout_q <= 1'b0;
       rsv_timeout_count_q <= '0;
     end else begin
       rsv_timeout_q <= expire;
-      for (int k = 0; k < NumTrk; k++) begin
-        if (rsv_arm[k] && rsv_q[k]) begin
-          rsv_armed_q[k] <= 1'b1;
-          rsv_timer_q[k] <= cfg_i.rsv_timeout;
-        end else if (rsv_armed_q[k] && rsv_timer_q[k] != '0) begin
-          rsv_timer_q[k] <= rsv_timer_q[k] - 1'b1;
-        end
-      end
       if (expire) begin
-        rsv_timeout_count_q <= rsv_timeout_count_q + 1'b1;
+        rsv_timeout_count_q <= timeout_count_next;
       end
       for (int k = 0; k < NumTrk; k++) begin
-        rsv_older_q[k] <= rsv_older_q[k] & ~rsv_clear;
+        if (arm_any && arm_trk == trk_id_t'(k) && rsv_q[k]) begin
+          rsv_armed_q[k] <= 1'b1;
+        end
+        rsv_rank_q[k] <= rsv_rank_q[k] -
+            CntW'(use_rsv && rsv_match[k] && rsv_rank_q[k] != '0) -
+            CntW'(expire && rsv_src_q[k] == expire_src && rsv_rank_q[k] > expire_rank);
+      end
+      for (int s = 0; s < NumSrc; s++) begin
+        rsv_count_q[s] <= rsv_count_q[s] + CntW'(src_granted[s]) - CntW'(src_used[s]) -
+                          CntW'(src_expired[s]);
       end
       rsv_q <= rsv_q & ~rsv_clear;
       if (grant_go) begin
         rsv_q[free_high] <= 1'b1;
         rsv_src_q[free_high] <= SrcIdxW'(grant_src);
         rsv_armed_q[free_high] <= 1'b0;
-        rsv_older_q[free_high] <= rsv_q & ~rsv_clear;
+        rsv_rank_q[free_high] <= grant_rank;
       end
+    end
+  end
+
+  // free and per-port tracker counts follow the net change of each cycle
+  logic [CntW-1:0] release_count;
+  logic [NumPorts-1:0][CntW-1:0] port_release_count;
+  logic [NumPorts-1:0][1:0] port_rsv_cleared;
+
+  always_comb begin
+    release_count = '0;
+    port_release_count = '0;
+    for (int k = 0; k < NumTrk; k++) begin
+      release_count = release_count + CntW'(free_i[k]);
+      for (int p = 0; p < NumPorts; p++) begin
+        port_release_count[p] = port_release_count[p] + CntW'(free_i[k] && port_i[k] == PortW'(p));
+      end
+    end
+    for (int p = 0; p < NumPorts; p++) begin
+      port_rsv_cleared[p] = 2'(rel_rsv && req_port_i == PortW'(p)) +
+          2'(expire && expire_src[SrcIdxW-1-:PortW] == PortW'(p));
+    end
+  end
+
+  // Releases come from flops and are summed early. The late events of this cycle change a
+  // count by -2 to +2, so the five results are formed in parallel and the events pick one.
+  logic [CntW-1:0] free_base;
+  logic [NumPorts-1:0][CntW-1:0] port_base;
+  logic [2:0] free_delta;
+  logic [NumPorts-1:0][2:0] port_delta;
+  logic [CntW-1:0] free_count_d;
+  logic [NumPorts-1:0][CntW-1:0] port_count_d;
+
+  function automatic logic [CntW-1:0] step(logic [CntW-1:0] base, logic [2:0] delta);
+    logic [CntW-1:0] result;
+    unique case (delta)
+      3'd0: result = base - CntW'(2);
+      3'd1: result = base - CntW'(1);
+      3'd3: result = base + CntW'(1);
+      3'd4: result = base + CntW'(2);
+      default: result = base;
+    endcase
+    return result;
+  endfunction
+
+  always_comb begin
+    free_base = free_count_q + release_count;
+    free_delta = 3'd2 + 3'(rel_rsv) + 3'(expire) - 3'(adm_new) - 3'(grant_go);
+    free_count_d = step(free_base, free_delta);
+    for (int p = 0; p < NumPorts; p++) begin
+      port_base[p] = port_count_q[p] - port_release_count[p];
+      port_delta[p] = 3'd2 + 3'(adm_port[p]) + 3'(grant_push[p]) - 3'(port_rsv_cleared[p]);
+      port_count_d[p] = step(port_base[p], port_delta[p]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_count_q <= CntW'(NumTrk);
+      port_count_q <= '0;
+    end else begin
+      free_count_q <= free_count_d;
+      port_count_q <= port_count_d;
     end
   end
 
@@ -322,12 +479,11 @@ module dorl_trk_retry
       pend_q <= '0;
     end else begin
       for (int s = 0; s < NumSrc; s++) begin
-        if (refuse_retry && req_source == SrcIdxW'(s) && !(grant_go && grant_onehot[s])) begin
+        if (refuse_retry && req_source == SrcIdxW'(s) && !src_granted[s]) begin
           if (pend_q[s] != '1) begin
             pend_q[s] <= pend_q[s] + 1'b1;
           end
-        end else if (grant_go && grant_onehot[s] && !(refuse_retry && req_source == SrcIdxW'(s)))
-        begin
+        end else if (src_granted[s] && !(refuse_retry && req_source == SrcIdxW'(s))) begin
           pend_q[s] <= pend_q[s] - 1'b1;
         end
       end
@@ -386,24 +542,40 @@ module dorl_trk_retry
     end
   end
 
-  // ready vectors toward the crossbar, leaving room for the request already in its register
+  // The ready vectors count the request in the crossbar register (admitted this cycle), the one
+  // the crossbar may pick this cycle and this cycle's grant, so a port at its limit minus one
+  // never gets a second waiting request into the slice's only input register.
   logic [NumPorts-1:0] acc_trk_d;
   logic [NumPorts-1:0] acc_rsp_d;
-  logic [CntW-1:0] free_after;
   logic pick_any;
+  logic [1:0] free_taken;
+  logic [2:0] free_room;
 
-  assign free_after = free_count - CntW'(adm_new) - CntW'(grant_go);
   assign pick_any   = |(acc_trk_q | acc_rsp_q);
+  assign free_taken = 2'(adm_new) + 2'(grant_go);
+
+  always_comb begin
+    for (int taken = 0; taken < 3; taken++) begin
+      free_room[taken] = free_count_q >= CntW'(pick_any) + CntW'(taken) + 1'b1;
+    end
+  end
+
+  logic [NumPorts-1:0][2:0] port_room;
+  logic [NumPorts-1:0][1:0] port_taken;
+  logic [NumPorts-1:0][2:0] queue_room;
+  logic [NumPorts-1:0][1:0] queue_taken;
 
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
-      acc_trk_d[p] = init_done_i && (free_after >= CntW'(pick_any) + 1'b1) &&
-          (port_count[p] + CntW'(adm_new && req_port_i == PortW'(p)) +
-           CntW'(grant_push[p]) + CntW'(acc_trk_q[p] || acc_rsp_q[p]) + 1'b1
-           <= CntW'(cfg_i.trk_limit));
-      acc_rsp_d[p] = init_done_i &&
-          (ctrl_room[p] >= (CtrlCntW + 1)'(refuse_push[p]) + (CtrlCntW + 1)'(grant_push[p]) +
-                           (CtrlCntW + 1)'(acc_rsp_q[p]) + 1'b1);
+      port_taken[p]  = 2'(adm_port[p]) + 2'(grant_push[p]);
+      queue_taken[p] = 2'(refuse_push[p]) + 2'(grant_push[p]);
+      for (int taken = 0; taken < 3; taken++) begin
+        port_room[p][taken] = port_count_q[p] + CntW'(acc_trk_q[p] || acc_rsp_q[p]) +
+            CntW'(taken) + 1'b1 <= CntW'(cfg_i.trk_limit);
+        queue_room[p][taken] = ctrl_room[p] >= RoomW'(acc_rsp_q[p]) + RoomW'(taken) + 1'b1;
+      end
+      acc_trk_d[p] = init_done_i && free_room[free_taken] && port_room[p][port_taken[p]];
+      acc_rsp_d[p] = init_done_i && queue_room[p][queue_taken[p]];
     end
   end
 
@@ -431,7 +603,11 @@ module dorl_trk_retry
                req_valid_i && !is_release && req_admit_i == AdmitWait |-> free_any && port_ok)
   `DORL_ASSERT(grant_tracker_free,
                grant_go |-> free_vec[free_high] && !(adm_new && free_low == free_high))
-  `DORL_ASSERT(reserved_not_reused, adm_new |-> !rsv_q[free_low])
+  `DORL_ASSERT(reserved_not_reused, adm_new |-> !rsv_q[free_low] && !active_i[free_low])
+  `DORL_ASSERT(oldest_unique, $onehot0(rsv_oldest))
+  `DORL_ASSERT(oldest_exists, |rsv_match |-> |rsv_oldest)
+  `DORL_ASSERT(has_rsv_is_match, req_has_rsv == |rsv_oldest)
+  `DORL_ASSERT(free_count_in_range, free_count_q <= CntW'(NumTrk))
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_ctrl_chk
     `DORL_ASSERT(ctrl_no_overflow,
@@ -439,8 +615,61 @@ module dorl_trk_retry
                                    CtrlCntW'(grant_push[p]) <= CtrlCntW'(CtrlDepth) +
                                    CtrlCntW'(ctrl_pop_i[p]))
     `DORL_ASSERT(ctrl_pop_valid, ctrl_pop_i[p] |-> ctrl_valid_o[p])
-    `DORL_ASSERT(grant_below_limit, grant_push[p] |-> port_count[p] < CntW'(cfg_i.trk_limit))
+    `DORL_ASSERT(grant_below_limit, grant_push[p] |-> port_count_q[p] < CntW'(cfg_i.trk_limit))
   end
 
+`ifdef DORL_ASSERT_ON
+  // population counts that the registered counters replace
+  logic [CntW-1:0] free_pop;
+  logic [NumPorts-1:0][CntW-1:0] port_pop;
+  logic [NumSrc-1:0][CntW-1:0] src_pop;
+  logic rank_clash;
+
+  always_comb begin
+    free_pop = '0;
+    port_pop = '0;
+    src_pop = '0;
+    rank_clash = 1'b0;
+    for (int k = 0; k < NumTrk; k++) begin
+      free_pop = free_pop + CntW'(free_vec[k]);
+      for (int p = 0; p < NumPorts; p++) begin
+        port_pop[p] = port_pop[p] + CntW'(active_i[k] && port_i[k] == PortW'(p)) +
+            CntW'(rsv_q[k] && rsv_src_q[k][SrcIdxW-1-:PortW] == PortW'(p));
+      end
+      for (int s = 0; s < NumSrc; s++) begin
+        src_pop[s] = src_pop[s] + CntW'(rsv_q[k] && rsv_src_q[k] == SrcIdxW'(s));
+      end
+      for (int m = k + 1; m < NumTrk; m++) begin
+        if (rsv_q[k] && rsv_q[m] && rsv_src_q[k] == rsv_src_q[m] &&
+            rsv_rank_q[k] == rsv_rank_q[m]) begin
+          rank_clash = 1'b1;
+        end
+      end
+    end
+  end
+
+  `DORL_ASSERT(free_count_exact, free_count_q == free_pop)
+  `DORL_ASSERT(port_count_exact, port_count_q == port_pop)
+  `DORL_ASSERT(rsv_count_exact, rsv_count_q == src_pop)
+  `DORL_ASSERT(rank_distinct, !rank_clash)
+  `DORL_ASSERT(free_is_active, (free_i & ~active_i) == '0)
+
+  // a reservation is armed after its grant, so the oldest rank is armed first
+  logic rank_arm_order;
+
+  always_comb begin
+    rank_arm_order = 1'b1;
+    for (int k = 0; k < NumTrk; k++) begin
+      for (int m = 0; m < NumTrk; m++) begin
+        if (rsv_q[k] && rsv_q[m] && rsv_src_q[k] == rsv_src_q[m] &&
+            rsv_rank_q[k] < rsv_rank_q[m] && rsv_armed_q[m] && !rsv_armed_q[k]) begin
+          rank_arm_order = 1'b0;
+        end
+      end
+    end
+  end
+
+  `DORL_ASSERT(rank_follows_arm_order, rank_arm_order)
+`endif
 
 endmodule

@@ -43,6 +43,7 @@ module tb_trk;
   int pct_lost;
   int pct_fill_err;
   int pct_fill_poison;
+  int pct_fill_marked;
   int pct_ue;
   int pct_nevt_err;
   int pct_merge_poison;
@@ -1298,11 +1299,14 @@ module tb_trk;
     end
   endtask
 
+  // a marked line fails a read like an error response and installs a partial write poisoned
   function automatic void fill_event(int n, fill_status_e st);
     Req r;
+    bit failed;
     r = reqs[t_req[n]];
+    failed = (st == FillErr) || (st == FillMarked && r.op == OpRead);
     e_fwait[n] = 0;
-    e_rsp[n] = (r.op == OpRead && st != FillErr) ? RouteLbuf : RouteCtl;
+    e_rsp[n] = (r.op == OpRead && !failed) ? RouteLbuf : RouteCtl;
     e_kind[n] = (r.op == OpRead) ? RspData : RspComp;
     if (st != FillOk) begin
       line_tainted[r.addr] = 1;
@@ -1318,7 +1322,7 @@ module tb_trk;
     end
     if (t_alloc[n]) begin
       e_tpf[n] = 1;
-      if (st == FillErr) begin
+      if (failed) begin
         t_fill_state[n] = TagInvalid;
         t_fill_err[n]   = 1;
       end else begin
@@ -1330,7 +1334,7 @@ module tb_trk;
         e_wr[n] = 1;
         t_fill_state[n] = TagValid;
         t_fill_dirty[n] = is_wr(r.op);
-        t_fill_poison[n] = (st == FillPoison) || lbuf_poison[n] ||
+        t_fill_poison[n] = (st == FillPoison) || (st == FillMarked) || lbuf_poison[n] ||
             (is_wr(r.op) && (r.poison || t_fill_poison[n]));
         e_notice[n] = (r.op == OpStash);
       end
@@ -1371,6 +1375,8 @@ module tb_trk;
           e.status = int'(FillErr);
         end else if (chance(pct_fill_poison)) begin
           e.status = int'(FillPoison);
+        end else if (pct_fill_marked != 0 && chance(pct_fill_marked)) begin
+          e.status = int'(FillMarked);
         end
         if (fill_q.size() != 0 && fill_q[$].due > e.due) begin
           e.due = fill_q[$].due;
@@ -1748,6 +1754,7 @@ module tb_trk;
     pct_lost = 0;
     pct_fill_err = 0;
     pct_fill_poison = 0;
+    pct_fill_marked = 0;
     pct_ue = 0;
     pct_nevt_err = 0;
     pct_merge_poison = 0;
@@ -1861,6 +1868,7 @@ module tb_trk;
         pct_lost = 5;
         pct_fill_err = 6;
         pct_fill_poison = 6;
+        pct_fill_marked = 6;
         pct_ue = 6;
         pct_nevt_err = 20;
         pct_merge_poison = 10;
