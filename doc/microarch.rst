@@ -256,7 +256,7 @@ A tracker is allocated at admission and freed when its last response has been ha
 
 Data ops to one set and way are performed in the order ``dorl_data`` accepts them. A tracker sends a write into a reserved way only after the victim read of that way has been accepted. A read that has no response credit is sent with ``DoRdLbuf``, which puts the line in the tracker's line buffer, so the tracker can drop its way and line ordering and answer later from the line buffer.
 
-Memory reads issue in ``dorl_mem`` only when no older victim-buffer entry for the same line waits for its write response. A read miss of a line held in the poison marker table completes at once with ``FillPoison`` and installs nothing. Failed write-backs leave the victim buffer and go to the marker table. When the marker table is full, every later fill of the slice completes with ``FillPoison`` until the markers are released.
+Memory reads issue in ``dorl_mem`` only when no older victim-buffer entry for the same line waits for its write response. A read miss of a line held in the poison marker table completes at once with ``FillMarked``, which installs nothing. Merged reads then return poison, and a merged partial write installs the line poisoned and dirty. Failed write-backs leave the victim buffer and go to the marker table. While the table is in its overflow state, every later read miss of the slice completes the same way until the last marker is released.
 
 Slice ports
 -----------

@@ -276,7 +276,7 @@ module dorl_mem
     end else if (finish_marked) begin
       fevt_d.valid = 1'b1;
       fevt_d.evt.trk = cand.trk;
-      fevt_d.evt.status = FillPoison;
+      fevt_d.evt.status = FillMarked;
     end
   end
 
