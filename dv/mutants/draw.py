@@ -85,7 +85,7 @@ def main():
     header = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
     if not existing:
         existing = [header]
-    next_id = len(existing)
+    next_id = max([int(row[0]) for row in existing[1:]], default=0) + 1
     rows = []
     for path in files:
         rows += candidates(path)

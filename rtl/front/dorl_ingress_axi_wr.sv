@@ -93,6 +93,7 @@ module dorl_ingress_axi_wr
   logic [AxiStrbW-1:0] lanes;
   line_mask_t byte_en;
   line_mask_t beat_mask;
+  logic beat_poison;
   slot_info_t item_info;
 
   logic issue;
@@ -131,6 +132,9 @@ module dorl_ingress_axi_wr
 
   assign byte_en = item_off_i[LineOffW-1] ? {lanes, AxiStrbW'(0)} : {AxiStrbW'(0), lanes};
   assign beat_mask = byte_en & {wstrb_i, wstrb_i};
+
+  // a beat that writes no byte carries no poison
+  assign beat_poison = wuser_i && (beat_mask != '0);
 
   assign item_info = '{
           line: item_line_i,
@@ -193,11 +197,11 @@ module dorl_ingress_axi_wr
         cur_q <= target;
         if (fresh) begin
           mask_q[target]   <= beat_mask;
-          poison_q[target] <= wuser_i;
+          poison_q[target] <= beat_poison;
           info_q[target]   <= item_info;
         end else begin
           mask_q[target]   <= mask_q[target] | beat_mask;
-          poison_q[target] <= poison_q[target] | wuser_i;
+          poison_q[target] <= poison_q[target] | beat_poison;
         end
         if (line_end && item_held_i) begin
           held_slot_q <= target;
