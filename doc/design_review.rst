@@ -1,7 +1,7 @@
 Dorab-LLC design review
 =======================
 
-The architecture was reviewed before design work by working concrete cases through it step by step: requests that meet on the same state, full queues, errors and resets in mid-operation, and a recount of its budgets. Each row below is a fault shown with a failing case, together with the fix that the design now carries and the test or run that covers it. Rows 14 to 19 came from a second pass over the revised plan. Tests are the named cases of ``dv/tests/tests.txt``, run by ``make test``, and the models run by ``make model``. Row 20 was found by the slice pipeline model.
+The architecture was reviewed before design work by working concrete cases through it step by step: requests that meet on the same state, full queues, errors and resets in mid-operation, and a recount of its budgets. Each row below is a fault shown with a failing case, together with the fix that the design now carries and the test or run that covers it. Rows 14 to 19 came from a second pass over the revised plan. Tests are the named cases of ``dv/tests/tests.txt``, run by ``make test``, and the models run by ``make model``. Row 20 was found by the slice pipeline model. Rows 21 to 25 came from the review of the area, timing and layout revision, and rows 26 to 30 from the review of the revised tracker and datapath structure written before it was built.
 
 .. list-table::
    :header-rows: 1
@@ -112,3 +112,53 @@ The architecture was reviewed before design work by working concrete cases throu
      - data corruption
      - Every victim-buffer entry, write-back or no-allocate write, waits to issue its AW while an older entry for the same line waits for its B response.
      - rumur slice pipeline model (make model). Top-level test mem_write_order (both builds)
+   * - 21
+     - With a 32-byte read path the second word of a line reaches the syndrome stage a cycle after the first, and the latency budget already added to 14 cycles without it, so a ring hit would take 15 cycles.
+     - missed target
+     - The latency table is re-derived from the RTL as built (``doc/microarch.rst``), and a line leaves the data array once both syndromes are known. The zero-syndrome bypass and the response-queue and reorder-buffer bypasses are named there.
+     - Top-level case latency (both builds), 14 cycles measured
+   * - 22
+     - An AXI hit sends beat 0 with OKAY as soon as word 0 has a zero syndrome, and word 1 then turns out uncorrectable, so the line is poisoned on one beat only.
+     - missed target
+     - A line's response leaves the slice only when both words' syndromes are known, and an uncorrectable word in either half poisons the whole line.
+     - Top-level case ecc_line_word (both builds): 1-, 2- and 3-bit errors in word 0 or word 1 of a clean line
+   * - 23
+     - Port P holds its tracker limit minus one. The crossbar judges P's next request by the registered count before the request in its output register is admitted, so a second request of P parks in the slice's only input register, and P's stuck responses keep it there, so no other port reaches the slice.
+     - hang
+     - The acceptance vectors count the request held in the crossbar register, the request the crossbar may pick in the same cycle and this cycle's grant.
+     - Top-level case stuck_port_limit (both builds, tracker limit 4)
+   * - 24
+     - A resend uses its reservation in the cycle in which the reservation times out. Either the tracker is freed under a live request, or a counter counts a release that did not happen and later admission overwrites a busy tracker.
+     - data corruption
+     - A reservation used or released in the cycle in which it falls due is used or released, not expired. The free, per-port and per-source counts follow the net change of each cycle, and an assertion ties each to the population count it replaces.
+     - Top-level case rsv_expiry (ring), resends swept across the expiry cycle. The counter assertions run in every simulation
+   * - 25
+     - The data array budget of 20,000 cells is spent by the corrector, syndrome unit, encoder and bank multiplexer alone, while the 25,153-cell write buffer stays, and the ring ingress budget ignores the per-port encoders and parity trees.
+     - unbuildable
+     - Budgets of 25,000 cells (data) and 24,000 (ring ingress). The write buffer is replaced by a queue of write ops and a write engine, and ingress encoding is narrowed to one codeword per cycle per port.
+     - ``make synth-pnr`` per-group report (``doc/implementation.rst``). Both groups are still above their budgets (README known issues)
+   * - 26
+     - A fill write is queued behind a read-modify-write, and its tracker answers the requester, is released and is given to a full-line write of another line before the write engine reads the tracker's line buffer, so the new line's codewords are written into the filled way.
+     - data corruption
+     - A tracker is released only after the data event of its last write, which the data array sends after the last word is written, and a fill counts as written at that event. An assertion checks that no tracker is released with an outstanding data op.
+     - Tracker assertion in every simulation. Top-level cases merge, fill_error, dirty_evict and random (both builds)
+   * - 27
+     - A fill beat that must merge with a partial write needs the line buffer's read path in the same cycle as the write engine's read, and neither can wait. The same single path caps the miss stream at 0.25 lines per cycle.
+     - data corruption or hang
+     - The engine's line-buffer read is a request with a ready that a fill merge always wins, and the engine claims its write slots only when its request is taken. The engine reads a whole line per request, so a miss takes two line-buffer reads.
+     - Top-level cases partial_write, merge, random_reorder (both builds) and miss_bandwidth
+   * - 28
+     - A corrected demand read reserves write slots x+7 and x+8 in cycle x+4, the same cycle in which the write engine claims x+7, so one codeword is dropped.
+     - data corruption
+     - The corrected write-back has priority, and the engine's claim is masked by the write-back reservation formed in the same cycle. Assertions check both slot claims.
+     - Assertions of ``dorl_data`` in every simulation. Top-level cases correction_1bit and correction_2bit (both builds)
+   * - 29
+     - Once the response queues carry one codeword per cycle, a ring flit waits for word 1, so the ring hit is 15 cycles.
+     - missed target
+     - The response queues keep whole lines at their head, so the ring flit is not delayed.
+     - Top-level case latency (ring), 14 cycles measured
+   * - 30
+     - A partial write hits a line whose other word holds two flipped bits. The read-modify-write corrects and counts that word but writes back only the words the line buffer holds, so the errors stay in the array and are counted again by the next read.
+     - missed target
+     - No change. The read of a read-modify-write checks only the partial words, so the other word is neither corrected nor counted there, and the next demand read of the line finds it, counts it once and writes it back.
+     - Top-level cases ecc_rmw and correction_2bit (both builds)

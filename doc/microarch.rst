@@ -227,7 +227,7 @@ The ingress, the crossbars and each slice are laid out as separate blocks. A sig
 Front-end latency
 ~~~~~~~~~~~~~~~~~
 
-An unloaded ring read spends one cycle in the ingress (port bus to output register), one in the request crossbar register, one in the response crossbar register and one in the ring port register. The axi read uses the burst splitter's register in place of the ingress output register and the R register in place of the port register. The ``latency`` test measures 13 cycles for an unloaded read hit on both builds.
+An unloaded ring read spends one cycle in the ingress (port bus to output register), one in the request crossbar register, one in the response crossbar register and one in the ring port register. The axi read uses the burst splitter's register in place of the ingress output register and the R register in place of the port register. The whole hit path is counted under Hit latency below.
 
 Slice
 -----

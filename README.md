@@ -21,7 +21,7 @@ Dorab-LLC is a sliced, 16-way, 8 MiB shared last-level cache in SystemVerilog: e
 - XOR slice hash over the line address, request-and-grant crossbar with a registered output, and per-port response queues, so a port that stops taking responses stalls only itself.
 - 48 trackers per slice with a line-address CAM, per-line ordering, per-set decision order, miss merging, a per-port tracker limit, and the ring retry and credit-grant handshake with release of refused resends and a reservation time-out.
 - Four-stage tag pipeline over two single-port tag banks, 16-way compare with SECDED on every tag entry, a table of repaired entries so a stuck tag bit costs one replay, and partition-aware 2-bit SRRIP with way masks and capacity limits.
-- Banked data array with a shortened BCH code over GF(2^9) plus overall parity (275-bit codewords), zero-syndrome bypass, closed-form locator and a parallel Chien search in four added cycles, corrected write-back and poison for uncorrectable words. Codewords are kept in every data buffer and checked where data leaves it.
+- Banked data array that reads and writes one 275-bit codeword per cycle, with a shortened BCH code over GF(2^9) plus overall parity, one syndrome unit with a zero-syndrome bypass, one corrector with a closed-form locator and a parallel Chien search in four added cycles, corrected write-back, read-modify-write of partial words and poison for uncorrectable words. A line leaves the array only when both words' syndromes are known. Codewords are kept in every data buffer and checked where data leaves it.
 - Victim buffer with same-line write ordering, a poison marker table for failed write-backs, no-allocate writes held to their B response, and out-of-order fills with RUSER poison and SLVERR/DECERR handling.
 - Stashing into the named partition with notices, a drop policy and drop counters.
 - APB registers for masks, limits, partition count, tracker limit, reservation time-out, error logs and counters, occupancy, interrupts and the ID (`include/dorl_regs.h`).
@@ -43,7 +43,8 @@ The tools are Verilator 5.052, Yosys 0.69 with `read_slang`, slang, rumur and Py
 | `make mutants` | the planted-fault runs of the units listed in `dv/mutants/enabled.txt` |
 | `make model` | the rumur models of the retry handshake and the slice pipeline (outside CI) |
 | `make synth`, `make synth-pnr` | Yosys synthesis of the full or pnr size with cells per unit and OpenSTA timing (outside CI, `doc/implementation.rst`) |
-| `make pnr` | the OpenROAD flow on the pnr size from `syn/config.mk` and `syn/dorl.sdc` (outside CI) |
+| `make pnr` | the OpenROAD flow on the pnr size block by block from `syn/config.mk` and `syn/dorl.sdc`, through synthesis and floorplan by default (`BLOCK=` picks one block, `PNR_STAGE=` a later stage; outside CI) |
+| `make boundary` | OpenSTA list of the block ports that meet logic before a flop or are not driven from a flop (outside CI) |
 
 The testbench binary runs a case directly, for example:
 
@@ -53,6 +54,8 @@ The testbench binary runs a case directly, for example:
 ```
 
 Sizes are package parameters. The default build is the full size. `+define+DORL_PNR` selects the pnr size (one slice of 512 sets and 8 ways, 256 KiB).
+
+The layout runs unit by unit, as the pnr size of the full block is past 40,000 cells. The blocks are `dorl_ingress_ring`, `dorl_ingress_axi`, `dorl_hash` (hash and both crossbars), `dorl_cfg`, `dorl_notice_arb`, and the slice units `dorl_trk`, `dorl_tagpipe` (with `dorl_part`), `dorl_data` (with the ECC units), `dorl_lbuf`, `dorl_evict`, `dorl_rspq`, `dorl_mem`, `dorl_stash` and `dorl_ras`, each at the pnr size (`doc/implementation.rst`, Layout).
 
 ## Measured results
 

@@ -10,6 +10,10 @@ Each entry gives the command that reproduces the failure, the first wrong respon
 
 RegTrkLimit is written to 1 after initialization, and port 0 sends one read of line 0x6000111d (AR at cycle 1042, ID 0, address 0x1800044740, INCR, two 32-byte beats), which is the only request in the block. No R beat comes back, and the case fails at cycle 3041 and again when the watchdog expires at cycle 21039. The register table allows RegTrkLimit values from 1 to 48, and a port that holds fewer than RegTrkLimit trackers at a slice is admitted there, so the read must be answered with both beats of the line and RRESP OKAY. The same case on the ring build completes.
 
+## Fixed
+
+The failures below were found on earlier RTL, and their cases pass on the current RTL and stay in the list.
+
 ### Read miss of a marked line installs the line
 
     ./build/ring/Vdorl_top --seed 61 --test marker_read_miss
@@ -22,10 +26,6 @@ Line 0x60001f0e (byte address 0x18007c380, slice 0) is written in full by partit
     ./build/axi/Vdorl_top --seed 63 --test wuser_empty_beat --cycles 1000
 
 Line 0x60001054 (byte address 0x180041500) is written in full without poison, and port 1 then sends a two-beat write of the line with WSTRB zero and WUSER set on both beats. The read of the line sent by port 2 at cycle 1079 returns RRESP SLVERR with RUSER set at cycle 1093. The specification (AXI user fields) ignores WUSER on a beat that writes no bytes, so the line must read back with the data of the full write, RRESP OKAY and RUSER clear. Every round with an all-zero strobe fails this way, and the rounds where a poisoned beat has strobes pass.
-
-## Fixed
-
-The failures below were found on earlier RTL, and their cases pass on the current RTL and stay in the list.
 
 ### Read-modify-write over an uncorrectable word writes it back as good data
 
