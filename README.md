@@ -59,25 +59,47 @@ The layout runs unit by unit, as the pnr size of the full block is past 40,000 c
 
 ## Measured results
 
-Measured by `make measure` on both builds, seed 1, with the figures the cases printed.
+Measured on both builds with seed 1 by the measurement cases that `make measure` runs (`latency`, `bandwidth`, `isolation`, `miss_bandwidth`, and `ecc_words_1bit`, `ecc_words_2bit` and `ecc_words_3bit` for the injected-word counts).
 
 | figure | target | ring | axi |
 |---|---|---|---|
-| unloaded read-hit latency | 14 cycles or less | 13 cycles | 13 cycles |
+| unloaded read-hit latency | 14 cycles or less | 14 cycles | 14 cycles |
 | added latency of a corrected read | 4 cycles or less | 4 cycles | 4 cycles |
-| hit bandwidth per loaded slice, 25 % writes, 10 % malformed | 28.8 B/cycle | 40.4 B/cycle | 30.9 B/cycle |
+| hit bandwidth per loaded slice, 25 % writes, 10 % malformed | 28.8 B/cycle | 33.2 B/cycle | 31.0 B/cycle |
 | victim partition misses alone and with a thrashing neighbour | identical | 260 and 260 | 260 and 260 |
-| memory read bandwidth per slice on a miss stream, averaged over the eight slices | 32 B/cycle (0.5 misses per cycle) | 21.3 B/cycle | 7.8 B/cycle |
-| injected 1- and 2-bit data errors at 1e-3 per word | all corrected | all corrected | all corrected |
-| injected 3-bit data errors at 1e-3 per word | all detected | all detected | all detected |
+| memory read bandwidth per slice on a miss stream, averaged over the eight slices | 32 B/cycle (0.5 misses per cycle) | 21.4 B/cycle | 7.7 B/cycle |
+| injected 1- and 2-bit data errors at 1e-3 per word (`correction_1bit`, `correction_2bit`) | all corrected | 8 and 5 words, all corrected | 2 and 3 words, all corrected |
+| injected 3-bit data errors at 1e-3 per word (`correction_3bit`) | all detected | 13 words, all detected | 7 words, all detected |
+
+Synthesis of the pnr size (`make synth-pnr`, Yosys and ABC with OpenSTA at the slow corner, no wire parasitics) against the cell budgets:
+
+| group | cells | budget |
+|---|---|---|
+| `dorl_trk` | 103,151 | 40,000 |
+| `dorl_tagpipe` with `dorl_part` | 17,779 | 20,000 |
+| `dorl_data` with the ECC units | 28,164 | 25,000 |
+| line buffer, victim buffer, response queues, memory port, stash, RAS | 75,506 | 30,000 |
+| slice | 224,600 | 115,000 |
+| ring ingress | 31,143 | 24,000 |
+| hash and crossbars | 6,948 | 8,000 |
+| configuration, notice arbiter, reset | 7,762 | 10,000 |
+| axi ingress (`bash syn/synth.sh pnr dorl_ingress_axi`) | 125,001 | none given |
+
+Timing of the pnr size at 575 MHz is reported in `doc/implementation.rst` (Results).
 
 ## Known issues
 
+- Area and timing miss the revision's budgets (table above): `dorl_trk` (its two 48 x 48 ordering matrices and the line-address CAM in `dorl_trk_adm` alone are about 42,000 cells), `dorl_data`, the line buffer, victim buffer and response queue group, and the ring ingress are over their budgets, and the slice is at 224,600 cells against 115,000. This is the first attempt at each of these units.
+- The response queues, the victim buffer and the line buffer still take and give whole lines (550 bits) from the data array, and the memory port's write path is unchanged, where the revision gives every datapath unit one codeword per cycle. The data array itself reads and writes one codeword per cycle.
+- The axi ingress synthesizes to 125,001 cells, above the 60,000-cell limit of a block that `make pnr` lays out, and fails timing in its reorder-buffer pick (-457 ps with `bash syn/synth.sh pnr dorl_ingress_axi`). Its request boundary toward the crossbar is not registered on the ingress side.
+- `make pnr` has taken `dorl_notice_arb` and `dorl_ingress_ring` through synthesis and floorplan only, on an earlier tree. The flow's synthesis gave the ring ingress 60,891 cells, over the block limit. No block has been placed or routed, and the gate-level check has run only on a `make synth-pnr` netlist of an earlier tree.
+- `make synth` (full size) now synthesizes the slice once, but a run has not completed, so the full size has no cell count or timing.
+- `make boundary` (run on an earlier tree) finds block boundaries with logic on both sides: ingress to hash requests, the response ready chain from the ingress through the response crossbar into `dorl_rspq`, stash to notice arbiter, and inside the slice the data array and line buffer (`lrd`, `lwr`), data array to victim buffer (`vwr`), data array and tag pipeline to the trackers (`devt`, `dop_ready`, `tp_rsp`, `tp_req_ready`), the admission write into the line buffer, line buffer to response queue, victim buffer and memory port (`lchk`), and `dorl_ras` to `dorl_cfg` and the tag pipeline.
 - The miss-stream memory bandwidth is below the 32 B/cycle per slice of the memory port (figures above). A fill or tag update reads the tag row before writing it, because the tag RAM has no per-way write enable, so a miss takes four tag-RAM slots instead of three. On the axi build the four 32-byte subordinate ports shared by eight slices bound the figure at 16 B/cycle per slice.
-- A read miss of a line held in the poison marker table installs a poisoned clean line, where the specification (poison marker table) says nothing is installed. Reads still return poison, so only occupancy and later victim choice differ. The case `marker_read_miss` fails on it.
+- On the axi build a port never gets its last tracker at a slice while its response path has room, so a read at `RegTrkLimit` 1 is never answered (`limit_one:axi`, dv/tests/failures.md). The registered acceptance vector for waiting requests counts the request the crossbar may pick in the same cycle, and that pick is always possible while the retry-acceptance vector is set, so the check keeps one tracker in hand. A fix that clears the retry-acceptance vector for a cycle when only the possible pick blocks was tried and broke the tracker unit test (reservation rank assertion), which suggests that a use and an expiry of one source in the same cycle may also move the reservation ranks twice. Neither is fixed.
 - Maintenance by set and way, by address range and by partition, patrol scrub, the correctable-error table and retirement are specified but not built, and their registers answer with an error. Their cases (`partition_flush_stash`, `hot_set_sweep`, `scrub_ce_demand`, `ce_retire`, `lost_entry_setway`, `range_marker`, `reset_sweep`, `maint_first_access`) are listed as planned in `dv/tests/tests.txt` and are skipped by the runner. Run by hand, each fails first on the missing registers.
 - `dorl_top` has no `irq_maint_o` output yet, which the specification gives for the maintenance interrupt.
-- Synthesis of the pnr size (`make synth-pnr`, Yosys and OpenSTA at the slow corner without wire parasitics) gives 447,398 cells and 193 macros against the planned 60,000 cells, mostly in `dorl_trk` (161,738), the ring ingress (76,648) and `dorl_data` (67,946), and misses 575 MHz: worst slack -3101 ps in `dorl_trk` (pending-grant update of the retry unit), -2336 ps in `dorl_lbuf` and -145 ps in `dorl_ras`. The layout (`make pnr`) has not been run to completion, and the gate-level check has not been run on a routed netlist.
+- The reference model accepts only the written value when a ring read overtakes its own port's write to the same line while that write's retry is still on its way, although a retried request is not performed. The cases that meet it (`stuck_port_limit` on the ring build) keep one request per set per port.
+- The rumur models do not model the trackers' cycle timing, so the grant that now waits a cycle when admission takes the port's last slot and the reservation release up to 47 cycles after its time-out are outside them. On this tree `make model` passed the retry model, its five fault variants and the pipeline model, and then stopped when the `pipe_proposed` variant reached its 600 s limit on a loaded machine, so the later pipeline variants were not run.
 - SymbiYosys proofs (`make formal`) and the coverage target do not exist yet.
-- Mutants (`dv/mutants/mutants.tsv`, 30 rows, deliberate test bugs applied to copies only): row 28 (`dorl_ingress_axi_port`, `&&` to `||` on the line-request handshake) survives its named cases and row 30 (`dorl_ingress_axi_wr`, a lint sink) has no equivalence proof yet, so the `axi` rows do not run in CI. Row 19 (`dorl_ras`, a write to another slice register clears the corrected-error count) is caught by the `regs` case, but the `ras` rows are not yet enabled in CI. Row 4 is proved equivalent by eqy (`dv/mutants/equivalent.txt`) and row 8 is waived with its reason (`dv/mutants/waived.txt`). Every other row is caught.
-- A full `.ci/run` takes about 45 minutes on eight cores, above the 30-minute aim, mostly for the top-level mutant builds.
+- Mutants (`dv/mutants/mutants.tsv`, deliberate test bugs applied to copies only): row 28 (`dorl_ingress_axi_port`, `&&` to `||` on the line-request handshake) survives the axi cases tried, so the `axi` rows do not run in CI. Rows 8 and 30 are waived with their reasons (`dv/mutants/waived.txt`), which uses both waivers, and row 4 is proved equivalent by eqy (`dv/mutants/equivalent.txt`). Rows 15, 16, 17 and 24 left the table because their lines are gone, and rows 31 to 34 were drawn in their place.
