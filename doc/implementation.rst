@@ -80,6 +80,12 @@ The fakeram macros are single-port and return read data one cycle after the requ
    * - RRIP (``dorl_ram_1r1w``)
      - 512 x 16, 1 macro
      - 1024 x 32, 4 macros per slice, 32 in all
+   * - partition masks, limits and occupancy tables (``dorl_ram_1r1w``)
+     - 7 arrays of 64 entries, 7 macros
+     - 56 macros
+   * - tracker payload and victim fields (``dorl_ram_1r1w``)
+     - 9 arrays of 48 entries, 9 macros
+     - 72 macros
    * - tracker line buffer (``dorl_ram_1r1w``)
      - 6 arrays of 48 x 307 or 48 x 275, 30 macros
      - 240 macros
@@ -93,8 +99,8 @@ The fakeram macros are single-port and return read data one cycle after the requ
      - 4 arrays of 8 x 656, 60 macros
      - 60 macros
    * - total
-     - 193
-     - 1980
+     - 209
+     - 2108
 
 ``syn/ram_macros.list`` names the macros, and ``syn/config.mk`` and ``syn/synth.sh`` take their LEF and Liberty files from the platform. ``syn/fakeram_models.v`` holds simulation models of these macros that follow the Liberty pins, because the platform's own fakeregfile models have the single-port pins.
 
@@ -176,7 +182,7 @@ Layout
      - none
    * - ``dorl_trk``
      - ring
-     - none
+     - ``fakeregfile_64x64``
    * - ``dorl_tagpipe`` (with ``dorl_part``)
      - ring
      - ``fakeram7_256x256``, ``fakeregfile_128x64``, ``fakeregfile_64x64``
@@ -232,7 +238,7 @@ Gate-level check
 Results
 -------
 
-The figures below were measured by ``make synth-pnr`` (Yosys and ABC at the SS corner) on commit 9c492e8 for the ring build and on commit e7eb3c7 for the axi ingress, whose RTL is the same as that of 9c492e8 but for one package enum. The ring build has 450,089 cells and 193 macros at the pnr size. A group in the slice counts one slice.
+The figures below were measured by ``make synth-pnr`` (Yosys and ABC at the SS corner) on commit 83a260f, whose RTL is that of this release. The ring build has 270,480 cells and 209 macros at the pnr size. A group in the slice counts one slice. The axi ingress figure is from ``bash syn/synth.sh pnr dorl_ingress_axi`` on the same RTL.
 
 .. list-table:: Cells per budget group at the pnr size
    :header-rows: 1
@@ -241,39 +247,36 @@ The figures below were measured by ``make synth-pnr`` (Yosys and ABC at the SS c
      - cells
      - budget
    * - ``dorl_trk``
-     - 162,446
+     - 103,151
      - 40,000
    * - ``dorl_tagpipe`` with ``dorl_part``
-     - 48,464
+     - 17,779
      - 20,000
    * - ``dorl_data`` with the ECC units
-     - 67,946
+     - 28,164
      - 25,000
    * - line buffer, victim buffer, response queues, memory port, stash, RAS
-     - 73,438
+     - 75,506
      - 30,000
    * - slice
-     - 352,294
+     - 224,600
      - 115,000
    * - ring ingress
-     - 76,648
+     - 31,143
      - 24,000
    * - hash and crossbars
-     - 13,361
+     - 6,948
      - 8,000
    * - configuration with maintenance sequencing, notice arbiter, reset
-     - 7,755
+     - 7,762
      - 10,000
-   * - shared units (the three rows above and 31 cells of core and top glue)
-     - 97,795
-     - 42,000
    * - axi ingress (``rtl/axi.f``)
-     - 133,764
+     - 125,001
      - none given
 
-OpenSTA on that netlist at the WC corner, without wire parasitics, fails 575 MHz in three units. The worst setup slack is -3470.6 ps in ``dorl_trk`` (17,154 failing endpoints), -2245.9 ps in ``dorl_lbuf`` (442) and -421.7 ps in ``dorl_ras`` (126). The smallest positive slack is 18.2 ps in ``dorl_tagpipe`` and 143.7 ps in ``dorl_data``, and every other unit has at least 150 ps.
+OpenSTA on that netlist at the WC corner, without wire parasitics, fails 575 MHz in ``dorl_trk`` with a worst setup slack of -810.7 ps and 2,509 failing endpoints (the per-port tracker count into the grant arbiter's mask). The ring ingress meets timing with 123.5 ps, below the 150 ps margin. Every other unit has at least 150 ps (``dorl_evict`` 170.1 ps, ``dorl_ras`` 189.4 ps, ``dorl_cfg`` 219.2 ps, the rest more).
 
-The axi ingress holds 48 macros, and its cells are spent in the four ports' read paths (68,438 cells), write paths (37,938), B response paths (11,293) and burst splitters (9,915), with 6,180 in the ports' own logic. Its timing was not run.
+The axi ingress holds 48 macros and is above the 60,000-cell limit of a block. On commit e7eb3c7, before its write encoder was shared, its 133,764 cells were spent in the four ports' read paths (68,438 cells), write paths (37,938), B response paths (11,293) and burst splitters (9,915). Timed alone with ``bash syn/synth.sh pnr dorl_ingress_axi``, it fails 575 MHz by 456.7 ps in the reorder buffer's pick of the oldest line.
 
 ``make pnr`` on the RTL of commit e7eb3c7 (nice 5, two blocks at a time, ``NUM_CORES=2``) completed synthesis and floorplan for ``dorl_notice_arb`` (480 cells in the flow's synthesis) and ``dorl_ingress_ring`` (60,891 cells, over the limit, at 41 % utilization of a 15,319 um2 core). The other blocks had not finished the flow's synthesis when this was written, and no block has been placed or routed. The gate-level check (``make gl_check``) passed on the ``make synth-pnr`` netlist of commit 9c492e8. The RAM mapping comparison gave the same read data for all eleven wrapper sizes, and the netlist left reset with every control output known and the expected credits on every ring port (0 errors).
 
