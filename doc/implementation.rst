@@ -238,7 +238,7 @@ Gate-level check
 Results
 -------
 
-The figures below were measured by ``make synth-pnr`` (Yosys and ABC at the SS corner) on commit 83a260f, whose RTL is that of this release. The ring build has 270,480 cells and 209 macros at the pnr size. A group in the slice counts one slice. The axi ingress figure is from ``bash syn/synth.sh pnr dorl_ingress_axi`` on the same RTL.
+The figures below were measured by ``make synth-pnr`` (Yosys and ABC at the SS corner) on commit 83a260f, whose RTL is that of this release. The ring build has 270,480 cells and 209 macros at the pnr size. A group in the slice counts one slice. The axi ingress is synthesized by the same target from ``rtl/axi.f``.
 
 .. list-table:: Cells per budget group at the pnr size
    :header-rows: 1
@@ -271,13 +271,13 @@ The figures below were measured by ``make synth-pnr`` (Yosys and ABC at the SS c
      - 7,762
      - 10,000
    * - axi ingress (``rtl/axi.f``)
-     - 125,001
+     - 124,364
      - none given
 
 OpenSTA on that netlist at the WC corner, without wire parasitics, fails 575 MHz in ``dorl_trk`` with a worst setup slack of -810.7 ps and 2,509 failing endpoints (the per-port tracker count into the grant arbiter's mask). The ring ingress meets timing with 123.5 ps, below the 150 ps margin. Every other unit has at least 150 ps (``dorl_evict`` 170.1 ps, ``dorl_ras`` 189.4 ps, ``dorl_cfg`` 219.2 ps, the rest more).
 
 The axi ingress holds 48 macros and is above the 60,000-cell limit of a block. On commit e7eb3c7, before its write encoder was shared, its 133,764 cells were spent in the four ports' read paths (68,438 cells), write paths (37,938), B response paths (11,293) and burst splitters (9,915). Timed alone with ``bash syn/synth.sh pnr dorl_ingress_axi``, it fails 575 MHz by 456.7 ps in the reorder buffer's pick of the oldest line.
 
-``make pnr`` on the RTL of commit e7eb3c7 (nice 5, two blocks at a time, ``NUM_CORES=2``) completed synthesis and floorplan for ``dorl_notice_arb`` (480 cells in the flow's synthesis) and ``dorl_ingress_ring`` (60,891 cells, over the limit, at 41 % utilization of a 15,319 um2 core). The other blocks had not finished the flow's synthesis when this was written, and no block has been placed or routed. The gate-level check (``make gl_check``) passed on the ``make synth-pnr`` netlist of commit 9c492e8. The RAM mapping comparison gave the same read data for all eleven wrapper sizes, and the netlist left reset with every control output known and the expected credits on every ring port (0 errors).
+``make pnr`` on the RTL of commit e7eb3c7 (nice 5, two blocks at a time, ``NUM_CORES=2``) completed synthesis and floorplan for ``dorl_notice_arb`` (480 cells in the flow's synthesis) and ``dorl_ingress_ring`` (60,891 cells, over the limit, at 41 % utilization of a 15,319 um2 core). The other blocks had not finished the flow's synthesis when this was written, and no block has been placed or routed. The gate-level check (``make gl_check``) passed on the ``make synth-pnr`` netlist of commit 9c492e8 and again on that of commit 83a260f. The RAM mapping comparison gave the same read data for all eleven wrapper sizes, and the netlist left reset with every control output known and the expected credits on every ring port (0 errors).
 
 The full size (``make synth``) with the separate slice synthesis was started on commit 3307768 at nice 10 and had not finished the slice synthesis when this was written, so it has no figures yet. The earlier runs mapped eight separate copies of the slice in one process. The pnr-size run above took 1,403 s in Yosys (789 s of CPU) with a peak of 1.16 GB, and the full-size slice is larger, so mapping eight copies takes more than eight times as long.

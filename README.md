@@ -70,6 +70,7 @@ Measured on both builds with seed 1 by the measurement cases that `make measure`
 | memory read bandwidth per slice on a miss stream, averaged over the eight slices | 32 B/cycle (0.5 misses per cycle) | 21.4 B/cycle | 7.7 B/cycle |
 | injected 1- and 2-bit data errors at 1e-3 per word (`correction_1bit`, `correction_2bit`) | all corrected | 8 and 5 words, all corrected | 2 and 3 words, all corrected |
 | injected 3-bit data errors at 1e-3 per word (`correction_3bit`) | all detected | 13 words, all detected | 7 words, all detected |
+| words injected at 1e-3 per word written over 287,000 cycles of random traffic, then read back (`ecc_words_1bit`, `_2bit`, `_3bit`) | at least 1,000 of each weight across both builds, all 1- and 2-bit words corrected, all 3-bit words detected | 496, 463 and 460 words; none left uncorrected, no 3-bit word counted corrected, 490 uncorrectable words counted in 248 poisoned lines | @AXIWORDS@ |
 
 Synthesis of the pnr size (`make synth-pnr`, Yosys and ABC with OpenSTA at the slow corner, no wire parasitics) against the cell budgets:
 
@@ -83,16 +84,17 @@ Synthesis of the pnr size (`make synth-pnr`, Yosys and ABC with OpenSTA at the s
 | ring ingress | 31,143 | 24,000 |
 | hash and crossbars | 6,948 | 8,000 |
 | configuration, notice arbiter, reset | 7,762 | 10,000 |
-| axi ingress (`bash syn/synth.sh pnr dorl_ingress_axi`) | 125,001 | none given |
+| axi ingress (from `rtl/axi.f` in the same target) | 124,364 | none given |
 
-Timing of the pnr size at 575 MHz is reported in `doc/implementation.rst` (Results).
+At 575 MHz (OpenSTA, WC corner, no wire parasitics) the pnr size fails in `dorl_trk` with a worst slack of -810.7 ps and 2,509 failing endpoints. The ring ingress meets it with 123.5 ps, short of the 150 ps margin, and every other unit has at least 150 ps (`doc/implementation.rst`, Results).
 
 ## Known issues
 
-- Area and timing miss the revision's budgets (table above): `dorl_trk` (its two 48 x 48 ordering matrices and the line-address CAM in `dorl_trk_adm` alone are about 42,000 cells), `dorl_data`, the line buffer, victim buffer and response queue group, and the ring ingress are over their budgets, and the slice is at 224,600 cells against 115,000. This is the first attempt at each of these units.
+- Area and timing miss the revision's budgets (table above): `dorl_trk` (its two 48 x 48 ordering matrices and the line-address CAM in `dorl_trk_adm` alone are about 42,000 cells), `dorl_data`, the line buffer, victim buffer and response queue group, and the ring ingress are over their budgets, and the slice is at 224,600 cells against 115,000. `dorl_trk` fails 575 MHz (-810.7 ps) and the ring ingress is below the 150 ps margin. This is the first attempt at each of these units.
+- The correction target asks for at least 1,000 injected words of each weight across both builds. The `ecc_words_*` cases inject fewer than their own minimum (650 words on the ring build) in their run length, because writes now reach the array at a lower rate than when the lengths were set, so the cases fail on that count while every injected word was corrected or detected (table above). @AXIWORDSISSUE@
 - The response queues, the victim buffer and the line buffer still take and give whole lines (550 bits) from the data array, and the memory port's write path is unchanged, where the revision gives every datapath unit one codeword per cycle. The data array itself reads and writes one codeword per cycle.
-- The axi ingress synthesizes to 125,001 cells, above the 60,000-cell limit of a block that `make pnr` lays out, and fails timing in its reorder-buffer pick (-457 ps with `bash syn/synth.sh pnr dorl_ingress_axi`). Its request boundary toward the crossbar is not registered on the ingress side.
-- `make pnr` has taken `dorl_notice_arb` and `dorl_ingress_ring` through synthesis and floorplan only, on an earlier tree. The flow's synthesis gave the ring ingress 60,891 cells, over the block limit. No block has been placed or routed, and the gate-level check has run only on a `make synth-pnr` netlist of an earlier tree.
+- The axi ingress synthesizes to 124,364 cells, above the 60,000-cell limit of a block that `make pnr` lays out, and fails timing in its reorder-buffer pick (-457 ps with `bash syn/synth.sh pnr dorl_ingress_axi`). Its request boundary toward the crossbar is not registered on the ingress side.
+- `make pnr` has taken `dorl_notice_arb` and `dorl_ingress_ring` through synthesis and floorplan only, on an earlier tree. The flow's synthesis gave the ring ingress 60,891 cells, over the block limit. No block has been placed or routed, and the gate-level check has run only on `make synth-pnr` netlists, the last of this RTL (0 errors).
 - `make synth` (full size) now synthesizes the slice once, but a run has not completed, so the full size has no cell count or timing.
 - `make boundary` (run on an earlier tree) finds block boundaries with logic on both sides: ingress to hash requests, the response ready chain from the ingress through the response crossbar into `dorl_rspq`, stash to notice arbiter, and inside the slice the data array and line buffer (`lrd`, `lwr`), data array to victim buffer (`vwr`), data array and tag pipeline to the trackers (`devt`, `dop_ready`, `tp_rsp`, `tp_req_ready`), the admission write into the line buffer, line buffer to response queue, victim buffer and memory port (`lchk`), and `dorl_ras` to `dorl_cfg` and the tag pipeline.
 - The miss-stream memory bandwidth is below the 32 B/cycle per slice of the memory port (figures above). A fill or tag update reads the tag row before writing it, because the tag RAM has no per-way write enable, so a miss takes four tag-RAM slots instead of three. On the axi build the four 32-byte subordinate ports shared by eight slices bound the figure at 16 B/cycle per slice.
