@@ -70,7 +70,7 @@ Measured on both builds with seed 1 by the measurement cases that `make measure`
 | memory read bandwidth per slice on a miss stream, averaged over the eight slices | 32 B/cycle (0.5 misses per cycle) | 21.4 B/cycle | 7.7 B/cycle |
 | injected 1- and 2-bit data errors at 1e-3 per word (`correction_1bit`, `correction_2bit`) | all corrected | 8 and 5 words, all corrected | 2 and 3 words, all corrected |
 | injected 3-bit data errors at 1e-3 per word (`correction_3bit`) | all detected | 13 words, all detected | 7 words, all detected |
-| words injected at 1e-3 per word written over 287,000 cycles of random traffic, then read back (`ecc_words_1bit`, `_2bit`, `_3bit`) | at least 1,000 of each weight across both builds, all 1- and 2-bit words corrected, all 3-bit words detected | 496, 463 and 460 words; none left uncorrected, no 3-bit word counted corrected, 490 uncorrectable words counted in 248 poisoned lines | @AXIWORDS@ |
+| words injected at 1e-3 per word written over 287,000 (ring) and 387,000 (axi) cycles of random traffic, then read back (`ecc_words_1bit`, `_2bit`, `_3bit`) | at least 1,000 of each weight across both builds, all 1- and 2-bit words corrected, all 3-bit words detected | 496, 463 and 460 words; none left uncorrected, no 3-bit word counted corrected, 490 uncorrectable words counted in 248 poisoned lines | 398, 371 and 383 words; none left uncorrected, no 3-bit word counted corrected, 511 uncorrectable words counted in 258 poisoned lines |
 
 Synthesis of the pnr size (`make synth-pnr`, Yosys and ABC with OpenSTA at the slow corner, no wire parasitics) against the cell budgets:
 
@@ -91,7 +91,7 @@ At 575 MHz (OpenSTA, WC corner, no wire parasitics) the pnr size fails in `dorl_
 ## Known issues
 
 - Area and timing miss the revision's budgets (table above): `dorl_trk` (its two 48 x 48 ordering matrices and the line-address CAM in `dorl_trk_adm` alone are about 42,000 cells), `dorl_data`, the line buffer, victim buffer and response queue group, and the ring ingress are over their budgets, and the slice is at 224,600 cells against 115,000. `dorl_trk` fails 575 MHz (-810.7 ps) and the ring ingress is below the 150 ps margin. This is the first attempt at each of these units.
-- The correction target asks for at least 1,000 injected words of each weight across both builds. The `ecc_words_*` cases inject fewer than their own minimum (650 words on the ring build) in their run length, because writes now reach the array at a lower rate than when the lengths were set, so the cases fail on that count while every injected word was corrected or detected (table above). @AXIWORDSISSUE@
+- The correction target asks for at least 1,000 injected words of each weight across both builds. The `ecc_words_*` cases inject fewer than their own minimum (650 words on the ring build) in their run length, because writes now reach the array at a lower rate than when the lengths were set, so the cases fail on that count while every injected word was corrected or detected (table above). The two builds together injected 894, 834 and 843 words of weight 1, 2 and 3, short of 1,000 each. The axi cases met their own minimum of 350.
 - The response queues, the victim buffer and the line buffer still take and give whole lines (550 bits) from the data array, and the memory port's write path is unchanged, where the revision gives every datapath unit one codeword per cycle. The data array itself reads and writes one codeword per cycle.
 - The axi ingress synthesizes to 124,364 cells, above the 60,000-cell limit of a block that `make pnr` lays out, and fails timing in its reorder-buffer pick (-457 ps with `bash syn/synth.sh pnr dorl_ingress_axi`). Its request boundary toward the crossbar is not registered on the ingress side.
 - `make pnr` has taken `dorl_notice_arb` and `dorl_ingress_ring` through synthesis and floorplan only, on an earlier tree. The flow's synthesis gave the ring ingress 60,891 cells, over the block limit. No block has been placed or routed, and the gate-level check has run only on `make synth-pnr` netlists, the last of this RTL (0 errors).
