@@ -105,3 +105,4 @@ At 575 MHz (OpenSTA, WC corner, no wire parasitics) the pnr size fails in `dorl_
 - The rumur models do not model the trackers' cycle timing, so the grant that now waits a cycle when admission takes the port's last slot and the reservation release up to 47 cycles after its time-out are outside them. On this tree `make model` passed the retry model, its five fault variants and the pipeline model, and then stopped when the `pipe_proposed` variant reached its 600 s limit on a loaded machine, so the later pipeline variants were not run.
 - SymbiYosys proofs (`make formal`) and the coverage target do not exist yet.
 - Mutants (`dv/mutants/mutants.tsv`, deliberate test bugs applied to copies only): row 28 (`dorl_ingress_axi_port`, `&&` to `||` on the line-request handshake) survives the axi cases tried, so the `axi` rows do not run in CI. Rows 8 and 30 are waived with their reasons (`dv/mutants/waived.txt`), which uses both waivers, and row 4 is proved equivalent by eqy (`dv/mutants/equivalent.txt`). Rows 15, 16, 17 and 24 left the table because their lines are gone, and rows 31 to 34 were drawn in their place.
+- A full `.ci/run` in a clean clone with an empty HOME passed in 50 minutes on eight cores that other synthesis and simulation jobs were sharing, so the 30-minute aim is not yet shown on an idle machine. Mutant builds now go through ccache and stop at their first failing case.
