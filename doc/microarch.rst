@@ -327,6 +327,92 @@ Data ops to one set and way are performed in the order ``dorl_data`` accepts the
 
 Memory reads issue in ``dorl_mem`` only when no older victim-buffer entry for the same line waits for its write response. A read miss of a line held in the poison marker table completes at once with ``FillMarked``, which installs nothing. Merged reads then return poison, and a merged partial write installs the line poisoned and dirty. Failed write-backs leave the victim buffer and go to the marker table. While the table is in its overflow state, every later read miss of the slice completes the same way until the last marker is released.
 
+Set-level operations
+~~~~~~~~~~~~~~~~~~~~
+
+Patrol scrub, maintenance by set and way, every set step of a range or partition sweep, and the retirement of a correctable-error location are set-level operations. They do not take a tracker. ``dorl_sop`` runs up to ``NumSop`` of them at once in its own slots, and on the shared channels (tag request and result, data op and event) a slot appears as tracker number ``SopTrkBase`` + slot, which no tracker uses. ``dorl_trk`` ignores results and events for those numbers.
+
+``dorl_ras`` produces the steps. Its scrub walker issues one step per set at the programmed interval while ``cfg_i.scrub_en`` is set, its sweeper issues one step per set of the slice for a range or partition command and one step for a set-and-way command that names the slice, and its correctable-error table issues a retirement step when a location reaches ``cfg_i.retire_threshold``. ``dorl_cfg`` broadcasts the command (``maint_cmd_t``) with a start pulse after initialization, and each slice answers with a done level once every step has finished and every memory write that a step caused has its B response.
+
+A step arrives at admission in the cycle in which ``dorl_sop`` opens it. ``dorl_trk`` records which active trackers hold the step's set at that point, counting a request admitted in the same cycle as older, and reports per slot whether any of them is still active. The step starts when none is. A request admitted while a slot is open on its set waits in its tracker until that slot closes, and it then keeps its place among the other requests of the set. Two open slots never hold the same set, because ``dorl_sop`` opens a step only when no slot holds its set.
+
+A step first sends ``TpSetScan`` for its set. The tag pipeline reads and checks the row (tag errors are repaired and the scan comes back as ``TpReplay``, as for a lookup), and answers in ``tp_rsp_t.ways`` with the ways that need an action:
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - ``tp_req_t.op``, ``scope``
+     - ways returned
+   * - scrub
+     - ``OpRead``, any
+     - valid lines
+   * - maintenance, set and way
+     - ``OpClean``, ``OpCleanInv`` or ``OpInv``, ``ScopeSetWay``
+     - the named way if it is valid, or retired or lost for clean-invalidate and invalidate
+   * - maintenance, range
+     - as above, ``ScopeRange``
+     - valid lines whose address is within ``maint_cmd_t.first`` and ``last``
+   * - maintenance, partition
+     - as above, ``ScopePart``
+     - valid lines owned by ``maint_cmd_t.part``
+
+A scan writes nothing except a repair. Each returned way then gets its own ops, one way at a time. A maintenance way is a ``TpSetWay`` with the command's op (which cleans or removes the line, returns its tag, dirty and poison bits, and takes a victim-buffer entry when dirty data must be written), followed by ``DoRdVictim`` with ``data_op_t.maint`` set when an entry was taken, and a marker release of the line's address when it was removed. A scrub way is a ``TpSetWay`` with ``OpRead``, which changes nothing and returns the tag, followed by ``DoRdScrub``, which reads both words through the ECC path, writes a corrected word back and reports the class in the data event. An uncorrectable word in a line that is not yet poisoned is followed by ``TpUpdate``. A retirement step is one ``TpSetWay`` with ``OpCleanInv`` and ``state`` ``TagRetired`` and its victim read. Set-and-way clean-invalidate and invalidate of a retired or lost entry write it invalid in the ``TpSetWay``.
+
+Every op of a step carries ``source`` (``SrcScrub`` or ``SrcMaint``), which reaches the error log through ``err_evt_t``. The tag pipeline serves the slot channel after fill completions, replays and tracker requests, and lets a slot request wait at most 16 cycles.
+
+.. list-table:: Set-level channels
+   :header-rows: 1
+
+   * - channel
+     - from, to
+     - payload
+     - rule
+   * - maintenance command
+     - ``dorl_cfg`` to every ``dorl_ras``
+     - ``maint_start_i`` pulse, ``maint_cmd_t`` held until done
+     - the start pulse comes only after initialization
+   * - maintenance done
+     - ``dorl_ras`` to ``dorl_cfg``
+     - ``maint_done_o``, ``maint_err_o``
+     - levels, cleared by the next start pulse
+   * - step
+     - ``dorl_ras`` to ``dorl_sop``
+     - kind, set, way
+     - valid and ready
+   * - slot open
+     - ``dorl_sop`` to ``dorl_trk``
+     - ``sop_open_valid``, ``sop_open_slot``, ``sop_open_set``
+     - event, the step's arrival at admission
+   * - slot state
+     - ``dorl_sop`` to ``dorl_trk``
+     - ``sop_active`` and ``sop_set`` per slot
+     - level, a slot is active from its open event until its last op is finished
+   * - older requests
+     - ``dorl_trk`` to ``dorl_sop``
+     - ``sop_older`` per slot
+     - level, set while a tracker that was active in the slot's set at its open event is still active
+   * - slot tag request
+     - ``dorl_sop`` to ``dorl_tagpipe``
+     - ``tp_req_t``
+     - valid and ready, second request port of the tag pipeline
+   * - slot data op
+     - ``dorl_sop`` to ``dorl_data``
+     - ``data_op_t``
+     - valid and ready, second op port of the data array
+   * - maintenance writes
+     - ``dorl_evict`` to ``dorl_sop``
+     - ``maint_wr_busy``, ``maint_wr_err``
+     - level while a victim-buffer entry with ``maint`` set waits for its B response, and an event for each such entry answered SLVERR or DECERR
+   * - marker release by range
+     - ``dorl_sop`` to ``dorl_evict``
+     - ``mrange_valid``, ``mrange_first``, ``mrange_last``
+     - event, releases every marker whose line is within the range, both ends included
+   * - retirement
+     - ``dorl_ras`` (correctable-error table)
+     - step of kind retire
+     - through the step channel, like any other step
+
 Tracker storage
 ~~~~~~~~~~~~~~~
 

@@ -316,6 +316,9 @@ module dorl_cfg
   assign cfg_o.part_count  = part_count_q;
   assign cfg_o.trk_limit   = trk_limit_q;
   assign cfg_o.rsv_timeout = rsv_timeout_q;
+  assign cfg_o.scrub_en = 1'b0;
+  assign cfg_o.scrub_interval = scrub_interval_q;
+  assign cfg_o.retire_threshold = retire_threshold_q;
 
   // way masks and capacity limits
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -253,12 +253,48 @@ package dorl_pkg;
   localparam int unsigned TagCodeW = $bits(tag_code_t);
   localparam int unsigned RripW = 2;
 
+  // set-level operations
+  localparam int unsigned NumSop = 4;
+  localparam int unsigned SopW = $clog2(NumSop);
+  localparam int unsigned SopTrkBase = NumTrk;
+
+  typedef enum logic [1:0] {
+    MaintNone = 2'd0,
+    MaintClean = 2'd1,
+    MaintCleanInv = 2'd2,
+    MaintInv = 2'd3
+  } maint_op_e;
+
+  typedef enum logic [1:0] {
+    ScopeSetWay = 2'd0,
+    ScopeRange = 2'd1,
+    ScopePart = 2'd2
+  } maint_scope_e;
+
+  typedef struct packed {
+    maint_op_e op;
+    maint_scope_e scope;
+    line_addr_t first;
+    line_addr_t last;
+    logic [PartW-1:0] part;
+    logic [SliceW-1:0] slice;
+    logic [SetW-1:0] set;
+    logic [WayW-1:0] way;
+  } maint_cmd_t;
+
+  typedef enum logic [1:0] {
+    SrcRequest = 2'd0,
+    SrcScrub = 2'd1,
+    SrcMaint = 2'd2
+  } err_src_e;
+
   // tag pipeline requests from the trackers
   typedef enum logic [2:0] {
     TpLookup = 3'd0,
     TpFill = 3'd1,
     TpUpdate = 3'd2,
-    TpSetWay = 3'd3
+    TpSetWay = 3'd3,
+    TpSetScan = 3'd4
   } tp_kind_e;
 
   typedef struct packed {
@@ -273,6 +309,8 @@ package dorl_pkg;
     logic [WayW-1:0] way;
     tag_state_e state;
     logic dirty;
+    maint_scope_e scope;
+    err_src_e source;
   } tp_req_t;
 
   typedef enum logic [2:0] {
@@ -297,6 +335,7 @@ package dorl_pkg;
     logic victim_poison;
     logic [TagW-1:0] victim_tag;
     logic [PartW-1:0] victim_part;
+    logic [NumWays-1:0] ways;
   } tp_rsp_t;
 
   typedef struct packed {
@@ -324,7 +363,8 @@ package dorl_pkg;
     DoRdRsp = 3'd0,
     DoRdLbuf = 3'd1,
     DoRdVictim = 3'd2,
-    DoWrLbuf = 3'd3
+    DoWrLbuf = 3'd3,
+    DoRdScrub = 3'd4
   } data_op_e;
 
   typedef struct packed {
@@ -338,6 +378,8 @@ package dorl_pkg;
     logic [TxnW-1:0] txn;
     line_addr_t addr;
     logic [PartW-1:0] part;
+    err_src_e source;
+    logic maint;
   } data_op_t;
 
   typedef struct packed {
@@ -389,6 +431,7 @@ package dorl_pkg;
     logic [PartW-1:0] part;
     code_line_t data;
     logic poison;
+    logic maint;
   } victim_t;
 
   localparam int unsigned LbufRdLatency = 2;
@@ -414,6 +457,7 @@ package dorl_pkg;
     logic [WayW-1:0] way;
     logic word;
     ecc_syn_t syn;
+    err_src_e source;
   } err_evt_t;
 
   // configuration
@@ -421,6 +465,9 @@ package dorl_pkg;
     logic [PartW:0] part_count;
     logic [TrkW:0] trk_limit;
     logic [15:0] rsv_timeout;
+    logic scrub_en;
+    logic [31:0] scrub_interval;
+    logic [7:0] retire_threshold;
   } cfg_glb_t;
 
   typedef struct packed {

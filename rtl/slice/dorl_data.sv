@@ -489,7 +489,8 @@ module dorl_data
           addr: out_line.op.addr,
           part: out_line.op.part,
           data: out_code,
-          poison: out_poison
+          poison: out_poison,
+          maint: out_line.op.maint
       };
 
   // the old line of a read-modify-write
@@ -850,7 +851,8 @@ module dorl_data
             set: line_d_q.op.set,
             way: line_d_q.op.way,
             word: dirty_q[3],
-            syn: cor_syn
+            syn: cor_syn,
+            source: line_d_q.op.source
         };
         err_addr_q <= line_d_q.op.addr;
       end
