@@ -70,7 +70,8 @@ module dorl_core
 
     output logic irq_ce_o,
     output logic irq_ue_o,
-    output logic irq_link_o
+    output logic irq_link_o,
+    output logic irq_maint_o
 );
 
   logic [NumSlices-1:0] slice_req_valid;
@@ -218,6 +219,7 @@ module dorl_core
   );
 
   assign part_count_o = cfg.part_count;
+  assign irq_maint_o  = 1'b0;
 
   dorl_notice_arb u_notice_arb (
       .clk_i(clk_i),

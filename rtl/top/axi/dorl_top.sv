@@ -93,7 +93,8 @@ module dorl_top
 
     output logic irq_ce_o,
     output logic irq_ue_o,
-    output logic irq_link_o
+    output logic irq_link_o,
+    output logic irq_maint_o
 );
 
   logic rst_n;
@@ -218,7 +219,8 @@ module dorl_top
       .notice_ready_i(notice_ready_i),
       .irq_ce_o(irq_ce_o),
       .irq_ue_o(irq_ue_o),
-      .irq_link_o(irq_link_o)
+      .irq_link_o(irq_link_o),
+      .irq_maint_o(irq_maint_o)
   );
 
   assign notice_tgt_o  = notice.tgt;
