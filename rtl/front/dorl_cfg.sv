@@ -32,10 +32,16 @@ module dorl_cfg
     input logic [NumPorts-1:0] refused_i,
     input logic [NumPorts-1:0][SliceW-1:0] refused_slice_i,
 
+    output logic maint_start_o,
+    output maint_cmd_t maint_cmd_o,
+    input logic [NumSlices-1:0] maint_done_i,
+    input logic [NumSlices-1:0] maint_err_i,
+
     output logic init_done_o,
     output logic irq_ce_o,
     output logic irq_ue_o,
-    output logic irq_link_o
+    output logic irq_link_o,
+    output logic irq_maint_o
 );
 
   localparam int unsigned SliceIdxW = (NumSlices > 1) ? $clog2(NumSlices) : 1;
@@ -61,6 +67,21 @@ module dorl_cfg
   localparam int unsigned LogSliceLsb = 12;
   localparam int unsigned InitSliceLsb = 8;
 
+  // maintenance register fields
+  localparam int unsigned CmdOpLsb = 0;
+  localparam int unsigned CmdScopeLsb = 4;
+  localparam int unsigned StatusBusyBit = 0;
+  localparam int unsigned StatusDoneBit = 1;
+  localparam int unsigned StatusErrorBit = 2;
+  localparam int unsigned AddrHiW = LineAddrW - (32 - LineOffW);
+  localparam int unsigned SetWayWayLsb = 0;
+  localparam int unsigned SetWayWayW = 4;
+  localparam int unsigned SetWaySetLsb = 16;
+  localparam int unsigned SetWaySetW = 10;
+  localparam int unsigned SetWaySliceLsb = 28;
+  localparam int unsigned SetWaySliceW = 3;
+  localparam logic [SregAddrW-1:0] SregTableEnd = 9'h060;
+
   typedef enum logic [1:0] {
     ApbIdle,
     ApbSliceIssue,
@@ -68,7 +89,7 @@ module dorl_cfg
     ApbBroadcast
   } apb_state_e;
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     SelNone,
     SelId,
     SelPartCount,
@@ -81,6 +102,15 @@ module dorl_cfg
     SelInitStatus,
     SelLinkCount,
     SelLinkLog,
+    SelMaintCmd,
+    SelMaintStatus,
+    SelMaintAddrLo,
+    SelMaintAddrHi,
+    SelMaintLimitLo,
+    SelMaintLimitHi,
+    SelMaintPart,
+    SelMaintSetWay,
+    SelScrubCtrl,
     SelWayMask,
     SelCapLimit,
     SelSlice
@@ -105,11 +135,11 @@ module dorl_cfg
   logic [15:0] rsv_timeout_q;
   logic [31:0] scrub_interval_q;
   logic [7:0] retire_threshold_q;
-  logic [IrqW-1:0] irq_status_q;
-  logic [IrqW-1:0] irq_enable_q;
-  logic [IrqW-1:0] irq_status_d;
-  logic [IrqW-1:0] irq_enable_d;
-  logic [IrqW-1:0] irq_q;
+  logic [IrqRegW-1:0] irq_status_q;
+  logic [IrqRegW-1:0] irq_enable_q;
+  logic [IrqRegW-1:0] irq_status_d;
+  logic [IrqRegW-1:0] irq_enable_d;
+  logic [IrqRegW-1:0] irq_q;
   logic [NumSlices-1:0] slice_init_q;
   logic [31:0] link_count_q;
   link_log_t link_log_q;
@@ -130,10 +160,35 @@ module dorl_cfg
   logic access_error;
   logic wr;
   logic [31:0] local_rdata;
-  logic [IrqW-1:0] irq_set;
+  logic [IrqRegW-1:0] irq_set;
   logic [NumLinkEvents-1:0] link_events;
   logic [LinkEventW-1:0] link_event_count;
   link_log_t first_event;
+
+  logic scrub_en_q;
+  logic [31-LineOffW:0] addr_lo_q;
+  logic [AddrHiW-1:0] addr_hi_q;
+  logic [31-LineOffW:0] limit_lo_q;
+  logic [AddrHiW-1:0] limit_hi_q;
+  logic [PartW-1:0] maint_part_q;
+  logic [SliceW-1:0] maint_slice_q;
+  logic [SetW-1:0] maint_set_q;
+  logic [WayW-1:0] maint_way_q;
+  maint_cmd_t maint_cmd_q;
+  logic maint_busy_q;
+  logic maint_wait_q;
+  logic maint_start_q;
+  logic maint_done_q;
+  logic maint_error_q;
+  logic [NumSlices-1:0] slice_done_q;
+  logic [NumSlices-1:0] slice_err_q;
+  logic [NumSlices-1:0] slice_armed_q;
+  logic maint_finish;
+  logic cmd_error;
+  logic setway_error;
+  logic cmd_accept;
+  line_addr_t range_first;
+  line_addr_t range_last;
 
   // a transfer starts in its first access cycle and ends with the pready pulse
   assign start = apb_psel_i && apb_penable_i && (state_q == ApbIdle) && !pready_q;
@@ -159,6 +214,15 @@ module dorl_cfg
         RegInitStatus: sel = SelInitStatus;
         RegLinkErrCount: sel = SelLinkCount;
         RegLinkErrLog: sel = SelLinkLog;
+        RegMaintCmd: sel = SelMaintCmd;
+        RegMaintStatus: sel = SelMaintStatus;
+        RegMaintAddrLo: sel = SelMaintAddrLo;
+        RegMaintAddrHi: sel = SelMaintAddrHi;
+        RegMaintLimitLo: sel = SelMaintLimitLo;
+        RegMaintLimitHi: sel = SelMaintLimitHi;
+        RegMaintPart: sel = SelMaintPart;
+        RegMaintSetWay: sel = SelMaintSetWay;
+        RegScrubCtrl: sel = SelScrubCtrl;
         default: begin
           if (apb_paddr_i >= RegWayMaskBase &&
               apb_paddr_i < RegWayMaskBase + ApbAddrW'(4 * NumParts)) begin
@@ -168,8 +232,8 @@ module dorl_cfg
             sel = SelCapLimit;
           end else if (apb_paddr_i >= RegSliceBase &&
                        apb_paddr_i < RegSliceBase + ApbAddrW'(RegSliceStride * NumSlices)) begin
-            // the gap between the counters and the occupancy table is reserved
-            if (slice_off <= SregMarkerCount || slice_off >= SregOccBase) begin
+            // the gap between the correctable-error table and the occupancy table is reserved
+            if (slice_off < SregTableEnd || slice_off >= SregOccBase) begin
               sel = SelSlice;
             end
           end
@@ -177,6 +241,24 @@ module dorl_cfg
       endcase
     end
   end
+
+  // maintenance command checks
+  assign range_first = {addr_hi_q, addr_lo_q};
+  assign range_last  = {limit_hi_q, limit_lo_q};
+
+  always_comb begin
+    cmd_error = maint_busy_q;
+    if (apb_pwdata_i[CmdOpLsb+:2] == MaintNone || apb_pwdata_i[CmdScopeLsb+:2] == 2'd3) begin
+      cmd_error = 1'b1;
+    end
+    if (apb_pwdata_i[CmdScopeLsb+:2] == ScopeRange && range_first > range_last) begin
+      cmd_error = 1'b1;
+    end
+  end
+
+  assign setway_error = (32'(apb_pwdata_i[SetWayWayLsb+:SetWayWayW]) >= NumWays)
+      || (32'(apb_pwdata_i[SetWaySetLsb+:SetWaySetW]) >= NumSets)
+      || (32'(apb_pwdata_i[SetWaySliceLsb+:SetWaySliceW]) >= NumSlices);
 
   // refusals
   always_comb begin
@@ -192,6 +274,8 @@ module dorl_cfg
         SelRsvTimeout: begin
           access_error = (apb_pwdata_i < RsvTimeoutMin) || (apb_pwdata_i > 32'hFFFF);
         end
+        SelMaintCmd: access_error = cmd_error;
+        SelMaintSetWay: access_error = setway_error;
         default: ;
       endcase
     end
@@ -221,6 +305,26 @@ module dorl_cfg
         local_rdata[LogPortLsb+:PortW] = link_log_q.port;
         local_rdata[LogSliceLsb+:3] = link_log_q.slice;
       end
+      SelMaintCmd: begin
+        local_rdata[CmdOpLsb+:2] = maint_cmd_q.op;
+        local_rdata[CmdScopeLsb+:2] = maint_cmd_q.scope;
+      end
+      SelMaintStatus: begin
+        local_rdata[StatusBusyBit]  = maint_busy_q;
+        local_rdata[StatusDoneBit]  = maint_done_q;
+        local_rdata[StatusErrorBit] = maint_error_q;
+      end
+      SelMaintAddrLo: local_rdata = {addr_lo_q, LineOffW'(0)};
+      SelMaintAddrHi: local_rdata = 32'(addr_hi_q);
+      SelMaintLimitLo: local_rdata = {limit_lo_q, LineOffW'(0)};
+      SelMaintLimitHi: local_rdata = 32'(limit_hi_q);
+      SelMaintPart: local_rdata = 32'(maint_part_q);
+      SelMaintSetWay: begin
+        local_rdata[SetWayWayLsb+:SetWayWayW] = SetWayWayW'(maint_way_q);
+        local_rdata[SetWaySetLsb+:SetWaySetW] = SetWaySetW'(maint_set_q);
+        local_rdata[SetWaySliceLsb+:SetWaySliceW] = SetWaySliceW'(maint_slice_q);
+      end
+      SelScrubCtrl: local_rdata = 32'(scrub_en_q);
       SelWayMask: local_rdata = 32'(way_mask_q[part_idx]);
       SelCapLimit: local_rdata = 32'(cap_limit_q[part_idx]);
       default: local_rdata = '0;
@@ -307,18 +411,123 @@ module dorl_cfg
         SelRsvTimeout: rsv_timeout_q <= apb_pwdata_i[15:0];
         SelScrub: scrub_interval_q <= apb_pwdata_i;
         SelRetire: retire_threshold_q <= apb_pwdata_i[7:0];
-        SelIrqEnable: irq_enable_q <= apb_pwdata_i[IrqW-1:0];
+        SelIrqEnable: irq_enable_q <= apb_pwdata_i[IrqRegW-1:0];
         default: ;
       endcase
     end
   end
 
-  assign cfg_o.part_count  = part_count_q;
-  assign cfg_o.trk_limit   = trk_limit_q;
+  assign cfg_o.part_count = part_count_q;
+  assign cfg_o.trk_limit = trk_limit_q;
   assign cfg_o.rsv_timeout = rsv_timeout_q;
-  assign cfg_o.scrub_en = 1'b0;
+  assign cfg_o.scrub_en = scrub_en_q;
   assign cfg_o.scrub_interval = scrub_interval_q;
   assign cfg_o.retire_threshold = retire_threshold_q;
+
+  // maintenance parameters
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scrub_en_q <= 1'b0;
+      addr_lo_q <= '0;
+      addr_hi_q <= '0;
+      limit_lo_q <= '0;
+      limit_hi_q <= '0;
+      maint_part_q <= '0;
+      maint_slice_q <= '0;
+      maint_set_q <= '0;
+      maint_way_q <= '0;
+    end else if (wr) begin
+      unique case (sel)
+        SelScrubCtrl: scrub_en_q <= apb_pwdata_i[0];
+        SelMaintAddrLo: addr_lo_q <= apb_pwdata_i[31:LineOffW];
+        SelMaintAddrHi: addr_hi_q <= apb_pwdata_i[AddrHiW-1:0];
+        SelMaintLimitLo: limit_lo_q <= apb_pwdata_i[31:LineOffW];
+        SelMaintLimitHi: limit_hi_q <= apb_pwdata_i[AddrHiW-1:0];
+        SelMaintPart: maint_part_q <= apb_pwdata_i[PartW-1:0];
+        SelMaintSetWay: begin
+          maint_way_q   <= apb_pwdata_i[SetWayWayLsb+:WayW];
+          maint_set_q   <= apb_pwdata_i[SetWaySetLsb+:SetW];
+          maint_slice_q <= apb_pwdata_i[SetWaySliceLsb+:SliceW];
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // command acceptance, with the parameters copied for the whole operation
+  assign cmd_accept = wr && (sel == SelMaintCmd);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      maint_cmd_q <= '0;
+    end else if (cmd_accept) begin
+      maint_cmd_q.op <= maint_op_e'(apb_pwdata_i[CmdOpLsb+:2]);
+      maint_cmd_q.scope <= maint_scope_e'(apb_pwdata_i[CmdScopeLsb+:2]);
+      maint_cmd_q.first <= range_first;
+      maint_cmd_q.last <= range_last;
+      maint_cmd_q.part <= maint_part_q;
+      maint_cmd_q.slice <= maint_slice_q;
+      maint_cmd_q.set <= maint_set_q;
+      maint_cmd_q.way <= maint_way_q;
+    end
+  end
+
+  // A slice may still show done from the previous operation for a few cycles after the start
+  // pulse. Each slice is armed only once its done has been seen low after the pulse, and the
+  // operation finishes when every slice is armed and done.
+  assign maint_finish = maint_busy_q && !maint_wait_q && !maint_start_q
+      && ((slice_armed_q & slice_done_q) == '1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      maint_busy_q  <= 1'b0;
+      maint_wait_q  <= 1'b0;
+      maint_start_q <= 1'b0;
+      slice_done_q  <= '0;
+      slice_err_q   <= '0;
+      slice_armed_q <= '0;
+    end else begin
+      slice_done_q  <= maint_done_i;
+      slice_err_q   <= maint_err_i;
+      maint_start_q <= maint_wait_q && init_done_o;
+      if (cmd_accept) begin
+        maint_busy_q <= 1'b1;
+        maint_wait_q <= 1'b1;
+      end else if (maint_wait_q && init_done_o) begin
+        maint_wait_q <= 1'b0;
+      end else if (maint_finish) begin
+        maint_busy_q <= 1'b0;
+      end
+      if (maint_start_q) begin
+        slice_armed_q <= '0;
+      end else begin
+        slice_armed_q <= slice_armed_q | ~slice_done_q;
+      end
+    end
+  end
+
+  // done and error, where a finish in the cycle of a clear wins
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      maint_done_q  <= 1'b0;
+      maint_error_q <= 1'b0;
+    end else begin
+      if (maint_finish) begin
+        maint_done_q  <= 1'b1;
+        maint_error_q <= slice_err_q != '0;
+      end else if (wr && sel == SelMaintStatus) begin
+        if (apb_pwdata_i[StatusDoneBit]) begin
+          maint_done_q <= 1'b0;
+        end
+        if (apb_pwdata_i[StatusErrorBit]) begin
+          maint_error_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign maint_start_o = maint_start_q;
+  assign maint_cmd_o   = maint_cmd_q;
 
   // way masks and capacity limits
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -349,14 +558,37 @@ module dorl_cfg
   assign part_wr_valid_o = part_wr_valid_q;
   assign part_wr_o = part_wr_q;
 
+  // The link events are registered before they are counted, because the population count and
+  // the saturating add do not fit behind an input that arrives late in the cycle.
+  logic [NumPorts-1:0][NumLinkCauses-1:0] link_err_q;
+  logic [NumPorts-1:0] refused_q;
+  logic [NumPorts-1:0][SliceW-1:0] refused_slice_q;
+  logic [NumSlices-1:0] slice_link_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_err_q <= '0;
+      refused_q <= '0;
+      refused_slice_q <= '0;
+      slice_link_q <= '0;
+    end else begin
+      link_err_q <= link_err_i;
+      refused_q <= refused_i;
+      refused_slice_q <= refused_slice_i;
+      for (int s = 0; s < NumSlices; s++) begin
+        slice_link_q[s] <= slice_irq_i[s].link;
+      end
+    end
+  end
+
   // link error events, ingress causes by port first, then slice time-outs and refused resends
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
-      link_events[p*NumLinkCauses+:NumLinkCauses] = link_err_i[p];
-      link_events[RefusedBase+p] = refused_i[p];
+      link_events[p*NumLinkCauses+:NumLinkCauses] = link_err_q[p];
+      link_events[RefusedBase+p] = refused_q[p];
     end
     for (int s = 0; s < NumSlices; s++) begin
-      link_events[TimeoutBase+s] = slice_irq_i[s].link;
+      link_events[TimeoutBase+s] = slice_link_q[s];
     end
 
     link_event_count = '0;
@@ -378,7 +610,7 @@ module dorl_cfg
         end else begin
           first_event.cause = CauseW'(CauseSlice);
           first_event.port  = PortW'(i - RefusedBase);
-          first_event.slice = 3'(refused_slice_i[i-RefusedBase]);
+          first_event.slice = 3'(refused_slice_q[i-RefusedBase]);
         end
       end
     end
@@ -423,16 +655,17 @@ module dorl_cfg
       irq_set[IrqUe] |= slice_irq_i[s].ue;
     end
     irq_set[IrqLink] = |link_events;
+    irq_set[IrqMaint] = maint_finish;
 
     irq_status_d = irq_status_q;
     if (wr && sel == SelIrqStatus) begin
-      irq_status_d &= ~apb_pwdata_i[IrqW-1:0];
+      irq_status_d &= ~apb_pwdata_i[IrqRegW-1:0];
     end
     irq_status_d |= irq_set;
 
     irq_enable_d = irq_enable_q;
     if (wr && sel == SelIrqEnable) begin
-      irq_enable_d = apb_pwdata_i[IrqW-1:0];
+      irq_enable_d = apb_pwdata_i[IrqRegW-1:0];
     end
   end
 
@@ -451,6 +684,7 @@ module dorl_cfg
   assign irq_ce_o = irq_q[IrqCe];
   assign irq_ue_o = irq_q[IrqUe];
   assign irq_link_o = irq_q[IrqLink];
+  assign irq_maint_o = irq_q[IrqMaint];
   assign init_done_o = &slice_init_q;
 
   `DORL_ASSERT(pready_in_access, apb_pready_o |-> apb_psel_i && apb_penable_i)
@@ -465,6 +699,11 @@ module dorl_cfg
   `DORL_ASSERT(trk_limit_range, trk_limit_q >= 1 && trk_limit_q <= (TrkW + 1)'(NumTrk))
   `DORL_ASSERT(rsv_timeout_range, rsv_timeout_q >= 16'(RsvTimeoutMin))
   `DORL_ASSERT(init_stays_done, init_done_o |=> init_done_o)
+  `DORL_ASSERT(maint_start_after_init, maint_start_o |-> init_done_o && maint_busy_q)
+  `DORL_ASSERT(maint_start_pulse, maint_start_o |=> !maint_start_o)
+  `DORL_ASSERT(maint_cmd_held, maint_busy_q && !cmd_accept |=> $stable(maint_cmd_o))
+  `DORL_ASSERT(maint_accept_idle, cmd_accept |-> !maint_busy_q)
+  `DORL_ASSERT(maint_wait_busy, maint_wait_q |-> maint_busy_q)
   `DORL_ASSERT_KNOWN(apb_psel_known, apb_psel_i)
   `DORL_ASSERT_KNOWN(irq_known, irq_q)
 

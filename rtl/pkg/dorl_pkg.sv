@@ -508,6 +508,19 @@ package dorl_pkg;
   localparam logic [ApbAddrW-1:0] RegSliceBase = 16'h1000;
   localparam int unsigned RegSliceStride = 'h200;
 
+  // maintenance and scrub registers
+  localparam logic [ApbAddrW-1:0] RegMaintCmd = 16'h0080;
+  localparam logic [ApbAddrW-1:0] RegMaintStatus = 16'h0084;
+  localparam logic [ApbAddrW-1:0] RegMaintAddrLo = 16'h0088;
+  localparam logic [ApbAddrW-1:0] RegMaintAddrHi = 16'h008C;
+  localparam logic [ApbAddrW-1:0] RegMaintLimitLo = 16'h0090;
+  localparam logic [ApbAddrW-1:0] RegMaintLimitHi = 16'h0094;
+  localparam logic [ApbAddrW-1:0] RegMaintPart = 16'h0098;
+  localparam logic [ApbAddrW-1:0] RegMaintSetWay = 16'h009C;
+  localparam logic [ApbAddrW-1:0] RegScrubCtrl = 16'h00A0;
+  localparam int unsigned IrqMaint = 3;
+  localparam int unsigned IrqRegW = 4;
+
   localparam logic [31:0] IdValue = 32'h444F_0100;
 
   // per-slice register offsets (on the slice register bus)
