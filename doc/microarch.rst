@@ -413,6 +413,17 @@ Every op of a step carries ``source`` (``SrcScrub`` or ``SrcMaint``), which reac
      - step of kind retire
      - through the step channel, like any other step
 
+Line and set order
+~~~~~~~~~~~~~~~~~~
+
+Admission compares the request's line address and set with every live tracker. A lookup may leave in the admission cycle only if no live tracker of the same line conflicts with it (any tracker for a write-class request, a write-class tracker for a read), no live tracker of the same set is undecided or has a victim read in flight, and no set-level step holds the set. Otherwise the tracker waits in ``StWait`` until ``dorl_trk_adm`` reports it clear.
+
+The waiting state is kept as chains rather than as older-than matrices. Each tracker records at admission the one older tracker it waits behind in its set (the youngest live tracker of the set, marked by a tail flag), the youngest older write-class tracker of its line (also marked by a tail flag), and, for a write-class request, every read of its line that is still waiting for a following write, each of which then names the new tracker as its following write. A tracker is blocked while its set link points to a tracker that is undecided or has a victim in flight, while its line link points to a tracker that still holds its line, or, if it is write-class, while a read that names it still holds its line.
+
+The chains are exact because a tracker decides only after every older tracker of its set has decided, and a write-class tracker leaves its line only after every older tracker of the line has left it. A tracker that has decided never closes its set again and one that has left its line never holds it again, so each link is dropped in the cycle after its tracker clears and never points to a tracker that has been freed and admitted again. A tail whose tracker is freed is not replaced, since every older tracker of its set or line is then clear. In simulation the older-than matrices are kept as a reference, and assertions compare the blocking of both forms every cycle.
+
+A parked miss is woken when a busy way is released in its set. The set of the lowest released tracker is broadcast in the next cycle, and when more than one way is released in one cycle every parked tracker is woken and replays.
+
 Tracker storage
 ~~~~~~~~~~~~~~~
 
@@ -427,7 +438,10 @@ Only state that is compared or decided every cycle is held in flops. Request fie
    * - line address of each tracker (line and set compare, ``busy_o`` set)
      - ``dorl_trk_adm``
      - flops
-   * - ``line_older_q`` and ``set_older_q``, 48 x 48 each
+   * - set and line chains (tail flags, a link and a tracker number per chain, the following write of a read)
+     - ``dorl_trk_adm``
+     - flops
+   * - trackers older than each set-level step (48 bits per slot)
      - ``dorl_trk_adm``
      - flops
    * - state machine, op, port, full, poison, way, fill owner and progress flags
@@ -451,7 +465,7 @@ Each channel puts the tracker chosen by its arbiter on its RAM read address with
 Merged reads
 ~~~~~~~~~~~~
 
-A read whose lookup returns ``TpMerge`` waits in ``StMerge`` for the tracker that owns the fill of its line. The owner is the older tracker of the same line with an allocation, taken from the merged tracker's ``line_older_q`` row in the cycle after the tag result, together with the owner's written, error and poison flags at that time. Later changes reach the merged tracker as events that carry the owner's number: fill written and fill failed (from the tag result or the fill event). The merged tracker acts from the cycle after it has taken its owner.
+A read whose lookup returns ``TpMerge`` waits in ``StMerge`` for the tracker that owns the fill of its line. The owner is the tracker with an allocation in the same set and way, found in the cycle after the tag result, together with the owner's written, error and poison flags at that time. Only the fill owner of the line holds that way, and no younger tracker of the set can have decided while the merged read is undecided. Later changes reach the merged tracker as events that carry the owner's number: fill written and fill failed (from the tag result or the fill event). The merged tracker acts from the cycle after it has taken its owner.
 
 ``dorl_data`` reads the line buffer of a write only after it has accepted the op, so an allocated line counts as written at the data event of its write, not at acceptance. An uncorrectable status in that event poisons the line, so merged reads are answered with poison and the ``TpFill`` carries poison. The ``TpFill`` of an allocated line waits for that event. A tracker is never released while one of its data ops is outstanding, so its line buffer is not reused before the data unit has read it. This relies on ``dorl_data`` reporting the ops of one tracker in the order it accepted them, which holds because it performs ops to one set and way in that order.
 
@@ -478,9 +492,13 @@ Admission takes the lowest free unreserved tracker for a new request and the res
 
 A resend that uses its reservation moves one tracker from the reservation count to the active count of the same port, so neither ``free_count_q`` nor ``port_count_q`` changes. Every counter is updated with the net change of the cycle, so two events on one counter in one cycle are both counted. Releases of trackers come from flops and are summed early, and the remaining events of the cycle (-2 to +2) select one of five sums formed in parallel. Concurrent assertions compare each counter every cycle with the population count it replaces, which is computed only in simulation.
 
-Grants go round robin over the 32 sources with a pending grant whose port is below its limit (counting the request that the crossbar may pick this cycle) and whose control queue has room, both judged from registered counts. This cycle's admission or refusal on the same port can still take the last tracker or queue slot, and then the grant waits one cycle, when the registered counts show the port full and the arbiter skips it. A grant also needs a free tracker after this cycle's admission and one for the request that the crossbar may already hold.
+Grants go round robin over the 32 sources with a pending grant whose port is below its limit (counting the request that the crossbar may pick this cycle) and whose control queue has room, both judged from registered counts. The arbiter's pick is registered and becomes a grant in the next cycle if the source still has a pending grant and the port and a free tracker still have room after that cycle's admission or refusal. A pick that fails is dropped and the source waits for its next turn. A grant also needs a free tracker after this cycle's admission and one for the request that the crossbar may already hold.
+
+The per-port and free counts are compared with their thresholds one cycle ahead. For each count, registered flags hold whether the count plus 0 to 3 is below ``trk_limit`` (ports) or whether the count reaches 1 to 4 (free trackers). Every candidate sum of the next cycle is compared from the early base, and the late events of the cycle select the flag, so the grant and ready logic reads flags only. The flags use ``trk_limit`` one cycle late.
 
 The ready vectors ``acc_trk_o`` and ``acc_rsp_o`` are registered. For port ``p``, ``acc_trk_o[p]`` is set when ``port_count_q[p]`` plus the request in the crossbar register if it is admitted this cycle, the request that the crossbar may pick this cycle, this cycle's grant to ``p`` and one more request stays within ``trk_limit``, and a free tracker remains for it. The request in the crossbar register is counted explicitly because ``port_count_q`` does not include it yet, so a port at its limit minus one is never offered a second waiting request that would sit in the slice's only input register. Releases of the cycle are not credited, which delays a ready by at most one cycle.
+
+A request that the crossbar picks with ``acc_rsp_o[p]`` can also take a tracker (``AdmitRetry``), so it is counted against ``acc_trk_o``. When that count alone keeps ``acc_trk_o[p]`` low, ``acc_rsp_o[p]`` is withheld for one cycle, and when it keeps the last free tracker from being offered, ``acc_rsp_o`` of every port is withheld for one cycle. Without this, a port at a limit of 1 and a slice with one free tracker never offered it to a waiting request.
 
 Reservations
 ~~~~~~~~~~~~

@@ -16,7 +16,6 @@ rtl/slice/dorl_part_count.sv
 rtl/slice/dorl_part.sv
 rtl/slice/dorl_tagpipe_cmp.sv
 rtl/slice/dorl_tagpipe.sv
-rtl/slice/dorl_trk_arb.sv
 rtl/slice/dorl_trk_adm.sv
 rtl/slice/dorl_trk_entry.sv
 rtl/slice/dorl_trk_retry.sv

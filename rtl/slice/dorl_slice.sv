@@ -164,6 +164,10 @@ module dorl_slice
   logic [31:0] notice_drop_count;
   logic rsv_timeout;
   logic [31:0] rsv_timeout_count;
+  logic [NumSop-1:0] trk_sop_older;
+  logic unused_trk_sop_older;
+
+  assign unused_trk_sop_older = ^trk_sop_older;
 
   dorl_trk u_trk (
       .clk_i(clk_i),
@@ -214,7 +218,13 @@ module dorl_slice
       .notice_o(stash_notice),
       .stash_drop_o(stash_drop),
       .rsv_timeout_o(rsv_timeout),
-      .rsv_timeout_count_o(rsv_timeout_count)
+      .rsv_timeout_count_o(rsv_timeout_count),
+      .sop_open_valid_i(1'b0),
+      .sop_open_slot_i('0),
+      .sop_open_set_i('0),
+      .sop_active_i('0),
+      .sop_set_i('0),
+      .sop_older_o(trk_sop_older)
   );
 
   dorl_tagpipe u_tagpipe (

@@ -61,7 +61,14 @@ module dorl_trk
     output logic stash_drop_o,
 
     output logic rsv_timeout_o,
-    output logic [31:0] rsv_timeout_count_o
+    output logic [31:0] rsv_timeout_count_o,
+
+    input logic sop_open_valid_i,
+    input logic [SopW-1:0] sop_open_slot_i,
+    input logic [SetW-1:0] sop_open_set_i,
+    input logic [NumSop-1:0] sop_active_i,
+    input logic [NumSop-1:0][SetW-1:0] sop_set_i,
+    output logic [NumSop-1:0] sop_older_o
 );
 
   localparam int unsigned CredW = $clog2(RspqDepth + 1);
@@ -145,6 +152,7 @@ module dorl_trk
   line_rsp_t [NumPorts-1:0] ctrl;
   logic [NumPorts-1:0] ctrl_pop;
   trk_id_t merge_owner;
+  logic [NumTrk-1:0] merge_owner_hits;
   logic merge_owner_found;
   logic merge_q;
   trk_id_t merge_trk_q;
@@ -200,13 +208,27 @@ module dorl_trk
       .write_class_i(write_class),
       .busy_i(busy),
       .fill_owner_i(fill_owner),
+      .way_i(way),
       .addr_o(addr),
       .issue_ok_o(issue_ok),
       .wake_o(wake),
+      .merge_valid_i(merge_q),
       .merge_trk_i(merge_trk_q),
+      .merge_owner_hits_o(merge_owner_hits),
       .merge_owner_o(merge_owner),
-      .merge_owner_found_o(merge_owner_found)
+      .merge_owner_found_o(merge_owner_found),
+      .sop_open_valid_i(sop_open_valid_i),
+      .sop_open_slot_i(sop_open_slot_i),
+      .sop_open_set_i(sop_open_set_i),
+      .sop_active_i(sop_active_i),
+      .sop_set_i(sop_set_i),
+      .sop_older_o(sop_older_o)
   );
+
+  // results and data events of set-level steps carry numbers from SopTrkBase up
+  logic trk_rsp_valid;
+
+  assign trk_rsp_valid = tp_rsp_valid_i && (32'(tp_rsp_i.trk) < NumTrk);
 
   // Request and victim fields are written once into a RAM per output channel, and each channel
   // reads its copy with the tracker its arbiter picks. The read data is the payload half of the
@@ -223,7 +245,7 @@ module dorl_trk
           stash_tgt: req_i.stash_tgt
       };
   assign adm_victim = '{tag: tp_rsp_i.victim_tag, part: tp_rsp_i.victim_part};
-  assign victim_we = tp_rsp_valid_i && (tp_rsp_i.result == TpMissAlloc);
+  assign victim_we = trk_rsp_valid && (tp_rsp_i.result == TpMissAlloc);
 
   // data and mask into the line buffer, an empty mask for ops that carry no data
   assign adm_wr_valid_o = adm_valid;
@@ -235,7 +257,7 @@ module dorl_trk
   always_comb begin
     for (int n = 0; n < NumTrk; n++) begin
       adm_sel[n]  = adm_valid && (adm_trk == trk_id_t'(n));
-      tp_evt[n]   = tp_rsp_valid_i && (tp_rsp_i.trk == trk_id_t'(n));
+      tp_evt[n]   = trk_rsp_valid && (tp_rsp_i.trk == trk_id_t'(n));
       devt_sel[n] = devt_valid_i && (devt_i.trk == trk_id_t'(n));
       fevt_sel[n] = fevt_valid_i && (fevt_i.trk == trk_id_t'(n));
       nevt_sel[n] = nevt_valid_i && (nevt_i.trk == trk_id_t'(n));
@@ -250,7 +272,7 @@ module dorl_trk
       merge_q <= 1'b0;
       merge_trk_q <= '0;
     end else begin
-      merge_q <= tp_rsp_valid_i && (tp_rsp_i.result == TpMerge) && in_pipe[tp_rsp_i.trk];
+      merge_q <= trk_rsp_valid && (tp_rsp_i.result == TpMerge) && in_pipe[tp_rsp_i.trk];
       merge_trk_q <= tp_rsp_i.trk;
     end
   end
@@ -271,9 +293,9 @@ module dorl_trk
   logic [1:0] err_evt_q;
   trk_id_t [1:0] err_evt_trk_q;
 
-  assign merge_written = fill_written[merge_owner];
-  assign merge_err = fill_err[merge_owner];
-  assign merge_poison = fill_poison[merge_owner];
+  assign merge_written = |(merge_owner_hits & fill_written);
+  assign merge_err = |(merge_owner_hits & fill_err);
+  assign merge_poison = |(merge_owner_hits & fill_poison);
 
   // a fill counts as written at the data event of its write, which names the owner
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -399,6 +421,7 @@ module dorl_trk
   tp_req_t tp_q;
   logic tp_load;
   logic tp_fresh;
+  logic tp_fresh_try;
   logic tp_pick;
   logic [NumTrk-1:0] tp_cand;
   logic [NumTrk-1:0] tp_gnt;
@@ -409,10 +432,13 @@ module dorl_trk
   assign tp_load = !tp_valid_q || tp_req_ready_i;
   assign tp_cand = (|tp_fill_want) ? tp_fill_want : ((|tp_replay_want) ? tp_replay_want :
                                                                          tp_lookup_want);
-  assign tp_fresh = tp_load && adm_valid && adm_clear && !(|tp_cand);
+  // the output register loads the admitted request whenever it could issue, and only its valid
+  // waits for the late ordering check
+  assign tp_fresh_try = tp_load && adm_valid && !(|tp_cand);
+  assign tp_fresh = tp_fresh_try && adm_clear;
   assign tp_pick = tp_load && tp_any;
 
-  dorl_trk_arb #(
+  dorl_rr_arb #(
       .N(NumTrk)
   ) u_tp_arb (
       .clk_i(clk_i),
@@ -442,7 +468,7 @@ module dorl_trk
 
   always_comb begin
     tp_next = '0;
-    if (tp_fresh) begin
+    if (tp_fresh_try) begin
       tp_next.kind = TpLookup;
       tp_next.trk = adm_trk;
       tp_next.op = req_i.op;
@@ -481,15 +507,15 @@ module dorl_trk
       tp_fresh_q <= 1'b0;
     end else if (tp_load) begin
       tp_valid_q <= tp_fresh || tp_pick;
-      tp_fresh_q <= tp_fresh;
+      tp_fresh_q <= tp_fresh_try;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (tp_load && (tp_fresh || tp_pick)) begin
+    if (tp_fresh_try || tp_pick) begin
       tp_q <= tp_next;
     end
-    if (tp_fresh) begin
+    if (tp_fresh_try) begin
       tp_fresh_set_q  <= set_of(req_i.addr);
       tp_fresh_tag_q  <= tag_of(req_i.addr);
       tp_fresh_part_q <= req_i.part;
@@ -529,7 +555,7 @@ module dorl_trk
       cred_cand[p][NumTrk] = ctrl_valid[p] && !head_credit_q[p];
     end
 
-    dorl_trk_arb #(
+    dorl_rr_arb #(
         .N(NumTrk + 1)
     ) u_cred_arb (
         .clk_i(clk_i),
@@ -542,7 +568,7 @@ module dorl_trk
     );
 
     // the last credit is kept back when a hit may take it at T3
-    assign fresh_possible[p] = tp_rsp_valid_i && (port[rsp_trk] == PortW'(p));
+    assign fresh_possible[p] = trk_rsp_valid && (port[rsp_trk] == PortW'(p));
     assign cred_go[p] = cred_any[p] && (credit_q[p] > CredW'(fresh_possible[p]));
     assign head_give[p] = cred_go[p] && cred_gnt[p][NumTrk];
 
@@ -592,13 +618,13 @@ module dorl_trk
   logic fresh_credit;
 
   assign dop_load = !dop_valid_q || dop_ready_i;
-  assign hit_evt = tp_rsp_valid_i && (tp_rsp_i.result == TpHit) && in_pipe[rsp_trk] &&
+  assign hit_evt = trk_rsp_valid && (tp_rsp_i.result == TpHit) && in_pipe[rsp_trk] &&
                    (op[rsp_trk] == OpRead || op[rsp_trk] == OpWrite || op[rsp_trk] == OpStash);
   assign fresh_ok = hit_evt && dop_load && !(fresh_last_q && dop_any);
   assign dop_pick = dop_load && !fresh_ok && dop_any;
   assign fresh_credit = (credit_q[port[rsp_trk]] != '0);
 
-  dorl_trk_arb #(
+  dorl_rr_arb #(
       .N(NumTrk)
   ) u_dop_arb (
       .clk_i(clk_i),
@@ -744,7 +770,7 @@ module dorl_trk
   assign crsp_pick = crsp_load && crsp_any;
   assign crsp_trk  = trk_id_t'(crsp_idx);
 
-  dorl_trk_arb #(
+  dorl_rr_arb #(
       .N(CrspN)
   ) u_crsp_arb (
       .clk_i(clk_i),
@@ -832,7 +858,7 @@ module dorl_trk
   assign lrsp_load = !lrsp_valid_q || lrsp_req_ready_i;
   assign lrsp_pick = lrsp_load && lrsp_any;
 
-  dorl_trk_arb #(
+  dorl_rr_arb #(
       .N(NumTrk)
   ) u_lrsp_arb (
       .clk_i(clk_i),
@@ -912,7 +938,7 @@ module dorl_trk
   assign mreq_load = !mreq_valid_q || mreq_ready_i;
   assign mreq_pick = mreq_load && mreq_any;
 
-  dorl_trk_arb #(
+  dorl_rr_arb #(
       .N(NumTrk)
   ) u_mreq_arb (
       .clk_i(clk_i),
@@ -971,7 +997,7 @@ module dorl_trk
   assign nreq_load = !nreq_valid_q || nreq_ready_i;
   assign nreq_pick = nreq_load && nreq_any;
 
-  dorl_trk_arb #(
+  dorl_rr_arb #(
       .N(NumTrk)
   ) u_nreq_arb (
       .clk_i(clk_i),
@@ -1038,7 +1064,7 @@ module dorl_trk
 
   assign evt_want = mrel_want | notice_want | drop_want;
 
-  dorl_trk_arb #(
+  dorl_rr_arb #(
       .N(NumTrk)
   ) u_evt_arb (
       .clk_i(clk_i),

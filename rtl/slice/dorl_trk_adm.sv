@@ -21,38 +21,87 @@ module dorl_trk_adm
     input logic [NumTrk-1:0] write_class_i,
     input logic [NumTrk-1:0] busy_i,
     input logic [NumTrk-1:0] fill_owner_i,
+    input logic [NumTrk-1:0][WayW-1:0] way_i,
 
     output line_addr_t [NumTrk-1:0] addr_o,
     output logic [NumTrk-1:0] issue_ok_o,
     output logic [NumTrk-1:0] wake_o,
 
+    input logic merge_valid_i,
     input trk_id_t merge_trk_i,
+    output logic [NumTrk-1:0] merge_owner_hits_o,
     output trk_id_t merge_owner_o,
-    output logic merge_owner_found_o
+    output logic merge_owner_found_o,
+
+    input logic sop_open_valid_i,
+    input logic [SopW-1:0] sop_open_slot_i,
+    input logic [SetW-1:0] sop_open_set_i,
+    input logic [NumSop-1:0] sop_active_i,
+    input logic [NumSop-1:0][SetW-1:0] sop_set_i,
+    output logic [NumSop-1:0] sop_older_o
 );
 
   line_addr_t [NumTrk-1:0] addr_q;
-  logic [NumTrk-1:0][NumTrk-1:0] line_older_q;
-  logic [NumTrk-1:0][NumTrk-1:0] set_older_q;
   logic [NumTrk-1:0] issue_ok_q;
-  logic [NumTrk-1:0] wake_q;
   logic [NumTrk-1:0] busy_prev_q;
+
+  // set chain: youngest live tracker of each set, and the one each tracker waits behind
+  logic [NumTrk-1:0] set_tail_q;
+  logic [NumTrk-1:0] set_link_q;
+  trk_id_t [NumTrk-1:0] set_pred_q;
+
+  // line chain: youngest write-class tracker of each line, and the one each tracker waits for
+  logic [NumTrk-1:0] wr_tail_q;
+  logic [NumTrk-1:0] wr_link_q;
+  trk_id_t [NumTrk-1:0] wr_pred_q;
+
+  // a read names the first write-class tracker admitted after it on its line
+  logic [NumTrk-1:0] rd_succ_q;
+  trk_id_t [NumTrk-1:0] rd_succ_id_q;
+
+  // requests admitted while a set-level step holds their set
+  logic [NumTrk-1:0] sop_wait_q;
+  logic [NumTrk-1:0][SopW-1:0] sop_slot_q;
+  logic [NumSop-1:0][NumTrk-1:0] sop_older_q;
+  logic open_prev_q;
+  logic [SopW-1:0] open_prev_slot_q;
+  logic [SetW-1:0] open_prev_set_q;
 
   logic [NumTrk-1:0] line_match;
   logic [NumTrk-1:0] set_match;
+  logic [NumTrk-1:0] open_match;
   logic [NumTrk-1:0] live;
-  logic [NumTrk-1:0] busy_fall;
-  logic [NumTrk-1:0] owner_hits;
-  logic [NumTrk-1:0] blocked;
   logic [NumTrk-1:0] set_closed;
+  logic [NumTrk-1:0] set_hit;
+  logic [NumTrk-1:0] wr_hit;
+  logic [NumTrk-1:0] rd_join;
+  logic [NumTrk-1:0] set_wait;
+  logic [NumTrk-1:0] wr_wait;
+  logic [NumTrk-1:0] rd_wait;
+  logic [NumTrk-1:0] blocked;
+  logic [NumSop-1:0] sop_hit;
+  logic sop_block;
+  logic [SopW-1:0] sop_slot;
+  logic [SetW-1:0] adm_set;
+
+  function automatic trk_id_t index_of(logic [NumTrk-1:0] onehot);
+    trk_id_t index;
+    index = '0;
+    for (int k = 0; k < NumTrk; k++) begin
+      index = index | (onehot[k] ? trk_id_t'(k) : '0);
+    end
+    return index;
+  endfunction
 
   // line and set compare against every live tracker
   assign live = active_i & ~free_i;
+  assign adm_set = set_of(adm_addr_i);
 
   always_comb begin
     for (int m = 0; m < NumTrk; m++) begin
       line_match[m] = live[m] && (addr_q[m] == adm_addr_i);
-      set_match[m]  = live[m] && (set_of(addr_q[m]) == set_of(adm_addr_i));
+      set_match[m]  = live[m] && (set_of(addr_q[m]) == adm_set);
+      open_match[m] = live[m] && (set_of(addr_q[m]) == sop_open_set_i);
     end
   end
 
@@ -60,18 +109,59 @@ module dorl_trk_adm
   // younger miss of the victim line would otherwise fetch or write memory ahead of it.
   assign set_closed = undecided_i | vic_live_i;
 
-  assign adm_clear_o = !(|(line_match & hold_i & (adm_write_class_i ? '1 : write_class_i))) &&
-                       !(|(set_match & set_closed));
-
-  // a read waits for older writes of its line, anything else for every older op of its line
+  // A step opened in this cycle is younger than the request admitted with it. The slot of a
+  // step opened in the last cycle is checked as well in case its active flag follows a cycle late.
   always_comb begin
-    for (int n = 0; n < NumTrk; n++) begin
-      blocked[n] = |(line_older_q[n] & hold_i & (write_class_i[n] ? '1 : write_class_i)) ||
-                   |(set_older_q[n] & set_closed);
+    for (int s = 0; s < NumSop; s++) begin
+      sop_hit[s] = ((sop_active_i[s] && sop_set_i[s] == adm_set) ||
+                    (open_prev_q && open_prev_slot_q == SopW'(s) && open_prev_set_q == adm_set)) &&
+          !(sop_open_valid_i && sop_open_slot_i == SopW'(s));
     end
   end
 
-  assign busy_fall = busy_prev_q & ~busy_i;
+  assign sop_block = |sop_hit;
+
+  always_comb begin
+    sop_slot = '0;
+    for (int s = 0; s < NumSop; s++) begin
+      sop_slot = sop_slot | (sop_hit[s] ? SopW'(s) : '0);
+    end
+  end
+
+  assign adm_clear_o = !(|(line_match & hold_i & (adm_write_class_i ? '1 : write_class_i))) &&
+                       !(|(set_match & set_closed)) && !sop_block;
+
+  // chain links taken at admission
+  assign set_hit = set_match & set_tail_q;
+  assign wr_hit = line_match & wr_tail_q;
+  assign rd_join = adm_write_class_i ? (line_match & ~write_class_i & ~rd_succ_q) : '0;
+
+  trk_id_t set_pred_new;
+  trk_id_t wr_pred_new;
+
+  assign set_pred_new = index_of(set_hit);
+  assign wr_pred_new  = index_of(wr_hit);
+
+  // An older tracker that has decided never closes its set again, and one that has stopped
+  // holding its line never holds it again, so a link is dropped once its tracker clears.
+  always_comb begin
+    for (int n = 0; n < NumTrk; n++) begin
+      set_wait[n] = set_link_q[n] && set_closed[set_pred_q[n]];
+      wr_wait[n]  = wr_link_q[n] && hold_i[wr_pred_q[n]];
+    end
+  end
+
+  // a write-class tracker also waits for the reads admitted between it and the write before it
+  always_comb begin
+    rd_wait = '0;
+    for (int m = 0; m < NumTrk; m++) begin
+      if (rd_succ_q[m] && hold_i[m]) begin
+        rd_wait[rd_succ_id_q[m]] = 1'b1;
+      end
+    end
+  end
+
+  assign blocked = set_wait | wr_wait | (rd_wait & write_class_i) | sop_wait_q;
 
   always_ff @(posedge clk_i) begin
     if (adm_valid_i) begin
@@ -81,23 +171,46 @@ module dorl_trk_adm
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      line_older_q <= '0;
-      set_older_q <= '0;
       issue_ok_q <= '0;
-      wake_q <= '0;
       busy_prev_q <= '0;
+      set_tail_q <= '0;
+      set_link_q <= '0;
+      set_pred_q <= '0;
+      wr_tail_q <= '0;
+      wr_link_q <= '0;
+      wr_pred_q <= '0;
+      rd_succ_q <= '0;
+      rd_succ_id_q <= '0;
+      sop_wait_q <= '0;
+      sop_slot_q <= '0;
     end else begin
       for (int n = 0; n < NumTrk; n++) begin
         if (adm_valid_i && adm_trk_i == trk_id_t'(n)) begin
-          line_older_q[n] <= line_match;
-          set_older_q[n] <= set_match;
           issue_ok_q[n] <= adm_clear_o;
-          wake_q[n] <= 1'b0;
+          set_tail_q[n] <= 1'b1;
+          set_link_q[n] <= |set_hit;
+          set_pred_q[n] <= set_pred_new;
+          wr_tail_q[n]  <= adm_write_class_i;
+          wr_link_q[n]  <= |wr_hit;
+          wr_pred_q[n]  <= wr_pred_new;
+          rd_succ_q[n]  <= 1'b0;
+          sop_wait_q[n] <= sop_block;
+          sop_slot_q[n] <= sop_slot;
         end else begin
-          line_older_q[n] <= line_older_q[n] & ~free_i;
-          set_older_q[n] <= set_older_q[n] & ~free_i;
           issue_ok_q[n] <= !blocked[n];
-          wake_q[n] <= |(set_older_q[n] & busy_fall);
+          set_link_q[n] <= set_wait[n];
+          wr_link_q[n]  <= wr_wait[n];
+          sop_wait_q[n] <= sop_wait_q[n] && sop_active_i[sop_slot_q[n]];
+          if (free_i[n] || (adm_valid_i && set_hit[n])) begin
+            set_tail_q[n] <= 1'b0;
+          end
+          if (free_i[n] || (adm_valid_i && adm_write_class_i && wr_hit[n])) begin
+            wr_tail_q[n] <= 1'b0;
+          end
+          if (adm_valid_i && rd_join[n]) begin
+            rd_succ_q[n] <= 1'b1;
+            rd_succ_id_q[n] <= adm_trk_i;
+          end
         end
       end
       busy_prev_q <= busy_i;
@@ -106,54 +219,177 @@ module dorl_trk_adm
 
   assign addr_o = addr_q;
   assign issue_ok_o = issue_ok_q;
-  assign wake_o = wake_q;
 
-  // owner of the pending fill that a merged read waits for
-  assign owner_hits = line_older_q[merge_trk_i] & fill_owner_i;
+  // A parked miss is woken when a way of its set is released. One release is named by its set,
+  // and when several fall in one cycle every parked tracker is woken.
+  logic [NumTrk-1:0] busy_fall;
+  logic [NumTrk-1:0] fall_first;
+  logic [NumTrk-1:0] fall_below;
+  logic wake_q;
+  logic wake_many_q;
+  logic [SetW-1:0] wake_set_q;
+
+  assign busy_fall = busy_prev_q & ~busy_i;
 
   always_comb begin
-    merge_owner_o = '0;
-    for (int m = NumTrk - 1; m >= 0; m--) begin
-      if (owner_hits[m]) begin
-        merge_owner_o = trk_id_t'(m);
+    logic seen;
+    seen = 1'b0;
+    for (int k = 0; k < NumTrk; k++) begin
+      fall_below[k] = seen;
+      seen = seen || busy_fall[k];
+    end
+    fall_first = busy_fall & ~fall_below;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wake_q <= 1'b0;
+      wake_many_q <= 1'b0;
+      wake_set_q <= '0;
+    end else begin
+      wake_q <= |busy_fall;
+      wake_many_q <= |(busy_fall & ~fall_first);
+      wake_set_q <= set_of(addr_q[index_of(fall_first)]);
+    end
+  end
+
+  always_comb begin
+    for (int n = 0; n < NumTrk; n++) begin
+      wake_o[n] = wake_q && (wake_many_q || set_of(addr_q[n]) == wake_set_q);
+    end
+  end
+
+  // The fill owner of a merged read is the allocating tracker of the same set and way.
+  logic [NumTrk-1:0] owner_hits;
+  logic [  SetW-1:0] merge_set;
+  logic [  WayW-1:0] merge_way;
+
+  assign merge_set = set_of(addr_q[merge_trk_i]);
+  assign merge_way = way_i[merge_trk_i];
+
+  always_comb begin
+    for (int m = 0; m < NumTrk; m++) begin
+      owner_hits[m] = fill_owner_i[m] && way_i[m] == merge_way && set_of(addr_q[m]) == merge_set;
+    end
+  end
+
+  assign merge_owner_hits_o = owner_hits;
+  assign merge_owner_o = index_of(owner_hits);
+  assign merge_owner_found_o = |owner_hits;
+
+  // trackers older than each set-level step, a request admitted with the open counts
+  logic [NumTrk-1:0] open_older;
+
+  always_comb begin
+    open_older = open_match;
+    if (adm_valid_i && adm_set == sop_open_set_i) begin
+      open_older[adm_trk_i] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sop_older_q <= '0;
+      open_prev_q <= 1'b0;
+      open_prev_slot_q <= '0;
+      open_prev_set_q <= '0;
+    end else begin
+      for (int s = 0; s < NumSop; s++) begin
+        if (sop_open_valid_i && sop_open_slot_i == SopW'(s)) begin
+          sop_older_q[s] <= open_older;
+        end else begin
+          sop_older_q[s] <= sop_older_q[s] & ~free_i;
+        end
+      end
+      open_prev_q <= sop_open_valid_i;
+      open_prev_slot_q <= sop_open_slot_i;
+      open_prev_set_q <= sop_open_set_i;
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < NumSop; s++) begin
+      sop_older_o[s] = |sop_older_q[s];
+    end
+  end
+
+  // checks
+  `DORL_ASSERT(adm_to_free_tracker, adm_valid_i |-> !active_i[adm_trk_i])
+  `DORL_ASSERT(set_tail_unique, adm_valid_i |-> $onehot0(set_hit))
+  `DORL_ASSERT(wr_tail_unique, adm_valid_i |-> $onehot0(wr_hit))
+  `DORL_ASSERT(owner_unique, $onehot0(owner_hits))
+  `DORL_ASSERT(sop_slot_unique, adm_valid_i |-> $onehot0(sop_hit))
+  `DORL_ASSERT(sop_wait_not_in_pipe, (sop_wait_q & in_pipe_i) == '0)
+
+`ifdef DORL_ASSERT_ON
+  // The full older-than matrices are kept in simulation only as the reference for the chains.
+  logic [NumTrk-1:0][NumTrk-1:0] line_older_q;
+  logic [NumTrk-1:0][NumTrk-1:0] set_older_q;
+  logic [NumTrk-1:0] ref_line_block;
+  logic [NumTrk-1:0] ref_set_block;
+  logic [NumTrk-1:0] ref_owner;
+  logic [NumTrk-1:0] ref_wake;
+  logic pipe_conflict;
+  logic older_dead;
+  logic link_dead;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_older_q <= '0;
+      set_older_q <= '0;
+      ref_wake <= '0;
+    end else begin
+      for (int n = 0; n < NumTrk; n++) begin
+        if (adm_valid_i && adm_trk_i == trk_id_t'(n)) begin
+          line_older_q[n] <= line_match;
+          set_older_q[n] <= set_match;
+          ref_wake[n] <= 1'b0;
+        end else begin
+          line_older_q[n] <= line_older_q[n] & ~free_i;
+          set_older_q[n] <= set_older_q[n] & ~free_i;
+          ref_wake[n] <= |(set_older_q[n] & busy_fall);
+        end
       end
     end
   end
 
-  assign merge_owner_found_o = |owner_hits;
-
-  // checks
-`ifdef DORL_ASSERT_ON
-  logic pipe_conflict;
-
   always_comb begin
     pipe_conflict = 1'b0;
+    older_dead = 1'b0;
+    link_dead = 1'b0;
     for (int n = 0; n < NumTrk; n++) begin
+      ref_line_block[n] = |(line_older_q[n] & hold_i & (write_class_i[n] ? '1 : write_class_i));
+      ref_set_block[n]  = |(set_older_q[n] & set_closed);
       if (in_pipe_i[n] &&
           |(line_older_q[n] & in_pipe_i & (write_class_i[n] ? '1 : write_class_i))) begin
         pipe_conflict = 1'b1;
       end
-    end
-  end
-
-  logic older_dead;
-
-  always_comb begin
-    older_dead = 1'b0;
-    for (int n = 0; n < NumTrk; n++) begin
       if (active_i[n] && |((line_older_q[n] | set_older_q[n]) & ~active_i)) begin
         older_dead = 1'b1;
       end
+      if (active_i[n] && ((set_link_q[n] && !active_i[set_pred_q[n]]) ||
+                          (wr_link_q[n] && !active_i[wr_pred_q[n]]))) begin
+        link_dead = 1'b1;
+      end
     end
+    ref_owner = line_older_q[merge_trk_i] & fill_owner_i;
   end
+
+  logic [NumTrk-1:0] chain_line_block;
+
+  assign chain_line_block = wr_wait | (rd_wait & write_class_i);
 
   `DORL_ASSERT(no_line_conflict_in_pipe, !pipe_conflict)
   `DORL_ASSERT(older_are_live, !older_dead)
-  `DORL_ASSERT(owner_unique, $onehot0(owner_hits))
+  `DORL_ASSERT(links_are_live, !link_dead)
+  `DORL_ASSERT(line_chain_matches, (chain_line_block & active_i) == (ref_line_block & active_i))
+  `DORL_ASSERT(set_chain_matches, (set_wait & active_i) == (ref_set_block & active_i))
+  `DORL_ASSERT(owner_matches, merge_valid_i |-> owner_hits == ref_owner)
+  `DORL_ASSERT(wake_covers_older, (ref_wake & ~wake_o) == '0)
+  `DORL_ASSERT(free_is_open, (free_i & (hold_i | set_closed)) == '0)
 `else
-  logic unused_in_pipe;
-  assign unused_in_pipe = ^in_pipe_i;
+  logic unused_check;
+  assign unused_check = ^{in_pipe_i, merge_valid_i};
 `endif
-  `DORL_ASSERT(adm_to_free_tracker, adm_valid_i |-> !active_i[adm_trk_i])
 
 endmodule

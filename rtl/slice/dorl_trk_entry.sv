@@ -845,7 +845,7 @@ module dorl_trk_entry
   `DORL_ASSERT(free_after_data_events, release_now |-> dop_out_q == '0 && !in_slot_q)
 
   logic unused_rsp_fields;
-  assign unused_rsp_fields = ^{tp_rsp_i.trk, tp_rsp_i.victim_tag, tp_rsp_i.victim_part};
+  assign unused_rsp_fields = ^{tp_rsp_i.trk, tp_rsp_i.victim_tag, tp_rsp_i.victim_part, tp_rsp_i.ways};
 
 `ifdef DORL_ASSERT_ON
   localparam int unsigned LiveBound = 1 << 20;

@@ -64,9 +64,11 @@ module dorl_trk_retry
   logic rsv_timeout_q;
   logic [31:0] rsv_timeout_count_q;
 
-  // tracker counters
+  // tracker counters, with flags that compare them ahead of use
   logic [CntW-1:0] free_count_q;
   logic [NumPorts-1:0][CntW-1:0] port_count_q;
+  logic [3:0] free_ge_q;
+  logic [NumPorts-1:0][3:0] port_lt_q;
 
   // pending grants and control queues
   logic [NumSrc-1:0][PendW-1:0] pend_q;
@@ -110,9 +112,32 @@ module dorl_trk_retry
   logic [NumPorts-1:0] grant_port_ok;
   logic [NumPorts-1:0][RoomW-1:0] ctrl_room;
 
+  // the time-out takes effect a cycle late, like the limit in the count flags
+  logic [15:0] timeout_limit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      timeout_limit_q <= 16'(RsvTimeoutDefault);
+    end else begin
+      timeout_limit_q <= cfg_i.rsv_timeout;
+    end
+  end
+
+`ifdef DORL_ASSERT_ON
+  logic [TrkW:0] trk_limit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trk_limit_q <= (TrkW + 1)'(TrkLimitDefault);
+    end else begin
+      trk_limit_q <= cfg_i.trk_limit;
+    end
+  end
+`endif
+
   assign req_source = {req_port_i, req_src_i};
   assign free_vec   = ~active_i & ~rsv_q;
-  assign free_any   = (free_count_q != '0);
+  assign free_any   = free_ge_q[0];
 
   // tracker number of a one-hot vector, an OR tree rather than a priority chain
   function automatic trk_id_t index_of(logic [NumTrk-1:0] onehot);
@@ -150,7 +175,7 @@ module dorl_trk_retry
 
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
-      below_limit[p] = port_count_q[p] < CntW'(cfg_i.trk_limit);
+      below_limit[p] = port_lt_q[p][0];
     end
   end
 
@@ -223,9 +248,9 @@ module dorl_trk_retry
     end
   end
 
-  // The arbiter picks among sources that are eligible by registered counts alone. This cycle's
-  // admission or refusal can still take the last slot of the picked port, and then the grant
-  // waits a cycle, when the counts have caught up and the port is skipped.
+  // The arbiter picks among sources that are eligible by registered counts alone, and its pick
+  // is registered. This cycle's admission or refusal can still take the last slot of the picked
+  // port, and then the pick is dropped and the source waits for its next turn.
   logic [NumPorts-1:0] port_room_idle;
   logic [NumPorts-1:0] port_room_adm;
   logic [NumPorts-1:0] queue_room_idle;
@@ -235,8 +260,8 @@ module dorl_trk_retry
 
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
-      port_room_idle[p] = port_count_q[p] + CntW'(acc_trk_q[p]) < CntW'(cfg_i.trk_limit);
-      port_room_adm[p] = port_count_q[p] + CntW'(acc_trk_q[p]) + 1'b1 < CntW'(cfg_i.trk_limit);
+      port_room_idle[p] = acc_trk_q[p] ? port_lt_q[p][1] : port_lt_q[p][0];
+      port_room_adm[p] = acc_trk_q[p] ? port_lt_q[p][2] : port_lt_q[p][1];
       queue_room_idle[p] = ctrl_room[p] >= RoomW'(acc_rsp_q[p]) + 1'b1;
       queue_room_refused[p] = ctrl_room[p] >= RoomW'(acc_rsp_q[p]) + RoomW'(2);
       grant_port_ok[p] = (adm_port[p] ? port_room_adm[p] : port_room_idle[p]) &&
@@ -244,8 +269,8 @@ module dorl_trk_retry
     end
   end
 
-  assign free_room_idle = free_count_q >= CntW'(|acc_trk_q) + 1'b1;
-  assign free_room_adm  = free_count_q >= CntW'(|acc_trk_q) + CntW'(2);
+  assign free_room_idle = (|acc_trk_q) ? free_ge_q[1] : free_ge_q[0];
+  assign free_room_adm  = (|acc_trk_q) ? free_ge_q[2] : free_ge_q[1];
   assign grant_free_ok  = adm_new ? free_room_adm : free_room_idle;
 
   // grants go round robin to sources whose port is below its limit and has queue room
@@ -256,19 +281,46 @@ module dorl_trk_retry
     end
   end
 
-  dorl_trk_arb #(
+  logic [NumSrc-1:0] pick_onehot;
+  logic [$clog2(NumSrc)-1:0] pick_src;
+  logic pick_any;
+  logic pick_valid_q;
+  logic [$clog2(NumSrc)-1:0] pick_src_q;
+
+  dorl_rr_arb #(
       .N(NumSrc)
   ) u_grant_arb (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .req_i(grant_elig),
-      .advance_i(grant_go),
-      .gnt_o(grant_onehot),
-      .idx_o(grant_src),
-      .valid_o(grant_any)
+      .advance_i(pick_any),
+      .gnt_o(pick_onehot),
+      .idx_o(pick_src),
+      .valid_o(pick_any)
   );
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_valid_q <= 1'b0;
+      pick_src_q   <= '0;
+    end else begin
+      pick_valid_q <= pick_any;
+      pick_src_q   <= pick_src;
+    end
+  end
+
+  logic unused_pick;
+  assign unused_pick = ^pick_onehot;
+
+  always_comb begin
+    for (int s = 0; s < NumSrc; s++) begin
+      grant_onehot[s] = pick_valid_q && (pick_src_q == $clog2(NumSrc)'(s));
+    end
+  end
+
   // a grant leaves one tracker for a waiting request the crossbar may already hold
+  assign grant_src  = pick_src_q;
+  assign grant_any  = pick_valid_q && pend_nz[pick_src_q];
   assign grant_port = grant_src[$clog2(NumSrc)-1-:PortW];
   assign grant_go   = grant_any && grant_free_ok && grant_port_ok[grant_port];
 
@@ -323,7 +375,7 @@ module dorl_trk_retry
   // a reservation used or released in the cycle it falls due is used, not expired
   assign check_age = now_q - arm_stamp;
   assign expire_due = rsv_q[check_q] && rsv_armed_q[check_q] && !check_stale_q &&
-                      (check_age >= StampW'(cfg_i.rsv_timeout));
+                      (check_age >= StampW'(timeout_limit_q));
   assign expire = expire_due && !(use_rsv && rsv_oldest[check_q]);
   assign expire_src = rsv_src_q[check_q];
   assign expire_rank = rsv_rank_q[check_q];
@@ -463,13 +515,40 @@ module dorl_trk_retry
     end
   end
 
+  // The flags compare every candidate sum with its threshold from the early base, so the late
+  // events only pick a result. Port flags follow the limit one cycle late, like trk_limit_q.
+  logic [7:0] free_cmp;
+  logic [NumPorts-1:0][7:0] port_cmp;
+  logic [3:0] free_ge_d;
+  logic [NumPorts-1:0][3:0] port_lt_d;
+
+  always_comb begin
+    for (int i = 0; i < 8; i++) begin
+      free_cmp[i] = (CntW + 1)'(free_base) + 1'b1 >= (CntW + 1)'(i);
+      for (int p = 0; p < NumPorts; p++) begin
+        port_cmp[p][i] = (CntW + 2)'(port_base[p]) + (CntW + 2)'(i) <
+            (CntW + 2)'(cfg_i.trk_limit) + (CntW + 2)'(2);
+      end
+    end
+    for (int k = 0; k < 4; k++) begin
+      free_ge_d[k] = free_cmp[3'(k+4)-free_delta];
+      for (int p = 0; p < NumPorts; p++) begin
+        port_lt_d[p][k] = port_cmp[p][3'(k)+port_delta[p]];
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       free_count_q <= CntW'(NumTrk);
       port_count_q <= '0;
+      free_ge_q <= '1;
+      port_lt_q <= '1;
     end else begin
       free_count_q <= free_count_d;
       port_count_q <= port_count_d;
+      free_ge_q <= free_ge_d;
+      port_lt_q <= port_lt_d;
     end
   end
 
@@ -547,35 +626,55 @@ module dorl_trk_retry
   // never gets a second waiting request into the slice's only input register.
   logic [NumPorts-1:0] acc_trk_d;
   logic [NumPorts-1:0] acc_rsp_d;
-  logic pick_any;
+  logic pick_xbar;
+  logic pick_trk;
   logic [1:0] free_taken;
   logic [2:0] free_room;
+  logic [2:0] free_room_trk;
 
-  assign pick_any   = |(acc_trk_q | acc_rsp_q);
+  assign pick_xbar  = |(acc_trk_q | acc_rsp_q);
+  assign pick_trk   = |acc_trk_q;
   assign free_taken = 2'(adm_new) + 2'(grant_go);
 
   always_comb begin
     for (int taken = 0; taken < 3; taken++) begin
-      free_room[taken] = free_count_q >= CntW'(pick_any) + CntW'(taken) + 1'b1;
+      free_room[taken] = free_ge_q[2'(pick_xbar)+2'(taken)];
+      free_room_trk[taken] = free_ge_q[2'(pick_trk)+2'(taken)];
     end
   end
 
   logic [NumPorts-1:0][2:0] port_room;
+  logic [NumPorts-1:0][2:0] port_room_trk;
   logic [NumPorts-1:0][1:0] port_taken;
   logic [NumPorts-1:0][2:0] queue_room;
   logic [NumPorts-1:0][1:0] queue_taken;
+  logic [NumPorts-1:0] trk_if_no_rsp;
+  logic [NumPorts-1:0] port_yield;
+  logic free_yield;
 
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
       port_taken[p]  = 2'(adm_port[p]) + 2'(grant_push[p]);
       queue_taken[p] = 2'(refuse_push[p]) + 2'(grant_push[p]);
       for (int taken = 0; taken < 3; taken++) begin
-        port_room[p][taken] = port_count_q[p] + CntW'(acc_trk_q[p] || acc_rsp_q[p]) +
-            CntW'(taken) + 1'b1 <= CntW'(cfg_i.trk_limit);
+        port_room[p][taken] = port_lt_q[p][2'(acc_trk_q[p]||acc_rsp_q[p])+2'(taken)];
+        port_room_trk[p][taken] = port_lt_q[p][2'(acc_trk_q[p])+2'(taken)];
         queue_room[p][taken] = ctrl_room[p] >= RoomW'(acc_rsp_q[p]) + RoomW'(taken) + 1'b1;
       end
       acc_trk_d[p] = init_done_i && free_room[free_taken] && port_room[p][port_taken[p]];
-      acc_rsp_d[p] = init_done_i && queue_room[p][queue_taken[p]];
+      trk_if_no_rsp[p] = free_room_trk[free_taken] && port_room_trk[p][port_taken[p]];
+      port_yield[p] = trk_if_no_rsp[p] && !port_room[p][port_taken[p]];
+    end
+  end
+
+  // A request that the crossbar may pick with acc_rsp can take a tracker, so it is counted
+  // against acc_trk. When that count alone keeps acc_trk low, acc_rsp is withheld for a cycle
+  // to avoid starving a port at a limit of 1 or a slice with one free tracker.
+  assign free_yield = |trk_if_no_rsp && !free_room[free_taken];
+
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      acc_rsp_d[p] = init_done_i && queue_room[p][queue_taken[p]] && !port_yield[p] && !free_yield;
     end
   end
 
@@ -593,7 +692,7 @@ module dorl_trk_retry
   assign acc_rsp_o = acc_rsp_q;
 
   logic unused_cfg;
-  assign unused_cfg = ^cfg_i.part_count;
+  assign unused_cfg = ^{cfg_i.part_count, cfg_i.scrub_en, cfg_i.scrub_interval, cfg_i.retire_threshold};
   assign rsv_timeout_o = rsv_timeout_q;
   assign rsv_timeout_count_o = rsv_timeout_count_q;
 
@@ -615,7 +714,7 @@ module dorl_trk_retry
                                    CtrlCntW'(grant_push[p]) <= CtrlCntW'(CtrlDepth) +
                                    CtrlCntW'(ctrl_pop_i[p]))
     `DORL_ASSERT(ctrl_pop_valid, ctrl_pop_i[p] |-> ctrl_valid_o[p])
-    `DORL_ASSERT(grant_below_limit, grant_push[p] |-> port_count_q[p] < CntW'(cfg_i.trk_limit))
+    `DORL_ASSERT(grant_below_limit, grant_push[p] |-> port_count_q[p] < CntW'(trk_limit_q))
   end
 
 `ifdef DORL_ASSERT_ON
@@ -649,6 +748,26 @@ module dorl_trk_retry
   end
 
   `DORL_ASSERT(free_count_exact, free_count_q == free_pop)
+
+  // the flags against the counters they stand for
+  logic flags_wrong;
+
+  always_comb begin
+    flags_wrong = 1'b0;
+    for (int k = 0; k < 4; k++) begin
+      if (free_ge_q[k] != (free_count_q >= CntW'(k + 1))) begin
+        flags_wrong = 1'b1;
+      end
+      for (int p = 0; p < NumPorts; p++) begin
+        if (port_lt_q[p][k] != ((CntW + 1)'(port_count_q[p]) + (CntW + 1)'(k) <
+                                (CntW + 1)'(trk_limit_q))) begin
+          flags_wrong = 1'b1;
+        end
+      end
+    end
+  end
+
+  `DORL_ASSERT(count_flags_exact, !flags_wrong)
   `DORL_ASSERT(port_count_exact, port_count_q == port_pop)
   `DORL_ASSERT(rsv_count_exact, rsv_count_q == src_pop)
   `DORL_ASSERT(rank_distinct, !rank_clash)

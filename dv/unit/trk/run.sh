@@ -5,7 +5,7 @@
 set -u
 cd "$(dirname "$0")/../../.." || exit 2
 out=build/trk
-tests="order reads wide evict victim wait limit resend stop errors latency"
+tests="order reads wide evict victim wait limit resend stop errors latency limit_one wait_one sop"
 seeds="1 2"
 sizes="full pnr"
 [ "${DORL_SIM_ONLY:-0}" = 1 ] && sizes="full"
@@ -20,7 +20,7 @@ build() {
   verilator --binary --timing --timescale 1ns/1ps --assert -Wno-fatal -Wno-lint -Wno-style -O2 \
     -CFLAGS "-O1" --build-jobs 2 -Irtl/lib +define+DORL_ASSERT_ON "$@" \
     -Mdir "$out/$name/obj" --top-module tb_trk -o ../tb_trk \
-    rtl/pkg/dorl_pkg.sv rtl/lib/dorl_rr_arb.sv rtl/lib/dorl_ram_1r1w.sv rtl/slice/dorl_trk_arb.sv rtl/slice/dorl_trk_entry.sv \
+    rtl/pkg/dorl_pkg.sv rtl/lib/dorl_rr_arb.sv rtl/lib/dorl_ram_1r1w.sv rtl/slice/dorl_trk_entry.sv \
     rtl/slice/dorl_trk_adm.sv rtl/slice/dorl_trk_retry.sv rtl/slice/dorl_trk.sv \
     dv/unit/trk/tb_trk.sv >"$out/$name/build.log" 2>&1
 }

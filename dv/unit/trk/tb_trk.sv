@@ -57,6 +57,7 @@ module tb_trk;
   int stop_until;
   int max_cycles;
   int busy_ports;
+  int pct_sop;
 
   // dut ports
   logic clk;
@@ -107,6 +108,12 @@ module tb_trk;
   logic stash_drop;
   logic rsv_timeout_pulse;
   logic [31:0] rsv_timeout_count;
+  logic sop_open_valid;
+  logic [SopW-1:0] sop_open_slot;
+  logic [SetW-1:0] sop_open_set;
+  logic [NumSop-1:0] sop_active;
+  logic [NumSop-1:0][SetW-1:0] sop_set;
+  logic [NumSop-1:0] sop_older;
 
   dorl_trk dut (
       .clk_i(clk),
@@ -157,7 +164,13 @@ module tb_trk;
       .notice_o(notice),
       .stash_drop_o(stash_drop),
       .rsv_timeout_o(rsv_timeout_pulse),
-      .rsv_timeout_count_o(rsv_timeout_count)
+      .rsv_timeout_count_o(rsv_timeout_count),
+      .sop_open_valid_i(sop_open_valid),
+      .sop_open_slot_i(sop_open_slot),
+      .sop_open_set_i(sop_open_set),
+      .sop_active_i(sop_active),
+      .sop_set_i(sop_set),
+      .sop_older_o(sop_older)
   );
 
   // requests and their reference outcome
@@ -259,6 +272,26 @@ module tb_trk;
   bit t_rd_lbuf[NumTrk];
   int t_done_cycle[NumTrk];
   int t_decide_cycle[NumTrk];
+
+  // set-level step slots as the testbench runs them
+  localparam int SlotFree = 0;
+  localparam int SlotWait = 1;
+  localparam int SlotRun = 2;
+
+  int slot_phase[NumSop];
+  int slot_set[NumSop];
+  int slot_gen[NumSop];
+  int slot_open_cycle[NumSop];
+  int slot_end[NumSop];
+  int slot_last_live[NumSop];
+  int slot_older_trk[NumSop][$];
+  int slot_older_req[NumSop][$];
+  bit gen_active[int];
+  int next_gen;
+  int t_sop_gen[NumTrk];
+  int sop_steps;
+  int sop_waited;
+  int sop_blocked;
 
   // reservations seen by the testbench, oldest first
   int rsv_list[$];
@@ -749,6 +782,15 @@ module tb_trk;
         end
       end
       clear_expect(n);
+      t_sop_gen[n] = 0;
+      for (int k = 0; k < NumSop; k++) begin
+        if (slot_phase[k] != SlotFree && slot_set[k] == int'(set_of(
+                r.addr
+            )) && slot_open_cycle[k] < cycle) begin
+          t_sop_gen[n] = slot_gen[k];
+          sop_blocked++;
+        end
+      end
       t_req[n] = r.id;
       r.trk = n;
       r.admitted = 1;
@@ -1101,6 +1143,9 @@ module tb_trk;
           fail("lookup does not match its request");
         end
         check_lookup_order(n);
+        if (t_sop_gen[n] != 0 && gen_active[t_sop_gen[n]]) begin
+          fail($sformatf("tracker %0d looked up while a set-level step holds its set", n));
+        end
         t_inpipe[n] = 1;
         if (cycle == reqs[t_req[n]].adm_cycle + 1) begin
           fast_lookups++;
@@ -1699,6 +1744,105 @@ module tb_trk;
     end
   endfunction
 
+  // Steps open on sets of the pool, wait for sop_older to fall, then hold the set a few cycles.
+  // Results and data events with slot numbers are sent whenever the channels are idle.
+  task automatic drive_sop();
+    sop_open_valid = 0;
+    for (int k = 0; k < NumSop; k++) begin
+      if (slot_phase[k] == SlotRun && cycle >= slot_end[k]) begin
+        slot_phase[k] = SlotFree;
+        sop_active[k] = 1'b0;
+        gen_active[slot_gen[k]] = 0;
+      end
+    end
+    if (pct_sop != 0 && chance(pct_sop)) begin
+      int k;
+      int set;
+      bit taken;
+      k = $urandom_range(NumSop - 1);
+      set = int'(set_of(pick_addr()));
+      taken = 0;
+      for (int j = 0; j < NumSop; j++) begin
+        if (slot_phase[j] != SlotFree && slot_set[j] == set) begin
+          taken = 1;
+        end
+      end
+      if (slot_phase[k] == SlotFree && !taken) begin
+        next_gen++;
+        slot_phase[k] = SlotWait;
+        slot_set[k] = set;
+        slot_gen[k] = next_gen;
+        slot_open_cycle[k] = cycle;
+        slot_last_live[k] = cycle;
+        gen_active[next_gen] = 1;
+        sop_open_valid = 1;
+        sop_open_slot = SopW'(k);
+        sop_open_set = SetW'(set);
+        sop_active[k] = 1'b1;
+        sop_set[k] = SetW'(set);
+        sop_steps++;
+      end
+    end
+    for (int k = 0; k < NumSop; k++) begin
+      if (slot_phase[k] == SlotRun && !tp_rsp_valid && chance(30)) begin
+        tp_rsp_valid = 1;
+        for (int b = 0; b < $bits(tp_rsp_t); b++) begin
+          tp_rsp[b] = 1'($urandom_range(1));
+        end
+        tp_rsp.trk = trk_id_t'(SopTrkBase + k);
+      end
+      if (slot_phase[k] == SlotRun && !devt_valid && chance(30)) begin
+        devt_valid = 1;
+        devt.trk = trk_id_t'(SopTrkBase + k);
+        devt.status = ecc_status_e'($urandom_range(2));
+      end
+    end
+  endtask
+
+  function automatic void check_sop();
+    for (int k = 0; k < NumSop; k++) begin
+      bit live;
+      if (slot_phase[k] == SlotFree) begin
+        continue;
+      end
+      if (cycle == slot_open_cycle[k]) begin
+        slot_older_trk[k].delete();
+        slot_older_req[k].delete();
+        for (int n = 0; n < NumTrk; n++) begin
+          if (t_req[n] >= 0 && int'(set_of(reqs[t_req[n]].addr)) == slot_set[k]) begin
+            slot_older_trk[k].push_back(n);
+            slot_older_req[k].push_back(t_req[n]);
+          end
+        end
+        continue;
+      end
+      live = 0;
+      foreach (slot_older_trk[k][i]) begin
+        if (t_req[slot_older_trk[k][i]] == slot_older_req[k][i]) begin
+          live = 1;
+        end
+      end
+      if (live) begin
+        slot_last_live[k] = cycle;
+      end
+      if (slot_phase[k] == SlotWait) begin
+        if (!sop_older[k] && live) begin
+          fail($sformatf("slot %0d lost sop_older while an older tracker is active", k));
+        end
+        if (sop_older[k] && cycle > slot_last_live[k] + int'(FreeSlack) + 2) begin
+          fail($sformatf("slot %0d kept sop_older after its older trackers retired", k));
+        end
+        if (!sop_older[k]) begin
+          if (slot_older_trk[k].size() != 0) begin
+            sop_waited++;
+          end
+          slot_phase[k] = SlotRun;
+          slot_end[k]   = cycle + $urandom_range(2, 40);
+        end
+      end
+    end
+  endfunction
+
   task automatic run_cycle();
     @(negedge clk);
     cycle++;
@@ -1709,6 +1853,7 @@ module tb_trk;
     drive_data();
     drive_mem();
     drive_rsp();
+    drive_sop();
     #1;
     if (req_valid) begin
       observe_admission();
@@ -1720,6 +1865,7 @@ module tb_trk;
     observe_events();
     update_merges();
     check_busy();
+    check_sop();
     if (rsv_timeout_pulse && rsv_list.size() != 0) begin
       void'(rsv_list.pop_front());
     end
@@ -1768,6 +1914,7 @@ module tb_trk;
     stop_until = 0;
     max_cycles = 200000;
     busy_ports = NumPorts;
+    pct_sop = 0;
   endfunction
 
   function automatic void set_test();
@@ -1798,6 +1945,30 @@ module tb_trk;
         wait_mode = 1;
         trk_limit = 12;
         pct_issue = 90;
+      end
+      "sop": begin
+        pct_sop   = 4;
+        line_pool = 8;
+        set_pool  = 3;
+        pct_write = 30;
+        pct_maint = 5;
+      end
+      "limit_one": begin
+        trk_limit = 1;
+        pct_bogus = 3;
+        pct_issue = 95;
+        pct_pop = 40;
+        mem_lat_min = 20;
+        mem_lat_max = 80;
+        line_pool = 32;
+        set_pool = 16;
+        n_req = 1500;
+      end
+      "wait_one": begin
+        wait_mode = 1;
+        trk_limit = 1;
+        pct_issue = 90;
+        n_req = 1500;
       end
       "limit": begin
         trk_limit = 4;
@@ -1916,7 +2087,16 @@ module tb_trk;
     nreq_ready = 0;
     nevt_valid = 0;
     nevt = '0;
+    sop_open_valid = 0;
+    sop_open_slot = '0;
+    sop_open_set = '0;
+    sop_active = '0;
+    sop_set = '0;
+    for (int k = 0; k < NumSop; k++) begin
+      slot_phase[k] = SlotFree;
+    end
     for (int n = 0; n < NumTrk; n++) begin
+      t_sop_gen[n] = 0;
       t_req[n] = -1;
       t_done_cycle[n] = -100;
       clear_expect(n);
@@ -1990,6 +2170,14 @@ module tb_trk;
              admitted_count
              ));
       end
+    end
+    if (test_name == "sop" && (sop_waited < 20 || sop_blocked < 20)) begin
+      fail($sformatf(
+           "%0d steps, %0d waited for older trackers, %0d requests waited behind a step",
+           sop_steps,
+           sop_waited,
+           sop_blocked
+           ));
     end
     if (test_name == "resend" && int'(rsv_timeout_count) > lost_resends) begin
       fail($sformatf("%0d time-outs for %0d lost resends", rsv_timeout_count, lost_resends));
