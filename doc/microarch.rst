@@ -649,7 +649,7 @@ The unloaded read hit takes 14 cycles from the request handshake at a port to re
      - 3
    * - syndrome register of word 1 and line decision
      - 1
-   * - response queue output register (its RAM is bypassed when the queue is empty)
+   * - response queue bypass register (used when the port's queue is empty)
      - 1
    * - response crossbar register
      - 1
@@ -690,12 +690,12 @@ Slice datapath channels
      - event, credit already taken
    * - fill beat
      - ``dorl_mem`` to ``dorl_lbuf``
-     - tracker, word index, ``code_word_t``
-     - event, merged under the tracker's byte mask
+     - tracker, word index, 256 data bits
+     - event, merged under the tracker's byte mask and encoded by the line buffer
    * - line buffer response
      - ``dorl_lbuf`` to ``dorl_rspq``
      - ``line_rsp_t``
-     - valid and ready
+     - valid and ready, driven from the line buffer's response RAM
    * - no-allocate data
      - ``dorl_evict`` to ``dorl_lbuf``
      - tracker in, ``code_line_t`` and ``line_mask_t`` out
@@ -703,11 +703,61 @@ Slice datapath channels
    * - same-line check
      - ``dorl_mem`` to ``dorl_evict``
      - ``line_addr_t`` in, busy and marked out
-     - combinational, for the AR in hand
+     - busy and marked are registered and answer the address of the previous cycle
    * - counters
      - units to ``dorl_ras``
      - 32-bit values
      - level, read through the slice register bus decoded in ``dorl_ras``
+
+Buffer units
+------------
+
+The line buffer, victim buffer, response queues and stash queue keep lines and queue entries in ``dorl_ram_1r1w`` arrays. Flops hold only what is compared or decided every cycle. Where a queue has a head, the RAM output register is that head, because the wrapper keeps its read data while no read is made, and a stalled output therefore stays stable without a copy in flops.
+
+.. list-table:: Buffer storage
+   :header-rows: 1
+
+   * - unit
+     - in RAM
+     - in flops
+   * - ``dorl_lbuf``
+     - per word and tracker: request data with byte mask, the line written by the data array, fill data. Line responses waiting for the response queue (4 entries).
+     - word source and empty and full flags per word, merge poison per tracker
+   * - ``dorl_evict``
+     - entry data per word with byte mask, address and partition for AW, address, tracker and no-allocate flag for B
+     - entry state, low ``MatchW`` address bits, predecessor, poison and maintenance flags, the marker table
+   * - ``dorl_rspq``
+     - ``RspqDepth`` responses per port
+     - one bypass register for the slice
+   * - ``dorl_stash``
+     - ``NoticeDepth`` notices
+     - drop counters
+   * - ``dorl_mem``
+     - none
+     - four pending reads, beat state per tracker, the R beat register
+
+Line buffer
+~~~~~~~~~~~
+
+Each word of a tracker's line has three copies (request data, data array line, fill), and a two-bit source per word names the newest. One read per cycle is made from all copies at once, in the order merge read, data array read (``lrd``), no-allocate read (``nrd``) and response read, and the line leaves two cycles after its request with the checks of both words. A fill beat arrives as 256 data bits. Its word is merged under the request's byte mask when the request wrote only some of its bytes, encoded and written into the fill copy, where it can be read from the third cycle after the beat. A merged word whose stored half had a nonzero syndrome sets the tracker's merge poison.
+
+The tracker is released when the line buffer accepts its response request, and the line may be overwritten from the next cycle on. A response line is therefore written into the response RAM two cycles after acceptance and sent to ``dorl_rspq`` from the RAM output. A request is accepted only while the RAM and the reads in flight leave room for it.
+
+Response queues
+~~~~~~~~~~~~~~~
+
+The slice takes one response per cycle into its queues. A data response always takes the cycle, and control and line buffer responses alternate in the remaining cycles when both are offered. A response for a port whose queue and RAM output are empty goes into the slice's bypass register when that register is free or leaves in the same cycle, and is valid at the port in the next cycle. Any other response is written into its port's RAM and is valid at the port two cycles later. The bypass entry is always older than anything queued for its port.
+
+Victim buffer
+~~~~~~~~~~~~~
+
+Both words of an entry are read together and stay in the RAM outputs until the second W beat is taken, which is also the cycle that reads the next entry. Two syndrome units check the RAM outputs, and ``WUSER`` of both beats is set when the entry is poisoned or either word has a nonzero syndrome. The B response reads the entry's address, tracker and no-allocate flag from RAM, so the write done event, the marker insertion and ``wb_ue_valid_o`` follow the B handshake by one cycle.
+
+The same-line check is answered in the cycle after ``dorl_mem`` presents an address. The answer is busy when an entry matches on the low ``MatchW`` bits, when an entry for the same low bits is allocated in the cycle of the check, and whenever the marker table changes in that cycle (insertion, single-line release, range release). ``dorl_mem`` checks one pending read per cycle and acts on the answer in the next cycle, and it frees an entry only on the answer to that entry's own check.
+
+``maint_wr_busy_o`` is the OR of the valid entries written with ``victim_t.maint`` set, so it rises in the cycle after the victim write and falls in the cycle after the entry's B response. ``maint_wr_err_o`` is a one-cycle event, one cycle after a B response with SLVERR or DECERR for such an entry. The entry's line also enters the marker table as any failed write-back does.
+
+A range release (``mrange_valid_i``) visits the markers one per cycle, ``MarkerEntries`` cycles in all, and releases each marker that was valid at the event and whose line address is from ``mrange_first_i`` to ``mrange_last_i``, both included. A marker inserted during the visit is kept. The overflow state ends at the last cycle of the visit if the table is then empty. The same-line check answers busy during the visit, so no read miss is decided on a marker that is about to be released. A second range release must not arrive before the visit has ended, which an assertion checks.
 
 Tag pipeline
 ------------

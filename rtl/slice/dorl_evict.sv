@@ -27,6 +27,13 @@ module dorl_evict
     input logic mrel_valid_i,
     input line_addr_t mrel_i,
 
+    input logic mrange_valid_i,
+    input line_addr_t mrange_first_i,
+    input line_addr_t mrange_last_i,
+
+    output logic maint_wr_busy_o,
+    output logic maint_wr_err_o,
+
     input line_addr_t lchk_addr_i,
     output logic lchk_busy_o,
     output logic lchk_marked_o,
@@ -60,29 +67,39 @@ module dorl_evict
 );
 
   localparam int unsigned EntryW = CodeBits + WordBytes;
-  localparam int unsigned WordIdxW = $clog2(WordsPerLine);
   localparam int unsigned MarkerW = $clog2(MarkerEntries);
-  localparam int unsigned MatchW = 20;
+  localparam int unsigned MatchW = 12;
+  localparam int unsigned FoldParts = (LineAddrW + MatchW - 1) / MatchW;
   localparam int unsigned IssueDepth = 4;
   localparam int unsigned IssueCountW = $clog2(IssueDepth + 1);
 
   typedef logic [VbW-1:0] vb_idx_t;
+  typedef logic [MatchW-1:0] match_t;
 
+  // Entries are matched on a fold of the line address. A false match merely delays a write or a
+  // read miss and never reorders one.
+  function automatic match_t fold(line_addr_t addr);
+    logic [FoldParts*MatchW-1:0] padded;
+    match_t folded;
+    padded = (FoldParts * MatchW)'(addr);
+    folded = '0;
+    for (int k = 0; k < FoldParts; k++) begin
+      folded ^= padded[k*MatchW+:MatchW];
+    end
+    return folded;
+  endfunction
+
+  // entry fields read by the AW channel and by the B channel, each from its own RAM
   typedef struct packed {
     line_addr_t addr;
     logic [PartW-1:0] part;
-    trk_id_t trk;
-    vb_idx_t pred;
-    logic poison;
-    logic nalloc;
-  } vb_meta_t;
+  } aw_meta_t;
 
   typedef struct packed {
-    logic [AxiDataW-1:0] data;
-    logic [AxiStrbW-1:0] strb;
-    logic last;
-    logic user;
-  } w_beat_t;
+    line_addr_t addr;
+    trk_id_t trk;
+    logic nalloc;
+  } b_meta_t;
 
   typedef struct packed {
     logic valid;
@@ -95,7 +112,10 @@ module dorl_evict
   logic [VbEntries-1:0] vb_issued_q;
   logic [VbEntries-1:0] vb_wait_q;
   logic [VbEntries-1:0] vb_tail_q;
-  vb_meta_t vb_meta_q[VbEntries];
+  logic [VbEntries-1:0] vb_poison_q;
+  logic [VbEntries-1:0] vb_maint_q;
+  match_t vb_match_q[VbEntries];
+  vb_idx_t vb_pred_q[VbEntries];
 
   // allocation
   logic [VbEntries-1:0] free_vec;
@@ -105,9 +125,12 @@ module dorl_evict
   logic nreq_fire;
   logic alloc;
   line_addr_t alloc_addr;
+  match_t alloc_key;
   logic nrd_idle;
   logic [VbEntries-1:0] alloc_match;
   vb_idx_t alloc_pred;
+  aw_meta_t aw_wdata;
+  b_meta_t b_wdata;
 
   // no-allocate data
   logic nrd_req_valid_q;
@@ -130,46 +153,40 @@ module dorl_evict
   logic issue_fire;
   logic aw_valid_q;
   vb_idx_t aw_idx_q;
-  line_addr_t aw_addr_q;
-  logic [PartW-1:0] aw_part_q;
+  aw_meta_t aw_meta;
 
   // write data
   logic issue_ready;
   logic [IssueCountW-1:0] unused_issue_count;
   logic wq_valid;
   vb_idx_t wq_idx;
-  logic wq_pop;
-  logic [WordIdxW-1:0] wbeat_q;
-  logic w_rd;
-  logic w_move;
-  logic rd_valid_q;
-  logic [WordIdxW-1:0] rd_word_q;
-  logic rd_poison_q;
+  logic w_free;
+  logic w_load;
+  logic w_valid_q;
+  logic w_beat_q;
+  logic [WordsPerLine-1:0] w_sel_q;
+  logic [EntryW-1:0] w_word;
+  logic w_poison_q;
   logic [WordsPerLine-1:0][EntryW-1:0] ram_rdata;
-  logic [WordBits-1:0] w_data;
   ecc_syn_t [WordsPerLine-1:0] unused_w_syn;
   logic [WordsPerLine-1:0] w_clean;
-  w_beat_t w_beat;
   logic unused_checks;
-  logic w_valid_q;
-  w_beat_t w_q;
 
   // write response
   logic bready_q;
   logic b_fire;
   vb_idx_t b_idx;
-  line_addr_t b_addr;
-  trk_id_t b_trk;
-  logic b_nalloc;
   logic b_err;
   logic [VbEntries-1:0] b_free;
-  logic vb_release_q;
-  logic nevt_valid_q;
-  nalloc_evt_t nevt_q;
-  logic wb_ue_valid_q;
-  line_addr_t wb_ue_addr_q;
+  b_meta_t b_meta;
+  logic b_fire_q;
+  logic b_err_q;
+  rsp_status_e b_status_q;
+  logic maint_err_q;
 
   // poison markers
+  logic mrel_valid_q;
+  line_addr_t mrel_q;
   logic [MarkerEntries-1:0] mk_valid_q;
   line_addr_t mk_addr_q[MarkerEntries];
   logic overflow_q;
@@ -181,7 +198,26 @@ module dorl_evict
   logic mk_has_free;
   logic [MarkerW-1:0] mk_free_idx;
   logic [MarkerW:0] mk_count;
+
+  // range release
+  logic walk_active_q;
+  logic [MarkerW-1:0] walk_idx_q;
+  logic walk_cmp_q;
+  logic [MarkerW-1:0] walk_cmp_idx_q;
+  logic [MarkerEntries-1:0] mk_fill;
+  logic [MarkerEntries-1:0] walk_mask_q;
+  line_addr_t walk_first_q;
+  line_addr_t walk_last_q;
+  line_addr_t walk_addr;
+  logic walk_hit;
+  logic walk_end;
+  logic [MarkerEntries-1:0] walk_clear;
+
+  // same-line check
   logic [VbEntries-1:0] lchk_vb_match;
+  match_t lchk_key;
+  logic lchk_busy_q;
+  logic lchk_marked_q;
 
   // one allocation per cycle, and a victim never waits
   assign free_vec = ~vb_valid_q;
@@ -202,16 +238,14 @@ module dorl_evict
   assign alloc = vwr_valid_i || nreq_fire;
   assign alloc_addr = vwr_valid_i ? vwr_i.addr : nreq_i.addr;
 
-  // a new entry waits on the youngest live entry for its line. Entries are
-  // matched on the low MatchW bits of the line address only, because a false match merely
-  // delays a write and never reorders one.
+  // a new entry waits on the youngest live entry for its line
+  assign alloc_key = fold(alloc_addr);
   assign live_vec = vb_valid_q & ~b_free;
 
   always_comb begin
     alloc_pred = '0;
     for (int i = 0; i < VbEntries; i++) begin
-      alloc_match[i] = live_vec[i] && vb_tail_q[i]
-          && (vb_meta_q[i].addr[MatchW-1:0] == alloc_addr[MatchW-1:0]);
+      alloc_match[i] = live_vec[i] && vb_tail_q[i] && (vb_match_q[i] == alloc_key);
       if (alloc_match[i]) begin
         alloc_pred = vb_idx_t'(i);
       end
@@ -226,13 +260,15 @@ module dorl_evict
       vb_issued_q <= '0;
       vb_wait_q   <= '0;
       vb_tail_q   <= '0;
+      vb_maint_q  <= '0;
     end else begin
       for (int i = 0; i < VbEntries; i++) begin
         if (b_free[i]) begin
           vb_valid_q[i] <= 1'b0;
           vb_tail_q[i]  <= 1'b0;
+          vb_maint_q[i] <= 1'b0;
         end
-        if (vb_wait_q[i] && b_fire && (vb_meta_q[i].pred == b_idx)) begin
+        if (vb_wait_q[i] && b_fire && (vb_pred_q[i] == b_idx)) begin
           vb_wait_q[i] <= 1'b0;
         end
         if (issue_fire && issue_gnt[i]) begin
@@ -251,20 +287,49 @@ module dorl_evict
         vb_issued_q[alloc_idx] <= 1'b0;
         vb_wait_q[alloc_idx]   <= |alloc_match;
         vb_tail_q[alloc_idx]   <= 1'b1;
+        vb_maint_q[alloc_idx]  <= vwr_valid_i && vwr_i.maint;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (alloc) begin
-      vb_meta_q[alloc_idx].addr <= alloc_addr;
-      vb_meta_q[alloc_idx].part <= vwr_valid_i ? vwr_i.part : nreq_i.part;
-      vb_meta_q[alloc_idx].trk <= nreq_i.trk;
-      vb_meta_q[alloc_idx].pred <= alloc_pred;
-      vb_meta_q[alloc_idx].poison <= vwr_valid_i ? vwr_i.poison : nreq_i.poison;
-      vb_meta_q[alloc_idx].nalloc <= !vwr_valid_i;
+      vb_match_q[alloc_idx]  <= alloc_key;
+      vb_pred_q[alloc_idx]   <= alloc_pred;
+      vb_poison_q[alloc_idx] <= vwr_valid_i ? vwr_i.poison : nreq_i.poison;
     end
   end
+
+  assign aw_wdata = '{addr: alloc_addr, part: vwr_valid_i ? vwr_i.part : nreq_i.part};
+  assign b_wdata  = '{addr: alloc_addr, trk: nreq_i.trk, nalloc: !vwr_valid_i};
+
+  dorl_ram_1r1w #(
+      .Depth(VbEntries),
+      .Width($bits(aw_meta_t))
+  ) u_aw_meta (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .we_i(alloc),
+      .waddr_i(alloc_idx),
+      .wdata_i(aw_wdata),
+      .re_i(issue_fire),
+      .raddr_i(issue_idx),
+      .rdata_o(aw_meta)
+  );
+
+  dorl_ram_1r1w #(
+      .Depth(VbEntries),
+      .Width($bits(b_meta_t))
+  ) u_b_meta (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .we_i(alloc),
+      .waddr_i(alloc_idx),
+      .wdata_i(b_wdata),
+      .re_i(b_fire),
+      .raddr_i(b_idx),
+      .rdata_o(b_meta)
+  );
 
   // no-allocate data from the line buffer, read again if it lands in the cycle of a victim
   assign land_we   = land2_q.valid && !vwr_valid_i;
@@ -312,7 +377,7 @@ module dorl_evict
     end
   end
 
-  // entry data, one RAM per word
+  // entry data, one RAM per word, read together for the two beats of a line
   for (genvar w = 0; w < WordsPerLine; w++) begin : gen_word
     dorl_ram_1r1w #(
         .Depth(VbEntries),
@@ -324,7 +389,7 @@ module dorl_evict
         .we_i(ram_we),
         .waddr_i(ram_waddr),
         .wdata_i(ram_wdata[w]),
-        .re_i(w_rd && (wbeat_q == '0)),
+        .re_i(w_load),
         .raddr_i(wq_idx),
         .rdata_o(ram_rdata[w])
     );
@@ -347,6 +412,7 @@ module dorl_evict
       .valid_o(issue_any)
   );
 
+  // the AW payload is the meta RAM output, which holds while no entry is issued
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       aw_valid_q <= 1'b0;
@@ -357,19 +423,17 @@ module dorl_evict
 
   always_ff @(posedge clk_i) begin
     if (issue_fire) begin
-      aw_idx_q  <= issue_idx;
-      aw_addr_q <= vb_meta_q[issue_idx].addr;
-      aw_part_q <= vb_meta_q[issue_idx].part;
+      aw_idx_q <= issue_idx;
     end
   end
 
   assign mem_awvalid_o = aw_valid_q;
   assign mem_awid_o = MemIdW'(aw_idx_q);
-  assign mem_awaddr_o = {aw_addr_q, {LineOffW{1'b0}}};
+  assign mem_awaddr_o = {aw_meta.addr, {LineOffW{1'b0}}};
   assign mem_awlen_o = 8'd1;
   assign mem_awsize_o = 3'd5;
   assign mem_awburst_o = BurstIncr;
-  assign mem_awuser_o = MemUserW'(aw_part_q);
+  assign mem_awuser_o = MemUserW'(aw_meta.part);
 
   // W beats follow the AW order
   dorl_fifo #(
@@ -382,51 +446,46 @@ module dorl_evict
       .push_ready_o(issue_ready),
       .push_data_i(issue_idx),
       .pop_valid_o(wq_valid),
-      .pop_ready_i(wq_pop),
+      .pop_ready_i(w_load),
       .pop_data_o(wq_idx),
       .count_o(unused_issue_count)
   );
 
-  // the RAM output register holds a beat until the W register takes it
-  assign w_move = rd_valid_q && (!w_valid_q || mem_wready_i);
-  assign w_rd   = wq_valid && (!rd_valid_q || w_move);
-  assign wq_pop = w_rd && (wbeat_q == WordIdxW'(WordsPerLine - 1));
+  // Both words of a line are read together and stay in the RAM outputs until the last beat is
+  // taken, which is also the cycle that reads the next line, so a bad word anywhere sets WUSER
+  // on both beats.
+  assign w_free = !w_valid_q || (w_beat_q && mem_wready_i);
+  assign w_load = wq_valid && w_free;
 
+  // the beat is also kept as a one-hot word select, so each W bit is one AND-OR
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wbeat_q <= '0;
-      rd_valid_q <= 1'b0;
       w_valid_q <= 1'b0;
-    end else begin
-      if (w_rd) begin
-        wbeat_q <= wq_pop ? '0 : wbeat_q + 1'b1;
-      end
-      if (w_rd) begin
-        rd_valid_q <= 1'b1;
-      end else if (w_move) begin
-        rd_valid_q <= 1'b0;
-      end
-      if (w_move) begin
-        w_valid_q <= 1'b1;
-      end else if (mem_wready_i) begin
-        w_valid_q <= 1'b0;
-      end
+      w_beat_q  <= 1'b0;
+      w_sel_q   <= 2'b01;
+    end else if (w_load) begin
+      w_valid_q <= 1'b1;
+      w_beat_q  <= 1'b0;
+      w_sel_q   <= 2'b01;
+    end else if (w_valid_q && mem_wready_i) begin
+      w_valid_q <= !w_beat_q;
+      w_beat_q  <= 1'b1;
+      w_sel_q   <= 2'b10;
+    end
+  end
+
+  always_comb begin
+    w_word = '0;
+    for (int w = 0; w < WordsPerLine; w++) begin
+      w_word |= {EntryW{w_sel_q[w]}} & ram_rdata[w];
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (w_rd) begin
-      rd_word_q   <= wbeat_q;
-      rd_poison_q <= vb_meta_q[wq_idx].poison;
-    end
-    if (w_move) begin
-      w_q <= w_beat;
+    if (w_load) begin
+      w_poison_q <= vb_poison_q[wq_idx];
     end
   end
-
-  // Every word of the entry is read with the first beat and held in the RAM outputs until the
-  // last beat has moved, so a bad word anywhere sets WUSER on both beats of the line.
-  assign w_data = ram_rdata[rd_word_q][WordBits-1:0];
 
   for (genvar w = 0; w < WordsPerLine; w++) begin : gen_chk
     dorl_ecc_syn u_syn (
@@ -436,18 +495,11 @@ module dorl_evict
     );
   end
 
-  always_comb begin
-    w_beat.data = w_data;
-    w_beat.strb = ram_rdata[rd_word_q][EntryW-1:CodeBits];
-    w_beat.last = (rd_word_q == WordIdxW'(WordsPerLine - 1));
-    w_beat.user = rd_poison_q || !(&w_clean);
-  end
-
   assign mem_wvalid_o = w_valid_q;
-  assign mem_wdata_o  = w_q.data;
-  assign mem_wstrb_o  = w_q.strb;
-  assign mem_wlast_o  = w_q.last;
-  assign mem_wuser_o  = w_q.user;
+  assign mem_wdata_o  = w_word[WordBits-1:0];
+  assign mem_wstrb_o  = w_word[EntryW-1:CodeBits];
+  assign mem_wlast_o  = w_beat_q;
+  assign mem_wuser_o  = w_poison_q || !(&w_clean);
 
   // write responses
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -462,9 +514,6 @@ module dorl_evict
   assign unused_checks = ^{mem_bid_i[MemIdW-1:VbW]};
   assign b_fire = mem_bvalid_i && bready_q;
   assign b_idx = vb_idx_t'(mem_bid_i);
-  assign b_addr = vb_meta_q[b_idx].addr;
-  assign b_trk = vb_meta_q[b_idx].trk;
-  assign b_nalloc = vb_meta_q[b_idx].nalloc;
   assign b_err = (mem_bresp_i == AxiSlvErr) || (mem_bresp_i == AxiDecErr);
 
   always_comb begin
@@ -474,44 +523,47 @@ module dorl_evict
     end
   end
 
+  // the entry's address and tracker come from the meta RAM one cycle after the response
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      vb_release_q  <= 1'b0;
-      nevt_valid_q  <= 1'b0;
-      wb_ue_valid_q <= 1'b0;
+      b_fire_q <= 1'b0;
+      b_err_q <= 1'b0;
+      maint_err_q <= 1'b0;
     end else begin
-      vb_release_q  <= b_fire;
-      nevt_valid_q  <= b_fire && b_nalloc;
-      wb_ue_valid_q <= mk_insert;
+      b_fire_q <= b_fire;
+      b_err_q <= b_fire && b_err;
+      maint_err_q <= b_fire && b_err && vb_maint_q[b_idx];
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (b_fire) begin
-      nevt_q.trk <= b_trk;
       unique case (mem_bresp_i)
-        AxiSlvErr: nevt_q.status <= StsSlvErr;
-        AxiDecErr: nevt_q.status <= StsDecErr;
-        default:   nevt_q.status <= StsOk;
+        AxiSlvErr: b_status_q <= StsSlvErr;
+        AxiDecErr: b_status_q <= StsDecErr;
+        default:   b_status_q <= StsOk;
       endcase
-      wb_ue_addr_q <= b_addr;
     end
   end
 
-  assign vb_release_o = vb_release_q;
-  assign nevt_valid_o = nevt_valid_q;
-  assign nevt_o = nevt_q;
-  assign wb_ue_valid_o = wb_ue_valid_q;
-  assign wb_ue_addr_o = wb_ue_addr_q;
+  assign vb_release_o = b_fire_q;
+  assign nevt_valid_o = b_fire_q && b_meta.nalloc;
+  assign nevt_o = '{trk: b_meta.trk, status: b_status_q};
+  assign wb_ue_valid_o = mk_insert;
+  assign wb_ue_addr_o = b_meta.addr;
+
+  // maintenance writes
+  assign maint_wr_busy_o = |(vb_valid_q & vb_maint_q);
+  assign maint_wr_err_o = maint_err_q;
 
   // poison markers for failed write-backs and no-allocate writes
-  assign mk_insert = b_fire && b_err;
+  assign mk_insert = b_err_q;
 
   always_comb begin
     mk_free_idx = '0;
     for (int i = 0; i < MarkerEntries; i++) begin
       mk_match[i] = mk_valid_q[i] && (mk_addr_q[i] == mk_cmp_addr);
-      mk_rel_match[i] = mrel_valid_i && mk_match[i];
+      mk_rel_match[i] = mrel_valid_q && mk_match[i];
     end
     mk_kept = mk_valid_q & ~mk_rel_match;
     mk_has_free = !(&mk_kept);
@@ -522,6 +574,85 @@ module dorl_evict
     end
   end
 
+  // Range release. A copy of the marker addresses in RAM is read one marker per cycle and
+  // compared in the next cycle, over the markers present at the event. A marker written again
+  // since the event leaves the visit, so it is kept.
+  dorl_ram_1r1w #(
+      .Depth(MarkerEntries),
+      .Width(LineAddrW)
+  ) u_walk_ram (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .we_i(mk_insert && mk_has_free),
+      .waddr_i(mk_free_idx),
+      .wdata_i(b_meta.addr),
+      .re_i(walk_active_q),
+      .raddr_i(walk_idx_q),
+      .rdata_o(walk_addr)
+  );
+
+  always_comb begin
+    mk_fill = '0;
+    if (mk_insert && mk_has_free) begin
+      mk_fill[mk_free_idx] = 1'b1;
+    end
+  end
+
+  assign walk_hit = walk_cmp_q && walk_mask_q[walk_cmp_idx_q] && (walk_addr >= walk_first_q)
+      && (walk_addr <= walk_last_q);
+  assign walk_end = walk_cmp_q && (walk_cmp_idx_q == MarkerW'(MarkerEntries - 1));
+
+  always_comb begin
+    walk_clear = '0;
+    if (walk_hit) begin
+      walk_clear[walk_cmp_idx_q] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_active_q <= 1'b0;
+      walk_idx_q <= '0;
+      walk_cmp_q <= 1'b0;
+      walk_cmp_idx_q <= '0;
+      walk_mask_q <= '0;
+    end else begin
+      walk_cmp_q <= walk_active_q;
+      walk_cmp_idx_q <= walk_idx_q;
+      if (mrange_valid_i) begin
+        walk_active_q <= 1'b1;
+        walk_idx_q <= '0;
+        walk_mask_q <= mk_valid_q;
+      end else begin
+        if (walk_active_q) begin
+          walk_active_q <= (walk_idx_q != MarkerW'(MarkerEntries - 1));
+          walk_idx_q <= walk_idx_q + 1'b1;
+        end
+        walk_mask_q <= walk_mask_q & ~mk_fill;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (mrange_valid_i) begin
+      walk_first_q <= mrange_first_i;
+      walk_last_q  <= mrange_last_i;
+    end
+  end
+
+  // a single-line release is registered first, to keep the port off the marker write path
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mrel_valid_q <= 1'b0;
+    end else begin
+      mrel_valid_q <= mrel_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    mrel_q <= mrel_i;
+  end
+
   // a failure that finds the table full sets the overflow flag, and the release that empties the
   // table clears it
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -529,13 +660,14 @@ module dorl_evict
       mk_valid_q <= '0;
       overflow_q <= 1'b0;
     end else begin
-      mk_valid_q <= mk_kept;
+      mk_valid_q <= mk_kept & ~walk_clear;
       if (mk_insert && mk_has_free) begin
         mk_valid_q[mk_free_idx] <= 1'b1;
       end
       if (mk_insert && !mk_has_free) begin
         overflow_q <= 1'b1;
-      end else if (mrel_valid_i && (mk_kept == '0) && !mk_insert) begin
+      end else if ((mrel_valid_q || walk_end) && ((mk_kept & ~walk_clear) == '0) && !mk_insert)
+      begin
         overflow_q <= 1'b0;
       end
     end
@@ -543,7 +675,7 @@ module dorl_evict
 
   always_ff @(posedge clk_i) begin
     if (mk_insert && mk_has_free) begin
-      mk_addr_q[mk_free_idx] <= b_addr;
+      mk_addr_q[mk_free_idx] <= b_meta.addr;
     end
   end
 
@@ -557,23 +689,37 @@ module dorl_evict
   assign marker_count_o = 32'(mk_count);
   assign marker_overflow_o = overflow_q;
 
-  // same-line check for the read in hand. The marker compare is shared with mrel, and in an mrel
-  // cycle the read is told to wait instead.
-  assign mk_cmp_addr = mrel_valid_i ? mrel_i : lchk_addr_i;
+  // Same-line check for the memory port's candidate, answered one cycle later. Any change of
+  // the markers or of a matching entry in the cycle of the check makes the answer busy, so the
+  // candidate is checked again.
+  assign mk_cmp_addr = mrel_valid_q ? mrel_q : lchk_addr_i;
+
+  assign lchk_key = fold(lchk_addr_i);
 
   always_comb begin
     for (int i = 0; i < VbEntries; i++) begin
-      lchk_vb_match[i] = vb_valid_q[i]
-          && (vb_meta_q[i].addr[MatchW-1:0] == lchk_addr_i[MatchW-1:0]);
+      lchk_vb_match[i] = vb_valid_q[i] && (vb_match_q[i] == lchk_key);
     end
   end
 
-  assign lchk_busy_o   = mrel_valid_i || (|lchk_vb_match);
-  assign lchk_marked_o = overflow_q || (|mk_match);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lchk_busy_q   <= 1'b0;
+      lchk_marked_q <= 1'b0;
+    end else begin
+      lchk_busy_q <= mrel_valid_i || mrel_valid_q || mrange_valid_i || walk_active_q || walk_cmp_q || mk_insert
+          || (|lchk_vb_match) || (alloc && (alloc_key == lchk_key));
+      lchk_marked_q <= overflow_q || (|mk_match);
+    end
+  end
+
+  assign lchk_busy_o   = lchk_busy_q;
+  assign lchk_marked_o = lchk_marked_q;
 
   `DORL_ASSERT_KNOWN(vwr_valid_known, vwr_valid_i)
   `DORL_ASSERT_KNOWN(nreq_valid_known, nreq_valid_i)
   `DORL_ASSERT_KNOWN(mrel_valid_known, mrel_valid_i)
+  `DORL_ASSERT_KNOWN(mrange_valid_known, mrange_valid_i)
   `DORL_ASSERT_KNOWN(bvalid_known, mem_bvalid_i)
   `DORL_ASSERT_KNOWN(awready_known, mem_awready_i)
   `DORL_ASSERT_KNOWN(wready_known, mem_wready_i)
@@ -582,15 +728,22 @@ module dorl_evict
   `DORL_ASSERT(nreq_held, nreq_valid_i && !nreq_ready_o |=> nreq_valid_i && $stable(nreq_i))
   `DORL_ASSERT(nrd_held, nrd_valid_o && !nrd_ready_i |=> nrd_valid_o && $stable(nrd_trk_o))
   `DORL_ASSERT(aw_kept, mem_awvalid_o && !mem_awready_i |=> mem_awvalid_o)
-  `DORL_ASSERT(aw_stable, mem_awvalid_o && !mem_awready_i |=> $stable({aw_idx_q, aw_addr_q}))
+  `DORL_ASSERT(aw_stable, mem_awvalid_o && !mem_awready_i |=> $stable({mem_awid_o, mem_awaddr_o,
+                                                                       mem_awuser_o}))
   `DORL_ASSERT(w_kept, mem_wvalid_o && !mem_wready_i |=> mem_wvalid_o)
-  `DORL_ASSERT(w_stable, mem_wvalid_o && !mem_wready_i |=> $stable(w_q))
+  `DORL_ASSERT(w_stable, mem_wvalid_o && !mem_wready_i |=> $stable({mem_wdata_o, mem_wstrb_o,
+                                                                    mem_wlast_o, mem_wuser_o}))
   `DORL_ASSERT(bid_in_range, b_fire |-> (32'(mem_bid_i) < VbEntries))
   `DORL_ASSERT(b_for_issued, b_fire |-> vb_valid_q[b_idx] && vb_issued_q[b_idx])
   `DORL_ASSERT(one_nrd_in_flight, $onehot0({nrd_req_valid_q, land1_q.valid, land2_q.valid}))
   `DORL_ASSERT(issue_not_waiting, issue_fire |-> !vb_wait_q[issue_idx])
   `DORL_ASSERT(one_tail_per_line, alloc |-> $onehot0(alloc_match))
   `DORL_ASSERT(marker_count_in_range, 32'(mk_count) <= MarkerEntries)
+  `DORL_ASSERT(range_not_during_walk, mrange_valid_i |-> !walk_active_q && !walk_cmp_q)
+  `DORL_ASSERT(walk_copy_matches,
+               walk_cmp_q && walk_mask_q[walk_cmp_idx_q] |-> walk_addr == mk_addr_q[walk_cmp_idx_q])
+  `DORL_ASSERT(maint_busy_after_write, vwr_valid_i && vwr_i.maint |=> maint_wr_busy_o)
+  `DORL_ASSERT(maint_err_from_maint, maint_wr_err_o |-> b_err_q)
 
 `ifdef DORL_ASSERT_ON
   logic wuser_first_q;
@@ -603,6 +756,7 @@ module dorl_evict
     end
   end
 
+  `DORL_ASSERT(w_sel_matches, w_sel_q == (w_beat_q ? 2'b10 : 2'b01))
   `DORL_ASSERT(wuser_per_line, mem_wvalid_o && mem_wlast_o |-> mem_wuser_o == wuser_first_q)
 `endif
 

@@ -17,7 +17,7 @@ module dorl_lbuf
     input logic fbeat_valid_i,
     input trk_id_t fbeat_trk_i,
     input logic [WordIdxW-1:0] fbeat_word_i,
-    input code_word_t fbeat_data_i,
+    input logic [WordBits-1:0] fbeat_data_i,
 
     input logic lwr_valid_i,
     input trk_id_t lwr_trk_i,
@@ -52,8 +52,10 @@ module dorl_lbuf
 );
 
   localparam int unsigned AdmW = CodeBits + WordBytes;
-  localparam int unsigned RspDepth = 2;
+  localparam int unsigned RspDepth = 4;
+  localparam int unsigned RspPtrW = $clog2(RspDepth);
   localparam int unsigned RspCountW = $clog2(RspDepth + 1);
+  localparam int unsigned RspW = $bits(line_rsp_t);
 
   // which writer holds the newest copy of a word
   typedef enum logic [1:0] {
@@ -95,13 +97,16 @@ module dorl_lbuf
   rd_stage_t rd_d;
   rd_stage_t rd1_q;
   rd_stage_t rd2_q;
-  word_src_e [WordsPerLine-1:0] rd2_src_q;
+  logic [WordsPerLine-1:0] rd2_adm_q;
+  logic [WordsPerLine-1:0] rd2_lwr_q;
+  logic [WordsPerLine-1:0] rd2_fill_q;
+  logic [WordsPerLine-1:0] rd2_merge_q;
 
   fill_stage_t fill_d;
   fill_stage_t fill1_q;
   fill_stage_t fill2_q;
-  code_word_t fill1_data_q;
-  code_word_t fill2_data_q;
+  logic [WordBits-1:0] fill1_data_q;
+  logic [WordBits-1:0] fill2_data_q;
 
   logic [WordsPerLine-1:0][AdmW-1:0] adm_rdata;
   code_line_t lwr_rdata;
@@ -121,13 +126,13 @@ module dorl_lbuf
   code_word_t fill_wdata;
 
   line_rsp_t rsp_out;
-  logic rsp_direct;
-  logic rsp_push;
-  logic rsp_push_ready;
-  logic unused_rsp_push_ready;
-  logic rsp_fifo_valid;
-  line_rsp_t rsp_fifo_data;
-  logic [RspCountW-1:0] rsp_count;
+  logic rsp_we;
+  logic rsp_re;
+  logic [RspPtrW-1:0] rsp_wr_ptr_q;
+  logic [RspPtrW-1:0] rsp_rd_ptr_q;
+  logic [RspCountW-1:0] rsp_count_q;
+  logic rsp_head_q;
+  logic [RspW-1:0] rsp_rdata;
 
   // the read pipeline below is built for this latency
   if (LbufRdLatency != 2) begin : gen_latency_check
@@ -137,7 +142,7 @@ module dorl_lbuf
   // one read per cycle, partial fill words ahead of the data array, evict and responses
   assign merge_rd = fbeat_valid_i && !mask_empty_q[fbeat_trk_i][fbeat_word_i]
       && !mask_full_q[fbeat_trk_i][fbeat_word_i];
-  assign rsp_room = (32'(rsp_count) + 32'(rd1_q.valid && (rd1_q.kind == RdRsp))
+  assign rsp_room = (32'(rsp_count_q) + 32'(rsp_head_q) + 32'(rd1_q.valid && (rd1_q.kind == RdRsp))
       + 32'(rd2_q.valid && (rd2_q.kind == RdRsp))) < RspDepth;
   assign lrd_ready_o = !merge_rd;
   assign nrd_ready_o = !merge_rd && !lrd_valid_i;
@@ -172,11 +177,19 @@ module dorl_lbuf
     if (!rst_ni) begin
       rd1_q <= '0;
       rd2_q <= '0;
-      rd2_src_q <= '0;
+      rd2_adm_q <= '1;
+      rd2_lwr_q <= '0;
+      rd2_fill_q <= '0;
+      rd2_merge_q <= '0;
     end else begin
       rd1_q <= rd_d;
       rd2_q <= rd1_q;
-      rd2_src_q <= src_q[rd1_q.trk];
+      for (int w = 0; w < WordsPerLine; w++) begin
+        rd2_adm_q[w]   <= (src_q[rd1_q.trk][w] == FromAdm);
+        rd2_lwr_q[w]   <= (src_q[rd1_q.trk][w] == FromLwr);
+        rd2_fill_q[w]  <= (src_q[rd1_q.trk][w] == FromFill);
+        rd2_merge_q[w] <= rd1_q.valid && (rd1_q.kind == RdMerge) && (rd1_q.word == WordIdxW'(w));
+      end
     end
   end
 
@@ -201,12 +214,8 @@ module dorl_lbuf
   end
 
   always_ff @(posedge clk_i) begin
-    if (fbeat_valid_i) begin
-      fill1_data_q <= fbeat_data_i;
-    end
-    if (fill1_q.valid) begin
-      fill2_data_q <= fill1_data_q;
-    end
+    fill1_data_q <= fbeat_data_i;
+    fill2_data_q <= fill1_data_q;
   end
 
   // line storage, one RAM per word and writer
@@ -256,17 +265,13 @@ module dorl_lbuf
         .rdata_o(fill_rdata[w])
     );
 
-    always_comb begin
-      unique case (rd2_src_q[w])
-        FromLwr:  line[w] = lwr_rdata[w];
-        FromFill: line[w] = fill_rdata[w];
-        default:  line[w] = adm_rdata[w][CodeBits-1:0];
-      endcase
-    end
+    // the copy is chosen by registered one-hot selects, so each bit is one AND-OR
+    assign line[w] = ({CodeBits{rd2_adm_q[w]}} & adm_rdata[w][CodeBits-1:0])
+        | ({CodeBits{rd2_lwr_q[w]}} & lwr_rdata[w]) | ({CodeBits{rd2_fill_q[w]}} & fill_rdata[w]);
 
     // a filled word is whole, whatever bytes the request wrote into it
-    assign line_mask[w*WordBytes+:WordBytes] = (rd2_src_q[w] == FromAdm) ?
-        adm_rdata[w][AdmW-1:CodeBits] : '1;
+    assign line_mask[w*WordBytes+:WordBytes] = adm_rdata[w][AdmW-1:CodeBits]
+        | {WordBytes{!rd2_adm_q[w]}};
   end
 
   // word classes for the data array's write engine
@@ -279,16 +284,23 @@ module dorl_lbuf
   end
 
   // readers, a line read for the data array carries the check of each word
-  assign lrd_data_o  = line;
-  assign lrd_mask_o  = line_mask;
-  assign lrd_bad_o   = ~line_clean;
-  assign nrd_data_o  = line;
-  assign nrd_mask_o  = line_mask;
+  assign lrd_data_o = line;
+  assign lrd_mask_o = line_mask;
+  assign lrd_bad_o  = ~line_clean;
+  assign nrd_data_o = line;
+  assign nrd_mask_o = line_mask;
 
-  // merge and encode a partial fill word
-  assign stored_data = line[rd2_q.word][WordBits-1:0];
-  assign fill_data   = fill2_data_q[WordBits-1:0];
-  assign merge_mask  = line_mask[rd2_q.word*WordBytes+:WordBytes];
+  // every fill word is encoded here, a partial one after the merge with the request bytes
+  always_comb begin
+    stored_data = '0;
+    merge_mask  = '0;
+    for (int w = 0; w < WordsPerLine; w++) begin
+      stored_data |= {WordBits{rd2_merge_q[w]}} & adm_rdata[w][WordBits-1:0];
+      merge_mask |= {WordBytes{rd2_merge_q[w]}} & adm_rdata[w][AdmW-1:CodeBits];
+    end
+  end
+
+  assign fill_data = fill2_data_q;
 
   always_comb begin
     for (int b = 0; b < WordBytes; b++) begin
@@ -312,7 +324,7 @@ module dorl_lbuf
   assign stored_clean = line_clean[rd2_q.word];
 
   assign fill_we = fill2_q.valid && !fill2_q.keep;
-  assign fill_wdata = fill2_q.merge ? merged : fill2_data_q;
+  assign fill_wdata = merged;
 
   // word sources, mask classes and merge poison
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -346,7 +358,8 @@ module dorl_lbuf
 
   assign line_poison_o = poison_q;
 
-  // responses leave straight from the RAM when nothing is queued ahead of them
+  // Responses wait in a RAM queue, because the tracker is released when its response request
+  // is accepted and its line may be overwritten before the response queue takes the line.
   always_comb begin
     rsp_out = '0;
     rsp_out.kind = RspData;
@@ -359,27 +372,49 @@ module dorl_lbuf
     rsp_out.slice = slice_id_i;
   end
 
-  assign rsp_direct = rd2_q.valid && (rd2_q.kind == RdRsp) && !rsp_fifo_valid;
-  assign rsp_push   = rd2_q.valid && (rd2_q.kind == RdRsp) && !(rsp_direct && lrsp_ready_i);
+  assign rsp_we = rd2_q.valid && (rd2_q.kind == RdRsp);
+  assign rsp_re = (rsp_count_q != '0) && (!rsp_head_q || lrsp_ready_i);
 
-  dorl_fifo #(
+  dorl_ram_1r1w #(
       .Depth(RspDepth),
-      .T(line_rsp_t)
-  ) u_rsp_fifo (
+      .Width(RspW),
+      .Kind (4)
+  ) u_rsp_ram (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .push_valid_i(rsp_push),
-      .push_ready_o(rsp_push_ready),
-      .push_data_i(rsp_out),
-      .pop_valid_o(rsp_fifo_valid),
-      .pop_ready_i(lrsp_ready_i),
-      .pop_data_o(rsp_fifo_data),
-      .count_o(rsp_count)
+      .we_i(rsp_we),
+      .waddr_i(rsp_wr_ptr_q),
+      .wdata_i(rsp_out),
+      .re_i(rsp_re),
+      .raddr_i(rsp_rd_ptr_q),
+      .rdata_o(rsp_rdata)
   );
 
-  assign unused_rsp_push_ready = rsp_push_ready;
-  assign lrsp_valid_o = rsp_fifo_valid || rsp_direct;
-  assign lrsp_o = rsp_fifo_valid ? rsp_fifo_data : rsp_out;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_wr_ptr_q <= '0;
+      rsp_rd_ptr_q <= '0;
+      rsp_count_q  <= '0;
+      rsp_head_q   <= 1'b0;
+    end else begin
+      if (rsp_we) begin
+        rsp_wr_ptr_q <= rsp_wr_ptr_q + 1'b1;
+      end
+      if (rsp_re) begin
+        rsp_rd_ptr_q <= rsp_rd_ptr_q + 1'b1;
+      end
+      rsp_count_q <= rsp_count_q + RspCountW'(rsp_we) - RspCountW'(rsp_re);
+      if (rsp_re) begin
+        rsp_head_q <= 1'b1;
+      end else if (lrsp_ready_i) begin
+        rsp_head_q <= 1'b0;
+      end
+    end
+  end
+
+  // the RAM output register holds the head until the response queue takes it
+  assign lrsp_valid_o = rsp_head_q;
+  assign lrsp_o = line_rsp_t'(rsp_rdata);
 
   `DORL_ASSERT_KNOWN(adm_wr_valid_known, adm_wr_valid_i)
   `DORL_ASSERT_KNOWN(fbeat_valid_known, fbeat_valid_i)
@@ -397,13 +432,15 @@ module dorl_lbuf
   `DORL_ASSERT(lrsp_req_kept, lrsp_req_valid_i && !lrsp_req_ready_o |=> lrsp_req_valid_i)
   `DORL_ASSERT(lrsp_req_stable, lrsp_req_valid_i && !lrsp_req_ready_o |=> $stable(lrsp_req_i))
   `DORL_ASSERT(lrsp_held, lrsp_valid_o && !lrsp_ready_i |=> lrsp_valid_o && $stable(lrsp_o))
-  `DORL_ASSERT(rsp_fifo_no_overflow, rsp_push |-> rsp_push_ready)
+  `DORL_ASSERT(rsp_no_overflow, 32'(rsp_count_q) + 32'(rsp_head_q) <= RspDepth)
   `DORL_ASSERT(one_writer_per_trk, !(adm_wr_valid_i && lwr_valid_i && (adm_wr_trk_i == lwr_trk_i)))
   `DORL_ASSERT(fill_not_under_adm, !(adm_wr_valid_i && fill_we && (adm_wr_trk_i == fill2_q.trk)))
   `DORL_ASSERT(fill_not_under_lwr, !(lwr_valid_i && fill_we && (lwr_trk_i == fill2_q.trk)))
   `DORL_ASSERT(merge_aligned, fill2_q.merge |-> rd2_q.valid && (rd2_q.kind == RdMerge))
   `DORL_ASSERT(merge_same_word,
                fill2_q.merge |-> (rd2_q.trk == fill2_q.trk) && (rd2_q.word == fill2_q.word))
-  `DORL_ASSERT(merge_on_request_data, fill2_q.merge |-> (rd2_src_q[fill2_q.word] == FromAdm))
+  `DORL_ASSERT(merge_on_request_data, fill2_q.merge |-> rd2_adm_q[fill2_q.word])
+  `DORL_ASSERT(merge_select, (|rd2_merge_q) == fill2_q.merge)
+  `DORL_ASSERT(one_copy_per_word, (rd2_adm_q ^ rd2_lwr_q ^ rd2_fill_q) == '1)
 
 endmodule

@@ -36,7 +36,7 @@ module dorl_mem
     output logic fbeat_valid_o,
     output trk_id_t fbeat_trk_o,
     output logic [WordIdxW-1:0] fbeat_word_o,
-    output code_word_t fbeat_data_o,
+    output logic [WordBits-1:0] fbeat_data_o,
 
     output logic fevt_valid_o,
     output fill_evt_t fevt_o
@@ -45,8 +45,8 @@ module dorl_mem
   localparam int unsigned PendEntries = 4;
   localparam int unsigned PendW = $clog2(PendEntries);
   // the line buffer sets its merge poison flag three cycles after a fill beat, so the fill
-  // event trails the last beat by that much
-  localparam int unsigned FevtLag = 3;
+  // event trails the beat register by that much
+  localparam int unsigned FevtLag = 2;
 
   typedef struct packed {
     logic valid;
@@ -61,11 +61,14 @@ module dorl_mem
   logic pend_full;
   logic mreq_fire;
 
-  // candidate for this cycle
+  // candidate for this cycle and the one checked in the previous cycle
   logic [PendW-1:0] cand_q;
   logic [PendW-1:0] cand_d;
   logic cand_valid;
-  mem_req_t cand;
+  logic chk_valid_q;
+  logic [PendW-1:0] chk_q;
+  logic chk_valid;
+  mem_req_t chk;
   logic ar_free;
   logic issue;
   logic finish_marked;
@@ -90,13 +93,7 @@ module dorl_mem
   logic r1_last_q;
   fill_status_e r1_status_q;
   logic [WordBits-1:0] r1_data_q;
-  code_word_t r1_code;
   logic unused_rlast;
-
-  logic fbeat_valid_q;
-  trk_id_t fbeat_trk_q;
-  logic fbeat_word_q;
-  code_word_t fbeat_data_q;
 
   evt_slot_t evt_q[FevtLag];
   evt_slot_t fevt_q;
@@ -116,18 +113,20 @@ module dorl_mem
   assign mreq_ready_o = !pend_full;
   assign mreq_fire = mreq_valid_i && mreq_ready_o;
 
-  // check one pending line per cycle
+  // One pending line is checked per cycle, and the answer arrives in the next cycle. A line is
+  // freed only by the answer to its own check, so a checked entry cannot change before its answer.
   assign cand_valid = pend_valid_q[cand_q];
-  assign cand = pend_q[cand_q];
-  assign lchk_addr_o = cand.addr;
+  assign lchk_addr_o = pend_q[cand_q].addr;
+  assign chk_valid = chk_valid_q && pend_valid_q[chk_q];
+  assign chk = pend_q[chk_q];
   assign ar_free = !ar_valid_q || mem_arready_i;
-  assign issue = cand_valid && !lchk_busy_i && !lchk_marked_i && ar_free;
-  assign finish_marked = cand_valid && !lchk_busy_i && lchk_marked_i && !evt_q[FevtLag-1].valid;
+  assign issue = chk_valid && !lchk_busy_i && !lchk_marked_i && ar_free;
+  assign finish_marked = chk_valid && !lchk_busy_i && lchk_marked_i && !evt_q[FevtLag-1].valid;
 
   always_comb begin
     pend_valid_d = pend_valid_q;
     if (issue || finish_marked) begin
-      pend_valid_d[cand_q] = 1'b0;
+      pend_valid_d[chk_q] = 1'b0;
     end
     if (mreq_fire) begin
       pend_valid_d[free_idx] = 1'b1;
@@ -148,9 +147,13 @@ module dorl_mem
     if (!rst_ni) begin
       pend_valid_q <= '0;
       cand_q <= '0;
+      chk_valid_q <= 1'b0;
+      chk_q <= '0;
     end else begin
       pend_valid_q <= pend_valid_d;
       cand_q <= cand_d;
+      chk_valid_q <= cand_valid && pend_valid_d[cand_q];
+      chk_q <= cand_q;
     end
   end
 
@@ -171,7 +174,7 @@ module dorl_mem
 
   always_ff @(posedge clk_i) begin
     if (issue) begin
-      ar_q <= cand;
+      ar_q <= chk;
     end
   end
 
@@ -229,7 +232,6 @@ module dorl_mem
     if (r_fire) begin
       r1_trk_q  <= r_trk;
       r1_word_q <= r_word;
-      r1_data_q <= mem_rdata_i;
       if (r_err) begin
         r1_status_q <= FillErr;
       end else if (r_poison) begin
@@ -240,32 +242,15 @@ module dorl_mem
     end
   end
 
-  // encode and send the beat to the line buffer
-  dorl_ecc_enc u_enc (
-      .data_i(r1_data_q),
-      .code_o(r1_code)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fbeat_valid_q <= 1'b0;
-    end else begin
-      fbeat_valid_q <= r1_valid_q;
-    end
-  end
-
+  // the line buffer encodes the beat together with any bytes of a partial write
   always_ff @(posedge clk_i) begin
-    if (r1_valid_q) begin
-      fbeat_trk_q  <= r1_trk_q;
-      fbeat_word_q <= r1_word_q;
-      fbeat_data_q <= r1_code;
-    end
+    r1_data_q <= mem_rdata_i;
   end
 
-  assign fbeat_valid_o = fbeat_valid_q;
-  assign fbeat_trk_o   = fbeat_trk_q;
-  assign fbeat_word_o  = WordIdxW'(fbeat_word_q);
-  assign fbeat_data_o  = fbeat_data_q;
+  assign fbeat_valid_o = r1_valid_q;
+  assign fbeat_trk_o   = r1_trk_q;
+  assign fbeat_word_o  = WordIdxW'(r1_word_q);
+  assign fbeat_data_o  = r1_data_q;
 
   // fill events, delayed behind the last beat
   always_comb begin
@@ -275,7 +260,7 @@ module dorl_mem
       fevt_d.valid = 1'b1;
     end else if (finish_marked) begin
       fevt_d.valid = 1'b1;
-      fevt_d.evt.trk = cand.trk;
+      fevt_d.evt.trk = chk.trk;
       fevt_d.evt.status = FillMarked;
     end
   end
@@ -304,7 +289,8 @@ module dorl_mem
   `DORL_ASSERT_KNOWN(mreq_valid_known, mreq_valid_i)
   `DORL_ASSERT_KNOWN(rvalid_known, mem_rvalid_i)
   `DORL_ASSERT_KNOWN(arready_known, mem_arready_i)
-  `DORL_ASSERT(lchk_known, cand_valid |-> !$isunknown({lchk_busy_i, lchk_marked_i}))
+  `DORL_ASSERT(lchk_known, chk_valid |-> !$isunknown({lchk_busy_i, lchk_marked_i}))
+  `DORL_ASSERT(checked_entry_kept, chk_valid_q |-> pend_valid_q[chk_q])
   `DORL_ASSERT(mreq_held, mreq_valid_i && !mreq_ready_o |=> mreq_valid_i && $stable(mreq_i))
   `DORL_ASSERT(ar_kept, mem_arvalid_o && !mem_arready_i |=> mem_arvalid_o)
   `DORL_ASSERT(ar_stable, mem_arvalid_o && !mem_arready_i |=> $stable(ar_q))

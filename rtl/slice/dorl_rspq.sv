@@ -31,72 +31,130 @@ module dorl_rspq
     return (32'(ptr) == RspqDepth - 1) ? '0 : ptr + 1'b1;
   endfunction
 
-  logic [NumPorts-1:0] crsp_win;
-  logic [NumPorts-1:0] lrsp_win;
+  // write slot
+  logic [NumPorts-1:0] room;
+  logic crsp_ok;
+  logic lrsp_ok;
+  logic crsp_take;
+  logic lrsp_take;
+  logic lrsp_first_q;
+  logic push;
+  line_rsp_t push_data;
+
+  // bypass register
+  logic byp_valid_q;
+  line_rsp_t byp_q;
+  logic byp_take;
+  logic byp_pop;
+  logic [NumPorts-1:0] byp_sel;
+  logic [NumPorts-1:0] byp_sel_d;
+  logic [NumPorts-1:0] byp_sel_q;
+  logic [NumPorts-1:0] ram_sel_q;
+
+  // per-port queues
+  logic [NumPorts-1:0] push_hit;
+  logic [NumPorts-1:0] queue_empty;
+  logic [NumPorts-1:0] pop;
   logic [NumPorts-1:0] free_q;
 
-  for (genvar p = 0; p < NumPorts; p++) begin : g_port
-    logic drsp_hit;
-    logic crsp_hit;
-    logic lrsp_hit;
-    logic room;
-    logic lrsp_first_q;
-    logic push;
-    line_rsp_t push_data;
+  // The slice takes one response per cycle. A data response cannot wait, so it always gets the
+  // slot, and control and line-buffer responses alternate in the remaining cycles.
+  assign crsp_ok = crsp_valid_i && !drsp_valid_i && room[crsp_i.port];
+  assign lrsp_ok = lrsp_valid_i && !drsp_valid_i && room[lrsp_i.port];
+  assign crsp_take = crsp_ok && !(lrsp_ok && lrsp_first_q);
+  assign lrsp_take = lrsp_ok && !(crsp_ok && !lrsp_first_q);
+  assign push = drsp_valid_i || crsp_take || lrsp_take;
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lrsp_first_q <= 1'b0;
+    end else if (crsp_ok && lrsp_ok) begin
+      lrsp_first_q <= !lrsp_first_q;
+    end
+  end
+
+  // A control response carries no data, so the data field is an AND-OR of the other two, and
+  // it is zero for a control response.
+  always_comb begin
+    if (drsp_valid_i) begin
+      push_data = drsp_i;
+    end else if (crsp_take) begin
+      push_data = crsp_i;
+    end else begin
+      push_data = lrsp_i;
+    end
+    push_data.data = ({$bits(code_line_t) {drsp_valid_i}} & drsp_i.data) |
+        ({$bits(code_line_t) {lrsp_take}} & lrsp_i.data);
+  end
+
+  assign crsp_ready_o = crsp_take;
+  assign lrsp_ready_o = lrsp_take;
+
+  // A response for an idle port skips its queue RAM through the one shared bypass register, to
+  // keep the write-to-read cycle of the RAM off the hit latency.
+  assign byp_sel = byp_sel_q;
+
+  assign byp_pop = |(byp_sel & rsp_ready_i);
+  assign byp_take = push && queue_empty[push_data.port] && (!byp_valid_q || byp_pop);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      byp_valid_q <= 1'b0;
+    end else if (byp_take) begin
+      byp_valid_q <= 1'b1;
+    end else if (byp_pop) begin
+      byp_valid_q <= 1'b0;
+    end
+  end
+
+  // The port selects are kept as two registered one-hot sets, so that each output bit is one
+  // AND-OR of the bypass and RAM data.
+  always_comb begin
+    byp_sel_d = byp_sel_q;
+    if (byp_take) begin
+      byp_sel_d = '0;
+      byp_sel_d[push_data.port] = 1'b1;
+    end else if (byp_pop) begin
+      byp_sel_d = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      byp_sel_q <= '0;
+      ram_sel_q <= '1;
+    end else begin
+      byp_sel_q <= byp_sel_d;
+      ram_sel_q <= ~byp_sel_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (byp_take) begin
+      byp_q <= push_data;
+    end
+  end
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_port
     ptr_t wr_ptr_q;
     ptr_t rd_ptr_q;
     logic [CountW-1:0] count_q;
-    logic stage_valid_q;
-    logic out_valid_q;
-    line_rsp_t out_q;
-    logic [RspW-1:0] ram_rdata;
-    logic pop;
-    logic out_free;
-    logic stage_move;
-    logic ram_re;
-    logic bypass;
+    logic head_valid_q;
+    logic head_pop;
     logic ram_we;
+    logic ram_re;
+    logic [RspW-1:0] ram_rdata;
 
-    // one write slot per cycle, the data response always takes it
-    assign drsp_hit = drsp_valid_i && (drsp_i.port == PortW'(p));
-    assign crsp_hit = crsp_valid_i && (crsp_i.port == PortW'(p));
-    assign lrsp_hit = lrsp_valid_i && (lrsp_i.port == PortW'(p));
-    assign room = (count_q != CountW'(RspqDepth));
+    assign push_hit[p] = push && (push_data.port == PortW'(p));
+    assign room[p] = (count_q != CountW'(RspqDepth));
+    assign queue_empty[p] = (count_q == '0) && !head_valid_q;
 
-    assign crsp_win[p] = (crsp_i.port == PortW'(p)) && !drsp_hit && room &&
-        !(lrsp_hit && lrsp_first_q);
-    assign lrsp_win[p] = (lrsp_i.port == PortW'(p)) && !drsp_hit && room &&
-        !(crsp_hit && !lrsp_first_q);
-
-    assign push = drsp_hit || (crsp_hit && crsp_win[p]) || (lrsp_hit && lrsp_win[p]);
-
-    always_comb begin
-      if (drsp_hit) begin
-        push_data = drsp_i;
-      end else if (crsp_hit && crsp_win[p]) begin
-        push_data = crsp_i;
-      end else begin
-        push_data = lrsp_i;
-      end
-    end
-
-    // the loser of a contended slot goes first next time
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        lrsp_first_q <= 1'b0;
-      end else if (crsp_hit && lrsp_hit && !drsp_hit && room) begin
-        lrsp_first_q <= !lrsp_first_q;
-      end
-    end
-
-    // queue in RAM, then the RAM output stage, then the output register
-    assign pop = out_valid_q && rsp_ready_i[p];
-    assign out_free = !out_valid_q || pop;
-    assign stage_move = stage_valid_q && out_free;
-    assign ram_re = (count_q != '0) && (!stage_valid_q || stage_move);
-    assign bypass = push && out_free && !stage_valid_q && (count_q == '0);
-    assign ram_we = push && !bypass;
+    // The RAM output register is the head of the queue, because the wrapper keeps its read data
+    // while no read is made.
+    assign pop[p] = rsp_valid_o[p] && rsp_ready_i[p];
+    assign head_pop = pop[p] && !byp_sel[p];
+    assign ram_we = push_hit[p] && !byp_take;
+    assign ram_re = (count_q != '0) && (!head_valid_q || head_pop);
 
     dorl_ram_1r1w #(
         .Depth(RspqDepth),
@@ -118,8 +176,7 @@ module dorl_rspq
         wr_ptr_q <= '0;
         rd_ptr_q <= '0;
         count_q <= '0;
-        stage_valid_q <= 1'b0;
-        out_valid_q <= 1'b0;
+        head_valid_q <= 1'b0;
       end else begin
         if (ram_we) begin
           wr_ptr_q <= next_ptr(wr_ptr_q);
@@ -130,55 +187,44 @@ module dorl_rspq
         count_q <= count_q + CountW'(ram_we) - CountW'(ram_re);
 
         if (ram_re) begin
-          stage_valid_q <= 1'b1;
-        end else if (stage_move) begin
-          stage_valid_q <= 1'b0;
-        end
-
-        if (stage_move || bypass) begin
-          out_valid_q <= 1'b1;
-        end else if (pop) begin
-          out_valid_q <= 1'b0;
+          head_valid_q <= 1'b1;
+        end else if (head_pop) begin
+          head_valid_q <= 1'b0;
         end
       end
     end
 
-    always_ff @(posedge clk_i) begin
-      if (stage_move) begin
-        out_q <= line_rsp_t'(ram_rdata);
-      end else if (bypass) begin
-        out_q <= push_data;
-      end
-    end
-
-    assign rsp_valid_o[p] = out_valid_q;
-    assign rsp_o[p] = out_q;
+    // the bypass entry is always older than anything queued for its port
+    assign rsp_valid_o[p] = byp_sel[p] || head_valid_q;
+    assign rsp_o[p] = line_rsp_t'(({RspW{byp_sel_q[p]}} & byp_q) | ({RspW{ram_sel_q[p]}} & ram_rdata));
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         free_q[p] <= 1'b0;
       end else begin
-        free_q[p] <= pop;
+        free_q[p] <= pop[p];
       end
     end
 
-    `DORL_ASSERT(no_overflow, ram_we |-> room)
-    `DORL_ASSERT(drsp_has_room, drsp_hit |-> room)
+    `DORL_ASSERT(no_overflow, ram_we |-> room[p])
+    `DORL_ASSERT(drsp_has_room, drsp_valid_i && (drsp_i.port == PortW'(p)) |-> room[p])
     `DORL_ASSERT(rsp_held, rsp_valid_o[p] && !rsp_ready_i[p] |=> rsp_valid_o[p])
     `DORL_ASSERT(rsp_stable, rsp_valid_o[p] && !rsp_ready_i[p] |=> $stable(rsp_o[p]))
     `DORL_ASSERT(rsp_on_own_port, rsp_valid_o[p] |-> rsp_o[p].port == PortW'(p))
     `DORL_ASSERT(count_range, count_q <= CountW'(RspqDepth))
+    `DORL_ASSERT(bypass_only_when_idle, byp_take && push_hit[p] |-> queue_empty[p])
     `DORL_ASSERT_KNOWN(rsp_valid_known, rsp_valid_o[p])
   end
 
-  assign crsp_ready_o = |crsp_win;
-  assign lrsp_ready_o = |lrsp_win;
-  assign rsp_free_o   = free_q;
+  assign rsp_free_o = free_q;
 
   `DORL_ASSERT(crsp_held, crsp_valid_i && !crsp_ready_o |=> crsp_valid_i && $stable(crsp_i))
   `DORL_ASSERT(lrsp_held, lrsp_valid_i && !lrsp_ready_o |=> lrsp_valid_i && $stable(lrsp_i))
-  `DORL_ASSERT(crsp_one_port, $onehot0(crsp_win))
-  `DORL_ASSERT(lrsp_one_port, $onehot0(lrsp_win))
+  `DORL_ASSERT(byp_one_port, $onehot0(byp_sel))
+  `DORL_ASSERT(byp_sel_matches, byp_sel == ({NumPorts{byp_valid_q}} & (NumPorts'(1) << byp_q.port)))
+  `DORL_ASSERT(sel_complement, ram_sel_q == ~byp_sel_q)
+  `DORL_ASSERT(one_push, $onehot0(push_hit))
+  `DORL_ASSERT(byp_free_on_take, byp_take |-> !byp_valid_q || byp_pop)
   `DORL_ASSERT_KNOWN(crsp_ready_known, crsp_ready_o)
   `DORL_ASSERT_KNOWN(lrsp_ready_known, lrsp_ready_o)
 

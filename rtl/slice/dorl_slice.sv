@@ -127,7 +127,7 @@ module dorl_slice
   logic fbeat_valid;
   trk_id_t fbeat_trk;
   logic [WordIdxW-1:0] fbeat_word;
-  code_word_t fbeat_data;
+  logic [WordBits-1:0] fbeat_data;
   logic nrd_valid;
   trk_id_t nrd_trk;
   logic nrd_ready;
@@ -155,6 +155,8 @@ module dorl_slice
   line_addr_t wb_ue_addr;
   logic [31:0] marker_count;
   logic marker_overflow;
+  logic maint_wr_busy;
+  logic maint_wr_err;
 
   // stash and counters
   logic stash_notice_valid;
@@ -373,6 +375,11 @@ module dorl_slice
       .vb_release_o(vb_release),
       .mrel_valid_i(mrel_valid),
       .mrel_i(mrel),
+      .mrange_valid_i(1'b0),
+      .mrange_first_i('0),
+      .mrange_last_i('0),
+      .maint_wr_busy_o(maint_wr_busy),
+      .maint_wr_err_o(maint_wr_err),
       .lchk_addr_i(lchk_addr),
       .lchk_busy_o(lchk_busy),
       .lchk_marked_o(lchk_marked),
