@@ -720,7 +720,7 @@ Tag pipeline
    * - stage
      - work
    * - T0
-     - The request is accepted if initialization is done, no operation of its set is in T1 to T3, and the T4 write is not in its bank. The bank of the set is read.
+     - One of the two request ports is chosen. The request is accepted if initialization is done, no operation of its set is in T1 to T3, and the T4 write is not in its bank. The bank of the set is read.
    * - T1
      - First RAM cycle. The RRIP row, the partition's mask, limit and counts are read, and the set is matched against the repair table.
    * - T2
@@ -732,6 +732,69 @@ Tag pipeline
 
 A bank serves the initialization walk first, then the T4 write, then the T0 read. Because a set is never in T1 to T3 twice, the RRIP row read at T1 already holds the last write of its set, and no RRIP forwarding path is needed.
 
+The tracker port goes first at T0. A slot request that has waited 16 cycles (``SopWaitMax``) goes ahead of the tracker port in the next cycle in which its own set is free, and its wait count restarts when it is accepted or withdrawn. A port whose set is blocked never holds back the other port. Results of both ports leave on ``tp_rsp_o`` in acceptance order.
+
+Set-level requests
+~~~~~~~~~~~~~~~~~~
+
+A ``TpSetScan`` reads and checks the row like a lookup. A row with a bad entry is repaired and the scan gets ``TpReplay``. Otherwise the result is ``TpDone`` with the selected ways in ``tp_rsp_t.ways``, and nothing is written. RRIP and occupancy do not change.
+
+.. list-table:: Ways selected by ``TpSetScan``
+   :header-rows: 1
+
+   * - ``op``
+     - ``scope``
+     - way selected when
+   * - ``OpRead``
+     - any
+     - the entry is valid
+   * - ``OpClean``, ``OpCleanInv``, ``OpInv``
+     - ``ScopeSetWay``
+     - the way is ``maint_cmd_i.way`` and the entry is valid, or it is retired or lost and the op is not ``OpClean``
+   * - ``OpClean``, ``OpCleanInv``, ``OpInv``
+     - ``ScopeRange``
+     - the entry is valid and its line address is from ``maint_cmd_i.first`` to ``maint_cmd_i.last``, both included
+   * - ``OpClean``, ``OpCleanInv``, ``OpInv``
+     - ``ScopePart``
+     - the entry is valid and its owner is ``maint_cmd_i.part``
+   * - any other op
+     - any
+     - never
+
+The range test is made at T2. The line address of a way is its tag above the set and the interleave bits that ``line_addr_of`` gives for this slice. A line whose tag equals the tag of an end of the range has that end's interleave bits in this set, so the bits below the tag are compared once per end at T1, and each way needs only two tag compares. ``maint_cmd_i`` must be stable while a scan is in the pipeline, which ``dorl_cfg`` guarantees by holding the command until the operation is done.
+
+``TpSetWay`` acts on the way named in the request.
+
+.. list-table:: ``TpSetWay``
+   :header-rows: 1
+
+   * - ``op``, ``state``
+     - entry
+     - effect
+   * - ``OpRead``, any
+     - any
+     - nothing changes (scrub probe)
+   * - ``OpClean``, any
+     - valid
+     - cleaned, with a victim-buffer entry taken when dirty
+   * - ``OpCleanInv`` or ``OpInv``, not ``TagRetired``
+     - valid
+     - written invalid, the owner's occupancy drops by one, and ``OpCleanInv`` of a dirty line takes a victim-buffer entry
+   * - ``OpCleanInv`` or ``OpInv``, not ``TagRetired``
+     - retired or lost
+     - written invalid, occupancy unchanged
+   * - ``OpCleanInv``, ``TagRetired``
+     - valid
+     - as clean-invalidate, but written retired (retirement)
+   * - ``OpCleanInv``, ``TagRetired``
+     - invalid, retired or lost
+     - written retired, occupancy unchanged
+   * - ``OpWrite``, ``TagInvalid`` or ``TagRetired``
+     - invalid
+     - written with the requested state
+
+A pending entry is never changed by ``TpSetWay``, because the step that sends it waits for the trackers of its set. Every ``TpSetWay`` returns the entry's tag, owner, dirty and poison bits in the victim fields (``victim_valid`` only for a valid entry), and an op that would take a victim-buffer entry with none free parks. A tag error event carries the ``source`` of the request that found it.
+
 .. list-table:: Ports of ``dorl_tagpipe``
    :header-rows: 1
 
@@ -742,7 +805,19 @@ A bank serves the initialization walk first, then the T4 write, then the T0 read
    * - ``tp_req_valid_i``, ``tp_req_i``, ``tp_req_ready_o``
      - in, in, out
      - 1, ``tp_req_t``, 1
-     - request, accepted at T0 when valid and ready
+     - tracker request, accepted at T0 when valid and ready
+   * - ``sop_req_valid_i``, ``sop_req_i``, ``sop_req_ready_o``
+     - in, in, out
+     - 1, ``tp_req_t``, 1
+     - set-level slot request (``trk`` is ``SopTrkBase`` + slot), accepted at T0 when valid and ready
+   * - ``maint_cmd_i``
+     - in
+     - ``maint_cmd_t``
+     - command in force, read at T1 and T2 by ``TpSetScan``
+   * - ``slice_id_i``
+     - in
+     - ``SliceW``
+     - slice number, used to rebuild line addresses for the range test
    * - ``tp_rsp_valid_o``, ``tp_rsp_o``
      - out
      - 1, ``tp_rsp_t``

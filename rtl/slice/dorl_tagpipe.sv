@@ -13,6 +13,11 @@ module dorl_tagpipe
     input logic tp_req_valid_i,
     input tp_req_t tp_req_i,
     output logic tp_req_ready_o,
+    input logic sop_req_valid_i,
+    input tp_req_t sop_req_i,
+    output logic sop_req_ready_o,
+    input maint_cmd_t maint_cmd_i,
+    input logic [SliceW-1:0] slice_id_i,
     output logic tp_rsp_valid_o,
     output tp_rsp_t tp_rsp_o,
     input busy_way_t [NumTrk-1:0] busy_i,
@@ -36,6 +41,9 @@ module dorl_tagpipe
   localparam int unsigned RripRowW = NumWays * RripW;
   localparam int unsigned RepairW = $clog2(RepairEntries);
   localparam int unsigned VbCountW = VbW + 1;
+  localparam int unsigned SopWaitMax = 16;
+  localparam int unsigned SopWaitW = $clog2(SopWaitMax + 1);
+  localparam int unsigned LowW = SetW + InterleaveW;
 
   typedef tag_code_t [NumWays-1:0] tag_row_t;
   typedef logic [NumWays-1:0][RripW-1:0] rrip_row_t;
@@ -44,6 +52,10 @@ module dorl_tagpipe
   // the global configuration does not affect tag decisions
   cfg_glb_t unused_cfg;
   assign unused_cfg = cfg_i;
+
+  // a scan takes its op, scope and set from the request
+  logic [$bits(maint_op_e)+$bits(maint_scope_e)+SliceW+SetW-1:0] unused_cmd;
+  assign unused_cmd = {maint_cmd_i.op, maint_cmd_i.scope, maint_cmd_i.slice, maint_cmd_i.set};
 
   logic init_busy_q;
   logic [SetW-1:0] init_set_q;
@@ -86,6 +98,12 @@ module dorl_tagpipe
   logic [VbCountW-1:0] vb_free_q;
   logic vb_take_q;
 
+  logic [SopWaitW-1:0] sop_wait_q;
+  logic [NumWays-1:0] t3_scan_ways_q;
+  logic t2_first_low_q;
+  logic t2_last_low_q;
+  err_src_e t4_source_q;
+
   // lowest set bit, with a log-depth prefix OR in place of a borrow chain
   function automatic logic [NumWays-1:0] first_one(logic [NumWays-1:0] bits);
     logic [NumWays-1:0] below;
@@ -114,16 +132,39 @@ module dorl_tagpipe
   assign init_done_o = init_done_q;
 
   // T0 admission, held back by any op of the set still in flight
-  logic hazard;
-  logic bank_taken;
-  logic t0_accept;
+  function automatic logic set_free(logic [SetW-1:0] set);
+    logic busy;
+    busy = (t1_valid_q && t1_req_q.set == set) || (t2_valid_q && t2_req_q.set == set)
+        || (t3_valid_q && t3_req_q.set == set) || (t4_we_q && t4_set_q[0] == set[0]);
+    return init_done_q && !busy;
+  endfunction
 
-  assign hazard = (t1_valid_q && t1_req_q.set == tp_req_i.set)
-      || (t2_valid_q && t2_req_q.set == tp_req_i.set)
-      || (t3_valid_q && t3_req_q.set == tp_req_i.set);
-  assign bank_taken = t4_we_q && (t4_set_q[0] == tp_req_i.set[0]);
-  assign tp_req_ready_o = init_done_q && !hazard && !bank_taken;
-  assign t0_accept = tp_req_valid_i && tp_req_ready_o;
+  logic trk_free;
+  logic sop_free;
+  logic sop_first;
+  logic sop_take;
+  logic t0_accept;
+  tp_req_t t0_req;
+
+  // the slot port goes after the trackers until it has waited SopWaitMax cycles
+  assign trk_free = set_free(tp_req_i.set);
+  assign sop_free = set_free(sop_req_i.set);
+  assign sop_first = sop_wait_q == SopWaitW'(SopWaitMax);
+  assign sop_take = sop_req_valid_i && sop_free && (sop_first || !(tp_req_valid_i && trk_free));
+  assign tp_req_ready_o = trk_free && !(sop_req_valid_i && sop_free && sop_first);
+  assign sop_req_ready_o = sop_free && (sop_first || !(tp_req_valid_i && trk_free));
+  assign t0_accept = (tp_req_valid_i && tp_req_ready_o) || sop_take;
+  assign t0_req = sop_take ? sop_req_i : tp_req_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sop_wait_q <= '0;
+    end else if (!sop_req_valid_i || sop_take) begin
+      sop_wait_q <= '0;
+    end else if (!sop_first) begin
+      sop_wait_q <= sop_wait_q + 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -138,7 +179,7 @@ module dorl_tagpipe
       t2_valid_q <= t1_valid_q;
       t3_valid_q <= t2_valid_q;
       if (t0_accept) begin
-        t1_req_q <= tp_req_i;
+        t1_req_q <= t0_req;
       end
       t2_req_q <= t1_req_q;
       t3_req_q <= t2_req_q;
@@ -167,9 +208,9 @@ module dorl_tagpipe
         we   = 1'b1;
         addr = t4_set_q[SetW-1:1];
       end else begin
-        req  = t0_accept && tp_req_i.set[0] == 1'(b);
+        req  = t0_accept && t0_req.set[0] == 1'(b);
         we   = 1'b0;
-        addr = tp_req_i.set[SetW-1:1];
+        addr = t0_req.set[SetW-1:1];
       end
     end
 
@@ -265,6 +306,65 @@ module dorl_tagpipe
     end
   end
 
+  // A line whose tag equals the tag of a range end has that end's interleave bits in this set,
+  // so the bits below the tag are compared once per end at T1.
+  logic [LowW-1:0] first_here;
+  logic [LowW-1:0] last_here;
+
+  assign first_here = LowW'(line_addr_of(slice_id_i, t1_req_q.set, tag_of(maint_cmd_i.first)));
+  assign last_here  = LowW'(line_addr_of(slice_id_i, t1_req_q.set, tag_of(maint_cmd_i.last)));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      t2_first_low_q <= 1'b0;
+      t2_last_low_q  <= 1'b0;
+    end else if (t1_valid_q) begin
+      t2_first_low_q <= first_here >= maint_cmd_i.first[LowW-1:0];
+      t2_last_low_q  <= last_here <= maint_cmd_i.last[LowW-1:0];
+    end
+  end
+
+  // ways that a set scan hands back
+  logic [NumWays-1:0] t2_scan_ways;
+  logic scan_named;
+  logic scan_clears;
+
+  assign scan_named  = t2_req_q.op != OpRead && t2_req_q.scope == ScopeSetWay;
+  assign scan_clears = t2_req_q.op == OpCleanInv || t2_req_q.op == OpInv;
+
+  always_comb begin
+    for (int w = 0; w < NumWays; w++) begin
+      logic valid;
+      logic dead;
+      logic in_range;
+      valid = t2_entries[w].state == TagValid;
+      dead = t2_entries[w].state == TagRetired || t2_entries[w].state == TagLost;
+      in_range = ({t2_entries[w].tag, t2_first_low_q} >= {tag_of(maint_cmd_i.first), 1'b1}) &&
+          ({t2_entries[w].tag, 1'b1} <= {tag_of(maint_cmd_i.last), t2_last_low_q});
+      if (scan_named) begin
+        t2_scan_ways[w] = (maint_cmd_i.way == WayW'(w)) && (valid || (scan_clears && dead));
+      end else if (t2_req_q.op == OpRead) begin
+        t2_scan_ways[w] = valid;
+      end else if (t2_req_q.op != OpClean && !scan_clears) begin
+        t2_scan_ways[w] = 1'b0;
+      end else if (t2_req_q.scope == ScopeRange) begin
+        t2_scan_ways[w] = valid && in_range;
+      end else if (t2_req_q.scope == ScopePart) begin
+        t2_scan_ways[w] = valid && (t2_entries[w].owner == maint_cmd_i.part);
+      end else begin
+        t2_scan_ways[w] = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      t3_scan_ways_q <= '0;
+    end else if (t2_valid_q) begin
+      t3_scan_ways_q <= t2_scan_ways;
+    end
+  end
+
   // the wide stage registers load every cycle and are read only behind a valid op
   always_ff @(posedge clk_i) begin
     t3_row_q  <= t2_row;
@@ -347,6 +447,7 @@ module dorl_tagpipe
       .hit_valid_i     (t3_hit_valid_q),
       .hit_pending_i   (t3_hit_pending_q),
       .rrip_i          (t3_rrip_q),
+      .scan_ways_i     (t3_scan_ways_q),
       .vb_empty_i      (vb_empty),
       .victim_found_i  (victim_found),
       .victim_onehot_i (victim_onehot),
@@ -401,6 +502,7 @@ module dorl_tagpipe
       t4_ue_q <= 1'b0;
       t4_report_q <= '0;
       t4_syn_q <= '0;
+      t4_source_q <= SrcRequest;
       t4_rrip_we_q <= 1'b0;
     end else begin
       t4_we_q <= wr_valid;
@@ -414,6 +516,7 @@ module dorl_tagpipe
         t4_ue_q <= repair_ue;
         t4_report_q <= report_onehot;
         t4_syn_q <= report_syn;
+        t4_source_q <= t3_req_q.source;
       end
     end
   end
@@ -558,6 +661,7 @@ module dorl_tagpipe
     tag_err_o.set = t4_set_q;
     tag_err_o.way = t4_way;
     tag_err_o.syn.s1 = 9'(t4_syn_q);
+    tag_err_o.source = t4_source_q;
   end
 
   assign tag_err_valid_o = t4_repair_q;
@@ -610,7 +714,11 @@ module dorl_tagpipe
 
   `DORL_ASSERT(no_tag_twice, t4_we_q && !init_busy_q |-> !tag_twice(write_row))
   `DORL_ASSERT(no_accept_in_init, t0_accept |-> init_done_q)
-  `DORL_ASSERT(t4_write_own_bank, t4_we_q |-> !(t0_accept && tp_req_i.set[0] == t4_set_q[0]))
+  `DORL_ASSERT(t4_write_own_bank, t4_we_q |-> !(t0_accept && t0_req.set[0] == t4_set_q[0]))
+  `DORL_ASSERT(one_port_per_cycle, !(tp_req_valid_i && tp_req_ready_o && sop_take))
+  `DORL_ASSERT(sop_wait_bound, sop_first && sop_req_valid_i && sop_free |-> sop_req_ready_o)
+  `DORL_ASSERT(sop_trk_number, sop_take |-> sop_req_i.trk >= trk_id_t'(SopTrkBase))
+  `DORL_ASSERT(trk_number, tp_req_valid_i && tp_req_ready_o |-> tp_req_i.trk < trk_id_t'(NumTrk))
   `DORL_ASSERT(one_op_per_set, !set_clash)
   `DORL_ASSERT(rrip_read_after_write, t4_rrip_we_q && t1_valid_q |-> t4_set_q != t1_req_q.set)
   `DORL_ASSERT(vb_no_underflow, vb_take_q && !vb_release_i |-> vb_free_q != '0)
@@ -622,6 +730,8 @@ module dorl_tagpipe
   `DORL_ASSERT(repair_writes_row, t4_repair_q |-> t4_onehot_q == '0 && t4_repair_ways_q != '0)
   `DORL_ASSERT_KNOWN(req_valid_known, tp_req_valid_i)
   `DORL_ASSERT_KNOWN(req_known, tp_req_valid_i ? tp_req_i : '0)
+  `DORL_ASSERT_KNOWN(sop_valid_known, sop_req_valid_i)
+  `DORL_ASSERT_KNOWN(sop_req_known, sop_req_valid_i ? sop_req_i : '0)
   `DORL_ASSERT_KNOWN(rsp_valid_known, tp_rsp_valid_o)
   `DORL_ASSERT_KNOWN(rsp_known, tp_rsp_valid_o ? tp_rsp_o : '0)
   `DORL_ASSERT_KNOWN(release_known, vb_release_i)

@@ -13,6 +13,7 @@ module dorl_tagpipe_cmp
     input logic [NumWays-1:0] hit_valid_i,
     input logic [NumWays-1:0] hit_pending_i,
     input logic [NumWays-1:0][RripW-1:0] rrip_i,
+    input logic [NumWays-1:0] scan_ways_i,
     input logic vb_empty_i,
 
     input logic victim_found_i,
@@ -42,8 +43,9 @@ module dorl_tagpipe_cmp
 
   localparam int unsigned InsertLevel = 2;
 
-  logic [SetW-1:0] unused_set;
-  assign unused_set = req_i.set;
+  // set, scope and source are used by the stages around this one
+  logic [SetW+$bits(maint_scope_e)+$bits(err_src_e)-1:0] unused_req;
+  assign unused_req = {req_i.set, req_i.scope, req_i.source};
 
   localparam tag_entry_t LostEntry = '{
       tag: '0,
@@ -117,6 +119,7 @@ module dorl_tagpipe_cmp
   logic old_live;
   logic victim_dirty;
   logic poison_new;
+  logic retire;
 
   assign is_lookup = req_i.kind == TpLookup;
   assign alloc_op = (req_i.op == OpRead) || (req_i.op == OpWrite) || (req_i.op == OpStash);
@@ -143,6 +146,7 @@ module dorl_tagpipe_cmp
   assign old_live = (old.state == TagValid) || (old.state == TagPending);
   assign victim_dirty = (victim.state == TagValid) && victim.dirty;
   assign poison_new = req_i.poison || (old.poison && !req_i.full && req_i.op != OpStash);
+  assign retire = req_i.op == OpCleanInv && req_i.state == TagRetired;
 
   // decision
   tp_rsp_t rsp;
@@ -326,11 +330,17 @@ module dorl_tagpipe_cmp
                   wr_entry.dirty = 1'b0;
                   wr = old.dirty;
                 end else begin
-                  wr_entry.state = TagInvalid;
+                  wr_entry.state = retire ? TagRetired : TagInvalid;
                   wr_entry.dirty = 1'b0;
                   wr_entry.poison = 1'b0;
                   occ_dec = 1'b1;
                 end
+              end else if (retire && old.state != TagPending) begin
+                // a retired location leaves victim choice whatever it held
+                wr = 1'b1;
+                wr_entry.state = TagRetired;
+                wr_entry.dirty = 1'b0;
+                wr_entry.poison = 1'b0;
               end else if (req_i.op != OpClean
                            && (old.state == TagRetired || old.state == TagLost)) begin
                 wr = 1'b1;
@@ -351,6 +361,10 @@ module dorl_tagpipe_cmp
             end
             default: ;
           endcase
+        end
+
+        TpSetScan: begin
+          rsp.ways = scan_ways_i;
         end
 
         default: ;
@@ -381,6 +395,8 @@ module dorl_tagpipe_cmp
   `DORL_ASSERT(take_needs_credit, vb_take_o |-> !vb_empty_i)
   `DORL_ASSERT(write_onehot, wr_valid_o && !repair_o |-> $onehot(wr_onehot))
   `DORL_ASSERT(dec_needs_live, occ_dec_o && !occ_inc_o |-> old_live)
+  `DORL_ASSERT(scan_writes_nothing, valid_i && req_i.kind == TpSetScan |-> !wr_valid_o || repair_o)
+  `DORL_ASSERT(scan_keeps_rrip, valid_i && req_i.kind == TpSetScan |-> !rrip_we_o && !occ_dec_o)
   `DORL_ASSERT_KNOWN(valid_known, valid_i)
   `DORL_ASSERT_KNOWN(result_known, valid_i ? rsp.result : TpDone)
 

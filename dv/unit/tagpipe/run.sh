@@ -7,7 +7,7 @@ cd "$root" || exit 1
 
 jobs=${JOBS:-2}
 build=${DORL_TAG_BUILD:-build/tag}
-directed="init basic victim park maint hazard fill flip stuck isolation"
+directed="init basic victim park maint hazard fill flip stuck isolation scan arb"
 sources=(
   rtl/pkg/dorl_pkg.sv
   dv/lib/dorl_ram_fault_pkg.sv

@@ -37,6 +37,7 @@ module tb_tagpipe;
     int limit;
     logic [NumWays-1:0] busy;
     longint accepted;
+    maint_cmd_t cmd;
   } flight_t;
 
   typedef struct {
@@ -44,6 +45,7 @@ module tb_tagpipe;
     err_class_e cls;
     int set;
     int way;
+    err_src_e source;
   } err_expect_t;
 
   typedef struct {
@@ -68,6 +70,11 @@ module tb_tagpipe;
   logic req_valid;
   tp_req_t req;
   logic req_ready;
+  logic sop_valid;
+  tp_req_t sop_req;
+  logic sop_ready;
+  maint_cmd_t maint_cmd;
+  logic [SliceW-1:0] slice_id;
   logic rsp_valid;
   tp_rsp_t rsp;
   busy_way_t [NumTrk-1:0] busy;
@@ -88,6 +95,11 @@ module tb_tagpipe;
       .tp_req_valid_i (req_valid),
       .tp_req_i       (req),
       .tp_req_ready_o (req_ready),
+      .sop_req_valid_i(sop_valid),
+      .sop_req_i      (sop_req),
+      .sop_req_ready_o(sop_ready),
+      .maint_cmd_i    (maint_cmd),
+      .slice_id_i     (slice_id),
       .tp_rsp_valid_o (rsp_valid),
       .tp_rsp_o       (rsp),
       .busy_i         (busy),
@@ -128,6 +140,15 @@ module tb_tagpipe;
   longint last_accept_cycle;
   longint accept_log[$];
   int trace_set = -1;
+  bit sop_acc_seen;
+  longint sop_accept_cycle;
+  int sop_wait;
+  int scan_count;
+  int retire_count;
+  int probe_count;
+  int sop_first_count;
+  bit recent_valid[4];
+  int recent_set[4];
 
   function automatic void fail(string msg);
     errors++;
@@ -157,6 +178,28 @@ module tb_tagpipe;
 
   function automatic bit live(tag_entry_t e);
     return e.state == TagValid || e.state == TagPending;
+  endfunction
+
+  // retirement is a set-and-way clean-invalidate that leaves the entry retired
+  function automatic bit retiring(tp_req_t q);
+    return q.kind == TpSetWay && q.op == OpCleanInv && q.state == TagRetired;
+  endfunction
+
+  // line address, with interleave bits that make the 3-bit groups XOR to the slice
+  function automatic logic [LineAddrW-1:0] addr_of(int slice, int s, logic [TagW-1:0] tag);
+    logic [LineAddrW-1:0] a;
+    logic [2:0] fold;
+    a = '0;
+    a[LineAddrW-1-:TagW] = tag;
+    a[InterleaveW+:SetW] = SetW'(s);
+    if (NumSlices > 1) begin
+      fold = 3'(slice);
+      for (int g = 1; g < LineAddrW / 3; g++) begin
+        fold ^= a[3*g+:3];
+      end
+      a[2:0] = fold;
+    end
+    return a;
   endfunction
 
   // the table holds the last four repairs and is read at T2, so a repair
@@ -236,6 +279,7 @@ module tb_tagpipe;
         e.result = TpReplay;
         x.cycle = cycle + 1;
         x.cls = first_ue >= 0 ? ErrTagUe : ErrTagCe;
+        x.source = q.source;
         x.set = s;
         x.way = first_ue >= 0 && (first_ce < 0 || first_ue < first_ce) ? first_ue : first_ce;
         err_expect.push_back(x);
@@ -416,6 +460,32 @@ module tb_tagpipe;
         end
       end
 
+      TpSetScan: begin
+        logic [LineAddrW-1:0] addr;
+        bit valid;
+        bit dead;
+        for (int w = 0; w < NumWays; w++) begin
+          ent   = model_tag[s][w];
+          valid = ent.state == TagValid;
+          dead  = ent.state == TagRetired || ent.state == TagLost;
+          addr  = addr_of(int'(slice_id), s, ent.tag);
+          if (q.op == OpRead) begin
+            e.ways[w] = valid;
+          end else if (q.op == OpClean || q.op == OpCleanInv || q.op == OpInv) begin
+            unique case (q.scope)
+              ScopeSetWay: begin
+                e.ways[w] = w == int'(f.cmd.way) && (valid || (q.op != OpClean && dead));
+              end
+              ScopeRange: begin
+                e.ways[w] = valid && addr >= f.cmd.first && addr <= f.cmd.last;
+              end
+              ScopePart: e.ways[w] = valid && ent.owner == f.cmd.part;
+              default:   ;
+            endcase
+          end
+        end
+      end
+
       TpSetWay: begin
         bit valid;
         ent = model_tag[s][q.way];
@@ -440,6 +510,12 @@ module tb_tagpipe;
           end else if (valid) begin
             invalidate(s, q.way);
             occ_add(int'(ent.owner), -1);
+            if (retiring(q)) begin
+              model_tag[s][q.way].state = TagRetired;
+            end
+          end else if (retiring(q) && ent.state != TagPending) begin
+            invalidate(s, q.way);
+            model_tag[s][q.way].state = TagRetired;
           end else if (q.op != OpClean && (ent.state == TagRetired || ent.state == TagLost)) begin
             invalidate(s, q.way);
           end
@@ -457,8 +533,9 @@ module tb_tagpipe;
 
   function automatic string describe(tp_rsp_t r);
     return $sformatf(
-        "%s way %0d dirty %0b poison %0b lost %0b victim %0b%0b%0b %0h/%0d",
+        "%s trk %0d way %0d dirty %0b poison %0b lost %0b victim %0b%0b%0b %0h/%0d ways %b",
         r.result.name(),
+        r.trk,
         r.way,
         r.line_dirty,
         r.line_poison,
@@ -467,7 +544,8 @@ module tb_tagpipe;
         r.victim_dirty,
         r.victim_poison,
         r.victim_tag,
-        r.victim_part
+        r.victim_part,
+        r.ways
     );
   endfunction
 
@@ -525,6 +603,11 @@ module tb_tagpipe;
           if (err.syn == '0) begin
             fail("tag error without a syndrome");
           end
+          if (err.source != err_expect[0].source) begin
+            fail($sformatf(
+                 "tag error source %s, expected %s", err.source.name(), err_expect[0].source.name()
+                 ));
+          end
           void'(err_expect.pop_front());
         end
       end else if (err_expect.size() != 0 && err_expect[0].cycle <= cycle) begin
@@ -550,6 +633,9 @@ module tb_tagpipe;
           end
           compare_rsp(rsp, exp, f.req);
           result_count[int'(rsp.result)]++;
+          if (f.req.kind == TpSetScan && exp.result == TpDone) scan_count++;
+          if (retiring(f.req) && exp.result == TpDone) retire_count++;
+          if (f.req.kind == TpSetWay && f.req.op == OpRead) probe_count++;
           last_rsp = rsp;
           last_rsp_seen = 1'b1;
           rsp_log.push_back(rsp);
@@ -577,20 +663,60 @@ module tb_tagpipe;
         model_limit[part_wr.idx] = int'(part_wr.limit);
       end
 
-      if (req_valid && req_ready) begin
+      // the slot port is refused only for its set, or for a tracker request it may not pass
+      begin
+        bit trk_taken;
+        bit sop_taken;
+        bit sop_blocked;
+        trk_taken   = req_valid && req_ready;
+        sop_taken   = sop_valid && sop_ready;
+        sop_blocked = !init_done;
+        for (int i = 0; i < 3; i++) begin
+          sop_blocked |= recent_valid[i] && recent_set[i] == int'(sop_req.set);
+        end
+        sop_blocked |= recent_valid[3] && recent_set[3] % 2 == int'(sop_req.set) % 2;
+        if (trk_taken && sop_taken) begin
+          fail("both request ports accepted in one cycle");
+        end
+        if (sop_valid && !sop_blocked && !trk_taken && !sop_taken) begin
+          fail("slot request refused with its set free and no tracker request taken");
+        end
+        if (sop_valid && !sop_blocked && trk_taken && sop_wait >= 16) begin
+          fail($sformatf(
+               "tracker request taken ahead of a slot request that waited %0d cycles", sop_wait));
+        end
+        if (sop_taken && sop_wait >= 16) begin
+          sop_first_count++;
+        end
+        sop_wait = (sop_valid && !sop_taken) ? sop_wait + 1 : 0;
+        for (int i = 3; i > 0; i--) begin
+          recent_valid[i] = recent_valid[i-1];
+          recent_set[i]   = recent_set[i-1];
+        end
+        recent_valid[0] = trk_taken || sop_taken;
+        recent_set[0]   = sop_taken ? int'(sop_req.set) : int'(req.set);
+      end
+
+      if ((req_valid && req_ready) || (sop_valid && sop_ready)) begin
         flight_t f;
         if (!init_done) begin
           fail("request accepted before initialization finished");
         end
-        f.req = req;
-        f.mask = model_mask[req.part];
-        f.limit = model_limit[req.part];
+        f.req = (sop_valid && sop_ready) ? sop_req : req;
+        f.mask = model_mask[f.req.part];
+        f.limit = model_limit[f.req.part];
         f.busy = '0;
         f.accepted = cycle;
+        f.cmd = maint_cmd;
         flight.push_back(f);
-        acc_seen = 1'b1;
-        last_accept_cycle = cycle;
-        accept_log.push_back(cycle);
+        if (sop_valid && sop_ready) begin
+          sop_acc_seen = 1'b1;
+          sop_accept_cycle = cycle;
+        end else begin
+          acc_seen = 1'b1;
+          last_accept_cycle = cycle;
+          accept_log.push_back(cycle);
+        end
       end
 
       for (int i = 0; i < flight.size(); i++) begin
@@ -633,8 +759,38 @@ module tb_tagpipe;
     return r;
   endfunction
 
+  function automatic tp_req_t make_sop(tp_kind_e kind, line_op_e op, int s, int way,
+                                       err_src_e source);
+    tp_req_t r;
+    r = '0;
+    r.kind = kind;
+    r.trk = trk_id_t'(SopTrkBase + $urandom_range(NumSop - 1));
+    r.op = op;
+    r.set = SetW'(s);
+    r.way = WayW'(way);
+    r.source = source;
+    return r;
+  endfunction
+
   task automatic idle(int n);
     repeat (n) @(negedge clk);
+  endtask
+
+  task automatic sop_op(tp_req_t r, output tp_rsp_t got);
+    last_rsp_seen = 1'b0;
+    @(negedge clk);
+    sop_req = r;
+    sop_valid = 1'b1;
+    sop_acc_seen = 1'b0;
+    do begin
+      @(negedge clk);
+    end while (!sop_acc_seen);
+    sop_valid = 1'b0;
+    while (!last_rsp_seen) begin
+      @(negedge clk);
+    end
+    got = last_rsp;
+    settle();
   endtask
 
   task automatic issue(tp_req_t r);
@@ -784,6 +940,10 @@ module tb_tagpipe;
   task automatic start();
     req_valid = 1'b0;
     req = '0;
+    sop_valid = 1'b0;
+    sop_req = '0;
+    sop_wait = 0;
+    recent_valid = '{default: 1'b0};
     part_wr_valid = 1'b0;
     part_wr = '0;
     busy = '0;
@@ -1392,6 +1552,215 @@ module tb_tagpipe;
     tb_fault_clear();
   endtask
 
+  // set scans, the scrub probe and retirement
+  function automatic logic [NumWays-1:0] ways_of(int s, int first, int count);
+    logic [NumWays-1:0] ways;
+    ways = '0;
+    for (int w = 0; w < NumWays; w++) begin
+      for (int i = first; i < first + count; i++) begin
+        if (model_tag[s][w].state == TagValid && model_tag[s][w].tag == tags[i]) ways[w] = 1'b1;
+      end
+    end
+    return ways;
+  endfunction
+
+  function automatic int way_of(int s, int i);
+    for (int w = 0; w < NumWays; w++) begin
+      if (live(model_tag[s][w]) && model_tag[s][w].tag == tags[i]) return w;
+    end
+    return -1;
+  endfunction
+
+  task automatic expect_ways(tp_rsp_t got, logic [NumWays-1:0] ways, string what);
+    expect_result(got, TpDone, what);
+    if (got.ways != ways) fail($sformatf("%s: ways %b, expected %b", what, got.ways, ways));
+  endtask
+
+  task automatic scan(line_op_e op, maint_scope_e scope, int s, output tp_rsp_t got);
+    tp_req_t r;
+    r = make_sop(TpSetScan, op, s, 0, SrcMaint);
+    r.scope = scope;
+    sop_op(r, got);
+  endtask
+
+  task automatic test_scan();
+    tp_rsp_t got;
+    tp_req_t r;
+    int s;
+    int w;
+    logic [LineAddrW-1:0] line;
+    s = 60;
+    maint_cmd = '0;
+
+    // lines 0 and 1 of partition 1, 2 and 3 of partition 2, line 1 dirty, line 4 pending
+    for (int i = 0; i < 5; i++) begin
+      lookup(OpRead, s, tags[i], i < 2 ? 1 : 2, got);
+      expect_result(got, TpMissAlloc, "install");
+      if (i < 4) fill(s, int'(got.way), tags[i], TagValid, i == 1, 1'b0);
+    end
+
+    scan(OpRead, ScopeSetWay, s, got);
+    expect_ways(got, ways_of(s, 0, 4), "scrub scan");
+    maint_cmd.part = 1;
+    scan(OpCleanInv, ScopePart, s, got);
+    expect_ways(got, ways_of(s, 0, 2), "partition scan");
+    scan(OpRead, ScopePart, s, got);
+    expect_ways(got, ways_of(s, 0, 4), "scrub scan ignores the partition");
+    maint_cmd.part = 3;
+    scan(OpClean, ScopePart, s, got);
+    expect_ways(got, '0, "scan of a partition without lines");
+
+    // a range of one line, and ends one set away from the line
+    line = addr_of(int'(slice_id), s, tags[2]);
+    maint_cmd.first = line;
+    maint_cmd.last = line;
+    scan(OpInv, ScopeRange, s, got);
+    expect_ways(got, ways_of(s, 2, 1), "range of one line");
+    maint_cmd.first = addr_of(int'(slice_id), s + 1, tags[2]);
+    maint_cmd.last  = addr_of(int'(slice_id), s + 1, tags[2]);
+    scan(OpInv, ScopeRange, s, got);
+    expect_ways(got, '0, "range one set above the line");
+    maint_cmd.first = addr_of(int'(slice_id), s - 1, tags[2]);
+    scan(OpInv, ScopeRange, s, got);
+    expect_ways(got, ways_of(s, 2, 1), "range across the line's set");
+    maint_cmd.first = '0;
+    maint_cmd.last  = '1;
+    scan(OpClean, ScopeRange, s, got);
+    expect_ways(got, ways_of(s, 0, 4), "range of every address");
+    scan(OpWrite, ScopeRange, s, got);
+    expect_ways(got, '0, "scan with an op that is not maintenance");
+
+    // set and way: a valid way, then the pending one and a free one
+    w = way_of(s, 3);
+    maint_cmd.way = WayW'(w);
+    scan(OpClean, ScopeSetWay, s, got);
+    expect_ways(got, NumWays'(1) << w, "set-way scan of a valid line");
+    maint_cmd.way = WayW'(way_of(s, 4));
+    scan(OpCleanInv, ScopeSetWay, s, got);
+    expect_ways(got, '0, "set-way scan of a pending line");
+    fill(s, way_of(s, 4), tags[4], TagValid, 1'b0, 1'b0);
+    maint_cmd.way = WayW'(NumWays - 1);
+    scan(OpInv, ScopeSetWay, s, got);
+    expect_ways(got, '0, "set-way scan of a free way");
+
+    // the scrub probe returns the entry and changes nothing
+    w = way_of(s, 1);
+    sop_op(make_sop(TpSetWay, OpRead, s, w, SrcScrub), got);
+    expect_result(got, TpDone, "probe");
+    if (!got.victim_valid || !got.victim_dirty || got.victim_tag != tags[1] || got.victim_part != 1)
+    begin
+      fail("probe did not return the line");
+    end
+    lookup(OpRead, s, tags[1], 1, got);
+    expect_result(got, TpHit, "line after the probe");
+    if (!got.line_dirty) fail("probe cleaned the line");
+
+    // retirement of a dirty line takes an entry, drops occupancy and leaves the way retired
+    r = make_sop(TpSetWay, OpCleanInv, s, w, SrcScrub);
+    r.state = TagRetired;
+    sop_op(r, got);
+    expect_result(got, TpDone, "retirement");
+    if (!got.victim_dirty || got.victim_tag != tags[1]) fail("retirement lost the dirty line");
+    if (model_tag[s][w].state != TagRetired) fail("model did not retire the way");
+    check_occ();
+    maint_cmd.way = WayW'(w);
+    scan(OpClean, ScopeSetWay, s, got);
+    expect_ways(got, '0, "clean scan of a retired way");
+    scan(OpInv, ScopeSetWay, s, got);
+    expect_ways(got, NumWays'(1) << w, "invalidate scan of a retired way");
+    scan(OpRead, ScopeSetWay, s, got);
+    expect_ways(got, ways_of(s, 0, 5), "scrub scan skips a retired way");
+
+    // a partition limited to the retired way cannot allocate, until set-way invalidate frees it
+    set_part(7, NumWays'(1) << w, LineCount);
+    lookup(OpRead, s, tags[9], 7, got);
+    expect_result(got, TpMissNoAlloc, "only way retired");
+    sop_op(make_sop(TpSetWay, OpInv, s, w, SrcMaint), got);
+    if (model_tag[s][w].state != TagInvalid) fail("model did not free the retired way");
+    lookup(OpRead, s, tags[9], 7, got);
+    expect_result(got, TpMissAlloc, "retired way freed");
+    expect_way(got, w, "retired way freed");
+    fill(s, w, tags[9], TagValid, 1'b0, 1'b0);
+
+    // retirement of a free way, and of a pending one which is left alone
+    r = make_sop(TpSetWay, OpCleanInv, s, NumWays - 1, SrcScrub);
+    r.state = TagRetired;
+    sop_op(r, got);
+    if (model_tag[s][NumWays-1].state != TagRetired) fail("free way not retired");
+    lookup(OpRead, s, tags[10], 1, got);
+    w = int'(got.way);
+    r = make_sop(TpSetWay, OpCleanInv, s, w, SrcScrub);
+    r.state = TagRetired;
+    sop_op(r, got);
+    if (model_tag[s][w].state != TagPending) fail("pending way retired");
+    fill(s, w, tags[10], TagValid, 1'b0, 1'b0);
+
+    // a tag error found by a scan is repaired and reported with the scan's source
+    flip(s, way_of(s, 0), 1, 1'b0);
+    touch(s);
+    r = make_sop(TpSetScan, OpRead, s, 0, SrcScrub);
+    sop_op(r, got);
+    expect_result(got, TpReplay, "scan of a row with a flipped bit");
+    sop_op(r, got);
+    expect_result(got, TpDone, "scan after the repair");
+    flip(s, way_of(s, 2), 2, 1'b0);
+    touch(s);
+    r.source = SrcMaint;
+    sop_op(r, got);
+    expect_result(got, TpReplay, "scan of a row with an uncorrectable entry");
+    maint_cmd.way = WayW'(way_of(s, 3));
+    scan(OpCleanInv, ScopeSetWay, s, got);
+    expect_ways(got, NumWays'(1) << way_of(s, 3), "set-way scan next to a lost way");
+    if (ce_count != 1 || ue_count != 1) fail("tag errors of the scans");
+    check_occ();
+    release_vb(VbEntries);
+  endtask
+
+  // the slot port waits behind tracker requests for at most 16 cycles
+  task automatic test_arb();
+    tp_rsp_t got;
+    tp_req_t list[$];
+    longint offered;
+    for (int i = 0; i < 8; i++) begin
+      lookup(OpRead, 70 + i, tags[i], 0, got);
+      fill(70 + i, int'(got.way), tags[i], TagValid, 1'b0, 1'b0);
+    end
+    for (int i = 0; i < 40; i++) begin
+      list.push_back(make_req(TpLookup, OpRead, 70 + i % 8, tags[i%8], 0, 0));
+    end
+    fork
+      issue_burst(list);
+      begin
+        idle(4);
+        @(negedge clk);
+        sop_req = make_sop(TpSetScan, OpRead, 90, 0, SrcScrub);
+        sop_valid = 1'b1;
+        sop_acc_seen = 1'b0;
+        offered = cycle;
+        while (!sop_acc_seen) @(negedge clk);
+        sop_valid = 1'b0;
+        if (sop_accept_cycle - offered != 16) begin
+          fail($sformatf(
+               "slot request taken after %0d cycles behind tracker requests",
+               sop_accept_cycle - offered
+               ));
+        end
+      end
+    join
+    settle();
+
+    // alone, it goes at once
+    @(negedge clk);
+    sop_req = make_sop(TpSetScan, OpRead, 90, 0, SrcScrub);
+    sop_valid = 1'b1;
+    sop_acc_seen = 1'b0;
+    offered = cycle;
+    @(negedge clk);
+    sop_valid = 1'b0;
+    if (!sop_acc_seen || sop_accept_cycle != offered) fail("idle slot request not taken at once");
+    settle();
+  endtask
+
   // random traffic from a behavioural tracker
   int set_pool [8];
   int part_pool[4];
@@ -1462,16 +1831,84 @@ module tb_tagpipe;
     end
   endfunction
 
+  function automatic tp_req_t random_sop();
+    tp_req_t r;
+    int roll;
+    line_op_e ops[4];
+    err_src_e source;
+    ops = '{OpRead, OpClean, OpCleanInv, OpInv};
+    source = $urandom_range(1) ? SrcScrub : SrcMaint;
+    roll = $urandom_range(99);
+    if (roll < 50) begin
+      r = make_sop(TpSetScan, ops[$urandom_range(3)], pick_set(), 0, source);
+      r.scope = maint_scope_e'($urandom_range(2));
+    end else if (roll < 70) begin
+      r = make_sop(TpSetWay, OpRead, pick_set(), $urandom_range(NumWays - 1), source);
+    end else if (roll < 97) begin
+      r = make_sop(TpSetWay, ops[1+$urandom_range(2)], pick_set(), $urandom_range(NumWays - 1),
+                   source);
+    end else begin
+      r = make_sop(TpSetWay, OpCleanInv, pick_set(), $urandom_range(NumWays - 1), source);
+      r.state = TagRetired;
+    end
+    return r;
+  endfunction
+
+  // a range between two pool lines, or a single line, with random interleave bits
+  function automatic maint_cmd_t random_cmd();
+    maint_cmd_t c;
+    logic [LineAddrW-1:0] ends[2];
+    c = '0;
+    c.op = maint_op_e'(1 + $urandom_range(2));
+    c.scope = maint_scope_e'($urandom_range(2));
+    c.part = PartW'(part_pool[$urandom_range(3)]);
+    c.way = WayW'($urandom_range(NumWays - 1));
+    c.set = SetW'(pick_set());
+    for (int i = 0; i < 2; i++) begin
+      ends[i] = addr_of(int'(slice_id), pick_set(), tags[$urandom_range(23)]);
+      if (NumSlices > 1) begin
+        ends[i][2:0] = 3'($urandom_range(7));
+      end
+    end
+    if ($urandom_range(3) == 0) begin
+      ends[1] = ends[0];
+    end
+    c.first = ends[0] < ends[1] ? ends[0] : ends[1];
+    c.last  = ends[0] < ends[1] ? ends[1] : ends[0];
+    return c;
+  endfunction
+
+  task automatic quiet();
+    int guard;
+    req_valid = 1'b0;
+    sop_valid = 1'b0;
+    guard = 0;
+    while (flight.size() != 0 && guard < 20) begin
+      @(negedge clk);
+      guard++;
+    end
+  endtask
+
   task automatic random_traffic(int cycles, int flip_rate);
     tp_req_t r;
+    tp_req_t sr;
     bit presenting;
+    bit sop_presenting;
     int vb_hold;
     presenting = 1'b0;
+    sop_presenting = 1'b0;
     vb_hold = 0;
+    maint_cmd = random_cmd();
     for (int c = 0; c < cycles; c++) begin
       @(negedge clk);
       part_wr_valid = 1'b0;
       vb_release = 1'b0;
+
+      // the command changes only with the pipeline empty
+      if (c % 1500 == 1499) begin
+        quiet();
+        maint_cmd = random_cmd();
+      end
       if (presenting && acc_seen) begin
         presenting = 1'b0;
       end
@@ -1485,6 +1922,17 @@ module tb_tagpipe;
       acc_seen = 1'b0;
       req_valid = presenting;
       req = r;
+
+      if (sop_presenting && sop_acc_seen) begin
+        sop_presenting = 1'b0;
+      end
+      if (!sop_presenting && $urandom_range(3) == 0) begin
+        sr = random_sop();
+        sop_presenting = 1'b1;
+      end
+      sop_acc_seen = 1'b0;
+      sop_valid = sop_presenting;
+      sop_req = sr;
 
       // now and then the victim buffer drains nothing for a while, so its credit runs out
       if (vb_hold > 0) begin
@@ -1535,6 +1983,7 @@ module tb_tagpipe;
     end
     @(negedge clk);
     req_valid = 1'b0;
+    sop_valid = 1'b0;
     part_wr_valid = 1'b0;
     vb_release = 1'b0;
     tb_fault_clear();
@@ -1552,6 +2001,11 @@ module tb_tagpipe;
     end
     if (flip_rate != 0 && (ce_count < 5 || ue_count < 2)) begin
       fail("random traffic saw too few tag errors");
+    end
+    $display("slot requests: %0d scans, %0d probes, %0d retirements, %0d after the wait bound",
+             scan_count, probe_count, retire_count, sop_first_count);
+    if (scan_count < 100 || probe_count < 50 || retire_count < 5) begin
+      fail("random traffic did not reach every slot request form");
     end
   endtask
 
@@ -1650,8 +2104,15 @@ module tb_tagpipe;
         for (int j = 0; j < i; j++) again |= tags[j] == tags[i];
       end while (again);
     end
-    set_pool  = '{0, 1, 2, 5, 64, 65, NumSets - 2, NumSets - 1};
+    set_pool = '{0, 1, 2, 5, 64, 65, NumSets - 2, NumSets - 1};
     part_pool = '{0, 1, 2, 3};
+    maint_cmd = '0;
+    slice_id = SliceW'($urandom_range(NumSlices - 1));
+    scan_count = 0;
+    retire_count = 0;
+    probe_count = 0;
+    sop_first_count = 0;
+    sop_acc_seen = 1'b0;
 
     start();
     if (tb_fault_banks() != 3) fail("tag banks not registered with the fault hook");
@@ -1669,6 +2130,8 @@ module tb_tagpipe;
       "random_flip": test_random(150);
       "reset_mid": test_reset_mid();
       "isolation": test_isolation();
+      "scan": test_scan();
+      "arb": test_arb();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     settle();
