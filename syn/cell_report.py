@@ -108,7 +108,7 @@ SLICE_GROUPS = [
     (("dorl_trk",), "dorl_trk"),
     (("dorl_tagpipe", "dorl_part", "dorl_secded"), "dorl_tagpipe with dorl_part"),
     (("dorl_data", "dorl_ecc"), "dorl_data with the ECC units"),
-    (("dorl_lbuf", "dorl_evict", "dorl_rspq", "dorl_mem", "dorl_stash", "dorl_ras"),
+    (("dorl_lbuf", "dorl_evict", "dorl_rspq", "dorl_mem", "dorl_stash", "dorl_ras", "dorl_sop"),
      "line buffer, victim buffer, response queues, memory port, stash, RAS"),
 ]
 
