@@ -505,7 +505,7 @@ Reservations
 
 A grant reserves the highest free unreserved tracker and gives it the rank ``rsv_count_q[s]`` of its source, less any reservation of that source cleared in the same cycle. When a reservation of a source is cleared, every reservation of that source with a higher rank drops by one for each clear below it, so rank 0 is always the oldest. Grants of one source leave through one control queue in order, so rank order is also arm order.
 
-The reservation is armed when its grant leaves the control queue, and the arm time (a 17-bit cycle count) is written into a register file at the tracker number. One tracker per cycle is checked in turn. A reserved, armed tracker whose age has reached ``rsv_timeout`` expires and is counted in ``rsv_timeout_count_o``, so a reservation expires between ``rsv_timeout`` and ``rsv_timeout`` + 47 cycles after its grant left. The check of a tracker whose arm time is written in the cycle it is read is skipped. A reservation that is used by its resend or released in the cycle in which it would expire is used or released and not expired, and the counters and the time-out count see exactly one clear.
+The reservation is armed when its grant leaves the control queue, and the arm time (a 17-bit cycle count) is written into a register file at the tracker number. One tracker per cycle is checked in turn. The age of the tracker read from the register file is compared in the next cycle, and a reserved, armed tracker whose age has reached ``rsv_timeout`` expires one cycle later and is counted in ``rsv_timeout_count_o``, so a reservation expires between ``rsv_timeout`` + 1 and ``rsv_timeout`` + 48 cycles after its grant left. The check is skipped when the tracker's arm time is written in the cycle it is read or in the cycle of the compare. A reservation that is used by its resend or released in the cycle in which it would expire is used or released and not expired, and the counters and the time-out count see exactly one clear.
 
 Fill status
 ~~~~~~~~~~~

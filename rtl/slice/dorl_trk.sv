@@ -466,6 +466,26 @@ module dorl_trk
   logic [PartW-1:0] tp_fresh_part_q;
   trk_pay_t tp_pay;
 
+  // Fields of the granted tracker are gathered with its one-hot grant, which keeps the encoded
+  // index and its large fanout off the path into the output register.
+  tp_req_t tp_pick_fields;
+
+  always_comb begin
+    tp_pick_fields = '0;
+    for (int n = 0; n < NumTrk; n++) begin
+      if (tp_gnt[n]) begin
+        tp_pick_fields.kind = tp_kind_e'(tp_pick_fields.kind | tp_kind[n]);
+        tp_pick_fields.op = line_op_e'(tp_pick_fields.op | op[n]);
+        tp_pick_fields.full = tp_pick_fields.full | full[n];
+        tp_pick_fields.poison = tp_pick_fields.poison | tp_poison[n] |
+            (tp_kind[n] == TpFill && lbuf_poison_i[n]);
+        tp_pick_fields.way = tp_pick_fields.way | way[n];
+        tp_pick_fields.state = tag_state_e'(tp_pick_fields.state | tp_state[n]);
+        tp_pick_fields.dirty = tp_pick_fields.dirty | tp_dirty[n];
+      end
+    end
+  end
+
   always_comb begin
     tp_next = '0;
     if (tp_fresh_try) begin
@@ -476,14 +496,8 @@ module dorl_trk
       tp_next.poison = req_i.poison;
       tp_next.state = TagInvalid;
     end else begin
-      tp_next.kind = tp_kind[tp_idx];
+      tp_next = tp_pick_fields;
       tp_next.trk = tp_idx;
-      tp_next.op = op[tp_idx];
-      tp_next.full = full[tp_idx];
-      tp_next.poison = tp_poison[tp_idx] || (tp_kind[tp_idx] == TpFill && lbuf_poison_i[tp_idx]);
-      tp_next.way = way[tp_idx];
-      tp_next.state = tp_state[tp_idx];
-      tp_next.dirty = tp_dirty[tp_idx];
     end
   end
 
@@ -661,6 +675,37 @@ module dorl_trk
   trk_pay_t dop_pay;
   trk_victim_t dop_vic;
 
+  // fields of the granted tracker, gathered with its one-hot grant as for tag requests
+  data_op_e dop_pick_op;
+  logic [WayW-1:0] dop_pick_way;
+  logic dop_pick_poison;
+  logic [PortW-1:0] dop_pick_port;
+  logic dop_pick_rsp;
+  logic dop_pick_victim;
+
+  always_comb begin
+    dop_pick_op = DoRdRsp;
+    dop_pick_way = '0;
+    dop_pick_poison = 1'b0;
+    dop_pick_port = '0;
+    dop_pick_rsp = 1'b0;
+    dop_pick_victim = 1'b0;
+    for (int n = 0; n < NumTrk; n++) begin
+      if (dop_gnt[n]) begin
+        dop_pick_op = data_op_e'(dop_pick_op | ((dop_kind[n] == DoRdRsp && !credit[n]) ?
+                                                DoRdLbuf : dop_kind[n]));
+        dop_pick_way = dop_pick_way | way[n];
+        dop_pick_poison = dop_pick_poison | dop_poison[n] |
+            (dop_kind[n] == DoWrLbuf && lbuf_poison_i[n]);
+        dop_pick_port = dop_pick_port | port[n];
+        dop_pick_rsp = dop_pick_rsp | (dop_kind[n] == DoRdRsp && credit[n]);
+        // a victim address is rebuilt from its tag, a dirty maintenance hit writes its own line
+        dop_pick_victim = dop_pick_victim | (dop_kind[n] == DoRdVictim &&
+            (op[n] == OpRead || op[n] == OpWrite || op[n] == OpStash));
+      end
+    end
+  end
+
   always_comb begin
     dop_next = '0;
     dop_rsp = 1'b0;
@@ -674,19 +719,13 @@ module dorl_trk
           (poison[rsp_trk] || (tp_rsp_i.line_poison && !full[rsp_trk]));
       dop_next.port = port[rsp_trk];
     end else begin
-      dop_next.op = dop_kind[dop_idx];
+      dop_next.op = dop_pick_op;
       dop_next.trk = dop_idx;
-      dop_next.way = way[dop_idx];
-      dop_next.poison = dop_poison[dop_idx] ||
-          (dop_kind[dop_idx] == DoWrLbuf && lbuf_poison_i[dop_idx]);
-      dop_next.port = port[dop_idx];
-      if (dop_kind[dop_idx] == DoRdRsp) begin
-        dop_rsp = credit[dop_idx];
-        dop_next.op = credit[dop_idx] ? DoRdRsp : DoRdLbuf;
-      end
-      // a victim address is rebuilt from its tag, a dirty maintenance hit writes its own line
-      dop_victim = (dop_kind[dop_idx] == DoRdVictim) &&
-          (op[dop_idx] == OpRead || op[dop_idx] == OpWrite || op[dop_idx] == OpStash);
+      dop_next.way = dop_pick_way;
+      dop_next.poison = dop_pick_poison;
+      dop_next.port = dop_pick_port;
+      dop_rsp = dop_pick_rsp;
+      dop_victim = dop_pick_victim;
     end
   end
 

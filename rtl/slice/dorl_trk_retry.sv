@@ -355,7 +355,7 @@ module dorl_trk_retry
   end
 
   // Arm times sit in a register file and one tracker is checked per cycle, so a reservation
-  // is released between rsv_timeout and rsv_timeout + NumTrk cycles after its grant left.
+  // is released between rsv_timeout + 1 and rsv_timeout + NumTrk cycles after its grant left.
   dorl_ram_1r1w #(
       .Depth(NumTrk),
       .Width(StampW)
@@ -370,15 +370,20 @@ module dorl_trk_retry
       .rdata_o(arm_stamp)
   );
 
+  // The age is compared in the cycle after the read and the expiry acts one cycle later, with
+  // the check skipped when the arm time was written during either cycle.
+  logic aged_q;
+  trk_id_t due_trk_q;
+  logic due_stale_q;
   logic expire_due;
 
-  // a reservation used or released in the cycle it falls due is used, not expired
   assign check_age = now_q - arm_stamp;
-  assign expire_due = rsv_q[check_q] && rsv_armed_q[check_q] && !check_stale_q &&
-                      (check_age >= StampW'(timeout_limit_q));
-  assign expire = expire_due && !(use_rsv && rsv_oldest[check_q]);
-  assign expire_src = rsv_src_q[check_q];
-  assign expire_rank = rsv_rank_q[check_q];
+
+  // a reservation used or released in the cycle it falls due is used, not expired
+  assign expire_due = aged_q && rsv_q[due_trk_q] && rsv_armed_q[due_trk_q] && !due_stale_q;
+  assign expire = expire_due && !(use_rsv && rsv_oldest[due_trk_q]);
+  assign expire_src = rsv_src_q[due_trk_q];
+  assign expire_rank = rsv_rank_q[due_trk_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -386,11 +391,17 @@ module dorl_trk_retry
       sweep_q <= '0;
       check_q <= '0;
       check_stale_q <= 1'b1;
+      aged_q <= 1'b0;
+      due_trk_q <= '0;
+      due_stale_q <= 1'b1;
     end else begin
       now_q <= now_q + 1'b1;
       sweep_q <= (sweep_q == trk_id_t'(SweepLast)) ? '0 : sweep_q + 1'b1;
       check_q <= sweep_q;
       check_stale_q <= arm_any && (arm_trk == sweep_q);
+      aged_q <= check_age >= StampW'(timeout_limit_q);
+      due_trk_q <= check_q;
+      due_stale_q <= check_stale_q || (arm_any && arm_trk == check_q);
     end
   end
 
@@ -400,11 +411,11 @@ module dorl_trk_retry
       rsv_clear[oldest_idx] = 1'b1;
     end
     if (expire) begin
-      rsv_clear[check_q] = 1'b1;
+      rsv_clear[due_trk_q] = 1'b1;
     end
   end
 
-  // the saturated increment is formed from the register alone, the late expiry only loads it
+  // the count follows the registered expiry pulse, a cycle behind it
   logic [31:0] timeout_count_next;
 
   assign timeout_count_next = rsv_timeout_count_q + 32'(rsv_timeout_count_q != '1);
@@ -438,7 +449,7 @@ module dorl_trk_retry
       rsv_timeout_count_q <= '0;
     end else begin
       rsv_timeout_q <= expire;
-      if (expire) begin
+      if (rsv_timeout_q) begin
         rsv_timeout_count_q <= timeout_count_next;
       end
       for (int k = 0; k < NumTrk; k++) begin
