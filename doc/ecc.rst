@@ -1,7 +1,7 @@
 Data and tag ECC
 ================
 
-Every 256-bit data word is stored as a 275-bit codeword of a shortened binary BCH code with t=2, extended by an overall parity bit. The code corrects any two bit errors in the codeword and detects any three. Tag entries carry a Hamming code with an overall parity bit, which corrects one error and detects two. The coding theory follows "Error Correction Methods" (Technologies and Services on Digital Broadcasting (7), NHK), section 2.1 for the systematic cyclic code and the parity-check matrix, section 2.3 for the Galois field and section 2.4 (1) for the binary BCH code. The syndrome calculation and the Chien search are described in section 2.4 (2), steps 1 and 3.
+Every 256-bit data word is stored as a 275-bit codeword of a shortened binary BCH code with t=2, extended by an overall parity bit. The code corrects any two bit errors in the codeword and detects any three. Tag entries carry a Hamming code with an overall parity bit, which corrects one error and detects two. The coding theory follows "Error Correction Methods" (Technologies and Services on Digital Broadcasting (7), NHK), section 2.1 for the systematic cyclic code and the parity-check matrix, section 2.3 for the Galois field and section 2.4 (1) for the binary BCH code. The syndrome calculation is described in section 2.4 (2), step 1.
 
 Field and generator
 -------------------
@@ -90,7 +90,7 @@ Corrector
 
 The error locator is solved in closed form. For two errors at positions X1 and X2, S1 = X1 + X2 and S3 + S1^3 = S1 X1 X2, so sigma1 = S1 and sigma2 = (S3 + S1^3) / S1. For one error sigma2 is 0. The inverse of S1 is read from a 512-entry constant table in which 0 maps to 0.
 
-The Chien search tests every position e of the shortened code at once. Instead of evaluating 1 + sigma1 alpha^-e + sigma2 alpha^-2e, it tests alpha^2e + sigma1 alpha^e + sigma2 = 0, which has the same roots and needs only one product per position. The product sigma1 alpha^e is linear in sigma1, so each of its bits is the XOR of a subset of the nine bits of sigma1. All 511 subset XORs are built once from a 32-entry table of the low five bits and a 16-entry table of the high four bits, and all 274 positions share them. Each position then compares its product with sigma2 plus the constant alpha^2e.
+The roots of the locator are found without a search. The error positions e are the roots x = alpha^e of x^2 + sigma1 x + sigma2. With x = sigma1 y this becomes y^2 + y = c with c = sigma2 / sigma1^2. The map y to y^2 + y is linear over GF(2) and has the kernel {0, 1}, so the equation has solutions exactly when the trace of c is 0, and then they are y0 = M c and y0 + 1, where M is a constant 9 x 9 matrix (``SolveRows``). The two roots are X1 = sigma1 y0 and X2 = X1 + sigma1. A single error gives c = 0, so X1 = 0, which is no position, and X2 = S1. Each of the 274 positions compares both roots with its own alpha^e (``PositionRoot``) through one-hot decodes of three 3-bit slices of each root, which the positions share. A position is hit when the trace of c is 0 and either root matches. A root that is no position of the shortened code hits nothing, as it would in a Chien search.
 
 .. list-table:: Corrector pipeline
    :header-rows: 1
@@ -100,9 +100,9 @@ The Chien search tests every position e of the shortened code at once. Instead o
    * - 1
      - inverse of S1 from the table, S1^3, and S3 + S1^3
    * - 2
-     - sigma2 = (S3 + S1^3) times the inverse of S1, and the shape of the locator
+     - sigma2 = (S3 + S1^3) times the inverse of S1, c = sigma2 times the square of the inverse, and the shape of the locator
    * - 3
-     - Chien search over the 274 positions, with the hits reduced by OR and XOR in groups of 16
+     - y0 = M c, the trace of c, both roots and their match against the 274 positions, with the hits reduced by OR and XOR in groups of 16
    * - 4
      - class, bit flips and output registers
 
@@ -287,9 +287,9 @@ A generic Yosys synthesis (``synth``, no technology mapping) gives the sizes bel
      - 0
      - 14
    * - ``dorl_ecc_cor``
-     - 11136
+     - 6027
      - 1474
-     - 14
+     - 19
    * - ``dorl_secded_enc`` (40 bits)
      - 99
      - 0

@@ -120,25 +120,51 @@ def build_tables():
 
     inverse = [0] + [powers[(FIELD_ORDER - log[v]) % FIELD_ORDER] for v in range(1, FIELD_ORDER + 1)]
 
-    chien_rows = []
-    chien_square = []
-    for e in exponents:
-        packed = 0
-        for row in range(FIELD_BITS):
-            mask = 0
-            for col in range(FIELD_BITS):
-                mask |= ((powers[(e + col) % FIELD_ORDER] >> row) & 1) << col
-            packed |= mask << (FIELD_BITS * row)
-        chien_rows.append(packed)
-        chien_square.append(powers[(2 * e) % FIELD_ORDER])
+    # roots of x^2 + sigma1 x + sigma2 are sigma1 y with y^2 + y = sigma2 / sigma1^2, which has a
+    # solution exactly when the trace of the right side is zero
+    trace = []
+    for bit in range(FIELD_BITS):
+        value = 1 << bit
+        total = 0
+        for _ in range(FIELD_BITS):
+            total ^= value
+            value = gf_mul(value, value)
+        if total not in (0, 1):
+            sys.exit("trace is not binary")
+        trace.append(total)
+    trace_mask = sum(t << bit for bit, t in enumerate(trace))
+    odd = next(v for v in range(1, FIELD_ORDER + 1)
+               if bin(v & trace_mask).count("1") & 1)
+    solutions = {}
+    for y in range(FIELD_ORDER + 1):
+        solutions.setdefault(gf_mul(y, y) ^ y, y)
+    solve_cols = []
+    for bit in range(FIELD_BITS):
+        target = (1 << bit) ^ (odd if trace[bit] else 0)
+        solve_cols.append(solutions[target])
+    solve_rows = []
+    for row in range(FIELD_BITS):
+        solve_rows.append(sum(((solve_cols[col] >> row) & 1) << col for col in range(FIELD_BITS)))
+    for value in range(FIELD_ORDER + 1):
+        if bin(value & trace_mask).count("1") & 1:
+            continue
+        y = 0
+        for col in range(FIELD_BITS):
+            if (value >> col) & 1:
+                y ^= solve_cols[col]
+        if gf_mul(y, y) ^ y != value:
+            sys.exit("quadratic solution table is wrong")
+
+    position_root = [powers[e] for e in exponents]
 
     return {
         "enc_rows": enc_rows,
         "s1_rows": s1_rows,
         "s3_rows": s3_rows,
         "inverse": inverse,
-        "chien_rows": chien_rows,
-        "chien_square": chien_square,
+        "trace_mask": trace_mask,
+        "solve_rows": solve_rows,
+        "position_root": position_root,
     }
 
 
@@ -161,12 +187,13 @@ def render(tables):
     out += array_lines("SynS3Rows", "[BchBits-1:0]", "GfBits", BCH_BITS, tables["s3_rows"])
     out += ["", "  // field inverse, zero maps to zero"]
     out += array_lines("GfInverse", "[GfBits-1:0]", "2 ** GfBits", FIELD_BITS, tables["inverse"])
-    out += ["", "  // row k of the multiply-by-alpha^e matrix of each position sits at [9k +: 9]"]
-    out += array_lines("ChienRows", "[GfBits*GfBits-1:0]", "BchBits", FIELD_BITS * FIELD_BITS,
-                       tables["chien_rows"])
-    out += ["", "  // alpha^2e of each position"]
-    out += array_lines("ChienSquare", "[GfBits-1:0]", "BchBits", FIELD_BITS,
-                       tables["chien_square"])
+    out += ["", "  // for a value c of zero trace, bit k of a solution y of y^2 + y = c is ^(c & SolveRows[k])"]
+    out += [f"  localparam logic [GfBits-1:0] TraceMask = {hex_literal(FIELD_BITS, tables['trace_mask'])};",
+            ""]
+    out += array_lines("SolveRows", "[GfBits-1:0]", "GfBits", FIELD_BITS, tables["solve_rows"])
+    out += ["", "  // alpha^e of each position, the locator root that flips it"]
+    out += array_lines("PositionRoot", "[GfBits-1:0]", "BchBits", FIELD_BITS,
+                       tables["position_root"])
     out += ["", "endpackage", ""]
     return "\n".join(out)
 

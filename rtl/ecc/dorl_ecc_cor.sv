@@ -19,8 +19,8 @@ module dorl_ecc_cor
 
   localparam int unsigned GfBits = dorl_ecc_tbl_pkg::GfBits;
   localparam int unsigned BchBits = dorl_ecc_tbl_pkg::BchBits;
-  localparam int unsigned LowBits = 5;
-  localparam int unsigned HighBits = GfBits - LowBits;
+  localparam int unsigned RootSliceBits = 3;
+  localparam int unsigned RootSlices = GfBits / RootSliceBits;
   localparam int unsigned GroupBits = 16;
   localparam int unsigned Groups = (BchBits + GroupBits - 1) / GroupBits;
 
@@ -37,6 +37,10 @@ module dorl_ecc_cor
 
   if (EccCorLatency != 4) begin : g_latency_check
     $error("dorl_ecc_cor is built as four stages");
+  end
+
+  if (RootSlices * RootSliceBits != GfBits) begin : g_slice_check
+    $error("root slices do not cover the field");
   end
 
   if (BchBits + 1 != CodeBits) begin : g_width_check
@@ -79,15 +83,17 @@ module dorl_ecc_cor
     code_q[0]    <= code_i;
   end
 
-  // stage 2: sigma2 and locator shape
+  // stage 2: sigma2, locator shape and the quadratic's right side
   gf_t sigma2;
+  gf_t quad;
   locator_e locator_d;
   gf_t sigma1_q;
-  gf_t sigma2_q;
+  gf_t quad_q;
   locator_e locator_q2;
   logic parity_q2;
 
   assign sigma2 = gf_mul(numerator_q, s1_inverse_q);
+  assign quad   = gf_mul(sigma2, gf_mul(s1_inverse_q, s1_inverse_q));
 
   always_comb begin
     if (s1_q != '0) begin
@@ -101,7 +107,7 @@ module dorl_ecc_cor
 
   always_ff @(posedge clk_i) begin
     sigma1_q  <= s1_q;
-    sigma2_q  <= sigma2;
+    quad_q    <= quad;
     parity_q2 <= parity_q1;
     code_q[1] <= code_q[0];
   end
@@ -114,13 +120,15 @@ module dorl_ecc_cor
     end
   end
 
-  // stage 3: chien search
-  // The locator is tested as x^2 + sigma1 x + sigma2 at x = alpha^e, which needs one constant
-  // product of sigma1 per position. Each product bit is the parity of a subset of sigma1, and all
-  // 511 subset parities are built once and shared by every position.
-  logic [2**LowBits-1:0] low_sum;
-  logic [2**HighBits-1:0] high_sum;
-  logic [2**GfBits-1:0] subset_sum;
+  // stage 3: roots and positions
+  // The roots of x^2 + sigma1 x + sigma2 are sigma1 y and sigma1 y + sigma1, where y solves
+  // y^2 + y = sigma2 / sigma1^2. That equation is linear over GF(2), so y comes from a constant
+  // matrix, and it has roots only if its right side has zero trace. A single error gives y = 0, so
+  // the second root is sigma1 itself.
+  gf_t solution;
+  logic solvable;
+  gf_t root[2];
+  logic [2**RootSliceBits-1:0] root_slice[2][RootSlices];
   logic [Groups*GroupBits-1:0] hits;
   logic [BchBits-1:0] hits_q;
   logic [Groups-1:0] group_any_q;
@@ -129,15 +137,23 @@ module dorl_ecc_cor
   logic parity_q3;
 
   always_comb begin
-    for (int unsigned subset = 0; subset < 2 ** LowBits; subset++) begin
-      low_sum[subset] = ^(sigma1_q[LowBits-1:0] & LowBits'(subset));
+    for (int unsigned row = 0; row < GfBits; row++) begin
+      solution[row] = ^(quad_q & dorl_ecc_tbl_pkg::SolveRows[row]);
     end
-    for (int unsigned subset = 0; subset < 2 ** HighBits; subset++) begin
-      high_sum[subset] = ^(sigma1_q[GfBits-1:LowBits] & HighBits'(subset));
-    end
-    for (int unsigned high = 0; high < 2 ** HighBits; high++) begin
-      for (int unsigned low = 0; low < 2 ** LowBits; low++) begin
-        subset_sum[high*(2**LowBits)+low] = low_sum[low] ^ high_sum[high];
+  end
+
+  assign solvable = !(^(quad_q & dorl_ecc_tbl_pkg::TraceMask));
+  assign root[0]  = gf_mul(sigma1_q, solution);
+  assign root[1]  = root[0] ^ sigma1_q;
+
+  // each position compares its root in three slices of three bits
+  always_comb begin
+    for (int unsigned r = 0; r < 2; r++) begin
+      for (int unsigned slice = 0; slice < RootSlices; slice++) begin
+        for (int unsigned value = 0; value < 2 ** RootSliceBits; value++) begin
+          root_slice[r][slice][value] =
+              (root[r][RootSliceBits*slice+:RootSliceBits] == RootSliceBits'(value));
+        end
       end
     end
   end
@@ -145,11 +161,16 @@ module dorl_ecc_cor
   always_comb begin
     hits = '0;
     for (int unsigned pos = 0; pos < BchBits; pos++) begin
-      gf_t product;
-      for (int unsigned row = 0; row < GfBits; row++) begin
-        product[row] = subset_sum[dorl_ecc_tbl_pkg::ChienRows[pos][GfBits*row+:GfBits]];
+      gf_t target;
+      logic [1:0] match;
+      target = dorl_ecc_tbl_pkg::PositionRoot[pos];
+      for (int unsigned r = 0; r < 2; r++) begin
+        match[r] = 1'b1;
+        for (int unsigned slice = 0; slice < RootSlices; slice++) begin
+          match[r] &= root_slice[r][slice][target[RootSliceBits*slice+:RootSliceBits]];
+        end
       end
-      hits[pos] = ((product ^ sigma2_q) == dorl_ecc_tbl_pkg::ChienSquare[pos]);
+      hits[pos] = solvable && (|match);
     end
   end
 
