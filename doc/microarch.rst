@@ -612,14 +612,14 @@ The slice has one syndrome unit and one corrector. Every word enters the correct
 
 A line leaves in one cycle with both words, as a data response (``DoRdRsp``), a line buffer write (``DoRdLbuf``), a victim write (``DoRdVictim``) or the old line of a read-modify-write. It never leaves before both syndromes are known, and its poison bit is the op's poison or an uncorrectable word in either half. A line whose second word is uncorrectable is therefore poisoned as a whole, and the AXI build sets ``RUSER`` on both beats.
 
-A demand read (``DoRdRsp`` or ``DoRdLbuf``) whose line was dirty reserves the write port for x+7 and x+8 and writes back the words that the corrector fixed as they leave it. The data event of a read is sent when its line leaves, which for a corrected demand read is also the cycle of its last write-back. Error events are taken from the corrector output one word per cycle, with the word index and syndrome, and are passed to ``dorl_ras`` in the next cycle.
+A demand read (``DoRdRsp`` or ``DoRdLbuf``) or a scrub read (``DoRdScrub``) whose line was dirty reserves the write port for x+7 and x+8 and writes back the words that the corrector fixed as they leave it. The data event of a read is sent when its line leaves, which for a corrected demand read is also the cycle of its last write-back. Error events are taken from the corrector output one word per cycle, with the word index and syndrome, and are passed to ``dorl_ras`` in the next cycle.
 
 Write path
 ~~~~~~~~~~
 
 Accepted ``DoWrLbuf`` ops wait in a four-entry queue that holds the tracker, set, way and line address. The write engine takes them in order and first registers the word classes of the op's tracker from ``dorl_lbuf`` (a word is empty, whole, or partial when only some of its bytes are written). A line with no partial word is read from the line buffer in one request, which returns both codewords with their byte masks and a flag per word for a nonzero syndrome. Word 0 is written to the array in the cycle the line returns, ``LbufRdLatency`` cycles after the request, and word 1 in the next cycle. A whole word keeps the line buffer's codeword, so a bit flipped in the buffer is still found by the array's check when the line is read. An empty word is neither read nor written.
 
-A line with a partial word is a read-modify-write. The engine waits until its older writes have landed, reads the line through the read pipeline ahead of new read ops, and keeps the 512 data bits and an uncorrectable flag per word in one hold register. It then reads the line buffer as above, merges each partial word over the held word under its byte mask and encodes it with the write path's encoder. One read-modify-write is in progress at a time. The engine registers the word classes of the next op while it writes the current one, so lines without a partial word start every second cycle, which is the write port's rate.
+A line with a partial word is a read-modify-write. The engine waits until its older writes have landed, reads the line through the read pipeline ahead of new read ops, and keeps its data bits in a two-word register file (``dorl_ram_1r1w``) and an uncorrectable flag per word in flops. It then reads the line buffer as above, merges each partial word over the held word under its byte mask and encodes it with the write path's encoder. Each old word is written into the register file as it passes the syndrome register and again as it leaves the corrector when the line is dirty, and it is read in the cycle before its write slot. One read-modify-write is in progress at a time. The engine registers the word classes of the next op while it writes the current one, so lines without a partial word start every second cycle, which is the write port's rate.
 
 The data event of a write is sent with its last word. Its status is uncorrectable when a word read from the line buffer had a nonzero syndrome or a partial word was merged over an uncorrectable held word, and clean otherwise.
 
@@ -628,10 +628,20 @@ Ordering
 
 Ops to one set and way are performed in the order ``dorl_data`` accepts them.
 
-* A read op is not accepted while a queued write op to the same set and way is unfinished, or while a demand read of that set and way has a corrected write-back pending.
-* The write engine starts no op while a demand read of the same set and way is in the read pipeline, so a corrected write-back never lands after a younger write.
+* A read op is not accepted while a queued write op to the same set and way is unfinished, or while a demand or scrub read of that set and way has a corrected write-back pending.
+* The write engine starts no op while a demand or scrub read of the same set and way is in the read pipeline, so a corrected write-back never lands after a younger write.
 * A write accepted after a read of the same way reaches the array at least four cycles after the read's last word, which keeps a victim read ahead of every write into its way.
 * A fill merge in the line buffer takes precedence over the engine's line-buffer read, and the engine claims its write-port slots only when its read is taken.
+* These rules apply to the ops of both op ports alike. The set-level rules keep a set-level op and a tracker op apart by set, and assertions check that no set-level op is accepted while the write queue holds its set and that no tracker op is accepted while a set-level read of its set is in the read pipeline.
+
+Set-level op port
+~~~~~~~~~~~~~~~~~
+
+``dorl_sop`` sends its data ops on a second port (``sop_dop_valid_i``, ``sop_dop_i``, ``sop_dop_ready_o``, valid and ready like the tracker port). It carries only reads, ``DoRdVictim`` and ``DoRdScrub``, with ``trk`` set to ``SopTrkBase`` + slot. At most one op is accepted per cycle. The tracker port is served first. Once a set-level op has waited 16 cycles, the tracker port is held off until that op is accepted, so its wait is 16 cycles plus the time until a read can start (2 more cycles behind a stream of tracker reads).
+
+A ``DoRdVictim`` from this port is the same read as from the tracker port, and ``data_op_t.maint`` reaches ``victim_t.maint``. A ``DoRdScrub`` reads both words through the syndrome unit and the corrector as a demand read does and writes a corrected word back, but sends no data on any channel. Its data event carries the slot's number and the worst class of the two words. Data errors of every op are logged with the op's ``source``.
+
+A ``DoRdScrub`` with ``data_op_t.poison`` set names a line that is already poisoned. Its uncorrectable words raise no error event, so they are not counted again, while its correctable words are corrected, written back and logged as for any read. The class in its data event is not changed by this rule.
 
 Hit latency
 ~~~~~~~~~~~

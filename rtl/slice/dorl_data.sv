@@ -10,6 +10,9 @@ module dorl_data
     input logic dop_valid_i,
     input data_op_t dop_i,
     output logic dop_ready_o,
+    input logic sop_dop_valid_i,
+    input data_op_t sop_dop_i,
+    output logic sop_dop_ready_o,
     output logic devt_valid_o,
     output data_evt_t devt_o,
 
@@ -50,6 +53,11 @@ module dorl_data
   localparam int unsigned SlotAhead = LbufRdLatency;
   localparam int unsigned WbackAhead = EccCorLatency - 1;
   localparam int unsigned SynW = $bits(ecc_syn_t);
+  localparam int unsigned SopWaitLimit = 16;
+  localparam int unsigned SopWaitW = $clog2(SopWaitLimit + 1);
+  localparam int unsigned OpPorts = 2;
+  localparam int unsigned TrkPort = 0;
+  localparam int unsigned SopPort = 1;
 
   typedef logic [BankAddrW-1:0] bank_addr_t;
   typedef logic [WordBits-1:0] word_data_t;
@@ -105,13 +113,18 @@ module dorl_data
     return {row, way};
   endfunction
 
-  function automatic logic is_demand(data_op_e op);
-    return (op == DoRdRsp) || (op == DoRdLbuf);
+  // reads whose corrected words are written back
+  function automatic logic writes_back(data_op_e op);
+    return (op == DoRdRsp) || (op == DoRdLbuf) || (op == DoRdScrub);
   endfunction
 
   function automatic logic same_way(data_op_e op, logic [SetW-1:0] op_set, logic [WayW-1:0] op_way,
                                     logic [SetW-1:0] set, logic [WayW-1:0] way);
-    return is_demand(op) && (op_set == set) && (op_way == way);
+    return writes_back(op) && (op_set == set) && (op_way == way);
+  endfunction
+
+  function automatic logic from_sop(trk_id_t trk);
+    return 32'(trk) >= SopTrkBase;
   endfunction
 
   // a read starting on a pair meets a word-0 write there now or a word-1 write next cycle
@@ -120,11 +133,21 @@ module dorl_data
     return !word0_now[pair] && !word1_next[pair];
   endfunction
 
-  // read port
+  // op ports
+  data_op_t port_op[OpPorts];
+  logic [OpPorts-1:0] port_is_rd;
+  logic [OpPorts-1:0] port_hazard;
+  logic [OpPorts-1:0] port_fits;
+  logic [SopWaitW-1:0] sop_wait_q;
+  logic sop_first;
   logic dop_is_rd;
   logic dop_take;
-  logic rd_hazard;
+  logic sop_take;
+  logic sop_dop_stall;
+  logic op_rd_take;
   logic room;
+  logic sop_set_in_queue;
+  logic trk_set_in_sop_reads;
   logic rd_slot;
   logic [NumPairs-1:0] word0_now;
   logic [NumPairs-1:0] word1_next;
@@ -202,7 +225,11 @@ module dorl_data
   logic eng_slot_free;
   logic eng_plan;
   logic lrd_take;
-  word_data_t hold_data_q[WordsPerLine];
+  logic hold_we;
+  logic hold_waddr;
+  word_data_t hold_wdata;
+  logic hold_re;
+  word_data_t hold_data;
   logic [WordsPerLine-1:0] hold_ue_q;
 
   // write port
@@ -240,34 +267,57 @@ module dorl_data
   logic [1:0] devt_fifo_ready;
   logic [InflightW-1:0] rd_done_count_unused;
   logic [InflightW-1:0] wr_done_count_unused;
+  logic err_poisoned_scrub;
+  logic err_now;
   logic err_valid_q;
   err_evt_t err_q;
   line_addr_t err_addr_q;
   logic unused_checks;
 
+  assign port_op[TrkPort] = dop_i;
+  assign port_op[SopPort] = sop_dop_i;
+
   // read ops wait for older writes and pending write-backs of their way
   always_comb begin
-    rd_hazard = 1'b0;
-    for (int i = 0; i < WqDepth; i++) begin
-      if (wq_valid_q[i] && (wq_q[i].set == dop_i.set) && (wq_q[i].way == dop_i.way)) begin
-        rd_hazard = 1'b1;
+    for (int port = 0; port < OpPorts; port++) begin
+      port_hazard[port] = 1'b0;
+      for (int i = 0; i < WqDepth; i++) begin
+        if (wq_valid_q[i] && (wq_q[i].set == port_op[port].set) &&
+            (wq_q[i].way == port_op[port].way)) begin
+          port_hazard[port] = 1'b1;
+        end
+      end
+      if ((|dirty_q[1:0]) && same_way(
+              line_c_q.op.op, line_c_q.op.set, line_c_q.op.way, port_op[port].set, port_op[port].way
+          )) begin
+        port_hazard[port] = 1'b1;
+      end
+      if ((|dirty_q[3:2]) && same_way(
+              line_d_q.op.op, line_d_q.op.set, line_d_q.op.way, port_op[port].set, port_op[port].way
+          )) begin
+        port_hazard[port] = 1'b1;
+      end
+      if (dirty && same_way(
+              line_b_q.op.op, line_b_q.op.set, line_b_q.op.way, port_op[port].set, port_op[port].way
+          )) begin
+        port_hazard[port] = 1'b1;
       end
     end
-    if ((|dirty_q[1:0]) && same_way(
-            line_c_q.op.op, line_c_q.op.set, line_c_q.op.way, dop_i.set, dop_i.way
-        )) begin
-      rd_hazard = 1'b1;
+  end
+
+  // set-level ops and tracker ops never share a set
+  always_comb begin
+    sop_set_in_queue = 1'b0;
+    for (int i = 0; i < WqDepth; i++) begin
+      if (wq_valid_q[i] && (wq_q[i].set == sop_dop_i.set)) begin
+        sop_set_in_queue = 1'b1;
+      end
     end
-    if ((|dirty_q[3:2]) && same_way(
-            line_d_q.op.op, line_d_q.op.set, line_d_q.op.way, dop_i.set, dop_i.way
-        )) begin
-      rd_hazard = 1'b1;
-    end
-    if (dirty && same_way(
-            line_b_q.op.op, line_b_q.op.set, line_b_q.op.way, dop_i.set, dop_i.way
-        )) begin
-      rd_hazard = 1'b1;
-    end
+    trk_set_in_sop_reads = (line_a_valid_q && from_sop(line_a_q.op.trk) &&
+                            (line_a_q.op.set == dop_i.set)) ||
+        (line_b_valid_q && from_sop(line_b_q.op.trk) && (line_b_q.op.set == dop_i.set)) ||
+        ((|dirty_q[1:0]) && from_sop(line_c_q.op.trk) && (line_c_q.op.set == dop_i.set)) ||
+        ((|dirty_q[3:2]) && from_sop(line_d_q.op.trk) && (line_d_q.op.set == dop_i.set));
   end
 
   for (genvar p = 0; p < NumPairs; p++) begin : g_pair_busy
@@ -282,20 +332,42 @@ module dorl_data
   assign rd_slot = !rd_second_q && !dirty;
   assign rmw_go = eng_rmw_want && rd_slot && pair_free(cur_op.set[0], word0_now, word1_next);
 
-  assign dop_is_rd = (dop_i.op != DoWrLbuf);
   assign room = (inflight_q != InflightW'(InflightMax));
 
   always_comb begin
-    if (dop_is_rd) begin
-      dop_ready_o = rd_slot && !rmw_go && pair_free(dop_i.set[0], word0_now, word1_next) &&
-          !rd_hazard && room;
-    end else begin
-      dop_ready_o = !wq_full && room;
+    for (int port = 0; port < OpPorts; port++) begin
+      port_is_rd[port] = (port_op[port].op != DoWrLbuf);
+      if (port_is_rd[port]) begin
+        port_fits[port] = rd_slot && !rmw_go && !port_hazard[port] && room &&
+            pair_free(port_op[port].set[0], word0_now, word1_next);
+      end else begin
+        port_fits[port] = !wq_full && room;
+      end
     end
   end
 
+  // The set-op port is served after the tracker port, and once its op has waited SopWaitLimit
+  // cycles the tracker port is held off until that op is taken.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sop_wait_q <= '0;
+    end else if (!sop_dop_valid_i || sop_take) begin
+      sop_wait_q <= '0;
+    end else if (!sop_first) begin
+      sop_wait_q <= sop_wait_q + 1'b1;
+    end
+  end
+
+  assign sop_first = (sop_wait_q == SopWaitW'(SopWaitLimit));
+  assign dop_ready_o = port_fits[TrkPort] && !(sop_first && sop_dop_valid_i);
+  assign sop_dop_ready_o = port_fits[SopPort] && !(dop_valid_i && dop_ready_o);
+
+  assign dop_is_rd = port_is_rd[TrkPort];
   assign dop_take = dop_valid_i && dop_ready_o;
-  assign rd_go = rmw_go || (dop_take && dop_is_rd);
+  assign sop_take = sop_dop_valid_i && sop_dop_ready_o;
+  assign op_rd_take = (dop_take && dop_is_rd) || sop_take;
+  assign rd_go = rmw_go || op_rd_take;
+  assign sop_dop_stall = sop_dop_valid_i && !sop_dop_ready_o;
 
   always_comb begin
     rd_line = '0;
@@ -307,7 +379,7 @@ module dorl_data
       rd_line.op.addr = cur_op.addr;
       rd_line.used = cls_part_q;
     end else begin
-      rd_line.op   = dop_i;
+      rd_line.op   = sop_take ? sop_dop_i : dop_i;
       rd_line.used = '1;
     end
   end
@@ -504,16 +576,41 @@ module dorl_data
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (out_rmw) begin
-      for (int w = 0; w < WordsPerLine; w++) begin
-        hold_data_q[w] <= out_code[w][WordBits-1:0];
-      end
+  // Both words are written as they pass the syndrome register and again from the corrector if
+  // the line is dirty. Only one read-modify-write is in the pipeline at a time, so the two sources
+  // never meet.
+  always_comb begin
+    hold_we = 1'b0;
+    hold_waddr = syn_word_q;
+    hold_wdata = syn_code_q[WordBits-1:0];
+    if ((|dirty_q[3:2]) && (line_d_q.op.op == DoWrLbuf)) begin
+      hold_we = 1'b1;
+      hold_waddr = dirty_q[3];
+      hold_wdata = cor_code[WordBits-1:0];
+    end else if (syn_valid_q && line_b_valid_q && (line_b_q.op.op == DoWrLbuf)) begin
+      hold_we = 1'b1;
     end
   end
 
-  // a dirty demand read writes its fixed words back as they leave the corrector
-  assign wback_now = dirty && is_demand(line_b_q.op.op);
+  // the word for a partial write is read in the cycle before its slot
+  assign hold_re = slot_q[1].valid && slot_q[1].partial;
+
+  dorl_ram_1r1w #(
+      .Depth(WordsPerLine),
+      .Width(WordBits)
+  ) u_hold (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .we_i(hold_we),
+      .waddr_i(hold_waddr),
+      .wdata_i(hold_wdata),
+      .re_i(hold_re),
+      .raddr_i(slot_q[1].word),
+      .rdata_o(hold_data)
+  );
+
+  // a dirty demand or scrub read writes its fixed words back as they leave the corrector
+  assign wback_now = dirty && writes_back(line_b_q.op.op);
 
   // write queue
   assign wq_full = (wq_tail_q - wq_head_q) == (WqW + 1)'(WqDepth);
@@ -551,7 +648,7 @@ module dorl_data
     end
   end
 
-  // the engine waits for demand reads of its way, whose write-back must land first
+  // the engine waits for reads of its way whose write-back must land first
   always_comb begin
     eng_hazard = 1'b0;
     if (line_a_valid_q && same_way(
@@ -732,7 +829,7 @@ module dorl_data
   // merge a partial word over the held old word and encode
   always_comb begin
     for (int b = 0; b < WordBytes; b++) begin
-      merged[8*b+:8] = lbuf_mask[b] ? lbuf_code[8*b+:8] : hold_data_q[slot_now.word][8*b+:8];
+      merged[8*b+:8] = lbuf_mask[b] ? lbuf_code[8*b+:8] : hold_data[8*b+:8];
     end
   end
 
@@ -833,9 +930,15 @@ module dorl_data
     if (!rst_ni) begin
       inflight_q <= '0;
     end else begin
-      inflight_q <= inflight_q + InflightW'(dop_take) - InflightW'(devt_valid_o);
+      inflight_q <= inflight_q + InflightW'(dop_take || sop_take) - InflightW'(devt_valid_o);
     end
   end
+
+  // A scrub of a line that is already poisoned logs no uncorrectable word, because the line was
+  // counted when it was poisoned. Its data event still carries the class.
+  assign err_poisoned_scrub = (line_d_q.op.op == DoRdScrub) && line_d_q.op.poison &&
+      (cor_status == EccUncorrectable);
+  assign err_now = (|dirty_q[3:2]) && (cor_status != EccClean) && !err_poisoned_scrub;
 
   // error events leave the corrector one word per cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -844,8 +947,8 @@ module dorl_data
       err_q <= '0;
       err_addr_q <= '0;
     end else begin
-      err_valid_q <= (|dirty_q[3:2]) && (cor_status != EccClean);
-      if ((|dirty_q[3:2]) && (cor_status != EccClean)) begin
+      err_valid_q <= err_now;
+      if (err_now) begin
         err_q <= '{
             cls: (cor_status == EccUncorrectable) ? ErrDataUe : ErrDataCe,
             set: line_d_q.op.set,
@@ -876,7 +979,17 @@ module dorl_data
   `DORL_ASSERT(inflight_range, inflight_q <= InflightW'(InflightMax))
   `DORL_ASSERT(rd_done_room, rd_done |-> devt_fifo_ready[0])
   `DORL_ASSERT(wr_done_room, wr_done |-> devt_fifo_ready[1])
-  `DORL_ASSERT(no_read_past_write, dop_take && dop_is_rd |-> !rd_hazard)
+  `DORL_ASSERT(sop_dop_held, sop_dop_stall |=> sop_dop_valid_i && $stable(sop_dop_i))
+  `DORL_ASSERT(sop_reads_only,
+               sop_dop_valid_i |-> (sop_dop_i.op == DoRdVictim) || (sop_dop_i.op == DoRdScrub))
+  `DORL_ASSERT(sop_trk_numbered, sop_dop_valid_i |-> from_sop(sop_dop_i.trk))
+  `DORL_ASSERT(dop_trk_numbered, dop_valid_i |-> !from_sop(dop_i.trk))
+  `DORL_ASSERT(one_take, !(dop_take && sop_take))
+  `DORL_ASSERT(sop_waits_no_longer, sop_first && sop_dop_valid_i |-> !dop_take)
+  `DORL_ASSERT(no_read_past_write, dop_take && dop_is_rd |-> !port_hazard[TrkPort])
+  `DORL_ASSERT(sop_no_read_past_write, sop_take |-> !port_hazard[SopPort])
+  `DORL_ASSERT(sop_set_apart_from_writes, sop_take |-> !sop_set_in_queue)
+  `DORL_ASSERT(trk_set_apart_from_sop, dop_take |-> !trk_set_in_sop_reads)
   `DORL_ASSERT(plan_slot_free, eng_plan |-> !slot_q[SlotAhead].valid && !wback_now)
   `DORL_ASSERT(wback_slots_free, wback_now |-> !slot_q[WbackAhead].valid)
   `DORL_ASSERT(hold_free_for_corrected, dirty_q[2] |-> !(syn_valid_q && !syn_word_q))
@@ -886,9 +999,11 @@ module dorl_data
                slot_now.valid && slot_now.wback |-> dirty_q[2+32'(slot_now.word)])
   `DORL_ASSERT(rmw_after_writes, rmw_go |-> (wq_cur_q == wq_head_q))
   `DORL_ASSERT(rmw_one_at_a_time, out_rmw |-> (eng_state_q == EngRmw))
+  `DORL_ASSERT(hold_written_before_read, hold_re |-> !hold_we)
   `DORL_ASSERT(queue_order, wq_pop |-> wq_valid_q[wq_head_q[WqW-1:0]] && (wq_head_q != wq_cur_q))
   `DORL_ASSERT(error_known, data_err_valid_o |-> !$isunknown(data_err_o))
   `DORL_ASSERT_KNOWN(dop_ready_known, dop_valid_i && dop_ready_o)
+  `DORL_ASSERT_KNOWN(sop_dop_ready_known, sop_dop_valid_i && sop_dop_ready_o)
   `DORL_ASSERT_KNOWN(devt_valid_known, devt_valid_o)
   `DORL_ASSERT_KNOWN(drsp_valid_known, drsp_valid_o)
   `DORL_ASSERT_KNOWN(lwr_valid_known, lwr_valid_o)

@@ -54,6 +54,31 @@ yosys -q -l "$build/elab.log" -p "read_slang -I rtl/lib $packages $modules \
 result $? "yosys elaboration" "$build/elab.log"
 fi
 
+# directed checks of the data array, its set-op port and scrub
+data_modules="rtl/lib/dorl_fifo.sv rtl/lib/dorl_rr_arb.sv rtl/lib/dorl_ram_sp.sv rtl/lib/dorl_ram_1r1w.sv"
+data_modules="$data_modules rtl/ecc/dorl_ecc_enc.sv rtl/ecc/dorl_ecc_syn.sv rtl/ecc/dorl_ecc_cor.sv"
+data_modules="$data_modules rtl/slice/dorl_data.sv"
+data_checks=12
+if verilator --binary --timing --assert +define+DORL_ASSERT_ON -Irtl/lib -j 2 \
+  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+  --top-module dorl_data_tb -Mdir "$build/data_obj" -o Vdorl_data_tb \
+  $packages $data_modules "$here/dorl_data_tb.sv" >"$build/data_build.log" 2>&1; then
+  result 0 "data testbench build" "$build/data_build.log"
+  "$build/data_obj/Vdorl_data_tb" +verilator+rand+reset+2 +verilator+seed+"$seed" \
+    >"$build/data_sim.log" 2>&1
+  status=$?
+  grep -E '^(PASS|FAIL) ' "$build/data_sim.log"
+  data_passed=$(grep -c '^PASS ' "$build/data_sim.log")
+  data_failed=$(grep -c '^FAIL ' "$build/data_sim.log")
+  passed=$((passed + data_passed))
+  failed=$((failed + data_failed))
+  # an assertion stops the simulation before the summary
+  [ "$status" -eq 0 ] && [ $((data_passed + data_failed)) -eq "$data_checks" ]
+  result $? "data testbench ran to its summary" "$build/data_sim.log"
+else
+  result 1 "data testbench build" "$build/data_build.log"
+fi
+
 # reference results from galois
 if python3 "$here/ecc_ref.py" --seed "$seed" --jobs 2 --tag-bits 40 --out "$build/vectors" \
   >"$build/ref.log" 2>&1; then
