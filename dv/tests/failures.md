@@ -4,15 +4,19 @@ Each entry gives the command that reproduces the failure, the first wrong respon
 
 ## Open
 
+No failure is open.
+
+## Fixed
+
+The failures below were found on earlier RTL, and their cases pass on the current RTL and stay in the list.
+
 ### A read at a tracker limit of 1 is never answered (axi)
 
     ./build/axi/Vdorl_top --seed 65 --test limit_one
 
 RegTrkLimit is written to 1 after initialization, and port 0 sends one read of line 0x6000111d (AR at cycle 1042, ID 0, address 0x1800044740, INCR, two 32-byte beats), which is the only request in the block. No R beat comes back, and the case fails at cycle 3041 and again when the watchdog expires at cycle 21039. The register table allows RegTrkLimit values from 1 to 48, and a port that holds fewer than RegTrkLimit trackers at a slice is admitted there, so the read must be answered with both beats of the line and RRESP OKAY. The same case on the ring build completes.
 
-## Fixed
-
-The failures below were found on earlier RTL, and their cases pass on the current RTL and stay in the list.
+The tracker's ready for waiting requests counted a request that the crossbar might pick with the retry ready, which an idle port always offers, so at a limit of 1 it never rose. The retry ready is now withheld for a cycle when it alone keeps the waiting ready low.
 
 ### Read miss of a marked line installs the line
 
