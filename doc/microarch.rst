@@ -695,7 +695,7 @@ Slice datapath channels
    * - line buffer response
      - ``dorl_lbuf`` to ``dorl_rspq``
      - ``line_rsp_t``
-     - valid and ready, driven from the line buffer's response RAM
+     - valid and ready, except that a line offered from the read pipeline is withdrawn into the line buffer's response RAM when it is not taken
    * - no-allocate data
      - ``dorl_evict`` to ``dorl_lbuf``
      - tracker in, ``code_line_t`` and ``line_mask_t`` out
@@ -741,7 +741,7 @@ Line buffer
 
 Each word of a tracker's line has three copies (request data, data array line, fill), and a two-bit source per word names the newest. One read per cycle is made from all copies at once, in the order merge read, data array read (``lrd``), no-allocate read (``nrd``) and response read, and the line leaves two cycles after its request with the checks of both words. A fill beat arrives as 256 data bits. Its word is merged under the request's byte mask when the request wrote only some of its bytes, encoded and written into the fill copy, where it can be read from the third cycle after the beat. A merged word whose stored half had a nonzero syndrome sets the tracker's merge poison.
 
-The tracker is released when the line buffer accepts its response request, and the line may be overwritten from the next cycle on. A response line is therefore written into the response RAM two cycles after acceptance and sent to ``dorl_rspq`` from the RAM output. A request is accepted only while the RAM and the reads in flight leave room for it.
+The tracker is released when the line buffer accepts its response request, and the line may be overwritten from the next cycle on. The line leaves the read pipeline two cycles after acceptance and is offered to ``dorl_rspq`` at once when no older response waits. A line that is not taken in that cycle, or that has an older one ahead of it, is written into the response RAM and sent from the RAM output. A request is accepted only while the RAM and the reads in flight leave room for it.
 
 Response queues
 ~~~~~~~~~~~~~~~
@@ -753,7 +753,7 @@ Victim buffer
 
 Both words of an entry are read together and stay in the RAM outputs until the second W beat is taken, which is also the cycle that reads the next entry. Two syndrome units check the RAM outputs, and ``WUSER`` of both beats is set when the entry is poisoned or either word has a nonzero syndrome. The B response reads the entry's address, tracker and no-allocate flag from RAM, so the write done event, the marker insertion and ``wb_ue_valid_o`` follow the B handshake by one cycle.
 
-The same-line check is answered in the cycle after ``dorl_mem`` presents an address. The answer is busy when an entry matches on the low ``MatchW`` bits, when an entry for the same low bits is allocated in the cycle of the check, and whenever the marker table changes in that cycle (insertion, single-line release, range release). ``dorl_mem`` checks one pending read per cycle and acts on the answer in the next cycle, and it frees an entry only on the answer to that entry's own check.
+The same-line check is answered in the cycle after ``dorl_mem`` presents an address. The answer is busy when an entry matches on the low ``MatchW`` bits, when an entry for the same low bits is allocated in the cycle of the check, and whenever the marker table changes in that cycle (insertion, single-line release, range release). ``dorl_mem`` presents the pending read that it will decide in the next cycle (a read allocated in the same cycle is taken from the request port), so the answer arrives in the cycle of the decision and a miss issues as early as with a combinational check.
 
 ``maint_wr_busy_o`` is the OR of the valid entries written with ``victim_t.maint`` set, so it rises in the cycle after the victim write and falls in the cycle after the entry's B response. ``maint_wr_err_o`` is a one-cycle event, one cycle after a B response with SLVERR or DECERR for such an entry. The entry's line also enters the marker table as any failed write-back does.
 

@@ -242,13 +242,12 @@ module dorl_evict
   assign alloc_key = fold(alloc_addr);
   assign live_vec = vb_valid_q & ~b_free;
 
+  // at most one tail matches, so the index is an OR instead of a priority chain
   always_comb begin
     alloc_pred = '0;
     for (int i = 0; i < VbEntries; i++) begin
       alloc_match[i] = live_vec[i] && vb_tail_q[i] && (vb_match_q[i] == alloc_key);
-      if (alloc_match[i]) begin
-        alloc_pred = vb_idx_t'(i);
-      end
+      alloc_pred |= {VbW{alloc_match[i]}} & vb_idx_t'(i);
     end
   end
 
@@ -364,16 +363,15 @@ module dorl_evict
 
   assign ram_we = vwr_valid_i || land_we;
 
+  // a victim and a landing never write together, so the data is an AND-OR of the two
+  assign ram_waddr = vwr_valid_i ? alloc_idx : land2_q.idx;
+
   always_comb begin
-    ram_waddr = land2_q.idx;
     for (int w = 0; w < WordsPerLine; w++) begin
-      ram_wdata[w] = {nrd_mask_i[w*WordBytes+:WordBytes], nrd_data_i[w]};
-    end
-    if (vwr_valid_i) begin
-      ram_waddr = alloc_idx;
-      for (int w = 0; w < WordsPerLine; w++) begin
-        ram_wdata[w] = {{WordBytes{1'b1}}, vwr_i.data[w]};
-      end
+      ram_wdata[w][CodeBits-1:0] = ({CodeBits{vwr_valid_i}} & vwr_i.data[w])
+          | ({CodeBits{land_we}} & nrd_data_i[w]);
+      ram_wdata[w][EntryW-1:CodeBits] = {WordBytes{vwr_valid_i}}
+          | ({WordBytes{land_we}} & nrd_mask_i[w*WordBytes+:WordBytes]);
     end
   end
 

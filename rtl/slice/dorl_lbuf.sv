@@ -126,6 +126,8 @@ module dorl_lbuf
   code_word_t fill_wdata;
 
   line_rsp_t rsp_out;
+  logic rsp_line;
+  logic rsp_direct;
   logic rsp_we;
   logic rsp_re;
   logic [RspPtrW-1:0] rsp_wr_ptr_q;
@@ -358,8 +360,9 @@ module dorl_lbuf
 
   assign line_poison_o = poison_q;
 
-  // Responses wait in a RAM queue, because the tracker is released when its response request
-  // is accepted and its line may be overwritten before the response queue takes the line.
+  // A response line that the response queue does not take at once waits in a RAM queue,
+  // because the tracker is released when its response request is accepted and its line may be
+  // overwritten before the response queue takes it.
   always_comb begin
     rsp_out = '0;
     rsp_out.kind = RspData;
@@ -372,7 +375,9 @@ module dorl_lbuf
     rsp_out.slice = slice_id_i;
   end
 
-  assign rsp_we = rd2_q.valid && (rd2_q.kind == RdRsp);
+  assign rsp_line = rd2_q.valid && (rd2_q.kind == RdRsp);
+  assign rsp_direct = rsp_line && (rsp_count_q == '0) && !rsp_head_q;
+  assign rsp_we = rsp_line && !(rsp_direct && lrsp_ready_i);
   assign rsp_re = (rsp_count_q != '0) && (!rsp_head_q || lrsp_ready_i);
 
   dorl_ram_1r1w #(
@@ -412,9 +417,10 @@ module dorl_lbuf
     end
   end
 
-  // the RAM output register holds the head until the response queue takes it
-  assign lrsp_valid_o = rsp_head_q;
-  assign lrsp_o = line_rsp_t'(rsp_rdata);
+  // A line is offered straight from the read pipeline when nothing waits, and is withdrawn into
+  // the RAM when it is not taken. The RAM output register holds the head until it is taken.
+  assign lrsp_valid_o = rsp_head_q || rsp_direct;
+  assign lrsp_o = line_rsp_t'(({RspW{rsp_head_q}} & rsp_rdata) | ({RspW{rsp_direct}} & rsp_out));
 
   `DORL_ASSERT_KNOWN(adm_wr_valid_known, adm_wr_valid_i)
   `DORL_ASSERT_KNOWN(fbeat_valid_known, fbeat_valid_i)
@@ -431,7 +437,8 @@ module dorl_lbuf
   `DORL_ASSERT(nrd_held, nrd_valid_i && !nrd_ready_o |=> nrd_valid_i && $stable(nrd_trk_i))
   `DORL_ASSERT(lrsp_req_kept, lrsp_req_valid_i && !lrsp_req_ready_o |=> lrsp_req_valid_i)
   `DORL_ASSERT(lrsp_req_stable, lrsp_req_valid_i && !lrsp_req_ready_o |=> $stable(lrsp_req_i))
-  `DORL_ASSERT(lrsp_held, lrsp_valid_o && !lrsp_ready_i |=> lrsp_valid_o && $stable(lrsp_o))
+  `DORL_ASSERT(lrsp_head_held, rsp_head_q && !lrsp_ready_i |=> rsp_head_q && $stable(lrsp_o))
+  `DORL_ASSERT(lrsp_one_source, !(rsp_head_q && rsp_direct))
   `DORL_ASSERT(rsp_no_overflow, 32'(rsp_count_q) + 32'(rsp_head_q) <= RspDepth)
   `DORL_ASSERT(one_writer_per_trk, !(adm_wr_valid_i && lwr_valid_i && (adm_wr_trk_i == lwr_trk_i)))
   `DORL_ASSERT(fill_not_under_adm, !(adm_wr_valid_i && fill_we && (adm_wr_trk_i == fill2_q.trk)))

@@ -61,14 +61,11 @@ module dorl_mem
   logic pend_full;
   logic mreq_fire;
 
-  // candidate for this cycle and the one checked in the previous cycle
+  // candidate for this cycle and the next
   logic [PendW-1:0] cand_q;
   logic [PendW-1:0] cand_d;
   logic cand_valid;
-  logic chk_valid_q;
-  logic [PendW-1:0] chk_q;
-  logic chk_valid;
-  mem_req_t chk;
+  mem_req_t cand;
   logic ar_free;
   logic issue;
   logic finish_marked;
@@ -113,20 +110,20 @@ module dorl_mem
   assign mreq_ready_o = !pend_full;
   assign mreq_fire = mreq_valid_i && mreq_ready_o;
 
-  // One pending line is checked per cycle, and the answer arrives in the next cycle. A line is
-  // freed only by the answer to its own check, so a checked entry cannot change before its answer.
+  // The same-line check is registered in dorl_evict, so it is asked for the next candidate and
+  // its answer arrives in the cycle that decides that candidate. A line allocated in this cycle
+  // is not in the table yet and goes to the check from the request port.
   assign cand_valid = pend_valid_q[cand_q];
-  assign lchk_addr_o = pend_q[cand_q].addr;
-  assign chk_valid = chk_valid_q && pend_valid_q[chk_q];
-  assign chk = pend_q[chk_q];
+  assign cand = pend_q[cand_q];
+  assign lchk_addr_o = (mreq_fire && (free_idx == cand_d)) ? mreq_i.addr : pend_q[cand_d].addr;
   assign ar_free = !ar_valid_q || mem_arready_i;
-  assign issue = chk_valid && !lchk_busy_i && !lchk_marked_i && ar_free;
-  assign finish_marked = chk_valid && !lchk_busy_i && lchk_marked_i && !evt_q[FevtLag-1].valid;
+  assign issue = cand_valid && !lchk_busy_i && !lchk_marked_i && ar_free;
+  assign finish_marked = cand_valid && !lchk_busy_i && lchk_marked_i && !evt_q[FevtLag-1].valid;
 
   always_comb begin
     pend_valid_d = pend_valid_q;
     if (issue || finish_marked) begin
-      pend_valid_d[chk_q] = 1'b0;
+      pend_valid_d[cand_q] = 1'b0;
     end
     if (mreq_fire) begin
       pend_valid_d[free_idx] = 1'b1;
@@ -147,13 +144,9 @@ module dorl_mem
     if (!rst_ni) begin
       pend_valid_q <= '0;
       cand_q <= '0;
-      chk_valid_q <= 1'b0;
-      chk_q <= '0;
     end else begin
       pend_valid_q <= pend_valid_d;
       cand_q <= cand_d;
-      chk_valid_q <= cand_valid && pend_valid_d[cand_q];
-      chk_q <= cand_q;
     end
   end
 
@@ -174,7 +167,7 @@ module dorl_mem
 
   always_ff @(posedge clk_i) begin
     if (issue) begin
-      ar_q <= chk;
+      ar_q <= cand;
     end
   end
 
@@ -260,7 +253,7 @@ module dorl_mem
       fevt_d.valid = 1'b1;
     end else if (finish_marked) begin
       fevt_d.valid = 1'b1;
-      fevt_d.evt.trk = chk.trk;
+      fevt_d.evt.trk = cand.trk;
       fevt_d.evt.status = FillMarked;
     end
   end
@@ -289,8 +282,7 @@ module dorl_mem
   `DORL_ASSERT_KNOWN(mreq_valid_known, mreq_valid_i)
   `DORL_ASSERT_KNOWN(rvalid_known, mem_rvalid_i)
   `DORL_ASSERT_KNOWN(arready_known, mem_arready_i)
-  `DORL_ASSERT(lchk_known, chk_valid |-> !$isunknown({lchk_busy_i, lchk_marked_i}))
-  `DORL_ASSERT(checked_entry_kept, chk_valid_q |-> pend_valid_q[chk_q])
+  `DORL_ASSERT(lchk_known, cand_valid |-> !$isunknown({lchk_busy_i, lchk_marked_i}))
   `DORL_ASSERT(mreq_held, mreq_valid_i && !mreq_ready_o |=> mreq_valid_i && $stable(mreq_i))
   `DORL_ASSERT(ar_kept, mem_arvalid_o && !mem_arready_i |=> mem_arvalid_o)
   `DORL_ASSERT(ar_stable, mem_arvalid_o && !mem_arready_i |=> $stable(ar_q))
@@ -314,6 +306,14 @@ module dorl_mem
     end
   end
 
+  // the registered answer belongs to the line that is decided
+  line_addr_t asked_q;
+
+  always_ff @(posedge clk_i) begin
+    asked_q <= lchk_addr_o;
+  end
+
+  `DORL_ASSERT(answer_for_candidate, cand_valid |-> cand.addr == asked_q)
   `DORL_ASSERT(one_read_per_trk, mreq_fire |-> !busy_trk_q[mreq_i.trk])
   `DORL_ASSERT(beat_expected, r_fire |-> busy_trk_q[r_trk])
 `endif

@@ -219,7 +219,6 @@ module dorl_rspq
   assign rsp_free_o = free_q;
 
   `DORL_ASSERT(crsp_held, crsp_valid_i && !crsp_ready_o |=> crsp_valid_i && $stable(crsp_i))
-  `DORL_ASSERT(lrsp_held, lrsp_valid_i && !lrsp_ready_o |=> lrsp_valid_i && $stable(lrsp_i))
   `DORL_ASSERT(byp_one_port, $onehot0(byp_sel))
   `DORL_ASSERT(byp_sel_matches, byp_sel == ({NumPorts{byp_valid_q}} & (NumPorts'(1) << byp_q.port)))
   `DORL_ASSERT(sel_complement, ram_sel_q == ~byp_sel_q)

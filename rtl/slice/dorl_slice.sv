@@ -155,8 +155,8 @@ module dorl_slice
   line_addr_t wb_ue_addr;
   logic [31:0] marker_count;
   logic marker_overflow;
-  logic maint_wr_busy;
-  logic maint_wr_err;
+  logic unused_maint_wr_busy;
+  logic unused_maint_wr_err;
 
   // stash and counters
   logic stash_notice_valid;
@@ -378,8 +378,8 @@ module dorl_slice
       .mrange_valid_i(1'b0),
       .mrange_first_i('0),
       .mrange_last_i('0),
-      .maint_wr_busy_o(maint_wr_busy),
-      .maint_wr_err_o(maint_wr_err),
+      .maint_wr_busy_o(unused_maint_wr_busy),
+      .maint_wr_err_o(unused_maint_wr_err),
       .lchk_addr_i(lchk_addr),
       .lchk_busy_o(lchk_busy),
       .lchk_marked_o(lchk_marked),
