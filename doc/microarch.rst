@@ -725,7 +725,7 @@ The line buffer, victim buffer, response queues and stash queue keep lines and q
      - word source and empty and full flags per word, merge poison per tracker
    * - ``dorl_evict``
      - entry data per word with byte mask, address and partition for AW, address, tracker and no-allocate flag for B
-     - entry state, low ``MatchW`` address bits, predecessor, poison and maintenance flags, the marker table
+     - entry state, a ``MatchW``-bit fold of the line address, predecessor, poison and maintenance flags, the marker table
    * - ``dorl_rspq``
      - ``RspqDepth`` responses per port
      - one bypass register for the slice
@@ -753,11 +753,11 @@ Victim buffer
 
 Both words of an entry are read together and stay in the RAM outputs until the second W beat is taken, which is also the cycle that reads the next entry. Two syndrome units check the RAM outputs, and ``WUSER`` of both beats is set when the entry is poisoned or either word has a nonzero syndrome. The B response reads the entry's address, tracker and no-allocate flag from RAM, so the write done event, the marker insertion and ``wb_ue_valid_o`` follow the B handshake by one cycle.
 
-The same-line check is answered in the cycle after ``dorl_mem`` presents an address. The answer is busy when an entry matches on the low ``MatchW`` bits, when an entry for the same low bits is allocated in the cycle of the check, and whenever the marker table changes in that cycle (insertion, single-line release, range release). ``dorl_mem`` presents the pending read that it will decide in the next cycle (a read allocated in the same cycle is taken from the request port), so the answer arrives in the cycle of the decision and a miss issues as early as with a combinational check.
+The same-line check is answered in the cycle after ``dorl_mem`` presents an address. The answer is busy when a valid entry has the same fold of the line address (12 bits), when an entry with that fold is allocated in the cycle of the check, and whenever the marker table changes in that cycle or the next (insertion, single-line release, range release). A single-line release (``mrel``) is registered and takes effect one cycle after its event. ``dorl_mem`` presents the pending read that it will decide in the next cycle (a read allocated in the same cycle is taken from the request port), so the answer arrives in the cycle of the decision and a miss issues as early as with a combinational check.
 
 ``maint_wr_busy_o`` is the OR of the valid entries written with ``victim_t.maint`` set, so it rises in the cycle after the victim write and falls in the cycle after the entry's B response. ``maint_wr_err_o`` is a one-cycle event, one cycle after a B response with SLVERR or DECERR for such an entry. The entry's line also enters the marker table as any failed write-back does.
 
-A range release (``mrange_valid_i``) visits the markers one per cycle, ``MarkerEntries`` cycles in all, and releases each marker that was valid at the event and whose line address is from ``mrange_first_i`` to ``mrange_last_i``, both included. A marker inserted during the visit is kept. The overflow state ends at the last cycle of the visit if the table is then empty. The same-line check answers busy during the visit, so no read miss is decided on a marker that is about to be released. A second range release must not arrive before the visit has ended, which an assertion checks.
+A range release (``mrange_valid_i``) visits the markers one per cycle and ends ``MarkerEntries`` + 1 cycles after its event. It releases each marker that was valid at the event and whose line address is from ``mrange_first_i`` to ``mrange_last_i``, both included. A marker inserted during the visit is kept. The overflow state ends at the last cycle of the visit if the table is then empty. The same-line check answers busy during the visit, so no read miss is decided on a marker that is about to be released. A second range release must not arrive before the visit has ended, which an assertion checks.
 
 Tag pipeline
 ------------
