@@ -2,6 +2,7 @@
 # usage: run_tests.sh VARIANT [SEEDS] [CASE...]
 #   SEEDS is a list such as 1, 1,2,5 or 1-4. Seed k runs each case with its listed --seed plus k - 1.
 #   BUILD (default build) is where VARIANT/Vdorl_top is found, JOBS (default 2) how many cases run at once.
+#   CASE_TIMEOUT (default 600, and 10800 for a case marked measure) limits each case in seconds.
 set -u
 cd "$(dirname "$0")/../.."
 
@@ -11,7 +12,6 @@ shift $(($# < 2 ? $# : 2))
 only=("$@")
 build=${BUILD:-build}
 jobs=${JOBS:-2}
-limit=${CASE_TIMEOUT:-600}
 list=dv/tests/tests.txt
 known_file=dv/tests/known_issues.txt
 logs=$build/$variant/logs
@@ -45,6 +45,7 @@ fi
 
 names=()
 commands=()
+limits=()
 while read -r name variants command; do
   [[ -z $name || $name == \#* ]] && continue
   [[ ",$variants," == *",$variant,"* ]] || continue
@@ -62,6 +63,11 @@ while read -r name variants command; do
     run=${run//VARIANT/$variant}
     names+=("$name@$seed")
     commands+=("$run")
+    if [[ ",$variants," == *",measure,"* ]]; then
+      limits+=("${CASE_TIMEOUT:-10800}")
+    else
+      limits+=("${CASE_TIMEOUT:-600}")
+    fi
   done
 done <"$list"
 
@@ -69,7 +75,7 @@ run_one() {
   local index=$1
   local log="$logs/${names[$index]}.log"
   local start=$SECONDS
-  timeout "$limit" bash -c "${commands[$index]}" >"$log" 2>&1
+  timeout "${limits[$index]}" bash -c "${commands[$index]}" >"$log" 2>&1
   echo "$? $((SECONDS - start))" >"$log.status"
 }
 
