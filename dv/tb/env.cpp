@@ -300,6 +300,9 @@ bool Env::part_inflight(uint64_t line, int part) const {
 void Env::end_of_run_checks() {
   for (auto& port : ports) port->final_checks();
   if (model.reads_open()) fail("model still holds %zu reads without a response", model.reads_open());
+  if (model.reads_deferred()) {
+    fail("model still holds %zu reads whose older write of the same port was never answered", model.reads_deferred());
+  }
   if (g_stop) return;
 
   // a lost reservation may be taken by a later resend of its source, so every reservation granted up to the

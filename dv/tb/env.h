@@ -93,7 +93,6 @@ struct Traffic {
   int part_fixed = -1;
   int max_pending = 24;
   int ids = 4;
-  bool serial_sets = false;
   bool reads_only_channel = false;
   AddrPool* pool = nullptr;
 };

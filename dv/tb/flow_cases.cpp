@@ -27,11 +27,6 @@ void test_stuck_port_limit(Env& env) {
       traffic.load = port == 0 ? 1.0 : 0.6;
       traffic.max_pending = 40;
       traffic.poison = 0;
-#ifdef DORL_VARIANT_RING
-      // a port keeps one request per set outstanding, because a read that overtakes its own port's write to the
-      // line whose retry is still on its way has two legal values and the model checks only one
-      traffic.serial_sets = true;
-#endif
       if (round == 1) fill_mix(traffic, 0.8, 0.1, 0.1, 0, 0, 0, 0);
       if (round == 2) fill_mix(traffic, 0.3, 0.4, 0.2, 0.1, 0, 0, 0);
     }
@@ -76,9 +71,6 @@ void flood_slice(Env& env, int slice, int limit, uint64_t cycles) {
     traffic.max_pending = 16;
     traffic.poison = 0;
     fill_mix(traffic, 0.5, 0.2, 0.2, 0.05, 0.05, 0, 0);
-#ifdef DORL_VARIANT_RING
-    traffic.serial_sets = true;
-#endif
     before[port] = env.ports[port]->completed;
   }
   env.run(cycles);

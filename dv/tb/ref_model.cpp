@@ -188,26 +188,48 @@ ReadCheck RefModel::read_end(uint64_t id, const uint8_t* data, uint64_t need, bo
   }
   ReadRec rec = std::move(found->second);
   reads_.erase(found);
-  LineState& ls = state(rec.line);
+  const uint64_t line = rec.line;
+  LineState& ls = state(line);
   auto issue = ls.read_issues.find(rec.t_issue);
   if (issue != ls.read_issues.end()) ls.read_issues.erase(issue);
   checked_reads_++;
 
+  std::vector<uint64_t> open;
   std::vector<Version> candidates = rec.snapshot;
   for (uint64_t write_id : rec.prior) {
     auto prior = writes_.find(write_id);
     if (prior == writes_.end()) continue;
+    if (!prior->second.done && !prior->second.folded) {
+      open.push_back(write_id);
+      continue;
+    }
     Version virtual_done = prior->second.value;
     virtual_done.t_done = rec.t_issue;
     fold(candidates, virtual_done, false);
   }
+  std::vector<Version> racing;
   for (uint64_t write_id : ls.writes) {
     const WriteRec& write = writes_.at(write_id);
     if (write.value.t_issue >= g_now) continue;
     if (write.done && write.value.t_done < rec.t_issue) continue;
     if (rec.cls >= 0 && write.value.cls == rec.cls && write.value.seq > rec.seq) continue;
-    candidates.push_back(write.value);
+    if (std::find(open.begin(), open.end(), write_id) != open.end()) continue;
+    racing.push_back(write.value);
   }
+
+  if (!open.empty()) {
+    defer_read(std::move(rec), std::move(candidates), std::move(racing), std::move(open), data, need, poison);
+    prune(line);
+    return ReadCheck::Ok;
+  }
+  candidates.insert(candidates.end(), racing.begin(), racing.end());
+  const ReadCheck result = judge_read(line, rec.cls, candidates, g_now, data, need, poison, why);
+  prune(line);
+  return result;
+}
+
+ReadCheck RefModel::judge_read(uint64_t line, int cls, const std::vector<Version>& candidates, uint64_t t_end,
+                               const uint8_t* data, uint64_t need, bool poison, std::string& why) {
   std::vector<Version> expanded;
   for (const Version& candidate : candidates) {
     if (!candidate.mem) {
@@ -215,7 +237,7 @@ ReadCheck RefModel::read_end(uint64_t id, const uint8_t* data, uint64_t need, bo
       continue;
     }
     std::vector<MemVersion> memory;
-    mem_.versions_between(rec.line, candidate.t_issue, g_now, memory);
+    mem_.versions_between(line, candidate.t_issue, t_end, memory);
     for (const MemVersion& version : memory) {
       Version concrete;
       concrete.data = version.data;
@@ -230,7 +252,7 @@ ReadCheck RefModel::read_end(uint64_t id, const uint8_t* data, uint64_t need, bo
   if (poison) {
     bool allowed = false;
     for (const Version& candidate : expanded) allowed |= candidate.pdef && candidate.poison;
-    if (!allowed && !poison_possible(rec.line, g_now, rec.cls >= 0 ? rec.cls % kPorts : -1)) {
+    if (!allowed && !poison_possible(line, t_end, cls >= 0 ? cls % kPorts : -1)) {
       why = "poison returned where the model allows only good data";
       result = ReadCheck::BadPoison;
     }
@@ -262,8 +284,106 @@ ReadCheck RefModel::read_end(uint64_t id, const uint8_t* data, uint64_t need, bo
       }
     }
   }
-  prune(rec.line);
   return result;
+}
+
+// A write that a read of the same ring port overtook may still come back as a retry, and a retried request is
+// not performed, so the read is judged once every such write has its answer.
+void RefModel::defer_read(ReadRec rec, std::vector<Version> base, std::vector<Version> racing,
+                          std::vector<uint64_t> open, const uint8_t* data, uint64_t need, bool poison) {
+  DeferredRead deferred;
+  deferred.base = std::move(base);
+  deferred.racing = std::move(racing);
+  deferred.open = std::move(open);
+  std::memcpy(deferred.data.data(), data, kLineBytes);
+  deferred.need = need;
+  deferred.poison = poison;
+  deferred.t_end = g_now;
+  const uint64_t id = next_id_++;
+  for (uint64_t write_id : deferred.open) deferred_by_write_.emplace(write_id, id);
+  deferred.rec = std::move(rec);
+  deferred_[id] = std::move(deferred);
+}
+
+void RefModel::settle_write(uint64_t write_id, bool performed, bool uncertain) {
+  auto range = deferred_by_write_.equal_range(write_id);
+  if (range.first == range.second) return;
+  std::vector<uint64_t> ready;
+  const WriteRec* write = nullptr;
+  auto found = writes_.find(write_id);
+  if (found != writes_.end()) write = &found->second;
+  for (auto it = range.first; it != range.second; ++it) {
+    auto entry = deferred_.find(it->second);
+    if (entry == deferred_.end()) continue;
+    DeferredRead& deferred = entry->second;
+    deferred.open.erase(std::remove(deferred.open.begin(), deferred.open.end(), write_id), deferred.open.end());
+    if (write) {
+      Version value = write->value;
+      value.t_done = deferred.rec.t_issue;
+      if (!performed) {
+        deferred.skipped.push_back(value);
+      } else {
+        (uncertain ? deferred.maybe : deferred.taken).push_back(value);
+      }
+    }
+    if (deferred.open.empty()) ready.push_back(it->second);
+  }
+  deferred_by_write_.erase(write_id);
+  for (uint64_t id : ready) {
+    auto entry = deferred_.find(id);
+    DeferredRead deferred = std::move(entry->second);
+    deferred_.erase(entry);
+    deferred_judged_++;
+    std::string why;
+    if (!deferred.skipped.empty()) {
+      deferred_retried_++;
+      std::string ignored;
+      if (judge_deferred(deferred, deferred.skipped, ignored) != ReadCheck::Ok) deferred_old_value_++;
+    }
+    if (judge_deferred(deferred, {}, why) != ReadCheck::Ok) {
+      fail("read of line %012llx sent at %llu and answered at %llu, after %zu older writes of its port that were "
+           "performed and %zu that were not: %s",
+           (unsigned long long)deferred.rec.line, (unsigned long long)deferred.rec.t_issue,
+           (unsigned long long)deferred.t_end, deferred.taken.size() + deferred.maybe.size(),
+           deferred.skipped.size(), why.c_str());
+    }
+  }
+}
+
+ReadCheck RefModel::judge_deferred(const DeferredRead& deferred, const std::vector<Version>& also_performed,
+                                   std::string& why) {
+  std::vector<Version> candidates = deferred.base;
+  std::vector<Version> performed = deferred.taken;
+  performed.insert(performed.end(), also_performed.begin(), also_performed.end());
+  for (const Version& value : performed) fold(candidates, value, false);
+  for (const Version& value : deferred.maybe) fold(candidates, value, true);
+  candidates.insert(candidates.end(), deferred.racing.begin(), deferred.racing.end());
+  candidates.insert(candidates.end(), performed.begin(), performed.end());
+  candidates.insert(candidates.end(), deferred.maybe.begin(), deferred.maybe.end());
+  return judge_read(deferred.rec.line, deferred.rec.cls, candidates, deferred.t_end, deferred.data.data(),
+                    deferred.need, deferred.poison, why);
+}
+
+// reset abandons the writes still waiting for their answer, so either outcome of them is accepted
+void RefModel::settle_at_reset() {
+  for (const auto& entry : deferred_) {
+    const DeferredRead& deferred = entry.second;
+    std::vector<Version> open;
+    for (uint64_t write_id : deferred.open) {
+      auto found = writes_.find(write_id);
+      if (found == writes_.end()) continue;
+      open.push_back(found->second.value);
+      open.back().t_done = deferred.rec.t_issue;
+    }
+    std::string why;
+    if (judge_deferred(deferred, open, why) == ReadCheck::Ok) continue;
+    if (judge_deferred(deferred, {}, why) == ReadCheck::Ok) continue;
+    fail("read of line %012llx sent at %llu and answered at %llu before a reset: %s",
+         (unsigned long long)deferred.rec.line, (unsigned long long)deferred.rec.t_issue,
+         (unsigned long long)deferred.t_end, why.c_str());
+  }
+  deferred_.clear();
+  deferred_by_write_.clear();
 }
 
 void RefModel::read_drop(uint64_t id) {
@@ -312,6 +432,7 @@ void RefModel::complete(WriteRec& rec, bool optional) {
 }
 
 void RefModel::write_end(uint64_t id, bool uncertain) {
+  settle_write(id, true, uncertain);
   auto found = writes_.find(id);
   if (found == writes_.end()) return;
   WriteRec& rec = found->second;
@@ -330,6 +451,7 @@ void RefModel::write_end(uint64_t id, bool uncertain) {
 void RefModel::write_fail(uint64_t id) { write_drop(id); }
 
 void RefModel::write_drop(uint64_t id) {
+  settle_write(id, false, false);
   auto found = writes_.find(id);
   if (found == writes_.end()) return;
   const uint64_t line = found->second.line;
@@ -490,6 +612,7 @@ void RefModel::lines_in_set(int slice, int set, std::vector<uint64_t>& out) cons
 }
 
 void RefModel::reset() {
+  settle_at_reset();
   maints_.clear();
   lines_.clear();
   writes_.clear();

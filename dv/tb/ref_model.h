@@ -123,6 +123,12 @@ class RefModel {
 
   void reset();
   size_t reads_open() const { return reads_.size(); }
+  size_t reads_deferred() const { return deferred_.size(); }
+  // reads judged after an older write of their port was answered, those with such a write not performed, and
+  // those among them whose data would have failed had the write been performed
+  uint64_t deferred_judged() const { return deferred_judged_; }
+  uint64_t deferred_retried() const { return deferred_retried_; }
+  uint64_t deferred_old_value() const { return deferred_old_value_; }
   size_t writes_open() const;
   uint64_t checked_reads() const { return checked_reads_; }
   // expected value when the line has exactly one candidate, for directed tests
@@ -157,7 +163,29 @@ class RefModel {
     bool write_failed = false;
   };
 
+  struct DeferredRead {
+    ReadRec rec;
+    std::vector<Version> base;
+    std::vector<Version> racing;
+    std::vector<uint64_t> open;
+    std::vector<Version> taken;
+    std::vector<Version> maybe;
+    std::vector<Version> skipped;
+    LineData data{};
+    uint64_t need = 0;
+    bool poison = false;
+    uint64_t t_end = 0;
+  };
+
   LineState& state(uint64_t line);
+  ReadCheck judge_read(uint64_t line, int cls, const std::vector<Version>& candidates, uint64_t t_end,
+                       const uint8_t* data, uint64_t need, bool poison, std::string& why);
+  void defer_read(ReadRec rec, std::vector<Version> base, std::vector<Version> racing, std::vector<uint64_t> open,
+                  const uint8_t* data, uint64_t need, bool poison);
+  void settle_write(uint64_t write_id, bool performed, bool uncertain);
+  ReadCheck judge_deferred(const DeferredRead& deferred, const std::vector<Version>& also_performed,
+                           std::string& why);
+  void settle_at_reset();
   static void fold(std::vector<Version>& settled, const Version& value, bool optional);
   void complete(WriteRec& rec, bool optional);
   void prune(uint64_t line);
@@ -184,6 +212,11 @@ class RefModel {
   bool overflow_[kSlices] = {};
   std::unordered_map<uint64_t, WriteRec> writes_;
   std::unordered_map<uint64_t, ReadRec> reads_;
+  std::unordered_map<uint64_t, DeferredRead> deferred_;
+  std::unordered_multimap<uint64_t, uint64_t> deferred_by_write_;
+  uint64_t deferred_judged_ = 0;
+  uint64_t deferred_retried_ = 0;
+  uint64_t deferred_old_value_ = 0;
   uint64_t next_id_ = 1;
   uint64_t checked_reads_ = 0;
 };

@@ -52,7 +52,6 @@ void RingPort::reset() {
   retried_.clear();
   std::memset(pending_grants_, 0, sizeof(pending_grants_));
   std::memset(txn_busy_until_, 0, sizeof(txn_busy_until_));
-  busy_sets_.clear();
   credits_ = 0;
   seen_credit_ = false;
   rsp_due_ = 0;
@@ -145,7 +144,6 @@ void RingPort::push(const Req& req, std::function<void(const Done&)> callback) {
   }
   if (pending.bad == kRingBadSize && pending.size < 7) pending.addr &= ~((1ull << pending.size) - 1);
   queue_.push_back(std::move(pending));
-  if (env_.traffic[port_].serial_sets) busy_sets_.insert((uint64_t(slice_of(req.line)) << 32) | uint64_t(set_of(req.line)));
 }
 
 void RingPort::issue(Pending& pending) {
@@ -252,10 +250,6 @@ void RingPort::drive() {
     if (silent) {
       dropped++;
       free_txn(pending.src, pending.txn, kTxnHold);
-      if (env_.traffic[port_].serial_sets) {
-        auto it = busy_sets_.find((uint64_t(pending.home) << 32) | uint64_t(set_of(req.line)));
-        if (it != busy_sets_.end()) busy_sets_.erase(it);
-      }
     } else {
       outstanding_[pending.src * 256 + pending.txn] = std::move(pending);
     }
@@ -470,10 +464,6 @@ void RingPort::respond(uint32_t header, const uint8_t* data) {
     }
   }
 
-  if (env_.traffic[port_].serial_sets) {
-    auto it = busy_sets_.find((uint64_t(pending.home) << 32) | uint64_t(set_of(req.line)));
-    if (it != busy_sets_.end()) busy_sets_.erase(it);
-  }
   completed++;
   env_.requests_done++;
   if (pending.callback) pending.callback(done);
@@ -507,7 +497,6 @@ void RingPort::generate() {
     req.op = Op::Inv;
   }
   req.line = traffic.pool->pick(rng_);
-  if (traffic.serial_sets && busy_sets_.count((uint64_t(slice_of(req.line)) << 32) | uint64_t(set_of(req.line)))) return;
   req.part = traffic.part_fixed >= 0 ? traffic.part_fixed : int(rng_.below(uint32_t(std::min(traffic.parts, env_.part_count))));
   req.tgt = int(rng_.below(16));
   for (uint8_t& byte : req.data) byte = uint8_t(rng_.next());

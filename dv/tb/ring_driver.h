@@ -89,7 +89,6 @@ class RingPort : public PortDriver {
   int pending_grants_[kSrcPerPort][kSlices] = {};
   uint64_t txn_busy_until_[kSrcPerPort][256] = {};
   int txn_next_[kSrcPerPort] = {};
-  std::multiset<uint64_t> busy_sets_;
 
   int credits_ = 0;
   bool seen_credit_ = false;

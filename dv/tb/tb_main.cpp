@@ -130,6 +130,12 @@ int main(int argc, char** argv) {
                (unsigned long long)faults.count(tb::kFaultData, 3), (unsigned long long)faults.count(tb::kFaultTag, 1),
                (unsigned long long)faults.count(tb::kFaultTag, 2), (unsigned long long)faults.count(tb::kFaultBuffer, 1));
     }
+    if (env.model.deferred_judged()) {
+      tb::note("reads answered before an older write of their port: %llu, %llu of them with that write retried or "
+               "refused, %llu returning data that the write would have replaced",
+               (unsigned long long)env.model.deferred_judged(), (unsigned long long)env.model.deferred_retried(),
+               (unsigned long long)env.model.deferred_old_value());
+    }
     std::printf("%s %s seed %llu %s: %llu cycles, %llu responses, %llu reads checked, %d errors\n",
                 tb::g_errors ? "FAIL" : "PASS", tb::variant_name(), (unsigned long long)opt.seed, name.c_str(),
                 (unsigned long long)tb::g_now, (unsigned long long)env.requests_done,
