@@ -55,6 +55,53 @@ void test_stuck_port_limit(Env& env) {
   env.trk_limit = DORL_TRK_LIMIT_RESET;
 }
 
+#ifdef DORL_VARIANT_RING
+
+// A write that is retried is not performed, so a later read of its own port that is answered before the retry
+// may return the old line. Port 0 works eight hot lines of one slice at a tracker limit of 4 and stops taking
+// responses for a while, so its reads can leave ahead of the retries of its older writes when it resumes.
+void test_retry_overtake(Env& env) {
+  constexpr int kLimit = 4;
+  constexpr int kLines = 8;
+  env.apb_write(kRegTrkLimit, kLimit);
+  env.trk_limit = kLimit;
+  env.apb_write(kRegRsvTimeout, DORL_RSV_TIMEOUT_MAX);
+  env.rsv_timeout = DORL_RSV_TIMEOUT_MAX;
+
+  for (int round = 0; round < 12 && !g_stop; round++) {
+    const int slice = (1 + 3 * round) % kSlices;
+    AddrPool pool;
+    for (int i = 0; i < kLines; i++) pool.lines.push_back(fresh_line(slice, int(env.rng.below(kSets))));
+    traffic_on(env, &pool);
+    for (int port = 0; port < kPorts; port++) {
+      Traffic& traffic = env.traffic[port];
+      traffic.load = port == 0 ? 1.0 : 0.6;
+      traffic.max_pending = 40;
+      traffic.poison = 0;
+      fill_mix(traffic, 0.5, 0.3, 0.2, 0, 0, 0, 0);
+    }
+    env.run(400);
+    env.ports[0]->stall_responses = true;
+    env.run(1000);
+    env.ports[0]->stall_responses = false;
+    env.run(400);
+    env.traffic_off();
+    env.progress();
+    wait_idle(env);
+  }
+
+  const RefModel& model = env.model;
+  note("%llu reads answered ahead of an older write of their port, %llu of them ahead of its retry, %llu "
+       "returning the line without that write",
+       (unsigned long long)model.deferred_judged(), (unsigned long long)model.deferred_retried(),
+       (unsigned long long)model.deferred_old_value());
+  if (model.deferred_retried() == 0) fail("no read was answered ahead of the retry of an older write of its port");
+  env.apb_write(kRegTrkLimit, DORL_TRK_LIMIT_RESET);
+  env.trk_limit = DORL_TRK_LIMIT_RESET;
+}
+
+#endif
+
 namespace {
 
 void flood_slice(Env& env, int slice, int limit, uint64_t cycles) {

@@ -264,6 +264,7 @@ const Case kCases[] = {
     {"limit_one", test_limit_one, false},
 #ifdef DORL_VARIANT_RING
     {"rsv_expiry", test_rsv_expiry, false},
+    {"retry_overtake", test_retry_overtake, true},
 #endif
 };
 

@@ -84,6 +84,9 @@ void test_axi_bursts(Env& env);
 #endif
 void test_ecc_line_word(Env& env);
 void test_stuck_port_limit(Env& env);
+#ifdef DORL_VARIANT_RING
+void test_retry_overtake(Env& env);
+#endif
 void test_slice_flood(Env& env);
 void test_limit_one(Env& env);
 #ifdef DORL_VARIANT_AXI
