@@ -689,7 +689,7 @@ The table gives the outcome wherever requests or events can meet on one line, se
    * - scrub and a demand read finding the same correctable word
      - the first to read the word corrects it and writes it back while holding the line, and the other reads corrected data, so the word is counted once
    * - retirement and requests to the retired line
-     - the read that found the error returns corrected data, and requests admitted after it miss and allocate in another way
+     - the request that found the error finishes first, and a read returns corrected data. Requests admitted before the retirement step are performed on the line in its way and the step writes back what they left, and requests admitted after the step miss and allocate in another way
    * - set-and-way invalidate of a lost entry and read misses in its set
      - admission order, so misses admitted before it return poison and misses admitted after it do not, unless another entry of the set is lost
    * - maintenance command written while an operation is busy
@@ -816,7 +816,7 @@ A scrub step is a set-level operation. It closes its set as it arrives at admiss
 
 #. Every tag entry is checked. A single-bit error is corrected in place and an uncorrectable entry is made lost, with the counts and interrupts given under Tag errors.
 #. Both words of every valid line are read through the ECC path, with the corrections, counts, table updates, logs and interrupts given under Data protection. A line found uncorrectable becomes poisoned and dirty. An uncorrectable word in a line that is already poisoned changes nothing and is not counted, so one bad word is not counted again on every pass.
-#. Nothing else changes. Scrub writes memory only to clean a line that it retires, changes a dirty bit only for an uncorrectable word, and changes neither replacement state nor occupancy.
+#. Nothing else changes. Scrub never writes memory, changes a dirty bit only for an uncorrectable word, and changes neither replacement state nor occupancy. A retirement caused by a word that scrub corrected is a step of its own, described below.
 
 ``SregScrubPos`` shows the next set of the slice to be scrubbed, and ``SregScrubPasses`` counts completed walks. On a slice without other traffic a step takes at most 64 cycles, so a pass takes at most ``NumSets`` × (``RegScrubInterval`` + 64) cycles. Requests delay a step but cannot hold it off, because it waits only for requests admitted before it.
 
@@ -825,14 +825,17 @@ Correctable-error table and retirement
 
 Each slice keeps a table of eight data-array locations, each a set and way with a count of the corrected words found there, shown in ``SregCeEntry``. Every corrected word counted in ``SregDataCeCount`` updates the table as follows.
 
-#. If an entry holds the location, its count is incremented, saturating at 255.
+#. If a retired entry holds the location, the table does not change.
+#. If an entry that is not retired holds the location, its count is incremented, saturating at 255.
 #. Otherwise the location takes the lowest-numbered free entry with a count of 1.
 #. If no entry is free, it replaces the entry with the lowest count among those not retired, and of equal counts the one that took its entry first. The replaced location is forgotten.
 #. If all eight entries are retired, the location is not recorded and the overflow bit of ``SregCeTableInfo`` is set.
 
-When an increment brings a count to ``RegRetireThreshold`` or above, and the threshold is not zero, the location is retired. Its line is cleaned (dirty data written to memory, with ``WUSER`` set if the line is poisoned) and removed, the owner's occupancy drops by one, the tag entry is written retired and ``SregRetireCount`` is incremented. This happens while the request or scrub step that found the error still holds the line, and a read that found it returns the corrected data. A failed write of the cleaned line enters the poison marker table as for any write-back. A retired way is never a candidate for allocation, so every partition whose mask includes it has one way fewer in that set, and lines in the other ways of the set are not affected.
+When an increment brings a count to ``RegRetireThreshold`` or above, and the threshold is not zero, the entry is marked retired and the slice issues a retirement step for the location at once. The retirement step is a set-level operation. It arrives at admission after the request or scrub step that found the error and runs once every request to the set admitted before it has retired. That request or step has therefore finished before the way is touched, and a read that found the error has already returned the corrected data.
 
-A retired entry keeps its place in the table with its final count until a set-and-way clean-invalidate or invalidate of its location returns the way to invalid and frees the entry, or until reset. A threshold of zero turns retirement off, and a new threshold applies from the next corrected word.
+The step cleans the line that the way holds when the step runs (dirty data is written to memory, with ``WUSER`` set if the line is poisoned) and removes it. The owner's occupancy drops by one, the tag entry is written retired, and then ``SregRetireCount`` is incremented. A request admitted before the step can still change the way. A write leaves its data in the line, which the step then writes back. An invalidate or a replacement leaves the way invalid or holding another line, and the step then retires an invalid way without a memory write or occupancy change, or cleans and removes the other line. On a slice without other traffic ``SregRetireCount`` is incremented within 64 cycles of the response to the read that found the error, or of the end of the scrub step that found it, and a dirty line adds its memory write. An error found by the step's own read is logged with source 2. A failed write of the cleaned line enters the poison marker table as for any write-back.
+
+A retired way is never a candidate for allocation, so every partition whose mask includes it has one way fewer in that set, and lines in the other ways of the set are not affected. A retired entry keeps its place in the table with its final count until a set-and-way clean-invalidate or invalidate of its location returns the way to invalid, or until reset. Such an operation frees the table entry of its location, retired or not, when its step finishes. A threshold of zero turns retirement off, and a new threshold applies from the next corrected word.
 
 Maintenance operations
 ----------------------
@@ -873,14 +876,16 @@ Removing a line lowers its owner's occupancy and releases its poison marker if i
      - 2
      - every valid line owned by partition ``RegMaintPart``
 
-A range or partition operation sweeps every set of every slice and tests each way against the range or the owner, so its time does not depend on the size of the range. It leaves retired and lost entries alone. A set-and-way operation also acts on an entry that is not valid. Clean-invalidate and invalidate return a retired or lost entry to invalid with correct check bits and free its correctable-error table entry, clean leaves it, and an invalid entry is left alone. A poison marker whose line is not in the cache is released only by a range clean-invalidate or invalidate that covers its address. A partition operation selects lines by their owner, whatever the partition's way mask and limit, and any partition number is accepted.
+A range or partition operation sweeps every set of every slice and tests each way against the range or the owner, so its time does not depend on the size of the range. It leaves retired and lost entries alone. A set-and-way operation also acts on an entry that is not valid. Clean-invalidate and invalidate return a retired or lost entry to invalid with correct check bits, clean leaves it, and an invalid entry is left alone. A set-and-way clean-invalidate or invalidate also frees the correctable-error table entry of its location. A poison marker whose line is not in the cache is released only by a range clean-invalidate or invalidate that covers its address.
+
+A partition operation selects lines by their owner, whatever the partition's way mask and limit, and any partition number is accepted. Writes to that partition's ``RegWayMask`` or ``RegCapLimit``, or to ``RegPartCount``, while the operation runs change neither the lines it removes nor the time it takes. A line that the owner holds outside a mask that was shrunk before or during the operation is removed like any other. Allocations after such a write follow the new values.
 
 Starting and completion
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 The parameter registers of the scope are written first, and writing ``RegMaintCmd`` starts the operation. The parameters are copied when the command is accepted, so later writes to them apply only to the next command. The busy bit of ``RegMaintStatus`` is set by the command write and stays set until every set step has been performed in every slice and every memory write caused by the operation has received its B response. Busy then clears, done is set and bit 3 of ``RegIrqStatus`` is set. If any of those writes was answered SLVERR or DECERR, the error bit is set too, and the line enters the poison marker table as for any failed write-back. Done and error stay set until cleared.
 
-A write to ``RegMaintCmd`` is answered with ``apb_pslverr_o`` and changes nothing when its op is 0, its scope is 3, the scope is an address range whose first line is above its last line, or an operation is busy, including one that waits for initialization. Software starts one operation at a time.
+A write to ``RegMaintCmd`` is answered with ``apb_pslverr_o`` and changes nothing when its op is 0, its scope is 3, the scope is an address range whose first line is above its last line, or an operation is busy, including one that waits for initialization. Software starts one operation at a time. A command refused because an operation is busy leaves the running operation, ``RegMaintCmd``, ``RegMaintStatus`` and ``RegIrqStatus`` as they were, and the running operation ends as if the write had not been made.
 
 Each set step of a range or partition operation, and a set-and-way operation, is a set-level operation. It closes its set as it arrives at admission, runs once the requests to the set admitted before it have retired, and is ordered as if it wrote every line of the set. A line request admitted before the step for its set is covered, and one admitted after it is not. The slices sweep their sets in order from set 0, independently, so seen from the ports the lines written or filled before the command write are covered, lines written after busy clears are not, and a line written while busy is set may be either. A line that a partition allocates during its own partition operation stays if its set has already been swept.
 
