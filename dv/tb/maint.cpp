@@ -11,6 +11,7 @@ constexpr uint64_t kSweepLimit = 40ull * kSets + 40000;
 constexpr uint64_t kScrubStepSlack = 64;
 constexpr uint32_t kCeTableEntries = DORL_CE_ENTRIES;
 constexpr int kNoWays = 62;
+constexpr uint64_t kRetireStepLimit = 64 + 12;
 
 uint16_t slice_addr(int slice, uint16_t offset) { return uint16_t(kRegSliceBase + kRegSliceStride * slice + offset); }
 
@@ -183,6 +184,31 @@ void compare_ce_table(Env& env, int slice, const CeTable& table, const char* whe
   }
   const uint32_t info = must_read(env, slice_addr(slice, DORL_SREG_CE_TABLE_INFO), "SregCeTableInfo");
   if (info != table.info_reg()) fail("%s: slice %d SregCeTableInfo is %08x, the model has %08x", when, slice, info, table.info_reg());
+}
+
+// the way of the valid table entry for a set, which names where the corrected word was found
+int ce_way(Env& env, int slice, int set) {
+  for (uint32_t i = 0; i < kCeTableEntries; i++) {
+    const uint32_t entry = must_read(env, slice_addr(slice, uint16_t(DORL_SREG_CE_ENTRY(i))), "SregCeEntry");
+    if ((entry & DORL_CE_VALID) && log_field(entry, DORL_CE_SET_LSB, DORL_CE_SET_W) == set) {
+      return log_field(entry, DORL_CE_WAY_LSB, DORL_CE_WAY_W);
+    }
+  }
+  fail("no SregCeEntry of slice %d names set %d after a corrected read", slice, set);
+  return 0;
+}
+
+// The last poll may start just inside the bound and take one APB access, so that access is added to it.
+bool wait_retired(Env& env, int slice, const CeTable& table, uint64_t since) {
+  const uint16_t addr = slice_addr(slice, DORL_SREG_RETIRE_COUNT);
+  uint32_t count = 0;
+  do {
+    count = must_read(env, addr, "SregRetireCount");
+  } while (count < table.retire_count() && g_now < since + kRetireStepLimit && !g_stop);
+  if (count == table.retire_count()) return true;
+  fail("slice %d SregRetireCount is %u %llu cycles after the read that reached the threshold, expected %u", slice, count,
+       (unsigned long long)(g_now - since), table.retire_count());
+  return false;
 }
 
 std::string reset_outputs_wrong(Env& env, bool in_reset) {
@@ -585,21 +611,17 @@ void test_ce_retire(Env& env) {
   for (int round = 1; round <= threshold; round++) {
     corrected_write(env, 0, line, part, 1, round == threshold);
     const uint32_t occ_before = occupancy(env, slice, part);
+    const uint64_t retire_id = env.model.maint_begin(Op::CleanInv, {line}, {});
     env.request(1, read_req(line, part));
-    wait_idle(env);
+    const uint64_t answered = g_now;
     if (way < 0) {
-      for (uint32_t i = 0; i < kCeTableEntries && way < 0; i++) {
-        const uint32_t entry = must_read(env, slice_addr(slice, uint16_t(DORL_SREG_CE_ENTRY(i))), "SregCeEntry");
-        if ((entry & DORL_CE_VALID) && log_field(entry, DORL_CE_SET_LSB, DORL_CE_SET_W) == set) {
-          way = log_field(entry, DORL_CE_WAY_LSB, DORL_CE_WAY_W);
-        }
-      }
-      if (way < 0) {
-        fail("no SregCeEntry names set %d of slice %d after a corrected read", set, slice);
-        way = 0;
-      }
+      wait_idle(env);
+      way = ce_way(env, slice, set);
     }
     const bool retired = table.record(set, way, threshold);
+    if (retired) wait_retired(env, slice, table, answered);
+    wait_idle(env);
+    env.model.maint_end(retire_id);
     compare_ce_table(env, slice, table, strf("after corrected error %d", round).c_str());
     const uint32_t occ_after = occupancy(env, slice, part);
     if (retired) {
@@ -610,7 +632,7 @@ void test_ce_retire(Env& env) {
       fail("a corrected read moved partition %d occupancy", part);
     }
   }
-  if (env.slice_reg(slice, DORL_SREG_RETIRE_COUNT) != 1) fail("SregRetireCount is not 1 after one retirement");
+  if (env.slice_reg(slice, DORL_SREG_RETIRE_COUNT) != table.retire_count()) fail("SregRetireCount is not 1 after one retirement");
   if (occupancy(env, slice, other) != other_occ) fail("retirement changed partition %d occupancy", other);
   for (uint64_t neighbour : neighbours) {
     if (!held(env, 3, neighbour)) fail("line %012llx of partition %d lost by a retirement in its set", (unsigned long long)neighbour, other);
@@ -624,6 +646,55 @@ void test_ce_retire(Env& env) {
     fail("partition %d holds %u lines in a set with one of its four ways retired", part, occupancy(env, slice, part) - occ_base);
   }
 
+  // A write offered with the read that reaches the threshold is normally admitted before the retirement step,
+  // which then writes its data back. If it comes after the step, it allocates another way and the line stays.
+  const int race_set = (set + kSets / 2 + 1) % kSets;
+  const uint64_t race_line = fresh_line(slice, race_set);
+  int race_way = -1;
+  for (int round = 1; round <= threshold; round++) {
+    corrected_write(env, 0, race_line, part, 1);
+    const uint32_t occ_before = occupancy(env, slice, part);
+    if (round < threshold) {
+      env.request(1, read_req(race_line, part));
+      wait_idle(env);
+      if (race_way < 0) race_way = ce_way(env, slice, race_set);
+      table.record(race_set, race_way, threshold);
+      continue;
+    }
+    const uint64_t writes_before = uint64_t(writes_of(env, race_line));
+    const Req racing = write_req(rng, race_line, kAllBytes, false, part);
+    const uint64_t retire_id = env.model.maint_begin(Op::CleanInv, {race_line}, {});
+    int finished = 0;
+    uint64_t answered = 0;
+    env.offer(1, read_req(race_line, part), [&](const Done& done) {
+      finished++;
+      answered = done.t_done;
+    });
+    env.offer(2, racing, [&](const Done&) { finished++; });
+    env.wait_until([&] { return finished == 2; }, 20000);
+    table.record(race_set, race_way, threshold);
+    wait_retired(env, slice, table, answered ? answered : g_now);
+    wait_idle(env);
+    env.model.maint_end(retire_id);
+    compare_ce_table(env, slice, table, "after a retirement raced by a write");
+
+    const bool stayed = held(env, 3, race_line);
+    const uint32_t occ_after = occupancy(env, slice, part);
+    const bool written_back = std::memcmp(env.mem.current(race_line).data.data(), racing.data.data(), kLineBytes) == 0;
+    if (uint64_t(writes_of(env, race_line)) != writes_before + 1) {
+      fail("retirement of a dirty line raced by a write wrote memory %llu times",
+           (unsigned long long)(writes_of(env, race_line) - writes_before));
+    }
+    if (stayed && (occ_after != occ_before || written_back)) {
+      fail("write admitted after the retirement step: occupancy %u to %u, memory %s the write's data", occ_before,
+           occ_after, written_back ? "holds" : "lacks");
+    }
+    if (!stayed && (occ_after != occ_before - 1 || !written_back)) {
+      fail("write admitted before the retirement step: occupancy %u to %u, memory %s the write's data", occ_before,
+           occ_after, written_back ? "holds" : "lacks");
+    }
+  }
+
   // more locations fill the table, and the last one replaces the oldest entry of the lowest count
   std::vector<int> sets;
   for (int i = 1; sets.size() < kCeTableEntries; i++) sets.push_back((set + 37 * i) % kSets);
@@ -633,18 +704,7 @@ void test_ce_retire(Env& env) {
       corrected_write(env, int(i & 3), spare, 0, 1);
       env.request(int((i + 1) & 3), read_req(spare));
       wait_idle(env);
-      int spare_way = -1;
-      for (uint32_t k = 0; k < kCeTableEntries && spare_way < 0; k++) {
-        const uint32_t entry = must_read(env, slice_addr(slice, uint16_t(DORL_SREG_CE_ENTRY(k))), "SregCeEntry");
-        if ((entry & DORL_CE_VALID) && log_field(entry, DORL_CE_SET_LSB, DORL_CE_SET_W) == sets[i]) {
-          spare_way = log_field(entry, DORL_CE_WAY_LSB, DORL_CE_WAY_W);
-        }
-      }
-      if (spare_way < 0) {
-        fail("no SregCeEntry names set %d after a corrected read", sets[i]);
-        spare_way = 0;
-      }
-      table.record(sets[i], spare_way, threshold);
+      table.record(sets[i], ce_way(env, slice, sets[i]), threshold);
       compare_ce_table(env, slice, table, strf("after a corrected error in set %d", sets[i]).c_str());
     }
   }
@@ -861,6 +921,165 @@ void test_maint_first_access(Env& env) {
   for (int port = 0; port < kPorts; port++) env.request(port, read_req(fresh_line(rng)));
 }
 
+// a command written while another is busy is refused, and parameters written meanwhile apply to the next one
+void test_maint_second_cmd(Env& env) {
+  Rng& rng = env.rng;
+  const int part = 9;
+  const int next_part = 10;
+  env.apb_write(kRegIrqEnable, DORL_IRQ_MAINT);
+
+  // dirty lines and slow memory writes keep the first flush busy for a while
+  std::vector<uint64_t> flushed;
+  std::vector<uint64_t> spared;
+  for (int i = 0; i < 48; i++) flushed.push_back(fresh_line(rng));
+  for (int i = 0; i < 16; i++) spared.push_back(fresh_line(rng));
+  for (uint64_t line : flushed) env.request(int(line & 3), write_req(rng, line, kAllBytes, false, part));
+  for (uint64_t line : spared) env.request(int(line & 3), write_req(rng, line, kAllBytes, false, next_part));
+  wait_idle(env);
+  env.memory->latency = 300;
+
+  MaintCmd cmd;
+  cmd.op = DORL_MAINT_CLEAN_INV;
+  cmd.part = part;
+  if (!maint_start(env, cmd)) return;
+  const uint32_t running = DORL_MAINT_CMD(cmd.op, cmd.scope);
+  const uint64_t model_id = env.model.maint_begin(Op::CleanInv, flushed, {});
+
+  // one refused command of each scope, with its parameters written first
+  const uint64_t first = spared[0];
+  const uint32_t refused[] = {DORL_MAINT_CMD(DORL_MAINT_INV, DORL_MAINT_RANGE), DORL_MAINT_CMD(DORL_MAINT_CLEAN, DORL_MAINT_SET_WAY),
+                              DORL_MAINT_CMD(DORL_MAINT_INV, DORL_MAINT_PART)};
+  must_write(env, DORL_REG_MAINT_ADDR_LO, uint32_t(first << 6), "RegMaintAddrLo");
+  must_write(env, DORL_REG_MAINT_ADDR_HI, uint32_t(first >> 26), "RegMaintAddrHi");
+  must_write(env, DORL_REG_MAINT_LIMIT_LO, uint32_t(first << 6), "RegMaintLimitLo");
+  must_write(env, DORL_REG_MAINT_LIMIT_HI, uint32_t(first >> 26), "RegMaintLimitHi");
+  must_write(env, DORL_REG_MAINT_SET_WAY, DORL_SET_WAY(uint32_t(slice_of(first)), uint32_t(set_of(first)), 0u), "RegMaintSetWay");
+  must_write(env, DORL_REG_MAINT_PART, uint32_t(next_part), "RegMaintPart");
+  for (uint32_t command : refused) {
+    if (!maint_busy(env)) {
+      fail("the first flush ended before command %08x could be written, so the case does not test refusal", command);
+      break;
+    }
+    if (env.apb_write(DORL_REG_MAINT_CMD, command)) fail("RegMaintCmd %08x accepted while an operation was busy", command);
+    const uint32_t status = must_read(env, DORL_REG_MAINT_STATUS, "RegMaintStatus");
+    const uint32_t readback = must_read(env, DORL_REG_MAINT_CMD, "RegMaintCmd");
+    const uint32_t irq = env.apb_read(kRegIrqStatus);
+    if ((status & (DORL_MAINT_DONE | DORL_MAINT_ERROR)) || readback != running || (irq & DORL_IRQ_MAINT)) {
+      fail("after refused command %08x: RegMaintStatus %08x, RegMaintCmd %08x (running %08x), RegIrqStatus %08x", command,
+           status, readback, running, irq);
+    }
+  }
+  const int64_t taken = maint_wait(env, kSweepLimit);
+  env.model.maint_end(model_id);
+  env.memory->latency = env.opt.mem_lat;
+  if (taken < 0) fail("the first flush did not complete after refused commands");
+
+  // the flush removed its own partition only, and wrote each dirty line back once
+  for (uint64_t line : flushed) {
+    if (writes_of(env, line) != 1) fail("flushed line %012llx written %d times", (unsigned long long)line, writes_of(env, line));
+    if (held(env, int(line & 3), line)) fail("flushed line %012llx still held", (unsigned long long)line);
+  }
+  for (uint64_t line : spared) {
+    if (writes_of(env, line) != 0) fail("line %012llx of partition %d written back by refused commands", (unsigned long long)line, next_part);
+    if (!held(env, int(line & 3), line)) fail("line %012llx of partition %d removed by refused commands", (unsigned long long)line, next_part);
+  }
+
+  // a command alone now uses the partition written while the flush was busy
+  must_write(env, DORL_REG_MAINT_CMD, DORL_MAINT_CMD(DORL_MAINT_INV, DORL_MAINT_PART), "RegMaintCmd");
+  const uint64_t next_id = env.model.maint_begin(Op::Inv, spared, {});
+  if (maint_wait(env, kSweepLimit) < 0) fail("invalidate of partition %d did not complete", next_part);
+  env.model.maint_end(next_id);
+  for (uint64_t line : spared) {
+    if (held(env, int(line & 3), line)) fail("line %012llx of partition %d held after its invalidate", (unsigned long long)line, next_part);
+  }
+
+  // a second command during initialization is refused as well
+  env.reset_block(4);
+  must_write(env, DORL_REG_MAINT_PART, uint32_t(part), "RegMaintPart");
+  must_write(env, DORL_REG_MAINT_CMD, DORL_MAINT_CMD(DORL_MAINT_CLEAN, DORL_MAINT_PART), "RegMaintCmd");
+  if (env.apb_write(DORL_REG_MAINT_CMD, DORL_MAINT_CMD(DORL_MAINT_INV, DORL_MAINT_PART))) {
+    fail("a second RegMaintCmd accepted while the first waited for initialization");
+  }
+  if (env.apb_read(kRegInitStatus) & DORL_INIT_ALL) fail("initialization ended before the second command, so the case does not test it");
+  env.wait_init();
+  configure(env);
+  if (maint_wait(env, kSweepLimit) < 0) fail("command written during initialization did not complete");
+  for (int port = 0; port < kPorts; port++) env.request(port, read_req(fresh_line(rng)));
+}
+
+// mask, limit and partition count written during a partition sweep change none of the lines it removes
+void test_part_sweep_mask(Env& env) {
+  Rng& rng = env.rng;
+  const int part = 12;
+  const int other = 13;
+  const uint32_t low = (1u << (kWays / 2)) - 1;
+  const uint32_t high = low << (kWays / 2);
+  env.set_mask(part, low);
+  env.set_mask(other, high);
+  env.apb_write(kRegIrqEnable, DORL_IRQ_MAINT);
+
+  // lines spread over every slice and a few sets filled to the whole half mask
+  std::vector<uint64_t> owned;
+  std::vector<uint64_t> kept;
+  for (int i = 0; i < 64; i++) owned.push_back(fresh_line(rng));
+  for (int round = 0; round < 3; round++) {
+    const int slice = int(rng.below(kSlices));
+    const int set = int(rng.below(kSets));
+    for (int i = 0; i < kWays / 2; i++) owned.push_back(fresh_line(slice, set));
+    for (int i = 0; i < 2; i++) kept.push_back(fresh_line(slice, set));
+  }
+  for (uint64_t line : owned) env.request(int(line & 3), write_req(rng, line, kAllBytes, false, part));
+  for (uint64_t line : kept) env.request(int(line & 3), write_req(rng, line, kAllBytes, false, other));
+  wait_idle(env);
+  std::vector<uint32_t> other_occ;
+  for (int slice = 0; slice < kSlices; slice++) other_occ.push_back(occupancy(env, slice, other));
+
+  // shrink once before the command and again while it runs, with a lower limit and partition count
+  env.set_mask(part, 0x3);
+  MaintCmd cmd;
+  cmd.op = DORL_MAINT_CLEAN_INV;
+  cmd.part = part;
+  if (!maint_start(env, cmd)) return;
+  const uint64_t model_id = env.model.maint_begin(Op::CleanInv, owned, {});
+  env.run(kSets / 4);
+  if (!maint_busy(env)) fail("the partition sweep ended before the mask write, so the case does not test it");
+  env.set_mask(part, 0x1);
+  env.set_limit(part, 1);
+  must_write(env, kRegPartCount, uint32_t(part), "RegPartCount");
+  env.part_count = part;
+  const int64_t taken = maint_wait(env, kSweepLimit);
+  env.model.maint_end(model_id);
+  if (taken < 0) fail("partition sweep with live mask writes did not complete");
+  must_write(env, kRegPartCount, DORL_PART_COUNT_RESET, "RegPartCount");
+  env.part_count = kParts;
+  wait_idle(env);
+
+  for (int slice = 0; slice < kSlices; slice++) {
+    if (occupancy(env, slice, part) != 0) fail("slice %d holds %u lines of partition %d after its flush", slice, occupancy(env, slice, part), part);
+    if (occupancy(env, slice, other) != other_occ[size_t(slice)]) fail("slice %d occupancy of partition %d changed by the flush of %d", slice, other, part);
+  }
+  for (uint64_t line : owned) {
+    if (writes_of(env, line) != 1) fail("flushed dirty line %012llx written %d times", (unsigned long long)line, writes_of(env, line));
+    if (held(env, int(line & 3), line)) fail("line %012llx of partition %d held after its flush", (unsigned long long)line, part);
+  }
+  for (uint64_t line : kept) {
+    if (!held(env, int(line & 3), line)) fail("line %012llx of partition %d lost in the flush of %d", (unsigned long long)line, other, part);
+  }
+
+  // the values written during the sweep hold for new allocations, so one way and one line remain
+  const int slice = int(rng.below(kSlices));
+  const int set = int(rng.below(kSets));
+  std::vector<uint64_t> fresh;
+  for (int i = 0; i < 3; i++) {
+    fresh.push_back(fresh_line(slice, set));
+    env.request(i, write_req(rng, fresh.back(), kAllBytes, false, part));
+  }
+  wait_idle(env);
+  if (occupancy(env, slice, part) != 1) fail("partition %d holds %u lines at a limit of 1", part, occupancy(env, slice, part));
+  if (!held(env, 3, fresh.back())) fail("last write of partition %d not held at a mask of one way", part);
+  if (held(env, 0, fresh.front())) fail("first write of partition %d still held at a mask of one way and a limit of 1", part);
+}
+
 #ifdef DORL_VARIANT_RING
 
 // a resend or a release takes the oldest reservation of its source, so the younger one is the one that times out
@@ -963,6 +1182,8 @@ const RasCase kRasCases[] = {
     {"range_marker", test_range_marker, false},
     {"reset_sweep", test_reset_sweep, true},
     {"maint_first_access", test_maint_first_access, false},
+    {"maint_second_cmd", test_maint_second_cmd, false},
+    {"part_sweep_mask", test_part_sweep_mask, false},
 #ifdef DORL_VARIANT_RING
     {"resend_oldest", test_resend_oldest, false},
 #endif

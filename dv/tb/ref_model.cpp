@@ -560,6 +560,7 @@ bool CeTable::record(int set, int way, int threshold) {
   entry.count = std::min(entry.count + 1, kCountMax);
   if (threshold > 0 && entry.count >= threshold) {
     entry.retired = true;
+    retirements_++;
     return true;
   }
   return false;
@@ -567,7 +568,7 @@ bool CeTable::record(int set, int way, int threshold) {
 
 void CeTable::release(int set, int way) {
   const int index = find(set, way);
-  if (index >= 0 && entries_[index].retired) entries_[index] = CeEntry();
+  if (index >= 0) entries_[index] = CeEntry();
 }
 
 uint32_t CeTable::entry_reg(int index) const {

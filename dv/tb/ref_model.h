@@ -79,16 +79,19 @@ class CeTable {
 
   // one corrected word at a location, true when the location retires with it
   bool record(int set, int way, int threshold);
-  // set-and-way clean-invalidate or invalidate of the location
+  // set-and-way clean-invalidate or invalidate of the location, retired or not
   void release(int set, int way);
   int find(int set, int way) const;
   uint32_t entry_reg(int index) const;
   uint32_t info_reg() const;
+  // SregRetireCount once every retirement step issued so far has finished
+  uint32_t retire_count() const { return retirements_; }
 
  private:
   std::array<CeEntry, kEntries> entries_{};
   bool overflow_ = false;
   uint64_t next_order_ = 0;
+  uint32_t retirements_ = 0;
 };
 
 class RefModel {
