@@ -477,6 +477,7 @@ void test_hot_set_sweep(Env& env) {
   const int hot_part = 6;
   const int slice = int(rng.below(kSlices));
   const int set = int(rng.below(kSets));
+  no_ways_partition(env);
   env.set_mask(part, 0x0003);
   env.set_mask(hot_part, 0x000C);
   env.apb_write(kRegIrqEnable, DORL_IRQ_MAINT);
@@ -926,6 +927,7 @@ void test_maint_second_cmd(Env& env) {
   Rng& rng = env.rng;
   const int part = 9;
   const int next_part = 10;
+  no_ways_partition(env);
   env.apb_write(kRegIrqEnable, DORL_IRQ_MAINT);
 
   // dirty lines and slow memory writes keep the first flush busy for a while
@@ -1014,6 +1016,7 @@ void test_part_sweep_mask(Env& env) {
   const int other = 13;
   const uint32_t low = (1u << (kWays / 2)) - 1;
   const uint32_t high = low << (kWays / 2);
+  no_ways_partition(env);
   env.set_mask(part, low);
   env.set_mask(other, high);
   env.apb_write(kRegIrqEnable, DORL_IRQ_MAINT);
