@@ -30,16 +30,6 @@ bool must_write(Env& env, uint16_t addr, uint32_t value, const char* name) {
   return false;
 }
 
-// irq_maint_o is read only where the build has it, so a build without the port fails the check
-template <class Top>
-auto maint_line(Top* top, int) -> decltype(uint32_t(top->irq_maint_o)) {
-  return uint32_t(top->irq_maint_o);
-}
-template <class Top>
-uint32_t maint_line(Top*, long) {
-  return 2;
-}
-
 struct MaintCmd {
   uint32_t op = DORL_MAINT_CLEAN_INV;
   uint32_t scope = DORL_MAINT_PART;
@@ -107,14 +97,16 @@ int64_t maint_wait(Env& env, uint64_t limit, bool expect_error = false) {
     fail("RegMaintStatus %08x, error expected %d", status, expect_error);
   }
   if (!(env.apb_read(kRegIrqStatus) & DORL_IRQ_MAINT)) fail("maintenance interrupt status not set at done");
-  if (env.apb_read(kRegIrqEnable) & DORL_IRQ_MAINT) {
-    env.run(2);
-    const uint32_t line = maint_line(env.top, 0);
-    if (line == 2) fail("dorl_top has no irq_maint_o port");
-    if (line == 0) fail("irq_maint_o low with the maintenance interrupt pending and enabled");
+  const bool enabled = env.apb_read(kRegIrqEnable) & DORL_IRQ_MAINT;
+  env.run(2);
+  if (bool(env.top->irq_maint_o) != enabled) {
+    fail("irq_maint_o is %d with the maintenance interrupt pending and %s", int(env.top->irq_maint_o),
+         enabled ? "enabled" : "disabled");
   }
   must_write(env, DORL_REG_MAINT_STATUS, DORL_MAINT_DONE | DORL_MAINT_ERROR, "RegMaintStatus");
   must_write(env, kRegIrqStatus, DORL_IRQ_MAINT, "RegIrqStatus");
+  env.run(2);
+  if (env.top->irq_maint_o) fail("irq_maint_o still high after its status bit was cleared");
   return int64_t(g_now - start);
 }
 
@@ -235,6 +227,7 @@ std::string reset_outputs_wrong(Env& env, bool in_reset) {
   check(top->irq_ce_o, "irq_ce_o");
   check(top->irq_ue_o, "irq_ue_o");
   check(top->irq_link_o, "irq_link_o");
+  check(top->irq_maint_o, "irq_maint_o");
   if (in_reset) {
     check(top->mem_rready_o, "mem_rready_o");
     check(top->mem_bready_o, "mem_bready_o");
