@@ -127,23 +127,30 @@ bool scrub_on(Env& env, uint32_t interval) {
 
 void scrub_off(Env& env) { must_write(env, DORL_REG_SCRUB_CTRL, 0, "RegScrubCtrl"); }
 
-// waits until the slice has finished a pass that started after this call
+// Waits until every set of the slice has been scrubbed after this call. The position read here may already be past
+// the set where the walk resumed, so the walk must come round beyond it, and a second wrap covers the last set.
 bool scrub_pass(Env& env, int slice, uint64_t limit) {
   const uint16_t passes = slice_addr(slice, DORL_SREG_SCRUB_PASSES);
+  const uint16_t position = slice_addr(slice, DORL_SREG_SCRUB_POS);
   const uint32_t before = must_read(env, passes, "SregScrubPasses");
+  const uint32_t resumed = must_read(env, position, "SregScrubPos");
   const uint64_t start = g_now;
   while (g_now - start < limit && !g_stop) {
     bool error = false;
     const uint32_t now = env.apb_read(passes, &error);
+    const uint32_t next = env.apb_read(position, &error);
     if (error) return false;
-    if (now >= before + 2) return true;
+    if (now >= before + 2 || (now == before + 1 && next > resumed)) {
+      env.run(kScrubStepSlack);
+      return true;
+    }
     env.run(64);
   }
-  fail("slice %d finished no full scrub pass in %llu cycles", slice, (unsigned long long)limit);
+  fail("slice %d did not scrub every set in %llu cycles", slice, (unsigned long long)limit);
   return false;
 }
 
-uint64_t scrub_pass_limit(uint32_t interval) { return 2 * uint64_t(kSets) * (interval + kScrubStepSlack) + 2000; }
+uint64_t scrub_pass_limit(uint32_t interval) { return uint64_t(kSets + 1) * (interval + kScrubStepSlack) + 2000; }
 
 int log_field(uint32_t value, unsigned lsb, unsigned width) { return int(DORL_FIELD(value, lsb, width)); }
 
@@ -191,14 +198,14 @@ int ce_way(Env& env, int slice, int set) {
 }
 
 // The last poll may start just inside the bound and take one APB access, so that access is added to it.
-bool wait_retired(Env& env, int slice, const CeTable& table, uint64_t since) {
+bool wait_retired(Env& env, int slice, const CeTable& table, uint64_t since, uint64_t limit = kRetireStepLimit) {
   const uint16_t addr = slice_addr(slice, DORL_SREG_RETIRE_COUNT);
   uint32_t count = 0;
   do {
     count = must_read(env, addr, "SregRetireCount");
-  } while (count < table.retire_count() && g_now < since + kRetireStepLimit && !g_stop);
+  } while (count < table.retire_count() && g_now < since + limit && !g_stop);
   if (count == table.retire_count()) return true;
-  fail("slice %d SregRetireCount is %u %llu cycles after the read that reached the threshold, expected %u", slice, count,
+  fail("slice %d SregRetireCount is %u %llu cycles after the error that reached the threshold, expected %u", slice, count,
        (unsigned long long)(g_now - since), table.retire_count());
   return false;
 }
@@ -718,6 +725,30 @@ void test_ce_retire(Env& env) {
   const uint32_t occ_freed = occupancy(env, slice, part);
   env.request(0, write_req(rng, fresh_line(slice, set), kAllBytes, false, part));
   if (occupancy(env, slice, part) != occ_freed + 1) fail("the way returned by set-and-way invalidate was not allocated");
+
+  // the last error at a location found by scrub retires it by a step that follows the scrub step
+  const int scrub_set = (set + kSets / 2 + 3) % kSets;
+  const uint64_t scrubbed = fresh_line(slice, scrub_set);
+  int scrub_way = -1;
+  for (int round = 1; round < threshold; round++) {
+    corrected_write(env, 0, scrubbed, part, 1);
+    env.request(1, read_req(scrubbed, part));
+    wait_idle(env);
+    if (scrub_way < 0) scrub_way = ce_way(env, slice, scrub_set);
+    table.record(scrub_set, scrub_way, threshold);
+  }
+  corrected_write(env, 0, scrubbed, part, 1);
+  const uint32_t occ_scrub = occupancy(env, slice, part);
+  const uint64_t scrub_id = env.model.maint_begin(Op::CleanInv, {scrubbed}, {});
+  if (!table.record(scrub_set, scrub_way, threshold)) fail("the model does not retire the location at the threshold");
+  if (scrub_on(env, 0)) wait_retired(env, slice, table, g_now, scrub_pass_limit(0));
+  scrub_off(env);
+  wait_idle(env);
+  env.model.maint_end(scrub_id);
+  compare_ce_table(env, slice, table, "after a retirement found by scrub");
+  if (occupancy(env, slice, part) != occ_scrub - 1) fail("retirement after scrub left partition %d occupancy at %u, expected %u", part, occupancy(env, slice, part), occ_scrub - 1);
+  if (writes_of(env, scrubbed) != 1) fail("dirty line retired after scrub written to memory %d times", writes_of(env, scrubbed));
+  if (held(env, 2, scrubbed)) fail("line %012llx still held after its way was retired", (unsigned long long)scrubbed);
 }
 
 // set-and-way invalidate of a lost entry ends poisoned misses in its set
