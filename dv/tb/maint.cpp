@@ -11,7 +11,10 @@ constexpr uint64_t kSweepLimit = 40ull * kSets + 40000;
 constexpr uint64_t kScrubStepSlack = 64;
 constexpr uint32_t kCeTableEntries = DORL_CE_ENTRIES;
 constexpr int kNoWays = 62;
-constexpr uint64_t kRetireStepLimit = 64 + 12;
+constexpr uint64_t kPollSlack = 12;
+constexpr uint64_t kRetireStepLimit = 64 + kPollSlack;
+constexpr uint64_t kSetWayLimit = 64 + kPollSlack;
+constexpr uint64_t kEmptySweepLimit = 4 * uint64_t(kSets) + kPollSlack;
 
 uint16_t slice_addr(int slice, uint16_t offset) { return uint16_t(kRegSliceBase + kRegSliceStride * slice + offset); }
 
@@ -719,7 +722,11 @@ void test_ce_retire(Env& env) {
   cmd.way = way;
   std::vector<uint64_t> in_set;
   env.model.lines_in_set(slice, set, in_set);
-  if (maint_run(env, cmd, {}, in_set) < 0) fail("set-and-way invalidate of a retired entry did not complete");
+  const int64_t retired_taken = maint_run(env, cmd, {}, in_set);
+  if (retired_taken < 0 || uint64_t(retired_taken) > kSetWayLimit) {
+    fail("set-and-way invalidate of a retired entry took %lld cycles, at most %llu allowed", (long long)retired_taken,
+         (unsigned long long)kSetWayLimit);
+  }
   table.release(set, way);
   compare_ce_table(env, slice, table, "after the set-and-way invalidate");
   const uint32_t occ_freed = occupancy(env, slice, part);
@@ -785,7 +792,11 @@ void test_lost_entry_setway(Env& env) {
     cmd.way = log_field(log, DORL_ERR_LOG_WAY_LSB, DORL_ERR_LOG_WAY_W);
     std::vector<uint64_t> in_set;
     env.model.lines_in_set(slice, set, in_set);
-    if (maint_run(env, cmd, {}, in_set) < 0) fail("set-and-way invalidate of a lost entry did not complete");
+    const int64_t taken = maint_run(env, cmd, {}, in_set);
+    if (taken < 0 || uint64_t(taken) > kSetWayLimit) {
+      fail("set-and-way invalidate of a lost entry took %lld cycles, at most %llu allowed", (long long)taken,
+           (unsigned long long)kSetWayLimit);
+    }
 
     // the model still allows poison in a set that once held a lost entry, so these reads check it directly
     for (int i = 0; i < 4; i++) {
@@ -846,6 +857,16 @@ void test_range_marker(Env& env) {
   if (whole < 0 || single < 0 || std::llabs(whole - single) > 64 + whole / 10) {
     fail("clean by range took %lld cycles for the whole space and %lld for one line", (long long)whole, (long long)single);
   }
+
+  // a range that covers no line in the cache is done within the sweep bound
+  cmd.op = DORL_MAINT_INV;
+  cmd.first = 1ull << (kLineAddrW - 1);
+  cmd.last = (1ull << kLineAddrW) - 1;
+  const int64_t empty = maint_run(env, cmd, {}, {});
+  if (empty < 0 || uint64_t(empty) > kEmptySweepLimit) {
+    fail("invalidate by a range without lines took %lld cycles, at most %llu allowed", (long long)empty,
+         (unsigned long long)kEmptySweepLimit);
+  }
 }
 
 // reset in the middle of a sweep and of a scrub pass abandons both
@@ -890,7 +911,11 @@ void test_reset_sweep(Env& env) {
     // the next command runs normally
     MaintCmd again;
     again.part = part;
-    if (maint_run(env, again, {}, {}) < 0) fail("maintenance after a reset in mid-sweep did not complete");
+    const int64_t taken = maint_run(env, again, {}, {});
+    if (taken < 0 || uint64_t(taken) > kEmptySweepLimit) {
+      fail("partition flush of an empty cache after reset took %lld cycles, at most %llu allowed", (long long)taken,
+           (unsigned long long)kEmptySweepLimit);
+    }
   }
 }
 
