@@ -818,7 +818,7 @@ A scrub step is a set-level operation. It closes its set as it arrives at admiss
 #. Both words of every valid line are read through the ECC path, with the corrections, counts, table updates, logs and interrupts given under Data protection. A line found uncorrectable becomes poisoned and dirty. An uncorrectable word in a line that is already poisoned changes nothing and is not counted, so one bad word is not counted again on every pass.
 #. Nothing else changes. Scrub never writes memory, changes a dirty bit only for an uncorrectable word, and changes neither replacement state nor occupancy. A retirement caused by a word that scrub corrected is a step of its own, described below.
 
-``SregScrubPos`` shows the next set of the slice to be scrubbed, and ``SregScrubPasses`` counts completed walks. On a slice without other traffic a step takes at most 64 cycles, so a pass takes at most ``NumSets`` × (``RegScrubInterval`` + 64) cycles. Requests delay a step but cannot hold it off, because it waits only for requests admitted before it.
+``SregScrubPos`` shows the set of the running step, or of the next step when none runs, and ``SregScrubPasses`` counts completed walks. Both change when a step finishes. The valid lines of a set are read one at a time, so on a slice without other traffic a step takes at most 12 cycles plus 18 cycles for each valid line in its set. A pass therefore takes at most ``NumSets`` × (``RegScrubInterval`` + 12) cycles plus 18 cycles for each valid line in the slice. Requests delay a step but cannot hold it off, because it waits only for requests admitted before it.
 
 Correctable-error table and retirement
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -833,7 +833,7 @@ Each slice keeps a table of eight data-array locations, each a set and way with 
 
 When an increment brings a count to ``RegRetireThreshold`` or above, and the threshold is not zero, the entry is marked retired and the slice issues a retirement step for the location at once. The retirement step is a set-level operation. It arrives at admission after the request or scrub step that found the error and runs once every request to the set admitted before it has retired. That request or step has therefore finished before the way is touched, and a read that found the error has already returned the corrected data.
 
-The step cleans the line that the way holds when the step runs (dirty data is written to memory, with ``WUSER`` set if the line is poisoned) and removes it. The owner's occupancy drops by one, the tag entry is written retired, and then ``SregRetireCount`` is incremented. A request admitted before the step can still change the way. A write leaves its data in the line, which the step then writes back. An invalidate or a replacement leaves the way invalid or holding another line, and the step then retires an invalid way without a memory write or occupancy change, or cleans and removes the other line. On a slice without other traffic ``SregRetireCount`` is incremented within 64 cycles of the response to the read that found the error, or of the end of the scrub step that found it, and a dirty line adds its memory write. An error found by the step's own read is logged with source 2. A failed write of the cleaned line enters the poison marker table as for any write-back.
+The step cleans the line that the way holds when the step runs (dirty data is written to memory, with ``WUSER`` set if the line is poisoned) and removes it. The owner's occupancy drops by one, the tag entry is written retired, and then ``SregRetireCount`` is incremented. A request admitted before the step can still change the way. A write leaves its data in the line, which the step then writes back. An invalidate or a replacement leaves the way invalid or holding another line, and the step then retires an invalid way without a memory write or occupancy change, or cleans and removes the other line. On a slice without other traffic ``SregRetireCount`` is incremented within 64 cycles of the response to the read that found the error, or of the end of the scrub step that found it, and a dirty line adds its memory write. An error found by the step's own read is logged with source 2. The step releases the line's poison marker as a clean-invalidate does, and a failed write of the cleaned line enters the poison marker table as for any write-back.
 
 A retired way is never a candidate for allocation, so every partition whose mask includes it has one way fewer in that set, and lines in the other ways of the set are not affected. A retired entry keeps its place in the table with its final count until a set-and-way clean-invalidate or invalidate of its location returns the way to invalid, or until reset. Such an operation frees the table entry of its location, retired or not, when its step finishes. A threshold of zero turns retirement off, and a new threshold applies from the next corrected word.
 
@@ -889,7 +889,7 @@ A write to ``RegMaintCmd`` is answered with ``apb_pslverr_o`` and changes nothin
 
 Each set step of a range or partition operation, and a set-and-way operation, is a set-level operation. It closes its set as it arrives at admission, runs once the requests to the set admitted before it have retired, and is ordered as if it wrote every line of the set. A line request admitted before the step for its set is covered, and one admitted after it is not. The slices sweep their sets in order from set 0, independently, so seen from the ports the lines written or filled before the command write are covered, lines written after busy clears are not, and a line written while busy is set may be either. A line that a partition allocates during its own partition operation stays if its set has already been swept.
 
-On a cache without other traffic and without lines to write back, a range or partition operation is done within 4 × ``NumSets`` cycles of the command write and a set-and-way operation within 64 cycles. Each line written back adds its memory write.
+On a cache without other traffic, a range or partition operation that covers no line is done within 4 × ``NumSets`` cycles of the command write, and a set-and-way operation on a line that is not written back within 64 cycles. Each covered line adds at most 24 cycles and each line written back adds its memory write.
 
 A command written during initialization is accepted, busy reads 1 from the write on, and the operation starts when initialization ends. A reset abandons a running operation. No further step is performed, the memory writes it issued are abandoned with the cache contents, and ``RegMaintStatus`` reads 0 after the reset. Reset also clears ``RegScrubCtrl``, so scrub stays off until software enables it again, and sets the scrub position and pass count to zero.
 

@@ -15,6 +15,7 @@ constexpr uint64_t kPollSlack = 12;
 constexpr uint64_t kRetireStepLimit = 64 + kPollSlack;
 constexpr uint64_t kSetWayLimit = 64 + kPollSlack;
 constexpr uint64_t kEmptySweepLimit = 4 * uint64_t(kSets) + kPollSlack;
+constexpr uint64_t kCoveredLineCycles = 24;
 
 uint16_t slice_addr(int slice, uint16_t offset) { return uint16_t(kRegSliceBase + kRegSliceStride * slice + offset); }
 
@@ -1101,7 +1102,11 @@ void test_part_sweep_mask(Env& env) {
   env.part_count = part;
   const int64_t taken = maint_wait(env, kSweepLimit);
   env.model.maint_end(model_id);
-  if (taken < 0) fail("partition sweep with live mask writes did not complete");
+  const uint64_t bound = kEmptySweepLimit + kCoveredLineCycles * owned.size() + uint64_t(env.opt.mem_lat) + 64;
+  if (taken < 0 || uint64_t(taken) > bound) {
+    fail("partition sweep over %zu dirty lines with live mask writes took %lld cycles, at most %llu allowed", owned.size(),
+         (long long)taken, (unsigned long long)bound);
+  }
   must_write(env, kRegPartCount, DORL_PART_COUNT_RESET, "RegPartCount");
   env.part_count = kParts;
   wait_idle(env);
