@@ -11,6 +11,8 @@ constexpr uint64_t kSweepLimit = 40ull * kSets + 40000;
 constexpr uint64_t kScrubStepSlack = 64;
 constexpr uint32_t kCeTableEntries = DORL_CE_ENTRIES;
 constexpr int kNoWays = 62;
+
+// each time bound adds one APB poll, which may start just inside the bound
 constexpr uint64_t kPollSlack = 12;
 constexpr uint64_t kRetireStepLimit = 64 + kPollSlack;
 constexpr uint64_t kSetWayLimit = 64 + kPollSlack;
@@ -131,8 +133,8 @@ bool scrub_on(Env& env, uint32_t interval) {
 
 void scrub_off(Env& env) { must_write(env, DORL_REG_SCRUB_CTRL, 0, "RegScrubCtrl"); }
 
-// Waits until every set of the slice has been scrubbed after this call. The position read here may already be past
-// the set where the walk resumed, so the walk must come round beyond it, and a second wrap covers the last set.
+// waits until every set has been scrubbed after this call. the position read here may already be past the set
+// where the walk resumed, so the walk must come round beyond it, and a second wrap covers the last set.
 bool scrub_pass(Env& env, int slice, uint64_t limit) {
   const uint16_t passes = slice_addr(slice, DORL_SREG_SCRUB_PASSES);
   const uint16_t position = slice_addr(slice, DORL_SREG_SCRUB_POS);
@@ -201,7 +203,7 @@ int ce_way(Env& env, int slice, int set) {
   return 0;
 }
 
-// The last poll may start just inside the bound and take one APB access, so that access is added to it.
+// polls SregRetireCount until it reaches the model's count
 bool wait_retired(Env& env, int slice, const CeTable& table, uint64_t since, uint64_t limit = kRetireStepLimit) {
   const uint16_t addr = slice_addr(slice, DORL_SREG_RETIRE_COUNT);
   uint32_t count = 0;
@@ -651,8 +653,8 @@ void test_ce_retire(Env& env) {
     fail("partition %d holds %u lines in a set with one of its four ways retired", part, occupancy(env, slice, part) - occ_base);
   }
 
-  // A write offered with the read that reaches the threshold is normally admitted before the retirement step,
-  // which then writes its data back. If it comes after the step, it allocates another way and the line stays.
+  // a write offered with the read that reaches the threshold is normally admitted before the retirement step,
+  // which then writes its data back. if it comes after the step, it allocates another way and the line stays.
   const int race_set = (set + kSets / 2 + 1) % kSets;
   const uint64_t race_line = fresh_line(slice, race_set);
   int race_way = -1;
