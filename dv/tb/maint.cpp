@@ -1095,6 +1095,7 @@ void test_part_sweep_mask(Env& env) {
   cmd.op = DORL_MAINT_CLEAN_INV;
   cmd.part = part;
   if (!maint_start(env, cmd)) return;
+  const uint64_t started = g_now;
   const uint64_t model_id = env.model.maint_begin(Op::CleanInv, owned, {});
   env.run(kSets / 4);
   if (!maint_busy(env)) fail("the partition sweep ended before the mask write, so the case does not test it");
@@ -1102,8 +1103,10 @@ void test_part_sweep_mask(Env& env) {
   env.set_limit(part, 1);
   must_write(env, kRegPartCount, uint32_t(part), "RegPartCount");
   env.part_count = part;
-  const int64_t taken = maint_wait(env, kSweepLimit);
+  const uint64_t waited_from = g_now;
+  const int64_t waited = maint_wait(env, kSweepLimit);
   env.model.maint_end(model_id);
+  const int64_t taken = waited < 0 ? -1 : waited + int64_t(waited_from - started);
   const uint64_t bound = kEmptySweepLimit + kCoveredLineCycles * owned.size() + uint64_t(env.opt.mem_lat) + 64;
   if (taken < 0 || uint64_t(taken) > bound) {
     fail("partition sweep over %zu dirty lines with live mask writes took %lld cycles, at most %llu allowed", owned.size(),
