@@ -82,7 +82,7 @@ bool maint_busy(Env& env) {
   return !error && (status & DORL_MAINT_BUSY);
 }
 
-// polls for the end of the running operation, checks and clears its done bit, returns the cycles waited or -1
+// polls for the end of the running operation, checks and clears its done bit, returns the cycles until busy cleared or -1
 int64_t maint_wait(Env& env, uint64_t limit, bool expect_error = false) {
   const uint64_t start = g_now;
   uint32_t status = 0;
@@ -98,6 +98,7 @@ int64_t maint_wait(Env& env, uint64_t limit, bool expect_error = false) {
     fail("maintenance still busy %llu cycles after it started", (unsigned long long)(g_now - start));
     return -1;
   }
+  const int64_t taken = int64_t(g_now - start);
   if (!(status & DORL_MAINT_DONE)) fail("RegMaintStatus %08x at the end of an operation, done not set", status);
   if (bool(status & DORL_MAINT_ERROR) != expect_error) {
     fail("RegMaintStatus %08x, error expected %d", status, expect_error);
@@ -113,7 +114,7 @@ int64_t maint_wait(Env& env, uint64_t limit, bool expect_error = false) {
   must_write(env, kRegIrqStatus, DORL_IRQ_MAINT, "RegIrqStatus");
   env.run(2);
   if (env.top->irq_maint_o) fail("irq_maint_o still high after its status bit was cleared");
-  return int64_t(g_now - start);
+  return taken;
 }
 
 // a whole operation, with the model told which lines it covers
