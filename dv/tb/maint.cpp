@@ -12,6 +12,13 @@ constexpr uint64_t kScrubStepSlack = 64;
 constexpr uint32_t kCeTableEntries = DORL_CE_ENTRIES;
 constexpr int kNoWays = 62;
 
+// each time bound adds one APB poll, which may start just inside the bound
+constexpr uint64_t kPollSlack = 12;
+constexpr uint64_t kRetireStepLimit = 64 + kPollSlack;
+constexpr uint64_t kSetWayLimit = 64 + kPollSlack;
+constexpr uint64_t kEmptySweepLimit = 4 * uint64_t(kSets) + kPollSlack;
+constexpr uint64_t kCoveredLineCycles = 24;
+
 uint16_t slice_addr(int slice, uint16_t offset) { return uint16_t(kRegSliceBase + kRegSliceStride * slice + offset); }
 
 uint16_t occ_addr(int slice, int part) { return slice_addr(slice, uint16_t(kSregOccBase + 4 * part)); }
@@ -27,16 +34,6 @@ bool must_write(Env& env, uint16_t addr, uint32_t value, const char* name) {
   if (env.apb_write(addr, value)) return true;
   fail("%s (%04x) write of %08x answered with pslverr", name, addr, value);
   return false;
-}
-
-// irq_maint_o is read only where the build has it, so a build without the port fails the check
-template <class Top>
-auto maint_line(Top* top, int) -> decltype(uint32_t(top->irq_maint_o)) {
-  return uint32_t(top->irq_maint_o);
-}
-template <class Top>
-uint32_t maint_line(Top*, long) {
-  return 2;
 }
 
 struct MaintCmd {
@@ -85,7 +82,7 @@ bool maint_busy(Env& env) {
   return !error && (status & DORL_MAINT_BUSY);
 }
 
-// polls for the end of the running operation, checks and clears its done bit, returns the cycles waited or -1
+// polls for the end of the running operation, checks and clears its done bit, returns the cycles until busy cleared or -1
 int64_t maint_wait(Env& env, uint64_t limit, bool expect_error = false) {
   const uint64_t start = g_now;
   uint32_t status = 0;
@@ -101,20 +98,23 @@ int64_t maint_wait(Env& env, uint64_t limit, bool expect_error = false) {
     fail("maintenance still busy %llu cycles after it started", (unsigned long long)(g_now - start));
     return -1;
   }
+  const int64_t taken = int64_t(g_now - start);
   if (!(status & DORL_MAINT_DONE)) fail("RegMaintStatus %08x at the end of an operation, done not set", status);
   if (bool(status & DORL_MAINT_ERROR) != expect_error) {
     fail("RegMaintStatus %08x, error expected %d", status, expect_error);
   }
   if (!(env.apb_read(kRegIrqStatus) & DORL_IRQ_MAINT)) fail("maintenance interrupt status not set at done");
-  if (env.apb_read(kRegIrqEnable) & DORL_IRQ_MAINT) {
-    env.run(2);
-    const uint32_t line = maint_line(env.top, 0);
-    if (line == 2) fail("dorl_top has no irq_maint_o port");
-    if (line == 0) fail("irq_maint_o low with the maintenance interrupt pending and enabled");
+  const bool enabled = env.apb_read(kRegIrqEnable) & DORL_IRQ_MAINT;
+  env.run(2);
+  if (bool(env.top->irq_maint_o) != enabled) {
+    fail("irq_maint_o is %d with the maintenance interrupt pending and %s", int(env.top->irq_maint_o),
+         enabled ? "enabled" : "disabled");
   }
   must_write(env, DORL_REG_MAINT_STATUS, DORL_MAINT_DONE | DORL_MAINT_ERROR, "RegMaintStatus");
   must_write(env, kRegIrqStatus, DORL_IRQ_MAINT, "RegIrqStatus");
-  return int64_t(g_now - start);
+  env.run(2);
+  if (env.top->irq_maint_o) fail("irq_maint_o still high after its status bit was cleared");
+  return taken;
 }
 
 // a whole operation, with the model told which lines it covers
@@ -134,23 +134,30 @@ bool scrub_on(Env& env, uint32_t interval) {
 
 void scrub_off(Env& env) { must_write(env, DORL_REG_SCRUB_CTRL, 0, "RegScrubCtrl"); }
 
-// waits until the slice has finished a pass that started after this call
+// waits until every set has been scrubbed after this call. the position read here may already be past the set
+// where the walk resumed, so the walk must come round beyond it, and a second wrap covers the last set.
 bool scrub_pass(Env& env, int slice, uint64_t limit) {
   const uint16_t passes = slice_addr(slice, DORL_SREG_SCRUB_PASSES);
+  const uint16_t position = slice_addr(slice, DORL_SREG_SCRUB_POS);
   const uint32_t before = must_read(env, passes, "SregScrubPasses");
+  const uint32_t resumed = must_read(env, position, "SregScrubPos");
   const uint64_t start = g_now;
   while (g_now - start < limit && !g_stop) {
     bool error = false;
     const uint32_t now = env.apb_read(passes, &error);
+    const uint32_t next = env.apb_read(position, &error);
     if (error) return false;
-    if (now >= before + 2) return true;
+    if (now >= before + 2 || (now == before + 1 && next > resumed)) {
+      env.run(kScrubStepSlack);
+      return true;
+    }
     env.run(64);
   }
-  fail("slice %d finished no full scrub pass in %llu cycles", slice, (unsigned long long)limit);
+  fail("slice %d did not scrub every set in %llu cycles", slice, (unsigned long long)limit);
   return false;
 }
 
-uint64_t scrub_pass_limit(uint32_t interval) { return 2 * uint64_t(kSets) * (interval + kScrubStepSlack) + 2000; }
+uint64_t scrub_pass_limit(uint32_t interval) { return uint64_t(kSets + 1) * (interval + kScrubStepSlack) + 2000; }
 
 int log_field(uint32_t value, unsigned lsb, unsigned width) { return int(DORL_FIELD(value, lsb, width)); }
 
@@ -185,6 +192,31 @@ void compare_ce_table(Env& env, int slice, const CeTable& table, const char* whe
   if (info != table.info_reg()) fail("%s: slice %d SregCeTableInfo is %08x, the model has %08x", when, slice, info, table.info_reg());
 }
 
+// the way of the valid table entry for a set, which names where the corrected word was found
+int ce_way(Env& env, int slice, int set) {
+  for (uint32_t i = 0; i < kCeTableEntries; i++) {
+    const uint32_t entry = must_read(env, slice_addr(slice, uint16_t(DORL_SREG_CE_ENTRY(i))), "SregCeEntry");
+    if ((entry & DORL_CE_VALID) && log_field(entry, DORL_CE_SET_LSB, DORL_CE_SET_W) == set) {
+      return log_field(entry, DORL_CE_WAY_LSB, DORL_CE_WAY_W);
+    }
+  }
+  fail("no SregCeEntry of slice %d names set %d after a corrected read", slice, set);
+  return 0;
+}
+
+// polls SregRetireCount until it reaches the model's count
+bool wait_retired(Env& env, int slice, const CeTable& table, uint64_t since, uint64_t limit = kRetireStepLimit) {
+  const uint16_t addr = slice_addr(slice, DORL_SREG_RETIRE_COUNT);
+  uint32_t count = 0;
+  do {
+    count = must_read(env, addr, "SregRetireCount");
+  } while (count < table.retire_count() && g_now < since + limit && !g_stop);
+  if (count == table.retire_count()) return true;
+  fail("slice %d SregRetireCount is %u %llu cycles after the error that reached the threshold, expected %u", slice, count,
+       (unsigned long long)(g_now - since), table.retire_count());
+  return false;
+}
+
 std::string reset_outputs_wrong(Env& env, bool in_reset) {
   Vdorl_top* top = env.top;
   std::string wrong;
@@ -209,6 +241,7 @@ std::string reset_outputs_wrong(Env& env, bool in_reset) {
   check(top->irq_ce_o, "irq_ce_o");
   check(top->irq_ue_o, "irq_ue_o");
   check(top->irq_link_o, "irq_link_o");
+  check(top->irq_maint_o, "irq_maint_o");
   if (in_reset) {
     check(top->mem_rready_o, "mem_rready_o");
     check(top->mem_bready_o, "mem_bready_o");
@@ -451,6 +484,7 @@ void test_hot_set_sweep(Env& env) {
   const int hot_part = 6;
   const int slice = int(rng.below(kSlices));
   const int set = int(rng.below(kSets));
+  no_ways_partition(env);
   env.set_mask(part, 0x0003);
   env.set_mask(hot_part, 0x000C);
   env.apb_write(kRegIrqEnable, DORL_IRQ_MAINT);
@@ -585,21 +619,17 @@ void test_ce_retire(Env& env) {
   for (int round = 1; round <= threshold; round++) {
     corrected_write(env, 0, line, part, 1, round == threshold);
     const uint32_t occ_before = occupancy(env, slice, part);
+    const uint64_t retire_id = env.model.maint_begin(Op::CleanInv, {line}, {});
     env.request(1, read_req(line, part));
-    wait_idle(env);
+    const uint64_t answered = g_now;
     if (way < 0) {
-      for (uint32_t i = 0; i < kCeTableEntries && way < 0; i++) {
-        const uint32_t entry = must_read(env, slice_addr(slice, uint16_t(DORL_SREG_CE_ENTRY(i))), "SregCeEntry");
-        if ((entry & DORL_CE_VALID) && log_field(entry, DORL_CE_SET_LSB, DORL_CE_SET_W) == set) {
-          way = log_field(entry, DORL_CE_WAY_LSB, DORL_CE_WAY_W);
-        }
-      }
-      if (way < 0) {
-        fail("no SregCeEntry names set %d of slice %d after a corrected read", set, slice);
-        way = 0;
-      }
+      wait_idle(env);
+      way = ce_way(env, slice, set);
     }
     const bool retired = table.record(set, way, threshold);
+    if (retired) wait_retired(env, slice, table, answered);
+    wait_idle(env);
+    env.model.maint_end(retire_id);
     compare_ce_table(env, slice, table, strf("after corrected error %d", round).c_str());
     const uint32_t occ_after = occupancy(env, slice, part);
     if (retired) {
@@ -610,7 +640,7 @@ void test_ce_retire(Env& env) {
       fail("a corrected read moved partition %d occupancy", part);
     }
   }
-  if (env.slice_reg(slice, DORL_SREG_RETIRE_COUNT) != 1) fail("SregRetireCount is not 1 after one retirement");
+  if (env.slice_reg(slice, DORL_SREG_RETIRE_COUNT) != table.retire_count()) fail("SregRetireCount is not 1 after one retirement");
   if (occupancy(env, slice, other) != other_occ) fail("retirement changed partition %d occupancy", other);
   for (uint64_t neighbour : neighbours) {
     if (!held(env, 3, neighbour)) fail("line %012llx of partition %d lost by a retirement in its set", (unsigned long long)neighbour, other);
@@ -624,6 +654,55 @@ void test_ce_retire(Env& env) {
     fail("partition %d holds %u lines in a set with one of its four ways retired", part, occupancy(env, slice, part) - occ_base);
   }
 
+  // a write offered with the read that reaches the threshold is normally admitted before the retirement step,
+  // which then writes its data back. if it comes after the step, it allocates another way and the line stays.
+  const int race_set = (set + kSets / 2 + 1) % kSets;
+  const uint64_t race_line = fresh_line(slice, race_set);
+  int race_way = -1;
+  for (int round = 1; round <= threshold; round++) {
+    corrected_write(env, 0, race_line, part, 1);
+    const uint32_t occ_before = occupancy(env, slice, part);
+    if (round < threshold) {
+      env.request(1, read_req(race_line, part));
+      wait_idle(env);
+      if (race_way < 0) race_way = ce_way(env, slice, race_set);
+      table.record(race_set, race_way, threshold);
+      continue;
+    }
+    const uint64_t writes_before = uint64_t(writes_of(env, race_line));
+    const Req racing = write_req(rng, race_line, kAllBytes, false, part);
+    const uint64_t retire_id = env.model.maint_begin(Op::CleanInv, {race_line}, {});
+    int finished = 0;
+    uint64_t answered = 0;
+    env.offer(1, read_req(race_line, part), [&](const Done& done) {
+      finished++;
+      answered = done.t_done;
+    });
+    env.offer(2, racing, [&](const Done&) { finished++; });
+    env.wait_until([&] { return finished == 2; }, 20000);
+    table.record(race_set, race_way, threshold);
+    wait_retired(env, slice, table, answered ? answered : g_now);
+    wait_idle(env);
+    env.model.maint_end(retire_id);
+    compare_ce_table(env, slice, table, "after a retirement raced by a write");
+
+    const bool stayed = held(env, 3, race_line);
+    const uint32_t occ_after = occupancy(env, slice, part);
+    const bool written_back = std::memcmp(env.mem.current(race_line).data.data(), racing.data.data(), kLineBytes) == 0;
+    if (uint64_t(writes_of(env, race_line)) != writes_before + 1) {
+      fail("retirement of a dirty line raced by a write wrote memory %llu times",
+           (unsigned long long)(writes_of(env, race_line) - writes_before));
+    }
+    if (stayed && (occ_after != occ_before || written_back)) {
+      fail("write admitted after the retirement step: occupancy %u to %u, memory %s the write's data", occ_before,
+           occ_after, written_back ? "holds" : "lacks");
+    }
+    if (!stayed && (occ_after != occ_before - 1 || !written_back)) {
+      fail("write admitted before the retirement step: occupancy %u to %u, memory %s the write's data", occ_before,
+           occ_after, written_back ? "holds" : "lacks");
+    }
+  }
+
   // more locations fill the table, and the last one replaces the oldest entry of the lowest count
   std::vector<int> sets;
   for (int i = 1; sets.size() < kCeTableEntries; i++) sets.push_back((set + 37 * i) % kSets);
@@ -633,18 +712,7 @@ void test_ce_retire(Env& env) {
       corrected_write(env, int(i & 3), spare, 0, 1);
       env.request(int((i + 1) & 3), read_req(spare));
       wait_idle(env);
-      int spare_way = -1;
-      for (uint32_t k = 0; k < kCeTableEntries && spare_way < 0; k++) {
-        const uint32_t entry = must_read(env, slice_addr(slice, uint16_t(DORL_SREG_CE_ENTRY(k))), "SregCeEntry");
-        if ((entry & DORL_CE_VALID) && log_field(entry, DORL_CE_SET_LSB, DORL_CE_SET_W) == sets[i]) {
-          spare_way = log_field(entry, DORL_CE_WAY_LSB, DORL_CE_WAY_W);
-        }
-      }
-      if (spare_way < 0) {
-        fail("no SregCeEntry names set %d after a corrected read", sets[i]);
-        spare_way = 0;
-      }
-      table.record(sets[i], spare_way, threshold);
+      table.record(sets[i], ce_way(env, slice, sets[i]), threshold);
       compare_ce_table(env, slice, table, strf("after a corrected error in set %d", sets[i]).c_str());
     }
   }
@@ -658,12 +726,40 @@ void test_ce_retire(Env& env) {
   cmd.way = way;
   std::vector<uint64_t> in_set;
   env.model.lines_in_set(slice, set, in_set);
-  if (maint_run(env, cmd, {}, in_set) < 0) fail("set-and-way invalidate of a retired entry did not complete");
+  const int64_t retired_taken = maint_run(env, cmd, {}, in_set);
+  if (retired_taken < 0 || uint64_t(retired_taken) > kSetWayLimit) {
+    fail("set-and-way invalidate of a retired entry took %lld cycles, at most %llu allowed", (long long)retired_taken,
+         (unsigned long long)kSetWayLimit);
+  }
   table.release(set, way);
   compare_ce_table(env, slice, table, "after the set-and-way invalidate");
   const uint32_t occ_freed = occupancy(env, slice, part);
   env.request(0, write_req(rng, fresh_line(slice, set), kAllBytes, false, part));
   if (occupancy(env, slice, part) != occ_freed + 1) fail("the way returned by set-and-way invalidate was not allocated");
+
+  // the last error at a location found by scrub retires it by a step that follows the scrub step
+  const int scrub_set = (set + kSets / 2 + 3) % kSets;
+  const uint64_t scrubbed = fresh_line(slice, scrub_set);
+  int scrub_way = -1;
+  for (int round = 1; round < threshold; round++) {
+    corrected_write(env, 0, scrubbed, part, 1);
+    env.request(1, read_req(scrubbed, part));
+    wait_idle(env);
+    if (scrub_way < 0) scrub_way = ce_way(env, slice, scrub_set);
+    table.record(scrub_set, scrub_way, threshold);
+  }
+  corrected_write(env, 0, scrubbed, part, 1);
+  const uint32_t occ_scrub = occupancy(env, slice, part);
+  const uint64_t scrub_id = env.model.maint_begin(Op::CleanInv, {scrubbed}, {});
+  if (!table.record(scrub_set, scrub_way, threshold)) fail("the model does not retire the location at the threshold");
+  if (scrub_on(env, 0)) wait_retired(env, slice, table, g_now, scrub_pass_limit(0));
+  scrub_off(env);
+  wait_idle(env);
+  env.model.maint_end(scrub_id);
+  compare_ce_table(env, slice, table, "after a retirement found by scrub");
+  if (occupancy(env, slice, part) != occ_scrub - 1) fail("retirement after scrub left partition %d occupancy at %u, expected %u", part, occupancy(env, slice, part), occ_scrub - 1);
+  if (writes_of(env, scrubbed) != 1) fail("dirty line retired after scrub written to memory %d times", writes_of(env, scrubbed));
+  if (held(env, 2, scrubbed)) fail("line %012llx still held after its way was retired", (unsigned long long)scrubbed);
 }
 
 // set-and-way invalidate of a lost entry ends poisoned misses in its set
@@ -700,7 +796,11 @@ void test_lost_entry_setway(Env& env) {
     cmd.way = log_field(log, DORL_ERR_LOG_WAY_LSB, DORL_ERR_LOG_WAY_W);
     std::vector<uint64_t> in_set;
     env.model.lines_in_set(slice, set, in_set);
-    if (maint_run(env, cmd, {}, in_set) < 0) fail("set-and-way invalidate of a lost entry did not complete");
+    const int64_t taken = maint_run(env, cmd, {}, in_set);
+    if (taken < 0 || uint64_t(taken) > kSetWayLimit) {
+      fail("set-and-way invalidate of a lost entry took %lld cycles, at most %llu allowed", (long long)taken,
+           (unsigned long long)kSetWayLimit);
+    }
 
     // the model still allows poison in a set that once held a lost entry, so these reads check it directly
     for (int i = 0; i < 4; i++) {
@@ -761,6 +861,16 @@ void test_range_marker(Env& env) {
   if (whole < 0 || single < 0 || std::llabs(whole - single) > 64 + whole / 10) {
     fail("clean by range took %lld cycles for the whole space and %lld for one line", (long long)whole, (long long)single);
   }
+
+  // a range that covers no line in the cache is done within the sweep bound
+  cmd.op = DORL_MAINT_INV;
+  cmd.first = 1ull << (kLineAddrW - 1);
+  cmd.last = (1ull << kLineAddrW) - 1;
+  const int64_t empty = maint_run(env, cmd, {}, {});
+  if (empty < 0 || uint64_t(empty) > kEmptySweepLimit) {
+    fail("invalidate by a range without lines took %lld cycles, at most %llu allowed", (long long)empty,
+         (unsigned long long)kEmptySweepLimit);
+  }
 }
 
 // reset in the middle of a sweep and of a scrub pass abandons both
@@ -805,7 +915,11 @@ void test_reset_sweep(Env& env) {
     // the next command runs normally
     MaintCmd again;
     again.part = part;
-    if (maint_run(env, again, {}, {}) < 0) fail("maintenance after a reset in mid-sweep did not complete");
+    const int64_t taken = maint_run(env, again, {}, {});
+    if (taken < 0 || uint64_t(taken) > kEmptySweepLimit) {
+      fail("partition flush of an empty cache after reset took %lld cycles, at most %llu allowed", (long long)taken,
+           (unsigned long long)kEmptySweepLimit);
+    }
   }
 }
 
@@ -859,6 +973,174 @@ void test_maint_first_access(Env& env) {
   if (must_read(env, DORL_REG_MAINT_ADDR_LO, "RegMaintAddrLo") != 0x10040) fail("RegMaintAddrLo keeps its unused bits");
   if (maint_busy(env)) fail("a refused command left maintenance busy");
   for (int port = 0; port < kPorts; port++) env.request(port, read_req(fresh_line(rng)));
+}
+
+// a command written while another is busy is refused, and parameters written meanwhile apply to the next one
+void test_maint_second_cmd(Env& env) {
+  Rng& rng = env.rng;
+  const int part = 9;
+  const int next_part = 10;
+  no_ways_partition(env);
+  env.apb_write(kRegIrqEnable, DORL_IRQ_MAINT);
+
+  // dirty lines and slow memory writes keep the first flush busy for a while
+  std::vector<uint64_t> flushed;
+  std::vector<uint64_t> spared;
+  for (int i = 0; i < 48; i++) flushed.push_back(fresh_line(rng));
+  for (int i = 0; i < 16; i++) spared.push_back(fresh_line(rng));
+  for (uint64_t line : flushed) env.request(int(line & 3), write_req(rng, line, kAllBytes, false, part));
+  for (uint64_t line : spared) env.request(int(line & 3), write_req(rng, line, kAllBytes, false, next_part));
+  wait_idle(env);
+  env.memory->latency = 300;
+
+  MaintCmd cmd;
+  cmd.op = DORL_MAINT_CLEAN_INV;
+  cmd.part = part;
+  if (!maint_start(env, cmd)) return;
+  const uint32_t running = DORL_MAINT_CMD(cmd.op, cmd.scope);
+  const uint64_t model_id = env.model.maint_begin(Op::CleanInv, flushed, {});
+
+  // one refused command of each scope, with its parameters written first
+  const uint64_t first = spared[0];
+  const uint32_t refused[] = {DORL_MAINT_CMD(DORL_MAINT_INV, DORL_MAINT_RANGE), DORL_MAINT_CMD(DORL_MAINT_CLEAN, DORL_MAINT_SET_WAY),
+                              DORL_MAINT_CMD(DORL_MAINT_INV, DORL_MAINT_PART)};
+  must_write(env, DORL_REG_MAINT_ADDR_LO, uint32_t(first << 6), "RegMaintAddrLo");
+  must_write(env, DORL_REG_MAINT_ADDR_HI, uint32_t(first >> 26), "RegMaintAddrHi");
+  must_write(env, DORL_REG_MAINT_LIMIT_LO, uint32_t(first << 6), "RegMaintLimitLo");
+  must_write(env, DORL_REG_MAINT_LIMIT_HI, uint32_t(first >> 26), "RegMaintLimitHi");
+  must_write(env, DORL_REG_MAINT_SET_WAY, DORL_SET_WAY(uint32_t(slice_of(first)), uint32_t(set_of(first)), 0u), "RegMaintSetWay");
+  must_write(env, DORL_REG_MAINT_PART, uint32_t(next_part), "RegMaintPart");
+  for (uint32_t command : refused) {
+    if (!maint_busy(env)) {
+      fail("the first flush ended before command %08x could be written, so the case does not test refusal", command);
+      break;
+    }
+    if (env.apb_write(DORL_REG_MAINT_CMD, command)) fail("RegMaintCmd %08x accepted while an operation was busy", command);
+    const uint32_t status = must_read(env, DORL_REG_MAINT_STATUS, "RegMaintStatus");
+    const uint32_t readback = must_read(env, DORL_REG_MAINT_CMD, "RegMaintCmd");
+    const uint32_t irq = env.apb_read(kRegIrqStatus);
+    if ((status & (DORL_MAINT_DONE | DORL_MAINT_ERROR)) || readback != running || (irq & DORL_IRQ_MAINT)) {
+      fail("after refused command %08x: RegMaintStatus %08x, RegMaintCmd %08x (running %08x), RegIrqStatus %08x", command,
+           status, readback, running, irq);
+    }
+  }
+  const int64_t taken = maint_wait(env, kSweepLimit);
+  env.model.maint_end(model_id);
+  env.memory->latency = env.opt.mem_lat;
+  if (taken < 0) fail("the first flush did not complete after refused commands");
+
+  // the flush removed its own partition only, and wrote each dirty line back once
+  for (uint64_t line : flushed) {
+    if (writes_of(env, line) != 1) fail("flushed line %012llx written %d times", (unsigned long long)line, writes_of(env, line));
+    if (held(env, int(line & 3), line)) fail("flushed line %012llx still held", (unsigned long long)line);
+  }
+  for (uint64_t line : spared) {
+    if (writes_of(env, line) != 0) fail("line %012llx of partition %d written back by refused commands", (unsigned long long)line, next_part);
+    if (!held(env, int(line & 3), line)) fail("line %012llx of partition %d removed by refused commands", (unsigned long long)line, next_part);
+  }
+
+  // a command alone now uses the partition written while the flush was busy
+  must_write(env, DORL_REG_MAINT_CMD, DORL_MAINT_CMD(DORL_MAINT_INV, DORL_MAINT_PART), "RegMaintCmd");
+  const uint64_t next_id = env.model.maint_begin(Op::Inv, spared, {});
+  if (maint_wait(env, kSweepLimit) < 0) fail("invalidate of partition %d did not complete", next_part);
+  env.model.maint_end(next_id);
+  for (uint64_t line : spared) {
+    if (held(env, int(line & 3), line)) fail("line %012llx of partition %d held after its invalidate", (unsigned long long)line, next_part);
+  }
+
+  // a second command during initialization is refused as well
+  env.reset_block(4);
+  must_write(env, DORL_REG_MAINT_PART, uint32_t(part), "RegMaintPart");
+  must_write(env, DORL_REG_MAINT_CMD, DORL_MAINT_CMD(DORL_MAINT_CLEAN, DORL_MAINT_PART), "RegMaintCmd");
+  if (env.apb_write(DORL_REG_MAINT_CMD, DORL_MAINT_CMD(DORL_MAINT_INV, DORL_MAINT_PART))) {
+    fail("a second RegMaintCmd accepted while the first waited for initialization");
+  }
+  if (env.apb_read(kRegInitStatus) & DORL_INIT_ALL) fail("initialization ended before the second command, so the case does not test it");
+  env.wait_init();
+  configure(env);
+  if (maint_wait(env, kSweepLimit) < 0) fail("command written during initialization did not complete");
+  for (int port = 0; port < kPorts; port++) env.request(port, read_req(fresh_line(rng)));
+}
+
+// mask, limit and partition count written during a partition sweep change none of the lines it removes
+void test_part_sweep_mask(Env& env) {
+  Rng& rng = env.rng;
+  const int part = 12;
+  const int other = 13;
+  const uint32_t low = (1u << (kWays / 2)) - 1;
+  const uint32_t high = low << (kWays / 2);
+  no_ways_partition(env);
+  env.set_mask(part, low);
+  env.set_mask(other, high);
+  env.apb_write(kRegIrqEnable, DORL_IRQ_MAINT);
+
+  // lines spread over every slice and a few sets filled to the whole half mask
+  std::vector<uint64_t> owned;
+  std::vector<uint64_t> kept;
+  for (int i = 0; i < 64; i++) owned.push_back(fresh_line(rng));
+  for (int round = 0; round < 3; round++) {
+    const int slice = int(rng.below(kSlices));
+    const int set = int(rng.below(kSets));
+    for (int i = 0; i < kWays / 2; i++) owned.push_back(fresh_line(slice, set));
+    for (int i = 0; i < 2; i++) kept.push_back(fresh_line(slice, set));
+  }
+  for (uint64_t line : owned) env.request(int(line & 3), write_req(rng, line, kAllBytes, false, part));
+  for (uint64_t line : kept) env.request(int(line & 3), write_req(rng, line, kAllBytes, false, other));
+  wait_idle(env);
+  std::vector<uint32_t> other_occ;
+  for (int slice = 0; slice < kSlices; slice++) other_occ.push_back(occupancy(env, slice, other));
+
+  // shrink once before the command and again while it runs, with a lower limit and partition count
+  env.set_mask(part, 0x3);
+  MaintCmd cmd;
+  cmd.op = DORL_MAINT_CLEAN_INV;
+  cmd.part = part;
+  if (!maint_start(env, cmd)) return;
+  const uint64_t started = g_now;
+  const uint64_t model_id = env.model.maint_begin(Op::CleanInv, owned, {});
+  env.run(kSets / 4);
+  if (!maint_busy(env)) fail("the partition sweep ended before the mask write, so the case does not test it");
+  env.set_mask(part, 0x1);
+  env.set_limit(part, 1);
+  must_write(env, kRegPartCount, uint32_t(part), "RegPartCount");
+  env.part_count = part;
+  const uint64_t waited_from = g_now;
+  const int64_t waited = maint_wait(env, kSweepLimit);
+  env.model.maint_end(model_id);
+  const int64_t taken = waited < 0 ? -1 : waited + int64_t(waited_from - started);
+  const uint64_t bound = kEmptySweepLimit + kCoveredLineCycles * owned.size() + uint64_t(env.opt.mem_lat) + 64;
+  if (taken < 0 || uint64_t(taken) > bound) {
+    fail("partition sweep over %zu dirty lines with live mask writes took %lld cycles, at most %llu allowed", owned.size(),
+         (long long)taken, (unsigned long long)bound);
+  }
+  must_write(env, kRegPartCount, DORL_PART_COUNT_RESET, "RegPartCount");
+  env.part_count = kParts;
+  wait_idle(env);
+
+  for (int slice = 0; slice < kSlices; slice++) {
+    if (occupancy(env, slice, part) != 0) fail("slice %d holds %u lines of partition %d after its flush", slice, occupancy(env, slice, part), part);
+    if (occupancy(env, slice, other) != other_occ[size_t(slice)]) fail("slice %d occupancy of partition %d changed by the flush of %d", slice, other, part);
+  }
+  for (uint64_t line : owned) {
+    if (writes_of(env, line) != 1) fail("flushed dirty line %012llx written %d times", (unsigned long long)line, writes_of(env, line));
+    if (held(env, int(line & 3), line)) fail("line %012llx of partition %d held after its flush", (unsigned long long)line, part);
+  }
+  for (uint64_t line : kept) {
+    if (!held(env, int(line & 3), line)) fail("line %012llx of partition %d lost in the flush of %d", (unsigned long long)line, other, part);
+  }
+
+  // the values written during the sweep hold for new allocations, so one way and one line remain
+  const int slice = int(rng.below(kSlices));
+  const int set = int(rng.below(kSets));
+  std::vector<uint64_t> fresh;
+  for (int i = 0; i < 3; i++) {
+    fresh.push_back(fresh_line(slice, set));
+    env.request(i, write_req(rng, fresh.back(), kAllBytes, false, part));
+  }
+  wait_idle(env);
+  if (occupancy(env, slice, part) != 1) fail("partition %d holds %u lines at a limit of 1", part, occupancy(env, slice, part));
+  if (!held(env, 3, fresh.back())) fail("last write of partition %d not held at a mask of one way", part);
+  if (held(env, 0, fresh.front())) fail("first write of partition %d still held at a mask of one way and a limit of 1", part);
 }
 
 #ifdef DORL_VARIANT_RING
@@ -963,6 +1245,8 @@ const RasCase kRasCases[] = {
     {"range_marker", test_range_marker, false},
     {"reset_sweep", test_reset_sweep, true},
     {"maint_first_access", test_maint_first_access, false},
+    {"maint_second_cmd", test_maint_second_cmd, false},
+    {"part_sweep_mask", test_part_sweep_mask, false},
 #ifdef DORL_VARIANT_RING
     {"resend_oldest", test_resend_oldest, false},
 #endif
