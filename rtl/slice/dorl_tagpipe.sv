@@ -133,10 +133,10 @@ module dorl_tagpipe
 
   // T0 admission, held back by any op of the set still in flight
   function automatic logic set_free(logic [SetW-1:0] set);
-    logic busy;
-    busy = (t1_valid_q && t1_req_q.set == set) || (t2_valid_q && t2_req_q.set == set)
+    logic blocked;
+    blocked = (t1_valid_q && t1_req_q.set == set) || (t2_valid_q && t2_req_q.set == set)
         || (t3_valid_q && t3_req_q.set == set) || (t4_we_q && t4_set_q[0] == set[0]);
-    return init_done_q && !busy;
+    return init_done_q && !blocked;
   endfunction
 
   logic trk_free;
