@@ -24,7 +24,7 @@ result() {
 
 packages="rtl/pkg/dorl_pkg.sv rtl/ecc/dorl_ecc_tbl_pkg.sv rtl/ecc/dorl_secded_pkg.sv"
 modules="rtl/ecc/dorl_ecc_enc.sv rtl/ecc/dorl_ecc_syn.sv rtl/ecc/dorl_ecc_cor.sv"
-modules="$modules rtl/ecc/dorl_secded_enc.sv rtl/ecc/dorl_secded_dec.sv"
+modules="$modules rtl/ecc/dorl_secded_enc.sv rtl/ecc/dorl_secded_fix.sv rtl/ecc/dorl_secded_dec.sv"
 
 sim_only=${DORL_SIM_ONLY:-0}
 
