@@ -422,6 +422,8 @@ The waiting state is kept as chains rather than as older-than matrices. Each tra
 
 The chains are exact because a tracker decides only after every older tracker of its set has decided, and a write-class tracker leaves its line only after every older tracker of the line has left it. A tracker that has decided never closes its set again and one that has left its line never holds it again, so each link is dropped in the cycle after its tracker clears and never points to a tracker that has been freed and admitted again. A tail whose tracker is freed is not replaced, since every older tracker of its set or line is then clear. In simulation the older-than matrices are kept as a reference, and assertions compare the blocking of both forms every cycle.
 
+A request admitted while an active slot holds its set records the slot and issues nothing until the slot's ``sop_active`` falls or the slot is opened again, since a new open means the earlier step has finished. A step opened in the previous cycle is matched as well, in case ``sop_active`` follows the open a cycle late. The trackers live in the step's set at its open, and the tracker admitted in the same cycle if it is of that set, are recorded per slot and dropped as they are freed, and ``sop_older`` is the registered OR of that record.
+
 A parked miss is woken when a busy way is released in its set. The set of the lowest released tracker is broadcast in the next cycle, and when more than one way is released in one cycle every parked tracker is woken and replays.
 
 Tracker storage

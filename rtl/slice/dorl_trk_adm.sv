@@ -59,7 +59,8 @@ module dorl_trk_adm
   logic [NumTrk-1:0] rd_succ_q;
   trk_id_t [NumTrk-1:0] rd_succ_id_q;
 
-  // requests admitted while a set-level step holds their set
+  // Requests admitted while a set-level step holds their set wait for its slot. A new open of
+  // the slot also ends the wait, because the active level may not drop between two steps.
   logic [NumTrk-1:0] sop_wait_q;
   logic [NumTrk-1:0][SopW-1:0] sop_slot_q;
   logic [NumSop-1:0][NumTrk-1:0] sop_older_q;
@@ -199,8 +200,9 @@ module dorl_trk_adm
         end else begin
           issue_ok_q[n] <= !blocked[n];
           set_link_q[n] <= set_wait[n];
-          wr_link_q[n]  <= wr_wait[n];
-          sop_wait_q[n] <= sop_wait_q[n] && sop_active_i[sop_slot_q[n]];
+          wr_link_q[n] <= wr_wait[n];
+          sop_wait_q[n] <= sop_wait_q[n] && sop_active_i[sop_slot_q[n]] &&
+              !(sop_open_valid_i && sop_open_slot_i == sop_slot_q[n]);
           if (free_i[n] || (adm_valid_i && set_hit[n])) begin
             set_tail_q[n] <= 1'b0;
           end
