@@ -43,6 +43,7 @@ module dorl_ingress_axi_rd
 );
 
   typedef struct packed {
+    logic [SubIdW-1:0] id;
     logic [LineOffW-1:0] off;
     logic [2:0] size;
     logic [LineOffW-1:0] wrap;
@@ -59,11 +60,12 @@ module dorl_ingress_axi_rd
   logic [RobLines-1:0] held_q;
   logic [RobLines-1:0] filled_q;
   logic [RobLines-1:0] poison_q;
-  desc_t [RobLines-1:0] desc_q;
+  logic [RobLines-1:0] refused_q;
+  logic [RobLines-1:0] revisit_q;
 
   logic [RobLines-1:0] live;
   logic [RobLines-1:0] head;
-  logic [RobLines-1:0][SubIdW-1:0] id;
+  logic [RobLines-1:0][SubIdW-1:0] order_id;
 
   logic needs_read;
   logic alloc;
@@ -81,17 +83,23 @@ module dorl_ingress_axi_rd
   logic [SlotW-1:0] pick_slot;
   logic any_ready;
   logic pick;
+  logic pick_valid_q;
+  logic [SlotW-1:0] pick_slot_q;
+  logic [RobLines-1:0] pick_hot_q;
+  logic advance;
   desc_t pick_desc;
+  desc_t direct_desc;
   logic retire;
   logic [SlotW-1:0] retire_slot;
 
   logic out_valid_q;
   desc_t out_desc_q;
   logic out_poison_q;
-  logic [SubIdW-1:0] out_id_q;
   code_line_t ram_rdata;
 
   logic r_valid_q;
+  logic r_direct_q;
+  logic r_fresh_q;
   logic [LineBits-1:0] r_data_q;
   logic [SubIdW-1:0] r_id_q;
   logic [LineOffW-1:0] r_off_q;
@@ -99,11 +107,15 @@ module dorl_ingress_axi_rd
   logic [LineOffW-1:0] r_wrap_q;
   logic [BeatW-1:0] r_count_q;
   logic r_item_last_q;
-  logic r_final_q;
-  logic r_last_q;
   logic [1:0] r_resp_q;
   logic r_poison_q;
 
+  logic [LineOffW-1:0] r_off;
+  logic [2:0] r_size;
+  logic [LineOffW-1:0] r_wrap;
+  logic [BeatW-1:0] r_count;
+  logic r_item_last;
+  logic r_final;
   logic r_free;
   logic r_beat;
   logic load_out;
@@ -112,7 +124,7 @@ module dorl_ingress_axi_rd
   logic [LineBits-1:0] check_data;
   logic check_bad;
   logic check_parity;
-  desc_t load_desc;
+  logic load_refused;
   logic load_poison;
   logic [LineOffW-1:0] r_unit;
   logic [LineOffW-1:0] r_off_step;
@@ -135,6 +147,7 @@ module dorl_ingress_axi_rd
   end
 
   always_comb begin
+    alloc_desc.id = item_id_i;
     alloc_desc.off = item_off_i;
     alloc_desc.size = item_size_i;
     alloc_desc.wrap = item_wrap_i;
@@ -173,21 +186,57 @@ module dorl_ingress_axi_rd
       .retire_idx_i(retire_slot),
       .live_o(live),
       .head_o(head),
-      .id_o(id)
+      .id_o(order_id)
   );
 
-  // responses
-  assign direct = rsp_valid_i && head[rsp_slot_i] && !r_valid_q && !out_valid_q;
+  // Descriptors sit in two copies, one read by the pick and one by the
+  // direct path, so neither needs a multiplexer over the slots.
+  dorl_ram_1r1w #(
+      .Depth(RobLines),
+      .Width($bits(desc_t)),
+      .Kind (10)
+  ) u_pick_desc (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .we_i(alloc),
+      .waddr_i(next_slot_q),
+      .wdata_i(alloc_desc),
+      .re_i(pick),
+      .raddr_i(pick_slot),
+      .rdata_o(pick_desc)
+  );
+
+  dorl_ram_1r1w #(
+      .Depth(RobLines),
+      .Width($bits(desc_t)),
+      .Kind (10)
+  ) u_direct_desc (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .we_i(alloc),
+      .waddr_i(next_slot_q),
+      .wdata_i(alloc_desc),
+      .re_i(direct),
+      .raddr_i(rsp_slot_i),
+      .rdata_o(direct_desc)
+  );
+
+  // A response that is the oldest line of its id goes straight to R when
+  // nothing else is on its way there.
+  assign direct = rsp_valid_i && head[rsp_slot_i] && !r_valid_q && !out_valid_q && !pick_valid_q;
   assign ram_we = rsp_valid_i && (!direct || held_q[rsp_slot_i]);
 
-  // oldest line of each id that can be sent
+  // oldest line of each id that can be sent, less the one already picked
   always_comb begin
     for (int s = 0; s < RobLines; s++) begin
-      ready[s] = head[s] && (filled_q[s] || desc_q[s].refused || desc_q[s].revisit);
+      ready[s] = head[s] && (filled_q[s] || refused_q[s] || revisit_q[s]) && !pick_hot_q[s];
     end
   end
 
-  assign pick_en = !out_valid_q && !direct;
+  // The pick is registered and the line is read and retired in the next
+  // cycle, which keeps the arbiter apart from the order update.
+  assign advance = pick_valid_q && (!out_valid_q || load_out);
+  assign pick_en = !pick_valid_q || advance;
 
   dorl_rr_arb #(
       .N(RobLines)
@@ -202,9 +251,20 @@ module dorl_ingress_axi_rd
   );
 
   assign pick = pick_en && any_ready;
-  assign pick_desc = desc_q[pick_slot];
-  assign retire = direct || pick;
-  assign retire_slot = direct ? rsp_slot_i : pick_slot;
+  assign retire = direct || advance;
+  assign retire_slot = direct ? rsp_slot_i : pick_slot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_valid_q <= 1'b0;
+      pick_slot_q  <= '0;
+      pick_hot_q   <= '0;
+    end else if (pick_en) begin
+      pick_valid_q <= any_ready;
+      pick_slot_q  <= pick_slot;
+      pick_hot_q   <= any_ready ? pick_hot : '0;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -214,7 +274,8 @@ module dorl_ingress_axi_rd
       held_q <= '0;
       filled_q <= '0;
       poison_q <= '0;
-      desc_q <= '0;
+      refused_q <= '0;
+      revisit_q <= '0;
     end else begin
       if (!next_valid_q || alloc) begin
         next_valid_q <= |spare;
@@ -222,9 +283,10 @@ module dorl_ingress_axi_rd
       end
 
       if (alloc) begin
-        desc_q[next_slot_q]   <= alloc_desc;
-        filled_q[next_slot_q] <= 1'b0;
-        poison_q[next_slot_q] <= 1'b0;
+        filled_q[next_slot_q]  <= 1'b0;
+        poison_q[next_slot_q]  <= 1'b0;
+        refused_q[next_slot_q] <= item_refused_i;
+        revisit_q[next_slot_q] <= item_revisit_i;
         if (item_held_i) begin
           held_q[next_slot_q] <= 1'b1;
           held_slot_q <= next_slot_q;
@@ -237,7 +299,7 @@ module dorl_ingress_axi_rd
       end
 
       // a revisit reads the row of its first visit, which is then released
-      if (pick && pick_desc.revisit) begin
+      if (advance && pick_desc.revisit) begin
         held_q[pick_desc.row] <= 1'b0;
       end
     end
@@ -253,7 +315,7 @@ module dorl_ingress_axi_rd
       .we_i(ram_we),
       .waddr_i(rsp_slot_i),
       .wdata_i(rsp_data_i),
-      .re_i(pick && !pick_desc.refused),
+      .re_i(advance && !pick_desc.refused),
       .raddr_i(pick_desc.row),
       .rdata_o(ram_rdata)
   );
@@ -261,16 +323,14 @@ module dorl_ingress_axi_rd
   // buffer output stage, the RAM output holds the line until R takes it
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      out_valid_q <= 1'b0;
-      out_desc_q <= '0;
+      out_valid_q  <= 1'b0;
+      out_desc_q   <= '0;
       out_poison_q <= 1'b0;
-      out_id_q <= '0;
     end else begin
-      if (pick) begin
-        out_valid_q <= 1'b1;
-        out_desc_q <= pick_desc;
+      if (advance) begin
+        out_valid_q  <= 1'b1;
+        out_desc_q   <= pick_desc;
         out_poison_q <= poison_q[pick_desc.row] && !pick_desc.refused;
-        out_id_q <= id[pick_slot];
       end else if (load_out) begin
         out_valid_q <= 1'b0;
       end
@@ -278,7 +338,6 @@ module dorl_ingress_axi_rd
   end
 
   // R register, loaded from the buffer or straight from the response
-  assign r_free = !r_valid_q || (rready_i && r_final_q);
   assign load_out = out_valid_q && r_free;
   assign load = direct || load_out;
   assign check_in = direct ? rsp_data_i : ram_rdata;
@@ -290,45 +349,54 @@ module dorl_ingress_axi_rd
       .parity_o(check_parity)
   );
 
-  assign load_desc = direct ? desc_q[rsp_slot_i] : out_desc_q;
-  assign load_poison = !load_desc.refused && ((direct ? rsp_bad_i : out_poison_q) || check_bad);
+  assign load_refused = !direct && out_desc_q.refused;
+  assign load_poison = !load_refused && ((direct ? rsp_bad_i : out_poison_q) || check_bad);
 
+  // A direct line takes its beat fields from the direct descriptor copy,
+  // which arrives a cycle after the data and holds until the line is sent.
+  assign r_off = r_fresh_q ? direct_desc.off : r_off_q;
+  assign r_count = r_fresh_q ? direct_desc.beats : r_count_q;
+  assign r_size = r_direct_q ? direct_desc.size : r_size_q;
+  assign r_wrap = r_direct_q ? direct_desc.wrap : r_wrap_q;
+  assign r_item_last = r_direct_q ? direct_desc.last : r_item_last_q;
+  assign r_final = (r_count == BeatW'(1));
+
+  assign r_free = !r_valid_q || (rready_i && r_final);
   assign r_beat = r_valid_q && rready_i;
-  assign r_unit = LineOffW'(1) << r_size_q;
-  assign r_off_step = (r_off_q & ~r_wrap_q) | (((r_off_q & ~(r_unit - 1'b1)) + r_unit) & r_wrap_q);
+  assign r_unit = LineOffW'(1) << r_size;
+  assign r_off_step = (r_off & ~r_wrap) | (((r_off & ~(r_unit - 1'b1)) + r_unit) & r_wrap);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       r_valid_q <= 1'b0;
+      r_direct_q <= 1'b0;
+      r_fresh_q <= 1'b0;
       r_id_q <= '0;
       r_off_q <= '0;
       r_size_q <= '0;
       r_wrap_q <= '0;
       r_count_q <= '0;
       r_item_last_q <= 1'b0;
-      r_final_q <= 1'b0;
-      r_last_q <= 1'b0;
       r_resp_q <= AxiOkay;
       r_poison_q <= 1'b0;
     end else begin
       if (load) begin
         r_valid_q <= 1'b1;
-        r_id_q <= direct ? id[rsp_slot_i] : out_id_q;
-        r_off_q <= load_desc.off;
-        r_size_q <= load_desc.size;
-        r_wrap_q <= load_desc.wrap;
-        r_count_q <= load_desc.beats;
-        r_item_last_q <= load_desc.last;
-        r_final_q <= (load_desc.beats == BeatW'(1));
-        r_last_q <= load_desc.last && (load_desc.beats == BeatW'(1));
-        r_resp_q <= (load_poison || load_desc.refused) ? AxiSlvErr : AxiOkay;
+        r_direct_q <= direct;
+        r_fresh_q <= direct;
+        r_id_q <= out_desc_q.id;
+        r_off_q <= out_desc_q.off;
+        r_size_q <= out_desc_q.size;
+        r_wrap_q <= out_desc_q.wrap;
+        r_count_q <= out_desc_q.beats;
+        r_item_last_q <= out_desc_q.last;
+        r_resp_q <= (load_poison || load_refused) ? AxiSlvErr : AxiOkay;
         r_poison_q <= load_poison;
       end else if (r_beat) begin
-        r_valid_q <= !r_final_q;
+        r_valid_q <= !r_final;
+        r_fresh_q <= 1'b0;
         r_off_q   <= r_off_step;
-        r_count_q <= r_count_q - 1'b1;
-        r_final_q <= (r_count_q == BeatW'(2));
-        r_last_q  <= r_item_last_q && (r_count_q == BeatW'(2));
+        r_count_q <= r_count - 1'b1;
       end
     end
   end
@@ -336,32 +404,38 @@ module dorl_ingress_axi_rd
   // refused bursts return zero data
   always_ff @(posedge clk_i) begin
     if (load) begin
-      r_data_q <= load_desc.refused ? '0 : check_data;
+      r_data_q <= load_refused ? '0 : check_data;
     end
   end
 
   assign rvalid_o = r_valid_q;
-  assign rid_o = r_id_q;
-  assign rdata_o = r_off_q[LineOffW-1] ? r_data_q[LineBits-1:AxiDataW] : r_data_q[AxiDataW-1:0];
+  assign rid_o = r_direct_q ? direct_desc.id : r_id_q;
+  assign rdata_o = r_off[LineOffW-1] ? r_data_q[LineBits-1:AxiDataW] : r_data_q[AxiDataW-1:0];
   assign rresp_o = r_resp_q;
-  assign rlast_o = r_last_q;
+  assign rlast_o = r_item_last && r_final;
   assign ruser_o = r_poison_q;
 
-  assign unused_bits = ^{pick_hot, load_desc.revisit, load_desc.row, check_parity};
+  assign unused_bits = ^{order_id, out_desc_q.revisit, out_desc_q.row,
+                         direct_desc.refused, direct_desc.revisit, direct_desc.row, check_parity};
 
   `DORL_ASSERT(rsp_expected, rsp_valid_i |-> live[rsp_slot_i] && !filled_q[rsp_slot_i])
-  `DORL_ASSERT(rsp_for_read,
-               rsp_valid_i |-> !desc_q[rsp_slot_i].refused && !desc_q[rsp_slot_i].revisit)
+  `DORL_ASSERT(rsp_for_read, rsp_valid_i |-> !refused_q[rsp_slot_i] && !revisit_q[rsp_slot_i])
   `DORL_ASSERT(next_slot_spare, next_valid_q |-> !live[next_slot_q] && !held_q[next_slot_q])
   `DORL_ASSERT(revisit_row_held, item_valid_i && item_revisit_i |-> held_q[held_slot_q])
-  `DORL_ASSERT(direct_when_idle, direct |-> !r_valid_q && !out_valid_q && !pick)
-  `DORL_ASSERT(pick_when_out_free, pick |-> !out_valid_q)
+  `DORL_ASSERT(direct_when_idle, direct |-> !r_valid_q && !out_valid_q && !advance)
+  `DORL_ASSERT(picked_stays_head, pick_valid_q |-> live[pick_slot_q] && head[pick_slot_q])
+  `DORL_ASSERT(picked_once, pick_valid_q && !advance |=> pick_valid_q && $stable(pick_slot_q))
+  `DORL_ASSERT(
+      pick_desc_matches,
+      advance |-> pick_desc.refused == refused_q[pick_slot_q] && pick_desc.revisit == revisit_q[pick_slot_q])
   `DORL_ASSERT(held_row_not_reused, (held_q & alloc_hot) == '0)
+  `DORL_ASSERT(direct_desc_read,
+               r_valid_q && r_direct_q |-> !direct_desc.refused && !direct_desc.revisit)
   `DORL_ASSERT(rreq_held, rreq_valid_o && !rreq_ready_i |=> rreq_valid_o && $stable(rreq_o))
   `DORL_ASSERT(rreq_ready_needs_valid, rreq_ready_i |-> rreq_valid_o)
   `DORL_ASSERT(r_held, rvalid_o && !rready_i |=> rvalid_o && $stable
                        ({rid_o, rdata_o, rresp_o, rlast_o, ruser_o}))
-  `DORL_ASSERT(r_count_nonzero, r_valid_q |-> r_count_q != '0)
+  `DORL_ASSERT(r_count_nonzero, r_valid_q |-> r_count != '0)
   `DORL_ASSERT(r_poison_is_slverr, r_valid_q && r_poison_q |-> r_resp_q == AxiSlvErr)
   `DORL_ASSERT_KNOWN(rready_known, rready_i)
   `DORL_ASSERT_KNOWN(rsp_valid_known, rsp_valid_i)

@@ -100,6 +100,7 @@ module dorl_ingress_axi_wr
   logic head;
   logic full_line;
   code_line_t code;
+  logic [LineBits-1:0] head_data;
   logic coded_q;
   logic [WordsPerLine-1:0][CheckBits-1:0] check_q;
   logic enc_busy_q;
@@ -232,7 +233,8 @@ module dorl_ingress_axi_wr
   // One encoder takes the oldest full slot a word per cycle, through the
   // slot select that the line request already uses.
   assign enc_start = !enc_busy_q && (full_count_q != '0) && !coded_q;
-  assign enc_data  = data_q[head][32'(enc_busy_q)*WordBits+:WordBits];
+  assign head_data = data_q[head];
+  assign enc_data  = enc_busy_q ? head_data[WordBits+:WordBits] : head_data[0+:WordBits];
 
   dorl_ecc_enc u_enc (
       .data_i(enc_data),
@@ -268,7 +270,7 @@ module dorl_ingress_axi_wr
   // line request of the oldest full slot
   always_comb begin
     for (int w = 0; w < WordsPerLine; w++) begin
-      code[w] = {check_q[w], data_q[head][w*WordBits+:WordBits]};
+      code[w] = {check_q[w], head_data[w*WordBits+:WordBits]};
     end
   end
 
