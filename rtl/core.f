@@ -29,6 +29,7 @@ rtl/slice/dorl_mem.sv
 rtl/slice/dorl_evict.sv
 rtl/slice/dorl_stash.sv
 rtl/slice/dorl_slice.sv
+rtl/front/dorl_egress_tbl_pkg.sv
 rtl/front/dorl_egress_chk.sv
 rtl/front/dorl_hash.sv
 rtl/front/dorl_xbar_req.sv

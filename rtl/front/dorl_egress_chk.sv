@@ -7,28 +7,25 @@ module dorl_egress_chk
     output logic parity_o
 );
 
-  localparam int unsigned GfBits = dorl_ecc_tbl_pkg::GfBits;
-  localparam int unsigned BchBits = dorl_ecc_tbl_pkg::BchBits;
+  localparam int unsigned RowCount = dorl_egress_tbl_pkg::ChkRowCount;
 
   logic [WordsPerLine-1:0] word_bad;
   logic [WordsPerLine-1:0] word_parity;
 
-  // S1 and the overall parity alone are nonzero for every pattern of one to
-  // three flipped bits, so S3 is left out here. Nothing is corrected at a port.
+  // The rows span S1 and the overall parity, which together are nonzero for
+  // every pattern of one to three flipped bits in a word, so S3 is left out.
+  // Nothing is corrected at a port.
   for (genvar w = 0; w < WordsPerLine; w++) begin : gen_word
-    logic [ GfBits-1:0] s1;
-    logic [BchBits-1:0] bch_bits;
-
-    assign bch_bits = code_i[w][BchBits-1:0];
+    logic [RowCount-1:0] check;
 
     always_comb begin
-      for (int unsigned row = 0; row < GfBits; row++) begin
-        s1[row] = ^(bch_bits & dorl_ecc_tbl_pkg::SynS1Rows[row]);
+      for (int unsigned row = 0; row < RowCount; row++) begin
+        check[row] = ^(code_i[w] & dorl_egress_tbl_pkg::ChkRows[row]);
       end
     end
 
-    assign word_parity[w] = ^code_i[w];
-    assign word_bad[w] = (s1 != '0) || word_parity[w];
+    assign word_bad[w] = (check != '0);
+    assign word_parity[w] = ^(check & dorl_egress_tbl_pkg::ParityMix);
     assign data_o[w*WordBits+:WordBits] = code_i[w][WordBits-1:0];
   end
 
