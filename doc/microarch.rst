@@ -79,7 +79,7 @@ Both builds have the module name ``dorl_top``. Per-port and per-slice signals ar
      - out
      - ``StashTgtW``, ``AddrW``, ``PartW``
      - stash target, line-aligned byte address, partition
-   * - ``irq_ce_o``, ``irq_ue_o``, ``irq_link_o``
+   * - ``irq_ce_o``, ``irq_ue_o``, ``irq_link_o``, ``irq_maint_o``
      - out
      - 1
      - interrupt lines (status and enable)
@@ -156,7 +156,7 @@ The ring request header is ``ring_req_hdr_t`` and the response header ``ring_rsp
 Inside the block
 ----------------
 
-Each ingress build turns its port protocol into line requests (``line_req_t``) with the write data encoded into two 275-bit codewords (``code_line_t``). Every port has one ``dorl_ecc_enc``, which encodes one word per cycle. Every buffer that holds data keeps the codewords and checks them where the data leaves it. Responses (``line_rsp_t``) also carry codewords, and the port egress checks each word. A word found bad outside the data array turns the response into a poisoned one.
+Each ingress build turns its port protocol into line requests (``line_req_t``) with the write data encoded into two 275-bit codewords (``code_line_t``). Each pair of ring ports shares one ``dorl_ecc_enc``, and each AXI port has its own. An encoder takes one word per cycle. Every buffer that holds data keeps the codewords and checks them where the data leaves it. Responses (``line_rsp_t``) also carry codewords, and the port egress checks each word. A word found bad outside the data array turns the response into a poisoned one.
 
 Ring ingress
 ~~~~~~~~~~~~
@@ -167,16 +167,20 @@ Request flits are written into the 8-entry FIFO RAM. The RAM output register is 
 
 The output register holds the request fields that every opcode uses (op, admit, address, partition, source, txn) and the check bits of both words. The data bits, the byte mask, the poison bit and the stash target of a write are taken from the FIFO head, which is held until the crossbar takes the request. The head advances only while the output register is free, so a waiting request never changes. A write stays at the head for three cycles: word 0 is encoded in the first, word 1 in the second, and the request is valid from the third. A read, a maintenance request and a refused flit take one cycle.
 
+Ports 0 and 1 share one encoder, and ports 2 and 3 another (``dorl_ingress_ring_enc``). A write may start only in a cycle in which its port holds the pair's turn and the encoder is not taking word 1 of the other port's write. The turn is a register. It passes to the other port when that port has a write waiting and the holder has just started one or has none waiting, so a port writing alone keeps its rate of one line every three cycles, and two ports writing at once alternate at one line every four cycles each. The encoder input is selected by a one-hot register, and the FIFO empty flag that selects between the port bus and the FIFO head is a register too.
+
 Data parity is checked on the RAM output, or on the port bus for a flit that skips the RAM. A bit flipped in the FIFO therefore ends in an error completion before any of the flit is encoded.
 
 The response crossbar may load a response for a port only in a cycle in which that port's ingress asserts ``rsp_ready_o``, a registered grant, and the ingress takes every response that arrives in the following cycle. Each grant holds one response credit until then. The ingress's own error completions use the cycles in which no granted response arrives, and a completion that had to wait holds back the next grant, so it is sent within two cycles of a credit being free.
 
-``dorl_egress_chk`` computes S1 and the overall parity of each word of a data response. Together they are nonzero for every pattern of one to three flipped bits in a word, so S3 is not computed at a port. The data parity of the flit is the XOR of both words' overall parity and check bits, so the 512 data bits are not summed again. The port register loads in every cycle, and its data is zero for every flit but a data response.
+``dorl_egress_chk`` computes ten check bits per word of a data response, from rows that span S1 and the overall parity. S1 and the overall parity together are nonzero for every pattern of one to three flipped bits in a word, so a word is bad when any of its check bits is set, and S3 is not computed at a port. The rows are the basis of that span with the fewest set bits (``dorl_egress_tbl_pkg``, written by ``scripts/gen_egress_rows.py``), and the overall parity is the XOR of the rows named by ``ParityMix``. The data parity of the flit is the XOR of both words' overall parity and check bits, so the 512 data bits are not summed again. The port register loads in every cycle, and its data is zero for every flit but a data response.
 
 AXI ingress
 ~~~~~~~~~~~
 
 The write path gathers beats into two line slots. Full slots leave in the order in which they were completed, and one encoder takes the oldest full slot a word per cycle through the slot select that the line request already uses. The slot is offered as a line request once both of its words are encoded, so a line write takes at least three cycles, while the other slot keeps gathering beats. The read path checks lines with the same ``dorl_egress_chk`` as the ring, after the reorder buffer or on the direct path to the R register.
+
+The read descriptor of each reorder-buffer slot (ID, offset, size, wrap, beat count, last, refused, revisit, row) is written at allocation into two register files, one read by the pick and one by the direct path, so no multiplexer over the 32 slots is built for either. Only the refused and revisit flags are also kept in flops, because they decide which slots are ready. The pick is registered. In the next cycle the slot's descriptor and line are read and the slot is retired from the ID order, and the line is in the output stage one cycle later. A slot waiting in the pick register is not offered again. A line sent on the direct path takes its data into the R register in the response cycle and its beat fields from the direct copy, whose output holds until the last beat, because no other line is sent directly while R is busy.
 
 Crossbars
 ~~~~~~~~~

@@ -38,6 +38,25 @@ module dorl_ingress_ring
   localparam int unsigned CauseDataParity = 2;
   localparam int unsigned CauseRspCredit = 3;
 
+  localparam int unsigned NumPairs = NumPorts / 2;
+
+  logic [NumPorts-1:0] enc_want;
+  logic [NumPorts-1:0] enc_grant;
+  logic [NumPorts-1:0][LineBits-1:0] enc_line;
+  logic [NumPairs-1:0][CheckBits-1:0] enc_check;
+
+  // one encoder per pair of ports
+  for (genvar pair = 0; pair < NumPairs; pair++) begin : gen_pair
+    dorl_ingress_ring_enc u_enc (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .want_i (enc_want[2*pair+:2]),
+        .grant_o(enc_grant[2*pair+:2]),
+        .line_i (enc_line[2*pair+:2]),
+        .check_o(enc_check[pair])
+    );
+  end
+
   for (genvar p = 0; p < NumPorts; p++) begin : gen_port
     logic cpl_valid;
     logic [SrcW-1:0] cpl_src;
@@ -62,6 +81,10 @@ module dorl_ingress_ring
         .cpl_txn_o(cpl_txn),
         .cpl_slice_o(cpl_slice),
         .cpl_ready_i(cpl_ready),
+        .enc_want_o(enc_want[p]),
+        .enc_grant_i(enc_grant[p]),
+        .enc_line_o(enc_line[p]),
+        .enc_check_i(enc_check[p/2]),
         .link_no_credit_o(link_err_o[p][CauseNoCredit]),
         .link_hdr_parity_o(link_err_o[p][CauseHdrParity]),
         .link_data_parity_o(link_err_o[p][CauseDataParity]),
@@ -92,6 +115,10 @@ module dorl_ingress_ring
 
   if (NumLinkCauses != 4) begin : gen_cause_check
     $error("the ring ingress reports four link error causes");
+  end
+
+  if (NumPorts % 2 != 0) begin : gen_pair_check
+    $error("the ring ingress shares an encoder between two ports");
   end
 
   `DORL_ASSERT_KNOWN(init_done_known, init_done_i)

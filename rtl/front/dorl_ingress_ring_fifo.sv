@@ -19,7 +19,8 @@ module dorl_ingress_ring_fifo
     input logic pop_i,
     input logic fetch_i,
 
-    output logic [CountW-1:0] count_o
+    output logic [CountW-1:0] count_o,
+    output logic empty_o
 );
 
   localparam int unsigned PtrW = $clog2(RingFifoDepth);
@@ -34,6 +35,11 @@ module dorl_ingress_ring_fifo
   logic [PtrW-1:0] rd_ptr_q;
   logic [RamCountW-1:0] ram_count_q;
   logic head_valid_q;
+  logic empty_q;
+  logic [RamCountW-1:0] ram_count_d;
+  logic [RamCountW-1:0] count_kept;
+  logic [RamCountW-1:0] count_less;
+  logic head_valid_d;
   flit_t push_flit;
   flit_t ram_rdata;
   logic ram_read;
@@ -62,25 +68,32 @@ module dorl_ingress_ring_fifo
       .rdata_o(ram_rdata)
   );
 
+  // The pop is decided late in the cycle, so both counts are formed ahead
+  // of it, and the empty flag takes it in its last gate. A read never finds
+  // the RAM empty, which is what lets the flag skip the new count.
+  assign count_kept   = ram_count_q + RamCountW'(push_valid_i);
+  assign count_less   = count_kept - 1'b1;
+  assign ram_count_d  = ram_read ? count_less : count_kept;
+  assign head_valid_d = ram_read || (head_valid_q && !pop_i);
+
+  // the empty flag is a register because the field checks select on it
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wr_ptr_q <= '0;
       rd_ptr_q <= '0;
       ram_count_q <= '0;
       head_valid_q <= 1'b0;
+      empty_q <= 1'b1;
     end else begin
+      empty_q <= !push_valid_i && (ram_count_q == '0) && (!head_valid_q || pop_i);
       if (push_valid_i) begin
         wr_ptr_q <= wr_ptr_q + 1'b1;
       end
       if (ram_read) begin
         rd_ptr_q <= rd_ptr_q + 1'b1;
       end
-      ram_count_q <= ram_count_q + RamCountW'(push_valid_i) - RamCountW'(ram_read);
-      if (ram_read) begin
-        head_valid_q <= 1'b1;
-      end else if (pop_i) begin
-        head_valid_q <= 1'b0;
-      end
+      ram_count_q  <= ram_count_d;
+      head_valid_q <= head_valid_d;
     end
   end
 
@@ -89,8 +102,10 @@ module dorl_ingress_ring_fifo
   assign head_data_o = ram_rdata.data;
   assign head_data_ok_o = !(^{ram_rdata.data, ram_rdata.hdr.data_parity});
   assign count_o = CountW'(ram_count_q) + CountW'(head_valid_q);
+  assign empty_o = empty_q;
 
   `DORL_ASSERT(no_overflow, push_valid_i |-> ram_count_q < RamCountW'(RingFifoDepth))
+  `DORL_ASSERT(empty_matches_count, empty_o == (count_o == '0))
   `DORL_ASSERT(count_in_range, count_o <= CountW'(RingFifoDepth))
   `DORL_ASSERT(pop_needs_valid, pop_i |-> head_valid_o)
   `DORL_ASSERT(pop_fetches, pop_i |-> fetch_i)

@@ -23,6 +23,11 @@ module dorl_ingress_ring_req
     output logic [SliceW-1:0] cpl_slice_o,
     input logic cpl_ready_i,
 
+    output logic enc_want_o,
+    input logic enc_grant_i,
+    output logic [LineBits-1:0] enc_line_o,
+    input logic [CheckBits-1:0] enc_check_i,
+
     output logic link_no_credit_o,
     output logic link_hdr_parity_o,
     output logic link_data_parity_o,
@@ -98,9 +103,7 @@ module dorl_ingress_ring_req
   logic act;
   logic act_pop;
   line_op_e op;
-
-  logic [WordBits-1:0] enc_data;
-  logic [CodeBits-1:0] enc_code;
+  logic write_ready;
 
   logic cpl_room;
   logic cpl_push;
@@ -137,11 +140,11 @@ module dorl_ingress_ring_req
       .head_data_ok_o(head_data_ok),
       .pop_i(head_pop),
       .fetch_i(out_free),
-      .count_o(fifo_count)
+      .count_o(fifo_count),
+      .empty_o(fifo_empty)
   );
 
   // field checks, on the port flit while the FIFO is empty
-  assign fifo_empty = (fifo_count == '0);
   assign hdr = fifo_empty ? flit_hdr_i : head_hdr;
   assign data_ok = fifo_empty ? port_data_ok : head_data_ok;
   assign hdr_ok = !(^hdr);
@@ -179,20 +182,17 @@ module dorl_ingress_ring_req
   assign out_free = !out_valid_q || req_ready_i;
   assign taken = out_valid_q && req_ready_i;
   assign ready_to_act = (head_valid && enc_q == EncIdle) && (!refuse || cpl_room);
-  assign act = bypass || (ready_to_act && out_free);
+  assign write_ready = ready_to_act && out_free && carries_data;
+  assign act = bypass || (ready_to_act && out_free && (!carries_data || enc_grant_i));
   assign act_pop = act && !carries_data;
   assign out_load = act && (forward || release_source);
   assign head_pop = (act_pop && !bypass) || (taken && enc_q == EncDone);
   assign pop = bypass || head_pop;
   assign cpl_push = act && refuse;
 
-  // write data, one word per cycle
-  assign enc_data = (enc_q == EncSecond) ? head_data[WordBits+:WordBits] : head_data[0+:WordBits];
-
-  dorl_ecc_enc u_enc (
-      .data_i(enc_data),
-      .code_o(enc_code)
-  );
+  // write data goes to the encoder shared with the neighbouring port
+  assign enc_want_o = write_ready;
+  assign enc_line_o = head_data;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -237,10 +237,10 @@ module dorl_ingress_ring_req
       out_stash_q <= carries_data && (hdr.opcode == RingStash);
     end
     if (out_load && carries_data) begin
-      check_q[0] <= enc_code[WordBits+:CheckBits];
+      check_q[0] <= enc_check_i;
     end
     if (enc_q == EncSecond) begin
-      check_q[1] <= enc_code[WordBits+:CheckBits];
+      check_q[1] <= enc_check_i;
     end
   end
 
@@ -322,7 +322,7 @@ module dorl_ingress_ring_req
   assign link_hdr_parity_o = hdr_parity_q;
   assign link_data_parity_o = data_parity_q;
 
-  assign unused_checks = ^{cpl_count, enc_code[WordBits-1:0], head_hdr.data_parity,
+  assign unused_checks = ^{cpl_count, head_hdr.data_parity,
                            head_hdr.hdr_parity, head_hdr.opcode, head_hdr.txn, head_hdr.src,
                            head_hdr.addr, head_hdr.size, head_hdr.part, head_hdr.allow_retry};
 
@@ -337,6 +337,7 @@ module dorl_ingress_ring_req
   `DORL_ASSERT(bypass_without_data, bypass |-> !carries_data)
   `DORL_ASSERT(write_stays_at_head, enc_q != EncIdle |-> head_valid && !bypass)
   `DORL_ASSERT(write_output_busy, enc_q == EncSecond |-> !out_valid_q)
+  `DORL_ASSERT(write_start_granted, out_load && carries_data |-> enc_grant_i && enc_want_o)
   `DORL_ASSERT(cpl_count_range, 32'(cpl_count) <= CplDepth)
   `DORL_ASSERT_KNOWN(flit_valid_known, flit_valid_i)
   `DORL_ASSERT(flit_hdr_known, flit_valid_i |-> !$isunknown(flit_hdr_i))
