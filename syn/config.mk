@@ -9,11 +9,11 @@ block.dorl_notice_arb := notice_arb ring
 block.dorl_trk := trk ring fakeregfile_64x64
 block.dorl_tagpipe := tagpipe ring fakeram7_256x256 fakeregfile_128x64 fakeregfile_64x64
 block.dorl_data := data ring fakeram7_2048x39 fakeregfile_32x46
-block.dorl_lbuf := lbuf ring fakeregfile_64x64
+block.dorl_lbuf := lbuf ring fakeregfile_64x64 fakeregfile_32x46
 block.dorl_evict := evict ring fakeregfile_32x46
 block.dorl_rspq := rspq ring fakeregfile_32x46
 block.dorl_mem := mem ring
-block.dorl_stash := stash ring
+block.dorl_stash := stash ring fakeregfile_32x46
 block.dorl_ras := ras ring
 block.dorl_sop := sop ring
 
