@@ -413,6 +413,53 @@ Every op of a step carries ``source`` (``SrcScrub`` or ``SrcMaint``), which reac
      - step of kind retire
      - through the step channel, like any other step
 
+Step sources and slots
+~~~~~~~~~~~~~~~~~~~~~~
+
+``dorl_ras`` holds one step register (``sop_step_t``) toward ``dorl_sop`` and loads it from three sources in fixed priority: a pending retirement, the maintenance sweeper, then the scrub walker. The scrub walker has at most one step outstanding. Its interval count starts when its previous step is reported finished, and ``SregScrubPos`` and ``SregScrubPasses`` move at that report, so while a step runs the position still names its set. The sweeper counts its steps from issue to finish, and one cycle after the count reaches zero with nothing left to issue it raises ``maint_done_o`` as soon as ``maint_wr_busy`` is low. That cycle covers the victim write of the last step, which sets ``maint_wr_busy`` no later than the cycle after it.
+
+The correctable-error table is held in flops with an age matrix for the replacement order. A corrected word is registered and applied in the next cycle, so the two words of one line update the table in consecutive cycles. An entry that reaches the threshold is marked retired with a pending flag, and the lowest pending entry is offered to the step register. ``SregRetireCount`` counts when the retirement step reports finished.
+
+``dorl_sop`` accepts a step when a slot is free and no slot that is not idle holds the step's set, and takes the lowest free slot. Tag results and data events are registered together with the slot they belong to before a slot acts on them. The tag request, data op, marker release and finish report are each given to the lowest slot that wants them. The tag request and data op registers hold only the slot number, and the request is formed from the slot's own fields, which do not change while the slot waits for its result.
+
+.. list-table:: Slot states
+   :header-rows: 1
+
+   * - state
+     - action
+     - next
+   * - ``SlotOpen``
+     - open event to ``dorl_trk``
+     - ``SlotOlder``
+   * - ``SlotOlder``
+     - waits for ``sop_older`` of the slot to be low
+     - ``SlotScan``, or ``SlotWay`` for a retirement
+   * - ``SlotScan``, ``SlotScanWait``
+     - ``TpSetScan``, keeps ``tp_rsp_t.ways``
+     - ``SlotWay`` for the lowest way, ``SlotDone`` if none
+   * - ``SlotWay``, ``SlotWayWait``
+     - ``TpSetWay``, keeps tag, owner, poison and whether a victim-buffer entry was taken
+     - ``SlotRelease`` for a removed line, ``SlotRead`` for a scrub probe or a taken entry, else the next way
+   * - ``SlotRelease``
+     - marker release of the removed line
+     - ``SlotRead`` if an entry was taken, else the next way
+   * - ``SlotRead``, ``SlotReadWait``
+     - ``DoRdScrub`` or ``DoRdVictim``, waits for the data event
+     - ``SlotUpdate`` after an uncorrectable word of a scrubbed line that was not poisoned, else the next way
+   * - ``SlotUpdate``, ``SlotUpdateWait``
+     - ``TpUpdate`` with poison and dirty
+     - the next way
+   * - ``SlotPark``
+     - waits 8 cycles after ``TpPark``
+     - the state that was parked
+   * - ``SlotDone``
+     - finish report to ``dorl_ras``
+     - ``SlotIdle``
+
+``TpReplay`` resends the same request at once. A range clean-invalidate or invalidate releases the markers of its whole range at the start pulse and sends no release per line. Marker releases are spaced by ``MarkerEntries`` + 2 cycles, because ``dorl_evict`` visits its markers one per cycle for each release. A retirement step carries ``SrcMaint`` and its victim read is sent without ``data_op_t.maint``, so a failed write of a retired line does not set ``maint_err_o``.
+
+A step whose scan returns no way holds its slot for 10 cycles when the tag pipeline takes the slot request at once, so a sweep without covered lines runs at about 2.8 cycles per set with four slots. Each covered line adds about 6 cycles for its ``TpSetWay`` and 10 to 14 cycles for a victim or scrub read in its own slot.
+
 Tracker storage
 ~~~~~~~~~~~~~~~
 
@@ -569,6 +616,14 @@ Slice ports
      - out
      - 1
      - tag and RRIP initialization finished (level)
+   * - ``maint_start_i``, ``maint_cmd_i``
+     - in
+     - 1, ``maint_cmd_t``
+     - start pulse of a maintenance command, and the command held until every slice is done
+   * - ``maint_done_o``, ``maint_err_o``
+     - out
+     - 1, 1
+     - every step of the command finished and its memory writes answered, and one of them failed (levels, cleared by the next start pulse)
 
 Data array
 ----------

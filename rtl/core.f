@@ -23,7 +23,10 @@ rtl/slice/dorl_trk_retry.sv
 rtl/slice/dorl_trk.sv
 rtl/slice/dorl_data.sv
 rtl/slice/dorl_rspq.sv
+rtl/slice/dorl_ras_ce.sv
+rtl/slice/dorl_ras_walk.sv
 rtl/slice/dorl_ras.sv
+rtl/slice/dorl_sop.sv
 rtl/slice/dorl_lbuf.sv
 rtl/slice/dorl_mem.sv
 rtl/slice/dorl_evict.sv

@@ -525,6 +525,25 @@ package dorl_pkg;
   localparam logic [SregAddrW-1:0] SregMarkerCount = 9'h2C;
   localparam logic [SregAddrW-1:0] SregOccBase = 9'h100;
 
+  // set-level steps and their slice registers
+  typedef enum logic [1:0] {
+    StepScrub = 2'd0,
+    StepMaint = 2'd1,
+    StepRetire = 2'd2
+  } step_kind_e;
+
+  typedef struct packed {
+    step_kind_e kind;
+    logic [SetW-1:0] set;
+    logic [WayW-1:0] way;
+  } sop_step_t;
+
+  localparam logic [SregAddrW-1:0] SregScrubPos = 9'h30;
+  localparam logic [SregAddrW-1:0] SregScrubPasses = 9'h34;
+  localparam logic [SregAddrW-1:0] SregRetireCount = 9'h38;
+  localparam logic [SregAddrW-1:0] SregCeTableInfo = 9'h3C;
+  localparam logic [SregAddrW-1:0] SregCeEntryBase = 9'h40;
+
   localparam int unsigned IrqCe = 0;
   localparam int unsigned IrqUe = 1;
   localparam int unsigned IrqLink = 2;

@@ -5,6 +5,9 @@ module dorl_ras
 (
     input logic clk_i,
     input logic rst_ni,
+    input logic [SliceW-1:0] slice_id_i,
+    input cfg_glb_t cfg_i,
+    input logic init_done_i,
 
     input logic data_err_valid_i,
     input err_evt_t data_err_i,
@@ -20,6 +23,19 @@ module dorl_ras
     input logic [31:0] notice_drop_count_i,
     input logic [31:0] marker_count_i,
     input logic marker_overflow_i,
+
+    input logic maint_start_i,
+    input maint_cmd_t maint_cmd_i,
+    input logic maint_wr_busy_i,
+    input logic maint_wr_err_i,
+    output logic maint_done_o,
+    output logic maint_err_o,
+
+    output logic step_valid_o,
+    output sop_step_t step_o,
+    input logic step_ready_i,
+    input logic step_done_valid_i,
+    input sop_step_t step_done_i,
 
     output logic occ_rd_valid_o,
     output logic [PartW-1:0] occ_rd_part_o,
@@ -43,10 +59,13 @@ module dorl_ras
   localparam int unsigned LogOverflowBit = 1;
   localparam int unsigned LogClassLsb = 2;
   localparam int unsigned LogWordBit = 4;
+  localparam int unsigned LogSourceLsb = 5;
   localparam int unsigned LogWayLsb = 8;
   localparam int unsigned LogSetLsb = 16;
   localparam int unsigned UeValidBit = 31;
   localparam int unsigned MarkerOverflowBit = 8;
+  localparam int unsigned CeOverflowBit = 16;
+  localparam int unsigned CeEntryIdxW = $clog2(CeTableEntries);
 
   function automatic logic [31:0] sat_add(logic [31:0] value, logic [1:0] amount);
     logic [32:0] sum;
@@ -89,6 +108,24 @@ module dorl_ras
   logic occ_sel_q;
   slice_irq_t irq_q;
   logic unused_inputs;
+
+  // scrub, maintenance and the correctable-error table
+  logic retire_valid;
+  logic [SetW-1:0] retire_set;
+  logic [WayW-1:0] retire_way;
+  logic retire_ready;
+  logic retired_q;
+  logic [SetW-1:0] scrub_pos;
+  logic scrub_pass;
+  logic ce_free;
+  logic [31:0] ce_info;
+  logic [CeTableEntries-1:0][31:0] ce_entry;
+  logic [31:0] scrub_passes_q;
+  logic [31:0] retire_count_q;
+  logic scrub_passes_clear;
+  logic retire_count_clear;
+  logic ce_overflow_clear;
+  logic ce_entry_rd;
 
   assign wr = sreg_valid_i && sreg_i.write;
   assign rd = sreg_valid_i && !sreg_i.write;
@@ -136,8 +173,8 @@ module dorl_ras
     if (!rst_ni) begin
       for (int e = 0; e < NumExt; e++) begin
         ext_count_q[e] <= '0;
-        ext_base_q[e] <= '0;
-        ext_diff_q[e] <= '0;
+        ext_base_q[e]  <= '0;
+        ext_diff_q[e]  <= '0;
       end
     end else begin
       for (int e = 0; e < NumExt; e++) begin
@@ -211,9 +248,83 @@ module dorl_ras
     end
   end
 
+  // scrub walker, maintenance sweeper and the step register
+  dorl_ras_walk u_walk (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .slice_id_i(slice_id_i),
+      .scrub_en_i(cfg_i.scrub_en),
+      .scrub_interval_i(cfg_i.scrub_interval),
+      .init_done_i(init_done_i),
+      .maint_start_i(maint_start_i),
+      .maint_cmd_i(maint_cmd_i),
+      .maint_wr_busy_i(maint_wr_busy_i),
+      .maint_wr_err_i(maint_wr_err_i),
+      .maint_done_o(maint_done_o),
+      .maint_err_o(maint_err_o),
+      .retire_valid_i(retire_valid),
+      .retire_set_i(retire_set),
+      .retire_way_i(retire_way),
+      .retire_ready_o(retire_ready),
+      .step_valid_o(step_valid_o),
+      .step_o(step_o),
+      .step_ready_i(step_ready_i),
+      .step_done_valid_i(step_done_valid_i),
+      .step_done_i(step_done_i),
+      .scrub_pos_o(scrub_pos),
+      .scrub_pass_o(scrub_pass)
+  );
+
+  // a set-and-way clean-invalidate or invalidate frees the entry of its location
+  assign ce_free = step_done_valid_i && (step_done_i.kind == StepMaint)
+      && (maint_cmd_i.scope == ScopeSetWay) && (maint_cmd_i.op != MaintClean);
+  assign ce_overflow_clear = wr && (sreg_i.addr == SregCeTableInfo) && sreg_i.wdata[CeOverflowBit];
+
+  dorl_ras_ce u_ce (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .threshold_i(cfg_i.retire_threshold),
+      .ce_valid_i(data_ce),
+      .ce_set_i(data_err_i.set),
+      .ce_way_i(data_err_i.way),
+      .free_valid_i(ce_free),
+      .free_set_i(maint_cmd_i.set),
+      .free_way_i(maint_cmd_i.way),
+      .retire_valid_o(retire_valid),
+      .retire_set_o(retire_set),
+      .retire_way_o(retire_way),
+      .retire_ready_i(retire_ready),
+      .overflow_clear_i(ce_overflow_clear),
+      .info_o(ce_info),
+      .entry_o(ce_entry)
+  );
+
+  // Scrub passes and retirements, an event in the same cycle as a clear is kept. A location counts
+  // as retired once its step has written the tag entry.
+  assign scrub_passes_clear = wr && (sreg_i.addr == SregScrubPasses);
+  assign retire_count_clear = wr && (sreg_i.addr == SregRetireCount);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scrub_passes_q <= '0;
+      retire_count_q <= '0;
+      retired_q <= 1'b0;
+    end else begin
+      retired_q <= step_done_valid_i && (step_done_i.kind == StepRetire);
+      scrub_passes_q <= scrub_passes_clear ? 32'(scrub_pass) : sat_add(
+          scrub_passes_q, 2'(scrub_pass)
+      );
+      retire_count_q <= retire_count_clear ? 32'(retired_q) : sat_add(
+          retire_count_q, 2'(retired_q)
+      );
+    end
+  end
+
   // register reads, occupancy straight from the tag pipeline one cycle later
   assign occ_rd_valid_o = rd && (sreg_i.addr >= SregOccBase);
-  assign occ_rd_part_o  = sreg_i.addr[2+:PartW];
+  assign occ_rd_part_o = sreg_i.addr[2+:PartW];
+  assign ce_entry_rd = (sreg_i.addr >= SregCeEntryBase)
+      && (sreg_i.addr < SregCeEntryBase + SregAddrW'(4 * CeTableEntries));
 
   always_comb begin
     log_info = '0;
@@ -221,6 +332,7 @@ module dorl_ras
     log_info[LogOverflowBit] = log_overflow_q;
     log_info[LogClassLsb+:2] = log_q.cls;
     log_info[LogWordBit] = log_q.word;
+    log_info[LogSourceLsb+:2] = log_q.source;
     log_info[LogWayLsb+:WayW] = log_q.way;
     log_info[LogSetLsb+:SetW] = log_q.set;
   end
@@ -246,7 +358,15 @@ module dorl_ras
         rdata_d[MarkerCountW-1:0]  = marker_count_i[MarkerCountW-1:0];
         rdata_d[MarkerOverflowBit] = marker_overflow_i;
       end
-      default: rdata_d = '0;
+      SregScrubPos: rdata_d = 32'(scrub_pos);
+      SregScrubPasses: rdata_d = scrub_passes_q;
+      SregRetireCount: rdata_d = retire_count_q;
+      SregCeTableInfo: rdata_d = ce_info;
+      default: begin
+        if (ce_entry_rd) begin
+          rdata_d = ce_entry[sreg_i.addr[2+:CeEntryIdxW]];
+        end
+      end
     endcase
   end
 
@@ -277,7 +397,14 @@ module dorl_ras
 
   assign irq_o = irq_q;
 
-  assign unused_inputs = ^{marker_count_i[31:MarkerCountW]};
+  assign unused_inputs = ^{
+          marker_count_i[31:MarkerCountW],
+          cfg_i.part_count,
+          cfg_i.trk_limit,
+          cfg_i.rsv_timeout,
+          step_done_i.set,
+          step_done_i.way
+      };
 
   `DORL_ASSERT(data_err_class, data_err_valid_i |-> data_err_i.cls inside {ErrDataCe, ErrDataUe})
   `DORL_ASSERT(tag_err_class, tag_err_valid_i |-> tag_err_i.cls inside {ErrTagCe, ErrTagUe})

@@ -61,7 +61,12 @@ module dorl_slice
     input sreg_req_t sreg_i,
     output logic [31:0] sreg_rdata_o,
     output slice_irq_t irq_o,
-    output logic init_done_o
+    output logic init_done_o,
+
+    input logic maint_start_i,
+    input maint_cmd_t maint_cmd_i,
+    output logic maint_done_o,
+    output logic maint_err_o
 );
 
   localparam int unsigned WordIdxW = $clog2(WordsPerLine);
@@ -164,6 +169,32 @@ module dorl_slice
   logic [31:0] notice_drop_count;
   logic rsv_timeout;
   logic [31:0] rsv_timeout_count;
+
+  // set-level operations
+  logic sop_step_valid;
+  sop_step_t sop_step;
+  logic sop_step_ready;
+  logic sop_step_done_valid;
+  sop_step_t sop_step_done;
+  logic sop_open_valid;
+  logic [SopW-1:0] sop_open_slot;
+  logic [SetW-1:0] sop_open_set;
+  logic [NumSop-1:0] sop_active;
+  logic [NumSop-1:0][SetW-1:0] sop_set;
+  logic [NumSop-1:0] sop_older;
+  logic sop_req_valid;
+  tp_req_t sop_req;
+  logic sop_req_ready;
+  logic sop_dop_valid;
+  data_op_t sop_dop;
+  logic sop_dop_ready;
+  logic maint_wr_busy;
+  logic maint_wr_err;
+  logic maint_start;
+  maint_cmd_t maint_cmd;
+  logic mrange_valid;
+  line_addr_t mrange_first;
+  line_addr_t mrange_last;
 
   dorl_trk u_trk (
       .clk_i(clk_i),
@@ -413,9 +444,71 @@ module dorl_slice
       .notice_drop_count_o(notice_drop_count)
   );
 
+  dorl_sop u_sop (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .slice_id_i(slice_id_i),
+      .maint_start_i(maint_start),
+      .maint_cmd_i(maint_cmd),
+      .step_valid_i(sop_step_valid),
+      .step_i(sop_step),
+      .step_ready_o(sop_step_ready),
+      .step_done_valid_o(sop_step_done_valid),
+      .step_done_o(sop_step_done),
+      .sop_open_valid_o(sop_open_valid),
+      .sop_open_slot_o(sop_open_slot),
+      .sop_open_set_o(sop_open_set),
+      .sop_active_o(sop_active),
+      .sop_set_o(sop_set),
+      .sop_older_i(sop_older),
+      .sop_req_valid_o(sop_req_valid),
+      .sop_req_o(sop_req),
+      .sop_req_ready_i(sop_req_ready),
+      .tp_rsp_valid_i(tp_rsp_valid),
+      .tp_rsp_i(tp_rsp),
+      .sop_dop_valid_o(sop_dop_valid),
+      .sop_dop_o(sop_dop),
+      .sop_dop_ready_i(sop_dop_ready),
+      .devt_valid_i(devt_valid),
+      .devt_i(devt),
+      .mrange_valid_o(mrange_valid),
+      .mrange_first_o(mrange_first),
+      .mrange_last_o(mrange_last)
+  );
+
+  // temporary ends of the set-level channels until core, trk, tagpipe, data and evict have their ports
+  assign maint_start = 1'b0;
+  assign maint_cmd = '0;
+  assign sop_older = '0;
+  assign sop_req_ready = 1'b0;
+  assign sop_dop_ready = 1'b0;
+  assign maint_wr_busy = 1'b0;
+  assign maint_wr_err = 1'b0;
+
+  logic unused_set_level;
+  assign unused_set_level = ^{
+          sop_open_valid,
+          sop_open_slot,
+          sop_open_set,
+          sop_active,
+          sop_set,
+          sop_req_valid,
+          sop_req,
+          sop_dop_valid,
+          sop_dop,
+          mrange_valid,
+          mrange_first,
+          mrange_last,
+          maint_start_i,
+          maint_cmd_i
+      };
+
   dorl_ras u_ras (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
+      .slice_id_i(slice_id_i),
+      .cfg_i(cfg_i),
+      .init_done_i(init_done),
       .data_err_valid_i(data_err_valid),
       .data_err_i(data_err),
       .data_err_addr_i(data_err_addr),
@@ -429,6 +522,17 @@ module dorl_slice
       .notice_drop_count_i(notice_drop_count),
       .marker_count_i(marker_count),
       .marker_overflow_i(marker_overflow),
+      .maint_start_i(maint_start),
+      .maint_cmd_i(maint_cmd),
+      .maint_wr_busy_i(maint_wr_busy),
+      .maint_wr_err_i(maint_wr_err),
+      .maint_done_o(maint_done_o),
+      .maint_err_o(maint_err_o),
+      .step_valid_o(sop_step_valid),
+      .step_o(sop_step),
+      .step_ready_i(sop_step_ready),
+      .step_done_valid_i(sop_step_done_valid),
+      .step_done_i(sop_step_done),
       .occ_rd_valid_o(occ_rd_valid),
       .occ_rd_part_o(occ_rd_part),
       .occ_rd_data_i(occ_rd_data),

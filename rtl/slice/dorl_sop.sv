@@ -1,0 +1,599 @@
+`include "dorl_assert.svh"
+
+module dorl_sop
+  import dorl_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic [SliceW-1:0] slice_id_i,
+    input logic maint_start_i,
+    input maint_cmd_t maint_cmd_i,
+
+    input logic step_valid_i,
+    input sop_step_t step_i,
+    output logic step_ready_o,
+    output logic step_done_valid_o,
+    output sop_step_t step_done_o,
+
+    output logic sop_open_valid_o,
+    output logic [SopW-1:0] sop_open_slot_o,
+    output logic [SetW-1:0] sop_open_set_o,
+    output logic [NumSop-1:0] sop_active_o,
+    output logic [NumSop-1:0][SetW-1:0] sop_set_o,
+    input logic [NumSop-1:0] sop_older_i,
+
+    output logic sop_req_valid_o,
+    output tp_req_t sop_req_o,
+    input logic sop_req_ready_i,
+    input logic tp_rsp_valid_i,
+    input tp_rsp_t tp_rsp_i,
+
+    output logic sop_dop_valid_o,
+    output data_op_t sop_dop_o,
+    input logic sop_dop_ready_i,
+    input logic devt_valid_i,
+    input data_evt_t devt_i,
+
+    output logic mrange_valid_o,
+    output line_addr_t mrange_first_o,
+    output line_addr_t mrange_last_o
+);
+
+  localparam int unsigned ParkW = 3;
+  localparam int unsigned ReleaseGap = MarkerEntries + 1;
+  localparam int unsigned ReleaseGapW = $clog2(ReleaseGap + 1);
+
+  typedef enum logic [3:0] {
+    SlotIdle,
+    SlotOpen,
+    SlotOlder,
+    SlotScan,
+    SlotScanWait,
+    SlotWay,
+    SlotWayWait,
+    SlotRelease,
+    SlotRead,
+    SlotReadWait,
+    SlotUpdate,
+    SlotUpdateWait,
+    SlotPark,
+    SlotDone
+  } slot_state_e;
+
+  typedef enum logic [1:0] {
+    ParkScan,
+    ParkWay,
+    ParkUpdate
+  } park_e;
+
+  function automatic logic [NumWays-1:0] first_way(logic [NumWays-1:0] ways);
+    logic [NumWays-1:0] below;
+    below = ways << 1;
+    for (int shift = 1; shift < NumWays; shift = shift * 2) begin
+      below |= below << shift;
+    end
+    return ways & ~below;
+  endfunction
+
+  function automatic logic [WayW-1:0] way_index(logic [NumWays-1:0] onehot);
+    logic [WayW-1:0] index;
+    index = '0;
+    for (int w = 0; w < NumWays; w++) begin
+      index |= onehot[w] ? WayW'(w) : '0;
+    end
+    return index;
+  endfunction
+
+  function automatic logic [NumSop-1:0] first_slot(logic [NumSop-1:0] slots);
+    logic [NumSop-1:0] pick;
+    pick = '0;
+    for (int s = NumSop - 1; s >= 0; s--) begin
+      if (slots[s]) begin
+        pick = '0;
+        pick[s] = 1'b1;
+      end
+    end
+    return pick;
+  endfunction
+
+  function automatic logic [SopW-1:0] slot_index(logic [NumSop-1:0] onehot);
+    logic [SopW-1:0] index;
+    index = '0;
+    for (int s = 0; s < NumSop; s++) begin
+      index |= onehot[s] ? SopW'(s) : '0;
+    end
+    return index;
+  endfunction
+
+  function automatic line_op_e line_op_of(maint_op_e op);
+    unique case (op)
+      MaintClean: return OpClean;
+      MaintCleanInv: return OpCleanInv;
+      default: return OpInv;
+    endcase
+  endfunction
+
+  // slots
+  slot_state_e state_q[NumSop];
+  park_e resume_q[NumSop];
+  step_kind_e kind_q[NumSop];
+  logic [SetW-1:0] set_q[NumSop];
+  logic [WayW-1:0] way_q[NumSop];
+  logic [NumWays-1:0] ways_q[NumSop];
+  logic [TagW-1:0] tag_q[NumSop];
+  logic [PartW-1:0] part_q[NumSop];
+  logic [NumSop-1:0] poison_q;
+  logic [NumSop-1:0] credit_q;
+  logic [ParkW-1:0] park_q[NumSop];
+
+  logic [NumSop-1:0] idle;
+  logic [NumSop-1:0] set_held;
+  logic [NumSop-1:0] open_take;
+  logic [NumSop-1:0] tp_want;
+  logic [NumSop-1:0] tp_pick;
+  logic [NumSop-1:0] dop_want;
+  logic [NumSop-1:0] dop_pick;
+  logic [NumSop-1:0] release_want;
+  logic [NumSop-1:0] release_pick;
+  logic [NumSop-1:0] done_want;
+  logic [NumSop-1:0] done_pick;
+  logic tp_load;
+  logic dop_load;
+  logic range_start;
+  logic release_range_q;
+  line_addr_t release_line_q;
+  logic [SopW-1:0] tp_slot_q;
+  logic [SopW-1:0] dop_slot_q;
+  logic range_release;
+  logic range_pend_q;
+  logic [ReleaseGapW-1:0] release_gap_q;
+  logic release_open;
+
+  // results for the slots, registered off the tag compare and the event arbiter
+  logic [NumSop-1:0] rsp_hit_q;
+  tp_rsp_t rsp_q;
+  logic [NumSop-1:0] devt_hit_q;
+  ecc_status_e devt_status_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_hit_q <= '0;
+      rsp_q <= '0;
+      devt_hit_q <= '0;
+      devt_status_q <= EccClean;
+    end else begin
+      for (int s = 0; s < NumSop; s++) begin
+        rsp_hit_q[s]  <= tp_rsp_valid_i && (tp_rsp_i.trk == trk_id_t'(SopTrkBase + s));
+        devt_hit_q[s] <= devt_valid_i && (devt_i.trk == trk_id_t'(SopTrkBase + s));
+      end
+      if (tp_rsp_valid_i) begin
+        rsp_q <= tp_rsp_i;
+      end
+      if (devt_valid_i) begin
+        devt_status_q <= devt_i.status;
+      end
+    end
+  end
+
+
+  // open a step in the lowest free slot when no slot holds its set
+  always_comb begin
+    for (int s = 0; s < NumSop; s++) begin
+      idle[s] = state_q[s] == SlotIdle;
+      set_held[s] = !idle[s] && (set_q[s] == step_i.set);
+      tp_want[s] = state_q[s] inside {SlotScan, SlotWay, SlotUpdate};
+      dop_want[s] = state_q[s] == SlotRead;
+      release_want[s] = state_q[s] == SlotRelease;
+      done_want[s] = state_q[s] == SlotDone;
+    end
+  end
+
+  assign step_ready_o = (idle != '0) && (set_held == '0);
+  assign open_take = (step_valid_i && step_ready_o) ? first_slot(idle) : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sop_open_valid_o <= 1'b0;
+      sop_open_slot_o  <= '0;
+      sop_open_set_o   <= '0;
+    end else begin
+      sop_open_valid_o <= open_take != '0;
+      if (open_take != '0) begin
+        sop_open_set_o <= step_i.set;
+        for (int s = 0; s < NumSop; s++) begin
+          if (open_take[s]) begin
+            sop_open_slot_o <= SopW'(s);
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar s = 0; s < NumSop; s++) begin : gen_state
+    assign sop_active_o[s] = state_q[s] != SlotIdle;
+    assign sop_set_o[s] = set_q[s];
+  end
+
+  // Slot tag requests and data ops. Only the slot number is registered, because a slot keeps
+  // its fields while it waits for the result of its request.
+  assign tp_load  = !sop_req_valid_o || sop_req_ready_i;
+  assign tp_pick  = tp_load ? first_slot(tp_want) : '0;
+  assign dop_load = !sop_dop_valid_o || sop_dop_ready_i;
+  assign dop_pick = dop_load ? first_slot(dop_want) : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sop_req_valid_o <= 1'b0;
+      tp_slot_q <= '0;
+      sop_dop_valid_o <= 1'b0;
+      dop_slot_q <= '0;
+    end else begin
+      if (tp_load) begin
+        sop_req_valid_o <= tp_want != '0;
+        tp_slot_q <= slot_index(tp_pick);
+      end
+      if (dop_load) begin
+        sop_dop_valid_o <= dop_want != '0;
+        dop_slot_q <= slot_index(dop_pick);
+      end
+    end
+  end
+
+  always_comb begin
+    sop_req_o = '0;
+    sop_req_o.trk = trk_id_t'(SopTrkBase) + trk_id_t'(tp_slot_q);
+    sop_req_o.set = set_q[tp_slot_q];
+    sop_req_o.way = way_q[tp_slot_q];
+    sop_req_o.tag = tag_q[tp_slot_q];
+    sop_req_o.part = part_q[tp_slot_q];
+    sop_req_o.source = (kind_q[tp_slot_q] == StepScrub) ? SrcScrub : SrcMaint;
+    sop_req_o.scope = (kind_q[tp_slot_q] == StepMaint) ? maint_cmd_i.scope : ScopeSetWay;
+    unique case (kind_q[tp_slot_q])
+      StepScrub: sop_req_o.op = OpRead;
+      StepMaint: sop_req_o.op = line_op_of(maint_cmd_i.op);
+      default:   sop_req_o.op = OpCleanInv;
+    endcase
+    unique case (state_q[tp_slot_q])
+      SlotScanWait: sop_req_o.kind = TpSetScan;
+      SlotWayWait: begin
+        sop_req_o.kind  = TpSetWay;
+        sop_req_o.state = (kind_q[tp_slot_q] == StepRetire) ? TagRetired : TagInvalid;
+      end
+      default: begin
+        sop_req_o.kind   = TpUpdate;
+        sop_req_o.poison = 1'b1;
+        sop_req_o.dirty  = 1'b1;
+      end
+    endcase
+  end
+
+  // a victim read of maintenance is marked so that evict reports its write
+  always_comb begin
+    sop_dop_o = '0;
+    sop_dop_o.op = (kind_q[dop_slot_q] == StepScrub) ? DoRdScrub : DoRdVictim;
+    sop_dop_o.trk = trk_id_t'(SopTrkBase) + trk_id_t'(dop_slot_q);
+    sop_dop_o.set = set_q[dop_slot_q];
+    sop_dop_o.way = way_q[dop_slot_q];
+    sop_dop_o.poison = poison_q[dop_slot_q];
+    sop_dop_o.addr = line_addr_of(slice_id_i, set_q[dop_slot_q], tag_q[dop_slot_q]);
+    sop_dop_o.part = part_q[dop_slot_q];
+    sop_dop_o.source = (kind_q[dop_slot_q] == StepScrub) ? SrcScrub : SrcMaint;
+    sop_dop_o.maint = kind_q[dop_slot_q] == StepMaint;
+  end
+
+  // Marker releases, the whole range of a range clean-invalidate or invalidate at its start. evict
+  // visits its markers one per cycle for each release, so releases are spaced by that visit.
+  assign range_start = maint_start_i && (maint_cmd_i.scope == ScopeRange)
+      && (maint_cmd_i.op != MaintClean);
+  assign release_open = release_gap_q == '0;
+  assign range_release = release_open && (range_pend_q || range_start);
+  assign release_pick = (release_open && !range_release) ? first_slot(release_want) : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      range_pend_q <= 1'b0;
+      release_gap_q <= '0;
+      mrange_valid_o <= 1'b0;
+      release_range_q <= 1'b0;
+      release_line_q <= '0;
+    end else begin
+      range_pend_q <= (range_pend_q || range_start) && !range_release;
+      mrange_valid_o <= range_release || (release_pick != '0);
+      release_range_q <= range_release;
+      if (range_release || (release_pick != '0)) begin
+        release_gap_q <= ReleaseGapW'(ReleaseGap);
+      end else if (!release_open) begin
+        release_gap_q <= release_gap_q - 1'b1;
+      end
+
+      for (int s = 0; s < NumSop; s++) begin
+        if (release_pick[s]) begin
+          release_line_q <= line_addr_of(slice_id_i, set_q[s], tag_q[s]);
+        end
+      end
+    end
+  end
+
+  // the command is held until the operation is done
+  assign mrange_first_o = release_range_q ? maint_cmd_i.first : release_line_q;
+  assign mrange_last_o = release_range_q ? maint_cmd_i.last : release_line_q;
+
+  // finished steps
+  assign done_pick = first_slot(done_want);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_done_valid_o <= 1'b0;
+      step_done_o <= '0;
+    end else begin
+      step_done_valid_o <= done_want != '0;
+      for (int s = 0; s < NumSop; s++) begin
+        if (done_pick[s]) begin
+          step_done_o <= '{kind: kind_q[s], set: set_q[s], way: way_q[s]};
+        end
+      end
+    end
+  end
+
+  // slot sequence
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      poison_q <= '0;
+      credit_q <= '0;
+      for (int s = 0; s < NumSop; s++) begin
+        state_q[s] <= SlotIdle;
+        resume_q[s] <= ParkScan;
+        kind_q[s] <= StepScrub;
+        set_q[s] <= '0;
+        way_q[s] <= '0;
+        ways_q[s] <= '0;
+        tag_q[s] <= '0;
+        part_q[s] <= '0;
+        park_q[s] <= '0;
+      end
+    end else begin
+      for (int s = 0; s < NumSop; s++) begin
+        logic advance;
+        advance = 1'b0;
+
+        unique case (state_q[s])
+          SlotIdle: begin
+            if (open_take[s]) begin
+              state_q[s] <= SlotOpen;
+              kind_q[s]  <= step_i.kind;
+              set_q[s]   <= step_i.set;
+              way_q[s]   <= step_i.way;
+              ways_q[s]  <= '0;
+            end
+          end
+
+          SlotOpen: state_q[s] <= SlotOlder;
+
+          SlotOlder: begin
+            if (!sop_older_i[s]) begin
+              state_q[s] <= (kind_q[s] == StepRetire) ? SlotWay : SlotScan;
+            end
+          end
+
+          SlotScan: begin
+            if (tp_pick[s]) begin
+              state_q[s] <= SlotScanWait;
+            end
+          end
+
+          SlotWay: begin
+            if (tp_pick[s]) begin
+              state_q[s] <= SlotWayWait;
+            end
+          end
+
+          SlotUpdate: begin
+            if (tp_pick[s]) begin
+              state_q[s] <= SlotUpdateWait;
+            end
+          end
+
+          SlotScanWait: begin
+            if (rsp_hit_q[s]) begin
+              if (rsp_q.result == TpReplay) begin
+                state_q[s] <= SlotScan;
+              end else if (rsp_q.result == TpPark) begin
+                state_q[s]  <= SlotPark;
+                resume_q[s] <= ParkScan;
+                park_q[s]   <= '1;
+              end else if (rsp_q.ways == '0) begin
+                state_q[s] <= SlotDone;
+              end else begin
+                state_q[s] <= SlotWay;
+                way_q[s]   <= way_index(first_way(rsp_q.ways));
+                ways_q[s]  <= rsp_q.ways & ~first_way(rsp_q.ways);
+              end
+            end
+          end
+
+          // The entry as it was before the op. A removed line releases its marker, except in a
+          // range operation, whose start released every marker of the range.
+          SlotWayWait: begin
+            if (rsp_hit_q[s]) begin
+              if (rsp_q.result == TpReplay) begin
+                state_q[s] <= SlotWay;
+              end else if (rsp_q.result == TpPark) begin
+                state_q[s]  <= SlotPark;
+                resume_q[s] <= ParkWay;
+                park_q[s]   <= '1;
+              end else begin
+                tag_q[s] <= rsp_q.victim_tag;
+                part_q[s] <= rsp_q.victim_part;
+                poison_q[s] <= rsp_q.victim_poison;
+                if (kind_q[s] == StepScrub) begin
+                  credit_q[s] <= 1'b0;
+                  if (rsp_q.victim_valid) begin
+                    state_q[s] <= SlotRead;
+                  end else begin
+                    advance = 1'b1;
+                  end
+                end else begin
+                  credit_q[s] <= rsp_q.victim_dirty
+                      && !(kind_q[s] == StepMaint && maint_cmd_i.op == MaintInv);
+                  if (rsp_q.victim_valid && !(kind_q[s] == StepMaint
+                      && (maint_cmd_i.op == MaintClean || maint_cmd_i.scope == ScopeRange))) begin
+                    state_q[s] <= SlotRelease;
+                  end else if (rsp_q.victim_dirty
+                      && !(kind_q[s] == StepMaint && maint_cmd_i.op == MaintInv)) begin
+                    state_q[s] <= SlotRead;
+                  end else begin
+                    advance = 1'b1;
+                  end
+                end
+              end
+            end
+          end
+
+          SlotRelease: begin
+            if (release_pick[s]) begin
+              if (credit_q[s]) begin
+                state_q[s] <= SlotRead;
+              end else begin
+                advance = 1'b1;
+              end
+            end
+          end
+
+          SlotRead: begin
+            if (dop_pick[s]) begin
+              state_q[s] <= SlotReadWait;
+            end
+          end
+
+          // an uncorrectable word poisons a line that was not poisoned yet
+          SlotReadWait: begin
+            if (devt_hit_q[s]) begin
+              if (kind_q[s] == StepScrub && devt_status_q == EccUncorrectable && !poison_q[s]) begin
+                state_q[s] <= SlotUpdate;
+              end else begin
+                advance = 1'b1;
+              end
+            end
+          end
+
+          SlotUpdateWait: begin
+            if (rsp_hit_q[s]) begin
+              if (rsp_q.result == TpReplay) begin
+                state_q[s] <= SlotUpdate;
+              end else if (rsp_q.result == TpPark) begin
+                state_q[s]  <= SlotPark;
+                resume_q[s] <= ParkUpdate;
+                park_q[s]   <= '1;
+              end else begin
+                advance = 1'b1;
+              end
+            end
+          end
+
+          // a parked request waits for a victim-buffer entry to come free, then goes again
+          SlotPark: begin
+            park_q[s] <= park_q[s] - 1'b1;
+            if (park_q[s] == '0) begin
+              unique case (resume_q[s])
+                ParkScan: state_q[s] <= SlotScan;
+                ParkWay:  state_q[s] <= SlotWay;
+                default:  state_q[s] <= SlotUpdate;
+              endcase
+            end
+          end
+
+          SlotDone: begin
+            if (done_pick[s]) begin
+              state_q[s] <= SlotIdle;
+            end
+          end
+
+          default: state_q[s] <= SlotIdle;
+        endcase
+
+        // next returned way, or the end of the step
+        if (advance) begin
+          if (ways_q[s] == '0) begin
+            state_q[s] <= SlotDone;
+          end else begin
+            state_q[s] <= SlotWay;
+            way_q[s]   <= way_index(first_way(ways_q[s]));
+            ways_q[s]  <= ways_q[s] & ~first_way(ways_q[s]);
+          end
+        end
+      end
+    end
+  end
+
+  logic unused_fields;
+  assign unused_fields = ^{
+          maint_cmd_i.part,
+          maint_cmd_i.slice,
+          maint_cmd_i.set,
+          maint_cmd_i.way,
+          rsp_q.trk,
+          rsp_q.way,
+          rsp_q.line_dirty,
+          rsp_q.line_poison,
+          rsp_q.lost
+      };
+
+  // checks
+`ifdef DORL_ASSERT_ON
+  logic [NumSop-1:0] tp_wait;
+  logic [NumSop-1:0] read_wait;
+
+  always_comb begin
+    for (int s = 0; s < NumSop; s++) begin
+      tp_wait[s]   = state_q[s] inside {SlotScanWait, SlotWayWait, SlotUpdateWait};
+      read_wait[s] = state_q[s] == SlotReadWait;
+    end
+  end
+
+  // every opened step is reported done exactly once
+  logic [SopW:0] steps_open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      steps_open_q <= '0;
+    end else begin
+      steps_open_q <= steps_open_q + (SopW + 1)'(open_take != '0) - (SopW + 1)'(done_pick != '0);
+    end
+  end
+
+  logic set_shared;
+
+  always_comb begin
+    set_shared = 1'b0;
+    for (int i = 0; i < NumSop; i++) begin
+      for (int j = i + 1; j < NumSop; j++) begin
+        if (sop_active_o[i] && sop_active_o[j] && set_q[i] == set_q[j]) begin
+          set_shared = 1'b1;
+        end
+      end
+    end
+  end
+
+  `DORL_ASSERT(one_slot_per_set, !set_shared)
+  `DORL_ASSERT(open_one, $onehot0(open_take))
+  `DORL_ASSERT(open_into_idle, (open_take & ~idle) == '0)
+  `DORL_ASSERT(rsp_expected, (rsp_hit_q & ~tp_wait) == '0)
+  `DORL_ASSERT(devt_expected, (devt_hit_q & ~read_wait) == '0)
+  `DORL_ASSERT(rsp_one_slot, $onehot0(rsp_hit_q))
+  `DORL_ASSERT(devt_one_slot, $onehot0(devt_hit_q))
+  `DORL_ASSERT(req_slot_waits, sop_req_valid_o |-> tp_wait[tp_slot_q])
+  `DORL_ASSERT(dop_slot_waits, sop_dop_valid_o |-> read_wait[dop_slot_q])
+  `DORL_ASSERT(req_stable, sop_req_valid_o && !sop_req_ready_i |=> sop_req_valid_o && $stable
+                           (sop_req_o))
+  `DORL_ASSERT(dop_stable, sop_dop_valid_o && !sop_dop_ready_i |=> sop_dop_valid_o && $stable
+                           (sop_dop_o))
+  `DORL_ASSERT(release_spaced, mrange_valid_o |=> !mrange_valid_o [* ReleaseGap])
+  `DORL_ASSERT(open_active, sop_open_valid_o |-> sop_active_o[sop_open_slot_o])
+  `DORL_ASSERT(step_count, 32'(steps_open_q) == $countones(sop_active_o))
+  `DORL_ASSERT_KNOWN(req_valid_known, sop_req_valid_o)
+  `DORL_ASSERT_KNOWN(dop_valid_known, sop_dop_valid_o)
+  `DORL_ASSERT_KNOWN(mrange_valid_known, mrange_valid_o)
+  `DORL_ASSERT_KNOWN(done_valid_known, step_done_valid_o)
+`endif
+
+endmodule
