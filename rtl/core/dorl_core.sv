@@ -113,6 +113,12 @@ module dorl_core
       .slice_rsp_ready_o(slice_rsp_ready)
   );
 
+  // maintenance command and completion
+  logic maint_start;
+  maint_cmd_t maint_cmd;
+  logic [NumSlices-1:0] maint_done;
+  logic [NumSlices-1:0] maint_err;
+
   for (genvar s = 0; s < NumSlices; s++) begin : gen_slice
     dorl_slice u_slice (
         .clk_i(clk_i),
@@ -168,7 +174,11 @@ module dorl_core
         .sreg_i(sreg),
         .sreg_rdata_o(sreg_rdata[s]),
         .irq_o(slice_irq[s]),
-        .init_done_o(slice_init_done[s])
+        .init_done_o(slice_init_done[s]),
+        .maint_start_i(maint_start),
+        .maint_cmd_i(maint_cmd),
+        .maint_done_o(maint_done[s]),
+        .maint_err_o(maint_err[s])
     );
   end
 
@@ -215,11 +225,15 @@ module dorl_core
       .init_done_o(init_done_o),
       .irq_ce_o(irq_ce_o),
       .irq_ue_o(irq_ue_o),
-      .irq_link_o(irq_link_o)
+      .irq_link_o(irq_link_o),
+      .maint_start_o(maint_start),
+      .maint_cmd_o(maint_cmd),
+      .maint_done_i(maint_done),
+      .maint_err_i(maint_err),
+      .irq_maint_o(irq_maint_o)
   );
 
   assign part_count_o = cfg.part_count;
-  assign irq_maint_o  = 1'b0;
 
   dorl_notice_arb u_notice_arb (
       .clk_i(clk_i),

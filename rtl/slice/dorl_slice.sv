@@ -160,8 +160,6 @@ module dorl_slice
   line_addr_t wb_ue_addr;
   logic [31:0] marker_count;
   logic marker_overflow;
-  logic unused_maint_wr_busy;
-  logic unused_maint_wr_err;
 
   // stash and counters
   logic stash_notice_valid;
@@ -171,10 +169,6 @@ module dorl_slice
   logic [31:0] notice_drop_count;
   logic rsv_timeout;
   logic [31:0] rsv_timeout_count;
-  logic [NumSop-1:0] trk_sop_older;
-  logic unused_trk_sop_older;
-
-  assign unused_trk_sop_older = ^trk_sop_older;
 
   // set-level operations
   logic sop_step_valid;
@@ -196,8 +190,6 @@ module dorl_slice
   logic sop_dop_ready;
   logic maint_wr_busy;
   logic maint_wr_err;
-  logic maint_start;
-  maint_cmd_t maint_cmd;
   logic mrange_valid;
   line_addr_t mrange_first;
   line_addr_t mrange_last;
@@ -252,12 +244,12 @@ module dorl_slice
       .stash_drop_o(stash_drop),
       .rsv_timeout_o(rsv_timeout),
       .rsv_timeout_count_o(rsv_timeout_count),
-      .sop_open_valid_i(1'b0),
-      .sop_open_slot_i('0),
-      .sop_open_set_i('0),
-      .sop_active_i('0),
-      .sop_set_i('0),
-      .sop_older_o(trk_sop_older)
+      .sop_open_valid_i(sop_open_valid),
+      .sop_open_slot_i(sop_open_slot),
+      .sop_open_set_i(sop_open_set),
+      .sop_active_i(sop_active),
+      .sop_set_i(sop_set),
+      .sop_older_o(sop_older)
   );
 
   dorl_tagpipe u_tagpipe (
@@ -269,10 +261,10 @@ module dorl_slice
       .tp_req_valid_i(tp_req_valid),
       .tp_req_i(tp_req),
       .tp_req_ready_o(tp_req_ready),
-      .sop_req_valid_i(1'b0),
-      .sop_req_i('0),
-      .sop_req_ready_o(),
-      .maint_cmd_i('0),
+      .sop_req_valid_i(sop_req_valid),
+      .sop_req_i(sop_req),
+      .sop_req_ready_o(sop_req_ready),
+      .maint_cmd_i(maint_cmd_i),
       .slice_id_i(slice_id_i),
       .tp_rsp_valid_o(tp_rsp_valid),
       .tp_rsp_o(tp_rsp),
@@ -293,9 +285,9 @@ module dorl_slice
       .dop_valid_i(dop_valid),
       .dop_i(dop),
       .dop_ready_o(dop_ready),
-      .sop_dop_valid_i(1'b0),
-      .sop_dop_i('0),
-      .sop_dop_ready_o(),
+      .sop_dop_valid_i(sop_dop_valid),
+      .sop_dop_i(sop_dop),
+      .sop_dop_ready_o(sop_dop_ready),
       .devt_valid_o(devt_valid),
       .devt_o(devt),
       .drsp_valid_o(drsp_valid),
@@ -424,11 +416,11 @@ module dorl_slice
       .vb_release_o(vb_release),
       .mrel_valid_i(mrel_valid),
       .mrel_i(mrel),
-      .mrange_valid_i(1'b0),
-      .mrange_first_i('0),
-      .mrange_last_i('0),
-      .maint_wr_busy_o(unused_maint_wr_busy),
-      .maint_wr_err_o(unused_maint_wr_err),
+      .mrange_valid_i(mrange_valid),
+      .mrange_first_i(mrange_first),
+      .mrange_last_i(mrange_last),
+      .maint_wr_busy_o(maint_wr_busy),
+      .maint_wr_err_o(maint_wr_err),
       .lchk_addr_i(lchk_addr),
       .lchk_busy_o(lchk_busy),
       .lchk_marked_o(lchk_marked),
@@ -473,8 +465,8 @@ module dorl_slice
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .slice_id_i(slice_id_i),
-      .maint_start_i(maint_start),
-      .maint_cmd_i(maint_cmd),
+      .maint_start_i(maint_start_i),
+      .maint_cmd_i(maint_cmd_i),
       .step_valid_i(sop_step_valid),
       .step_i(sop_step),
       .step_ready_o(sop_step_ready),
@@ -501,33 +493,6 @@ module dorl_slice
       .mrange_last_o(mrange_last)
   );
 
-  // temporary ends of the set-level channels until core, trk, tagpipe, data and evict have their ports
-  assign maint_start = 1'b0;
-  assign maint_cmd = '0;
-  assign sop_older = '0;
-  assign sop_req_ready = 1'b0;
-  assign sop_dop_ready = 1'b0;
-  assign maint_wr_busy = 1'b0;
-  assign maint_wr_err = 1'b0;
-
-  logic unused_set_level;
-  assign unused_set_level = ^{
-          sop_open_valid,
-          sop_open_slot,
-          sop_open_set,
-          sop_active,
-          sop_set,
-          sop_req_valid,
-          sop_req,
-          sop_dop_valid,
-          sop_dop,
-          mrange_valid,
-          mrange_first,
-          mrange_last,
-          maint_start_i,
-          maint_cmd_i
-      };
-
   dorl_ras u_ras (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -547,8 +512,8 @@ module dorl_slice
       .notice_drop_count_i(notice_drop_count),
       .marker_count_i(marker_count),
       .marker_overflow_i(marker_overflow),
-      .maint_start_i(maint_start),
-      .maint_cmd_i(maint_cmd),
+      .maint_start_i(maint_start_i),
+      .maint_cmd_i(maint_cmd_i),
       .maint_wr_busy_i(maint_wr_busy),
       .maint_wr_err_i(maint_wr_err),
       .maint_done_o(maint_done_o),
