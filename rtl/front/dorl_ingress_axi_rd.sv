@@ -120,6 +120,7 @@ module dorl_ingress_axi_rd
   logic r_beat;
   logic load_out;
   logic load;
+  logic take_rsp;
   code_line_t check_in;
   logic [LineBits-1:0] check_data;
   logic check_bad;
@@ -340,7 +341,12 @@ module dorl_ingress_axi_rd
   // R register, loaded from the buffer or straight from the response
   assign load_out = out_valid_q && r_free;
   assign load = direct || load_out;
-  assign check_in = direct ? rsp_data_i : ram_rdata;
+
+  // The check input follows the response whenever R could take it, not only
+  // when it is the head of its id, which keeps the slot lookup off the
+  // check. Nothing else loads R in those cycles.
+  assign take_rsp = rsp_valid_i && !r_valid_q && !out_valid_q && !pick_valid_q;
+  assign check_in = take_rsp ? rsp_data_i : ram_rdata;
 
   dorl_egress_chk u_chk (
       .code_i  (check_in),
@@ -350,7 +356,7 @@ module dorl_ingress_axi_rd
   );
 
   assign load_refused = !direct && out_desc_q.refused;
-  assign load_poison = !load_refused && ((direct ? rsp_bad_i : out_poison_q) || check_bad);
+  assign load_poison = !load_refused && ((take_rsp ? rsp_bad_i : out_poison_q) || check_bad);
 
   // A direct line takes its beat fields from the direct descriptor copy,
   // which arrives a cycle after the data and holds until the line is sent.
@@ -422,6 +428,7 @@ module dorl_ingress_axi_rd
   `DORL_ASSERT(rsp_for_read, rsp_valid_i |-> !refused_q[rsp_slot_i] && !revisit_q[rsp_slot_i])
   `DORL_ASSERT(next_slot_spare, next_valid_q |-> !live[next_slot_q] && !held_q[next_slot_q])
   `DORL_ASSERT(revisit_row_held, item_valid_i && item_revisit_i |-> held_q[held_slot_q])
+  `DORL_ASSERT(take_excludes_buffer, take_rsp |-> !load_out)
   `DORL_ASSERT(direct_when_idle, direct |-> !r_valid_q && !out_valid_q && !advance)
   `DORL_ASSERT(picked_stays_head, pick_valid_q |-> live[pick_slot_q] && head[pick_slot_q])
   `DORL_ASSERT(picked_once, pick_valid_q && !advance |=> pick_valid_q && $stable(pick_slot_q))
