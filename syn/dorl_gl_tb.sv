@@ -29,6 +29,7 @@ module dorl_gl_tb;
   logic irq_ce;
   logic irq_ue;
   logic irq_link;
+  logic irq_maint;
 
   dorl_top u_dut (
       .clk_i(clk),
@@ -89,10 +90,11 @@ module dorl_gl_tb;
       .notice_ready_i(1'b1),
       .irq_ce_o(irq_ce),
       .irq_ue_o(irq_ue),
-      .irq_link_o(irq_link)
+      .irq_link_o(irq_link),
+      .irq_maint_o(irq_maint)
   );
 
-  logic [NumSlices*5+NumPorts*2+6-1:0] control;
+  logic [NumSlices*5+NumPorts*2+7-1:0] control;
   assign control = {
     ring_req_crd,
     ring_rsp_valid,
@@ -106,7 +108,8 @@ module dorl_gl_tb;
     notice_valid,
     irq_ce,
     irq_ue,
-    irq_link
+    irq_link,
+    irq_maint
   };
 
   always #(1739 / 2) clk = !clk;

@@ -346,8 +346,8 @@ void Env::end_of_run_checks() {
   const uint32_t irq_enable = apb_read(kRegIrqEnable);
   run(3);
   const uint32_t lines = uint32_t(top->irq_ce_o) << kIrqCe | uint32_t(top->irq_ue_o) << kIrqUe |
-                         uint32_t(top->irq_link_o) << kIrqLink;
-  if (lines != (irq_status & irq_enable & 7)) {
+                         uint32_t(top->irq_link_o) << kIrqLink | uint32_t(top->irq_maint_o) << kIrqMaint;
+  if (lines != (irq_status & irq_enable & 0xF)) {
     fail("interrupt lines %x with status %x and enable %x", lines, irq_status, irq_enable);
   }
   if (counters_exact) {

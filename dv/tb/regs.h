@@ -39,7 +39,9 @@ constexpr uint16_t kSregOccBase = DORL_SREG_OCC_BASE;
 constexpr int kIrqCe = 0;
 constexpr int kIrqUe = 1;
 constexpr int kIrqLink = 2;
-static_assert(DORL_IRQ_CE == 1u << kIrqCe && DORL_IRQ_UE == 1u << kIrqUe && DORL_IRQ_LINK == 1u << kIrqLink,
+constexpr int kIrqMaint = 3;
+static_assert(DORL_IRQ_CE == 1u << kIrqCe && DORL_IRQ_UE == 1u << kIrqUe && DORL_IRQ_LINK == 1u << kIrqLink &&
+                  DORL_IRQ_MAINT == 1u << kIrqMaint,
               "interrupt bits");
 
 }  // namespace tb
