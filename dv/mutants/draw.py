@@ -93,6 +93,9 @@ def main():
     control = [r for r in rows if r[2] == "control"]
     datapath = [r for r in rows if r[2] == "datapath"]
     picked = control[: (count + 1) // 2] + datapath[: count // 2]
+    # a file with lines of one kind only gives all its rows from that kind
+    spare = [r for r in control + datapath if r not in picked]
+    picked += spare[: count - len(picked)]
     for path, number, kind, old, new in picked:
         existing.append([str(next_id), unit, path, str(number), kind, old, new, test])
         next_id += 1
