@@ -188,10 +188,10 @@ Layout
      - ``fakeram7_256x256``, ``fakeregfile_128x64``, ``fakeregfile_64x64``
    * - ``dorl_data`` (with the ECC units)
      - ring
-     - ``fakeram7_2048x39``
+     - ``fakeram7_2048x39``, ``fakeregfile_32x46``
    * - ``dorl_lbuf``
      - ring
-     - ``fakeregfile_64x64``
+     - ``fakeregfile_64x64``, ``fakeregfile_32x46``
    * - ``dorl_evict``
      - ring
      - ``fakeregfile_32x46``
@@ -203,8 +203,11 @@ Layout
      - none
    * - ``dorl_stash``
      - ring
-     - none
+     - ``fakeregfile_32x46``
    * - ``dorl_ras``
+     - ring
+     - none
+   * - ``dorl_sop``
      - ring
      - none
 

@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# With DORL_SIM_ONLY=1 (mutant runs) only the full size runs, and a build failure exits 3.
+# With DORL_SIM_ONLY=1 (mutant runs) only the full size runs, a build failure exits 3 and the first failing run exits 1.
 set -u
 
 root=$(cd "$(dirname "${BASH_SOURCE[0]}")/../../.." && pwd)
@@ -65,6 +65,8 @@ run_size() {
     else
       failed=$((failed + 1))
       echo "$size $1 seed $2 failed, see $log"
+      # a mutant run needs only its first failing run
+      [ "${DORL_SIM_ONLY:-0}" = 1 ] && exit 1
     fi
   done
 }

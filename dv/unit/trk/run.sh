@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # usage: dv/unit/trk/run.sh
 # Exits 0 when every run passes, 1 on a failed run and 3 when a build fails.
-# With DORL_SIM_ONLY=1 (mutant runs) only the full size is built and run.
+# With DORL_SIM_ONLY=1 (mutant runs) only the full size is built and run, and the first failing run exits 1.
 set -u
 cd "$(dirname "$0")/../../.." || exit 2
 out=build/trk
@@ -46,6 +46,8 @@ for size in $sizes; do
       else
         failed=$((failed + 1))
         echo "FAIL $size $t $s ($log)"
+        # a mutant run needs only its first failing run
+        [ "${DORL_SIM_ONLY:-0}" = 1 ] && exit 1
       fi
     done
   done

@@ -10,10 +10,10 @@ Dorab-LLC is a sliced, 16-way, 8 MiB shared last-level cache in SystemVerilog: e
                  dorl_hash: slice hash, request and response crossbars
                        |                   |
   8 x dorl_slice   dorl_trk -> dorl_tagpipe -> dorl_data -> dorl_rspq
-                   dorl_part  dorl_ecc  dorl_lbuf  dorl_evict  dorl_mem  dorl_stash  dorl_ras
+                   dorl_part  dorl_ecc  dorl_lbuf  dorl_evict  dorl_mem  dorl_stash  dorl_ras  dorl_sop
                        |
                   8 x AXI4 manager (memory)            stash notice port (dorl_notice_arb)
-  dorl_cfg: APB registers, slice register bus, interrupts
+  dorl_cfg: APB registers, maintenance commands, slice register bus, interrupts
 ```
 
 ## Features
@@ -21,10 +21,12 @@ Dorab-LLC is a sliced, 16-way, 8 MiB shared last-level cache in SystemVerilog: e
 - XOR slice hash over the line address, request-and-grant crossbar with a registered output, and per-port response queues, so a port that stops taking responses stalls only itself.
 - 48 trackers per slice with a line-address CAM, per-line ordering, per-set decision order, miss merging, a per-port tracker limit, and the ring retry and credit-grant handshake with release of refused resends and a reservation time-out.
 - Four-stage tag pipeline over two single-port tag banks, 16-way compare with SECDED on every tag entry, a table of repaired entries so a stuck tag bit costs one replay, and partition-aware 2-bit SRRIP with way masks and capacity limits.
-- Banked data array that reads and writes one 275-bit codeword per cycle, with a shortened BCH code over GF(2^9) plus overall parity, one syndrome unit with a zero-syndrome bypass, one corrector with a closed-form locator and a parallel Chien search in four added cycles, corrected write-back, read-modify-write of partial words and poison for uncorrectable words. A line leaves the array only when both words' syndromes are known. Codewords are kept in every data buffer and checked where data leaves it.
+- Banked data array that reads and writes one 275-bit codeword per cycle, with a shortened BCH code over GF(2^9) plus overall parity, one syndrome unit with a zero-syndrome bypass, one corrector that solves the locator quadratic in closed form and matches both roots against every bit position in four added cycles, corrected write-back, read-modify-write of partial words and poison for uncorrectable words. A line leaves the array only when both words' syndromes are known. Codewords are kept in every data buffer and checked where data leaves it.
 - Victim buffer with same-line write ordering, a poison marker table for failed write-backs, no-allocate writes held to their B response, and out-of-order fills with RUSER poison and SLVERR/DECERR handling.
 - Stashing into the named partition with notices, a drop policy and drop counters.
-- APB registers for masks, limits, partition count, tracker limit, reservation time-out, error logs and counters, occupancy, interrupts and the ID (`include/dorl_regs.h`).
+- Patrol scrub of every tag entry and every valid line at a programmed interval, an eight-entry table of correctable-error locations per slice, and retirement of a location that reaches the programmed threshold.
+- Clean, clean-invalidate and invalidate by set and way, by address range and by partition, started by APB registers, with busy, done and error status and a completion interrupt. Scrub steps, maintenance set steps and retirement are set-level operations that close their set at admission and run in four slots per slice (`dorl_sop`).
+- APB registers for masks, limits, partition count, tracker limit, reservation time-out, scrub, retirement and maintenance, error logs and counters, occupancy, interrupts and the ID (`include/dorl_regs.h`).
 
 The specification of everything visible at the ports and registers is `doc/interface.rst`. The unit interfaces are in `doc/microarch.rst`, the code in `doc/ecc.rst`, the protocol models in `doc/models.rst` and the design review in `doc/design_review.rst`.
 
@@ -55,7 +57,7 @@ The testbench binary runs a case directly, for example:
 
 Sizes are package parameters. The default build is the full size. `+define+DORL_PNR` selects the pnr size (one slice of 512 sets and 8 ways, 256 KiB).
 
-The layout runs unit by unit, as the pnr size of the full block is past 40,000 cells. The blocks are `dorl_ingress_ring`, `dorl_ingress_axi`, `dorl_hash` (hash and both crossbars), `dorl_cfg`, `dorl_notice_arb`, and the slice units `dorl_trk`, `dorl_tagpipe` (with `dorl_part`), `dorl_data` (with the ECC units), `dorl_lbuf`, `dorl_evict`, `dorl_rspq`, `dorl_mem`, `dorl_stash` and `dorl_ras`, each at the pnr size (`doc/implementation.rst`, Layout).
+The layout runs unit by unit, as the pnr size of the full block is past 40,000 cells. The blocks are `dorl_ingress_ring`, `dorl_ingress_axi`, `dorl_hash` (hash and both crossbars), `dorl_cfg`, `dorl_notice_arb`, and the slice units `dorl_trk`, `dorl_tagpipe` (with `dorl_part`), `dorl_data` (with the ECC units), `dorl_lbuf`, `dorl_evict`, `dorl_rspq`, `dorl_mem`, `dorl_stash`, `dorl_ras` and `dorl_sop`, each at the pnr size (`doc/implementation.rst`, Layout).
 
 ## Measured results
 
