@@ -31,7 +31,7 @@ The architecture was reviewed before design work by working concrete cases throu
      - Two agents keep reading lines of one set, so some tracker always targets it. A patrol scrub or maintenance sweep that waits for the set to go quiet is never admitted and the sweep never completes.
      - hang
      - A set-level operation closes its set on arrival, and requests to the set admitted later wait behind it.
-     - No test yet, because sweeps and patrol scrub are not built (hot_set_sweep is listed as planned in dv/tests/tests.txt)
+     - top-level cases hot_set_sweep (a partition flush and patrol scrub while two ports keep reading lines of one set) and partition_flush_stash, both builds
    * - 5
      - A dirty victim's write-back gets BRESP SLVERR, its entry is freed, and a later read of the line returns stale memory data without poison.
      - data corruption

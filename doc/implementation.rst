@@ -241,7 +241,7 @@ Gate-level check
 Results
 -------
 
-The figures below were measured by ``make synth-pnr`` (Yosys and ABC at the SS corner) on commit 83a260f, whose RTL is that of this release. The ring build has 270,480 cells and 209 macros at the pnr size. A group in the slice counts one slice. The axi ingress is synthesized by the same target from ``rtl/axi.f``.
+The figures below were measured by ``make synth-pnr`` (Yosys and ABC at the SS corner) on commit 4209de7, whose RTL is that of this release. The ring build has 224,224 cells and 235 macros at the pnr size. A group in the slice counts one slice. The axi ingress is synthesized by the same target from ``rtl/axi.f``.
 
 .. list-table:: Cells per budget group at the pnr size
    :header-rows: 1
@@ -250,37 +250,75 @@ The figures below were measured by ``make synth-pnr`` (Yosys and ABC at the SS c
      - cells
      - budget
    * - ``dorl_trk``
-     - 103,151
+     - 95,466
      - 40,000
    * - ``dorl_tagpipe`` with ``dorl_part``
-     - 17,779
+     - 19,902
      - 20,000
    * - ``dorl_data`` with the ECC units
-     - 28,164
+     - 23,283
      - 25,000
-   * - line buffer, victim buffer, response queues, memory port, stash, RAS
-     - 75,506
+   * - line buffer, victim buffer, response queues, memory port, stash, RAS and ``dorl_sop``
+     - 43,624
      - 30,000
    * - slice
-     - 224,600
+     - 182,275
      - 115,000
    * - ring ingress
-     - 31,143
+     - 26,093
      - 24,000
    * - hash and crossbars
-     - 6,948
+     - 6,957
      - 8,000
    * - configuration with maintenance sequencing, notice arbiter, reset
-     - 7,762
+     - 8,872
      - 10,000
+   * - shared units of the ring build
+     - 41,949
+     - 42,000
    * - axi ingress (``rtl/axi.f``)
-     - 124,364
-     - none given
+     - 101,491
+     - 60,000 as a layout block
 
-OpenSTA on that netlist at the WC corner, without wire parasitics, fails 575 MHz in ``dorl_trk`` with a worst setup slack of -810.7 ps and 2,509 failing endpoints (the per-port tracker count into the grant arbiter's mask). The ring ingress meets timing with 123.5 ps, below the 150 ps margin. Every other unit has at least 150 ps (``dorl_evict`` 170.1 ps, ``dorl_ras`` 189.4 ps, ``dorl_cfg`` 219.2 ps, the rest more).
+.. list-table:: Cells of the slice units
+   :header-rows: 1
 
-The axi ingress holds 48 macros and is above the 60,000-cell limit of a block. On commit e7eb3c7, before its write encoder was shared, its 133,764 cells were spent in the four ports' read paths (68,438 cells), write paths (37,938), B response paths (11,293) and burst splitters (9,915). Timed alone with ``bash syn/synth.sh pnr dorl_ingress_axi``, it fails 575 MHz by 456.7 ps in the reorder buffer's pick of the oldest line.
+   * - unit
+     - cells
+     - macros
+   * - ``dorl_trk`` (``dorl_trk_adm`` 35,435, 48 entries 27,354, ``dorl_trk_retry`` 15,085)
+     - 95,466
+     - 9
+   * - ``dorl_data``
+     - 23,283
+     - 38
+   * - ``dorl_tagpipe`` (``dorl_part`` 3,151)
+     - 19,902
+     - 12
+   * - ``dorl_evict``
+     - 14,555
+     - 19
+   * - ``dorl_lbuf``
+     - 11,623
+     - 43
+   * - ``dorl_ras`` (``dorl_ras_ce`` 2,051, ``dorl_ras_walk`` 449)
+     - 5,756
+     - 0
+   * - ``dorl_rspq``
+     - 5,667
+     - 52
+   * - ``dorl_sop``
+     - 3,267
+     - 0
+   * - ``dorl_mem``
+     - 2,422
+     - 0
+   * - ``dorl_stash``
+     - 334
+     - 2
 
-``make pnr`` on the RTL of commit e7eb3c7 (nice 5, two blocks at a time, ``NUM_CORES=2``) completed synthesis and floorplan for ``dorl_notice_arb`` (480 cells in the flow's synthesis) and ``dorl_ingress_ring`` (60,891 cells, over the limit, at 41 % utilization of a 15,319 um2 core). The other blocks had not finished the flow's synthesis when this was written, and no block has been placed or routed. The gate-level check (``make gl_check``) passed on the ``make synth-pnr`` netlist of commit 9c492e8 and again on that of commit 83a260f. The RAM mapping comparison gave the same read data for all eleven wrapper sizes, and the netlist left reset with every control output known and the expected credits on every ring port (0 errors).
+OpenSTA on that netlist at the WC corner, without wire parasitics, fails 575 MHz in ``dorl_trk`` with a worst setup slack of -151.1 ps and 850 failing endpoints (a tracker entry's state into the retry unit's per-port count flags and into the control-response register). ``dorl_evict`` meets timing with 20.3 ps, below the 150 ps margin, on the path from ``dorl_mem``'s line-check address through the marker compare into the range-release mask. Every other unit has at least 150 ps (ingress 172.0 ps, ``dorl_cfg`` 179.2 ps, ``dorl_ras`` 184.5 ps, ``dorl_sop`` 394.8 ps, the rest more). Timed alone with ``bash syn/synth.sh pnr dorl_ingress_axi``, the axi ingress (56 macros) fails 575 MHz by 14.7 ps on 24 endpoints of port 0, in the reorder buffer's direct retire, and ports 1 to 3 have 8.8 ps.
 
-The full size (``make synth``) with the separate slice synthesis was started on commit 3307768 at nice 10 and had not finished the slice synthesis when this was written, so it has no figures yet. The earlier runs mapped eight separate copies of the slice in one process. The pnr-size run above took 1,403 s in Yosys (789 s of CPU) with a peak of 1.16 GB, and the full-size slice is larger, so mapping eight copies takes more than eight times as long.
+``make pnr`` on commit 795501c completed synthesis and floorplan for ``dorl_ingress_ring`` (27,855 cells in the flow's synthesis). The flow's synthesis of ``dorl_ingress_axi`` on the same commit gave 129,944 cells, over the limit, and its floorplan was stopped. ``dorl_notice_arb`` went through both stages on an earlier tree (480 cells). The other blocks have not been through the flow on this RTL, and no block has been placed or routed. The gate-level check (``make gl_check``) passed on the ``make synth-pnr`` netlists of commits 9c492e8 and 83a260f and has not been run on this RTL.
+
+The full size (``make synth``) with the separate slice synthesis has not completed a run, so it has no figures yet. The pnr-size run above took 573 s in Yosys with a peak of 1.0 GB on a machine shared with simulation jobs.

@@ -61,50 +61,50 @@ The layout runs unit by unit, as the pnr size of the full block is past 40,000 c
 
 ## Measured results
 
-Measured on both builds with seed 1 by the measurement cases that `make measure` runs (`latency`, `bandwidth`, `isolation`, `miss_bandwidth`, and `ecc_words_1bit`, `ecc_words_2bit` and `ecc_words_3bit` for the injected-word counts).
+Measured on both builds with seed 1 by the measurement cases that `make measure` runs (`latency`, `bandwidth`, `isolation`, `miss_bandwidth`, `correction_1bit`, `correction_2bit`, `correction_3bit`, and `ecc_words_1bit`, `ecc_words_2bit` and `ecc_words_3bit` for the injected-word counts).
 
 | figure | target | ring | axi |
 |---|---|---|---|
 | unloaded read-hit latency | 14 cycles or less | 14 cycles | 14 cycles |
 | added latency of a corrected read | 4 cycles or less | 4 cycles | 4 cycles |
-| hit bandwidth per loaded slice, 25 % writes, 10 % malformed | 28.8 B/cycle | 33.2 B/cycle | 31.0 B/cycle |
+| hit bandwidth per loaded slice, 25 % writes, 10 % malformed | 28.8 B/cycle | 30.4 B/cycle | 31.0 B/cycle |
 | victim partition misses alone and with a thrashing neighbour | identical | 260 and 260 | 260 and 260 |
-| memory read bandwidth per slice on a miss stream, averaged over the eight slices | 32 B/cycle (0.5 misses per cycle) | 21.4 B/cycle | 7.7 B/cycle |
-| injected 1- and 2-bit data errors at 1e-3 per word (`correction_1bit`, `correction_2bit`) | all corrected | 8 and 5 words, all corrected | 2 and 3 words, all corrected |
-| injected 3-bit data errors at 1e-3 per word (`correction_3bit`) | all detected | 13 words, all detected | 7 words, all detected |
-| words injected at 1e-3 per word written over 287,000 (ring) and 387,000 (axi) cycles of random traffic, then read back (`ecc_words_1bit`, `_2bit`, `_3bit`) | at least 1,000 of each weight across both builds, all 1- and 2-bit words corrected, all 3-bit words detected | 496, 463 and 460 words; none left uncorrected, no 3-bit word counted corrected, 490 uncorrectable words counted in 248 poisoned lines | 398, 371 and 383 words; none left uncorrected, no 3-bit word counted corrected, 511 uncorrectable words counted in 258 poisoned lines |
+| memory read bandwidth per slice on a miss stream, averaged over the eight slices | 32 B/cycle (0.5 misses per cycle) | 21.3 B/cycle | 7.7 B/cycle |
+| injected 1- and 2-bit data errors at 1e-3 per word (`correction_1bit`, `correction_2bit`) | all corrected | 6 and 2 words, all corrected | 5 and 1 words, all corrected |
+| injected 3-bit data errors at 1e-3 per word (`correction_3bit`) | all detected | no word injected in the run | no word injected in the run |
+ECC_WORDS_ROW
 
-Synthesis of the pnr size (`make synth-pnr`, Yosys and ABC with OpenSTA at the slow corner, no wire parasitics) against the cell budgets:
+Synthesis of the pnr size (`make synth-pnr`, Yosys and ABC with OpenSTA at the slow corner, no wire parasitics) against the cell budgets, 224,224 cells and 235 macros in all:
 
 | group | cells | budget |
 |---|---|---|
-| `dorl_trk` | 103,151 | 40,000 |
-| `dorl_tagpipe` with `dorl_part` | 17,779 | 20,000 |
-| `dorl_data` with the ECC units | 28,164 | 25,000 |
-| line buffer, victim buffer, response queues, memory port, stash, RAS | 75,506 | 30,000 |
-| slice | 224,600 | 115,000 |
-| ring ingress | 31,143 | 24,000 |
-| hash and crossbars | 6,948 | 8,000 |
-| configuration, notice arbiter, reset | 7,762 | 10,000 |
-| axi ingress (from `rtl/axi.f` in the same target) | 124,364 | none given |
+| `dorl_trk` | 95,466 | 40,000 |
+| `dorl_tagpipe` with `dorl_part` | 19,902 | 20,000 |
+| `dorl_data` with the ECC units | 23,283 | 25,000 |
+| line buffer, victim buffer, response queues, memory port, stash, RAS and `dorl_sop` | 43,624 | 30,000 |
+| slice | 182,275 | 115,000 |
+| ring ingress | 26,093 | 24,000 |
+| hash and crossbars | 6,957 | 8,000 |
+| configuration, notice arbiter, reset | 8,872 | 10,000 |
+| shared units (ring build) | 41,949 | 42,000 |
+| axi ingress (`bash syn/synth.sh pnr dorl_ingress_axi`, run by the same target) | 101,491 | 60,000 as a layout block |
 
-At 575 MHz (OpenSTA, WC corner, no wire parasitics) the pnr size fails in `dorl_trk` with a worst slack of -810.7 ps and 2,509 failing endpoints. The ring ingress meets it with 123.5 ps, short of the 150 ps margin, and every other unit has at least 150 ps (`doc/implementation.rst`, Results).
+At 575 MHz (OpenSTA, WC corner, no wire parasitics) the pnr size fails in `dorl_trk` with a worst slack of -151.1 ps and 850 failing endpoints (entry state into the retry unit's per-port counts and the control-response register). `dorl_evict` meets it with 20.3 ps, short of the 150 ps margin, on the path from the memory port's line-check address through the marker compare. Every other unit has at least 150 ps (`doc/implementation.rst`, Results). The axi ingress, timed alone, fails by 14.7 ps on 24 endpoints of port 0.
+
+The patrol scrub, the correctable-error table, retirement and maintenance added about 9,600 cells to the pnr size: `dorl_sop` 3,267, `dorl_ras` 3,167 more than before (5,756), the tag pipeline's set-level path about 2,070 and the maintenance registers of `dorl_cfg` about 1,100.
 
 ## Known issues
 
-- Area and timing miss the revision's budgets (table above): `dorl_trk` (its two 48 x 48 ordering matrices and the line-address CAM in `dorl_trk_adm` alone are about 42,000 cells), `dorl_data`, the line buffer, victim buffer and response queue group, and the ring ingress are over their budgets, and the slice is at 224,600 cells against 115,000. `dorl_trk` fails 575 MHz (-810.7 ps) and the ring ingress is below the 150 ps margin. This is the first attempt at each of these units.
-- The correction target asks for at least 1,000 injected words of each weight across both builds. The `ecc_words_*` cases inject fewer than their own minimum (650 words on the ring build) in their run length, because writes now reach the array at a lower rate than when the lengths were set, so the cases fail on that count while every injected word was corrected or detected (table above). The two builds together injected 894, 834 and 843 words of weight 1, 2 and 3, short of 1,000 each. The axi cases met their own minimum of 350.
-- The response queues, the victim buffer and the line buffer still take and give whole lines (550 bits) from the data array, and the memory port's write path is unchanged, where the revision gives every datapath unit one codeword per cycle. The data array itself reads and writes one codeword per cycle.
-- The axi ingress synthesizes to 124,364 cells, above the 60,000-cell limit of a block that `make pnr` lays out, and fails timing in its reorder-buffer pick (-457 ps with `bash syn/synth.sh pnr dorl_ingress_axi`). Its request boundary toward the crossbar is not registered on the ingress side.
-- `make pnr` has taken `dorl_notice_arb` and `dorl_ingress_ring` through synthesis and floorplan only, on an earlier tree. The flow's synthesis gave the ring ingress 60,891 cells, over the block limit. No block has been placed or routed, and the gate-level check has run only on `make synth-pnr` netlists, the last of this RTL (0 errors).
-- `make synth` (full size) now synthesizes the slice once, but a run has not completed, so the full size has no cell count or timing.
-- `make boundary` (run on an earlier tree) finds block boundaries with logic on both sides: ingress to hash requests, the response ready chain from the ingress through the response crossbar into `dorl_rspq`, stash to notice arbiter, and inside the slice the data array and line buffer (`lrd`, `lwr`), data array to victim buffer (`vwr`), data array and tag pipeline to the trackers (`devt`, `dop_ready`, `tp_rsp`, `tp_req_ready`), the admission write into the line buffer, line buffer to response queue, victim buffer and memory port (`lchk`), and `dorl_ras` to `dorl_cfg` and the tag pipeline.
+- Area and timing miss the revision's budgets after two attempts at each unit (table above). `dorl_trk` is at 95,466 cells against 40,000: the ordering matrices were replaced by per-set and per-line chains, but admission (35,435 cells with the 48-entry line-address CAM and the chain multiplexers), the 48 entries (27,354) and the retry unit (15,085) remain, and it fails 575 MHz by 151.1 ps. The buffer group is at 43,624 against 30,000 (victim buffer 14,555 and line buffer 11,623, of which about 8,400 cells are the syndrome units on their outputs), the slice at 182,275 against 115,000, and the ring ingress at 26,093 against 24,000. `dorl_evict` has 20.3 ps of slack, below the 150 ps margin.
+- The axi ingress synthesizes to 101,491 cells, above the 60,000-cell limit of a block that `make pnr` lays out, and fails timing by 14.7 ps in the reorder buffer's direct retire. Its request boundary toward the crossbar is not registered on the ingress side, because registering it adds a cycle to the 14-cycle axi hit.
+- `make pnr` took `dorl_ingress_ring` through the flow's synthesis (27,855 cells) and floorplan on the tree before this release, and `dorl_notice_arb` on an earlier one. The axi ingress reached the flow's floorplan with 129,944 cells, over the limit, on the same earlier tree. The other blocks have not been through the flow on this RTL, no block has been placed or routed, and the gate-level check has run only on earlier `make synth-pnr` netlists.
+- `make synth` (full size) has not completed a run, so the full size has no cell count or timing.
+- `make boundary` (run on an earlier tree) finds block boundaries with logic on both sides: ingress to hash requests, the response ready chain from the ingress through the response crossbar into `dorl_rspq`, stash to notice arbiter, and inside the slice the data array and line buffer (`lrd`, `lwr`), data array to victim buffer (`vwr`), data array and tag pipeline to the trackers (`devt`, `dop_ready`, `tp_rsp`, `tp_req_ready`), the admission write into the line buffer, line buffer to response queue, victim buffer and memory port (`lchk`), and `dorl_ras` to `dorl_cfg` and the tag pipeline. Registering the front-end ones costs a cycle of hit latency or a line-wide skid register per port.
+- The response queues, victim buffer and line buffer keep their storage in RAM macros and move one codeword per cycle inside, but the channels from `dorl_data` into them (`lrd`, `lwr`, `vwr`, `drsp`) still carry whole lines.
 - The miss-stream memory bandwidth is below the 32 B/cycle per slice of the memory port (figures above). A fill or tag update reads the tag row before writing it, because the tag RAM has no per-way write enable, so a miss takes four tag-RAM slots instead of three. On the axi build the four 32-byte subordinate ports shared by eight slices bound the figure at 16 B/cycle per slice.
-- On the axi build a port never gets its last tracker at a slice while its response path has room, so a read at `RegTrkLimit` 1 is never answered (`limit_one:axi`, dv/tests/failures.md). The registered acceptance vector for waiting requests counts the request the crossbar may pick in the same cycle, and that pick is always possible while the retry-acceptance vector is set, so the check keeps one tracker in hand. A fix that clears the retry-acceptance vector for a cycle when only the possible pick blocks was tried and broke the tracker unit test (reservation rank assertion), which suggests that a use and an expiry of one source in the same cycle may also move the reservation ranks twice. Neither is fixed.
-- Maintenance by set and way, by address range and by partition, patrol scrub, the correctable-error table and retirement are specified but not built, and their registers answer with an error. Their cases (`partition_flush_stash`, `hot_set_sweep`, `scrub_ce_demand`, `ce_retire`, `lost_entry_setway`, `range_marker`, `reset_sweep`, `maint_first_access`) are listed as planned in `dv/tests/tests.txt` and are skipped by the runner. Run by hand, each fails first on the missing registers.
-- `dorl_top` has no `irq_maint_o` output yet, which the specification gives for the maintenance interrupt.
-- The reference model accepts only the written value when a ring read overtakes its own port's write to the same line while that write's retry is still on its way, although a retried request is not performed. The cases that meet it (`stuck_port_limit` on the ring build) keep one request per set per port.
-- The rumur models do not model the trackers' cycle timing, so the grant that now waits a cycle when admission takes the port's last slot and the reservation release up to 47 cycles after its time-out are outside them. On this tree `make model` passed the retry model, its five fault variants and the pipeline model, and then stopped when the `pipe_proposed` variant reached its 600 s limit on a loaded machine, so the later pipeline variants were not run.
+- A scrub step holds its set for about 12 cycles plus 18 per valid line (about 280 cycles for a full 16-way set), and a partition clean-invalidate or invalidate removes at most one line per 18 cycles per slice, because each poison-marker release visits the 16 markers one per cycle.
+- Mutants (`dv/mutants/mutants.tsv`, deliberate test bugs applied to copies only): row 28 (`dorl_ingress_axi_port`, `&&` to `||` on the read and write turn of the line request) changes only which of a port's waiting line read and line write goes first, which the specification does not constrain, so no case catches it and the `axi` rows do not run in CI. Rows 8 and 30 are waived with their reasons (`dv/mutants/waived.txt`), which uses both waivers, and row 4 is proved equivalent by eqy. An eqy proof of row 30 ran out of memory in the write data partitions. Rows 3 and 18 left the table because their lines are gone, and rows 35 to 41 were drawn for the set-level engine, the error table, the scrub walker, the configuration, the response queues and the tag-entry fix.
+- The rumur models do not model the trackers' cycle timing, so the grant that now waits a cycle when admission takes the port's last slot, a grant pick that is dropped and retried at the source's next turn, the retry ready withheld for a cycle at a tracker limit of 1, and the reservation release up to 48 cycles after its time-out are outside them. `make model` was not run on this tree.
+- `dorl_data.sv` holds about 670 lines of logic, past the 600-line guideline for one file.
 - SymbiYosys proofs (`make formal`) and the coverage target do not exist yet.
-- Mutants (`dv/mutants/mutants.tsv`, deliberate test bugs applied to copies only): row 28 (`dorl_ingress_axi_port`, `&&` to `||` on the line-request handshake) survives the axi cases tried, so the `axi` rows do not run in CI. Rows 8 and 30 are waived with their reasons (`dv/mutants/waived.txt`), which uses both waivers, and row 4 is proved equivalent by eqy (`dv/mutants/equivalent.txt`). Rows 15, 16, 17 and 24 left the table because their lines are gone, and rows 31 to 34 were drawn in their place.
-- A full `.ci/run` in a clean clone with an empty HOME passed in 50 minutes on eight cores that other synthesis and simulation jobs were sharing, so the 30-minute aim is not yet shown on an idle machine. Mutant builds now go through ccache and stop at their first failing case.
+CI_ROW
