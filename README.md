@@ -108,4 +108,4 @@ The patrol scrub, the correctable-error table, retirement and maintenance added 
 - `dorl_data.sv` holds about 670 lines of logic, past the 600-line guideline for one file.
 - SymbiYosys proofs (`make formal`) and the coverage target do not exist yet.
 - The two builds together injected 1,354, 1,268 and 1,288 words of weight 1, 2 and 3, which meets the correction target, but the ring cases `ecc_words_2bit` and `ecc_words_3bit` injected 802 and 822 words, below their own minimum of 850, so they fail on that count while every injected word was corrected or detected.
-- `.ci/run` in a clean clone with an empty HOME, on eight cores shared with six long measurement runs and separate mutant checks, passed lint and elab in 222 s and every unit and top-level case in 1,215 s, and its mutant stage ran past 20 minutes, so the 30-minute aim is not shown. In that run mutant row 40 survived with its earlier case list. With the `latency` case that now leads its list it is caught, which was checked on its own.
+- `.ci/run` in a clean clone with an empty HOME, on eight cores shared with six long measurement runs and separate mutant checks, passed lint and elab in 222 s and every unit and top-level case in 1,215 s, and ran its mutant stage in about 1,320 s, 46 minutes in all, so the 30-minute aim is not shown. In that run every mutant row was caught, proved or waived except row 40, which survived with its earlier case list. With the `latency` case that now leads its list it is caught, which was checked on its own.
