@@ -313,8 +313,22 @@ void run_case(Env& env) {
     traffic_case(env);
   }
   finish(env, opt.measure.empty() || opt.measure == "correction");
-  if (opt.measure == "correction") {
-    std::printf("measure correction %llu words\n", (unsigned long long)env.slice_sum(kSregDataCeCount));
+  if (opt.inject_kind != kFaultData || g_stop) return;
+
+  // injected and counted words of any run with data patterns
+  const uint64_t injected = Faults::get().count(kFaultData, opt.inject_bits);
+  const uint64_t corrected = env.slice_sum(kSregDataCeCount);
+  const uint64_t uncorrectable = env.slice_sum(kSregDataUeCount);
+  std::printf("data words with %d-bit errors: %llu injected, %llu counted corrected, %llu counted uncorrectable, "
+              "%llu never read and still in the array\n",
+              opt.inject_bits, (unsigned long long)injected, (unsigned long long)corrected,
+              (unsigned long long)uncorrectable, (unsigned long long)Faults::get().live(kFaultData, opt.inject_bits));
+  if (opt.measure != "correction") return;
+  std::printf("measure correction_injected %llu words\n", (unsigned long long)injected);
+  std::printf("measure correction %llu words\n", (unsigned long long)corrected);
+  if (injected < opt.min_words) {
+    fail("%llu words with %d-bit errors injected, fewer than %llu, so the run shows nothing about correction",
+         (unsigned long long)injected, opt.inject_bits, (unsigned long long)opt.min_words);
   }
 }
 
