@@ -18,6 +18,7 @@ constexpr uint64_t kRetireStepLimit = 64 + kPollSlack;
 constexpr uint64_t kSetWayLimit = 64 + kPollSlack;
 constexpr uint64_t kEmptySweepLimit = 4 * uint64_t(kSets) + kPollSlack;
 constexpr uint64_t kCoveredLineCycles = 24;
+constexpr uint64_t kSetStepHoldLimit = 64;
 
 uint16_t slice_addr(int slice, uint16_t offset) { return uint16_t(kRegSliceBase + kRegSliceStride * slice + offset); }
 
@@ -477,7 +478,66 @@ void test_partition_flush_stash(Env& env) {
   }
 }
 
-// a partition flush and a scrub pass complete while two ports keep reading one set
+namespace {
+
+struct HotWait {
+  uint64_t longest = 0;
+  uint64_t sent_at = 0;
+  uint64_t reads = 0;
+};
+
+// Ports 0 and 1 read the hot lines with few reads outstanding, so a read waits in the slice and not in the
+// driver. With scrub on the run lasts one pass, which steps through the hot set once.
+HotWait hot_set_waits(Env& env, const std::vector<uint64_t>& lines, int part, bool scrub, uint64_t cycles) {
+  constexpr size_t kOutstanding = 3;
+  auto wait = std::make_shared<HotWait>();
+  bool done = false;
+  uint64_t before = 0;
+  uint32_t resumed = 0;
+  const int slice = slice_of(lines[0]);
+  const uint64_t start = g_now;
+  if (scrub) {
+    before = must_read(env, slice_addr(slice, DORL_SREG_SCRUB_PASSES), "SregScrubPasses");
+    resumed = must_read(env, slice_addr(slice, DORL_SREG_SCRUB_POS), "SregScrubPos");
+    if (!scrub_on(env, 0)) return *wait;
+  }
+  uint64_t polled = g_now;
+  while (!done && !g_stop) {
+    for (int port = 0; port < 2; port++) {
+      if (env.ports[port]->pending() >= kOutstanding || !env.rng.chance(0.5)) continue;
+      const uint64_t offered = g_now;
+      env.offer(port, read_req(lines[env.rng.below(uint32_t(lines.size()))], part), [wait, offered](const Done& answer) {
+        wait->reads++;
+        if (answer.t_done - offered > wait->longest) {
+          wait->longest = answer.t_done - offered;
+          wait->sent_at = offered;
+        }
+      });
+    }
+    env.step();
+    if (!scrub) {
+      done = g_now - start >= cycles;
+    } else if (g_now - polled >= 256) {
+      polled = g_now;
+      const uint32_t passes = env.apb_read(slice_addr(slice, DORL_SREG_SCRUB_PASSES));
+      const uint32_t position = env.apb_read(slice_addr(slice, DORL_SREG_SCRUB_POS));
+      done = passes >= before + 2 || (passes == before + 1 && position > resumed);
+      if (!done && g_now - start > scrub_pass_limit(0) + 20000) {
+        fail("slice %d did not scrub every set in %llu cycles under hot set reads", slice,
+             (unsigned long long)(g_now - start));
+        done = true;
+      }
+    }
+  }
+  if (scrub) scrub_off(env);
+  wait_idle(env);
+  return *wait;
+}
+
+}  // namespace
+
+// a partition flush and a scrub pass complete while two ports keep reading one set, and the scrub step's
+// hold on a full set is timed against the same reads without scrub
 void test_hot_set_sweep(Env& env) {
   Rng& rng = env.rng;
   const int part = 5;
@@ -532,6 +592,34 @@ void test_hot_set_sweep(Env& env) {
   }
   for (uint64_t line : hot.lines) {
     if (!held(env, 3, line)) fail("hot line %012llx lost in the sweeps", (unsigned long long)line);
+  }
+
+  // fill the hot set and compare the longest read wait with and without scrub
+  env.set_mask(hot_part, (1u << kWays) - 1);
+  while (int(hot.lines.size()) < kWays) {
+    const uint64_t line = fresh_line(slice, set);
+    env.request(int(line & 3), write_req(rng, line, kAllBytes, false, hot_part));
+    hot.lines.push_back(line);
+  }
+  wait_idle(env);
+  const uint32_t filled = occupancy(env, slice, hot_part);
+  if (filled != uint32_t(kWays)) {
+    fail("the hot set holds %u lines of partition %d after %d writes, so the step is not timed on a full set", filled,
+         hot_part, kWays);
+    return;
+  }
+  const uint64_t start = g_now;
+  const HotWait scrubbed = hot_set_waits(env, hot.lines, hot_part, true, 0);
+  const HotWait quiet = hot_set_waits(env, hot.lines, hot_part, false, g_now - start);
+  const uint64_t added = scrubbed.longest > quiet.longest ? scrubbed.longest - quiet.longest : 0;
+  std::printf("hot set reads: longest wait %llu cycles with scrub (%llu reads), %llu without (%llu reads), %llu "
+              "added by the scrub step of a full set\n",
+              (unsigned long long)scrubbed.longest, (unsigned long long)scrubbed.reads,
+              (unsigned long long)quiet.longest, (unsigned long long)quiet.reads, (unsigned long long)added);
+  if (added > kSetStepHoldLimit) {
+    fail("scrub adds %llu cycles to a read of its full set (read sent at cycle %llu), above the %llu cycles a set "
+         "step without errors may hold it", (unsigned long long)added, (unsigned long long)scrubbed.sent_at,
+         (unsigned long long)kSetStepHoldLimit);
   }
 }
 
