@@ -185,6 +185,121 @@ void test_axi_slow_write(Env& env) {
   }
 }
 
+namespace {
+
+constexpr int kTurnSlice = 5;
+constexpr int kTurnStream = 120;
+constexpr int kTurnRounds = 4;
+constexpr int kTurnCalibrate = 48;
+constexpr int kTurnPostedId = 7;
+
+Req turn_req(Env& env, bool write, uint64_t line, int id) {
+  Req req = write ? write_req(env.rng, line) : read_req(line);
+  req.axi_id = id;
+  return req;
+}
+
+// longest time between two answers of a stream of one kind from port 0, once it flows
+uint64_t stream_gap(Env& env, bool write, const std::vector<uint64_t>& lines) {
+  auto last = std::make_shared<uint64_t>(0);
+  auto gap = std::make_shared<uint64_t>(0);
+  auto count = std::make_shared<int>(0);
+  for (int i = 0; i < kTurnCalibrate; i++) {
+    env.offer(0, turn_req(env, write, lines[size_t(i) % lines.size()], i & 3), [last, gap, count](const Done& answer) {
+      if (++*count > 4) *gap = std::max(*gap, answer.t_done - *last);
+      *last = answer.t_done;
+    });
+  }
+  wait_idle(env);
+  return *gap;
+}
+
+// one request alone, from the cycle it is offered to its last response
+uint64_t alone_latency(Env& env, bool write, uint64_t line) {
+  uint64_t worst = 0;
+  for (int i = 0; i < 4; i++) {
+    const uint64_t offered = g_now;
+    const Done answer = env.request(0, turn_req(env, write, line, kTurnPostedId));
+    worst = std::max(worst, answer.t_done - offered);
+    wait_idle(env);
+  }
+  return worst;
+}
+
+// Port 0 streams one kind of line request into a slice at a tracker limit of 1, so a request of the other kind
+// posted once the stream flows always finds one waiting beside it. It may be passed by one request of the
+// stream besides the one in the slice, so it is answered within its own latency and two stream gaps.
+void turn_round(Env& env, bool posted_write, int round, const std::vector<uint64_t>& lines, uint64_t target,
+                uint64_t bound) {
+  const char* posted_kind = posted_write ? "write" : "read";
+  const char* stream_kind = posted_write ? "reads" : "writes";
+  auto stream_done = std::make_shared<int>(0);
+  auto answered = std::make_shared<uint64_t>(0);
+  auto done_before = std::make_shared<int>(-1);
+  for (int i = 0; i < kTurnStream; i++) {
+    env.offer(0, turn_req(env, !posted_write, lines[size_t(i) % lines.size()], i & 3),
+              [stream_done](const Done&) { ++*stream_done; });
+  }
+
+  // the post falls at a different point of the stream's cycle in each round
+  env.wait_until([&] { return *stream_done >= 4; }, 5000);
+  env.run(env.rng.below(32));
+  const uint64_t posted_at = g_now;
+  env.offer(0, turn_req(env, posted_write, target, kTurnPostedId), [answered, done_before, stream_done](const Done& answer) {
+    *answered = answer.t_done;
+    *done_before = *stream_done;
+  });
+  wait_idle(env);
+
+  note("round %d, %s posted at cycle %llu among %d %s: answered at cycle %llu after %d of them, bound %llu", round,
+       posted_kind, (unsigned long long)posted_at, kTurnStream, stream_kind, (unsigned long long)*answered,
+       *done_before, (unsigned long long)bound);
+  if (*answered == 0) {
+    fail("port 0 %s of line %012llx posted at cycle %llu among %d %s was never answered", posted_kind,
+         (unsigned long long)target, (unsigned long long)posted_at, kTurnStream, stream_kind);
+    return;
+  }
+  if (*answered - posted_at > bound) {
+    fail("port 0 %s of line %012llx posted at cycle %llu was answered at cycle %llu, %llu cycles later, after %d of "
+         "%d %s, where the turn rule bounds it at %llu cycles", posted_kind, (unsigned long long)target,
+         (unsigned long long)posted_at, (unsigned long long)*answered, (unsigned long long)(*answered - posted_at),
+         *done_before, kTurnStream, stream_kind, (unsigned long long)bound);
+  }
+  if (*done_before + 16 > kTurnStream) {
+    fail("the %s had nearly ended (%d of %d answered) when the %s was answered, so they did not compete",
+         stream_kind, *done_before, kTurnStream, posted_kind);
+  }
+}
+
+// stream lines and the posted line, all held, and the bound from their unloaded figures
+void turn_case(Env& env, bool posted_write) {
+  std::vector<uint64_t> lines;
+  for (int i = 0; i < 8; i++) lines.push_back(fresh_line(kTurnSlice, int(env.rng.below(kSets))));
+  const uint64_t target = fresh_line(kTurnSlice, int(env.rng.below(kSets)));
+  for (uint64_t line : lines) env.request(1, write_req(env.rng, line));
+  env.request(1, write_req(env.rng, target));
+  wait_idle(env);
+
+  const uint64_t alone = alone_latency(env, posted_write, target);
+  const uint64_t gap = stream_gap(env, !posted_write, lines);
+  const uint64_t bound = alone + 2 * gap;
+  note("%s alone %llu cycles, longest gap of a stream of %s %llu cycles", posted_write ? "write" : "read",
+       (unsigned long long)alone, posted_write ? "reads" : "writes", (unsigned long long)gap);
+  for (int round = 0; round < kTurnRounds && !g_stop; round++) turn_round(env, posted_write, round, lines, target, bound);
+}
+
+}  // namespace
+
+// a line write posted among a stream of line reads of its port and slice, and a line read among line writes
+void test_axi_turn(Env& env) {
+  env.apb_write(kRegTrkLimit, 1);
+  env.trk_limit = 1;
+  turn_case(env, true);
+  turn_case(env, false);
+  env.apb_write(kRegTrkLimit, DORL_TRK_LIMIT_RESET);
+  env.trk_limit = DORL_TRK_LIMIT_RESET;
+}
+
 #endif
 
 #ifdef DORL_VARIANT_RING

@@ -257,6 +257,7 @@ const Case kCases[] = {
 #ifdef DORL_VARIANT_AXI
     {"axi_bursts", test_axi_bursts, true},
     {"axi_slow_write", test_axi_slow_write, true},
+    {"axi_turn", test_axi_turn, true},
 #endif
     {"ecc_line_word", test_ecc_line_word, false},
     {"stuck_port_limit", test_stuck_port_limit, true},

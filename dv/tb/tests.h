@@ -91,6 +91,7 @@ void test_slice_flood(Env& env);
 void test_limit_one(Env& env);
 #ifdef DORL_VARIANT_AXI
 void test_axi_slow_write(Env& env);
+void test_axi_turn(Env& env);
 #endif
 #ifdef DORL_VARIANT_RING
 void test_rsv_expiry(Env& env);
