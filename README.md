@@ -70,8 +70,8 @@ Measured on both builds with seed 1 by the measurement cases that `make measure`
 | hit bandwidth per loaded slice, 25 % writes, 10 % malformed | 28.8 B/cycle | 30.4 B/cycle | 31.0 B/cycle |
 | victim partition misses alone and with a thrashing neighbour | identical | 260 and 260 | 260 and 260 |
 | memory read bandwidth per slice on a miss stream, averaged over the eight slices | 32 B/cycle (0.5 misses per cycle) | 21.3 B/cycle | 7.7 B/cycle |
-| injected 1- and 2-bit data errors at 1e-3 per word (`correction_1bit`, `correction_2bit`) | all corrected | 6 and 2 words, all corrected | 5 and 1 words, all corrected |
-| injected 3-bit data errors at 1e-3 per word (`correction_3bit`) | all detected | no word injected in the run | no word injected in the run |
+| injected 1- and 2-bit data errors at 1e-3 per word over 12,000 cycles of random traffic (`correction_1bit`, `correction_2bit`) | all corrected | 27 and 17 words injected, 14 and 9 read and corrected, the others overwritten or not read, no wrong data | 19 and 10 words injected, 8 and 5 read and corrected, the others overwritten or not read, no wrong data |
+| injected 3-bit data errors at 1e-3 per word over 12,000 cycles (`correction_3bit`) | all detected | 25 words injected, 29 uncorrectable reads counted, none counted corrected or returned as good data | 22 words injected, 17 uncorrectable reads counted, none counted corrected or returned as good data |
 | words injected at 1e-3 per word written over 600,000 (ring) and 450,000 (axi) cycles of random traffic, then read back (`ecc_words_1bit`, `_2bit`, `_3bit`) | at least 1,000 of each weight across both builds, all 1- and 2-bit words corrected, all 3-bit words detected | 858, 802 and 822 words; none left uncorrected, no 3-bit word counted corrected, 1,078 uncorrectable words counted in 486 poisoned lines | 496, 466 and 466 words; none left uncorrected, no 3-bit word counted corrected, 609 uncorrectable words counted in 315 poisoned lines |
 
 Synthesis of the pnr size (`make synth-pnr`, Yosys and ABC with OpenSTA at the slow corner, no wire parasitics) against the cell budgets, 224,224 cells and 235 macros in all:
@@ -102,8 +102,8 @@ The patrol scrub, the correctable-error table, retirement and maintenance added 
 - `make boundary` (run on an earlier tree) finds block boundaries with logic on both sides: ingress to hash requests, the response ready chain from the ingress through the response crossbar into `dorl_rspq`, stash to notice arbiter, and inside the slice the data array and line buffer (`lrd`, `lwr`), data array to victim buffer (`vwr`), data array and tag pipeline to the trackers (`devt`, `dop_ready`, `tp_rsp`, `tp_req_ready`), the admission write into the line buffer, line buffer to response queue, victim buffer and memory port (`lchk`), and `dorl_ras` to `dorl_cfg` and the tag pipeline. Registering the front-end ones costs a cycle of hit latency or a line-wide skid register per port.
 - The response queues, victim buffer and line buffer keep their storage in RAM macros and move one codeword per cycle inside, but the channels from `dorl_data` into them (`lrd`, `lwr`, `vwr`, `drsp`) still carry whole lines.
 - The miss-stream memory bandwidth is below the 32 B/cycle per slice of the memory port (figures above). A fill or tag update reads the tag row before writing it, because the tag RAM has no per-way write enable, so a miss takes four tag-RAM slots instead of three. On the axi build the four 32-byte subordinate ports shared by eight slices bound the figure at 16 B/cycle per slice.
-- A scrub step holds its set for about 12 cycles plus 18 per valid line (about 280 cycles for a full 16-way set), and a partition clean-invalidate or invalidate removes at most one line per 18 cycles per slice, because each poison-marker release visits the 16 markers one per cycle.
-- Mutants (`dv/mutants/mutants.tsv`, deliberate test bugs applied to copies only): row 28 (`dorl_ingress_axi_port`, `&&` to `||` on the read and write turn of the line request) changes only which of a port's waiting line read and line write goes first, which the specification does not constrain, so no case catches it and the `axi` rows do not run in CI. Row 30 is waived with its reason (`dv/mutants/waived.txt`), and row 4 is proved equivalent by eqy. Row 8, waived before, is now caught by the tag pipeline testbench, so its waiver is no longer used. An eqy proof of row 30 ran out of memory in the write data partitions. Rows 3 and 18 left the table because their lines are gone, and rows 35 to 41 were drawn for the set-level engine, the error table, the scrub walker, the configuration, the response queues and the tag-entry fix.
+- A scrub step holds its set for about 12 cycles plus 18 per valid line (about 280 cycles for a full 16-way set). In `hot_set_sweep` it adds up to 235 cycles (ring) and 234 cycles (axi) to a read of a full set, against the 64 cycles of a set step without errors, so the case is a known issue. A partition clean-invalidate or invalidate removes at most one line per 18 cycles per slice, because each poison-marker release visits the 16 markers one per cycle.
+- Mutants (`dv/mutants/mutants.tsv`, deliberate test bugs applied to copies only): row 28 (`dorl_ingress_axi_port`, `&&` to `||` on the read and write turn of the line request) survives `axi_turn`, which bounds how long a port's waiting line read or line write can be passed by the other kind. With that row applied, every posted request of the case is answered in the same cycle as without it, so the row changes no order that the case can see, and the `axi` rows do not run in CI. Row 30 is waived with its reason (`dv/mutants/waived.txt`), and row 4 is proved equivalent by eqy. Row 8, waived before, is now caught by the tag pipeline testbench, so its waiver is no longer used. An eqy proof of row 30 ran out of memory in the write data partitions. Rows 3 and 18 left the table because their lines are gone, and rows 35 to 41 were drawn for the set-level engine, the error table, the scrub walker, the configuration, the response queues and the tag-entry fix.
 - The rumur models do not model the trackers' cycle timing, so the grant that now waits a cycle when admission takes the port's last slot, a grant pick that is dropped and retried at the source's next turn, the retry ready withheld for a cycle at a tracker limit of 1, and the reservation release up to 48 cycles after its time-out are outside them. `make model` was not run on this tree.
 - `dorl_data.sv` holds about 670 lines of logic, past the 600-line guideline for one file.
 - SymbiYosys proofs (`make formal`) and the coverage target do not exist yet.
