@@ -72,7 +72,7 @@ Measured on both builds with seed 1 by the measurement cases that `make measure`
 | memory read bandwidth per slice on a miss stream, averaged over the eight slices | 32 B/cycle (0.5 misses per cycle) | 21.3 B/cycle | 7.7 B/cycle |
 | injected 1- and 2-bit data errors at 1e-3 per word over 12,000 cycles of random traffic (`correction_1bit`, `correction_2bit`) | all corrected | 27 and 17 words injected, 14 and 9 read and corrected, the others overwritten or not read, no wrong data | 19 and 10 words injected, 8 and 5 read and corrected, the others overwritten or not read, no wrong data |
 | injected 3-bit data errors at 1e-3 per word over 12,000 cycles (`correction_3bit`) | all detected | 25 words injected, 29 uncorrectable reads counted, none counted corrected or returned as good data | 22 words injected, 17 uncorrectable reads counted, none counted corrected or returned as good data |
-| words injected at 1e-3 per word written over 600,000 (ring) and 450,000 (axi) cycles of random traffic, then read back (`ecc_words_1bit`, `_2bit`, `_3bit`) | at least 1,000 of each weight across both builds, all 1- and 2-bit words corrected, all 3-bit words detected | 858, 802 and 822 words; none left uncorrected, no 3-bit word counted corrected, 1,078 uncorrectable words counted in 486 poisoned lines | 496, 466 and 466 words; none left uncorrected, no 3-bit word counted corrected, 609 uncorrectable words counted in 315 poisoned lines |
+| words injected at 1e-3 per word written over 600,000 (ring 1-bit), 700,000 (ring 2- and 3-bit) and 450,000 (axi) cycles of random traffic, then read back (`ecc_words_1bit`, `_2bit`, `_3bit`) | at least 1,000 of each weight across both builds, all 1- and 2-bit words corrected, all 3-bit words detected | 858, 950 and 960 words; none left uncorrected, no 3-bit word counted corrected, 1,267 uncorrectable words counted in 566 poisoned lines (the 2- and 3-bit runs took 53 minutes each on a shared machine) | 496, 466 and 466 words; none left uncorrected, no 3-bit word counted corrected, 609 uncorrectable words counted in 315 poisoned lines |
 
 Synthesis of the pnr size (`make synth-pnr`, Yosys and ABC with OpenSTA at the slow corner, no wire parasitics) against the cell budgets, 224,224 cells and 235 macros in all:
 
@@ -107,5 +107,4 @@ The patrol scrub, the correctable-error table, retirement and maintenance added 
 - The rumur models do not model the trackers' cycle timing, so the grant that now waits a cycle when admission takes the port's last slot, a grant pick that is dropped and retried at the source's next turn, the retry ready withheld for a cycle at a tracker limit of 1, and the reservation release up to 48 cycles after its time-out are outside them. `make model` was not run on this tree.
 - `dorl_data.sv` holds about 670 lines of logic, past the 600-line guideline for one file.
 - SymbiYosys proofs (`make formal`) and the coverage target do not exist yet.
-- The two builds together injected 1,354, 1,268 and 1,288 words of weight 1, 2 and 3, which meets the correction target, but the ring cases `ecc_words_2bit` and `ecc_words_3bit` injected 802 and 822 words, below their own minimum of 850, so they fail on that count while every injected word was corrected or detected.
 - `.ci/run` in a clean clone with an empty HOME, on eight cores shared with six long measurement runs and separate mutant checks, passed lint and elab in 222 s and every unit and top-level case in 1,215 s, and ran its mutant stage in about 1,320 s, 46 minutes in all, so the 30-minute aim is not shown. In that run every mutant row was caught, proved or waived except row 40, which survived with its earlier case list. With the `latency` case that now leads its list it is caught, which was checked on its own.
