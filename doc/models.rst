@@ -57,6 +57,23 @@ completion. A reservation can time out at any time. Trackers complete in any
 order, and a tracker is freed when its response leaves the queue. One port may
 stop taking responses for good.
 
+Three points of the trackers' cycle timing are each kept as an extra step
+that other rules can pass.
+
+* A grant is a pick and then a grant. The pick chooses the next eligible
+  source in round-robin order and moves the pointer past it. The grant is
+  sent only if that source still has a pending grant, its port is still below
+  its limit and a free tracker remains, and otherwise the pick is dropped and
+  the source waits for its next turn.
+* Admission judges pending grants from a registered copy of the count, which
+  a separate rule brings up to date. A new request can therefore take the
+  last free tracker between a pick and its grant, which is how a pick is
+  dropped.
+* A reservation that times out is first marked expired and released by a
+  later rule. A resend or a release that arrives in between still finds it.
+  This step is switched on only in ``retry_release_delay``, because together
+  with the other two it takes the check past five minutes.
+
 A message that its receiver does not expect fails an assertion, as does a
 counter that would leave its range.
 
@@ -80,6 +97,10 @@ The architecture leaves these points open. The model decides them as follows.
 * The time-out has no fixed value, so it can fire while the grant or the
   resend is still in flight. This stands for a programmed value shorter than
   the time a grant spends in a slow port's queue.
+* The registered pending-grant copy can lag by more than one cycle, because
+  the rule that updates it can be passed any number of times. This admits
+  more orders than the trackers do, so an invariant or assertion that holds
+  here also holds with a lag of exactly one cycle.
 
 Properties
 ~~~~~~~~~~
@@ -115,7 +136,12 @@ Left out
 
 Link credits, flit parity other than the header on a resend, refusal of a
 first request (it never reaches a slice), the data path, more than one slice
-and more than two sources are not modelled.
+and more than two sources are not modelled. The crossbar's ready flags are not
+modelled either, so the retry ready that is withheld for a cycle at a tracker
+limit of 1 is outside the model, as is the request that the crossbar may pick
+in the cycle of a grant pick. The model has no cycle count, so the time-out
+value, the release 1 to 48 cycles after it and the 64-cycle margin for a
+resend are not checked, only that every order of these events is handled.
 
 Pipeline model
 --------------
@@ -372,7 +398,9 @@ Rule checks
 -----------
 
 Each rule below was switched off in turn, and the check found the
-counterexample shown. Each trace is also a directed test for the rule.
+counterexample shown. Each trace is also a directed test for the rule. The
+retry traces were printed before the grant pick and the registered pending
+count were added, and the checks still end in the same property.
 
 .. list-table::
    :header-rows: 1
@@ -451,28 +479,32 @@ counterexample depends on thread timing.
      - states
      - seconds
    * - ``retry``
-     - architecture
-     - 1,253,832
-     - 52
+     - architecture, grant pick and registered pending count
+     - 2,863,968
+     - 339
+   * - ``retry_release_delay``
+     - architecture, grant pick and release after the time-out, pending count not registered
+     - 2,475,720
+     - 209
    * - ``retry_event_grant``
      - no level grant
-     - 718
-     - 0
+     - 19,305
+     - 2
    * - ``retry_no_skip``
      - no skip at limit
-     - 102
+     - 254
      - 0
    * - ``retry_no_timeout``
      - no time-out
-     - 1,329
-     - 0
+     - 82,848
+     - 9
    * - ``retry_no_release``
      - no release
-     - 573,192
-     - 13
+     - 1,374,168
+     - 155
    * - ``retry_unordered_queue``
      - unordered response queue
-     - 538
+     - 646
      - 0
    * - ``pipe``
      - architecture, six requests
@@ -527,5 +559,14 @@ counterexample depends on thread timing.
      - 1,358,832
      - 75
 
-Every check gave its expected result. The whole of ``make model`` took about
-12 minutes.
+Every check gave its expected result. The retry rows were run again after the
+grant pick, the registered pending count and the release after the time-out
+were added, on a machine shared with other long runs (load average about 30),
+which accounts for most of the longer times. ``retry`` took 339 seconds there,
+past the five-minute aim. The pipeline rows are from the earlier run of the
+whole of ``make model``, which took about 12 minutes.
+
+``retry_release_delay`` expects its cover point of a dropped grant pick to stay
+unreached. Without the registered pending count no request can be admitted
+between a pick and its grant, so every pick becomes a grant, and the drop is
+reached in ``retry`` only through that register.

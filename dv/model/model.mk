@@ -6,6 +6,7 @@ RUMUR_PIPE := RUMUR_DEADLOCK=off $(RUMUR_RUN) $(RUMUR_DIR)/pipe.m
 .PHONY: model
 model:
 	$(RUMUR_RUN) $(RUMUR_DIR)/retry.m retry pass
+	$(RUMUR_RUN) $(RUMUR_DIR)/retry.m retry_release_delay 'cover "grant pick dropped" not hit' RELEASE_DELAY=1 STALE_PENDING=0
 	$(RUMUR_RUN) $(RUMUR_DIR)/retry.m retry_event_grant deadlock LEVEL_GRANT=0
 	$(RUMUR_RUN) $(RUMUR_DIR)/retry.m retry_no_skip "port over its tracker limit" SKIP_AT_LIMIT=0
 	$(RUMUR_RUN) $(RUMUR_DIR)/retry.m retry_no_timeout deadlock RESERVATION_TIMEOUT=0

@@ -13,6 +13,11 @@ const
   RESEND_RELEASE: 1;
   ORDERED_QUEUE: 1;
 
+  -- cycle timing of the trackers, each abstracted to an extra step that other rules can pass
+  GRANT_PICK: 1;
+  STALE_PENDING: 1;
+  RELEASE_DELAY: 0;
+
 type
   source_t: 0 .. SOURCES - 1;
   transaction_t: 0 .. TRANSACTIONS - 1;
@@ -30,6 +35,7 @@ type
   tracker_state_t: enum {
     tracker_free,
     tracker_reserved,
+    tracker_expired,
     tracker_busy,
     tracker_responding
   };
@@ -81,6 +87,8 @@ var
   port_trackers: array [source_t] of 0 .. TRACKERS;
   overtaken: array [source_t] of 0 .. SOURCES - 1;
   grant_pointer: source_t;
+  grant_pick: 0 .. SOURCES;
+  pending_seen: boolean;
   stopped: array [source_t] of boolean;
 
 -- request path and response queue
@@ -142,12 +150,10 @@ begin
   return free_tracker_exists() & exists s: source_t do eligible(s) end;
 end;
 
-procedure send_grant();
+procedure pick_source(var chosen: source_t);
 var
-  chosen: source_t;
   found: boolean;
   candidate: source_t;
-  slot: tracker_t;
 begin
   found := false;
   for step: 0 .. SOURCES - 1 do
@@ -166,7 +172,14 @@ begin
     end;
   end;
   overtaken[chosen] := 0;
+  grant_pointer := (chosen + 1) % SOURCES;
+end;
 
+procedure reserve_for(chosen: source_t);
+var
+  found: boolean;
+  slot: tracker_t;
+begin
   found := false;
   for k: tracker_t do
     if !found & tracker[k].state = tracker_free then
@@ -180,7 +193,14 @@ begin
   assert "port over its tracker limit" port_trackers[chosen] <= PORT_LIMIT;
   pending_grants[chosen] := pending_grants[chosen] - 1;
   push_response(chosen, message_grant, 0, 0);
-  grant_pointer := (chosen + 1) % SOURCES;
+end;
+
+procedure send_grant();
+var
+  chosen: source_t;
+begin
+  pick_source(chosen);
+  reserve_for(chosen);
 end;
 
 procedure free_tracker(k: tracker_t);
@@ -196,13 +216,23 @@ begin
   end;
 end;
 
+function reserved(k: tracker_t): boolean;
+begin
+  return tracker[k].state = tracker_reserved | tracker[k].state = tracker_expired;
+end;
+
+function pending_any(): boolean;
+begin
+  return exists p: source_t do pending_grants[p] > 0 end;
+end;
+
 function reservation_of(s: source_t): 0 .. TRACKERS;
 var
   result: 0 .. TRACKERS;
 begin
   result := TRACKERS;
   for k: tracker_t do
-    if tracker[k].state = tracker_reserved & tracker[k].source = s then
+    if reserved(k) & tracker[k].source = s then
       result := k;
     end;
   end;
@@ -235,6 +265,8 @@ begin
     tracker[k].state := tracker_free;
   end;
   grant_pointer := 0;
+  grant_pick := SOURCES;
+  pending_seen := false;
 end;
 
 ruleset s: source_t do
@@ -359,9 +391,10 @@ ruleset s: source_t do
           slot := k;
         end;
       end;
+      -- admission may judge pending grants from the count registered in the previous cycle
       if slot < TRACKERS
          & port_trackers[s] < PORT_LIMIT
-         & forall p: source_t do pending_grants[p] = 0 end then
+         & (STALE_PENDING = 1 & !pending_seen | STALE_PENDING = 0 & !pending_any()) then
         tracker[slot].state := tracker_busy;
         tracker[slot].source := s;
         tracker[slot].transaction := request.transaction;
@@ -407,15 +440,57 @@ ruleset k: tracker_t do
     RESERVATION_TIMEOUT = 1 & tracker[k].state = tracker_reserved
   ==>
   begin
+    if RELEASE_DELAY = 1 then
+      tracker[k].state := tracker_expired;
+    else
+      free_tracker(k);
+    end;
+  end;
+
+  -- released 1 to 48 cycles after the time-out, and a resend or release in between still finds it
+  rule "expired reservation released"
+    tracker[k].state = tracker_expired
+  ==>
+  begin
     free_tracker(k);
   end;
 end;
 
 rule "slice sends grant"
-  LEVEL_GRANT = 1 & grant_ready()
+  LEVEL_GRANT = 1 & GRANT_PICK = 0 & grant_ready()
 ==>
 begin
   send_grant();
+end;
+
+rule "slice picks grant source"
+  LEVEL_GRANT = 1 & GRANT_PICK = 1 & grant_pick = SOURCES & grant_ready()
+==>
+var
+  chosen: source_t;
+begin
+  pick_source(chosen);
+  grant_pick := chosen;
+end;
+
+-- the pick becomes a grant only if the source and a tracker still have room, else it waits for its next turn
+rule "slice sends picked grant"
+  grant_pick != SOURCES
+==>
+begin
+  if eligible(grant_pick) & free_tracker_exists() then
+    reserve_for(grant_pick);
+  else
+    cover "grant pick dropped" true;
+  end;
+  grant_pick := SOURCES;
+end;
+
+rule "slice registers pending grants"
+  STALE_PENDING = 1 & pending_seen != pending_any()
+==>
+begin
+  pending_seen := pending_any();
 end;
 
 -- bookkeeping
@@ -428,7 +503,7 @@ begin
   for k: tracker_t do
     if tracker[k].state != tracker_free
        & tracker[k].source = s
-       & (!reserved_only | tracker[k].state = tracker_reserved) then
+       & (!reserved_only | reserved(k)) then
       count := count + 1;
     end;
   end;
@@ -474,9 +549,9 @@ invariant "one tracker per request"
     forall j: tracker_t do
       k = j
       | tracker[k].state = tracker_free
-      | tracker[k].state = tracker_reserved
+      | reserved(k)
       | tracker[j].state = tracker_free
-      | tracker[j].state = tracker_reserved
+      | reserved(j)
       | tracker[k].source != tracker[j].source
       | tracker[k].transaction != tracker[j].transaction
     end

@@ -104,7 +104,7 @@ The patrol scrub, the correctable-error table, retirement and maintenance added 
 - The miss-stream memory bandwidth is below the 32 B/cycle per slice of the memory port (figures above). A fill or tag update reads the tag row before writing it, because the tag RAM has no per-way write enable, so a miss takes four tag-RAM slots instead of three. On the axi build the four 32-byte subordinate ports shared by eight slices bound the figure at 16 B/cycle per slice.
 - A scrub step holds its set for about 12 cycles plus 18 per valid line (about 280 cycles for a full 16-way set). In `hot_set_sweep` it adds up to 235 cycles (ring) and 234 cycles (axi) to a read of a full set, against the 64 cycles of a set step without errors, so the case is a known issue. A partition clean-invalidate or invalidate removes at most one line per 18 cycles per slice, because each poison-marker release visits the 16 markers one per cycle.
 - Mutants (`dv/mutants/mutants.tsv`, deliberate test bugs applied to copies only): row 28 (`dorl_ingress_axi_port`, `&&` to `||` on the read and write turn of the line request) survives `axi_turn`, which bounds how long a port's waiting line read or line write can be passed by the other kind. With that row applied, every posted request of the case is answered in the same cycle as without it, so the row changes no order that the case can see, and the `axi` rows do not run in CI. Row 30 is waived with its reason (`dv/mutants/waived.txt`), and row 4 is proved equivalent by eqy. Row 8, waived before, is now caught by the tag pipeline testbench, so its waiver is no longer used. An eqy proof of row 30 ran out of memory in the write data partitions. Rows 3 and 18 left the table because their lines are gone, and rows 35 to 41 were drawn for the set-level engine, the error table, the scrub walker, the configuration, the response queues and the tag-entry fix.
-- The rumur models do not model the trackers' cycle timing, so the grant that now waits a cycle when admission takes the port's last slot, a grant pick that is dropped and retried at the source's next turn, the retry ready withheld for a cycle at a tracker limit of 1, and the reservation release up to 48 cycles after its time-out are outside them. `make model` was not run on this tree.
+- The retry model now has the grant pick that is dropped and retried at the source's next turn when admission takes the last room, a registered pending-grant count, and a reservation released after its time-out, but it has no cycle count and no crossbar ready flags, so the retry ready withheld for a cycle at a tracker limit of 1 and the 1 to 48 cycles of the release are outside it (`doc/models.rst`). Its checks were run on this tree, and `retry` took 339 s on a loaded machine, past the five-minute aim. The pipeline model was not run on this tree.
 - `dorl_data.sv` holds about 670 lines of logic, past the 600-line guideline for one file.
 - SymbiYosys proofs (`make formal`) and the coverage target do not exist yet.
 - `.ci/run` in a clean clone with an empty HOME, on eight cores shared with six long measurement runs and separate mutant checks, passed lint and elab in 222 s and every unit and top-level case in 1,215 s, and ran its mutant stage in about 1,320 s, 46 minutes in all, so the 30-minute aim is not shown. In that run every mutant row was caught, proved or waived except row 40, which survived with its earlier case list. With the `latency` case that now leads its list it is caught, which was checked on its own.
