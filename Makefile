@@ -82,6 +82,7 @@ mutants:
 
 -include dv/model/model.mk
 -include syn/syn.mk
+-include dv/formal/formal.mk
 
 clean:
 	rm -rf $(BUILD)

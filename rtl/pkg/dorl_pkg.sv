@@ -1,7 +1,11 @@
 package dorl_pkg;
 
   // geometry
-`ifdef DORL_PNR
+`ifdef DORL_FORMAL
+  localparam int unsigned NumSlices = 2;
+  localparam int unsigned NumSets = 4;
+  localparam int unsigned NumWays = 2;
+`elsif DORL_PNR
   localparam int unsigned NumSlices = 1;
   localparam int unsigned NumSets = 512;
   localparam int unsigned NumWays = 8;
@@ -24,9 +28,15 @@ package dorl_pkg;
   localparam int unsigned WayW = $clog2(NumWays);
   localparam int unsigned TagW = LineAddrW - InterleaveW - SetW;
 
+`ifdef DORL_FORMAL
+  localparam int unsigned NumTrk = 4;
+  localparam int unsigned TrkW = $clog2(NumTrk);
+  localparam int unsigned NumPorts = 2;
+`else
   localparam int unsigned NumTrk = 48;
   localparam int unsigned TrkW = $clog2(NumTrk);
   localparam int unsigned NumPorts = 4;
+`endif
   localparam int unsigned PortW = $clog2(NumPorts);
   localparam int unsigned NumParts = 64;
   localparam int unsigned PartW = $clog2(NumParts);

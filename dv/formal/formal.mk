@@ -1,0 +1,4 @@
+.PHONY: formal
+
+formal:
+	bash dv/formal/run.sh

@@ -1,0 +1,61 @@
+#!/usr/bin/env bash
+# runs every sby task in dv/formal and prints one line per property
+set -uo pipefail
+cd "$(dirname "$0")"
+out=../../build/formal
+jobs=${FORMAL_JOBS:-$(nproc)}
+limit=${FORMAL_TIMEOUT:-420}
+mkdir -p "$out"
+
+run_one() {
+  local sby=$1 task=$2 dir=$3 limit=$4
+  local start
+  start=$(date +%s)
+  timeout "$limit" sby -f -d "$dir" "$sby" "$task" >"$dir.log" 2>&1
+  echo "$(($(date +%s) - start))" >"$dir.time"
+}
+export -f run_one
+
+tasks=()
+for sby in *.sby; do
+  for task in $(sby --dumptasks "$sby"); do
+    tasks+=("$sby $task")
+  done
+done
+
+printf '%s\n' "${tasks[@]}" |
+  xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1" "'"$out"'/${0%.sby}_$1" '"$limit"
+
+failed=0
+for entry in "${tasks[@]}"; do
+  read -r sby task <<<"$entry"
+  name=${sby%.sby}_$task
+  dir=$out/$name
+  status=$(cat "$dir/status" 2>/dev/null | awk '{print $1}')
+  seconds=$(cat "$dir.time" 2>/dev/null || echo "?")
+  mode=$(awk '$1 == "mode" {print $2}' "$dir/config.sby" 2>/dev/null)
+  depth=$(awk '$1 == "depth" {print $2}' "$dir/config.sby" 2>/dev/null)
+  reason=$(awk -v n="$name" '$1 == n {$1 = ""; sub(/^ /, ""); print}' known_failures.txt)
+
+  if [[ $status == PASS && $mode == prove ]]; then
+    result="proved"
+  elif [[ $status == PASS && $mode == bmc ]]; then
+    result="bounded at depth $depth"
+  else
+    result="FAILED (${status:-TIMEOUT}, see build/formal/$name.log)"
+  fi
+
+  if [[ -n $reason ]]; then
+    if [[ $result == FAILED* ]]; then
+      result="KNOWN ($reason)"
+    else
+      result="$result, but listed as a known failure"
+      failed=1
+    fi
+  elif [[ $result == FAILED* ]]; then
+    failed=1
+  fi
+  printf '%-34s %s (%ss)\n' "$name" "$result" "$seconds"
+done
+
+exit $failed
