@@ -20,12 +20,13 @@ RTL_SRCS := $(shell find rtl -name '*.sv' -o -name '*.svh' -o -name '*.f')
 
 all: lint test elab
 
-$(BUILD)/%/Vdorl_top: $(RTL_SRCS) $(TB_SRCS) $(TB_HDRS) dv/lib/dorl_ram_fault_pkg.sv dv/tb/hier.vlt
+$(BUILD)/%/Vdorl_top: $(RTL_SRCS) $(TB_SRCS) $(TB_HDRS) dv/lib/dorl_ram_fault_pkg.sv dv/tb/hier.vlt \
+		dv/formal/bind.f $(wildcard dv/formal/*_check.sv) dv/formal/dorl_bind.sv
 	@mkdir -p $(BUILD)/$*
 	@echo "build $@ (log $(BUILD)/$*/build.log)"
 	@$(VERILATOR) $(VL_FLAGS) -Mdir $(BUILD)/$*/obj --top-module dorl_top \
 		-CFLAGS "-DDORL_VARIANT_$(shell echo $* | tr a-z A-Z)" \
-		dv/lib/dorl_ram_fault_pkg.sv -f rtl/$*.f $(abspath $(TB_SRCS)) -o ../Vdorl_top \
+		dv/lib/dorl_ram_fault_pkg.sv -f rtl/$*.f -f dv/formal/bind.f $(abspath $(TB_SRCS)) -o ../Vdorl_top \
 		>$(BUILD)/$*/build.log 2>&1 || { tail -40 $(BUILD)/$*/build.log; exit 1; }
 
 build: $(BUILD)/$(VARIANT)/Vdorl_top

@@ -40,7 +40,11 @@ package dorl_pkg;
   localparam int unsigned PortW = $clog2(NumPorts);
   localparam int unsigned NumParts = 64;
   localparam int unsigned PartW = $clog2(NumParts);
+`ifdef DORL_FORMAL
+  localparam int unsigned NumSrcPerPort = 2;
+`else
   localparam int unsigned NumSrcPerPort = 8;
+`endif
   localparam int unsigned SrcW = $clog2(NumSrcPerPort);
   localparam int unsigned NumSrc = NumPorts * NumSrcPerPort;
   localparam int unsigned TxnW = 8;
