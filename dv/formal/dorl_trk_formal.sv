@@ -1,0 +1,651 @@
+module dorl_trk_formal
+  import dorl_pkg::*;
+(
+    input logic clk_i,
+
+    // request choice
+    input logic [NumPorts-1:0] want_i,
+    input line_op_e [NumPorts-1:0] op_i,
+    input admit_e [NumPorts-1:0] admit_i,
+    input logic [NumPorts-1:0] tag_bit_i,
+    input logic [NumPorts-1:0][SetW-1:0] set_i,
+    input logic [NumPorts-1:0] full_i,
+    input logic [NumPorts-1:0] poison_i,
+
+    // environment choices
+    input logic tp_ready_i,
+    input tp_result_e tp_result_i,
+    input logic dop_ready_i,
+    input logic mreq_ready_i,
+    input logic fevt_fail_i,
+    input logic nreq_ready_i,
+    input logic nevt_fail_i,
+    input logic crsp_ready_i,
+    input logic lrsp_ready_i,
+    input logic [NumPorts-1:0] rsp_leave_i,
+    input logic sop_open_i,
+    input logic [SopW-1:0] sop_slot_i,
+    input logic [SetW-1:0] sop_set_i,
+    input logic [NumSop-1:0] sop_close_i
+);
+
+  localparam int unsigned TxnSlots = 16;
+  localparam int unsigned TxnSlotW = $clog2(TxnSlots);
+  localparam int unsigned AgeW = 8;
+`ifdef WAIT_ONLY
+  localparam int unsigned TrkLimit = 3;
+`else
+  // one tracker per port, so a second request of a port is retried at once
+  localparam int unsigned TrkLimit = 1;
+`endif
+  localparam int unsigned RsvTimeout = 6;
+  localparam int unsigned TpLatency = 3;
+  localparam int unsigned CountW = 4;
+
+  // latencies that the environment keeps
+  localparam int unsigned MemBound = 1;
+  localparam int unsigned RspBound = 2;
+  // bounds that the design must keep, under the bounded environment of PROGRESS
+  localparam int unsigned AnswerBound = 12;
+  localparam int unsigned GrantBound = 8;
+
+  logic rst_ni;
+  logic started_q = 1'b0;
+  always_ff @(posedge clk_i) started_q <= 1'b1;
+  assign rst_ni = started_q;
+
+  cfg_glb_t cfg;
+  always_comb begin
+    cfg = '0;
+    cfg.part_count = (PartW + 1)'(2);
+    cfg.trk_limit = (TrkW + 1)'(TrkLimit);
+    cfg.rsv_timeout = 16'(RsvTimeout);
+  end
+
+  // dut ports
+  logic req_valid;
+  line_req_t req;
+  logic [NumPorts-1:0] acc_trk;
+  logic [NumPorts-1:0] acc_rsp;
+  logic adm_valid;
+  trk_id_t adm_trk;
+  logic tp_req_valid;
+  tp_req_t tp_req;
+  logic tp_rsp_valid;
+  tp_rsp_t tp_rsp;
+  logic dop_valid;
+  logic devt_valid;
+  logic crsp_valid;
+  line_rsp_t crsp;
+  logic lrsp_valid;
+  lbuf_rsp_req_t lrsp;
+  logic [NumPorts-1:0] rsp_free;
+  logic mreq_valid;
+  mem_req_t mreq;
+  logic fevt_valid;
+  fill_evt_t fevt;
+  logic nreq_valid;
+  nalloc_req_t nreq;
+  logic nevt_valid;
+  nalloc_evt_t nevt;
+  logic rsv_timeout;
+  logic sop_open_valid;
+  logic [NumSop-1:0] sop_active;
+  logic [NumSop-1:0][SetW-1:0] sop_set;
+  logic [NumSop-1:0] sop_older;
+
+  dorl_trk u_dut (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .slice_id_i('0),
+      .cfg_i(cfg),
+      .init_done_i(1'b1),
+      .req_valid_i(req_valid),
+      .req_i(req),
+      .acc_trk_o(acc_trk),
+      .acc_rsp_o(acc_rsp),
+      .adm_wr_valid_o(adm_valid),
+      .adm_wr_trk_o(adm_trk),
+      .adm_wr_data_o(),
+      .adm_wr_mask_o(),
+      .lbuf_poison_i('0),
+      .tp_req_valid_o(tp_req_valid),
+      .tp_req_o(tp_req),
+      .tp_req_ready_i(tp_ready_i),
+      .tp_rsp_valid_i(tp_rsp_valid),
+      .tp_rsp_i(tp_rsp),
+      .busy_o(),
+      .dop_valid_o(dop_valid),
+      .dop_o(),
+      .dop_ready_i(dop_ready_i),
+      .devt_valid_i(1'b0),
+      .devt_i('0),
+      .crsp_valid_o(crsp_valid),
+      .crsp_o(crsp),
+      .crsp_ready_i(crsp_ready_i),
+      .lrsp_req_valid_o(lrsp_valid),
+      .lrsp_req_o(lrsp),
+      .lrsp_req_ready_i(lrsp_ready_i),
+      .rsp_free_i(rsp_free),
+      .mreq_valid_o(mreq_valid),
+      .mreq_o(mreq),
+      .mreq_ready_i(mreq_ready_i),
+      .fevt_valid_i(fevt_valid),
+      .fevt_i(fevt),
+      .nreq_valid_o(nreq_valid),
+      .nreq_o(nreq),
+      .nreq_ready_i(nreq_ready_i),
+      .nevt_valid_i(nevt_valid),
+      .nevt_i(nevt),
+      .mrel_valid_o(),
+      .mrel_o(),
+      .notice_valid_o(),
+      .notice_o(),
+      .stash_drop_o(),
+      .rsv_timeout_o(rsv_timeout),
+      .rsv_timeout_count_o(),
+      .sop_open_valid_i(sop_open_valid),
+      .sop_open_slot_i(sop_slot_i),
+      .sop_open_set_i(sop_set_i),
+      .sop_active_i(sop_active),
+      .sop_set_i(sop_set),
+      .sop_older_o(sop_older)
+  );
+
+  // shadow of the trackers, kept from the ports
+  logic [NumTrk-1:0] freed;
+  logic [NumTrk-1:0] live_q;
+  logic [NumTrk-1:0] undecided_q;
+  logic [NumTrk-1:0][NumTrk-1:0] older_q;
+  line_addr_t [NumTrk-1:0] line_q;
+  logic [NumTrk-1:0] write_class_q;
+  logic [NumTrk-1:0][PortW-1:0] port_q;
+  logic [NumTrk-1:0][TxnSlotW-1:0] txn_q;
+  logic [NumTrk-1:0][AgeW-1:0] age_q;
+  logic [NumTrk-1:0][NumSop-1:0] behind_sop_q;
+
+  // requests waiting for an answer, by transaction number
+  logic [TxnSlots-1:0] wait_q;
+  logic [TxnSlots-1:0] may_retry_q;
+  logic [TxnSlots-1:0] refused_q;
+  logic [TxnSlotW-1:0] next_txn_q;
+
+  // reservations held by each port (one source per port)
+  logic [NumPorts-1:0] retried_q;
+  logic [NumPorts-1:0][CountW-1:0] pending_q;
+  logic [NumPorts-1:0][CountW-1:0] rsv_q;
+  logic [NumPorts-1:0][AgeW-1:0] grant_wait_q;
+  logic [CountW-1:0] rsv_total;
+
+  // crossbar register
+  logic pick_valid;
+  logic [PortW-1:0] pick_port;
+  logic xreg_valid_q;
+  line_req_t xreg_q;
+
+  // a resend in the crossbar register has not yet used its reservation
+  logic [NumPorts-1:0] resend_sent;
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      resend_sent[p] = xreg_valid_q && xreg_q.admit == AdmitReserved && xreg_q.port == PortW'(p);
+    end
+  end
+
+  always_comb begin
+    pick_valid = 1'b0;
+    pick_port  = '0;
+    for (int p = NumPorts - 1; p >= 0; p--) begin
+      if (want_i[p] && !wait_q[next_txn_q] &&
+          ((admit_i[p] == AdmitWait) ? acc_trk[p] : acc_rsp[p]) &&
+          (op_i[p] inside {OpRead, OpWrite, OpClean, OpCleanInv, OpInv}) &&
+          (admit_i[p] != AdmitReserved || rsv_q[p] > CountW'(resend_sent[p])) &&
+`ifdef WAIT_ONLY
+          (admit_i[p] == AdmitWait) &&
+`endif
+          (admit_i[p] inside {AdmitRetry, AdmitWait, AdmitReserved})) begin
+        pick_valid = 1'b1;
+        pick_port  = PortW'(p);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      xreg_valid_q <= 1'b0;
+      xreg_q <= '0;
+      next_txn_q <= '0;
+    end else begin
+      xreg_valid_q <= pick_valid;
+      if (pick_valid) begin
+        xreg_q <= '0;
+        xreg_q.op <= op_i[pick_port];
+        xreg_q.admit <= admit_i[pick_port];
+        xreg_q.addr[LineAddrW-1] <= tag_bit_i[pick_port];
+        // two sets of two lines each, so lines and sets collide often
+        xreg_q.addr[InterleaveW+:SetW] <= SetW'(set_i[pick_port][0]);
+        // a partial write takes byte 0 only, the data is not looked at
+        xreg_q.mask <= full_i[pick_port] ? '1 : line_mask_t'(1);
+        xreg_q.poison <= poison_i[pick_port];
+        xreg_q.port <= pick_port;
+        xreg_q.txn <= TxnW'(next_txn_q);
+        next_txn_q <= next_txn_q + 1'b1;
+      end
+    end
+  end
+
+  assign req_valid = xreg_valid_q;
+  assign req = xreg_q;
+
+  // tag pipeline: every accepted request is answered after TpLatency cycles
+  logic [TpLatency-1:0] tp_valid_q;
+  trk_id_t [TpLatency-1:0] tp_trk_q;
+  logic [TpLatency-1:0] tp_lookup_q;
+  logic [TpLatency-1:0] tp_maint_q;
+  logic tp_take;
+
+  assign tp_take = tp_req_valid && tp_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tp_valid_q <= '0;
+      tp_trk_q <= '0;
+      tp_lookup_q <= '0;
+      tp_maint_q <= '0;
+    end else begin
+      tp_valid_q <= {tp_valid_q[TpLatency-2:0], tp_take};
+      tp_trk_q <= {tp_trk_q[TpLatency-2:0], tp_req.trk};
+      tp_lookup_q <= {tp_lookup_q[TpLatency-2:0], tp_req.kind == TpLookup};
+      tp_maint_q <= {tp_maint_q[TpLatency-2:0], tp_req.op inside {OpClean, OpCleanInv, OpInv}};
+    end
+  end
+
+  // Lookups miss without allocation, or are parked or replayed, so no way is ever held. This
+  // is the behaviour of a partition without ways and keeps the data array out of the proof.
+  tp_result_e lookup_result;
+  always_comb begin
+    lookup_result = tp_maint_q[TpLatency-1] ? TpDone : TpMissNoAlloc;
+`ifndef PROGRESS
+    if (tp_result_i == TpPark || tp_result_i == TpReplay) begin
+      lookup_result = tp_result_i;
+    end
+`endif
+    tp_rsp = '0;
+    tp_rsp.trk = tp_trk_q[TpLatency-1];
+    tp_rsp.result = tp_lookup_q[TpLatency-1] ? lookup_result : TpDone;
+  end
+  assign tp_rsp_valid = tp_valid_q[TpLatency-1];
+
+  logic decide;
+  trk_id_t decide_trk;
+  assign decide = tp_rsp_valid && tp_lookup_q[TpLatency-1] &&
+      !(tp_rsp.result inside {TpPark, TpReplay});
+  assign decide_trk = tp_rsp.trk;
+
+  // memory reads and no-allocate writes answer within MemBound cycles
+  logic [NumTrk-1:0] mem_wait_q;
+  logic [NumTrk-1:0] nal_wait_q;
+  logic [NumTrk-1:0][AgeW-1:0] mem_age_q;
+  logic [NumTrk-1:0][AgeW-1:0] nal_age_q;
+  logic [NumTrk-1:0] mem_due;
+  logic [NumTrk-1:0] nal_due;
+
+  always_comb begin
+    for (int n = 0; n < NumTrk; n++) begin
+      mem_due[n] = mem_wait_q[n] && (mem_age_q[n] >= AgeW'(MemBound));
+      nal_due[n] = nal_wait_q[n] && (nal_age_q[n] >= AgeW'(MemBound));
+    end
+  end
+
+  // the lowest tracker that is due is answered first
+  always_comb begin
+    fevt_valid = 1'b0;
+    fevt = '0;
+    nevt_valid = 1'b0;
+    nevt = '0;
+    for (int n = NumTrk - 1; n >= 0; n--) begin
+      if (mem_due[n]) begin
+        fevt_valid = 1'b1;
+        fevt.trk = trk_id_t'(n);
+      end
+      if (nal_due[n]) begin
+        nevt_valid = 1'b1;
+        nevt.trk = trk_id_t'(n);
+      end
+    end
+    fevt.status = fevt_fail_i ? FillErr : FillOk;
+    nevt.status = nevt_fail_i ? StsSlvErr : StsOk;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mem_wait_q <= '0;
+      nal_wait_q <= '0;
+      mem_age_q <= '0;
+      nal_age_q <= '0;
+    end else begin
+      for (int n = 0; n < NumTrk; n++) begin
+        mem_age_q[n] <= mem_wait_q[n] ? mem_age_q[n] + 1'b1 : '0;
+        nal_age_q[n] <= nal_wait_q[n] ? nal_age_q[n] + 1'b1 : '0;
+      end
+      if (fevt_valid) mem_wait_q[fevt.trk] <= 1'b0;
+      if (mreq_valid && mreq_ready_i) mem_wait_q[mreq.trk] <= 1'b1;
+      if (nevt_valid) nal_wait_q[nevt.trk] <= 1'b0;
+      if (nreq_valid && nreq_ready_i) nal_wait_q[nreq.trk] <= 1'b1;
+    end
+  end
+
+  // response queues return a credit when a response leaves
+  logic [NumPorts-1:0][CountW-1:0] rspq_q;
+  logic [NumPorts-1:0][AgeW-1:0] rspq_age_q;
+  logic crsp_take;
+  logic lrsp_take;
+  assign crsp_take = crsp_valid && crsp_ready_i;
+  assign lrsp_take = lrsp_valid && lrsp_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rspq_q <= '0;
+      rspq_age_q <= '0;
+    end else begin
+      for (int p = 0; p < NumPorts; p++) begin
+        rspq_q[p] <= rspq_q[p] - CountW'(rsp_free[p])
+            + CountW'(crsp_take && crsp.port == PortW'(p))
+            + CountW'(lrsp_take && lrsp.port == PortW'(p));
+        rspq_age_q[p] <= (rspq_q[p] != '0 && !rsp_free[p]) ? rspq_age_q[p] + 1'b1 : '0;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      rsp_free[p] = rsp_leave_i[p] && (rspq_q[p] != '0);
+    end
+  end
+
+  // set-level step slots
+  typedef enum logic [1:0] {
+    SlotIdle,
+    SlotOpen,
+    SlotOlder,
+    SlotRun
+  } slot_e;
+
+  slot_e [NumSop-1:0] slot_q;
+  logic [NumSop-1:0][NumTrk-1:0] at_open_q;
+  logic [NumSop-1:0] slot_set_hit;
+  always_comb begin
+    for (int k = 0; k < NumSop; k++) begin
+      slot_set_hit[k] = (slot_q[k] != SlotIdle) && (sop_set[k] == sop_set_i);
+    end
+  end
+
+`ifdef WITH_SOP
+  assign sop_open_valid = sop_open_i && (slot_q[sop_slot_i] == SlotIdle) && (slot_set_hit == '0);
+`else
+  assign sop_open_valid = 1'b0;
+`endif
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_q <= '{default: SlotIdle};
+      sop_set <= '0;
+    end else begin
+      for (int k = 0; k < NumSop; k++) begin
+        if (slot_q[k] == SlotOpen) slot_q[k] <= SlotOlder;
+        if (slot_q[k] == SlotOlder && !sop_older[k]) slot_q[k] <= SlotRun;
+        if (slot_q[k] == SlotRun && sop_close_i[k]) slot_q[k] <= SlotIdle;
+      end
+      if (sop_open_valid) begin
+        slot_q[sop_slot_i]  <= SlotOpen;
+        sop_set[sop_slot_i] <= sop_set_i;
+      end
+    end
+  end
+
+  // trackers of the set that are older than each step, the same-cycle admission included
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      at_open_q <= '0;
+    end else begin
+      for (int k = 0; k < NumSop; k++) begin
+        for (int n = 0; n < NumTrk; n++) begin
+          if (freed[n]) at_open_q[k][n] <= 1'b0;
+        end
+      end
+      if (sop_open_valid) begin
+        for (int n = 0; n < NumTrk; n++) begin
+          at_open_q[sop_slot_i][n] <= (live_q[n] && !freed[n] && set_of(line_q[n]) == sop_set_i)
+              || (adm_valid && adm_trk == trk_id_t'(n) && set_of(req.addr) == sop_set_i);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < NumSop; k++) begin
+      sop_active[k] = (slot_q[k] != SlotIdle);
+    end
+  end
+
+  // answers: a control or line-buffer response ends the request of its transaction
+  logic [TxnSlotW-1:0] crsp_slot;
+  logic [TxnSlotW-1:0] lrsp_slot;
+  logic crsp_final;
+  logic crsp_retry;
+  logic crsp_grant;
+  logic [NumTrk-1:0] crsp_trk;
+  logic [NumTrk-1:0] lrsp_trk;
+  logic adm_reserved;
+  logic refused;
+
+  assign crsp_slot = TxnSlotW'(crsp.txn);
+  assign lrsp_slot = TxnSlotW'(lrsp.txn);
+  assign crsp_retry = crsp_take && crsp.kind == RspRetry;
+  assign crsp_grant = crsp_take && crsp.kind == RspGrant;
+  assign crsp_final = crsp_take && !(crsp.kind inside {RspRetry, RspGrant});
+  assign adm_reserved = req_valid && adm_valid && req.admit == AdmitReserved;
+  assign refused = req_valid && !adm_valid;
+
+  always_comb begin
+    for (int n = 0; n < NumTrk; n++) begin
+      crsp_trk[n] = crsp_final && live_q[n] && (txn_q[n] == crsp_slot);
+      lrsp_trk[n] = lrsp_take && live_q[n] && (txn_q[n] == lrsp_slot);
+      freed[n] = crsp_trk[n] || lrsp_trk[n];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q <= '0;
+      undecided_q <= '0;
+      older_q <= '0;
+      line_q <= '0;
+      write_class_q <= '0;
+      port_q <= '0;
+      txn_q <= '0;
+      age_q <= '0;
+      behind_sop_q <= '0;
+      wait_q <= '0;
+      may_retry_q <= '0;
+      refused_q <= '0;
+    end else begin
+      for (int n = 0; n < NumTrk; n++) begin
+        age_q[n] <= live_q[n] ? age_q[n] + 1'b1 : '0;
+        for (int k = 0; k < NumSop; k++) begin
+          if (!sop_active[k] || sop_open_valid && sop_slot_i == SopW'(k)) begin
+            behind_sop_q[n][k] <= 1'b0;
+          end
+        end
+        if (freed[n]) begin
+          live_q[n] <= 1'b0;
+          for (int m = 0; m < NumTrk; m++) older_q[n][m] <= 1'b0;
+        end
+      end
+      if (decide) undecided_q[decide_trk] <= 1'b0;
+
+      if (req_valid) begin
+        wait_q[TxnSlotW'(req.txn)] <= 1'b1;
+        may_retry_q[TxnSlotW'(req.txn)] <= (req.admit == AdmitRetry);
+        refused_q[TxnSlotW'(req.txn)] <= !adm_valid;
+      end
+      if (crsp_take && crsp.kind != RspGrant) wait_q[crsp_slot] <= 1'b0;
+      if (lrsp_take) wait_q[lrsp_slot] <= 1'b0;
+
+      if (adm_valid) begin
+        live_q[adm_trk] <= 1'b1;
+        undecided_q[adm_trk] <= 1'b1;
+        line_q[adm_trk] <= req.addr;
+        write_class_q[adm_trk] <= (req.op != OpRead);
+        port_q[adm_trk] <= req.port;
+        txn_q[adm_trk] <= TxnSlotW'(req.txn);
+        for (int m = 0; m < NumTrk; m++) begin
+          older_q[m][adm_trk] <= live_q[m] && !freed[m] && (m != int'(adm_trk));
+        end
+        for (int k = 0; k < NumSop; k++) begin
+          behind_sop_q[adm_trk][k] <= sop_active[k] && (sop_set[k] == set_of(req.addr));
+        end
+      end
+    end
+  end
+
+  // reservations and pending grants of each port
+  always_comb begin
+    rsv_total = '0;
+    for (int p = 0; p < NumPorts; p++) rsv_total = rsv_total + rsv_q[p];
+  end
+
+  logic [NumPorts-1:0] port_room;
+  logic [CountW-1:0] live_total;
+  logic [NumPorts-1:0][CountW-1:0] port_live;
+  always_comb begin
+    live_total = '0;
+    port_live = '0;
+    for (int n = 0; n < NumTrk; n++) begin
+      live_total = live_total + CountW'(live_q[n]);
+      port_live[port_q[n]] = port_live[port_q[n]] + CountW'(live_q[n]);
+    end
+    for (int p = 0; p < NumPorts; p++) begin
+      port_room[p] = (port_live[p] == '0) && (rsv_total == '0)
+          && (live_total + CountW'(2) <= CountW'(NumTrk));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q <= '0;
+      rsv_q <= '0;
+      grant_wait_q <= '0;
+    end else begin
+      for (int p = 0; p < NumPorts; p++) begin
+        pending_q[p] <= pending_q[p] + CountW'(crsp_retry && crsp.port == PortW'(p))
+            - CountW'(crsp_grant && crsp.port == PortW'(p));
+        rsv_q[p] <= rsv_q[p] + CountW'(crsp_grant && crsp.port == PortW'(p))
+            - CountW'(adm_reserved && req.port == PortW'(p));
+        grant_wait_q[p] <= (pending_q[p] != '0 && port_room[p]) ? grant_wait_q[p] + 1'b1 : '0;
+      end
+      // expiry is not told per source, so it is taken from the first port that holds one
+      if (rsv_timeout) begin
+        if (rsv_q[0] != '0 && !(adm_reserved && req.port == '0)) rsv_q[0] <= rsv_q[0] - 1'b1;
+        else rsv_q[1] <= rsv_q[1] - 1'b1;
+      end
+    end
+  end
+
+  // environment assumptions
+  always_comb begin
+    if (rst_ni) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        if (rspq_age_q[p] >= AgeW'(RspBound)) assume (rsp_leave_i[p]);
+      end
+`ifdef PROGRESS
+      assume (tp_ready_i);
+      assume (crsp_ready_i);
+      assume (lrsp_ready_i);
+      assume (mreq_ready_i);
+      assume (nreq_ready_i);
+`endif
+    end
+  end
+
+`ifdef COVER_ROUND
+  // a retry, its grant, the resend, a fill and the answer, in that order
+  logic [3:0] round_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      round_q <= '0;
+    end else begin
+      if (round_q == 4'd0 && crsp_retry) round_q <= 4'd1;
+      if (round_q == 4'd1 && crsp_grant) round_q <= 4'd2;
+      if (round_q == 4'd2 && adm_reserved && req.op == OpRead) round_q <= 4'd3;
+      if (round_q == 4'd3 && fevt_valid) round_q <= 4'd4;
+      if (round_q == 4'd4 && lrsp_take) round_q <= 4'd5;
+    end
+  end
+  always_comb begin
+    if (rst_ni) cover (round_q == 4'd5);
+  end
+`endif
+
+  // properties
+  always_comb begin
+    if (rst_ni) begin
+`ifdef CHECK_ORDER_LINE_WRITE
+      if (decide && write_class_q[decide_trk]) begin
+        for (int m = 0; m < NumTrk; m++) begin
+          assert (!(older_q[m][decide_trk] && undecided_q[m] && write_class_q[m] &&
+                    line_q[m] == line_q[decide_trk]));
+        end
+      end
+`endif
+`ifdef CHECK_ORDER_LINE_READ
+      if (decide && !write_class_q[decide_trk]) begin
+        for (int m = 0; m < NumTrk; m++) begin
+          assert (!(older_q[m][decide_trk] && undecided_q[m] && write_class_q[m] &&
+                    line_q[m] == line_q[decide_trk]));
+        end
+      end
+`endif
+`ifdef CHECK_ORDER_SET
+      if (decide) begin
+        for (int m = 0; m < NumTrk; m++) begin
+          assert (!(older_q[m][decide_trk] && undecided_q[m] &&
+                    set_of(line_q[m]) == set_of(line_q[decide_trk])));
+        end
+        assert (behind_sop_q[decide_trk] == '0);
+      end
+`endif
+`ifdef CHECK_SOP_OLDER
+      for (int k = 0; k < NumSop; k++) begin
+        if (slot_q[k] == SlotOlder && !sop_older[k]) assert (at_open_q[k] == '0);
+      end
+`endif
+`ifdef CHECK_ONE_RESPONSE
+      if (crsp_take && crsp.kind != RspGrant) assert (wait_q[crsp_slot]);
+      if (crsp_retry) assert (may_retry_q[crsp_slot]);
+      if (lrsp_take) assert (wait_q[lrsp_slot]);
+      if (lrsp_take) assert (live_q[lrsp.trk] && txn_q[lrsp.trk] == lrsp_slot);
+      if (crsp_final && !(refused_q[crsp_slot])) assert (crsp_trk != '0);
+      if (decide) assert (live_q[decide_trk] && undecided_q[decide_trk]);
+`endif
+`ifdef CHECK_ALLOC_ONCE
+      if (adm_valid) assert (!live_q[adm_trk] || freed[adm_trk]);
+`endif
+`ifdef CHECK_PORT_COUNT
+      if (adm_valid && req.admit != AdmitReserved) begin
+        assert (port_live[req.port] < CountW'(TrkLimit));
+        assert (live_total + rsv_total < CountW'(NumTrk));
+      end
+`endif
+`ifdef CHECK_RSV_ONCE
+      assert (32'(adm_reserved) + 32'(rsv_timeout) <= 32'(rsv_total));
+`endif
+`ifdef CHECK_ANSWER_BOUND
+      for (int n = 0; n < NumTrk; n++) assert (age_q[n] < AgeW'(AnswerBound));
+`endif
+`ifdef CHECK_GRANT_BOUND
+      for (int p = 0; p < NumPorts; p++) assert (grant_wait_q[p] < AgeW'(GrantBound));
+`endif
+    end
+  end
+
+endmodule
