@@ -41,3 +41,14 @@ bind dorl_trk dorl_trk_check u_formal_check (
     .sop_active_i(sop_active_i),
     .sop_set_i(sop_set_i)
 );
+
+bind dorl_ram_sp dorl_tag_check #(
+    .Width(Width),
+    .Kind (Kind)
+) u_formal_check (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .req_i(req_i),
+    .we_i(we_i),
+    .wdata_i(wdata_i)
+);

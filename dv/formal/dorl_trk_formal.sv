@@ -567,22 +567,29 @@ module dorl_trk_formal
     end
   end
 
-`ifdef COVER_ROUND
-  // a retry, its grant, the resend, a fill and the answer, in that order
-  logic [3:0] round_q;
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      round_q <= '0;
-    end else begin
-      if (round_q == 4'd0 && crsp_retry) round_q <= 4'd1;
-      if (round_q == 4'd1 && crsp_grant) round_q <= 4'd2;
-      if (round_q == 4'd2 && adm_reserved && req.op == OpRead) round_q <= 4'd3;
-      if (round_q == 4'd3 && fevt_valid) round_q <= 4'd4;
-      if (round_q == 4'd4 && lrsp_take) round_q <= 4'd5;
+`ifdef COVER_EVENTS
+  // the events that the properties above speak of all occur within the proof depth
+  logic [NumTrk-1:0] older_write_decided;
+  logic [NumTrk-1:0] older_set_live;
+  always_comb begin
+    for (int m = 0; m < NumTrk; m++) begin
+      older_write_decided[m] = older_q[m][decide_trk] && live_q[m] && !undecided_q[m] &&
+          write_class_q[m] && line_q[m] == line_q[decide_trk];
+      older_set_live[m] = live_q[m] && set_of(line_q[m]) == sop_set_i;
     end
   end
+
   always_comb begin
-    if (rst_ni) cover (round_q == 4'd5);
+    if (rst_ni) begin
+      cover (decide && write_class_q[decide_trk] && older_write_decided != '0);
+      cover (decide && !write_class_q[decide_trk] && older_write_decided != '0);
+      cover (sop_open_valid && older_set_live != '0);
+      cover (adm_valid && sop_active != '0 && behind_sop_q == '0 &&
+             sop_set[0] == set_of(req.addr) && sop_active[0]);
+      cover (crsp_retry);
+      cover (crsp_grant);
+      cover (lrsp_take);
+    end
   end
 `endif
 

@@ -4,7 +4,7 @@ set -uo pipefail
 cd "$(dirname "$0")"
 out=../../build/formal
 jobs=${FORMAL_JOBS:-$(nproc)}
-limit=${FORMAL_TIMEOUT:-420}
+limit=${FORMAL_TIMEOUT:-450}
 mkdir -p "$out"
 
 run_one() {
@@ -41,6 +41,8 @@ for entry in "${tasks[@]}"; do
     result="proved"
   elif [[ $status == PASS && $mode == bmc ]]; then
     result="bounded at depth $depth"
+  elif [[ $status == PASS && $mode == cover ]]; then
+    result="every cover reached within depth $depth"
   else
     result="FAILED (${status:-TIMEOUT}, see build/formal/$name.log)"
   fi

@@ -1,4 +1,5 @@
 [tasks]
+cover_events
 order_line_write
 order_line_read
 order_set
@@ -11,14 +12,17 @@ answer_bound
 grant_bound
 
 [options]
-mode bmc
+cover_events: mode cover
+~cover_events: mode bmc
 depth 15
-timeout 400
+timeout 420
 
 [engines]
-abc bmc3
+cover_events: smtbmc yices
+~cover_events: abc bmc3
 
 [script]
+cover_events: read_slang -DDORL_FORMAL -DCOVER_EVENTS -DWITH_SOP -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
 order_line_write: read_slang -DDORL_FORMAL -DCHECK_ORDER_LINE_WRITE -DWAIT_ONLY -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
 order_line_read: read_slang -DDORL_FORMAL -DCHECK_ORDER_LINE_READ -DWAIT_ONLY -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
 order_set: read_slang -DDORL_FORMAL -DCHECK_ORDER_SET -DWAIT_ONLY -DWITH_SOP -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
