@@ -322,3 +322,116 @@ OpenSTA on that netlist at the WC corner, without wire parasitics, fails 575 MHz
 ``make pnr`` on commit 795501c completed synthesis and floorplan for ``dorl_ingress_ring`` (27,855 cells in the flow's synthesis). The flow's synthesis of ``dorl_ingress_axi`` on the same commit gave 129,944 cells, over the limit, and its floorplan was stopped. ``dorl_notice_arb`` went through both stages on an earlier tree (480 cells). The other blocks have not been through the flow on this RTL, and no block has been placed or routed. The gate-level check (``make gl_check``) passed on the ``make synth-pnr`` netlists of commits 9c492e8 and 83a260f and has not been run on this RTL.
 
 The full size (``make synth``) with the separate slice synthesis has not completed a run, so it has no figures yet. The pnr-size run above took 573 s in Yosys with a peak of 1.0 GB on a machine shared with simulation jobs.
+
+Formal proofs
+-------------
+
+``make formal`` runs the SymbiYosys tasks of ``dv/formal`` on the small configuration selected by ``DORL_FORMAL`` in ``dorl_pkg``, which has 2 slices, 4 sets, 2 ways, 4 trackers, 2 ports and 2 sources per port. Each harness instantiates one unit, drives its inputs from a model of the units around it and states one property per task as immediate assertions. The design's own assertions are not compiled (``DORL_ASSERT_ON`` is left undefined), because Yosys reads only immediate assertions.
+
+The tasks run in parallel, one per core (``FORMAL_JOBS`` overrides the count), and each is stopped after 420 s. ``dv/formal/run.sh`` prints one line per task with its result and run time: proved (k-induction), bounded at depth N (no failure in the first N cycles after reset), every cover reached within depth N, or FAILED with the solver status. The run fails on any failure, undecided result, error or time-out. A task listed in ``dv/formal/known_failures.txt`` with its reason prints KNOWN and does not fail the run, and a listed task that passes fails it, so the list stays current. The list is empty, because no property fails on this RTL.
+
+.. list-table:: Properties
+   :header-rows: 1
+
+   * - task
+     - property
+     - result
+     - time
+   * - ``ring_credit_req_credits``
+     - On each port, the request credits held by the sender, the flits in the request FIFO, the credits owed and the credit pulse on its way sum to ``RingFifoDepth``, and the sender never holds more.
+     - proved
+     - 74 s
+   * - ``ring_credit_rsp_credits``
+     - On each port, the response credits held by the receiver, the flits it holds, the flit on the link and the credits held by the block sum to 8, and the block never holds more than 8.
+     - proved
+     - 30 s
+   * - ``tagpipe_tag_once``
+     - No row written to the tag array holds one tag in two ways that are valid or pending. Rows change only through writes and initialization writes every row invalid, so no set holds a tag twice.
+     - bounded at depth 28
+     - 316 s
+   * - ``trk_order_line_write``
+     - Write-class requests to one line are decided (a tag result other than ``TpPark`` or ``TpReplay``) in admission order.
+     - bounded at depth 15
+     - 179 s
+   * - ``trk_order_line_read``
+     - A read is never decided while an older write-class request to its line is undecided.
+     - bounded at depth 15
+     - 184 s
+   * - ``trk_order_set``
+     - Requests to one set are decided in admission order, and a request admitted while a set-level step holds its set is not decided until the step ends (Dorab-LLC microarchitecture, Line and set order).
+     - bounded at depth 15
+     - 215 s
+   * - ``trk_sop_older``
+     - ``sop_older_o`` of a step is low only when every tracker that was live in its set at the open event, the one admitted in that cycle included, has been answered.
+     - bounded at depth 15
+     - 181 s
+   * - ``trk_one_response``
+     - Every answer on the control and line-buffer channels belongs to a waiting request and ends it, a retry goes only to a request that allowed one, a completion goes to a live tracker unless the request was refused, and each decision is for a live undecided tracker.
+     - bounded at depth 15
+     - 325 s
+   * - ``trk_alloc_once``
+     - A tracker is never allocated while its request is still unanswered.
+     - bounded at depth 15
+     - 142 s
+   * - ``trk_port_count``
+     - A new request is admitted only while its port holds fewer trackers than ``trk_limit`` and at least one tracker of the slice is neither live nor reserved.
+     - bounded at depth 15
+     - 125 s
+   * - ``trk_rsv_once``
+     - Resends admitted on reservations and expiries never outnumber the grants handed out before them, so no reservation is used twice or both used and expired in one cycle.
+     - bounded at depth 15
+     - 118 s
+   * - ``trk_answer_bound``
+     - With every ready high, lookups never parked or replayed and memory answering after two cycles, every admitted request is answered within 12 cycles.
+     - bounded at depth 15
+     - 112 s
+   * - ``trk_grant_bound``
+     - Under the same environment, a port with a pending grant, no tracker or reservation of its own and two trackers free receives its grant within 8 cycles.
+     - bounded at depth 15
+     - 94 s
+   * - ``trk_cover_events``
+     - Two write-class requests of one line, a read behind a write, a step opened on a busy set, a request admitted behind an open step, a retry, a grant and a line-buffer answer all occur within the tracker depth.
+     - every cover reached within depth 15
+     - 241 s
+
+The times above are from one run of the whole target, which took 6 minutes on eight cores shared with other jobs at a load average of 30 to 45.
+
+Harness environments
+~~~~~~~~~~~~~~~~~~~~
+
+``dorl_ring_credit_formal`` drives ``dorl_ingress_ring`` with unconstrained flits, headers, data, ready and configuration inputs. The sender model counts the credits returned and discards a flit sent without one, as the link rules do. The receiver holds 8 response credits at reset, gives one whenever it holds a free slot and frees the slots of received flits at will. The crossbar presents a response only in the cycle after ``rsp_ready_o``, with the port number of the ingress port. The request property needs supporting invariants to be inductive: the sender count equals the ingress credit mirror, the FIFO count equals the pointer distance and stays within the depth, the empty flag matches the count, and the head is valid while the encoder is busy. These are asserted in the same tasks.
+
+``dorl_trk_formal`` drives ``dorl_trk`` through its ports only. Requests come through a crossbar register that picks a port with ``acc_trk_o`` or ``acc_rsp_o`` and presents the request in the next cycle. Each port uses one source. The ops are read, full-line write, one-byte write, clean, clean-invalidate and invalidate, on four lines in two sets, and every waiting request has its own transaction number. A resend is sent only for a grant that its port has received and not yet used, and no release or stash is sent. The tag pipeline answers every accepted request three cycles later. A lookup misses without allocation (``TpDone`` for maintenance), or is parked or replayed at will, so no way is ever held and the data array receives no op. Memory reads and no-allocate writes are answered two cycles after acceptance, with an OK or error status chosen at will. A response queue returns a credit at most three cycles after it takes a response. Set-level steps open on a free slot and a set that no open slot holds, wait for ``sop_older_o`` to fall from the second cycle after the open, and close at will. The ordering tasks admit with ``AdmitWait`` only and a ``trk_limit`` of 3. The other tasks also retry, grant and resend, with a ``trk_limit`` of 1 so that a second request of a port is retried at once, and ``rsv_timeout`` is 6 cycles. The two progress tasks hold every ready high and never park or replay a lookup.
+
+``dorl_tagpipe_formal`` drives ``dorl_tagpipe`` from four tracker models. A model sends a lookup (read or full-line write, two tags in two sets) only when no tracker of its set waits for a result, holds the way of a ``TpMissAlloc`` busy and later fills it valid with the same tag. Partition writes, set-level requests and victim-buffer releases are not driven.
+
+Concurrent checkers
+~~~~~~~~~~~~~~~~~~~
+
+Every Verilator build of ``dorl_top`` compiles ``dv/formal/bind.f``, which binds checkers with concurrent assertions to the units at full size, so every top-level test runs them. They state the properties above as far as the unit's own ports (and, for the ring ingress, its credit registers) show them. A checker bound to a module that a build does not contain is left out.
+
+.. list-table:: Checkers
+   :header-rows: 1
+
+   * - checker
+     - bound to
+     - assertions
+   * - ``dorl_ring_req_credit_check``
+     - ``dorl_ingress_ring_req``
+     - ``req_credits_sum``, ``req_credits_range``
+   * - ``dorl_ring_rsp_credit_check``
+     - ``dorl_ingress_ring_rsp``
+     - ``rsp_credits_held``, ``rsp_credits_range``, ``rsp_send_credit``
+   * - ``dorl_trk_check``
+     - ``dorl_trk``
+     - ``order_line_write``, ``order_line_read``, ``order_set``, ``alloc_once``, ``decide_once``, ``one_response``, ``rsv_once``, ``answer_bound``
+   * - ``dorl_tag_check``
+     - ``dorl_ram_sp`` of kind 2 (tag array)
+     - ``tag_once``
+
+In simulation the receiver of the ring responses is not visible, so the response check compares the block's credit count with the credits given less the flits sent. Reads that hit are answered by the data array, outside ``dorl_trk``'s ports, so ``one_response`` checks only that every answer on the control and line-buffer channels belongs to a request that is still waiting, and ``alloc_once`` that no tracker is allocated while it holds an undecided request. Releases are not counted in ``rsv_once``. The progress check is a hang limit of 20,000 cycles on an undecided tracker, because the tests do not bound memory latency or backpressure.
+
+Limits
+~~~~~~
+
+The tracker tasks are bounded at 15 cycles after reset. The cover task shows that two write-class requests of one line, a retry, a grant and an answer fall within that depth, but a complete round of retry, grant, resend, fill and answer takes at least 20 cycles in this environment and is not covered. Because the tag pipeline model never allocates, hits, merged reads, fills, victim reads and data-array ops are not exercised by the tracker proofs. The registered free and per-port counts of ``dorl_trk`` are internal and are not compared with the populations they mirror. ``trk_port_count`` checks only their effect at admission. ``trk_sop_older`` and ``trk_grant_bound`` have no concurrent counterpart, because a tracker's release and the slice's free trackers are not visible at ``dorl_trk``'s ports in the full design.

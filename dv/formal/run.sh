@@ -1,5 +1,4 @@
 #!/usr/bin/env bash
-# runs every sby task in dv/formal and prints one line per property
 set -uo pipefail
 cd "$(dirname "$0")"
 out=../../build/formal
