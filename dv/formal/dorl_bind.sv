@@ -9,10 +9,10 @@ bind dorl_ingress_ring_req dorl_ring_req_credit_check u_formal_check (
 );
 
 bind dorl_ingress_ring_rsp dorl_ring_rsp_credit_check u_formal_check (
-    .clk_i(clk_i),
-    .rst_ni(rst_ni),
-    .crd_i(crd_i),
-    .send_i(send),
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .crd_i  (crd_i),
+    .send_i (send),
     .crd_q_i(32'(crd_q))
 );
 

@@ -2,7 +2,7 @@ module dorl_tag_check
   import dorl_pkg::*;
 #(
     parameter int unsigned Width = 32,
-    parameter int unsigned Kind = 0
+    parameter int unsigned Kind  = 0
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -33,8 +33,9 @@ module dorl_tag_check
     endfunction
 
     tag_once :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !(req_i && we_i) || !tag_twice(tag_row_t'(wdata_i)))
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !(req_i && we_i) || !tag_twice(
+        tag_row_t'(wdata_i)
+    ))
     else $error("tag row written with one tag in two valid or pending ways");
   end
 

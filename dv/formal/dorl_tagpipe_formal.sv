@@ -90,11 +90,11 @@ module dorl_tagpipe_formal
       idle[n] = (trk_q[n] == TrkIdle);
       if (idle[n]) begin
         new_valid = 1'b1;
-        new_trk = trk_id_t'(n);
+        new_trk   = trk_id_t'(n);
       end
       if (trk_q[n] == TrkAlloc && fill_i[n]) begin
         fill_valid = 1'b1;
-        fill_trk = trk_id_t'(n);
+        fill_trk   = trk_id_t'(n);
       end
     end
   end
@@ -104,14 +104,14 @@ module dorl_tagpipe_formal
     req_valid = 1'b0;
     if (fill_valid) begin
       req_valid = 1'b1;
-      req.kind = TpFill;
-      req.trk = fill_trk;
-      req.set = set_q[fill_trk];
-      req.tag = tag_q[fill_trk];
-      req.way = way_q[fill_trk];
+      req.kind  = TpFill;
+      req.trk   = fill_trk;
+      req.set   = set_q[fill_trk];
+      req.tag   = tag_q[fill_trk];
+      req.way   = way_q[fill_trk];
       req.state = TagValid;
       req.dirty = write_i;
-      req.part = part_i;
+      req.part  = part_i;
     end else if (want_i && new_valid && set_waits == '0) begin
       req_valid = 1'b1;
       req.kind = TpLookup;
@@ -127,8 +127,8 @@ module dorl_tagpipe_formal
   always_comb begin
     for (int n = 0; n < NumTrk; n++) begin
       busy[n].valid = (trk_q[n] == TrkAlloc) || (trk_q[n] == TrkFill);
-      busy[n].set = set_q[n];
-      busy[n].way = way_q[n];
+      busy[n].set   = set_q[n];
+      busy[n].way   = way_q[n];
     end
   end
 

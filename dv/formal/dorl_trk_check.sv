@@ -82,8 +82,7 @@ module dorl_trk_check
           older_q[m][adm_wr_trk_o] <= undecided_q[m] && !(decide && decide_trk == trk_id_t'(m));
         end
         for (int k = 0; k < NumSop; k++) begin
-          behind_sop_q[adm_wr_trk_o][k] <= sop_active_i[k] &&
-              (sop_set_i[k] == set_of(req_i.addr));
+          behind_sop_q[adm_wr_trk_o][k] <= sop_active_i[k] && (sop_set_i[k] == set_of(req_i.addr));
         end
       end
     end
@@ -178,7 +177,7 @@ module dorl_trk_check
   logic [31:0] rsv_q;
   logic grant_take;
   logic resend_admit;
-  assign grant_take = crsp_valid_o && crsp_ready_i && (crsp_o.kind == RspGrant);
+  assign grant_take   = crsp_valid_o && crsp_ready_i && (crsp_o.kind == RspGrant);
   assign resend_admit = adm_wr_valid_o && req_i.admit == AdmitReserved;
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

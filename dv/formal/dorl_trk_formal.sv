@@ -33,9 +33,11 @@ module dorl_trk_formal
   localparam int unsigned TxnSlotW = $clog2(TxnSlots);
   localparam int unsigned AgeW = 8;
 `ifdef WAIT_ONLY
+  localparam bit WaitOnly = 1'b1;
   localparam int unsigned TrkLimit = 3;
 `else
   // one tracker per port, so a second request of a port is retried at once
+  localparam bit WaitOnly = 1'b0;
   localparam int unsigned TrkLimit = 1;
 `endif
   localparam int unsigned RsvTimeout = 6;
@@ -199,9 +201,7 @@ module dorl_trk_formal
           ((admit_i[p] == AdmitWait) ? acc_trk[p] : acc_rsp[p]) &&
           (op_i[p] inside {OpRead, OpWrite, OpClean, OpCleanInv, OpInv}) &&
           (admit_i[p] != AdmitReserved || rsv_q[p] > CountW'(resend_sent[p])) &&
-`ifdef WAIT_ONLY
-          (admit_i[p] == AdmitWait) &&
-`endif
+          (!WaitOnly || admit_i[p] == AdmitWait) &&
           (admit_i[p] inside {AdmitRetry, AdmitWait, AdmitReserved})) begin
         pick_valid = 1'b1;
         pick_port  = PortW'(p);
@@ -305,11 +305,11 @@ module dorl_trk_formal
     for (int n = NumTrk - 1; n >= 0; n--) begin
       if (mem_due[n]) begin
         fevt_valid = 1'b1;
-        fevt.trk = trk_id_t'(n);
+        fevt.trk   = trk_id_t'(n);
       end
       if (nal_due[n]) begin
         nevt_valid = 1'b1;
-        nevt.trk = trk_id_t'(n);
+        nevt.trk   = trk_id_t'(n);
       end
     end
     fevt.status = fevt_fail_i ? FillErr : FillOk;
@@ -320,8 +320,8 @@ module dorl_trk_formal
     if (!rst_ni) begin
       mem_wait_q <= '0;
       nal_wait_q <= '0;
-      mem_age_q <= '0;
-      nal_age_q <= '0;
+      mem_age_q  <= '0;
+      nal_age_q  <= '0;
     end else begin
       for (int n = 0; n < NumTrk; n++) begin
         mem_age_q[n] <= mem_wait_q[n] ? mem_age_q[n] + 1'b1 : '0;
@@ -387,7 +387,7 @@ module dorl_trk_formal
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      slot_q <= '{default: SlotIdle};
+      slot_q  <= '{default: SlotIdle};
       sop_set <= '0;
     end else begin
       for (int k = 0; k < NumSop; k++) begin
@@ -414,8 +414,8 @@ module dorl_trk_formal
       end
       if (sop_open_valid) begin
         for (int n = 0; n < NumTrk; n++) begin
-          at_open_q[sop_slot_i][n] <= (live_q[n] && !freed[n] && set_of(line_q[n]) == sop_set_i)
-              || (adm_valid && adm_trk == trk_id_t'(n) && set_of(req.addr) == sop_set_i);
+          at_open_q[sop_slot_i][n] <= (live_q[n] && !freed[n] && set_of(line_q[n]) == sop_set_i) ||
+              (adm_valid && adm_trk == trk_id_t'(n) && set_of(req.addr) == sop_set_i);
         end
       end
     end
@@ -519,7 +519,7 @@ module dorl_trk_formal
   logic [NumPorts-1:0][CountW-1:0] port_live;
   always_comb begin
     live_total = '0;
-    port_live = '0;
+    port_live  = '0;
     for (int n = 0; n < NumTrk; n++) begin
       live_total = live_total + CountW'(live_q[n]);
       port_live[port_q[n]] = port_live[port_q[n]] + CountW'(live_q[n]);
@@ -584,8 +584,9 @@ module dorl_trk_formal
       cover (decide && write_class_q[decide_trk] && older_write_decided != '0);
       cover (decide && !write_class_q[decide_trk] && older_write_decided != '0);
       cover (sop_open_valid && older_set_live != '0);
-      cover (adm_valid && sop_active != '0 && behind_sop_q == '0 &&
-             sop_set[0] == set_of(req.addr) && sop_active[0]);
+      cover (adm_valid && sop_active != '0 && behind_sop_q == '0 && sop_set[0] == set_of(
+          req.addr
+      ) && sop_active[0]);
       cover (crsp_retry);
       cover (crsp_grant);
       cover (lrsp_take);
