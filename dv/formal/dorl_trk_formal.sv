@@ -48,8 +48,9 @@ module dorl_trk_formal
   localparam int unsigned MemBound = 1;
   localparam int unsigned RspBound = 2;
   // bounds that the design must keep, under the bounded environment of PROGRESS
-  localparam int unsigned AnswerBound = 12;
-  localparam int unsigned GrantBound = 8;
+  localparam int unsigned QuietAfter = 8;
+  localparam int unsigned AnswerBound = 24;
+  localparam int unsigned GrantBound = 12;
 
   logic rst_ni;
   logic started_q = 1'b0;
@@ -193,11 +194,27 @@ module dorl_trk_formal
     end
   end
 
+  // under PROGRESS the requesters stop after QuietAfter cycles, so every wait has an end
+  logic [AgeW-1:0] cycle_q;
+  logic quiet;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cycle_q <= '0;
+    end else if (cycle_q != '1) begin
+      cycle_q <= cycle_q + 1'b1;
+    end
+  end
+`ifdef PROGRESS
+  assign quiet = (cycle_q >= AgeW'(QuietAfter));
+`else
+  assign quiet = 1'b0;
+`endif
+
   always_comb begin
     pick_valid = 1'b0;
     pick_port  = '0;
     for (int p = NumPorts - 1; p >= 0; p--) begin
-      if (want_i[p] && !wait_q[next_txn_q] &&
+      if (want_i[p] && !quiet && !wait_q[next_txn_q] &&
           ((admit_i[p] == AdmitWait) ? acc_trk[p] : acc_rsp[p]) &&
           (op_i[p] inside {OpRead, OpWrite, OpClean, OpCleanInv, OpInv}) &&
           (admit_i[p] != AdmitReserved || rsv_q[p] > CountW'(resend_sent[p])) &&

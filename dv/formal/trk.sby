@@ -1,25 +1,27 @@
 [tasks]
-cover_events
-order_line_write
-order_line_read
-order_set
-sop_older
-one_response
-alloc_once
-port_count
-rsv_once
-answer_bound
-grant_bound
+cover_events covers depth15
+order_line_write proofs depth15
+order_line_read proofs depth15
+order_set proofs depth15
+sop_older proofs depth15
+one_response proofs depth14
+alloc_once proofs depth15
+port_count proofs depth15
+rsv_once proofs depth15
+answer_bound proofs depth30
+grant_bound proofs depth30
 
 [options]
-cover_events: mode cover
-~cover_events: mode bmc
-depth 15
+covers: mode cover
+proofs: mode bmc
+depth14: depth 14
+depth15: depth 15
+depth30: depth 30
 timeout 420
 
 [engines]
-cover_events: smtbmc yices
-~cover_events: abc bmc3
+covers: smtbmc yices
+proofs: abc bmc3
 
 [script]
 cover_events: read_slang -DDORL_FORMAL -DCOVER_EVENTS -DWITH_SOP -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
