@@ -43,7 +43,7 @@ for entry in "${tasks[@]}"; do
   elif [[ $status == PASS && $mode == cover ]]; then
     result="every cover reached within depth $depth"
   else
-    result="FAILED (${status:-TIMEOUT}, see build/formal/$name.log)"
+    result="FAILED (${status:-no status, time-out or error}, see build/formal/$name.log)"
   fi
 
   if [[ -n $reason ]]; then
