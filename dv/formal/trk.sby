@@ -1,0 +1,44 @@
+[tasks]
+cover_events covers depth15
+order_line_write proofs depth15
+order_line_read proofs depth15
+order_set proofs depth15
+sop_older proofs depth15
+one_response proofs depth14
+alloc_once proofs depth15
+port_count proofs depth15
+rsv_once proofs depth15
+answer_bound proofs depth30
+grant_bound proofs depth30
+
+[options]
+covers: mode cover
+proofs: mode bmc
+depth14: depth 14
+depth15: depth 15
+depth30: depth 30
+timeout 420
+
+[engines]
+covers: smtbmc yices
+proofs: abc bmc3
+
+[script]
+cover_events: read_slang -DDORL_FORMAL -DCOVER_EVENTS -DWITH_SOP -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
+order_line_write: read_slang -DDORL_FORMAL -DCHECK_ORDER_LINE_WRITE -DWAIT_ONLY -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
+order_line_read: read_slang -DDORL_FORMAL -DCHECK_ORDER_LINE_READ -DWAIT_ONLY -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
+order_set: read_slang -DDORL_FORMAL -DCHECK_ORDER_SET -DWAIT_ONLY -DWITH_SOP -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
+sop_older: read_slang -DDORL_FORMAL -DCHECK_SOP_OLDER -DWAIT_ONLY -DWITH_SOP -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
+one_response: read_slang -DDORL_FORMAL -DCHECK_ONE_RESPONSE -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
+alloc_once: read_slang -DDORL_FORMAL -DCHECK_ALLOC_ONCE -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
+port_count: read_slang -DDORL_FORMAL -DCHECK_PORT_COUNT -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
+rsv_once: read_slang -DDORL_FORMAL -DCHECK_RSV_ONCE -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
+answer_bound: read_slang -DDORL_FORMAL -DCHECK_ANSWER_BOUND -DPROGRESS -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
+grant_bound: read_slang -DDORL_FORMAL -DCHECK_GRANT_BOUND -DPROGRESS -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
+prep -top dorl_trk_formal
+memory_map
+opt -fast
+
+[files]
+dorl_trk_formal.sv
+rtl ../../rtl
