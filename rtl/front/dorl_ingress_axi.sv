@@ -56,10 +56,13 @@ module dorl_ingress_axi
     input logic init_done_i
 );
 
+  line_req_t [NumPorts-1:0] port_req;
+  logic [NumPorts-1:0][PortW-1:0] unused_port;
+
+  // The four ports are one layout block, so the port number of a request is
+  // filled in here rather than inside the port.
   for (genvar p = 0; p < NumPorts; p++) begin : gen_port
-    dorl_ingress_axi_port #(
-        .PortId(p)
-    ) u_port (
+    dorl_ingress_axi_port u_port (
         .clk_i(clk_i),
         .rst_ni(rst_ni),
         .awvalid_i(sub_awvalid_i[p]),
@@ -96,7 +99,7 @@ module dorl_ingress_axi
         .rlast_o(sub_rlast_o[p]),
         .ruser_o(sub_ruser_o[p]),
         .req_valid_o(req_valid_o[p]),
-        .req_o(req_o[p]),
+        .req_o(port_req[p]),
         .req_ready_i(req_ready_i[p]),
         .rsp_valid_i(rsp_valid_i[p]),
         .rsp_i(rsp_i[p]),
@@ -104,6 +107,18 @@ module dorl_ingress_axi
         .part_count_i(part_count_i),
         .init_done_i(init_done_i)
     );
+
+    line_req_t req;
+
+    always_comb begin
+      req = port_req[p];
+      req.port = PortW'(p);
+    end
+
+    assign req_o[p] = req;
+    assign unused_port[p] = port_req[p].port;
+
+    `DORL_ASSERT(rsp_for_port, rsp_valid_i[p] |-> 32'(rsp_i[p].port) == p)
   end
 
   `DORL_ASSERT_KNOWN(init_done_known, init_done_i)

@@ -2,9 +2,7 @@
 
 module dorl_ingress_axi_port
   import dorl_pkg::*;
-#(
-    parameter int unsigned PortId = 0
-) (
+(
     input logic clk_i,
     input logic rst_ni,
 
@@ -167,9 +165,7 @@ module dorl_ingress_axi_port
       .init_done_i(init_done_i)
   );
 
-  dorl_ingress_axi_rd #(
-      .PortId(PortId)
-  ) u_rd (
+  dorl_ingress_axi_rd u_rd (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .item_valid_i(ar_item_valid),
@@ -243,7 +239,6 @@ module dorl_ingress_axi_port
   );
 
   dorl_ingress_axi_wr #(
-      .PortId(PortId),
       .BurstTagW(WrTagW)
   ) u_wr (
       .clk_i(clk_i),
@@ -335,9 +330,7 @@ module dorl_ingress_axi_port
                          rsp_i.kind, rsp_i.port, rsp_i.src, rsp_i.slice};
 
   `DORL_ASSERT(req_held, req_valid_o && !req_ready_i |=> req_valid_o && $stable(req_o))
-  `DORL_ASSERT(req_from_port, req_valid_o |-> 32'(req_o.port) == PortId)
   `DORL_ASSERT(req_admit_wait, req_valid_o |-> req_o.admit == AdmitWait)
-  `DORL_ASSERT(rsp_for_port, rsp_valid_i |-> 32'(rsp_i.port) == PortId)
   `DORL_ASSERT(rsp_kind_matches, rsp_valid_i |-> (rsp_i.kind == RspComp) == rsp_write)
   `DORL_ASSERT_KNOWN(req_ready_known, req_ready_i)
 

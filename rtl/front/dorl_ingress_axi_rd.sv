@@ -3,9 +3,8 @@
 module dorl_ingress_axi_rd
   import dorl_pkg::*;
 #(
-    parameter  int unsigned PortId = 0,
-    localparam int unsigned BeatW  = 9,
-    localparam int unsigned SlotW  = $clog2(RobLines)
+    localparam int unsigned BeatW = 9,
+    localparam int unsigned SlotW = $clog2(RobLines)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -143,7 +142,6 @@ module dorl_ingress_axi_rd
     rreq_o.admit = AdmitWait;
     rreq_o.addr = item_line_i;
     rreq_o.part = item_part_i;
-    rreq_o.port = PortW'(PortId);
     rreq_o.txn = TxnW'(next_slot_q);
   end
 

@@ -3,7 +3,6 @@
 module dorl_ingress_axi_wr
   import dorl_pkg::*;
 #(
-    parameter int unsigned PortId = 0,
     parameter int unsigned BurstTagW = 4,
     localparam int unsigned BeatW = 9
 ) (
@@ -282,7 +281,6 @@ module dorl_ingress_axi_wr
     wreq_o.addr = info_q[head].line;
     wreq_o.part = info_q[head].part;
     wreq_o.data = code;
-    wreq_o.port = PortW'(PortId);
     wreq_o.txn = {1'b1, (TxnW - 1)'(info_q[head].tag)};
     unique case (info_q[head].op)
       AxOpClean: wreq_o.op = OpClean;
