@@ -69,12 +69,16 @@ module dorl_ingress_axi_rd
   logic needs_read;
   logic alloc;
   desc_t alloc_desc;
-  logic [RobLines-1:0] alloc_hot;
+  logic alloc_q;
+  logic [SlotW-1:0] alloc_slot_q;
+  desc_t alloc_desc_q;
+  logic [RobLines-1:0] reserved;
   logic [RobLines-1:0] spare;
   logic [SlotW-1:0] spare_slot;
 
   logic direct;
-  logic ram_we;
+  logic direct_q;
+  logic [SlotW-1:0] direct_slot_q;
 
   logic [RobLines-1:0] ready;
   logic pick_en;
@@ -119,6 +123,7 @@ module dorl_ingress_axi_rd
   logic r_beat;
   logic load_out;
   logic load;
+  logic r_idle;
   logic take_rsp;
   code_line_t check_in;
   logic [LineBits-1:0] check_data;
@@ -158,17 +163,38 @@ module dorl_ingress_axi_rd
   end
 
   // The next slot is picked a cycle ahead and then held, so the txn of a
-  // waiting request never changes.
+  // waiting request never changes. The slot in use and the one still being
+  // entered into the order are left out, so the pick needs no take.
   always_comb begin
-    alloc_hot = '0;
-    if (alloc) begin
-      alloc_hot[next_slot_q] = 1'b1;
+    reserved = '0;
+    if (next_valid_q) begin
+      reserved[next_slot_q] = 1'b1;
     end
-    spare = ~(live | held_q | alloc_hot);
+    if (alloc_q) begin
+      reserved[alloc_slot_q] = 1'b1;
+    end
+    spare = ~(live | held_q | reserved);
     spare_slot = '0;
     for (int s = RobLines - 1; s >= 0; s--) begin
       if (spare[s]) begin
         spare_slot = SlotW'(s);
+      end
+    end
+  end
+
+  // A taken line enters the id order and the descriptor copies a cycle
+  // later, from registers, so the crossbar ready meets only enables. Its
+  // response cannot arrive that soon.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_q <= 1'b0;
+      alloc_slot_q <= '0;
+      alloc_desc_q <= '0;
+    end else begin
+      alloc_q <= alloc;
+      if (alloc) begin
+        alloc_slot_q <= next_slot_q;
+        alloc_desc_q <= alloc_desc;
       end
     end
   end
@@ -178,9 +204,9 @@ module dorl_ingress_axi_rd
   ) u_order (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .alloc_valid_i(alloc),
-      .alloc_idx_i(next_slot_q),
-      .alloc_id_i(item_id_i),
+      .alloc_valid_i(alloc_q),
+      .alloc_idx_i(alloc_slot_q),
+      .alloc_id_i(alloc_desc_q.id),
       .retire_valid_i(retire),
       .retire_idx_i(retire_slot),
       .live_o(live),
@@ -197,9 +223,9 @@ module dorl_ingress_axi_rd
   ) u_pick_desc (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .we_i(alloc),
-      .waddr_i(next_slot_q),
-      .wdata_i(alloc_desc),
+      .we_i(alloc_q),
+      .waddr_i(alloc_slot_q),
+      .wdata_i(alloc_desc_q),
       .re_i(pick),
       .raddr_i(pick_slot),
       .rdata_o(pick_desc)
@@ -212,29 +238,42 @@ module dorl_ingress_axi_rd
   ) u_direct_desc (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .we_i(alloc),
-      .waddr_i(next_slot_q),
-      .wdata_i(alloc_desc),
-      .re_i(direct),
+      .we_i(alloc_q),
+      .waddr_i(alloc_slot_q),
+      .wdata_i(alloc_desc_q),
+      .re_i(take_rsp),
       .raddr_i(rsp_slot_i),
       .rdata_o(direct_desc)
   );
 
   // A response that is the oldest line of its id goes straight to R when
   // nothing else is on its way there.
-  assign direct = rsp_valid_i && head[rsp_slot_i] && !r_valid_q && !out_valid_q && !pick_valid_q;
-  assign ram_we = rsp_valid_i && (!direct || held_q[rsp_slot_i]);
+  assign direct = take_rsp && head[rsp_slot_i];
+
+  // The direct line is retired from the id order a cycle late, from
+  // registers, to keep the slot lookup off the order update. Until then it
+  // is kept out of the pick, and the buffer output waits a cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      direct_q <= 1'b0;
+      direct_slot_q <= '0;
+    end else begin
+      direct_q <= direct;
+      direct_slot_q <= rsp_slot_i;
+    end
+  end
 
   // oldest line of each id that can be sent, less the one already picked
   always_comb begin
     for (int s = 0; s < RobLines; s++) begin
-      ready[s] = head[s] && (filled_q[s] || refused_q[s] || revisit_q[s]) && !pick_hot_q[s];
+      ready[s] = head[s] && (filled_q[s] || refused_q[s] || revisit_q[s]) && !pick_hot_q[s] &&
+                 !(direct_q && (direct_slot_q == SlotW'(s)));
     end
   end
 
   // The pick is registered and the line is read and retired in the next
   // cycle, which keeps the arbiter apart from the order update.
-  assign advance = pick_valid_q && (!out_valid_q || load_out);
+  assign advance = pick_valid_q && (!out_valid_q || load_out) && !direct_q;
   assign pick_en = !pick_valid_q || advance;
 
   dorl_rr_arb #(
@@ -250,8 +289,8 @@ module dorl_ingress_axi_rd
   );
 
   assign pick = pick_en && any_ready;
-  assign retire = direct || advance;
-  assign retire_slot = direct ? rsp_slot_i : pick_slot_q;
+  assign retire = direct_q || advance;
+  assign retire_slot = direct_q ? direct_slot_q : pick_slot_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -304,6 +343,8 @@ module dorl_ingress_axi_rd
     end
   end
 
+  // Every response is written, a direct one too, so the write enable does
+  // not wait for the slot lookup.
   dorl_ram_1r1w #(
       .Depth(RobLines),
       .Width($bits(code_line_t)),
@@ -311,7 +352,7 @@ module dorl_ingress_axi_rd
   ) u_ram (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .we_i(ram_we),
+      .we_i(rsp_valid_i),
       .waddr_i(rsp_slot_i),
       .wdata_i(rsp_data_i),
       .re_i(advance && !pick_desc.refused),
@@ -338,13 +379,15 @@ module dorl_ingress_axi_rd
 
   // R register, loaded from the buffer or straight from the response
   assign load_out = out_valid_q && r_free;
-  assign load = direct || load_out;
+  assign load = take_rsp || load_out;
 
-  // The check input follows the response whenever R could take it, not only
-  // when it is the head of its id, which keeps the slot lookup off the
-  // check. Nothing else loads R in those cycles.
-  assign take_rsp = rsp_valid_i && !r_valid_q && !out_valid_q && !pick_valid_q;
-  assign check_in = take_rsp ? rsp_data_i : ram_rdata;
+  // The check input and the R fields follow the response port whenever R
+  // could take a response, which keeps the slot lookup and the response
+  // valid off them. Only the valid flag waits for the lookup. Nothing else
+  // loads R in those cycles.
+  assign r_idle = !r_valid_q && !out_valid_q && !pick_valid_q;
+  assign take_rsp = rsp_valid_i && r_idle;
+  assign check_in = r_idle ? rsp_data_i : ram_rdata;
 
   dorl_egress_chk u_chk (
       .code_i  (check_in),
@@ -353,8 +396,8 @@ module dorl_ingress_axi_rd
       .parity_o(check_parity)
   );
 
-  assign load_refused = !direct && out_desc_q.refused;
-  assign load_poison = !load_refused && ((take_rsp ? rsp_bad_i : out_poison_q) || check_bad);
+  assign load_refused = !r_idle && out_desc_q.refused;
+  assign load_poison = !load_refused && ((r_idle ? rsp_bad_i : out_poison_q) || check_bad);
 
   // A direct line takes its beat fields from the direct descriptor copy,
   // which arrives a cycle after the data and holds until the line is sent.
@@ -385,7 +428,7 @@ module dorl_ingress_axi_rd
       r_poison_q <= 1'b0;
     end else begin
       if (load) begin
-        r_valid_q <= 1'b1;
+        r_valid_q <= load_out || direct;
         r_direct_q <= direct;
         r_fresh_q <= direct;
         r_id_q <= out_desc_q.id;
@@ -433,7 +476,10 @@ module dorl_ingress_axi_rd
   `DORL_ASSERT(
       pick_desc_matches,
       advance |-> pick_desc.refused == refused_q[pick_slot_q] && pick_desc.revisit == revisit_q[pick_slot_q])
-  `DORL_ASSERT(held_row_not_reused, (held_q & alloc_hot) == '0)
+  `DORL_ASSERT(held_row_not_reused, alloc |-> !held_q[next_slot_q])
+  `DORL_ASSERT(next_slot_not_entering, next_valid_q && alloc_q |-> next_slot_q != alloc_slot_q)
+  `DORL_ASSERT(one_retire, !(direct_q && advance))
+  `DORL_ASSERT(direct_retire_head, direct_q |-> head[direct_slot_q])
   `DORL_ASSERT(direct_desc_read,
                r_valid_q && r_direct_q |-> !direct_desc.refused && !direct_desc.revisit)
   `DORL_ASSERT(rreq_held, rreq_valid_o && !rreq_ready_i |=> rreq_valid_o && $stable(rreq_o))
