@@ -43,6 +43,8 @@ module dorl_ingress_axi_b
   logic [Entries-1:0][SubIdW-1:0] id;
 
   logic [Entries-1:0] free;
+  logic [Entries-1:0] form_hit;
+  logic [Entries-1:0] cpl_hit;
   logic [Entries-1:0] alloc_hot;
   logic [Entries-1:0] retire_hot;
   logic [1:0] cpl_resp;
@@ -94,6 +96,13 @@ module dorl_ingress_axi_b
       .id_o(id)
   );
 
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      form_hit[e] = form_valid_i && (form_tag_i == BurstTagW'(e));
+      cpl_hit[e]  = cpl_valid_i && (cpl_tag_i == BurstTagW'(e));
+    end
+  end
+
   // line completions, the worst status wins (OKAY, SLVERR, DECERR in order)
   always_comb begin
     unique case (cpl_status_i)
@@ -110,8 +119,11 @@ module dorl_ingress_axi_b
       resp_q  <= '0;
     end else begin
       for (int e = 0; e < Entries; e++) begin
-        pend_q[e] <= pend_q[e] + PendW'(form_valid_i && (form_tag_i == BurstTagW'(e))) -
-                     PendW'(cpl_valid_i && (cpl_tag_i == BurstTagW'(e)));
+        if (form_hit[e] && !cpl_hit[e]) begin
+          pend_q[e] <= pend_q[e] + 1'b1;
+        end else if (cpl_hit[e] && !form_hit[e]) begin
+          pend_q[e] <= pend_q[e] - 1'b1;
+        end
       end
 
       if (cpl_valid_i && (cpl_resp > resp_q[cpl_tag_i])) begin

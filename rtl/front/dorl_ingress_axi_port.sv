@@ -118,6 +118,14 @@ module dorl_ingress_axi_port
   logic wdone_refused;
 
   logic rsp_write;
+  logic form_valid_q;
+  logic [WrTagW-1:0] form_tag_q;
+  logic wdone_valid_q;
+  logic [WrTagW-1:0] wdone_tag_q;
+  logic wdone_refused_q;
+  logic cpl_valid_q;
+  logic [WrTagW-1:0] cpl_tag_q;
+  rsp_status_e cpl_status_q;
   logic lock_q;
   logic lock_write_q;
   logic prefer_write_q;
@@ -285,14 +293,14 @@ module dorl_ingress_axi_port
       .alloc_id_i(awid_i),
       .alloc_tag_o(aw_tag),
       .room_o(aw_room),
-      .form_valid_i(form_valid),
-      .form_tag_i(form_tag),
-      .wdone_valid_i(wdone_valid),
-      .wdone_tag_i(wdone_tag),
-      .wdone_refused_i(wdone_refused),
-      .cpl_valid_i(rsp_valid_i && rsp_write),
-      .cpl_tag_i(rsp_i.txn[WrTagW-1:0]),
-      .cpl_status_i(rsp_i.status),
+      .form_valid_i(form_valid_q),
+      .form_tag_i(form_tag_q),
+      .wdone_valid_i(wdone_valid_q),
+      .wdone_tag_i(wdone_tag_q),
+      .wdone_refused_i(wdone_refused_q),
+      .cpl_valid_i(cpl_valid_q),
+      .cpl_tag_i(cpl_tag_q),
+      .cpl_status_i(cpl_status_q),
       .bvalid_o(bvalid_o),
       .bready_i(bready_i),
       .bid_o(bid_o),
@@ -324,6 +332,34 @@ module dorl_ingress_axi_port
   // responses are never held, because each read line owns a buffer slot
   assign rsp_write = rsp_i.txn[TxnW-1];
   assign rsp_ready_o = 1'b1;
+
+  // Burst progress and write completions reach the pending-line counters a
+  // cycle late, which keeps the counters off the beat count of the burst
+  // splitter and off the crossbar register. The delay is the same for a
+  // line formed and its burst done, so a burst is never seen complete early.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      form_valid_q <= 1'b0;
+      form_tag_q <= '0;
+      wdone_valid_q <= 1'b0;
+      wdone_tag_q <= '0;
+      wdone_refused_q <= 1'b0;
+      cpl_valid_q <= 1'b0;
+      cpl_tag_q <= '0;
+      cpl_status_q <= StsOk;
+    end else begin
+      form_valid_q <= form_valid;
+      form_tag_q <= form_tag;
+      wdone_valid_q <= wdone_valid;
+      wdone_tag_q <= wdone_tag;
+      wdone_refused_q <= wdone_refused;
+      cpl_valid_q <= rsp_valid_i && rsp_write;
+      if (rsp_valid_i && rsp_write) begin
+        cpl_tag_q <= rsp_i.txn[WrTagW-1:0];
+        cpl_status_q <= rsp_i.status;
+      end
+    end
+  end
 
   assign unused_bits = ^{ar_item_tag, ar_item_op, ar_item_stash, ar_item_stash_tgt, ar_accept,
                          ar_valid_next, aw_item_id, aw_item_wrap, rsp_i.txn[TxnW-2:RobSlotW],
