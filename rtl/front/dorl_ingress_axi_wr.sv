@@ -101,6 +101,7 @@ module dorl_ingress_axi_wr
   code_line_t code;
   logic [LineBits-1:0] head_data;
   logic coded_q;
+  logic full_line_q;
   logic [WordsPerLine-1:0][CheckBits-1:0] check_q;
   logic enc_busy_q;
   logic enc_start;
@@ -257,9 +258,12 @@ module dorl_ingress_axi_wr
     end
   end
 
+  // The head mask is final once its slot is full, so the full-line flag is
+  // taken while the head is encoded and the request op is decoded from flops.
   always_ff @(posedge clk_i) begin
     if (enc_start) begin
       check_q[0] <= enc_code[WordBits+:CheckBits];
+      full_line_q <= &mask_q[head];
     end
     if (enc_busy_q) begin
       check_q[1] <= enc_code[WordBits+:CheckBits];
@@ -273,7 +277,7 @@ module dorl_ingress_axi_wr
     end
   end
 
-  assign full_line = &mask_q[head];
+  assign full_line = full_line_q;
 
   always_comb begin
     wreq_o = '0;
@@ -319,6 +323,7 @@ module dorl_ingress_axi_wr
   `DORL_ASSERT(encode_head_held, enc_busy_q |-> state_q[head] == SlotFull && !issue)
   `DORL_ASSERT(full_count_range, full_count_q <= 2'd2)
   `DORL_ASSERT(no_gather_into_issue, !(gather && issue && target == head))
+  `DORL_ASSERT(full_line_current, wreq_valid_o |-> full_line_q == &mask_q[head])
   `DORL_ASSERT(wreq_held, wreq_valid_o && !wreq_ready_i |=> wreq_valid_o && $stable(wreq_o))
   `DORL_ASSERT(wreq_ready_needs_valid, wreq_ready_i |-> wreq_valid_o)
   `DORL_ASSERT(no_ready_before_init, !init_done_i |-> !wready_q)
