@@ -178,9 +178,17 @@ The response crossbar may load a response for a port only in a cycle in which th
 AXI ingress
 ~~~~~~~~~~~
 
+Each subordinate port is one ``dorl_ingress_axi_port`` with its burst splitters (``dorl_ingress_axi_burst``), read path (``dorl_ingress_axi_rd``), write path (``dorl_ingress_axi_wr``) and write response unit (``dorl_ingress_axi_b``). The four instances are the same module with no parameter, so the port is laid out once as a block. ``dorl_ingress_axi`` holds only the four instances and fills in the port number of each line request, which the port leaves at zero.
+
+Reads and writes of a port take turns on the line request. The read request comes from the burst register and the next reorder-buffer slot, and the write request from the oldest full write slot. When both are valid the kind that was not taken last is offered. An offered request is locked until the crossbar takes it, because the crossbar requires a waiting request to stay stable.
+
 The write path gathers beats into two line slots. Full slots leave in the order in which they were completed, and one encoder takes the oldest full slot a word per cycle through the slot select that the line request already uses. The slot is offered as a line request once both of its words are encoded, so a line write takes at least three cycles, while the other slot keeps gathering beats. The read path checks lines with the same ``dorl_egress_chk`` as the ring, after the reorder buffer or on the direct path to the R register.
 
-The read descriptor of each reorder-buffer slot (ID, offset, size, wrap, beat count, last, refused, revisit, row) is written at allocation into two register files, one read by the pick and one by the direct path, so no multiplexer over the 32 slots is built for either. Only the refused and revisit flags are also kept in flops, because they decide which slots are ready. The pick is registered. In the next cycle the slot's descriptor and line are read and the slot is retired from the ID order, and the line is in the output stage one cycle later. A slot waiting in the pick register is not offered again. A line sent on the direct path takes its data into the R register in the response cycle and its beat fields from the direct copy, whose output holds until the last beat, because no other line is sent directly while R is busy.
+The next reorder-buffer slot is chosen a cycle ahead from the slots that are neither live, held, reserved as the next slot nor still being entered, so the choice does not depend on the crossbar taking the request. A taken line read enters the ID order and the descriptor copies one cycle later from a register. Its response cannot arrive that soon. The read descriptor of each reorder-buffer slot (ID, offset, size, wrap, beat count, last, refused, revisit, row) is written into two register files, one read by the pick and one by the direct path, so no multiplexer over the 32 slots is built for either. Only the refused and revisit flags are also kept in flops, because they decide which slots are ready. The pick is registered. In the next cycle the slot's descriptor and line are read and the slot is retired from the ID order, and the line is in the output stage one cycle later. A slot waiting in the pick register is not offered again. A line sent on the direct path takes its data into the R register in the response cycle and its beat fields from the direct copy, whose output holds until the last beat, because no other line is sent directly while R is busy.
+
+Whenever R, the output stage and the pick register are all empty, the check input is the response port and any response loads the R data and fields. Only the R valid flag depends on the response being the head of its ID. The direct line is retired from the ID order one cycle later from a register. In that cycle it is kept out of the pick and the buffer output does not advance, which keeps the one retire port free. Every response is written into the buffer RAM, a direct one too, so the RAM write enable does not wait for the head lookup.
+
+The lines formed, the end of each write burst and the write completions are registered once before they reach the pending-line counters of ``dorl_ingress_axi_b``, which delays a B response by one cycle. All three take the same delay, so a burst is never seen complete before its last line is counted. The full-line flag of the oldest write slot is taken into a register while the slot is encoded, so the opcode of a line write is decoded from registers.
 
 Crossbars
 ~~~~~~~~~
@@ -192,7 +200,7 @@ The response crossbar has one register per port. It loads the head chosen by the
 Block boundaries
 ~~~~~~~~~~~~~~~~
 
-The ingress, the crossbars and each slice are laid out as separate blocks. A signal between them leaves a register or enters one with no more than a select or a few gates in front of it, except the axi request ready noted in the table.
+The ingress, the crossbars and each slice are laid out as separate blocks. On the axi build the ingress block is ``dorl_ingress_axi_port``, laid out once and placed four times, and ``dorl_ingress_axi`` is wiring. A signal between blocks leaves a register or enters one with no more than a select or a few gates in front of it.
 
 .. list-table::
    :header-rows: 1
@@ -206,12 +214,21 @@ The ingress, the crossbars and each slice are laid out as separate blocks. A sig
    * - ``dorl_ingress_ring`` to ring ports
      - response flits, request credits
      - the ingress (port register, credit register)
+   * - AXI ports to ``dorl_ingress_axi_port``
+     - AR, AW
+     - the port (skid register, or the burst register through the burst checks when the splitter is free)
+   * - AXI ports to ``dorl_ingress_axi_port``
+     - W
+     - the port (write slot registers through the lane select)
+   * - ``dorl_ingress_axi_port`` to AXI ports
+     - ready signals, B, R
+     - the port (ready registers, B register, R register through the beat select)
    * - ingress to ``dorl_hash``
      - ``req_valid``, ``req``
-     - the ring ingress (output register and FIFO RAM output). The axi ingress drives them from its burst and slot registers through the read and write select.
+     - the ring ingress (output register and FIFO RAM output). The axi port drives them from its burst, reorder-slot and write-slot registers through the read and write select, and the port number is a constant filled in by ``dorl_ingress_axi``.
    * - ``dorl_hash`` to ingress
      - ``req_ready``
-     - the ring ingress, where it is the last term of the output register and FIFO enables. The axi ingress uses it in the reorder buffer allocation and the burst splitter, so this signal is registered on neither side on the axi build.
+     - the ingress, where it is the last term of register enables and selects. The axi port uses it only in the enables of the burst register, the reorder-slot choice, the write slot states and the turn registers. A taken line read enters the ID order a cycle later.
    * - ``dorl_hash`` to ingress
      - ``rsp_valid``, ``rsp``
      - the crossbar (per-port register)
