@@ -570,6 +570,13 @@ Backpressure
 
 There is no retry on the AXI ports. A line request that cannot be admitted waits, and its port is held off by ``sub_arready_o``, ``sub_awready_o`` and ``sub_wready_o``. A port whose reorder buffer is full stops taking read lines in the same way.
 
+Read and write turns
+~~~~~~~~~~~~~~~~~~~~
+
+Each port sends at most one line request per cycle toward the slices, either its next line read in AR order or its next line write in AW order. A line read is ready to be sent once its AR has been accepted, the lines before it in AR order have been sent and a reorder-buffer slot is free. A line write is ready once every beat of its line has been accepted and both of its words have been encoded. With the encoder idle, that is the third cycle after the beat that completes the line.
+
+When a line read and a line write are both ready, the port sends the kind that was not sent last. After reset a line read goes first. A line request that has been offered to the slices stays offered until it is taken, and the choice is made again only after that. A ready line write is therefore passed by at most one line read and a ready line read by at most one line write, so neither can be held off by a stream of the other.
+
 Memory ports
 ------------
 
@@ -639,7 +646,7 @@ Requests are performed at their home slice in admission order per line. A write,
 Seen from the ports, requests to one line are performed in an order that keeps these rules.
 
 * Requests of one ring port to one line are performed in flit order. A retried request is not performed, and its resend is ordered as a new flit.
-* On one AXI port, line reads are performed in AR order and line writes in AW order. A line read and a line write of one port are performed in either order unless the rule below applies.
+* On one AXI port, line reads are performed in AR order and line writes in AW order. A line read and a line write of one port are performed in the order in which the port sent them, which follows the turn rule in Read and write turns.
 * A request presented at any port after the response of another request has been returned is performed after it.
 * Otherwise the order between requests of different ports is free, and it is decided by the home slice's round-robin arbiter.
 
