@@ -366,6 +366,11 @@ module dorl_ingress_axi_port
                          rsp_i.kind, rsp_i.port, rsp_i.src, rsp_i.slice};
 
   `DORL_ASSERT(req_held, req_valid_o && !req_ready_i |=> req_valid_o && $stable(req_o))
+
+  // a waiting line is passed by at most one line of the other kind
+  `DORL_ASSERT(write_after_passing_read, rreq_ready && wreq_valid |=> req_valid_o && pick_write)
+  `DORL_ASSERT(read_after_passing_write, wreq_ready && rreq_valid |=> req_valid_o && !pick_write)
+
   `DORL_ASSERT(req_admit_wait, req_valid_o |-> req_o.admit == AdmitWait)
   `DORL_ASSERT(rsp_kind_matches, rsp_valid_i |-> (rsp_i.kind == RspComp) == rsp_write)
   `DORL_ASSERT_KNOWN(req_ready_known, req_ready_i)
