@@ -200,7 +200,7 @@ The response crossbar has one register per port. It loads the head chosen by the
 Block boundaries
 ~~~~~~~~~~~~~~~~
 
-The ingress, the crossbars and each slice are laid out as separate blocks. On the axi build the ingress block is ``dorl_ingress_axi_port``, laid out once and placed four times, and ``dorl_ingress_axi`` is wiring. A signal between blocks leaves a register or enters one with no more than a select or a few gates in front of it.
+The ingress, the crossbars and each slice are laid out as separate blocks. On the axi build the ingress block is ``dorl_ingress_axi_port``, laid out once and placed four times, and ``dorl_ingress_axi`` is wiring. A signal between blocks leaves a register or enters one with no more than a select or a few gates in front of it, except the axi line request noted in the table.
 
 .. list-table::
    :header-rows: 1
@@ -225,10 +225,10 @@ The ingress, the crossbars and each slice are laid out as separate blocks. On th
      - the port (ready registers, B register, R register through the beat select)
    * - ingress to ``dorl_hash``
      - ``req_valid``, ``req``
-     - the ring ingress (output register and FIFO RAM output). The axi port drives them from its burst, reorder-slot and write-slot registers through the read and write select, and the port number is a constant filled in by ``dorl_ingress_axi``.
+     - the ring ingress (output register and FIFO RAM output). On the axi build this boundary is registered on neither side. The port drives ``req_valid`` and ``req`` from its burst, reorder-slot and write-slot registers through the read-ready decode and the turn select, which fans out to every bit of the request, and the crossbar's arbiter and output register follow on the other side. The port number is a constant filled in by ``dorl_ingress_axi``.
    * - ``dorl_hash`` to ingress
      - ``req_ready``
-     - the ingress, where it is the last term of register enables and selects. The axi port uses it only in the enables of the burst register, the reorder-slot choice, the write slot states and the turn registers. A taken line read enters the ID order a cycle later.
+     - the ingress, where it is the last term of register enables and selects. The axi port uses it only in the enables and selects of the burst register, the reorder-slot choice, the write slot states and the turn registers, about ten gates deep. A taken line read enters the ID order a cycle later.
    * - ``dorl_hash`` to ingress
      - ``rsp_valid``, ``rsp``
      - the crossbar (per-port register)
