@@ -41,6 +41,8 @@ module dorl_ingress_axi_burst
     input logic item_done_i,
     input logic beat_done_i,
     output logic valid_next_o,
+    output logic refused_next_o,
+    output logic revisit_next_o,
 
     input logic [PartW:0] part_count_i,
     input logic init_done_i
@@ -104,6 +106,8 @@ module dorl_ingress_axi_burst
   logic [LineOffW-1:0] off_step;
   line_addr_t line_step;
   logic line_end;
+  logic stepping;
+  logic [2:0] line_low_next;
 
   assign port_ax = '{
           id: ax_id_i,
@@ -255,6 +259,13 @@ module dorl_ingress_axi_burst
     end
   end
 
+  // refused and revisit flags of the item in the next cycle
+  assign stepping = item_done_i || (beat_done_i && line_end);
+  assign line_low_next = stepping ? line_step[2:0] : cur_q.line[2:0];
+  assign refused_next_o = load ? load_burst.refused : cur_q.refused;
+  assign revisit_next_o = !load && cur_q.held && (stepping || !first_q) &&
+                          (line_low_next == cur_q.start);
+
   assign ax_ready_o = ready_q;
   assign accept_o = handshake;
   assign valid_next_o = valid_d;
@@ -285,6 +296,8 @@ module dorl_ingress_axi_burst
       stays_in_page,
       valid_q && !cur_q.refused && (item_done_i || (beat_done_i && line_end)) && !burst_end |-> line_step[LineAddrW-1:LineOffW] == cur_q.line[LineAddrW-1:LineOffW])
   `DORL_ASSERT(wrap_within_line, valid_q && cur_q.narrow_wrap |-> item_last_o)
+  `DORL_ASSERT(refused_next_exact, valid_d |=> item_refused_o == $past(refused_next_o))
+  `DORL_ASSERT(revisit_next_exact, valid_d |=> item_revisit_o == $past(revisit_next_o))
   `DORL_ASSERT_KNOWN(ax_valid_known, ax_valid_i)
   `DORL_ASSERT(ax_fields_known, ax_valid_i |-> !$isunknown(port_ax))
 

@@ -126,9 +126,16 @@ module dorl_ingress_axi_port
   logic cpl_valid_q;
   logic [WrTagW-1:0] cpl_tag_q;
   rsp_status_e cpl_status_q;
-  logic lock_q;
-  logic lock_write_q;
+  logic ar_refused_next;
+  logic ar_revisit_next;
+  logic aw_refused_next;
+  logic aw_revisit_next;
+  logic rreq_valid_next;
+  logic wreq_valid_next;
+  logic offer_valid_q;
+  logic offer_write_q;
   logic prefer_write_q;
+  logic prefer_write;
   logic pick_write;
   logic unused_bits;
 
@@ -169,6 +176,8 @@ module dorl_ingress_axi_port
       .item_done_i(ar_item_done),
       .beat_done_i(1'b0),
       .valid_next_o(ar_valid_next),
+      .refused_next_o(ar_refused_next),
+      .revisit_next_o(ar_revisit_next),
       .part_count_i(part_count_i),
       .init_done_i(init_done_i)
   );
@@ -177,6 +186,9 @@ module dorl_ingress_axi_port
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .item_valid_i(ar_item_valid),
+      .item_valid_next_i(ar_valid_next),
+      .item_refused_next_i(ar_refused_next),
+      .item_revisit_next_i(ar_revisit_next),
       .item_id_i(ar_item_id),
       .item_line_i(ar_item_line),
       .item_off_i(ar_item_off),
@@ -190,6 +202,7 @@ module dorl_ingress_axi_port
       .item_part_i(ar_item_part),
       .item_done_o(ar_item_done),
       .rreq_valid_o(rreq_valid),
+      .rreq_valid_next_o(rreq_valid_next),
       .rreq_o(rreq),
       .rreq_ready_i(rreq_ready),
       .rsp_valid_i(rsp_valid_i && !rsp_write),
@@ -242,6 +255,8 @@ module dorl_ingress_axi_port
       .item_done_i(1'b0),
       .beat_done_i(w_beat_done),
       .valid_next_o(aw_valid_next),
+      .refused_next_o(aw_refused_next),
+      .revisit_next_o(aw_revisit_next),
       .part_count_i(part_count_i),
       .init_done_i(init_done_i)
   );
@@ -274,6 +289,7 @@ module dorl_ingress_axi_port
       .item_valid_next_i(aw_valid_next),
       .beat_done_o(w_beat_done),
       .wreq_valid_o(wreq_valid),
+      .wreq_valid_next_o(wreq_valid_next),
       .wreq_o(wreq),
       .wreq_ready_i(wreq_ready),
       .form_valid_o(form_valid),
@@ -308,21 +324,26 @@ module dorl_ingress_axi_port
   );
 
   // Reads and writes take turns on the line request, and a request that
-  // was not taken keeps its place until it is.
-  assign pick_write = lock_q ? lock_write_q : (wreq_valid && (!rreq_valid || prefer_write_q));
-  assign req_valid_o = pick_write ? wreq_valid : rreq_valid;
+  // was not taken keeps its place until it is. The offer is chosen a cycle
+  // ahead from the read and write valids of the next cycle, so the request
+  // leaves the port from registers through one select.
+  assign pick_write = offer_write_q;
+  assign req_valid_o = offer_valid_q;
   assign req_o = pick_write ? wreq : rreq;
   assign rreq_ready = req_valid_o && req_ready_i && !pick_write;
   assign wreq_ready = req_valid_o && req_ready_i && pick_write;
+  assign prefer_write = (req_valid_o && req_ready_i) ? !pick_write : prefer_write_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lock_q <= 1'b0;
-      lock_write_q <= 1'b0;
+      offer_valid_q <= 1'b0;
+      offer_write_q <= 1'b0;
       prefer_write_q <= 1'b0;
     end else begin
-      lock_q <= req_valid_o && !req_ready_i;
-      lock_write_q <= pick_write;
+      if (!req_valid_o || req_ready_i) begin
+        offer_valid_q <= rreq_valid_next || wreq_valid_next;
+        offer_write_q <= wreq_valid_next && (!rreq_valid_next || prefer_write);
+      end
       if (req_valid_o && req_ready_i) begin
         prefer_write_q <= !pick_write;
       end
@@ -362,10 +383,12 @@ module dorl_ingress_axi_port
   end
 
   assign unused_bits = ^{ar_item_tag, ar_item_op, ar_item_stash, ar_item_stash_tgt, ar_accept,
-                         ar_valid_next, aw_item_id, aw_item_wrap, rsp_i.txn[TxnW-2:RobSlotW],
+                         aw_refused_next, aw_revisit_next, aw_item_id, aw_item_wrap, rsp_i.txn[TxnW-2:RobSlotW],
                          rsp_i.kind, rsp_i.port, rsp_i.src, rsp_i.slice};
 
   `DORL_ASSERT(req_held, req_valid_o && !req_ready_i |=> req_valid_o && $stable(req_o))
+  `DORL_ASSERT(offer_matches, req_valid_o == (pick_write ? wreq_valid : rreq_valid))
+  `DORL_ASSERT(offer_when_any, req_valid_o == (rreq_valid || wreq_valid))
 
   // a waiting line is passed by at most one line of the other kind
   `DORL_ASSERT(write_after_passing_read, rreq_ready && wreq_valid |=> req_valid_o && pick_write)

@@ -10,6 +10,9 @@ module dorl_ingress_axi_rd
     input logic rst_ni,
 
     input logic item_valid_i,
+    input logic item_valid_next_i,
+    input logic item_refused_next_i,
+    input logic item_revisit_next_i,
     input logic [SubIdW-1:0] item_id_i,
     input line_addr_t item_line_i,
     input logic [LineOffW-1:0] item_off_i,
@@ -24,6 +27,7 @@ module dorl_ingress_axi_rd
     output logic item_done_o,
 
     output logic rreq_valid_o,
+    output logic rreq_valid_next_o,
     output line_req_t rreq_o,
     input logic rreq_ready_i,
 
@@ -54,6 +58,7 @@ module dorl_ingress_axi_rd
   } desc_t;
 
   logic next_valid_q;
+  logic next_valid_d;
   logic [SlotW-1:0] next_slot_q;
   logic [SlotW-1:0] held_slot_q;
   logic [RobLines-1:0] held_q;
@@ -140,6 +145,9 @@ module dorl_ingress_axi_rd
   assign rreq_valid_o = item_valid_i && next_valid_q && needs_read;
   assign alloc = item_valid_i && next_valid_q && (!needs_read || rreq_ready_i);
   assign item_done_o = alloc;
+  assign next_valid_d = (!next_valid_q || alloc) ? |spare : next_valid_q;
+  assign rreq_valid_next_o = item_valid_next_i && next_valid_d && !item_refused_next_i &&
+                             !item_revisit_next_i;
 
   always_comb begin
     rreq_o = '0;
@@ -315,9 +323,9 @@ module dorl_ingress_axi_rd
       refused_q <= '0;
       revisit_q <= '0;
     end else begin
+      next_valid_q <= next_valid_d;
       if (!next_valid_q || alloc) begin
-        next_valid_q <= |spare;
-        next_slot_q  <= spare_slot;
+        next_slot_q <= spare_slot;
       end
 
       if (alloc) begin
@@ -483,6 +491,7 @@ module dorl_ingress_axi_rd
   `DORL_ASSERT(direct_desc_read,
                r_valid_q && r_direct_q |-> !direct_desc.refused && !direct_desc.revisit)
   `DORL_ASSERT(rreq_held, rreq_valid_o && !rreq_ready_i |=> rreq_valid_o && $stable(rreq_o))
+  `DORL_ASSERT(rreq_valid_next_exact, 1'b1 |=> rreq_valid_o == $past(rreq_valid_next_o))
   `DORL_ASSERT(rreq_ready_needs_valid, rreq_ready_i |-> rreq_valid_o)
   `DORL_ASSERT(r_held, rvalid_o && !rready_i |=> rvalid_o && $stable
                        ({rid_o, rdata_o, rresp_o, rlast_o, ruser_o}))

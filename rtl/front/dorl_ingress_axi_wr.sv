@@ -34,6 +34,7 @@ module dorl_ingress_axi_wr
     output logic beat_done_o,
 
     output logic wreq_valid_o,
+    output logic wreq_valid_next_o,
     output line_req_t wreq_o,
     input logic wreq_ready_i,
 
@@ -300,6 +301,7 @@ module dorl_ingress_axi_wr
   end
 
   assign wreq_valid_o = (full_count_q != '0) && coded_q;
+  assign wreq_valid_next_o = !issue && (coded_q || enc_busy_q);
   assign wready_o = wready_q;
 
   // burst progress for the write response
@@ -325,6 +327,7 @@ module dorl_ingress_axi_wr
   `DORL_ASSERT(no_gather_into_issue, !(gather && issue && target == head))
   `DORL_ASSERT(full_line_current, wreq_valid_o |-> full_line_q == &mask_q[head])
   `DORL_ASSERT(wreq_held, wreq_valid_o && !wreq_ready_i |=> wreq_valid_o && $stable(wreq_o))
+  `DORL_ASSERT(wreq_valid_next_exact, 1'b1 |=> wreq_valid_o == $past(wreq_valid_next_o))
   `DORL_ASSERT(wreq_ready_needs_valid, wreq_ready_i |-> wreq_valid_o)
   `DORL_ASSERT(no_ready_before_init, !init_done_i |-> !wready_q)
   `DORL_ASSERT_KNOWN(wvalid_known, wvalid_i)
