@@ -180,7 +180,7 @@ AXI ingress
 
 Each subordinate port is one ``dorl_ingress_axi_port`` with its burst splitters (``dorl_ingress_axi_burst``), read path (``dorl_ingress_axi_rd``), write path (``dorl_ingress_axi_wr``) and write response unit (``dorl_ingress_axi_b``). The four instances are the same module with no parameter, so the port is laid out once as a block. ``dorl_ingress_axi`` holds only the four instances and fills in the port number of each line request, which the port leaves at zero.
 
-Reads and writes of a port take turns on the line request. The read request comes from the burst register and the next reorder-buffer slot, and the write request from the oldest full write slot. When both are valid the kind that was not taken last is offered. An offered request is locked until the crossbar takes it, because the crossbar requires a waiting request to stay stable.
+Reads and writes of a port take turns on the line request. The read request comes from the burst register and the next reorder-buffer slot, and the write request from the oldest full write slot. When both are valid the kind that was not taken last is offered. An offered request is held until the crossbar takes it, because the crossbar requires a waiting request to stay stable. The offer is a pair of registers (valid and write) loaded a cycle ahead from the read and write valids of the next cycle, which the burst splitter, the read path and the write path compute from their own next-state terms. The request therefore leaves the port through one select, and an assertion checks that the offer is valid exactly when a read or a write is.
 
 The write path gathers beats into two line slots. Full slots leave in the order in which they were completed, and one encoder takes the oldest full slot a word per cycle through the slot select that the line request already uses. The slot is offered as a line request once both of its words are encoded, so a line write takes at least three cycles, while the other slot keeps gathering beats. The read path checks lines with the same ``dorl_egress_chk`` as the ring, after the reorder buffer or on the direct path to the R register.
 
@@ -200,7 +200,7 @@ The response crossbar has one register per port. It loads the head chosen by the
 Block boundaries
 ~~~~~~~~~~~~~~~~
 
-The ingress, the crossbars and each slice are laid out as separate blocks. On the axi build the ingress block is ``dorl_ingress_axi_port``, laid out once and placed four times, and ``dorl_ingress_axi`` is wiring. A signal between blocks leaves a register or enters one with no more than a select or a few gates in front of it, except the axi line request noted in the table.
+The ingress, the crossbars and each slice are laid out as separate blocks. On the axi build the ingress block is ``dorl_ingress_axi_port``, laid out once and placed four times, and ``dorl_ingress_axi`` is wiring. A signal between blocks leaves a register or enters one with no more than a select or a few gates in front of it,.
 
 .. list-table::
    :header-rows: 1
@@ -225,10 +225,10 @@ The ingress, the crossbars and each slice are laid out as separate blocks. On th
      - the port (ready registers, B register, R register through the beat select)
    * - ingress to ``dorl_hash``
      - ``req_valid``, ``req``
-     - the ring ingress (output register and FIFO RAM output). On the axi build this boundary is registered on neither side. The port drives ``req_valid`` and ``req`` from its burst, reorder-slot and write-slot registers through the read-ready decode and the turn select, which fans out to every bit of the request, and the crossbar's arbiter and output register follow on the other side. The port number is a constant filled in by ``dorl_ingress_axi``.
+     - the ring ingress (output register and FIFO RAM output). The axi port drives ``req_valid`` from its offer register and ``req`` from its burst, reorder-slot and write-slot registers through the select of its offer register. The port number is a constant filled in by ``dorl_ingress_axi``.
    * - ``dorl_hash`` to ingress
      - ``req_ready``
-     - the ingress, where it is the last term of register enables and selects. The axi port uses it only in the enables and selects of the burst register, the reorder-slot choice, the write slot states and the turn registers, about ten gates deep. A taken line read enters the ID order a cycle later.
+     - the ingress, where it is the last term of register enables and selects. The axi port uses it in the next-cycle read and write valids that load its offer register and in the enables of its burst, reorder-slot and write-slot registers, which is more than a few gates. The crossbar's path to it starts at the port's offer register. A taken line read enters the ID order a cycle later.
    * - ``dorl_hash`` to ingress
      - ``rsp_valid``, ``rsp``
      - the crossbar (per-port register)
