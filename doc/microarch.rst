@@ -228,7 +228,7 @@ The ingress, the crossbars and each slice are laid out as separate blocks. On th
      - the ring ingress (output register and FIFO RAM output). The axi port drives ``req_valid`` from its offer register and ``req`` from its burst, reorder-slot and write-slot registers through the select of its offer register. The port number is a constant filled in by ``dorl_ingress_axi``.
    * - ``dorl_hash`` to ingress
      - ``req_ready``
-     - the ingress, where it is the last term of register enables and selects. The axi port uses it in the next-cycle read and write valids that load its offer register and in the enables of its burst, reorder-slot and write-slot registers, which is more than a few gates. The crossbar's path to it starts at the port's offer register. A taken line read enters the ID order a cycle later.
+     - the ring ingress, where it is the last term of the output register and FIFO enables. The axi port uses it in the next-cycle read and write valids that load its offer register and in the enables of its burst, reorder-slot and write-slot registers, which is more than a few gates. The crossbar's path to it starts at the port's offer register. A taken line read enters the ID order a cycle later.
    * - ``dorl_hash`` to ingress
      - ``rsp_valid``, ``rsp``
      - the crossbar (per-port register)
