@@ -216,7 +216,7 @@ The ingress, the crossbars and each slice are laid out as separate blocks. On th
      - the ingress (port register, credit register)
    * - AXI ports to ``dorl_ingress_axi_port``
      - AR, AW
-     - the port (skid register, or the burst register through the burst checks when the splitter is free)
+     - the port (skid register, or the burst and offer registers through the burst checks when the splitter is free)
    * - AXI ports to ``dorl_ingress_axi_port``
      - W
      - the port (write slot registers through the lane select)
