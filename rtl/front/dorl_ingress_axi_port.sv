@@ -2,9 +2,7 @@
 
 module dorl_ingress_axi_port
   import dorl_pkg::*;
-#(
-    parameter int unsigned PortId = 0
-) (
+(
     input logic clk_i,
     input logic rst_ni,
 
@@ -120,9 +118,24 @@ module dorl_ingress_axi_port
   logic wdone_refused;
 
   logic rsp_write;
-  logic lock_q;
-  logic lock_write_q;
+  logic form_valid_q;
+  logic [WrTagW-1:0] form_tag_q;
+  logic wdone_valid_q;
+  logic [WrTagW-1:0] wdone_tag_q;
+  logic wdone_refused_q;
+  logic cpl_valid_q;
+  logic [WrTagW-1:0] cpl_tag_q;
+  rsp_status_e cpl_status_q;
+  logic ar_refused_next;
+  logic ar_revisit_next;
+  logic aw_refused_next;
+  logic aw_revisit_next;
+  logic rreq_valid_next;
+  logic wreq_valid_next;
+  logic offer_valid_q;
+  logic offer_write_q;
   logic prefer_write_q;
+  logic prefer_write;
   logic pick_write;
   logic unused_bits;
 
@@ -163,16 +176,19 @@ module dorl_ingress_axi_port
       .item_done_i(ar_item_done),
       .beat_done_i(1'b0),
       .valid_next_o(ar_valid_next),
+      .refused_next_o(ar_refused_next),
+      .revisit_next_o(ar_revisit_next),
       .part_count_i(part_count_i),
       .init_done_i(init_done_i)
   );
 
-  dorl_ingress_axi_rd #(
-      .PortId(PortId)
-  ) u_rd (
+  dorl_ingress_axi_rd u_rd (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .item_valid_i(ar_item_valid),
+      .item_valid_next_i(ar_valid_next),
+      .item_refused_next_i(ar_refused_next),
+      .item_revisit_next_i(ar_revisit_next),
       .item_id_i(ar_item_id),
       .item_line_i(ar_item_line),
       .item_off_i(ar_item_off),
@@ -186,6 +202,7 @@ module dorl_ingress_axi_port
       .item_part_i(ar_item_part),
       .item_done_o(ar_item_done),
       .rreq_valid_o(rreq_valid),
+      .rreq_valid_next_o(rreq_valid_next),
       .rreq_o(rreq),
       .rreq_ready_i(rreq_ready),
       .rsp_valid_i(rsp_valid_i && !rsp_write),
@@ -238,12 +255,13 @@ module dorl_ingress_axi_port
       .item_done_i(1'b0),
       .beat_done_i(w_beat_done),
       .valid_next_o(aw_valid_next),
+      .refused_next_o(aw_refused_next),
+      .revisit_next_o(aw_revisit_next),
       .part_count_i(part_count_i),
       .init_done_i(init_done_i)
   );
 
   dorl_ingress_axi_wr #(
-      .PortId(PortId),
       .BurstTagW(WrTagW)
   ) u_wr (
       .clk_i(clk_i),
@@ -271,6 +289,7 @@ module dorl_ingress_axi_port
       .item_valid_next_i(aw_valid_next),
       .beat_done_o(w_beat_done),
       .wreq_valid_o(wreq_valid),
+      .wreq_valid_next_o(wreq_valid_next),
       .wreq_o(wreq),
       .wreq_ready_i(wreq_ready),
       .form_valid_o(form_valid),
@@ -290,14 +309,14 @@ module dorl_ingress_axi_port
       .alloc_id_i(awid_i),
       .alloc_tag_o(aw_tag),
       .room_o(aw_room),
-      .form_valid_i(form_valid),
-      .form_tag_i(form_tag),
-      .wdone_valid_i(wdone_valid),
-      .wdone_tag_i(wdone_tag),
-      .wdone_refused_i(wdone_refused),
-      .cpl_valid_i(rsp_valid_i && rsp_write),
-      .cpl_tag_i(rsp_i.txn[WrTagW-1:0]),
-      .cpl_status_i(rsp_i.status),
+      .form_valid_i(form_valid_q),
+      .form_tag_i(form_tag_q),
+      .wdone_valid_i(wdone_valid_q),
+      .wdone_tag_i(wdone_tag_q),
+      .wdone_refused_i(wdone_refused_q),
+      .cpl_valid_i(cpl_valid_q),
+      .cpl_tag_i(cpl_tag_q),
+      .cpl_status_i(cpl_status_q),
       .bvalid_o(bvalid_o),
       .bready_i(bready_i),
       .bid_o(bid_o),
@@ -305,21 +324,26 @@ module dorl_ingress_axi_port
   );
 
   // Reads and writes take turns on the line request, and a request that
-  // was not taken keeps its place until it is.
-  assign pick_write = lock_q ? lock_write_q : (wreq_valid && (!rreq_valid || prefer_write_q));
-  assign req_valid_o = pick_write ? wreq_valid : rreq_valid;
+  // was not taken keeps its place until it is. The offer is chosen a cycle
+  // ahead from the read and write valids of the next cycle, so the request
+  // leaves the port from registers through one select.
+  assign pick_write = offer_write_q;
+  assign req_valid_o = offer_valid_q;
   assign req_o = pick_write ? wreq : rreq;
   assign rreq_ready = req_valid_o && req_ready_i && !pick_write;
   assign wreq_ready = req_valid_o && req_ready_i && pick_write;
+  assign prefer_write = (req_valid_o && req_ready_i) ? !pick_write : prefer_write_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lock_q <= 1'b0;
-      lock_write_q <= 1'b0;
+      offer_valid_q <= 1'b0;
+      offer_write_q <= 1'b0;
       prefer_write_q <= 1'b0;
     end else begin
-      lock_q <= req_valid_o && !req_ready_i;
-      lock_write_q <= pick_write;
+      if (!req_valid_o || req_ready_i) begin
+        offer_valid_q <= rreq_valid_next || wreq_valid_next;
+        offer_write_q <= wreq_valid_next && (!rreq_valid_next || prefer_write);
+      end
       if (req_valid_o && req_ready_i) begin
         prefer_write_q <= !pick_write;
       end
@@ -330,14 +354,47 @@ module dorl_ingress_axi_port
   assign rsp_write = rsp_i.txn[TxnW-1];
   assign rsp_ready_o = 1'b1;
 
+  // Burst progress and write completions reach the pending-line counters a
+  // cycle late, which keeps the counters off the beat count of the burst
+  // splitter and off the crossbar register. The delay is the same for a
+  // line formed and its burst done, so a burst is never seen complete early.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      form_valid_q <= 1'b0;
+      form_tag_q <= '0;
+      wdone_valid_q <= 1'b0;
+      wdone_tag_q <= '0;
+      wdone_refused_q <= 1'b0;
+      cpl_valid_q <= 1'b0;
+      cpl_tag_q <= '0;
+      cpl_status_q <= StsOk;
+    end else begin
+      form_valid_q <= form_valid;
+      form_tag_q <= form_tag;
+      wdone_valid_q <= wdone_valid;
+      wdone_tag_q <= wdone_tag;
+      wdone_refused_q <= wdone_refused;
+      cpl_valid_q <= rsp_valid_i && rsp_write;
+      if (rsp_valid_i && rsp_write) begin
+        cpl_tag_q <= rsp_i.txn[WrTagW-1:0];
+        cpl_status_q <= rsp_i.status;
+      end
+    end
+  end
+
   assign unused_bits = ^{ar_item_tag, ar_item_op, ar_item_stash, ar_item_stash_tgt, ar_accept,
-                         ar_valid_next, aw_item_id, aw_item_wrap, rsp_i.txn[TxnW-2:RobSlotW],
+                         aw_refused_next, aw_revisit_next, aw_item_id, aw_item_wrap, rsp_i.txn[TxnW-2:RobSlotW],
                          rsp_i.kind, rsp_i.port, rsp_i.src, rsp_i.slice};
 
   `DORL_ASSERT(req_held, req_valid_o && !req_ready_i |=> req_valid_o && $stable(req_o))
-  `DORL_ASSERT(req_from_port, req_valid_o |-> 32'(req_o.port) == PortId)
+  `DORL_ASSERT(offer_matches, req_valid_o == (pick_write ? wreq_valid : rreq_valid))
+  `DORL_ASSERT(offer_when_any, req_valid_o == (rreq_valid || wreq_valid))
+
+  // a waiting line is passed by at most one line of the other kind
+  `DORL_ASSERT(write_after_passing_read, rreq_ready && wreq_valid |=> req_valid_o && pick_write)
+  `DORL_ASSERT(read_after_passing_write, wreq_ready && rreq_valid |=> req_valid_o && !pick_write)
+
   `DORL_ASSERT(req_admit_wait, req_valid_o |-> req_o.admit == AdmitWait)
-  `DORL_ASSERT(rsp_for_port, rsp_valid_i |-> 32'(rsp_i.port) == PortId)
   `DORL_ASSERT(rsp_kind_matches, rsp_valid_i |-> (rsp_i.kind == RspComp) == rsp_write)
   `DORL_ASSERT_KNOWN(req_ready_known, req_ready_i)
 

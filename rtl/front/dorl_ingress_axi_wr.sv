@@ -3,7 +3,6 @@
 module dorl_ingress_axi_wr
   import dorl_pkg::*;
 #(
-    parameter int unsigned PortId = 0,
     parameter int unsigned BurstTagW = 4,
     localparam int unsigned BeatW = 9
 ) (
@@ -35,6 +34,7 @@ module dorl_ingress_axi_wr
     output logic beat_done_o,
 
     output logic wreq_valid_o,
+    output logic wreq_valid_next_o,
     output line_req_t wreq_o,
     input logic wreq_ready_i,
 
@@ -102,6 +102,7 @@ module dorl_ingress_axi_wr
   code_line_t code;
   logic [LineBits-1:0] head_data;
   logic coded_q;
+  logic full_line_q;
   logic [WordsPerLine-1:0][CheckBits-1:0] check_q;
   logic enc_busy_q;
   logic enc_start;
@@ -258,9 +259,12 @@ module dorl_ingress_axi_wr
     end
   end
 
+  // The head mask is final once its slot is full, so the full-line flag is
+  // taken while the head is encoded and the request op is decoded from flops.
   always_ff @(posedge clk_i) begin
     if (enc_start) begin
       check_q[0] <= enc_code[WordBits+:CheckBits];
+      full_line_q <= &mask_q[head];
     end
     if (enc_busy_q) begin
       check_q[1] <= enc_code[WordBits+:CheckBits];
@@ -274,7 +278,7 @@ module dorl_ingress_axi_wr
     end
   end
 
-  assign full_line = &mask_q[head];
+  assign full_line = full_line_q;
 
   always_comb begin
     wreq_o = '0;
@@ -282,7 +286,6 @@ module dorl_ingress_axi_wr
     wreq_o.addr = info_q[head].line;
     wreq_o.part = info_q[head].part;
     wreq_o.data = code;
-    wreq_o.port = PortW'(PortId);
     wreq_o.txn = {1'b1, (TxnW - 1)'(info_q[head].tag)};
     unique case (info_q[head].op)
       AxOpClean: wreq_o.op = OpClean;
@@ -298,6 +301,7 @@ module dorl_ingress_axi_wr
   end
 
   assign wreq_valid_o = (full_count_q != '0) && coded_q;
+  assign wreq_valid_next_o = !issue && (coded_q || enc_busy_q);
   assign wready_o = wready_q;
 
   // burst progress for the write response
@@ -321,7 +325,9 @@ module dorl_ingress_axi_wr
   `DORL_ASSERT(encode_head_held, enc_busy_q |-> state_q[head] == SlotFull && !issue)
   `DORL_ASSERT(full_count_range, full_count_q <= 2'd2)
   `DORL_ASSERT(no_gather_into_issue, !(gather && issue && target == head))
+  `DORL_ASSERT(full_line_current, wreq_valid_o |-> full_line_q == &mask_q[head])
   `DORL_ASSERT(wreq_held, wreq_valid_o && !wreq_ready_i |=> wreq_valid_o && $stable(wreq_o))
+  `DORL_ASSERT(wreq_valid_next_exact, 1'b1 |=> wreq_valid_o == $past(wreq_valid_next_o))
   `DORL_ASSERT(wreq_ready_needs_valid, wreq_ready_i |-> wreq_valid_o)
   `DORL_ASSERT(no_ready_before_init, !init_done_i |-> !wready_q)
   `DORL_ASSERT_KNOWN(wvalid_known, wvalid_i)
