@@ -67,7 +67,6 @@ module dorl_evict
 );
 
   localparam int unsigned EntryW = CodeBits + WordBytes;
-  localparam int unsigned MarkerW = $clog2(MarkerEntries);
   localparam int unsigned MatchW = 12;
   localparam int unsigned FoldParts = (LineAddrW + MatchW - 1) / MatchW;
   localparam int unsigned IssueDepth = 4;
@@ -185,39 +184,13 @@ module dorl_evict
   logic maint_err_q;
 
   // poison markers
-  logic mrel_valid_q;
-  line_addr_t mrel_q;
-  logic [MarkerEntries-1:0] mk_valid_q;
-  line_addr_t mk_addr_q[MarkerEntries];
-  logic overflow_q;
   logic mk_insert;
-  line_addr_t mk_cmp_addr;
-  logic [MarkerEntries-1:0] mk_match;
-  logic [MarkerEntries-1:0] mk_rel_match;
-  logic [MarkerEntries-1:0] mk_kept;
-  logic mk_has_free;
-  logic [MarkerW-1:0] mk_free_idx;
-  logic [MarkerW:0] mk_count;
-
-  // range release
-  logic walk_active_q;
-  logic [MarkerW-1:0] walk_idx_q;
-  logic walk_cmp_q;
-  logic [MarkerW-1:0] walk_cmp_idx_q;
-  logic [MarkerEntries-1:0] mk_fill;
-  logic [MarkerEntries-1:0] walk_mask_q;
-  line_addr_t walk_first_q;
-  line_addr_t walk_last_q;
-  line_addr_t walk_addr;
-  logic walk_hit;
-  logic walk_end;
-  logic [MarkerEntries-1:0] walk_clear;
+  logic mark_changing;
 
   // same-line check
   logic [VbEntries-1:0] lchk_vb_match;
   match_t lchk_key;
   logic lchk_busy_q;
-  logic lchk_marked_q;
 
   // one allocation per cycle, and a victim never waits
   assign free_vec = ~vb_valid_q;
@@ -557,141 +530,26 @@ module dorl_evict
   // poison markers for failed write-backs and no-allocate writes
   assign mk_insert = b_err_q;
 
-  always_comb begin
-    mk_free_idx = '0;
-    for (int i = 0; i < MarkerEntries; i++) begin
-      mk_match[i] = mk_valid_q[i] && (mk_addr_q[i] == mk_cmp_addr);
-      mk_rel_match[i] = mrel_valid_q && mk_match[i];
-    end
-    mk_kept = mk_valid_q & ~mk_rel_match;
-    mk_has_free = !(&mk_kept);
-    for (int i = MarkerEntries - 1; i >= 0; i--) begin
-      if (!mk_kept[i]) begin
-        mk_free_idx = MarkerW'(i);
-      end
-    end
-  end
-
-  // Range release. A copy of the marker addresses in RAM is read one marker per cycle and
-  // compared in the next cycle, over the markers present at the event. A marker written again
-  // since the event leaves the visit, so it is kept.
-  dorl_ram_1r1w #(
-      .Depth(MarkerEntries),
-      .Width(LineAddrW)
-  ) u_walk_ram (
+  dorl_evict_mark u_mark (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .we_i(mk_insert && mk_has_free),
-      .waddr_i(mk_free_idx),
-      .wdata_i(b_meta.addr),
-      .re_i(walk_active_q),
-      .raddr_i(walk_idx_q),
-      .rdata_o(walk_addr)
+      .insert_valid_i(mk_insert),
+      .insert_addr_i(b_meta.addr),
+      .mrel_valid_i(mrel_valid_i),
+      .mrel_i(mrel_i),
+      .mrange_valid_i(mrange_valid_i),
+      .mrange_first_i(mrange_first_i),
+      .mrange_last_i(mrange_last_i),
+      .lchk_addr_i(lchk_addr_i),
+      .lchk_changing_o(mark_changing),
+      .lchk_marked_o(lchk_marked_o),
+      .marker_count_o(marker_count_o),
+      .marker_overflow_o(marker_overflow_o)
   );
-
-  always_comb begin
-    mk_fill = '0;
-    if (mk_insert && mk_has_free) begin
-      mk_fill[mk_free_idx] = 1'b1;
-    end
-  end
-
-  assign walk_hit = walk_cmp_q && walk_mask_q[walk_cmp_idx_q] && (walk_addr >= walk_first_q)
-      && (walk_addr <= walk_last_q);
-  assign walk_end = walk_cmp_q && (walk_cmp_idx_q == MarkerW'(MarkerEntries - 1));
-
-  always_comb begin
-    walk_clear = '0;
-    if (walk_hit) begin
-      walk_clear[walk_cmp_idx_q] = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      walk_active_q <= 1'b0;
-      walk_idx_q <= '0;
-      walk_cmp_q <= 1'b0;
-      walk_cmp_idx_q <= '0;
-      walk_mask_q <= '0;
-    end else begin
-      walk_cmp_q <= walk_active_q;
-      walk_cmp_idx_q <= walk_idx_q;
-      if (mrange_valid_i) begin
-        walk_active_q <= 1'b1;
-        walk_idx_q <= '0;
-        walk_mask_q <= mk_valid_q;
-      end else begin
-        if (walk_active_q) begin
-          walk_active_q <= (walk_idx_q != MarkerW'(MarkerEntries - 1));
-          walk_idx_q <= walk_idx_q + 1'b1;
-        end
-        walk_mask_q <= walk_mask_q & ~mk_fill;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (mrange_valid_i) begin
-      walk_first_q <= mrange_first_i;
-      walk_last_q  <= mrange_last_i;
-    end
-  end
-
-  // a single-line release is registered first, to keep the port off the marker write path
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      mrel_valid_q <= 1'b0;
-    end else begin
-      mrel_valid_q <= mrel_valid_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    mrel_q <= mrel_i;
-  end
-
-  // a failure that finds the table full sets the overflow flag, and the release that empties the
-  // table clears it
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      mk_valid_q <= '0;
-      overflow_q <= 1'b0;
-    end else begin
-      mk_valid_q <= mk_kept & ~walk_clear;
-      if (mk_insert && mk_has_free) begin
-        mk_valid_q[mk_free_idx] <= 1'b1;
-      end
-      if (mk_insert && !mk_has_free) begin
-        overflow_q <= 1'b1;
-      end else if ((mrel_valid_q || walk_end) && ((mk_kept & ~walk_clear) == '0) && !mk_insert)
-      begin
-        overflow_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (mk_insert && mk_has_free) begin
-      mk_addr_q[mk_free_idx] <= b_meta.addr;
-    end
-  end
-
-  always_comb begin
-    mk_count = '0;
-    for (int i = 0; i < MarkerEntries; i++) begin
-      mk_count = mk_count + (MarkerW + 1)'(mk_valid_q[i]);
-    end
-  end
-
-  assign marker_count_o = 32'(mk_count);
-  assign marker_overflow_o = overflow_q;
 
   // Same-line check for the memory port's candidate, answered one cycle later. Any change of
   // the markers or of a matching entry in the cycle of the check makes the answer busy, so the
   // candidate is checked again.
-  assign mk_cmp_addr = mrel_valid_q ? mrel_q : lchk_addr_i;
-
   assign lchk_key = fold(lchk_addr_i);
 
   always_comb begin
@@ -702,22 +560,16 @@ module dorl_evict
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lchk_busy_q   <= 1'b0;
-      lchk_marked_q <= 1'b0;
+      lchk_busy_q <= 1'b0;
     end else begin
-      lchk_busy_q <= mrel_valid_i || mrel_valid_q || mrange_valid_i || walk_active_q || walk_cmp_q || mk_insert
-          || (|lchk_vb_match) || (alloc && (alloc_key == lchk_key));
-      lchk_marked_q <= overflow_q || (|mk_match);
+      lchk_busy_q <= mark_changing || (|lchk_vb_match) || (alloc && (alloc_key == lchk_key));
     end
   end
 
-  assign lchk_busy_o   = lchk_busy_q;
-  assign lchk_marked_o = lchk_marked_q;
+  assign lchk_busy_o = lchk_busy_q;
 
   `DORL_ASSERT_KNOWN(vwr_valid_known, vwr_valid_i)
   `DORL_ASSERT_KNOWN(nreq_valid_known, nreq_valid_i)
-  `DORL_ASSERT_KNOWN(mrel_valid_known, mrel_valid_i)
-  `DORL_ASSERT_KNOWN(mrange_valid_known, mrange_valid_i)
   `DORL_ASSERT_KNOWN(bvalid_known, mem_bvalid_i)
   `DORL_ASSERT_KNOWN(awready_known, mem_awready_i)
   `DORL_ASSERT_KNOWN(wready_known, mem_wready_i)
@@ -736,10 +588,6 @@ module dorl_evict
   `DORL_ASSERT(one_nrd_in_flight, $onehot0({nrd_req_valid_q, land1_q.valid, land2_q.valid}))
   `DORL_ASSERT(issue_not_waiting, issue_fire |-> !vb_wait_q[issue_idx])
   `DORL_ASSERT(one_tail_per_line, alloc |-> $onehot0(alloc_match))
-  `DORL_ASSERT(marker_count_in_range, 32'(mk_count) <= MarkerEntries)
-  `DORL_ASSERT(range_not_during_walk, mrange_valid_i |-> !walk_active_q && !walk_cmp_q)
-  `DORL_ASSERT(walk_copy_matches,
-               walk_cmp_q && walk_mask_q[walk_cmp_idx_q] |-> walk_addr == mk_addr_q[walk_cmp_idx_q])
   `DORL_ASSERT(maint_busy_after_write, vwr_valid_i && vwr_i.maint |=> maint_wr_busy_o)
   `DORL_ASSERT(maint_err_from_maint, maint_wr_err_o |-> b_err_q)
 
