@@ -2,6 +2,7 @@ rtl/pkg/dorl_pkg.sv
 rtl/ecc/dorl_ecc_tbl_pkg.sv
 rtl/ecc/dorl_secded_pkg.sv
 rtl/lib/dorl_fifo.sv
+rtl/lib/dorl_ram_queue.sv
 rtl/lib/dorl_ram_1r1w.sv
 rtl/lib/dorl_ram_sp.sv
 rtl/lib/dorl_rr_arb.sv

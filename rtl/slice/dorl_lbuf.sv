@@ -53,8 +53,7 @@ module dorl_lbuf
 
   localparam int unsigned AdmW = CodeBits + WordBytes;
   localparam int unsigned RspDepth = 4;
-  localparam int unsigned RspPtrW = $clog2(RspDepth);
-  localparam int unsigned RspCountW = $clog2(RspDepth + 1);
+  localparam int unsigned RspCountW = $clog2(RspDepth + 2);
   localparam int unsigned RspW = $bits(line_rsp_t);
 
   // which writer holds the newest copy of a word
@@ -129,12 +128,10 @@ module dorl_lbuf
   logic rsp_line;
   logic rsp_direct;
   logic rsp_we;
-  logic rsp_re;
-  logic [RspPtrW-1:0] rsp_wr_ptr_q;
-  logic [RspPtrW-1:0] rsp_rd_ptr_q;
-  logic [RspCountW-1:0] rsp_count_q;
-  logic rsp_head_q;
-  logic [RspW-1:0] rsp_rdata;
+  logic unused_rsp_ready;
+  logic rsp_head;
+  line_rsp_t rsp_head_data;
+  logic [RspCountW-1:0] rsp_count;
 
   // the read pipeline below is built for this latency
   if (LbufRdLatency != 2) begin : gen_latency_check
@@ -144,7 +141,7 @@ module dorl_lbuf
   // one read per cycle, partial fill words ahead of the data array, evict and responses
   assign merge_rd = fbeat_valid_i && !mask_empty_q[fbeat_trk_i][fbeat_word_i]
       && !mask_full_q[fbeat_trk_i][fbeat_word_i];
-  assign rsp_room = (32'(rsp_count_q) + 32'(rsp_head_q) + 32'(rd1_q.valid && (rd1_q.kind == RdRsp))
+  assign rsp_room = (32'(rsp_count) + 32'(rd1_q.valid && (rd1_q.kind == RdRsp))
       + 32'(rd2_q.valid && (rd2_q.kind == RdRsp))) < RspDepth;
   assign lrd_ready_o = !merge_rd;
   assign nrd_ready_o = !merge_rd && !lrd_valid_i;
@@ -376,51 +373,29 @@ module dorl_lbuf
   end
 
   assign rsp_line = rd2_q.valid && (rd2_q.kind == RdRsp);
-  assign rsp_direct = rsp_line && (rsp_count_q == '0) && !rsp_head_q;
+  assign rsp_direct = rsp_line && (rsp_count == '0);
   assign rsp_we = rsp_line && !(rsp_direct && lrsp_ready_i);
-  assign rsp_re = (rsp_count_q != '0) && (!rsp_head_q || lrsp_ready_i);
 
-  dorl_ram_1r1w #(
+  dorl_ram_queue #(
       .Depth(RspDepth),
-      .Width(RspW),
-      .Kind (4)
-  ) u_rsp_ram (
+      .T(line_rsp_t),
+      .Kind(4)
+  ) u_rsp_queue (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .we_i(rsp_we),
-      .waddr_i(rsp_wr_ptr_q),
-      .wdata_i(rsp_out),
-      .re_i(rsp_re),
-      .raddr_i(rsp_rd_ptr_q),
-      .rdata_o(rsp_rdata)
+      .push_valid_i(rsp_we),
+      .push_ready_o(unused_rsp_ready),
+      .push_data_i(rsp_out),
+      .pop_valid_o(rsp_head),
+      .pop_ready_i(lrsp_ready_i),
+      .pop_data_o(rsp_head_data),
+      .count_o(rsp_count)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rsp_wr_ptr_q <= '0;
-      rsp_rd_ptr_q <= '0;
-      rsp_count_q  <= '0;
-      rsp_head_q   <= 1'b0;
-    end else begin
-      if (rsp_we) begin
-        rsp_wr_ptr_q <= rsp_wr_ptr_q + 1'b1;
-      end
-      if (rsp_re) begin
-        rsp_rd_ptr_q <= rsp_rd_ptr_q + 1'b1;
-      end
-      rsp_count_q <= rsp_count_q + RspCountW'(rsp_we) - RspCountW'(rsp_re);
-      if (rsp_re) begin
-        rsp_head_q <= 1'b1;
-      end else if (lrsp_ready_i) begin
-        rsp_head_q <= 1'b0;
-      end
-    end
-  end
-
   // A line is offered straight from the read pipeline when nothing waits, and is withdrawn into
-  // the RAM when it is not taken. The RAM output register holds the head until it is taken.
-  assign lrsp_valid_o = rsp_head_q || rsp_direct;
-  assign lrsp_o = line_rsp_t'(({RspW{rsp_head_q}} & rsp_rdata) | ({RspW{rsp_direct}} & rsp_out));
+  // the queue when it is not taken.
+  assign lrsp_valid_o = rsp_head || rsp_direct;
+  assign lrsp_o = line_rsp_t'(({RspW{rsp_head}} & rsp_head_data) | ({RspW{rsp_direct}} & rsp_out));
 
   `DORL_ASSERT_KNOWN(adm_wr_valid_known, adm_wr_valid_i)
   `DORL_ASSERT_KNOWN(fbeat_valid_known, fbeat_valid_i)
@@ -437,9 +412,9 @@ module dorl_lbuf
   `DORL_ASSERT(nrd_held, nrd_valid_i && !nrd_ready_o |=> nrd_valid_i && $stable(nrd_trk_i))
   `DORL_ASSERT(lrsp_req_kept, lrsp_req_valid_i && !lrsp_req_ready_o |=> lrsp_req_valid_i)
   `DORL_ASSERT(lrsp_req_stable, lrsp_req_valid_i && !lrsp_req_ready_o |=> $stable(lrsp_req_i))
-  `DORL_ASSERT(lrsp_head_held, rsp_head_q && !lrsp_ready_i |=> rsp_head_q && $stable(lrsp_o))
-  `DORL_ASSERT(lrsp_one_source, !(rsp_head_q && rsp_direct))
-  `DORL_ASSERT(rsp_no_overflow, 32'(rsp_count_q) + 32'(rsp_head_q) <= RspDepth)
+  `DORL_ASSERT(lrsp_head_held, rsp_head && !lrsp_ready_i |=> rsp_head && $stable(lrsp_o))
+  `DORL_ASSERT(lrsp_one_source, !(rsp_head && rsp_direct))
+  `DORL_ASSERT(rsp_no_overflow, 32'(rsp_count) <= RspDepth)
   `DORL_ASSERT(one_writer_per_trk, !(adm_wr_valid_i && lwr_valid_i && (adm_wr_trk_i == lwr_trk_i)))
   `DORL_ASSERT(fill_not_under_adm, !(adm_wr_valid_i && fill_we && (adm_wr_trk_i == fill2_q.trk)))
   `DORL_ASSERT(fill_not_under_lwr, !(lwr_valid_i && fill_we && (lwr_trk_i == fill2_q.trk)))

@@ -21,15 +21,8 @@ module dorl_rspq
     output logic [NumPorts-1:0] rsp_free_o
 );
 
-  localparam int unsigned PtrW = $clog2(RspqDepth);
-  localparam int unsigned CountW = $clog2(RspqDepth + 1);
+  localparam int unsigned CountW = $clog2(RspqDepth + 2);
   localparam int unsigned RspW = $bits(line_rsp_t);
-
-  typedef logic [PtrW-1:0] ptr_t;
-
-  function automatic ptr_t next_ptr(ptr_t ptr);
-    return (32'(ptr) == RspqDepth - 1) ? '0 : ptr + 1'b1;
-  endfunction
 
   // write slot
   logic [NumPorts-1:0] room;
@@ -136,67 +129,37 @@ module dorl_rspq
   end
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_port
-    ptr_t wr_ptr_q;
-    ptr_t rd_ptr_q;
-    logic [CountW-1:0] count_q;
-    logic head_valid_q;
-    logic head_pop;
-    logic ram_we;
-    logic ram_re;
-    logic [RspW-1:0] ram_rdata;
+    logic [CountW-1:0] count;
+    logic head_valid;
+    logic head_ready;
+    logic queue_we;
+    line_rsp_t head_data;
 
     assign push_hit[p] = push && (push_data.port == PortW'(p));
-    assign room[p] = (count_q != CountW'(RspqDepth));
-    assign queue_empty[p] = (count_q == '0) && !head_valid_q;
-
-    // The RAM output register is the head of the queue, because the wrapper keeps its read data
-    // while no read is made.
+    assign queue_empty[p] = (count == '0);
     assign pop[p] = rsp_valid_o[p] && rsp_ready_i[p];
-    assign head_pop = pop[p] && !byp_sel[p];
-    assign ram_we = push_hit[p] && !byp_take;
-    assign ram_re = (count_q != '0) && (!head_valid_q || head_pop);
+    assign head_ready = rsp_ready_i[p] && !byp_sel[p];
+    assign queue_we = push_hit[p] && !byp_take;
 
-    dorl_ram_1r1w #(
+    dorl_ram_queue #(
         .Depth(RspqDepth),
-        .Width(RspW),
-        .Kind (6)
-    ) u_ram (
+        .T(line_rsp_t),
+        .Kind(6)
+    ) u_queue (
         .clk_i(clk_i),
         .rst_ni(rst_ni),
-        .we_i(ram_we),
-        .waddr_i(wr_ptr_q),
-        .wdata_i(push_data),
-        .re_i(ram_re),
-        .raddr_i(rd_ptr_q),
-        .rdata_o(ram_rdata)
+        .push_valid_i(queue_we),
+        .push_ready_o(room[p]),
+        .push_data_i(push_data),
+        .pop_valid_o(head_valid),
+        .pop_ready_i(head_ready),
+        .pop_data_o(head_data),
+        .count_o(count)
     );
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        wr_ptr_q <= '0;
-        rd_ptr_q <= '0;
-        count_q <= '0;
-        head_valid_q <= 1'b0;
-      end else begin
-        if (ram_we) begin
-          wr_ptr_q <= next_ptr(wr_ptr_q);
-        end
-        if (ram_re) begin
-          rd_ptr_q <= next_ptr(rd_ptr_q);
-        end
-        count_q <= count_q + CountW'(ram_we) - CountW'(ram_re);
-
-        if (ram_re) begin
-          head_valid_q <= 1'b1;
-        end else if (head_pop) begin
-          head_valid_q <= 1'b0;
-        end
-      end
-    end
-
     // the bypass entry is always older than anything queued for its port
-    assign rsp_valid_o[p] = byp_sel[p] || head_valid_q;
-    assign rsp_o[p] = line_rsp_t'(({RspW{byp_sel_q[p]}} & byp_q) | ({RspW{ram_sel_q[p]}} & ram_rdata));
+    assign rsp_valid_o[p] = byp_sel[p] || head_valid;
+    assign rsp_o[p] = line_rsp_t'(({RspW{byp_sel_q[p]}} & byp_q) | ({RspW{ram_sel_q[p]}} & head_data));
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -206,12 +169,12 @@ module dorl_rspq
       end
     end
 
-    `DORL_ASSERT(no_overflow, ram_we |-> room[p])
+    `DORL_ASSERT(no_overflow, queue_we |-> room[p])
     `DORL_ASSERT(drsp_has_room, drsp_valid_i && (drsp_i.port == PortW'(p)) |-> room[p])
     `DORL_ASSERT(rsp_held, rsp_valid_o[p] && !rsp_ready_i[p] |=> rsp_valid_o[p])
     `DORL_ASSERT(rsp_stable, rsp_valid_o[p] && !rsp_ready_i[p] |=> $stable(rsp_o[p]))
     `DORL_ASSERT(rsp_on_own_port, rsp_valid_o[p] |-> rsp_o[p].port == PortW'(p))
-    `DORL_ASSERT(count_range, count_q <= CountW'(RspqDepth))
+    `DORL_ASSERT(count_range, 32'(count) <= RspqDepth + 1)
     `DORL_ASSERT(bypass_only_when_idle, byp_take && push_hit[p] |-> queue_empty[p])
     `DORL_ASSERT_KNOWN(rsp_valid_known, rsp_valid_o[p])
   end
