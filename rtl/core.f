@@ -38,6 +38,8 @@ rtl/front/dorl_egress_chk.sv
 rtl/front/dorl_hash.sv
 rtl/front/dorl_xbar_req.sv
 rtl/front/dorl_xbar_rsp.sv
+rtl/front/dorl_cfg_maint.sv
+rtl/front/dorl_cfg_link.sv
 rtl/front/dorl_cfg.sv
 rtl/front/dorl_notice_arb.sv
 rtl/core/dorl_core.sv

@@ -48,38 +48,7 @@ module dorl_cfg
   localparam int unsigned SliceSelW = $clog2(RegSliceStride);
   localparam logic [CapW-1:0] CapLimitReset = CapW'(NumSets * NumWays);
   localparam int unsigned RsvTimeoutMin = 128;
-  localparam int unsigned CauseW = 3;
-  localparam int unsigned CauseSlice = 4;
-  localparam int unsigned TimeoutBase = NumPorts * NumLinkCauses;
-  localparam int unsigned RefusedBase = TimeoutBase + NumSlices;
-  localparam int unsigned NumLinkEvents = RefusedBase + NumPorts;
-  localparam int unsigned LinkEventW = $clog2(NumLinkEvents + 1);
-
-  if (NumLinkCauses > CauseSlice) begin : gen_cause_check
-    $error("ingress link error causes overlap the slice cause");
-  end
-
-  // link error log fields
-  localparam int unsigned LogValidBit = 0;
-  localparam int unsigned LogOverflowBit = 1;
-  localparam int unsigned LogCauseLsb = 4;
-  localparam int unsigned LogPortLsb = 8;
-  localparam int unsigned LogSliceLsb = 12;
   localparam int unsigned InitSliceLsb = 8;
-
-  // maintenance register fields
-  localparam int unsigned CmdOpLsb = 0;
-  localparam int unsigned CmdScopeLsb = 4;
-  localparam int unsigned StatusBusyBit = 0;
-  localparam int unsigned StatusDoneBit = 1;
-  localparam int unsigned StatusErrorBit = 2;
-  localparam int unsigned AddrHiW = LineAddrW - (32 - LineOffW);
-  localparam int unsigned SetWayWayLsb = 0;
-  localparam int unsigned SetWayWayW = 4;
-  localparam int unsigned SetWaySetLsb = 16;
-  localparam int unsigned SetWaySetW = 10;
-  localparam int unsigned SetWaySliceLsb = 28;
-  localparam int unsigned SetWaySliceW = 3;
   localparam logic [SregAddrW-1:0] SregTableEnd = 9'h060;
 
   typedef enum logic [1:0] {
@@ -116,14 +85,6 @@ module dorl_cfg
     SelSlice
   } reg_sel_e;
 
-  typedef struct packed {
-    logic valid;
-    logic overflow;
-    logic [CauseW-1:0] cause;
-    logic [PortW-1:0] port;
-    logic [2:0] slice;
-  } link_log_t;
-
   apb_state_e state_q;
   logic pready_q;
   logic pslverr_q;
@@ -141,9 +102,6 @@ module dorl_cfg
   logic [IrqRegW-1:0] irq_enable_d;
   logic [IrqRegW-1:0] irq_q;
   logic [NumSlices-1:0] slice_init_q;
-  logic [31:0] link_count_q;
-  link_log_t link_log_q;
-  link_log_t link_log_d;
   logic [NumParts-1:0][NumWays-1:0] way_mask_q;
   logic [NumParts-1:0][CapW-1:0] cap_limit_q;
 
@@ -161,34 +119,24 @@ module dorl_cfg
   logic wr;
   logic [31:0] local_rdata;
   logic [IrqRegW-1:0] irq_set;
-  logic [NumLinkEvents-1:0] link_events;
-  logic [LinkEventW-1:0] link_event_count;
-  link_log_t first_event;
-
   logic scrub_en_q;
-  logic [31-LineOffW:0] addr_lo_q;
-  logic [AddrHiW-1:0] addr_hi_q;
-  logic [31-LineOffW:0] limit_lo_q;
-  logic [AddrHiW-1:0] limit_hi_q;
-  logic [PartW-1:0] maint_part_q;
-  logic [SliceW-1:0] maint_slice_q;
-  logic [SetW-1:0] maint_set_q;
-  logic [WayW-1:0] maint_way_q;
-  maint_cmd_t maint_cmd_q;
-  logic maint_busy_q;
-  logic maint_wait_q;
-  logic maint_start_q;
-  logic maint_done_q;
-  logic maint_error_q;
-  logic [NumSlices-1:0] slice_done_q;
-  logic [NumSlices-1:0] slice_err_q;
-  logic [NumSlices-1:0] slice_armed_q;
-  logic maint_finish;
+
+  // maintenance and link error registers
   logic cmd_error;
   logic setway_error;
-  logic cmd_accept;
-  line_addr_t range_first;
-  line_addr_t range_last;
+  logic maint_finish;
+  logic [31:0] maint_cmd_rdata;
+  logic [31:0] maint_status_rdata;
+  logic [31:0] maint_addr_lo_rdata;
+  logic [31:0] maint_addr_hi_rdata;
+  logic [31:0] maint_limit_lo_rdata;
+  logic [31:0] maint_limit_hi_rdata;
+  logic [31:0] maint_part_rdata;
+  logic [31:0] maint_setway_rdata;
+  logic [NumSlices-1:0] slice_link;
+  logic link_event;
+  logic [31:0] link_count_rdata;
+  logic [31:0] link_log_rdata;
 
   // a transfer starts in its first access cycle and ends with the pready pulse
   assign start = apb_psel_i && apb_penable_i && (state_q == ApbIdle) && !pready_q;
@@ -242,24 +190,6 @@ module dorl_cfg
     end
   end
 
-  // maintenance command checks
-  assign range_first = {addr_hi_q, addr_lo_q};
-  assign range_last  = {limit_hi_q, limit_lo_q};
-
-  always_comb begin
-    cmd_error = maint_busy_q;
-    if (apb_pwdata_i[CmdOpLsb+:2] == MaintNone || apb_pwdata_i[CmdScopeLsb+:2] == 2'd3) begin
-      cmd_error = 1'b1;
-    end
-    if (apb_pwdata_i[CmdScopeLsb+:2] == ScopeRange && range_first > range_last) begin
-      cmd_error = 1'b1;
-    end
-  end
-
-  assign setway_error = (32'(apb_pwdata_i[SetWayWayLsb+:SetWayWayW]) >= NumWays)
-      || (32'(apb_pwdata_i[SetWaySetLsb+:SetWaySetW]) >= NumSets)
-      || (32'(apb_pwdata_i[SetWaySliceLsb+:SetWaySliceW]) >= NumSlices);
-
   // refusals
   always_comb begin
     access_error = (sel == SelNone);
@@ -297,33 +227,16 @@ module dorl_cfg
         local_rdata[0] = &slice_init_q;
         local_rdata[InitSliceLsb+:NumSlices] = slice_init_q;
       end
-      SelLinkCount: local_rdata = link_count_q;
-      SelLinkLog: begin
-        local_rdata[LogValidBit] = link_log_q.valid;
-        local_rdata[LogOverflowBit] = link_log_q.overflow;
-        local_rdata[LogCauseLsb+:CauseW] = link_log_q.cause;
-        local_rdata[LogPortLsb+:PortW] = link_log_q.port;
-        local_rdata[LogSliceLsb+:3] = link_log_q.slice;
-      end
-      SelMaintCmd: begin
-        local_rdata[CmdOpLsb+:2] = maint_cmd_q.op;
-        local_rdata[CmdScopeLsb+:2] = maint_cmd_q.scope;
-      end
-      SelMaintStatus: begin
-        local_rdata[StatusBusyBit]  = maint_busy_q;
-        local_rdata[StatusDoneBit]  = maint_done_q;
-        local_rdata[StatusErrorBit] = maint_error_q;
-      end
-      SelMaintAddrLo: local_rdata = {addr_lo_q, LineOffW'(0)};
-      SelMaintAddrHi: local_rdata = 32'(addr_hi_q);
-      SelMaintLimitLo: local_rdata = {limit_lo_q, LineOffW'(0)};
-      SelMaintLimitHi: local_rdata = 32'(limit_hi_q);
-      SelMaintPart: local_rdata = 32'(maint_part_q);
-      SelMaintSetWay: begin
-        local_rdata[SetWayWayLsb+:SetWayWayW] = SetWayWayW'(maint_way_q);
-        local_rdata[SetWaySetLsb+:SetWaySetW] = SetWaySetW'(maint_set_q);
-        local_rdata[SetWaySliceLsb+:SetWaySliceW] = SetWaySliceW'(maint_slice_q);
-      end
+      SelLinkCount: local_rdata = link_count_rdata;
+      SelLinkLog: local_rdata = link_log_rdata;
+      SelMaintCmd: local_rdata = maint_cmd_rdata;
+      SelMaintStatus: local_rdata = maint_status_rdata;
+      SelMaintAddrLo: local_rdata = maint_addr_lo_rdata;
+      SelMaintAddrHi: local_rdata = maint_addr_hi_rdata;
+      SelMaintLimitLo: local_rdata = maint_limit_lo_rdata;
+      SelMaintLimitHi: local_rdata = maint_limit_hi_rdata;
+      SelMaintPart: local_rdata = maint_part_rdata;
+      SelMaintSetWay: local_rdata = maint_setway_rdata;
       SelScrubCtrl: local_rdata = 32'(scrub_en_q);
       SelWayMask: local_rdata = 32'(way_mask_q[part_idx]);
       SelCapLimit: local_rdata = 32'(cap_limit_q[part_idx]);
@@ -424,110 +337,45 @@ module dorl_cfg
   assign cfg_o.scrub_interval = scrub_interval_q;
   assign cfg_o.retire_threshold = retire_threshold_q;
 
-  // maintenance parameters
+  // scrub enable
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       scrub_en_q <= 1'b0;
-      addr_lo_q <= '0;
-      addr_hi_q <= '0;
-      limit_lo_q <= '0;
-      limit_hi_q <= '0;
-      maint_part_q <= '0;
-      maint_slice_q <= '0;
-      maint_set_q <= '0;
-      maint_way_q <= '0;
-    end else if (wr) begin
-      unique case (sel)
-        SelScrubCtrl: scrub_en_q <= apb_pwdata_i[0];
-        SelMaintAddrLo: addr_lo_q <= apb_pwdata_i[31:LineOffW];
-        SelMaintAddrHi: addr_hi_q <= apb_pwdata_i[AddrHiW-1:0];
-        SelMaintLimitLo: limit_lo_q <= apb_pwdata_i[31:LineOffW];
-        SelMaintLimitHi: limit_hi_q <= apb_pwdata_i[AddrHiW-1:0];
-        SelMaintPart: maint_part_q <= apb_pwdata_i[PartW-1:0];
-        SelMaintSetWay: begin
-          maint_way_q   <= apb_pwdata_i[SetWayWayLsb+:WayW];
-          maint_set_q   <= apb_pwdata_i[SetWaySetLsb+:SetW];
-          maint_slice_q <= apb_pwdata_i[SetWaySliceLsb+:SliceW];
-        end
-        default: ;
-      endcase
+    end else if (wr && sel == SelScrubCtrl) begin
+      scrub_en_q <= apb_pwdata_i[0];
     end
   end
 
-  // command acceptance, with the parameters copied for the whole operation
-  assign cmd_accept = wr && (sel == SelMaintCmd);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      maint_cmd_q <= '0;
-    end else if (cmd_accept) begin
-      maint_cmd_q.op <= maint_op_e'(apb_pwdata_i[CmdOpLsb+:2]);
-      maint_cmd_q.scope <= maint_scope_e'(apb_pwdata_i[CmdScopeLsb+:2]);
-      maint_cmd_q.first <= range_first;
-      maint_cmd_q.last <= range_last;
-      maint_cmd_q.part <= maint_part_q;
-      maint_cmd_q.slice <= maint_slice_q;
-      maint_cmd_q.set <= maint_set_q;
-      maint_cmd_q.way <= maint_way_q;
-    end
-  end
-
-  // A slice may still show done from the previous operation for a few cycles after the start
-  // pulse. Each slice is armed only once its done has been seen low after the pulse, and the
-  // operation finishes when every slice is armed and done.
-  assign maint_finish = maint_busy_q && !maint_wait_q && !maint_start_q
-      && ((slice_armed_q & slice_done_q) == '1);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      maint_busy_q  <= 1'b0;
-      maint_wait_q  <= 1'b0;
-      maint_start_q <= 1'b0;
-      slice_done_q  <= '0;
-      slice_err_q   <= '0;
-      slice_armed_q <= '0;
-    end else begin
-      slice_done_q  <= maint_done_i;
-      slice_err_q   <= maint_err_i;
-      maint_start_q <= maint_wait_q && init_done_o;
-      if (cmd_accept) begin
-        maint_busy_q <= 1'b1;
-        maint_wait_q <= 1'b1;
-      end else if (maint_wait_q && init_done_o) begin
-        maint_wait_q <= 1'b0;
-      end else if (maint_finish) begin
-        maint_busy_q <= 1'b0;
-      end
-      if (maint_start_q) begin
-        slice_armed_q <= '0;
-      end else begin
-        slice_armed_q <= slice_armed_q | ~slice_done_q;
-      end
-    end
-  end
-
-  // done and error, where a finish in the cycle of a clear wins
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      maint_done_q  <= 1'b0;
-      maint_error_q <= 1'b0;
-    end else begin
-      if (maint_finish) begin
-        maint_done_q  <= 1'b1;
-        maint_error_q <= slice_err_q != '0;
-      end else if (wr && sel == SelMaintStatus) begin
-        if (apb_pwdata_i[StatusDoneBit]) begin
-          maint_done_q <= 1'b0;
-        end
-        if (apb_pwdata_i[StatusErrorBit]) begin
-          maint_error_q <= 1'b0;
-        end
-      end
-    end
-  end
-
-  assign maint_start_o = maint_start_q;
-  assign maint_cmd_o   = maint_cmd_q;
+  // maintenance
+  dorl_cfg_maint u_maint (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .wdata_i(apb_pwdata_i),
+      .cmd_we_i(wr && sel == SelMaintCmd),
+      .status_we_i(wr && sel == SelMaintStatus),
+      .addr_lo_we_i(wr && sel == SelMaintAddrLo),
+      .addr_hi_we_i(wr && sel == SelMaintAddrHi),
+      .limit_lo_we_i(wr && sel == SelMaintLimitLo),
+      .limit_hi_we_i(wr && sel == SelMaintLimitHi),
+      .part_we_i(wr && sel == SelMaintPart),
+      .setway_we_i(wr && sel == SelMaintSetWay),
+      .cmd_error_o(cmd_error),
+      .setway_error_o(setway_error),
+      .cmd_rdata_o(maint_cmd_rdata),
+      .status_rdata_o(maint_status_rdata),
+      .addr_lo_rdata_o(maint_addr_lo_rdata),
+      .addr_hi_rdata_o(maint_addr_hi_rdata),
+      .limit_lo_rdata_o(maint_limit_lo_rdata),
+      .limit_hi_rdata_o(maint_limit_hi_rdata),
+      .part_rdata_o(maint_part_rdata),
+      .setway_rdata_o(maint_setway_rdata),
+      .init_done_i(init_done_o),
+      .maint_start_o(maint_start_o),
+      .maint_cmd_o(maint_cmd_o),
+      .maint_done_i(maint_done_i),
+      .maint_err_i(maint_err_i),
+      .finish_o(maint_finish)
+  );
 
   // way masks and capacity limits
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -558,94 +406,27 @@ module dorl_cfg
   assign part_wr_valid_o = part_wr_valid_q;
   assign part_wr_o = part_wr_q;
 
-  // The link events are registered before they are counted, because the population count and
-  // the saturating add do not fit behind an input that arrives late in the cycle.
-  logic [NumPorts-1:0][NumLinkCauses-1:0] link_err_q;
-  logic [NumPorts-1:0] refused_q;
-  logic [NumPorts-1:0][SliceW-1:0] refused_slice_q;
-  logic [NumSlices-1:0] slice_link_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      link_err_q <= '0;
-      refused_q <= '0;
-      refused_slice_q <= '0;
-      slice_link_q <= '0;
-    end else begin
-      link_err_q <= link_err_i;
-      refused_q <= refused_i;
-      refused_slice_q <= refused_slice_i;
-      for (int s = 0; s < NumSlices; s++) begin
-        slice_link_q[s] <= slice_irq_i[s].link;
-      end
-    end
+  // link errors
+  for (genvar s = 0; s < NumSlices; s++) begin : gen_slice_link
+    assign slice_link[s] = slice_irq_i[s].link;
   end
 
-  // link error events, ingress causes by port first, then slice time-outs and refused resends
-  always_comb begin
-    for (int p = 0; p < NumPorts; p++) begin
-      link_events[p*NumLinkCauses+:NumLinkCauses] = link_err_q[p];
-      link_events[RefusedBase+p] = refused_q[p];
-    end
-    for (int s = 0; s < NumSlices; s++) begin
-      link_events[TimeoutBase+s] = slice_link_q[s];
-    end
-
-    link_event_count = '0;
-    for (int i = 0; i < NumLinkEvents; i++) begin
-      link_event_count += LinkEventW'(link_events[i]);
-    end
-
-    first_event = '0;
-    for (int i = NumLinkEvents - 1; i >= 0; i--) begin
-      if (link_events[i]) begin
-        first_event = '0;
-        first_event.valid = 1'b1;
-        if (i < TimeoutBase) begin
-          first_event.cause = CauseW'(i % NumLinkCauses);
-          first_event.port  = PortW'(i / NumLinkCauses);
-        end else if (i < RefusedBase) begin
-          first_event.cause = CauseW'(CauseSlice);
-          first_event.slice = 3'(i - TimeoutBase);
-        end else begin
-          first_event.cause = CauseW'(CauseSlice);
-          first_event.port  = PortW'(i - RefusedBase);
-          first_event.slice = 3'(refused_slice_q[i-RefusedBase]);
-        end
-      end
-    end
-  end
-
-  // the log keeps the first error after a clear, and an error arriving with
-  // the clear is captured.
-  always_comb begin
-    link_log_d = link_log_q;
-    if (wr && sel == SelLinkLog && apb_pwdata_i[LogValidBit]) begin
-      link_log_d = '0;
-    end
-    if (link_log_d.valid) begin
-      link_log_d.overflow |= (link_event_count != '0);
-    end else if (first_event.valid) begin
-      link_log_d = first_event;
-      link_log_d.overflow = (link_event_count > LinkEventW'(1));
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      link_count_q <= '0;
-      link_log_q   <= '0;
-    end else begin
-      link_log_q <= link_log_d;
-      if (wr && sel == SelLinkCount) begin
-        link_count_q <= 32'(link_event_count);
-      end else if (link_count_q > ~32'(link_event_count)) begin
-        link_count_q <= '1;
-      end else begin
-        link_count_q <= link_count_q + 32'(link_event_count);
-      end
-    end
-  end
+  dorl_cfg_link #(
+      .NumLinkCauses(NumLinkCauses)
+  ) u_link (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .link_err_i(link_err_i),
+      .refused_i(refused_i),
+      .refused_slice_i(refused_slice_i),
+      .slice_link_i(slice_link),
+      .wdata_i(apb_pwdata_i),
+      .count_we_i(wr && sel == SelLinkCount),
+      .log_we_i(wr && sel == SelLinkLog),
+      .count_rdata_o(link_count_rdata),
+      .log_rdata_o(link_log_rdata),
+      .event_o(link_event)
+  );
 
   // interrupts
   always_comb begin
@@ -654,7 +435,7 @@ module dorl_cfg
       irq_set[IrqCe] |= slice_irq_i[s].ce;
       irq_set[IrqUe] |= slice_irq_i[s].ue;
     end
-    irq_set[IrqLink] = |link_events;
+    irq_set[IrqLink] = link_event;
     irq_set[IrqMaint] = maint_finish;
 
     irq_status_d = irq_status_q;
@@ -699,11 +480,6 @@ module dorl_cfg
   `DORL_ASSERT(trk_limit_range, trk_limit_q >= 1 && trk_limit_q <= (TrkW + 1)'(NumTrk))
   `DORL_ASSERT(rsv_timeout_range, rsv_timeout_q >= 16'(RsvTimeoutMin))
   `DORL_ASSERT(init_stays_done, init_done_o |=> init_done_o)
-  `DORL_ASSERT(maint_start_after_init, maint_start_o |-> init_done_o && maint_busy_q)
-  `DORL_ASSERT(maint_start_pulse, maint_start_o |=> !maint_start_o)
-  `DORL_ASSERT(maint_cmd_held, maint_busy_q && !cmd_accept |=> $stable(maint_cmd_o))
-  `DORL_ASSERT(maint_accept_idle, cmd_accept |-> !maint_busy_q)
-  `DORL_ASSERT(maint_wait_busy, maint_wait_q |-> maint_busy_q)
   `DORL_ASSERT_KNOWN(apb_psel_known, apb_psel_i)
   `DORL_ASSERT_KNOWN(irq_known, irq_q)
 
