@@ -790,6 +790,8 @@ Each slice keeps a table of 16 line addresses (``MarkerEntries``) whose memory w
 * A full-line write or stash of a marked line allocates normally (or goes to memory if it cannot allocate) and releases the marker.
 * A clean-invalidate or invalidate covering the line releases the marker.
 
+A release compares its line, or its range, with every marker of the slice at once. The marker is gone two cycles after the slice issues the release, whatever the number of markers held, and a read miss of that line decided in between waits for it.
+
 A failure that finds the table full sets the overflow state of the slice. The line is not recorded, but the UE interrupt is raised and the failure is counted in ``SregDataUeCount``. While the overflow state holds, every fill of that slice is treated as poisoned, as for a marked line. It ends when the last marker is released. ``SregMarkerCount`` shows the count and the overflow state.
 
 Tag errors

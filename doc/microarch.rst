@@ -801,7 +801,23 @@ Slice datapath channels
 Buffer units
 ------------
 
-The line buffer, victim buffer, response queues and stash queue keep lines and queue entries in ``dorl_ram_1r1w`` arrays. Flops hold only what is compared or decided every cycle. Where a queue has a head, the RAM output register is that head, because the wrapper keeps its read data while no read is made, and a stalled output therefore stays stable without a copy in flops.
+The line buffer, victim buffer, response queues and stash queue keep lines and queue entries in ``dorl_ram_1r1w`` arrays. Flops hold only what is compared or decided every cycle. The response queue of the line buffer, the stash notice queue and the queue of each response port are instances of one library queue, ``dorl_ram_queue``. Its RAM output register is the head, because the wrapper keeps its read data while no read is made, and a stalled output therefore stays stable without a copy in flops. An entry is read from the RAM in the cycle in which the head is empty or is taken, so a queued entry reaches the head two cycles after its push. The queue reports a held count that includes the head, and its push ready means that the RAM has a free entry. Each user sets its own limit from the count.
+
+.. list-table:: Queue users
+   :header-rows: 1
+
+   * - unit
+     - depth
+     - limit on a push
+   * - ``dorl_lbuf``
+     - 4
+     - the held count plus the response reads in flight stays within the depth
+   * - ``dorl_stash``
+     - ``NoticeDepth``
+     - a notice that finds the held count at the depth is dropped and counted
+   * - ``dorl_rspq``
+     - ``RspqDepth`` per port
+     - the RAM has a free entry, so a port holds up to ``RspqDepth`` + 1 responses with the head
 
 .. list-table:: Buffer storage
    :header-rows: 1
@@ -814,7 +830,7 @@ The line buffer, victim buffer, response queues and stash queue keep lines and q
      - word source and empty and full flags per word, merge poison per tracker
    * - ``dorl_evict``
      - entry data per word with byte mask, address and partition for AW, address, tracker and no-allocate flag for B
-     - entry state, a ``MatchW``-bit fold of the line address, predecessor, poison and maintenance flags, the marker table
+     - entry state, a ``MatchW``-bit fold of the line address, predecessor, poison and maintenance flags, the marker table (``dorl_evict_mark``)
    * - ``dorl_rspq``
      - ``RspqDepth`` responses per port
      - one bypass register for the slice
@@ -842,11 +858,13 @@ Victim buffer
 
 Both words of an entry are read together and stay in the RAM outputs until the second W beat is taken, which is also the cycle that reads the next entry. Two syndrome units check the RAM outputs, and ``WUSER`` of both beats is set when the entry is poisoned or either word has a nonzero syndrome. The B response reads the entry's address, tracker and no-allocate flag from RAM, so the write done event, the marker insertion and ``wb_ue_valid_o`` follow the B handshake by one cycle.
 
-The same-line check is answered in the cycle after ``dorl_mem`` presents an address. The answer is busy when a valid entry has the same fold of the line address (12 bits), when an entry with that fold is allocated in the cycle of the check, and whenever the marker table changes in that cycle or the next (insertion, single-line release, range release). A single-line release (``mrel``) is registered and takes effect one cycle after its event. ``dorl_mem`` presents the pending read that it will decide in the next cycle (a read allocated in the same cycle is taken from the request port), so the answer arrives in the cycle of the decision and a miss issues as early as with a combinational check.
+The same-line check is answered in the cycle after ``dorl_mem`` presents an address. The answer is busy when a valid entry has the same fold of the line address (12 bits), when an entry with that fold is allocated in the cycle of the check, and whenever the marker table changes in that cycle or the next (insertion, single-line release, range release). ``dorl_mem`` presents the pending read that it will decide in the next cycle (a read allocated in the same cycle is taken from the request port), so the answer arrives in the cycle of the decision and a miss issues as early as with a combinational check.
 
 ``maint_wr_busy_o`` is the OR of the valid entries written with ``victim_t.maint`` set, so it rises in the cycle after the victim write and falls in the cycle after the entry's B response. ``maint_wr_err_o`` is a one-cycle event, one cycle after a B response with SLVERR or DECERR for such an entry. The entry's line also enters the marker table as any failed write-back does.
 
-A range release (``mrange_valid_i``) visits the markers one per cycle and ends ``MarkerEntries`` + 1 cycles after its event. It releases each marker that was valid at the event and whose line address is from ``mrange_first_i`` to ``mrange_last_i``, both included. A marker inserted during the visit is kept. The overflow state ends at the last cycle of the visit if the table is then empty. The same-line check answers busy during the visit, so no read miss is decided on a marker that is about to be released. A second range release must not arrive before the visit has ended, which an assertion checks.
+The marker table sits in ``dorl_evict_mark`` and holds its addresses in flops. A single-line release (``mrel``) and a range release (``mrange_valid_i``) are registered and compared with all ``MarkerEntries`` markers in the next cycle, and the cleared markers are invalid from the second cycle after the event. A release can arrive in every cycle. A range release clears each marker that was held at its event and whose line address is from ``mrange_first_i`` to ``mrange_last_i``, both included. A marker written in the event cycle is outside the range's mask and is kept. A slot cleared by a range is reused only from the next cycle. The overflow state ends with a release that leaves the table empty.
+
+The same-line check compares the address from ``dorl_mem`` with the markers on comparators of its own, so that late address reaches only the registered check result and never the table update. The check answers busy in both cycles of a release, so no read miss is decided on a marker that is about to be released.
 
 Tag pipeline
 ------------
