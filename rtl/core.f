@@ -2,6 +2,7 @@ rtl/pkg/dorl_pkg.sv
 rtl/ecc/dorl_ecc_tbl_pkg.sv
 rtl/ecc/dorl_secded_pkg.sv
 rtl/lib/dorl_fifo.sv
+rtl/lib/dorl_ram_queue.sv
 rtl/lib/dorl_ram_1r1w.sv
 rtl/lib/dorl_ram_sp.sv
 rtl/lib/dorl_rr_arb.sv
@@ -28,6 +29,7 @@ rtl/slice/dorl_ras.sv
 rtl/slice/dorl_sop.sv
 rtl/slice/dorl_lbuf.sv
 rtl/slice/dorl_mem.sv
+rtl/slice/dorl_evict_mark.sv
 rtl/slice/dorl_evict.sv
 rtl/slice/dorl_stash.sv
 rtl/slice/dorl_slice.sv
@@ -36,6 +38,8 @@ rtl/front/dorl_egress_chk.sv
 rtl/front/dorl_hash.sv
 rtl/front/dorl_xbar_req.sv
 rtl/front/dorl_xbar_rsp.sv
+rtl/front/dorl_cfg_maint.sv
+rtl/front/dorl_cfg_link.sv
 rtl/front/dorl_cfg.sv
 rtl/front/dorl_notice_arb.sv
 rtl/core/dorl_core.sv
