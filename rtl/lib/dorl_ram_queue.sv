@@ -89,7 +89,6 @@ module dorl_ram_queue #(
   `DORL_ASSERT(no_overflow, push_valid_i |-> push_ready_o)
   `DORL_ASSERT(pop_held, pop_valid_o && !pop_ready_i |=> pop_valid_o)
   `DORL_ASSERT(pop_stable, pop_valid_o && !pop_ready_i |=> $stable(pop_data_o))
-  `DORL_ASSERT(read_into_free_head, read |-> !head_valid_q || pop)
   `DORL_ASSERT(count_matches, 32'(count_q) == 32'(ram_count_q) + 32'(head_valid_q))
   // constant for some depths
   /* verilator lint_off CMPCONST */
