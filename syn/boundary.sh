@@ -11,7 +11,7 @@ blocks=$(sed -n 's/^block\.\(dorl_[a-z_]*\) .*/\1/p' syn/config.mk)
 [ "$block" = all ] || blocks=$block
 
 status=0
-printf '%-18s %-6s %-28s %5s %-10s %7s\n' block dir port bits driven "logic" >"$report"
+printf '%-18s %-6s %-28s %5s %-6s %5s\n' block dir port bits side logic >"$report"
 for name in $blocks; do
   row=$(sed -n "s/^block\.$name := //p" syn/config.mk)
   [ -n "$row" ] || { echo "boundary: unknown block $name"; exit 1; }
