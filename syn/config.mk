@@ -1,6 +1,6 @@
 DORL_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
-# blocks at the pnr size: nickname, build, macros
+# layout blocks at the pnr size: nickname, build, macros
 block.dorl_ingress_ring := ingress_ring ring fakeregfile_32x46
 block.dorl_ingress_axi := ingress_axi axi fakeregfile_32x46
 block.dorl_hash := hash ring
@@ -16,6 +16,11 @@ block.dorl_mem := mem ring
 block.dorl_stash := stash ring fakeregfile_32x46
 block.dorl_ras := ras ring
 block.dorl_sop := sop ring
+
+# Blocks with thousands of ports and little logic are bound by their pins, not their cells, so
+# they are given a lower utilization to reach the perimeter that the pins need.
+utilization.dorl_ingress_ring := 30
+utilization.dorl_hash := 10
 
 BLOCK ?= dorl_trk
 DORL_BLOCK := $(block.$(BLOCK))
@@ -56,7 +61,7 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # floorplan and placement
-export CORE_UTILIZATION = 40
+export CORE_UTILIZATION = $(or $(utilization.$(BLOCK)),40)
 export CORE_ASPECT_RATIO = 1
 export MACRO_PLACE_HALO = 2 2
 
@@ -65,5 +70,8 @@ export MACRO_PLACE_HALO = 2 2
 export MACRO_ROWS_HALO_X = 3
 export MACRO_ROWS_HALO_Y = 3
 export PLACE_DENSITY = 0.55
+
+# pins on every track of M4 and M5
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 export NUM_CORES ?= 4
