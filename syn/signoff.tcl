@@ -37,9 +37,10 @@ if {[file exists $spef]} {
 }
 foreach corner $::env(CORNERS) {
   set setup [sta::worst_slack -max -corner $corner]
+  set tns [sta::total_negative_slack -max -corner $corner]
   set hold [sta::worst_slack -min -corner $corner]
-  puts [format "corner %s: worst setup slack %.1f ps, worst hold slack %.1f ps" $corner \
-    [expr {$setup * 1e12}] [expr {$hold * 1e12}]]
+  puts [format "corner %s: worst setup slack %.1f ps, setup TNS %.1f ps, worst hold slack %.1f ps" \
+    $corner $setup $tns $hold]
   if {$setup < 0 || $hold < 0} { incr failures }
 }
 
