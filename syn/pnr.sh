@@ -50,15 +50,9 @@ for name in $blocks; do
   fi
 
   if [ "$stage" = finish ]; then
-    # the flow's run target pipes through tee, so the verdict is taken from the log
+    # the flow's run target pipes through tee, so its exit status is not the script's
     flow "$name" run RUN_SCRIPT="$PWD/syn/signoff.tcl" RUN_LOG_NAME_STEM=signoff >>"$log" 2>&1 || true
-    signoff=$work/logs/asap7/$nickname/base/signoff.log
-    if grep -q "^sign-off checks failed: 0$" "$signoff" 2>/dev/null; then
-      echo "$name: sign-off checks passed"
-    else
-      echo "$name: sign-off checks failed, log $signoff"
-      status=1
-    fi
+    python3 syn/pnr_report.py "$work" "$name" | tee "$work/$name.report" || status=1
   fi
 done
 
