@@ -25,7 +25,7 @@ The design is synthesized with Yosys and laid out with the stock OpenROAD flow s
    * - ``make boundary``
      - ``syn/boundary.sh``
      - ``build/pnr/boundary.txt``
-     - OpenSTA list of the block ports that meet logic before a flop or are not driven from a flop
+     - the side of every block port as the constraint file sees it
    * - ``make gl_check``
      - ``syn/gl_check.sh``
      - ``build/syn/gl/``
@@ -107,25 +107,38 @@ The fakeram macros are single-port and return read data one cycle after the requ
 Constraints
 -----------
 
-``syn/dorl.sdc`` is the only constraint file. It names no design, so the same file serves the whole design in ``make synth`` and every block in ``make pnr``.
+``syn/dorl.sdc`` is the only constraint file. It names no design, so the same file serves the whole design in ``make synth`` and every block in ``make pnr``. The clock ``clk`` on ``clk_i`` has a period of 1739 ps.
 
-.. list-table:: Constraints
+Every boundary between blocks is registered on at least one side, and the port delays follow from which side that is. When the file is read, each port bit is placed on the flop side or the logic side of its boundary. An input is on the flop side when it reaches only flops and macros through buffers and inverters, and an output is on the flop side when it is driven that way from a flop or a macro. A port that meets any other cell first, or that has a combinational path to another port, is on the logic side. The logic side of a boundary is driven from, or captured by, a flop in the neighbour, so it gets all of the cycle but the flop side's share (``flop_side``, 250 ps), which covers a clock-to-output and wire, or a wire and setup. The flop side may face logic in the neighbour, so it keeps only that share.
+
+.. list-table:: Port delays
    :header-rows: 1
 
-   * - item
-     - value
-   * - clock ``clk`` on ``clk_i``
-     - period 1739 ps
-   * - input delay on every input but ``clk_i``
-     - maximum 434.75 ps, minimum 86.95 ps
-   * - output delay on every output
-     - maximum 434.75 ps, minimum -50 ps
-   * - input driver
-     - ``BUFx2_ASAP7_75t_R``
-   * - output load
-     - 3.9 fF
+   * - port
+     - maximum delay
+     - minimum delay
+   * - input on the flop side
+     - 1489 ps
+     - 20 ps
+   * - input on the logic side
+     - 250 ps
+     - 20 ps
+   * - output on the flop side
+     - 1489 ps
+     - -20 ps
+   * - output on the logic side
+     - 250 ps
+     - -20 ps
 
-There is one timing exception. The ``rst_ni`` port of ``dorl_top`` is a false path because it is asserted asynchronously and released through ``dorl_rst_sync``, so the port has no timing relation to ``clk_i``. The SDC applies it only when the design contains the synchronizer (``u_rst_sync``). A block's ``rst_ni`` is driven by that synchronizer and is timed like any other input. The synchronized reset drives the asynchronous reset pins of every control flop as one net, which is buffered only when the flow resizes the placed design. The floorplan and global placement stages therefore time data pins only (``syn/pre_place.tcl``, run through the flow's ``PRE_FLOORPLAN_TCL`` and ``PRE_GLOBAL_PLACE_TCL`` hooks), and the timing of ``make synth`` does the same. Recovery and removal are checked from the resize stage on and at sign-off.
+The minimum delays assume a neighbour flop with no logic at the port, so they do not depend on the side. The input minimum is a fast clock-to-output (``launch_min``), and the output minimum is the negative of a flop's hold time (``capture_hold``). Inputs are driven by ``BUFx2_ASAP7_75t_R``, and outputs carry 3.9 fF.
+
+Port delays are referred to the clock pin of one flop of the block (``-reference_pin``) rather than to the ideal clock edge. After clock tree synthesis the flops of a block see the insertion delay, and a neighbour's flops see the same delay in the chip. A delay referred to the ideal edge would make every input that goes straight into a flop fail hold by the insertion delay. Before clock tree synthesis, and in ``make synth``, the clock is ideal and the reference adds nothing.
+
+A block's ``rst_ni`` goes straight to reset pins, but it is driven from the last flop of ``dorl_rst_sync``. It is therefore put on the logic side, so that the block keeps the cycle for its own reset tree. The ``rst_ni`` port of ``dorl_top`` is a false path because it is asserted asynchronously and released through ``dorl_rst_sync``, so the port has no timing relation to ``clk_i``. The file applies it only when the design contains the synchronizer (``u_rst_sync``). This is the only timing exception.
+
+The synchronized reset drives the asynchronous reset pins of every control flop as one net, which is buffered only when the flow resizes the placed design. The floorplan and global placement stages therefore time data pins only (``syn/pre_place.tcl``, run through the flow's ``PRE_FLOORPLAN_TCL`` and ``PRE_GLOBAL_PLACE_TCL`` hooks), and the timing of ``make synth`` does the same. Recovery and removal are checked from the resize stage on and at sign-off.
+
+The flow reads the file once, on the netlist of its own synthesis, and writes the resolved delays of every port into the SDC of each later stage. The flow's synthesis takes its ABC delay target from the ``clk_period`` line.
 
 Synthesis
 ---------
@@ -231,7 +244,7 @@ The flow's slang front end is used with ``SYNTH_ARGS = -noabc`` so that the only
 
 With ``PNR_STAGE=finish`` each block is then checked by ``syn/signoff.tcl`` on its final database, and ``make gl_check`` follows the last block. The sign-off script fails if any net with two or more pins has no routed wire, if the router's DRC report lists a violation, or if the worst setup or hold slack at WC or BC is negative, using the flow's extracted parasitics where they exist. Its log is ``build/pnr/logs/asap7/NICKNAME/base/signoff.log``.
 
-``make boundary`` reads each block's netlist from the flow's synthesis with OpenSTA and lists every port with the number of logic cells between it and the nearest flops or macros, found with ``get_fanout`` and ``get_fanin``. Buffers, inverters and tie cells are not counted. An input that reaches an output without a flop, or an output that depends on an input, is marked as such. A boundary where the output of one block and the input of the next both show logic is unregistered on both sides.
+``make boundary`` reads each block's netlist from the flow's synthesis with OpenSTA and ``syn/dorl.sdc``, and lists every port bus with its side and the number of its bits on the logic side (``build/pnr/boundary.txt``). A boundary where the output of one block and the input of the next are both on the logic side is unregistered on both sides, and the port delays of the constraint file do not hold for it.
 
 Gate-level check
 ----------------
