@@ -170,7 +170,9 @@ The budget groups of ``syn/cell_report.py --budget`` count a slice unit's submod
 Layout
 ------
 
-``make pnr`` runs each block through the flow on its own. A block is one module at the pnr size, read with the defines ``DORL_PNR`` and ``DORL_MACROS`` from the file list of its build, and the table in ``syn/config.mk`` gives its build, its flow nickname and the macros it contains. ``make pnr BLOCK=dorl_trk`` runs one block, and ``PNR_STAGE`` names the last flow stage (``synth``, ``floorplan``, ``place``, ``cts``, ``route`` or ``finish``). Every boundary between blocks must be registered on at least one side, so that the port delays of the SDC hold for the neighbour, and no block may exceed 60,000 cells. ``syn/pnr.sh`` reads the cell count of the flow's own synthesis and fails for a block over that limit.
+The pnr size is laid out unit by unit, because the whole design at that size is far past the 40,000 cells that the flow routes here. ``make pnr`` runs each block through the flow on its own. A block is one module at the pnr size, read with the defines ``DORL_PNR`` and ``DORL_MACROS`` from the file list of its build, and every unit of the pnr-size design falls in exactly one block. ``make pnr BLOCK=dorl_mem`` runs one block, and ``PNR_STAGE`` names the last flow stage (``synth``, ``floorplan``, ``place``, ``cts``, ``route`` or ``finish``). Every boundary between blocks must be registered on at least one side, so that the port delays of the constraint file hold for the neighbour, and no block may exceed 60,000 cells. ``syn/pnr.sh`` reads the cell count of the flow's own synthesis and fails for a block over that limit.
+
+Each block is one line of ``syn/config.mk`` that gives the module, its flow nickname, its build and the macros it contains, for example ``block.dorl_stash := stash ring fakeregfile_32x46``. A block that is bound by its pins rather than its cells adds a line such as ``utilization.dorl_hash := 10``. The tracker is to be laid out as its admission and ordering unit, its retry unit and one tracker entry, and the axi ingress as one subordinate port (``dorl_ingress_axi_port``). Each of these will take one line in place of the ``dorl_trk`` and ``dorl_ingress_axi`` lines below.
 
 .. list-table:: Blocks
    :header-rows: 1
@@ -234,7 +236,9 @@ The flow's slang front end is used with ``SYNTH_ARGS = -noabc`` so that the only
    * - corners
      - WC (SS, 0.63 V, 100 C) for synthesis and repair, WC and BC (FF, 0.77 V, 25 C) for analysis, with the single fakeram Liberty view in both
    * - floorplan
-     - 40 % core utilization, aspect ratio 1, macros placed by the flow with a 2 um halo
+     - 40 % core utilization (30 % for ``dorl_ingress_ring`` and 10 % for ``dorl_hash``), aspect ratio 1, macros placed by the flow with a 2 um halo and rows kept 3 um from a macro
+   * - pins
+     - on every track of M4 and M5 (``PLACE_PINS_ARGS``)
    * - placement density
      - 0.55
    * - adder mapping
@@ -242,7 +246,25 @@ The flow's slang front end is used with ``SYNTH_ARGS = -noabc`` so that the only
    * - GDS
      - the fakeram and fakeregfile macros have no layout (``GDS_ALLOW_EMPTY``)
 
-With ``PNR_STAGE=finish`` each block is then checked by ``syn/signoff.tcl`` on its final database, and ``make gl_check`` follows the last block. The sign-off script fails if any net with two or more pins has no routed wire, if the router's DRC report lists a violation, or if the worst setup or hold slack at WC or BC is negative, using the flow's extracted parasitics where they exist. Its log is ``build/pnr/logs/asap7/NICKNAME/base/signoff.log``.
+``dorl_ingress_ring`` (9,830 ports) and ``dorl_hash`` (8,012 ports) have far more pins than their cells need perimeter. At two tracks between pins and 40 % utilization the flow's pin placement stops for want of positions, so both blocks place pins on every track and have a lower utilization.
+
+With ``PNR_STAGE=finish``, ``syn/signoff.tcl`` is run on each block's final database, and ``syn/pnr_report.py`` then reads the block's reports and fails the block if any value is missing or cannot be parsed, if any net with two or more pins has no routed wire, if the detailed router reports a DRC violation, or if the worst setup or hold slack at WC or BC is negative. ``make gl_check`` follows the last block.
+
+.. list-table:: Sign-off values
+   :header-rows: 1
+
+   * - value
+     - source
+   * - routed nets
+     - ``signoff.log``, nets of two or more pins with routed wire
+   * - router DRC violations
+     - ``detailedroute__route__drc_errors`` in ``5_2_route.json``
+   * - setup WNS and TNS, hold WNS per corner
+     - ``signoff.log``, OpenSTA with the flow's extracted parasitics where they exist and placement estimates otherwise
+   * - cells, macros, area and utilization
+     - ``finish__design__instance__*`` in ``6_report.json``, standard cells without fill
+
+The logs are in ``build/pnr/logs/asap7/NICKNAME/base/``, and the table of each block is written to ``build/pnr/BLOCK.report``. ``python3 syn/pnr_report.py build/pnr BLOCK...`` prints the table for several finished blocks.
 
 ``make boundary`` reads each block's netlist from the flow's synthesis with OpenSTA and ``syn/dorl.sdc``, and lists every port bus with its side and the number of its bits on the logic side (``build/pnr/boundary.txt``). A boundary where the output of one block and the input of the next are both on the logic side is unregistered on both sides, and the port delays of the constraint file do not hold for it.
 
