@@ -12,27 +12,34 @@ def unit_of(name):
 
 def main():
     modules = load(sys.argv[1])
+    used = {kind for info in modules.values() for kind in info["num_cells_by_type"]}
 
-    # a module synthesized on its own and kept as a black box in this netlist
+    # A module synthesized on its own is a black box in this netlist, so its area is not part of
+    # the area that yosys gives its parents here.
+    boxed = set()
     for extra in sys.argv[3:]:
         for name, info in load(extra).items():
             if not modules.get(name, {}).get("num_cells_by_type"):
                 modules[name] = info
+                if name in used:
+                    boxed.add(name)
 
-    # yosys reports each module's area with its submodules included
+    # yosys reports each module's area with its submodules included, but without black boxes
     def subtree(name):
         info = modules[name]
-        cells, macros = 0, 0
+        cells, macros, area = 0, 0, info.get("area", 0.0)
         for kind, count in info["num_cells_by_type"].items():
             if kind in modules:
                 sub = subtree(kind)
                 cells += count * sub[0]
                 macros += count * sub[1]
+                own = 0.0 if kind in boxed else modules[kind].get("area", 0.0)
+                area += count * (sub[2] - own)
             elif kind.startswith("fake"):
                 macros += count
             else:
                 cells += count
-        return cells, macros, info.get("area", 0.0)
+        return cells, macros, area
 
     rows = {}
 
@@ -42,9 +49,9 @@ def main():
             row[i] += value
 
     # units are the children of the top, the core and the slices, listed with their own children
-    def walk(name):
+    def walk(name, scale):
         info = modules[name]
-        local = [0, 0, info.get("area", 0.0)]
+        local = [0, 0, subtree(name)[2]]
         for kind, count in info["num_cells_by_type"].items():
             if kind not in modules:
                 local[kind.startswith("fake")] += count
@@ -52,12 +59,13 @@ def main():
             sub = subtree(kind)
             local[2] -= count * sub[2]
             if unit_of(kind) in CONTAINERS:
-                walk(kind)
+                walk(kind, scale * count)
                 continue
+            count *= scale
             unit = unit_of(kind)
             add((unit, ""), (count,) + tuple(count * value for value in sub))
             parts = modules[kind]
-            part_local = [0, 0, parts.get("area", 0.0)]
+            part_local = [0, 0, subtree(kind)[2]]
             for part, part_count in parts["num_cells_by_type"].items():
                 if part in modules:
                     part_sub = subtree(part)
@@ -68,11 +76,11 @@ def main():
                     part_local[part.startswith("fake")] += part_count
             if len(parts["num_cells_by_type"]) > 1:
                 add((unit, "own logic"), (count,) + tuple(count * v for v in part_local))
-        add((unit_of(name) + " own logic", ""), (1,) + tuple(local))
+        add((unit_of(name) + " own logic", ""), (scale,) + tuple(scale * value for value in local))
 
     top = next(name for name in modules if unit_of(name) == TOP)
     if TOP in CONTAINERS:
-        walk(top)
+        walk(top, 1)
     else:
         add((TOP, ""), (1,) + subtree(top))
     cells, macros, area = subtree(top)

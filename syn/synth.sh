@@ -22,16 +22,17 @@ case $size in
 esac
 
 # The front end gives every slice instance its own copy of the slice modules, so at the full size
-# eight copies were mapped one after the other. The slice is synthesized once instead and the
-# whole design takes its netlist in place of a black box.
+# eight copies were mapped one after the other. The slice is synthesized and timed once instead.
+# The whole design takes its netlist as a black box for the cell count and its timing model for
+# the paths that cross the slice ports.
 slice_args=""
 slice_stat=""
-slice_netlist=""
+slice_model=""
 if [ "$size" = full ] && [ "$top" = dorl_top ]; then
   bash syn/synth.sh full dorl_slice
   slice_args="--blackboxed-module dorl_slice"
   slice_stat=build/syn/full-dorl_slice/stat.json
-  slice_netlist=build/syn/full-dorl_slice/dorl_slice.v
+  slice_model=build/syn/full-dorl_slice/dorl_slice.lib
 fi
 
 std_libs="$lib/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz
@@ -83,28 +84,23 @@ hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
 check -assert -mapped
 tee -o $out/stat.txt stat -top $top $liberty_args
 tee -q -o $out/stat.json stat -json -top $top $liberty_args
+
+# The parameters of a black box instance are constants of the slice, and OpenSTA reads none.
+foreach line [split [tee -q -s result.string dump t:dorl_slice] "\n"] {
+  if {[regexp {^ +parameter \\\\(\S+) } \$line -> name]} { setparam -unset \$name t:dorl_slice }
+}
 write_verilog -noattr -noexpr -nohex -nodec $out/$top.v
 TCL
 yosys -q -l "$out/yosys.log" -c "$out/synth.tcl" >/dev/null
 python3 syn/cell_report.py "$out/stat.json" "$top" $slice_stat | tee "$out/units.txt"
 
-# Slices 1 to 7 are the netlist of slice 0 with another slice number, so only slice 0 and the
-# shared units are timed. The whole design does not fit in memory for buffering.
-awk '
-/^module / { skip = ($2 ~ /u_core\.gen_slice\[[1-7]\]/) }
-/^  \\?dorl_slice[ $].*gen_slice\[[1-7]\]\.u_slice / { inst = 1 }
-!skip && !inst { print }
-inst && /^  \);$/ { inst = 0 }
-/^endmodule/ { skip = 0 }
-' "$out/$top.v" >"$out/${top}_timed.v"
-
 # timing at the WC corner after buffering without placement
 cat >"$out/sta.tcl" <<TCL
-foreach file {$libs} { read_liberty \$file }
+foreach file {$libs $slice_model} { read_liberty \$file }
 read_lef $platform/lef/asap7_tech_1x_201209.lef
 read_lef $platform/lef/asap7sc7p5t_28_R_1x_220121a.lef
 foreach macro {$(echo $(cat syn/ram_macros.list))} { read_lef $platform/lef/\$macro.lef }
-foreach netlist {$out/${top}_timed.v $slice_netlist} { read_verilog \$netlist }
+read_verilog $out/$top.v
 link_design $top
 read_sdc syn/dorl.sdc
 
@@ -119,6 +115,7 @@ report_tns
 report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 -fields {fanout} > $out/paths.txt
 report_checks -path_delay max -group_path_count 1000000 -endpoint_path_count 1 -format end > $out/endpoints.txt
 TCL
+[ "$top" = dorl_top ] || echo "write_timing_model -library_name $top $out/$top.lib" >>"$out/sta.tcl"
 openroad -no_init -no_splash -threads 2 -exit "$out/sta.tcl" 2>&1 | grep -v "^\\[WARNING STA-1212\\]" >"$out/timing.txt"
 
 # worst slack and failing endpoints per unit
@@ -126,7 +123,7 @@ awk '$NF == "(VIOLATED)" || $NF == "(MET)" {
   slack = $(NF-1)
   n = split($1, part, "/")
   if (n == 1) unit = "output ports"
-  else if ($1 ~ /^u_core\/gen_slice/) unit = (n > 4) ? "slice " part[3] : "slice own logic"
+  else if ($1 ~ /^u_core\/gen_slice/) unit = part[2]
   else if ($1 ~ /^u_core\//) unit = (n > 3) ? part[2] : "core own logic"
   else unit = (n > 2) ? part[1] : "top own logic"
   if (!(unit in worst) || slack < worst[unit]) worst[unit] = slack
