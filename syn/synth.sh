@@ -100,6 +100,8 @@ foreach file {$libs $slice_model} { read_liberty \$file }
 read_lef $platform/lef/asap7_tech_1x_201209.lef
 read_lef $platform/lef/asap7sc7p5t_28_R_1x_220121a.lef
 foreach macro {$(echo $(cat syn/ram_macros.list))} { read_lef $platform/lef/\$macro.lef }
+
+foreach model {$slice_model} { source syn/model_master.tcl }
 read_verilog $out/$top.v
 link_design $top
 read_sdc syn/dorl.sdc
