@@ -44,9 +44,12 @@ if {[llength [get_cells -quiet -hierarchical u_rst_sync*]] > 0} {
   set_false_path -from [get_ports rst_ni]
 }
 
+# A unit's timing model hides the logic behind its pins, so it does not count as a flop.
 set registers [dict create]
 foreach cell [all_registers -cells] {
-  dict set registers [get_full_name $cell] 1
+  if {![string match {dorl_*} [get_property $cell ref_name]]} {
+    dict set registers [get_full_name $cell] 1
+  }
 }
 set side [dict create input_flop {} input_logic {} output_flop {} output_logic {}]
 foreach port [concat [all_inputs -no_clocks] [all_outputs]] {
