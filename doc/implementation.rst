@@ -145,7 +145,9 @@ Synthesis
 
 ``syn/synth.sh`` reads the build's file list with the Yosys slang front end (``-DSYNTHESIS -DDORL_MACROS``, ``--keep-hierarchy``, assertions ignored) and maps to the ASAP7 RVT cells at the SS corner with the flow's dont-use list. Flops are mapped with ``dfflibmap`` and logic with ``abc`` at a delay target of 1739 ps. Before mapping, the script fails if any memory above 4096 bits with a write port is left for flops. The netlist is timed by OpenSTA with the SS libraries and ``syn/dorl.sdc`` after ``repair_design``, without wire parasitics and with the clock ideal.
 
-The slang front end gives every instance its own copy of its module, so at the full size the eight slices were eight separate slice netlists of the same logic, each mapped and counted on its own, in one Yosys process. ``make synth`` therefore synthesizes ``dorl_slice`` once (``build/syn/full-dorl_slice/``) and reads it as a black box in the whole design, whose cell report then counts the slice netlist once per instance. Slices 1 to 7 differ from slice 0 only in their slice number input, so the timing run keeps slice 0 and the shared units.
+The slang front end gives every instance its own copy of its module, so at the full size the eight slices would be eight separate netlists of the same logic, each mapped on its own in one Yosys process. ``make synth`` therefore synthesizes ``dorl_slice`` once (``build/syn/full-dorl_slice/``), times it alone under ``syn/dorl.sdc``, and writes its timing model with OpenSTA's ``write_timing_model`` (``dorl_slice.lib``). The whole design is then synthesized with the slice as a black box. Its cell report counts the slice netlist once per instance, and its timing run links the model for all eight slices, so every path through a slice port is timed with the shared units. ``syn/model_master.tcl`` gives the model the pin-only master that OpenROAD needs to link it. The parameters of the black box instances are constants of the slice and are removed from the netlist, because the OpenSTA netlist reader takes none.
+
+The worst slack of the full size is the lower of the two runs. The constraint file counts a timing model as logic, so a port of ``dorl_top`` that connects straight to a slice is on the logic side (250 ps) whatever lies behind it in the slice.
 
 .. list-table:: Reports of ``make synth`` and ``make synth-pnr``
    :header-rows: 1
