@@ -394,4 +394,76 @@ The table below was produced by ``make pnr BLOCK=NAME PNR_STAGE=finish`` through
 
 The worst hold slack of ``dorl_mem`` at WC is 12.0 ps and its worst setup slack at BC is 176.5 ps. With the constraints and settings of commit d82b5f5, three blocks stopped before routing. ``dorl_mem`` stopped in clock tree synthesis because its hold repair reached the flow's buffer limit. Its 352 hold violations (worst -69 ps) were inputs that go straight into flops (``mem_rdata_i`` into the read data register), whose port delays were referred to the ideal clock edge while the flops saw the insertion delay. The fix is in the constraints (port delays referred to a flop's clock pin). ``dorl_ingress_ring`` (9,830 ports) and ``dorl_hash`` (8,012 ports) stopped in pin placement for want of positions on the die edge. The fix is in the floorplan settings of ``syn/config.mk`` (pins on every track and a lower utilization). No fix is needed in the RTL for these stops.
 
-The full size (``make synth``) with the separate slice synthesis has not completed a run, so it has no figures yet. The pnr-size run above took 573 s in Yosys with a peak of 1.0 GB on a machine shared with simulation jobs.
+The pnr-size figures above were measured with the earlier constraints, which gave every port 25 % of the cycle, so they are not directly comparable with the timing of the full size below.
+
+``make synth`` on the RTL of commit d82b5f5 gives the full size 1,777,240 cells and 2,316 macros. A slice has 208,761 cells and 282 macros, and the slice units below count all eight slices.
+
+.. list-table:: Cells of the full size (``make synth``)
+   :header-rows: 1
+
+   * - unit
+     - instances
+     - cells
+     - macros
+   * - ``dorl_trk``
+     - 8
+     - 781,136
+     - 72
+   * - ``dorl_tagpipe``
+     - 8
+     - 293,528
+     - 184
+   * - ``dorl_data``
+     - 8
+     - 241,080
+     - 1,072
+   * - ``dorl_evict``
+     - 8
+     - 116,144
+     - 152
+   * - ``dorl_lbuf``
+     - 8
+     - 93,136
+     - 344
+   * - ``dorl_hash``
+     - 1
+     - 67,644
+     - 0
+   * - ``dorl_ras``
+     - 8
+     - 47,104
+     - 0
+   * - ``dorl_rspq``
+     - 8
+     - 46,032
+     - 416
+   * - ``dorl_sop``
+     - 8
+     - 29,880
+     - 0
+   * - ``dorl_ingress_ring``
+     - 1
+     - 26,351
+     - 60
+   * - ``dorl_mem``
+     - 8
+     - 19,376
+     - 0
+   * - ``dorl_cfg``
+     - 1
+     - 11,882
+     - 0
+   * - ``dorl_stash``
+     - 8
+     - 2,672
+     - 16
+   * - ``dorl_notice_arb``
+     - 1
+     - 1,227
+     - 0
+   * - ``dorl_core``, ``dorl_top`` and ``dorl_rst_sync``
+     - 1
+     - 48
+     - 0
+
+At the WC corner without wire parasitics the full size fails 575 MHz inside the slice, with a worst setup slack of -322.9 ps and 816 failing endpoints. Of these, 813 are in ``dorl_trk`` (a tracker entry's state into the written-event registers, the tag-pipeline request register and the tag-pipeline arbiter's mask). ``dorl_evict`` fails by 18.5 ps on 2 endpoints, and the slice output ``mem_wlast_o``, which is driven from a flop and so must arrive within 250 ps, fails by 18.7 ps. The other slice units have at least 182.3 ps. The shared units and every path through the ports of the eight slices meet timing, the worst being 30.5 ps from the request crossbar's output register into a slice's ``req_i``. ``dorl_ingress_ring`` has 331.2 ps, ``dorl_cfg`` 393.1 ps and ``dorl_hash`` 676.8 ps.
