@@ -166,6 +166,8 @@ The worst slack of the full size is the lower of the two runs. The constraint fi
      - the same ten paths stage by stage
    * - ``unit_slack.txt``
      - worst setup slack and failing endpoints per unit
+   * - ``dorl_slice.lib``
+     - timing model of the slice (``make synth``, in ``build/syn/full-dorl_slice/``)
 
 The budget groups of ``syn/cell_report.py --budget`` count a slice unit's submodules with it, so the ECC units inside ``dorl_data`` count in the data group and ``dorl_part`` in the tag pipeline group. A slice module that belongs to no group is listed as other slice logic, and the glue of ``dorl_core`` and ``dorl_top`` is counted in the shared units.
 
