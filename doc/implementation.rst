@@ -31,7 +31,7 @@ The design is synthesized with Yosys and laid out with the stock OpenROAD flow s
      - ``build/syn/gl/``
      - RAM mapping check and the gate-level reset check of the ``make synth-pnr`` netlist in Icarus
 
-``syn/synth.sh SIZE MODULE`` synthesizes and times one module alone into ``build/syn/SIZE-MODULE/``, with every input arriving at 25 % of the cycle. The flow is found through ``FLOW_HOME`` (default ``/opt/orfs/flow``) and uses ``NUM_CORES`` threads (default 4).
+``syn/synth.sh SIZE MODULE`` synthesizes and times one module alone into ``build/syn/SIZE-MODULE/`` under the same port delays as a layout block. The flow is found through ``FLOW_HOME`` (default ``/opt/orfs/flow``) and uses ``NUM_CORES`` threads (default 4).
 
 RAM macros
 ----------
