@@ -38,8 +38,7 @@ proc dorl_logic_side {port registers} {
 }
 
 # rst_ni of the whole design is asserted asynchronously and released through dorl_rst_sync, so
-# that port has no timing relation to clk_i. A block's rst_ni comes from the synchronizer and is
-# timed like any other input.
+# that port has no timing relation to clk_i.
 if {[llength [get_cells -quiet -hierarchical u_rst_sync*]] > 0} {
   set_false_path -from [get_ports rst_ni]
 }
@@ -57,9 +56,8 @@ foreach port [concat [all_inputs -no_clocks] [all_outputs]] {
   dict lappend side $key $port
 }
 
-# A block's rst_ni goes straight to reset pins but is driven straight from the last flop of
-# dorl_rst_sync. It is given the flop-side arrival so that the block keeps the cycle for its own
-# reset tree.
+# A block's rst_ni goes straight to reset pins, but it is driven from the last flop of
+# dorl_rst_sync. It is put on the logic side so that the block keeps the cycle for its reset tree.
 set reset [get_ports -quiet rst_ni]
 if {[llength $reset] > 0 && [lsearch [dict get $side input_flop] $reset] >= 0} {
   dict set side input_flop [lsearch -all -inline -not [dict get $side input_flop] $reset]
