@@ -1,5 +1,5 @@
 # A timing model has no LEF view, so its master is made from the pins of the model's one cell.
-set cell [get_name [lindex [get_lib_cells -of_objects [get_libs [file rootname [file tail $model]]]] 0]]
+set cell [get_name [lindex [get_lib_cells [file rootname [file tail $model]]/*] 0]]
 set master [odb::dbMaster_create [lindex [[ord::get_db] getLibs] 0] $cell]
 $master setType BLOCK
 foreach port [get_lib_pins $cell/*] {
