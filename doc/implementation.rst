@@ -398,7 +398,7 @@ The worst hold slack of ``dorl_mem`` at WC is 12.0 ps and its worst setup slack 
 
 The pnr-size figures above were measured with the earlier constraints, which gave every port 25 % of the cycle, so they are not directly comparable with the timing of the full size below.
 
-``make synth`` on the RTL of commit d82b5f5 gives the full size 1,777,240 cells and 2,316 macros. A slice has 208,761 cells and 282 macros, and the slice units below count all eight slices.
+``make synth`` on the RTL of commit d82b5f5 gives the full size 1,777,240 cells and 2,316 macros. The run took 45 minutes on a machine shared with simulation and layout jobs, most of it in the slice synthesis and the slice timing. Its last step, the timing of the whole design, stopped on an error in ``syn/model_master.tcl``. That step (``build/syn/full/sta.tcl``) was run again after the correction and gave the figures for the shared units below, and ``make synth`` has not been run end to end since. A slice has 208,761 cells and 282 macros, and the slice units below count all eight slices.
 
 .. list-table:: Cells of the full size (``make synth``)
    :header-rows: 1
