@@ -396,6 +396,8 @@ The table below was produced by ``make pnr BLOCK=NAME PNR_STAGE=finish`` through
 
 The worst hold slack of ``dorl_mem`` at WC is 12.0 ps and its worst setup slack at BC is 176.5 ps. With the constraints and settings of commit d82b5f5, three blocks stopped before routing. ``dorl_mem`` stopped in clock tree synthesis because its hold repair reached the flow's buffer limit. Its 352 hold violations (worst -69 ps) were inputs that go straight into flops (``mem_rdata_i`` into the read data register), whose port delays were referred to the ideal clock edge while the flops saw the insertion delay. The fix is in the constraints (port delays referred to a flop's clock pin). ``dorl_ingress_ring`` (9,830 ports) and ``dorl_hash`` (8,012 ports) stopped in pin placement for want of positions on the die edge. The fix is in the floorplan settings of ``syn/config.mk`` (pins on every track and a lower utilization). No fix is needed in the RTL for these stops.
 
+With the constraints and settings of commit ae2d62d, ``dorl_ingress_ring`` passed pin placement and stopped in clock tree synthesis. Hold repair inserted 7,625 buffers for 2,427 endpoints, nearly all of them write data pins of the request FIFO macros that are fed straight from the flit inputs (worst -97.3 ps, as the macro needs 50 ps of hold), and detailed placement could not place 219 of those buffers. Setup repair left 1,746 endpoints failing on ``req_o`` (worst -124.5 ps), which is driven straight from the read data of the same macros with their 218 ps clock-to-output, more than the 250 ps flop-side budget leaves for wire and buffering. Both are fixed in the RTL by a register between the flit inputs and the FIFO write and between the FIFO read and ``req_o``. ``dorl_hash`` passed pin placement and global placement with these settings and has not finished.
+
 The pnr-size figures above were measured with the earlier constraints, which gave every port 25 % of the cycle, so they are not directly comparable with the timing of the full size below.
 
 ``make synth`` on the RTL of commit d82b5f5 gives the full size 1,777,240 cells and 2,316 macros. The run took 45 minutes on a machine shared with simulation and layout jobs, most of it in the slice synthesis and the slice timing. Its last step, the timing of the whole design, stopped on an error in ``syn/model_master.tcl``. That step (``build/syn/full/sta.tcl``) was run again after the correction and gave the figures for the shared units below, and ``make synth`` has not been run end to end since. A slice has 208,761 cells and 282 macros, and the slice units below count all eight slices.
