@@ -25,13 +25,13 @@ The design is synthesized with Yosys and laid out with the stock OpenROAD flow s
    * - ``make boundary``
      - ``syn/boundary.sh``
      - ``build/pnr/boundary.txt``
-     - OpenSTA list of the block ports that meet logic before a flop or are not driven from a flop
+     - the side of every block port as the constraint file sees it
    * - ``make gl_check``
      - ``syn/gl_check.sh``
      - ``build/syn/gl/``
      - RAM mapping check and the gate-level reset check of the ``make synth-pnr`` netlist in Icarus
 
-``syn/synth.sh SIZE MODULE`` synthesizes and times one module alone into ``build/syn/SIZE-MODULE/``, with every input arriving at 25 % of the cycle. The flow is found through ``FLOW_HOME`` (default ``/opt/orfs/flow``) and uses ``NUM_CORES`` threads (default 4).
+``syn/synth.sh SIZE MODULE`` synthesizes and times one module alone into ``build/syn/SIZE-MODULE/`` under the same port delays as a layout block. The flow is found through ``FLOW_HOME`` (default ``/opt/orfs/flow``) and uses ``NUM_CORES`` threads (default 4).
 
 RAM macros
 ----------
@@ -107,32 +107,47 @@ The fakeram macros are single-port and return read data one cycle after the requ
 Constraints
 -----------
 
-``syn/dorl.sdc`` is the only constraint file. It names no design, so the same file serves the whole design in ``make synth`` and every block in ``make pnr``.
+``syn/dorl.sdc`` is the only constraint file. It names no design, so the same file serves the whole design in ``make synth`` and every block in ``make pnr``. The clock ``clk`` on ``clk_i`` has a period of 1739 ps.
 
-.. list-table:: Constraints
+Every boundary between blocks is registered on at least one side, and the port delays follow from which side that is. When the file is read, each port bit is placed on the flop side or the logic side of its boundary. An input is on the flop side when it reaches only flops and macros through buffers and inverters, and an output is on the flop side when it is driven that way from a flop or a macro. A port that meets any other cell first, or that has a combinational path to another port, is on the logic side. The logic side of a boundary is driven from, or captured by, a flop in the neighbour, so it gets all of the cycle but the flop side's share (``flop_side``, 250 ps), which covers a clock-to-output and wire, or a wire and setup. The flop side may face logic in the neighbour, so it keeps only that share.
+
+.. list-table:: Port delays
    :header-rows: 1
 
-   * - item
-     - value
-   * - clock ``clk`` on ``clk_i``
-     - period 1739 ps
-   * - input delay on every input but ``clk_i``
-     - maximum 434.75 ps, minimum 86.95 ps
-   * - output delay on every output
-     - maximum 434.75 ps, minimum -50 ps
-   * - input driver
-     - ``BUFx2_ASAP7_75t_R``
-   * - output load
-     - 3.9 fF
+   * - port
+     - maximum delay
+     - minimum delay
+   * - input on the flop side
+     - 1489 ps
+     - 20 ps
+   * - input on the logic side
+     - 250 ps
+     - 20 ps
+   * - output on the flop side
+     - 1489 ps
+     - -20 ps
+   * - output on the logic side
+     - 250 ps
+     - -20 ps
 
-There is one timing exception. The ``rst_ni`` port of ``dorl_top`` is a false path because it is asserted asynchronously and released through ``dorl_rst_sync``, so the port has no timing relation to ``clk_i``. The SDC applies it only when the design contains the synchronizer (``u_rst_sync``). A block's ``rst_ni`` is driven by that synchronizer and is timed like any other input. The synchronized reset drives the asynchronous reset pins of every control flop as one net, which is buffered only when the flow resizes the placed design. The floorplan and global placement stages therefore time data pins only (``syn/pre_place.tcl``, run through the flow's ``PRE_FLOORPLAN_TCL`` and ``PRE_GLOBAL_PLACE_TCL`` hooks), and the timing of ``make synth`` does the same. Recovery and removal are checked from the resize stage on and at sign-off.
+The minimum delays assume a neighbour flop with no logic at the port, so they do not depend on the side. The input minimum is a fast clock-to-output (``launch_min``), and the output minimum is the negative of a flop's hold time (``capture_hold``). Inputs are driven by ``BUFx2_ASAP7_75t_R``, and outputs carry 3.9 fF.
+
+Port delays are referred to the clock pin of one flop of the block (``-reference_pin``) rather than to the ideal clock edge. After clock tree synthesis the flops of a block see the insertion delay, and a neighbour's flops see the same delay in the chip. A delay referred to the ideal edge would make every input that goes straight into a flop fail hold by the insertion delay. Before clock tree synthesis, and in ``make synth``, the clock is ideal and the reference adds nothing.
+
+A block's ``rst_ni`` goes straight to reset pins, but it is driven from the last flop of ``dorl_rst_sync``. It is therefore put on the logic side, so that the block keeps the cycle for its own reset tree. The ``rst_ni`` port of ``dorl_top`` is a false path because it is asserted asynchronously and released through ``dorl_rst_sync``, so the port has no timing relation to ``clk_i``. The file applies it only when the design contains the synchronizer (``u_rst_sync``). This is the only timing exception.
+
+The synchronized reset drives the asynchronous reset pins of every control flop as one net, which is buffered only when the flow resizes the placed design. The floorplan and global placement stages therefore time data pins only (``syn/pre_place.tcl``, run through the flow's ``PRE_FLOORPLAN_TCL`` and ``PRE_GLOBAL_PLACE_TCL`` hooks), and the timing of ``make synth`` does the same. Recovery and removal are checked from the resize stage on and at sign-off.
+
+The flow reads the file once, on the netlist of its own synthesis, and writes the resolved delays of every port into the SDC of each later stage. The flow's synthesis takes its ABC delay target from the ``clk_period`` line.
 
 Synthesis
 ---------
 
 ``syn/synth.sh`` reads the build's file list with the Yosys slang front end (``-DSYNTHESIS -DDORL_MACROS``, ``--keep-hierarchy``, assertions ignored) and maps to the ASAP7 RVT cells at the SS corner with the flow's dont-use list. Flops are mapped with ``dfflibmap`` and logic with ``abc`` at a delay target of 1739 ps. Before mapping, the script fails if any memory above 4096 bits with a write port is left for flops. The netlist is timed by OpenSTA with the SS libraries and ``syn/dorl.sdc`` after ``repair_design``, without wire parasitics and with the clock ideal.
 
-The slang front end gives every instance its own copy of its module, so at the full size the eight slices were eight separate slice netlists of the same logic, each mapped and counted on its own, in one Yosys process. ``make synth`` therefore synthesizes ``dorl_slice`` once (``build/syn/full-dorl_slice/``) and reads it as a black box in the whole design, whose cell report then counts the slice netlist once per instance. Slices 1 to 7 differ from slice 0 only in their slice number input, so the timing run keeps slice 0 and the shared units.
+The slang front end gives every instance its own copy of its module, so at the full size the eight slices would be eight separate netlists of the same logic, each mapped on its own in one Yosys process. ``make synth`` therefore synthesizes ``dorl_slice`` once (``build/syn/full-dorl_slice/``), times it alone under ``syn/dorl.sdc``, and writes its timing model with OpenSTA's ``write_timing_model`` (``dorl_slice.lib``). The whole design is then synthesized with the slice as a black box. Its cell report counts the slice netlist once per instance, and its timing run links the model for all eight slices, so every path through a slice port is timed with the shared units. ``syn/model_master.tcl`` gives the model the pin-only master that OpenROAD needs to link it. The parameters of the black box instances are constants of the slice and are removed from the netlist, because the OpenSTA netlist reader takes none.
+
+The worst slack of the full size is the lower of the two runs. The constraint file counts a timing model as logic, so a port of ``dorl_top`` that connects straight to a slice is on the logic side (250 ps) whatever lies behind it in the slice.
 
 .. list-table:: Reports of ``make synth`` and ``make synth-pnr``
    :header-rows: 1
@@ -151,13 +166,17 @@ The slang front end gives every instance its own copy of its module, so at the f
      - the same ten paths stage by stage
    * - ``unit_slack.txt``
      - worst setup slack and failing endpoints per unit
+   * - ``dorl_slice.lib``
+     - timing model of the slice (``make synth``, in ``build/syn/full-dorl_slice/``)
 
 The budget groups of ``syn/cell_report.py --budget`` count a slice unit's submodules with it, so the ECC units inside ``dorl_data`` count in the data group and ``dorl_part`` in the tag pipeline group. A slice module that belongs to no group is listed as other slice logic, and the glue of ``dorl_core`` and ``dorl_top`` is counted in the shared units.
 
 Layout
 ------
 
-``make pnr`` runs each block through the flow on its own. A block is one module at the pnr size, read with the defines ``DORL_PNR`` and ``DORL_MACROS`` from the file list of its build, and the table in ``syn/config.mk`` gives its build, its flow nickname and the macros it contains. ``make pnr BLOCK=dorl_trk`` runs one block, and ``PNR_STAGE`` names the last flow stage (``synth``, ``floorplan``, ``place``, ``cts``, ``route`` or ``finish``). Every boundary between blocks must be registered on at least one side, so that the port delays of the SDC hold for the neighbour, and no block may exceed 60,000 cells. ``syn/pnr.sh`` reads the cell count of the flow's own synthesis and fails for a block over that limit.
+The pnr size is laid out unit by unit, because the whole design at that size is far past the 40,000 cells that the flow routes here. ``make pnr`` runs each block through the flow on its own. A block is one module at the pnr size, read with the defines ``DORL_PNR`` and ``DORL_MACROS`` from the file list of its build, and every unit of the pnr-size design falls in exactly one block. ``make pnr BLOCK=dorl_mem`` runs one block, and ``PNR_STAGE`` names the last flow stage (``synth``, ``floorplan``, ``place``, ``cts``, ``route`` or ``finish``). Every boundary between blocks must be registered on at least one side, so that the port delays of the constraint file hold for the neighbour, and no block may exceed 60,000 cells. ``syn/pnr.sh`` reads the cell count of the flow's own synthesis and fails for a block over that limit.
+
+Each block is one line of ``syn/config.mk`` that gives the module, its flow nickname, its build and the macros it contains, for example ``block.dorl_stash := stash ring fakeregfile_32x46``. A block that is bound by its pins rather than its cells adds a line such as ``utilization.dorl_hash := 10``. The tracker is to be laid out as its admission and ordering unit, its retry unit and one tracker entry, and the axi ingress as one subordinate port (``dorl_ingress_axi_port``). Each of these will take one line in place of the ``dorl_trk`` and ``dorl_ingress_axi`` lines below.
 
 .. list-table:: Blocks
    :header-rows: 1
@@ -221,7 +240,9 @@ The flow's slang front end is used with ``SYNTH_ARGS = -noabc`` so that the only
    * - corners
      - WC (SS, 0.63 V, 100 C) for synthesis and repair, WC and BC (FF, 0.77 V, 25 C) for analysis, with the single fakeram Liberty view in both
    * - floorplan
-     - 40 % core utilization, aspect ratio 1, macros placed by the flow with a 2 um halo
+     - 40 % core utilization (30 % for ``dorl_ingress_ring`` and 10 % for ``dorl_hash``), aspect ratio 1, macros placed by the flow with a 2 um halo and rows kept 3 um from a macro
+   * - pins
+     - on every track of M4 and M5 (``PLACE_PINS_ARGS``)
    * - placement density
      - 0.55
    * - adder mapping
@@ -229,9 +250,27 @@ The flow's slang front end is used with ``SYNTH_ARGS = -noabc`` so that the only
    * - GDS
      - the fakeram and fakeregfile macros have no layout (``GDS_ALLOW_EMPTY``)
 
-With ``PNR_STAGE=finish`` each block is then checked by ``syn/signoff.tcl`` on its final database, and ``make gl_check`` follows the last block. The sign-off script fails if any net with two or more pins has no routed wire, if the router's DRC report lists a violation, or if the worst setup or hold slack at WC or BC is negative, using the flow's extracted parasitics where they exist. Its log is ``build/pnr/logs/asap7/NICKNAME/base/signoff.log``.
+``dorl_ingress_ring`` (9,830 ports) and ``dorl_hash`` (8,012 ports) have far more pins than their cells need perimeter. At two tracks between pins and 40 % utilization the flow's pin placement stops for want of positions, so both blocks place pins on every track and have a lower utilization.
 
-``make boundary`` reads each block's netlist from the flow's synthesis with OpenSTA and lists every port with the number of logic cells between it and the nearest flops or macros, found with ``get_fanout`` and ``get_fanin``. Buffers, inverters and tie cells are not counted. An input that reaches an output without a flop, or an output that depends on an input, is marked as such. A boundary where the output of one block and the input of the next both show logic is unregistered on both sides.
+With ``PNR_STAGE=finish``, ``syn/signoff.tcl`` is run on each block's final database, and ``syn/pnr_report.py`` then reads the block's reports and fails the block if any value is missing or cannot be parsed, if any net with two or more pins has no routed wire, if the detailed router reports a DRC violation, or if the worst setup or hold slack at WC or BC is negative. ``make gl_check`` follows the last block.
+
+.. list-table:: Sign-off values
+   :header-rows: 1
+
+   * - value
+     - source
+   * - routed nets
+     - ``signoff.log``, nets of two or more pins with routed wire
+   * - router DRC violations
+     - ``detailedroute__route__drc_errors`` in ``5_2_route.json``
+   * - setup WNS and TNS, hold WNS per corner
+     - ``signoff.log``, OpenSTA with the flow's extracted parasitics where they exist and placement estimates otherwise
+   * - cells, macros, area and utilization
+     - ``finish__design__instance__*`` in ``6_report.json``, standard cells without fill
+
+The logs are in ``build/pnr/logs/asap7/NICKNAME/base/``, and the table of each block is written to ``build/pnr/BLOCK.report``. ``python3 syn/pnr_report.py build/pnr BLOCK...`` prints the table for several finished blocks.
+
+``make boundary`` reads each block's netlist from the flow's synthesis with OpenSTA and ``syn/dorl.sdc``, and lists every port bus with its side and the number of its bits on the logic side (``build/pnr/boundary.txt``). A boundary where the output of one block and the input of the next are both on the logic side is unregistered on both sides, and the port delays of the constraint file do not hold for it.
 
 Gate-level check
 ----------------
@@ -319,9 +358,119 @@ The figures below were measured by ``make synth-pnr`` (Yosys and ABC at the SS c
 
 OpenSTA on that netlist at the WC corner, without wire parasitics, fails 575 MHz in ``dorl_trk`` with a worst setup slack of -151.1 ps and 850 failing endpoints (a tracker entry's state into the retry unit's per-port count flags and into the control-response register). ``dorl_evict`` meets timing with 20.3 ps, below the 150 ps margin, on the path from ``dorl_mem``'s line-check address through the marker compare into the range-release mask. Every other unit has at least 150 ps (ingress 172.0 ps, ``dorl_cfg`` 179.2 ps, ``dorl_ras`` 184.5 ps, ``dorl_sop`` 394.8 ps, the rest more). Timed alone with ``bash syn/synth.sh pnr dorl_ingress_axi``, the axi ingress (56 macros) fails 575 MHz by 14.7 ps on 24 endpoints of port 0, in the reorder buffer's direct retire, and ports 1 to 3 have 8.8 ps.
 
-``make pnr`` on commit 795501c completed synthesis and floorplan for ``dorl_ingress_ring`` (27,855 cells in the flow's synthesis). The flow's synthesis of ``dorl_ingress_axi`` on the same commit gave 129,944 cells, over the limit, and its floorplan was stopped. ``dorl_notice_arb`` went through both stages on an earlier tree (480 cells). The other blocks have not been through the flow on this RTL, and no block has been placed or routed. The gate-level check (``make gl_check``) passed on the ``make synth-pnr`` netlists of commits 9c492e8 and 83a260f and has not been run on this RTL.
+The table below was produced by ``make pnr BLOCK=NAME PNR_STAGE=finish`` through ``syn/pnr_report.py``, on the RTL of commit d82b5f5. ``dorl_mem`` ran with the constraints and flow settings of commit ae2d62d, and ``dorl_notice_arb`` with those of commit d82b5f5 and the sign-off script of commit ae2d62d.
 
-The full size (``make synth``) with the separate slice synthesis has not completed a run, so it has no figures yet. The pnr-size run above took 573 s in Yosys with a peak of 1.0 GB on a machine shared with simulation jobs.
+.. list-table:: Layout results (``make pnr``, RTL of commit d82b5f5)
+   :header-rows: 1
+
+   * - block
+     - routed nets
+     - DRC
+     - WC setup WNS (ps)
+     - WC setup TNS (ps)
+     - BC hold WNS (ps)
+     - cells
+     - area (um2)
+     - utilization
+     - result
+   * - ``dorl_mem``
+     - 3,790 of 3,790
+     - 0
+     - 81.6
+     - 0.0
+     - 16.1
+     - 3,812
+     - 534
+     - 46.8 %
+     - pass
+   * - ``dorl_notice_arb``
+     - 630 of 630
+     - 0
+     - 726.0
+     - 0.0
+     - 51.6
+     - 681
+     - 83
+     - 45.4 %
+     - pass
+
+The worst hold slack of ``dorl_mem`` at WC is 12.0 ps and its worst setup slack at BC is 176.5 ps. With the constraints and settings of commit d82b5f5, three blocks stopped before routing. ``dorl_mem`` stopped in clock tree synthesis because its hold repair reached the flow's buffer limit. Its 352 hold violations (worst -69 ps) were inputs that go straight into flops (``mem_rdata_i`` into the read data register), whose port delays were referred to the ideal clock edge while the flops saw the insertion delay. The fix is in the constraints (port delays referred to a flop's clock pin). ``dorl_ingress_ring`` (9,830 ports) and ``dorl_hash`` (8,012 ports) stopped in pin placement for want of positions on the die edge. The fix is in the floorplan settings of ``syn/config.mk`` (pins on every track and a lower utilization). No fix is needed in the RTL for these stops.
+
+With the constraints and settings of commit ae2d62d, ``dorl_ingress_ring`` passed pin placement and stopped in clock tree synthesis. Hold repair inserted 7,625 buffers for 2,427 endpoints, nearly all of them write data pins of the request FIFO macros that are fed straight from the flit inputs (worst -97.3 ps, as the macro needs 50 ps of hold), and detailed placement could not place 219 of those buffers. Setup repair left 1,746 endpoints failing on ``req_o`` (worst -124.5 ps), which is driven straight from the read data of the same macros with their 218 ps clock-to-output, more than the 250 ps flop-side budget leaves for wire and buffering. The fix for both is in the RTL, with a register between the flit inputs and the FIFO write and another between the FIFO read and ``req_o``. ``dorl_hash`` passed pin placement with these settings, and its global placement needed 38 routability iterations (21 minutes) to bring the routing congestion down. It has not finished.
+
+The pnr-size figures above were measured with the earlier constraints, which gave every port 25 % of the cycle, so they are not directly comparable with the timing of the full size below.
+
+``make synth`` on the RTL of commit d82b5f5 gives the full size 1,777,240 cells and 2,316 macros. The run took 45 minutes on a machine shared with simulation and layout jobs, most of it in the slice synthesis and the slice timing. Its last step, the timing of the whole design, stopped on an error in ``syn/model_master.tcl``. That step (``build/syn/full/sta.tcl``) was run again after the correction and gave the figures for the shared units below, and ``make synth`` has not been run end to end since. A slice has 208,761 cells and 282 macros, and the slice units below count all eight slices.
+
+.. list-table:: Cells of the full size (``make synth``)
+   :header-rows: 1
+
+   * - unit
+     - instances
+     - cells
+     - macros
+   * - ``dorl_trk``
+     - 8
+     - 781,136
+     - 72
+   * - ``dorl_tagpipe``
+     - 8
+     - 293,528
+     - 184
+   * - ``dorl_data``
+     - 8
+     - 241,080
+     - 1,072
+   * - ``dorl_evict``
+     - 8
+     - 116,144
+     - 152
+   * - ``dorl_lbuf``
+     - 8
+     - 93,136
+     - 344
+   * - ``dorl_hash``
+     - 1
+     - 67,644
+     - 0
+   * - ``dorl_ras``
+     - 8
+     - 47,104
+     - 0
+   * - ``dorl_rspq``
+     - 8
+     - 46,032
+     - 416
+   * - ``dorl_sop``
+     - 8
+     - 29,880
+     - 0
+   * - ``dorl_ingress_ring``
+     - 1
+     - 26,351
+     - 60
+   * - ``dorl_mem``
+     - 8
+     - 19,376
+     - 0
+   * - ``dorl_cfg``
+     - 1
+     - 11,882
+     - 0
+   * - ``dorl_stash``
+     - 8
+     - 2,672
+     - 16
+   * - ``dorl_notice_arb``
+     - 1
+     - 1,227
+     - 0
+   * - ``dorl_core``, ``dorl_top`` and ``dorl_rst_sync``
+     - 1
+     - 48
+     - 0
+
+At the WC corner without wire parasitics the full size fails 575 MHz inside the slice, with a worst setup slack of -322.9 ps and 816 failing endpoints. Of these, 813 are in ``dorl_trk`` (a tracker entry's state into the written-event registers, the tag-pipeline request register and the tag-pipeline arbiter's mask). ``dorl_evict`` fails by 18.5 ps on 2 endpoints, and the slice output ``mem_wlast_o``, which is driven from a flop and so must arrive within 250 ps, fails by 18.7 ps. The other slice units have at least 182.3 ps. The shared units and every path through the ports of the eight slices meet timing, the worst being 30.5 ps from the request crossbar's output register into a slice's ``req_i``. ``dorl_ingress_ring`` has 331.2 ps, ``dorl_cfg`` 393.1 ps and ``dorl_hash`` 676.8 ps.
 
 Formal proofs
 -------------
