@@ -2,7 +2,7 @@ DORL_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
 # layout blocks at the pnr size: nickname, build, macros
 block.dorl_ingress_ring := ingress_ring ring fakeregfile_32x46
-block.dorl_ingress_axi := ingress_axi axi fakeregfile_32x46
+block.dorl_ingress_axi_port := ingress_axi_port axi fakeregfile_32x46
 block.dorl_hash := hash ring
 block.dorl_cfg := cfg ring
 block.dorl_notice_arb := notice_arb ring
