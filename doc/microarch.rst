@@ -340,7 +340,7 @@ Patrol scrub, maintenance by set and way, every set step of a range or partition
 
 A step arrives at admission in the cycle in which ``dorl_sop`` opens it. ``dorl_trk`` records which active trackers hold the step's set at that point, counting a request admitted in the same cycle as older, and reports per slot whether any of them is still active. The step starts when none is. A request admitted while a slot is open on its set waits in its tracker until that slot closes, and it then keeps its place among the other requests of the set. Two open slots never hold the same set, because ``dorl_sop`` opens a step only when no slot holds its set.
 
-A step first sends ``TpSetScan`` for its set. The tag pipeline reads and checks the row (tag errors are repaired and the scan comes back as ``TpReplay``, as for a lookup), and answers in ``tp_rsp_t.ways`` with the ways that need an action:
+A step first sends ``TpSetScan`` for its set. The tag pipeline reads and checks the row (tag errors are repaired and the scan comes back as ``TpReplay``, as for a lookup), and answers in ``tp_rsp_t.ways`` with the ways that need an action. With the result it presents the checked entries of the row on ``scan_row_o``, which ``dorl_sop`` keeps for a scrub step.
 
 .. list-table::
    :header-rows: 1
@@ -361,9 +361,33 @@ A step first sends ``TpSetScan`` for its set. The tag pipeline reads and checks 
      - as above, ``ScopePart``
      - valid lines owned by ``maint_cmd_t.part``
 
-A scan writes nothing except a repair. Each returned way then gets its own ops, one way at a time. A maintenance way is a ``TpSetWay`` with the command's op (which cleans or removes the line, returns its tag, dirty and poison bits, and takes a victim-buffer entry when dirty data must be written), followed by ``DoRdVictim`` with ``data_op_t.maint`` set when an entry was taken, and a marker release of the line's address when it was removed. A scrub way is a ``TpSetWay`` with ``OpRead``, which changes nothing and returns the tag, followed by ``DoRdScrub``, which reads both words through the ECC path, writes a corrected word back and reports the class in the data event. An uncorrectable word in a line that is not yet poisoned is followed by ``TpUpdate``. A retirement step is one ``TpSetWay`` with ``OpCleanInv`` and ``state`` ``TagRetired`` and its victim read. Set-and-way clean-invalidate and invalidate of a retired or lost entry write it invalid in the ``TpSetWay``.
+A scan writes nothing except a repair. The returned ways are then taken lowest first through two overlapping streams of the slot, a tag stream and a read stream, so that the data array reads the lines of the set back to back.
 
-Every op of a step carries ``source`` (``SrcScrub`` or ``SrcMaint``), which reaches the error log through ``err_evt_t``. The tag pipeline serves the slot channel after fill completions, replays and tracker requests, and lets a slot request wait at most 16 cycles.
+Scrub stream
+^^^^^^^^^^^^
+
+A scrub step needs no further tag request for a clean line. The tag and poison bit of every returned way are taken from the kept row, and the slot sends one ``DoRdScrub`` per way on the set-level op port, one way per cycle into the op register. All ways of a set sit in one bank pair, so the read port takes them every second cycle, 32 bytes per cycle, and a 16-way set is read in 32 cycles. Each read passes the syndrome unit like any other. A line with a nonzero syndrome goes through the corrector, which holds off the next read start for one cycle, and its corrected words are written back at x+7 and x+8 (Data array, Read pipeline) while the slot still holds the set. The slot counts its reads from the op register to their data events, and ``dorl_data`` gives the way of every event on ``devt_way_o`` because a corrected line leaves after a clean line started behind it.
+
+The error events of the reads go to ``dorl_ras`` as for a demand read, so a corrected word updates the correctable-error table and the logs. A data event whose class is uncorrectable, for a way whose kept poison bit is clear, marks the way for an update. The tag stream sends ``TpUpdate`` with poison and dirty for each marked way while the remaining reads go on, and the line is therefore returned poisoned to every later reader and written to memory poisoned on eviction.
+
+Maintenance and retirement stream
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Every way of a maintenance step changes its tag entry and occupancy, so the tag stream sends a ``TpSetWay`` with the command's op for each returned way, and a retirement step sends one for its way without a scan. The result returns the entry as it was (tag, owner, dirty and poison), and a dirty line that must be written takes a victim-buffer entry in the same pass. The slot then hands the line's marker release to the release register when the line was removed, and its ``DoRdVictim`` with ``data_op_t.maint`` set (clear for retirement) to the op register. The read goes through the syndrome unit and the corrector like a scrub read and writes the victim buffer with the corrected line, or with poison for an uncorrectable word. The next ``TpSetWay`` is sent once the release and the read of the previous way have been taken, so a victim read overlaps the next tag op. The tag pipeline takes one operation of a set every fourth cycle, and this spacing, not the data array, sets the rate of a maintenance step. Set-and-way clean-invalidate and invalidate of a retired or lost entry write it invalid in the ``TpSetWay``.
+
+A step is finished when its tag stream is idle, no returned way is left, its release and read have been taken and every read has its data event. Every op of a step carries ``source`` (``SrcScrub`` or ``SrcMaint``), which reaches the error log through ``err_evt_t``. The tag pipeline serves the slot channel after fill completions, replays and tracker requests, and lets a slot request wait at most 16 cycles.
+
+Meeting other operations
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+Demand requests and fills never meet a running step in its own set. The step runs only once every tracker active in the set at its open has been freed, and a tracker holds its way until its fill, its corrected write-back and its data ops have finished, so no pending entry, busy way or queued write of the set remains. Requests admitted later wait in their trackers until the slot is idle. A retirement step raised by a correctable word that a scrub read found waits in the step register until the scrub slot has closed the set, because two open slots never hold one set, and it then runs as a step of its own.
+
+Other sets go on. The data array serves tracker ops first and a set-level op once it has waited 16 cycles, and ``dorl_data`` keeps set-level reads and tracker ops apart by set (Data array, Ordering). A corrected write-back of a scrub read uses the write port at its reserved cycles, so fills and writes of other sets meet it as they meet the write-back of a demand read. Victim-buffer entries are credited by the tag pipeline, and a ``TpSetWay`` that finds none parks like a miss.
+
+Replay and park
+^^^^^^^^^^^^^^^
+
+The tag stream of a slot has one request in flight. ``TpReplay`` resends the same request at once. ``TpPark`` waits 8 cycles and then resends it, which gives the victim buffer time to free an entry. Scan, ``TpSetWay`` and ``TpUpdate`` are handled alike, and the slot keeps which request is in flight.
 
 .. list-table:: Set-level channels
    :header-rows: 1
@@ -404,6 +428,14 @@ Every op of a step carries ``source`` (``SrcScrub`` or ``SrcMaint``), which reac
      - ``dorl_sop`` to ``dorl_data``
      - ``data_op_t``
      - valid and ready, second op port of the data array
+   * - scan row
+     - ``dorl_tagpipe`` to ``dorl_sop``
+     - ``scan_row_o``, ``tag_entry_t`` per way
+     - level, the row of the result on ``tp_rsp_o``, kept by a scrub slot with its scan result
+   * - event way
+     - ``dorl_data`` to ``dorl_sop``
+     - ``devt_way_o``
+     - way of the op of every data event, valid with ``devt_valid_o``
    * - maintenance writes
      - ``dorl_evict`` to ``dorl_sop``
      - ``maint_wr_busy``, ``maint_wr_err``
@@ -437,12 +469,12 @@ Step sources and slots
 
 The correctable-error table is held in flops with an age matrix for the replacement order. A corrected word is registered and applied in the next cycle, so the two words of one line update the table in consecutive cycles. An entry that reaches the threshold is marked retired with a pending flag, and the lowest pending entry is offered to the step register. ``SregRetireCount`` counts when the retirement step reports finished.
 
-``dorl_sop`` accepts a step when a slot is free and no slot that is not idle holds the step's set, and takes the lowest free slot. Tag results and data events are registered together with the slot they belong to before a slot acts on them. The tag request, data op, marker release and finish report are each given to the lowest slot that wants them. The tag request and data op registers hold only the slot number, and the request is formed from the slot's own fields, which do not change while the slot waits for its result.
+``dorl_sop`` accepts a step when a slot is free and no slot that is not idle holds the step's set, and takes the lowest free slot. Tag results and data events are registered together with the slot they belong to before a slot acts on them. The tag request, data op, marker release and finish report are each given to the lowest slot that wants them. The tag request register holds only the slot number, and the request is formed from the slot's own fields, which do not change while the slot waits for its result. The op register holds the whole ``data_op_t``, because the way and tag of a slot move on as soon as its read has been taken. The scrub walker has at most one step outstanding, so one kept row serves every scrub step, which an assertion checks.
 
-.. list-table:: Slot states
+.. list-table:: Slot phases
    :header-rows: 1
 
-   * - state
+   * - phase
      - action
      - next
    * - ``SlotOpen``
@@ -450,32 +482,34 @@ The correctable-error table is held in flops with an age matrix for the replacem
      - ``SlotOlder``
    * - ``SlotOlder``
      - waits for ``sop_older`` of the slot to be low
-     - ``SlotScan``, or ``SlotWay`` for a retirement
-   * - ``SlotScan``, ``SlotScanWait``
-     - ``TpSetScan``, keeps ``tp_rsp_t.ways``
-     - ``SlotWay`` for the lowest way, ``SlotDone`` if none
-   * - ``SlotWay``, ``SlotWayWait``
-     - ``TpSetWay``, keeps tag, owner, poison and whether a victim-buffer entry was taken
-     - ``SlotRelease`` for a removed line, ``SlotRead`` for a scrub probe or a taken entry, else the next way
-   * - ``SlotRelease``
-     - marker release of the removed line
-     - ``SlotRead`` if an entry was taken, else the next way
-   * - ``SlotRead``, ``SlotReadWait``
-     - ``DoRdScrub`` or ``DoRdVictim``, waits for the data event
-     - ``SlotUpdate`` after an uncorrectable word of a scrubbed line that was not poisoned, else the next way
-   * - ``SlotUpdate``, ``SlotUpdateWait``
-     - ``TpUpdate`` with poison and dirty
-     - the next way
-   * - ``SlotPark``
-     - waits 8 cycles after ``TpPark``
-     - the state that was parked
+     - ``SlotScan``, or ``SlotStream`` for a retirement
+   * - ``SlotScan``
+     - ``TpSetScan``, keeps ``tp_rsp_t.ways`` and for scrub the row
+     - ``SlotStream``, or ``SlotDone`` if no way is returned
+   * - ``SlotStream``
+     - tag stream and read stream as above
+     - ``SlotDone`` when the step is finished
    * - ``SlotDone``
      - finish report to ``dorl_ras``
      - ``SlotIdle``
 
-``TpReplay`` resends the same request at once. A range clean-invalidate or invalidate releases the markers of its whole range at the start pulse and sends no release per line. Marker releases are spaced by ``MarkerEntries`` + 2 cycles, because ``dorl_evict`` visits its markers one per cycle for each release. A retirement step carries ``SrcMaint`` and its victim read is sent without ``data_op_t.maint``, so a failed write of a retired line does not set ``maint_err_o``.
+.. list-table:: Tag stream of a slot
+   :header-rows: 1
 
-A step whose scan returns no way holds its slot for 10 cycles when the tag pipeline takes the slot request at once, so a sweep without covered lines runs at about 2.8 cycles per set with four slots. Each covered line adds about 6 cycles for its ``TpSetWay`` and 10 to 14 cycles for a victim or scrub read in its own slot.
+   * - state
+     - action
+   * - ``TagIdle``
+     - no request
+   * - ``TagWant``
+     - request offered to the tag request register
+   * - ``TagWait``
+     - waits for the result, ``TpReplay`` returns to ``TagWant`` and ``TpPark`` to ``TagPark``
+   * - ``TagPark``
+     - waits 8 cycles, then ``TagWant``
+
+A range clean-invalidate or invalidate releases the markers of its whole range at the start pulse and sends no release per line. Marker releases are spaced by ``MarkerEntries`` + 2 cycles, because ``dorl_evict`` visits its markers one per cycle for each release. A retirement step carries ``SrcMaint`` and its victim read is sent without ``data_op_t.maint``, so a failed write of a retired line does not set ``maint_err_o``.
+
+A scrub step of a set with no error found holds its slot for a fixed part (open, wait for older trackers, scan, the first read start and the last read's event) plus 2 cycles per valid line when the read port is free. The bounds that verification uses are given in the interface specification (Patrol scrub). A sweep step whose scan returns no way holds its slot for about 10 cycles, so a sweep without covered lines runs at about 2.8 cycles per set with four slots. Each covered line of a maintenance step adds about 6 cycles for its ``TpSetWay``, and a removed line can wait for the spacing of marker releases.
 
 Tracker storage
 ~~~~~~~~~~~~~~~
@@ -718,7 +752,7 @@ Set-level op port
 
 ``dorl_sop`` sends its data ops on a second port (``sop_dop_valid_i``, ``sop_dop_i``, ``sop_dop_ready_o``, valid and ready like the tracker port). It carries only reads, ``DoRdVictim`` and ``DoRdScrub``, with ``trk`` set to ``SopTrkBase`` + slot. At most one op is accepted per cycle. The tracker port is served first. Once a set-level op has waited 16 cycles, the tracker port is held off until that op is accepted, so its wait is 16 cycles plus the time until a read can start (2 more cycles behind a stream of tracker reads).
 
-A ``DoRdVictim`` from this port is the same read as from the tracker port, and ``data_op_t.maint`` reaches ``victim_t.maint``. A ``DoRdScrub`` reads both words through the syndrome unit and the corrector as a demand read does and writes a corrected word back, but sends no data on any channel. Its data event carries the slot's number and the worst class of the two words. Data errors of every op are logged with the op's ``source``.
+A ``DoRdVictim`` from this port is the same read as from the tracker port, and ``data_op_t.maint`` reaches ``victim_t.maint``. A ``DoRdScrub`` reads both words through the syndrome unit and the corrector as a demand read does and writes a corrected word back, but sends no data on any channel. Its data event carries the slot's number and the worst class of the two words, and ``devt_way_o`` gives its way. Data errors of every op are logged with the op's ``source``.
 
 A ``DoRdScrub`` with ``data_op_t.poison`` set names a line that is already poisoned. Its uncorrectable words raise no error event, so they are not counted again, while its correctable words are corrected, written back and logged as for any read. The class in its data event is not changed by this rule.
 
@@ -973,6 +1007,10 @@ A pending entry is never changed by ``TpSetWay``, because the step that sends it
      - in
      - 1, ``part_wr_t``
      - mask and limit of one partition, used by operations accepted from the same cycle on
+   * - ``scan_row_o``
+     - out
+     - ``tag_entry_t [NumWays-1:0]``
+     - checked entries of the row at T3, valid with ``tp_rsp_valid_o`` when the result is not ``TpReplay``
    * - ``tag_err_valid_o``, ``tag_err_o``
      - out
      - 1, ``err_evt_t``
