@@ -15,6 +15,7 @@ module dorl_data
     output logic sop_dop_ready_o,
     output logic devt_valid_o,
     output data_evt_t devt_o,
+    output logic [WayW-1:0] devt_way_o,
 
     output logic drsp_valid_o,
     output line_rsp_t drsp_o,
@@ -94,6 +95,11 @@ module dorl_data
     logic [WayW-1:0] way;
     line_addr_t addr;
   } wr_op_t;
+
+  typedef struct packed {
+    data_evt_t evt;
+    logic [WayW-1:0] way;
+  } done_evt_t;
 
   typedef enum logic [1:0] {
     EngStart = 2'd0,
@@ -258,12 +264,12 @@ module dorl_data
   // events
   logic rd_done;
   logic wr_done;
-  data_evt_t rd_done_evt;
-  data_evt_t wr_done_evt;
+  done_evt_t rd_done_evt;
+  done_evt_t wr_done_evt;
   logic [1:0] devt_req;
   logic [1:0] devt_gnt;
   logic devt_sel;
-  data_evt_t devt_head[2];
+  done_evt_t devt_head[2];
   logic [1:0] devt_fifo_ready;
   logic [InflightW-1:0] rd_done_count_unused;
   logic [InflightW-1:0] wr_done_count_unused;
@@ -878,12 +884,15 @@ module dorl_data
 
   // completions, reads at the output and writes at their last word
   assign rd_done = out_valid && !out_rmw;
-  assign rd_done_evt = '{trk: out_line.op.trk, status: out_worst};
-  assign wr_done_evt = '{trk: slot_now.trk, status: op_status};
+  assign rd_done_evt = '{evt: '{trk: out_line.op.trk, status: out_worst}, way: out_line.op.way};
+  assign wr_done_evt = '{
+          evt: '{trk: slot_now.trk, status: op_status},
+          way: slot_now.addr[WayW-1:0]
+      };
 
   dorl_fifo #(
       .Depth(InflightMax),
-      .T(data_evt_t)
+      .T(done_evt_t)
   ) u_rd_done (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -898,7 +907,7 @@ module dorl_data
 
   dorl_fifo #(
       .Depth(InflightMax),
-      .T(data_evt_t)
+      .T(done_evt_t)
   ) u_wr_done (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -923,7 +932,8 @@ module dorl_data
       .valid_o(devt_valid_o)
   );
 
-  assign devt_o = devt_head[devt_sel];
+  assign devt_o = devt_head[devt_sel].evt;
+  assign devt_way_o = devt_head[devt_sel].way;
 
   // ops accepted and not yet reported, which bounds both completion queues
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -78,6 +78,7 @@ module dorl_slice
   logic tp_req_ready;
   logic tp_rsp_valid;
   tp_rsp_t tp_rsp;
+  tag_entry_t [NumWays-1:0] scan_row;
   busy_way_t [NumTrk-1:0] busy;
   logic vb_release;
   logic tag_err_valid;
@@ -92,6 +93,7 @@ module dorl_slice
   logic dop_ready;
   logic devt_valid;
   data_evt_t devt;
+  logic [WayW-1:0] devt_way;
   logic drsp_valid;
   line_rsp_t drsp;
   trk_id_t lcls_trk;
@@ -268,6 +270,7 @@ module dorl_slice
       .slice_id_i(slice_id_i),
       .tp_rsp_valid_o(tp_rsp_valid),
       .tp_rsp_o(tp_rsp),
+      .scan_row_o(scan_row),
       .busy_i(busy),
       .vb_release_i(vb_release),
       .tag_err_valid_o(tag_err_valid),
@@ -290,6 +293,7 @@ module dorl_slice
       .sop_dop_ready_o(sop_dop_ready),
       .devt_valid_o(devt_valid),
       .devt_o(devt),
+      .devt_way_o(devt_way),
       .drsp_valid_o(drsp_valid),
       .drsp_o(drsp),
       .lcls_trk_o(lcls_trk),
@@ -483,11 +487,13 @@ module dorl_slice
       .sop_req_ready_i(sop_req_ready),
       .tp_rsp_valid_i(tp_rsp_valid),
       .tp_rsp_i(tp_rsp),
+      .scan_row_i(scan_row),
       .sop_dop_valid_o(sop_dop_valid),
       .sop_dop_o(sop_dop),
       .sop_dop_ready_i(sop_dop_ready),
       .devt_valid_i(devt_valid),
       .devt_i(devt),
+      .devt_way_i(devt_way),
       .mrange_valid_o(mrange_valid),
       .mrange_first_o(mrange_first),
       .mrange_last_o(mrange_last)

@@ -27,12 +27,14 @@ module dorl_sop
     input logic sop_req_ready_i,
     input logic tp_rsp_valid_i,
     input tp_rsp_t tp_rsp_i,
+    input tag_entry_t [NumWays-1:0] scan_row_i,
 
     output logic sop_dop_valid_o,
     output data_op_t sop_dop_o,
     input logic sop_dop_ready_i,
     input logic devt_valid_i,
     input data_evt_t devt_i,
+    input logic [WayW-1:0] devt_way_i,
 
     output logic mrange_valid_o,
     output line_addr_t mrange_first_o,
@@ -42,29 +44,30 @@ module dorl_sop
   localparam int unsigned ParkW = 3;
   localparam int unsigned ReleaseGap = MarkerEntries + 1;
   localparam int unsigned ReleaseGapW = $clog2(ReleaseGap + 1);
+  localparam int unsigned ReadsW = $clog2(NumWays + 2);
 
-  typedef enum logic [3:0] {
+  typedef enum logic [2:0] {
     SlotIdle,
     SlotOpen,
     SlotOlder,
     SlotScan,
-    SlotScanWait,
-    SlotWay,
-    SlotWayWait,
-    SlotRelease,
-    SlotRead,
-    SlotReadWait,
-    SlotUpdate,
-    SlotUpdateWait,
-    SlotPark,
+    SlotStream,
     SlotDone
-  } slot_state_e;
+  } slot_phase_e;
+
+  // tag stream of a slot, one request in flight
+  typedef enum logic [1:0] {
+    ReqIdle,
+    ReqWant,
+    ReqWait,
+    ReqPark
+  } req_state_e;
 
   typedef enum logic [1:0] {
-    ParkScan,
-    ParkWay,
-    ParkUpdate
-  } park_e;
+    ReqScan,
+    ReqWay,
+    ReqUpdate
+  } req_kind_e;
 
   function automatic logic [NumWays-1:0] first_way(logic [NumWays-1:0] ways);
     logic [NumWays-1:0] below;
@@ -114,19 +117,30 @@ module dorl_sop
   endfunction
 
   // slots
-  slot_state_e state_q[NumSop];
-  park_e resume_q[NumSop];
+  slot_phase_e phase_q[NumSop];
+  req_state_e req_q[NumSop];
+  req_kind_e req_kind_q[NumSop];
   step_kind_e kind_q[NumSop];
   logic [SetW-1:0] set_q[NumSop];
+  logic [WayW-1:0] step_way_q[NumSop];
   logic [WayW-1:0] way_q[NumSop];
   logic [NumWays-1:0] ways_q[NumSop];
+  logic [NumWays-1:0] update_ways_q[NumSop];
   logic [TagW-1:0] tag_q[NumSop];
   logic [PartW-1:0] part_q[NumSop];
   logic [NumSop-1:0] poison_q;
-  logic [NumSop-1:0] credit_q;
+  logic [NumSop-1:0] read_pend_q;
+  logic [NumSop-1:0] release_pend_q;
+  logic [ReadsW-1:0] reads_q[NumSop];
   logic [ParkW-1:0] park_q[NumSop];
 
+  // tags and poison bits of the scrub step's set
+  logic [NumWays-1:0][TagW-1:0] row_tag_q;
+  logic [NumWays-1:0] row_poison_q;
+  logic [NumSop-1:0] row_load;
+
   logic [NumSop-1:0] idle;
+  logic [NumSop-1:0] is_scrub;
   logic [NumSop-1:0] set_held;
   logic [NumSop-1:0] open_take;
   logic [NumSop-1:0] tp_want;
@@ -137,13 +151,14 @@ module dorl_sop
   logic [NumSop-1:0] release_pick;
   logic [NumSop-1:0] done_want;
   logic [NumSop-1:0] done_pick;
+  logic [NumSop-1:0] finished;
   logic tp_load;
   logic dop_load;
+  data_op_t dop_next;
   logic range_start;
   logic release_range_q;
   line_addr_t release_line_q;
   logic [SopW-1:0] tp_slot_q;
-  logic [SopW-1:0] dop_slot_q;
   logic range_release;
   logic range_pend_q;
   logic [ReleaseGapW-1:0] release_gap_q;
@@ -154,6 +169,7 @@ module dorl_sop
   tp_rsp_t rsp_q;
   logic [NumSop-1:0] devt_hit_q;
   ecc_status_e devt_status_q;
+  logic [WayW-1:0] devt_way_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -161,6 +177,7 @@ module dorl_sop
       rsp_q <= '0;
       devt_hit_q <= '0;
       devt_status_q <= EccClean;
+      devt_way_q <= '0;
     end else begin
       for (int s = 0; s < NumSop; s++) begin
         rsp_hit_q[s]  <= tp_rsp_valid_i && (tp_rsp_i.trk == trk_id_t'(SopTrkBase + s));
@@ -171,20 +188,48 @@ module dorl_sop
       end
       if (devt_valid_i) begin
         devt_status_q <= devt_i.status;
+        devt_way_q <= devt_way_i;
       end
     end
   end
 
+  // the row is kept from the scan result of the scrub slot
+  always_comb begin
+    for (int s = 0; s < NumSop; s++) begin
+      row_load[s] = tp_rsp_valid_i && (tp_rsp_i.trk == trk_id_t'(SopTrkBase + s)) && is_scrub[s]
+          && (phase_q[s] == SlotScan);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_tag_q <= '0;
+      row_poison_q <= '0;
+    end else if (row_load != '0) begin
+      for (int w = 0; w < NumWays; w++) begin
+        row_tag_q[w] <= scan_row_i[w].tag;
+        row_poison_q[w] <= scan_row_i[w].poison;
+      end
+    end
+  end
 
   // open a step in the lowest free slot when no slot holds its set
   always_comb begin
     for (int s = 0; s < NumSop; s++) begin
-      idle[s] = state_q[s] == SlotIdle;
+      idle[s] = phase_q[s] == SlotIdle;
+      is_scrub[s] = kind_q[s] == StepScrub;
       set_held[s] = !idle[s] && (set_q[s] == step_i.set);
-      tp_want[s] = state_q[s] inside {SlotScan, SlotWay, SlotUpdate};
-      dop_want[s] = state_q[s] == SlotRead;
-      release_want[s] = state_q[s] == SlotRelease;
-      done_want[s] = state_q[s] == SlotDone;
+      tp_want[s] = req_q[s] == ReqWant;
+      release_want[s] = (phase_q[s] == SlotStream) && release_pend_q[s];
+      done_want[s] = phase_q[s] == SlotDone;
+      if (is_scrub[s]) begin
+        dop_want[s] = (phase_q[s] == SlotStream) && (ways_q[s] != '0);
+      end else begin
+        dop_want[s] = (phase_q[s] == SlotStream) && read_pend_q[s] && !release_pend_q[s];
+      end
+      finished[s] = (phase_q[s] == SlotStream) && (req_q[s] == ReqIdle) && (ways_q[s] == '0)
+          && (update_ways_q[s] == '0) && !read_pend_q[s] && !release_pend_q[s]
+          && (reads_q[s] == '0);
     end
   end
 
@@ -199,43 +244,29 @@ module dorl_sop
     end else begin
       sop_open_valid_o <= open_take != '0;
       if (open_take != '0) begin
-        sop_open_set_o <= step_i.set;
-        for (int s = 0; s < NumSop; s++) begin
-          if (open_take[s]) begin
-            sop_open_slot_o <= SopW'(s);
-          end
-        end
+        sop_open_set_o  <= step_i.set;
+        sop_open_slot_o <= slot_index(open_take);
       end
     end
   end
 
   for (genvar s = 0; s < NumSop; s++) begin : gen_state
-    assign sop_active_o[s] = state_q[s] != SlotIdle;
+    assign sop_active_o[s] = phase_q[s] != SlotIdle;
     assign sop_set_o[s] = set_q[s];
   end
 
-  // Slot tag requests and data ops. Only the slot number is registered, because a slot keeps
-  // its fields while it waits for the result of its request.
-  assign tp_load  = !sop_req_valid_o || sop_req_ready_i;
-  assign tp_pick  = tp_load ? first_slot(tp_want) : '0;
-  assign dop_load = !sop_dop_valid_o || sop_dop_ready_i;
-  assign dop_pick = dop_load ? first_slot(dop_want) : '0;
+  // Slot tag requests. Only the slot number is registered, because a slot keeps its fields while
+  // it waits for the result of its request.
+  assign tp_load = !sop_req_valid_o || sop_req_ready_i;
+  assign tp_pick = tp_load ? first_slot(tp_want) : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sop_req_valid_o <= 1'b0;
       tp_slot_q <= '0;
-      sop_dop_valid_o <= 1'b0;
-      dop_slot_q <= '0;
-    end else begin
-      if (tp_load) begin
-        sop_req_valid_o <= tp_want != '0;
-        tp_slot_q <= slot_index(tp_pick);
-      end
-      if (dop_load) begin
-        sop_dop_valid_o <= dop_want != '0;
-        dop_slot_q <= slot_index(dop_pick);
-      end
+    end else if (tp_load) begin
+      sop_req_valid_o <= tp_want != '0;
+      tp_slot_q <= slot_index(tp_pick);
     end
   end
 
@@ -246,16 +277,16 @@ module dorl_sop
     sop_req_o.way = way_q[tp_slot_q];
     sop_req_o.tag = tag_q[tp_slot_q];
     sop_req_o.part = part_q[tp_slot_q];
-    sop_req_o.source = (kind_q[tp_slot_q] == StepScrub) ? SrcScrub : SrcMaint;
+    sop_req_o.source = is_scrub[tp_slot_q] ? SrcScrub : SrcMaint;
     sop_req_o.scope = (kind_q[tp_slot_q] == StepMaint) ? maint_cmd_i.scope : ScopeSetWay;
     unique case (kind_q[tp_slot_q])
       StepScrub: sop_req_o.op = OpRead;
       StepMaint: sop_req_o.op = line_op_of(maint_cmd_i.op);
       default:   sop_req_o.op = OpCleanInv;
     endcase
-    unique case (state_q[tp_slot_q])
-      SlotScanWait: sop_req_o.kind = TpSetScan;
-      SlotWayWait: begin
+    unique case (req_kind_q[tp_slot_q])
+      ReqScan: sop_req_o.kind = TpSetScan;
+      ReqWay: begin
         sop_req_o.kind  = TpSetWay;
         sop_req_o.state = (kind_q[tp_slot_q] == StepRetire) ? TagRetired : TagInvalid;
       end
@@ -267,18 +298,46 @@ module dorl_sop
     endcase
   end
 
-  // a victim read of maintenance is marked so that evict reports its write
+  // Slot reads. The op is registered whole, because a scrub slot moves on to its next way as soon
+  // as a read is picked. A victim read of maintenance is marked so that evict reports its write.
+  assign dop_load = !sop_dop_valid_o || sop_dop_ready_i;
+  assign dop_pick = dop_load ? first_slot(dop_want) : '0;
+
   always_comb begin
-    sop_dop_o = '0;
-    sop_dop_o.op = (kind_q[dop_slot_q] == StepScrub) ? DoRdScrub : DoRdVictim;
-    sop_dop_o.trk = trk_id_t'(SopTrkBase) + trk_id_t'(dop_slot_q);
-    sop_dop_o.set = set_q[dop_slot_q];
-    sop_dop_o.way = way_q[dop_slot_q];
-    sop_dop_o.poison = poison_q[dop_slot_q];
-    sop_dop_o.addr = line_addr_of(slice_id_i, set_q[dop_slot_q], tag_q[dop_slot_q]);
-    sop_dop_o.part = part_q[dop_slot_q];
-    sop_dop_o.source = (kind_q[dop_slot_q] == StepScrub) ? SrcScrub : SrcMaint;
-    sop_dop_o.maint = kind_q[dop_slot_q] == StepMaint;
+    logic [SopW-1:0] slot;
+    logic [NumWays-1:0] scrub_way;
+
+    slot = slot_index(dop_pick);
+    scrub_way = first_way(ways_q[slot]);
+    dop_next = '0;
+    dop_next.trk = trk_id_t'(SopTrkBase) + trk_id_t'(slot);
+    dop_next.set = set_q[slot];
+    dop_next.part = part_q[slot];
+    dop_next.source = is_scrub[slot] ? SrcScrub : SrcMaint;
+    dop_next.maint = kind_q[slot] == StepMaint;
+    if (is_scrub[slot]) begin
+      dop_next.op = DoRdScrub;
+      dop_next.way = way_index(scrub_way);
+      dop_next.poison = |(row_poison_q & scrub_way);
+      dop_next.addr = line_addr_of(slice_id_i, set_q[slot], row_tag_q[way_index(scrub_way)]);
+    end else begin
+      dop_next.op = DoRdVictim;
+      dop_next.way = way_q[slot];
+      dop_next.poison = poison_q[slot];
+      dop_next.addr = line_addr_of(slice_id_i, set_q[slot], tag_q[slot]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sop_dop_valid_o <= 1'b0;
+      sop_dop_o <= '0;
+    end else if (dop_load) begin
+      sop_dop_valid_o <= dop_want != '0;
+      if (dop_want != '0) begin
+        sop_dop_o <= dop_next;
+      end
+    end
   end
 
   // Marker releases, the whole range of a range clean-invalidate or invalidate at its start. evict
@@ -329,7 +388,7 @@ module dorl_sop
       step_done_valid_o <= done_want != '0;
       for (int s = 0; s < NumSop; s++) begin
         if (done_pick[s]) begin
-          step_done_o <= '{kind: kind_q[s], set: set_q[s], way: way_q[s]};
+          step_done_o <= '{kind: kind_q[s], set: set_q[s], way: step_way_q[s]};
         end
       end
     end
@@ -339,187 +398,157 @@ module dorl_sop
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       poison_q <= '0;
-      credit_q <= '0;
+      read_pend_q <= '0;
+      release_pend_q <= '0;
       for (int s = 0; s < NumSop; s++) begin
-        state_q[s] <= SlotIdle;
-        resume_q[s] <= ParkScan;
+        phase_q[s] <= SlotIdle;
+        req_q[s] <= ReqIdle;
+        req_kind_q[s] <= ReqScan;
         kind_q[s] <= StepScrub;
         set_q[s] <= '0;
+        step_way_q[s] <= '0;
         way_q[s] <= '0;
         ways_q[s] <= '0;
+        update_ways_q[s] <= '0;
         tag_q[s] <= '0;
         part_q[s] <= '0;
+        reads_q[s] <= '0;
         park_q[s] <= '0;
       end
     end else begin
       for (int s = 0; s < NumSop; s++) begin
-        logic advance;
-        advance = 1'b0;
+        logic req_done;
+        logic [NumWays-1:0] next_way;
+        logic [NumWays-1:0] next_update;
+        logic [NumWays-1:0] updates;
 
-        unique case (state_q[s])
+        req_done = rsp_hit_q[s] && (req_q[s] == ReqWait) && !(rsp_q.result inside {TpReplay, TpPark});
+        next_way = first_way(ways_q[s]);
+        next_update = first_way(update_ways_q[s]);
+        updates = update_ways_q[s];
+
+        // tag stream, where every request kind replays and parks alike
+        unique case (req_q[s])
+          ReqWant: begin
+            if (tp_pick[s]) begin
+              req_q[s] <= ReqWait;
+            end
+          end
+          ReqWait: begin
+            if (rsp_hit_q[s]) begin
+              if (rsp_q.result == TpReplay) begin
+                req_q[s] <= ReqWant;
+              end else if (rsp_q.result == TpPark) begin
+                req_q[s]  <= ReqPark;
+                park_q[s] <= '1;
+              end else begin
+                req_q[s] <= ReqIdle;
+              end
+            end
+          end
+          ReqPark: begin
+            park_q[s] <= park_q[s] - 1'b1;
+            if (park_q[s] == '0) begin
+              req_q[s] <= ReqWant;
+            end
+          end
+          default: ;
+        endcase
+
+        // read stream
+        if (dop_pick[s]) begin
+          read_pend_q[s] <= 1'b0;
+          if (is_scrub[s]) begin
+            ways_q[s] <= ways_q[s] & ~next_way;
+          end
+        end
+        if (release_pick[s]) begin
+          release_pend_q[s] <= 1'b0;
+        end
+        reads_q[s] <= reads_q[s] + ReadsW'(dop_pick[s]) - ReadsW'(devt_hit_q[s]);
+
+        // an uncorrectable word poisons a line that was not poisoned yet
+        if (devt_hit_q[s] && is_scrub[s] && (devt_status_q == EccUncorrectable)
+            && !row_poison_q[devt_way_q]) begin
+          updates[devt_way_q] = 1'b1;
+        end
+
+        unique case (phase_q[s])
           SlotIdle: begin
             if (open_take[s]) begin
-              state_q[s] <= SlotOpen;
-              kind_q[s]  <= step_i.kind;
-              set_q[s]   <= step_i.set;
-              way_q[s]   <= step_i.way;
-              ways_q[s]  <= '0;
+              phase_q[s] <= SlotOpen;
+              kind_q[s] <= step_i.kind;
+              set_q[s] <= step_i.set;
+              step_way_q[s] <= step_i.way;
+              way_q[s] <= step_i.way;
+              ways_q[s] <= '0;
             end
           end
 
-          SlotOpen: state_q[s] <= SlotOlder;
+          SlotOpen: phase_q[s] <= SlotOlder;
 
+          // a retirement acts on its own way without a scan
           SlotOlder: begin
             if (!sop_older_i[s]) begin
-              state_q[s] <= (kind_q[s] == StepRetire) ? SlotWay : SlotScan;
+              if (kind_q[s] == StepRetire) begin
+                phase_q[s] <= SlotStream;
+                ways_q[s]  <= NumWays'(1) << step_way_q[s];
+              end else begin
+                phase_q[s] <= SlotScan;
+                req_q[s] <= ReqWant;
+                req_kind_q[s] <= ReqScan;
+              end
             end
           end
 
           SlotScan: begin
-            if (tp_pick[s]) begin
-              state_q[s] <= SlotScanWait;
+            if (req_done) begin
+              ways_q[s]  <= rsp_q.ways;
+              phase_q[s] <= (rsp_q.ways == '0) ? SlotDone : SlotStream;
             end
           end
 
-          SlotWay: begin
-            if (tp_pick[s]) begin
-              state_q[s] <= SlotWayWait;
-            end
-          end
-
-          SlotUpdate: begin
-            if (tp_pick[s]) begin
-              state_q[s] <= SlotUpdateWait;
-            end
-          end
-
-          SlotScanWait: begin
-            if (rsp_hit_q[s]) begin
-              if (rsp_q.result == TpReplay) begin
-                state_q[s] <= SlotScan;
-              end else if (rsp_q.result == TpPark) begin
-                state_q[s]  <= SlotPark;
-                resume_q[s] <= ParkScan;
-                park_q[s]   <= '1;
-              end else if (rsp_q.ways == '0) begin
-                state_q[s] <= SlotDone;
-              end else begin
-                state_q[s] <= SlotWay;
-                way_q[s]   <= way_index(first_way(rsp_q.ways));
-                ways_q[s]  <= rsp_q.ways & ~first_way(rsp_q.ways);
+          SlotStream: begin
+            if (finished[s]) begin
+              phase_q[s] <= SlotDone;
+            end else if (is_scrub[s]) begin
+              if (req_q[s] == ReqIdle && update_ways_q[s] != '0) begin
+                req_q[s] <= ReqWant;
+                req_kind_q[s] <= ReqUpdate;
+                way_q[s] <= way_index(next_update);
+                tag_q[s] <= row_tag_q[way_index(next_update)];
+                updates = updates & ~next_update;
               end
-            end
-          end
-
-          // The entry as it was before the op. A removed line releases its marker, except in a
-          // range operation, whose start released every marker of the range.
-          SlotWayWait: begin
-            if (rsp_hit_q[s]) begin
-              if (rsp_q.result == TpReplay) begin
-                state_q[s] <= SlotWay;
-              end else if (rsp_q.result == TpPark) begin
-                state_q[s]  <= SlotPark;
-                resume_q[s] <= ParkWay;
-                park_q[s]   <= '1;
-              end else begin
-                tag_q[s] <= rsp_q.victim_tag;
-                part_q[s] <= rsp_q.victim_part;
-                poison_q[s] <= rsp_q.victim_poison;
-                if (kind_q[s] == StepScrub) begin
-                  credit_q[s] <= 1'b0;
-                  if (rsp_q.victim_valid) begin
-                    state_q[s] <= SlotRead;
-                  end else begin
-                    advance = 1'b1;
-                  end
-                end else begin
-                  credit_q[s] <= rsp_q.victim_dirty
-                      && !(kind_q[s] == StepMaint && maint_cmd_i.op == MaintInv);
-                  if (rsp_q.victim_valid && !(kind_q[s] == StepMaint
-                      && (maint_cmd_i.op == MaintClean || maint_cmd_i.scope == ScopeRange))) begin
-                    state_q[s] <= SlotRelease;
-                  end else if (rsp_q.victim_dirty
-                      && !(kind_q[s] == StepMaint && maint_cmd_i.op == MaintInv)) begin
-                    state_q[s] <= SlotRead;
-                  end else begin
-                    advance = 1'b1;
-                  end
-                end
-              end
-            end
-          end
-
-          SlotRelease: begin
-            if (release_pick[s]) begin
-              if (credit_q[s]) begin
-                state_q[s] <= SlotRead;
-              end else begin
-                advance = 1'b1;
-              end
-            end
-          end
-
-          SlotRead: begin
-            if (dop_pick[s]) begin
-              state_q[s] <= SlotReadWait;
-            end
-          end
-
-          // an uncorrectable word poisons a line that was not poisoned yet
-          SlotReadWait: begin
-            if (devt_hit_q[s]) begin
-              if (kind_q[s] == StepScrub && devt_status_q == EccUncorrectable && !poison_q[s]) begin
-                state_q[s] <= SlotUpdate;
-              end else begin
-                advance = 1'b1;
-              end
-            end
-          end
-
-          SlotUpdateWait: begin
-            if (rsp_hit_q[s]) begin
-              if (rsp_q.result == TpReplay) begin
-                state_q[s] <= SlotUpdate;
-              end else if (rsp_q.result == TpPark) begin
-                state_q[s]  <= SlotPark;
-                resume_q[s] <= ParkUpdate;
-                park_q[s]   <= '1;
-              end else begin
-                advance = 1'b1;
-              end
-            end
-          end
-
-          // a parked request waits for a victim-buffer entry to come free, then goes again
-          SlotPark: begin
-            park_q[s] <= park_q[s] - 1'b1;
-            if (park_q[s] == '0) begin
-              unique case (resume_q[s])
-                ParkScan: state_q[s] <= SlotScan;
-                ParkWay:  state_q[s] <= SlotWay;
-                default:  state_q[s] <= SlotUpdate;
-              endcase
+            end else if (req_done) begin
+              // The entry as it was before the op. A removed line releases its marker, except in
+              // a range operation, whose start released every marker of the range.
+              tag_q[s] <= rsp_q.victim_tag;
+              part_q[s] <= rsp_q.victim_part;
+              poison_q[s] <= rsp_q.victim_poison;
+              read_pend_q[s] <= rsp_q.victim_dirty
+                  && !(kind_q[s] == StepMaint && maint_cmd_i.op == MaintInv);
+              release_pend_q[s] <= rsp_q.victim_valid && !(kind_q[s] == StepMaint
+                  && (maint_cmd_i.op == MaintClean || maint_cmd_i.scope == ScopeRange));
+            end else if (req_q[s] == ReqIdle && ways_q[s] != '0 && !read_pend_q[s]
+                         && !release_pend_q[s]) begin
+              req_q[s] <= ReqWant;
+              req_kind_q[s] <= ReqWay;
+              way_q[s] <= way_index(next_way);
+              ways_q[s] <= ways_q[s] & ~next_way;
             end
           end
 
           SlotDone: begin
             if (done_pick[s]) begin
-              state_q[s] <= SlotIdle;
+              phase_q[s] <= SlotIdle;
             end
           end
 
-          default: state_q[s] <= SlotIdle;
+          default: phase_q[s] <= SlotIdle;
         endcase
 
-        // next returned way, or the end of the step
-        if (advance) begin
-          if (ways_q[s] == '0) begin
-            state_q[s] <= SlotDone;
-          end else begin
-            state_q[s] <= SlotWay;
-            way_q[s]   <= way_index(first_way(ways_q[s]));
-            ways_q[s]  <= ways_q[s] & ~first_way(ways_q[s]);
-          end
+        if (phase_q[s] != SlotIdle) begin
+          update_ways_q[s] <= updates;
         end
       end
     end
@@ -535,18 +564,19 @@ module dorl_sop
           rsp_q.way,
           rsp_q.line_dirty,
           rsp_q.line_poison,
-          rsp_q.lost
+          rsp_q.lost,
+          scan_row_i
       };
 
   // checks
 `ifdef DORL_ASSERT_ON
   logic [NumSop-1:0] tp_wait;
-  logic [NumSop-1:0] read_wait;
+  logic [NumSop-1:0] scrub_active;
 
   always_comb begin
     for (int s = 0; s < NumSop; s++) begin
-      tp_wait[s]   = state_q[s] inside {SlotScanWait, SlotWayWait, SlotUpdateWait};
-      read_wait[s] = state_q[s] == SlotReadWait;
+      tp_wait[s] = req_q[s] == ReqWait;
+      scrub_active[s] = !idle[s] && is_scrub[s];
     end
   end
 
@@ -574,15 +604,28 @@ module dorl_sop
     end
   end
 
+  logic [NumSop-1:0] reads_none;
+  logic [NumSop-1:0] reads_full;
+
+  always_comb begin
+    for (int s = 0; s < NumSop; s++) begin
+      reads_none[s] = reads_q[s] == '0;
+      reads_full[s] = reads_q[s] == ReadsW'(NumWays + 1);
+    end
+  end
+
   `DORL_ASSERT(one_slot_per_set, !set_shared)
+  `DORL_ASSERT(one_scrub_row, $onehot0(scrub_active))
   `DORL_ASSERT(open_one, $onehot0(open_take))
   `DORL_ASSERT(open_into_idle, (open_take & ~idle) == '0)
   `DORL_ASSERT(rsp_expected, (rsp_hit_q & ~tp_wait) == '0)
-  `DORL_ASSERT(devt_expected, (devt_hit_q & ~read_wait) == '0)
+  `DORL_ASSERT(devt_expected, (devt_hit_q & reads_none) == '0)
+  `DORL_ASSERT(reads_bounded, (dop_pick & reads_full) == '0)
   `DORL_ASSERT(rsp_one_slot, $onehot0(rsp_hit_q))
   `DORL_ASSERT(devt_one_slot, $onehot0(devt_hit_q))
   `DORL_ASSERT(req_slot_waits, sop_req_valid_o |-> tp_wait[tp_slot_q])
-  `DORL_ASSERT(dop_slot_waits, sop_dop_valid_o |-> read_wait[dop_slot_q])
+  `DORL_ASSERT(dop_slot_reads,
+               sop_dop_valid_o |-> !reads_none[SopW'(sop_dop_o.trk-trk_id_t'(SopTrkBase))])
   `DORL_ASSERT(req_stable, sop_req_valid_o && !sop_req_ready_i |=> sop_req_valid_o && $stable
                            (sop_req_o))
   `DORL_ASSERT(dop_stable, sop_dop_valid_o && !sop_dop_ready_i |=> sop_dop_valid_o && $stable
@@ -590,6 +633,7 @@ module dorl_sop
   `DORL_ASSERT(release_spaced, mrange_valid_o |=> !mrange_valid_o [* ReleaseGap])
   `DORL_ASSERT(open_active, sop_open_valid_o |-> sop_active_o[sop_open_slot_o])
   `DORL_ASSERT(step_count, 32'(steps_open_q) == $countones(sop_active_o))
+  `DORL_ASSERT(done_quiet, (done_want & ~reads_none) == '0)
   `DORL_ASSERT_KNOWN(req_valid_known, sop_req_valid_o)
   `DORL_ASSERT_KNOWN(dop_valid_known, sop_dop_valid_o)
   `DORL_ASSERT_KNOWN(mrange_valid_known, mrange_valid_o)

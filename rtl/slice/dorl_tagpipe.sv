@@ -20,6 +20,7 @@ module dorl_tagpipe
     input logic [SliceW-1:0] slice_id_i,
     output logic tp_rsp_valid_o,
     output tp_rsp_t tp_rsp_o,
+    output tag_entry_t [NumWays-1:0] scan_row_o,
     input busy_way_t [NumTrk-1:0] busy_i,
 
     input logic vb_release_i,
@@ -474,6 +475,7 @@ module dorl_tagpipe
   );
 
   assign tp_rsp_valid_o = t3_valid_q;
+  assign scan_row_o = t3_entries;
 
   // victim-buffer credit
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -57,6 +57,7 @@ module dorl_data_tb;
   logic sop_ready;
   logic devt_valid;
   data_evt_t devt;
+  logic [WayW-1:0] devt_way;
   logic drsp_valid;
   line_rsp_t drsp;
   trk_id_t lcls_trk;
@@ -99,6 +100,7 @@ module dorl_data_tb;
       .sop_dop_ready_o(sop_ready),
       .devt_valid_o(devt_valid),
       .devt_o(devt),
+      .devt_way_o(devt_way),
       .drsp_valid_o(drsp_valid),
       .drsp_o(drsp),
       .lcls_trk_o(lcls_trk),

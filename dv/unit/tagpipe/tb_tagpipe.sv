@@ -77,6 +77,7 @@ module tb_tagpipe;
   logic [SliceW-1:0] slice_id;
   logic rsp_valid;
   tp_rsp_t rsp;
+  tag_entry_t [NumWays-1:0] scan_row;
   busy_way_t [NumTrk-1:0] busy;
   logic vb_release;
   logic err_valid;
@@ -102,6 +103,7 @@ module tb_tagpipe;
       .slice_id_i     (slice_id),
       .tp_rsp_valid_o (rsp_valid),
       .tp_rsp_o       (rsp),
+      .scan_row_o     (scan_row),
       .busy_i         (busy),
       .vb_release_i   (vb_release),
       .tag_err_valid_o(err_valid),
