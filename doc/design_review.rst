@@ -1,7 +1,7 @@
 Dorab-LLC design review
 =======================
 
-The architecture was reviewed before design work by working concrete cases through it step by step: requests that meet on the same state, full queues, errors and resets in mid-operation, and a recount of its budgets. Each row below is a fault shown with a failing case, together with the fix that the design now carries and the test or run that covers it. Rows 14 to 19 came from a second pass over the revised plan. Tests are the named cases of ``dv/tests/tests.txt``, run by ``make test``, and the models run by ``make model``. Row 20 was found by the slice pipeline model. Rows 21 to 25 came from the review of the area, timing and layout revision, and rows 26 to 30 from the review of the revised tracker and datapath structure written before it was built.
+The architecture was reviewed before design work by working concrete cases through it step by step: requests that meet on the same state, full queues, errors and resets in mid-operation, and a recount of its budgets. Each row below is a fault shown with a failing case, together with the fix that the design now carries and the test or run that covers it. Rows 14 to 19 came from a second pass over the revised plan. Tests are the named cases of ``dv/tests/tests.txt``, run by ``make test``, and the models run by ``make model``. Row 20 was found by the slice pipeline model. Rows 21 to 25 came from the review of the area, timing and layout revision, rows 26 to 30 from the review of the revised tracker and datapath structure written before it was built, and rows 31 and 32 from the review of the pipelined set step.
 
 .. list-table::
    :header-rows: 1
@@ -162,3 +162,13 @@ The architecture was reviewed before design work by working concrete cases throu
      - missed target
      - No change. The read of a read-modify-write checks only the partial words, so the other word is neither corrected nor counted there, and the next demand read of the line finds it, counts it once and writes it back.
      - Top-level cases ecc_rmw and correction_2bit (both builds)
+   * - 31
+     - Ports send read hits to other sets of a slice at full rate while a scrub step reaches a set of 16 valid lines. The tracker op port of ``dorl_data`` went first and a set-level op only after waiting 16 cycles, so each of the 16 scrub reads waited about 18 cycles, the scan waited 16 cycles at T0, and the set was held for about 315 cycles.
+     - missed target
+     - The data array serves set-level ops first, and a tracker op that has waited 16 cycles goes ahead of them. A slot request waits at most 4 cycles at T0. Reads of other sets then add at most 8 cycles and one read of 2 cycles in every 18 cycles.
+     - Unit testbenches of ``dorl_data`` (set-level op ahead of a stream of tracker reads) and ``dorl_tagpipe`` (slot wait). Top-level case hot_set_sweep (both builds)
+   * - 32
+     - A partition invalidate removes 16 clean lines of one set. Each removed line waits for its marker release, and releases are spaced ``MarkerEntries`` + 2 cycles, so the step holds the set for about 290 cycles, while the manual gave the tag pipeline spacing of 4 cycles per way as the rate.
+     - wrong statement
+     - The manual now gives the rate as about 7 cycles per way for the dependent ``TpSetWay`` plus the release spacing per removed line. The spacing follows the sequential marker visit of ``dorl_evict``, and a step must hold its set until its releases are done, so only a faster release in ``dorl_evict`` shortens it.
+     - Top-level cases partition_flush_stash, part_sweep_mask and range_marker (both builds)

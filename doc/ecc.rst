@@ -264,7 +264,7 @@ The testbench drives the encoder, the syndrome stage and the corrector as one pi
      - 9032
      - pass
 
-The same script builds a directed testbench of ``dorl_data`` (``dorl_data_tb.sv``) with the behavioural RAM models. Its stimulus codewords are encoded from the generated check rows and given 1, 2 or 3 flipped bits, and the expected classes and data follow from the number of flips and the written data. It checks scrub reads on the set-level op port (class in the data event, no data on any channel, error events with source and location, the corrected word written back and read clean afterwards), the rule for a scrub of a poisoned line, a victim read with ``maint`` on that port, a partial write over a corrected old line, and the wait of a set-level op behind a stream of tracker reads. An assertion failure stops the simulation, and the script then fails the run because the summary is incomplete.
+The same script builds a directed testbench of ``dorl_data`` (``dorl_data_tb.sv``) with the behavioural RAM models. Its stimulus codewords are encoded from the generated check rows and given 1, 2 or 3 flipped bits, and the expected classes and data follow from the number of flips and the written data. It checks scrub reads on the set-level op port (class in the data event, no data on any channel, error events with source and location, the corrected word written back and read clean afterwards), the rule for a scrub of a poisoned line, a victim read with ``maint`` on that port, a partial write over a corrected old line, and the priority of a set-level op over a stream of tracker reads. An assertion failure stops the simulation, and the script then fails the run because the summary is incomplete.
 
 .. list-table:: Data array directed checks (seed 1)
    :header-rows: 1

@@ -818,7 +818,7 @@ A scrub step is a set-level operation. It closes its set as it arrives at admiss
 #. Both words of every valid line are read through the ECC path, with the corrections, counts, table updates, logs and interrupts given under Data protection. A line found uncorrectable becomes poisoned and dirty. An uncorrectable word in a line that is already poisoned changes nothing and is not counted, so one bad word is not counted again on every pass.
 #. Nothing else changes. Scrub never writes memory, changes a dirty bit only for an uncorrectable word, and changes neither replacement state nor occupancy. A retirement caused by a word that scrub corrected is a step of its own, described below.
 
-``SregScrubPos`` shows the set of the running step, or of the next step when none runs, and ``SregScrubPasses`` counts completed walks. Both change when a step finishes. The valid lines of a set are read back to back. On a slice without other traffic a step holds its set, counted from the cycle in which the last request admitted to the set before it has retired, for at most 20 cycles plus 2 cycles for each valid line in the set and 12 more cycles for each line in which it finds a corrected or uncorrectable word. A full set of 16 valid lines with no error found is held for at most 64 cycles. A request to the set admitted after the step waits for at most this time beyond the requests ahead of it. A pass takes at most ``NumSets`` × (``RegScrubInterval`` + 20) cycles plus these per-line cycles for every valid line in the slice. Requests to other sets delay a step but cannot hold it off, because it waits only for requests admitted before it to its own set.
+``SregScrubPos`` shows the set of the running step, or of the next step when none runs, and ``SregScrubPasses`` counts completed walks. Both change when a step finishes. The valid lines of a set are read back to back. On a slice without other traffic a step holds its set, counted from the cycle in which the last request admitted to the set before it has retired, for at most 20 cycles plus 2 cycles for each valid line in the set and 12 more cycles for each line in which it finds a corrected or uncorrectable word. A full set of 16 valid lines with no error found is held for at most 64 cycles. A request to the set admitted after the step waits for at most this time beyond the requests ahead of it. A pass takes at most ``NumSets`` × (``RegScrubInterval`` + 20) cycles plus these per-line cycles for every valid line in the slice. Requests to other sets delay a step but cannot hold it off, because it waits only for requests admitted before it to its own set. Reads of other sets add at most 8 cycles to a step and one read of 2 cycles in every 18 cycles of its own reads.
 
 Correctable-error table and retirement
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

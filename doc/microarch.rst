@@ -373,16 +373,16 @@ The error events of the reads go to ``dorl_ras`` as for a demand read, so a corr
 Maintenance and retirement stream
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-Every way of a maintenance step changes its tag entry and occupancy, so the tag stream sends a ``TpSetWay`` with the command's op for each returned way, and a retirement step sends one for its way without a scan. The result returns the entry as it was (tag, owner, dirty and poison), and a dirty line that must be written takes a victim-buffer entry in the same pass. The slot then hands the line's marker release to the release register when the line was removed, and its ``DoRdVictim`` with ``data_op_t.maint`` set (clear for retirement) to the op register. The read goes through the syndrome unit and the corrector like a scrub read and writes the victim buffer with the corrected line, or with poison for an uncorrectable word. The next ``TpSetWay`` is sent once the release and the read of the previous way have been taken, so a victim read overlaps the next tag op. The tag pipeline takes one operation of a set every fourth cycle, and this spacing, not the data array, sets the rate of a maintenance step. Set-and-way clean-invalidate and invalidate of a retired or lost entry write it invalid in the ``TpSetWay``.
+Every way of a maintenance step changes its tag entry and occupancy, so the tag stream sends a ``TpSetWay`` with the command's op for each returned way, and a retirement step sends one for its way without a scan. The result returns the entry as it was (tag, owner, dirty and poison), and a dirty line that must be written takes a victim-buffer entry in the same pass. The slot then hands the line's marker release to the release register when the line was removed, and its ``DoRdVictim`` with ``data_op_t.maint`` set (clear for retirement) to the op register. The read goes through the syndrome unit and the corrector like a scrub read and writes the victim buffer with the corrected line, or with poison for an uncorrectable word. The next ``TpSetWay`` is sent once the release and the read of the previous way have been taken, so a victim read overlaps the next tag op. Each ``TpSetWay`` waits for the result of the previous one, about 7 cycles from request to result, and a removed line waits for its marker release. Releases are spaced by ``MarkerEntries`` + 2 cycles while ``dorl_evict`` visits its markers one per cycle, so a maintenance step that removes lines is held for about that spacing per removed line. These, not the data array, set the rate of a maintenance step. Set-and-way clean-invalidate and invalidate of a retired or lost entry write it invalid in the ``TpSetWay``.
 
-A step is finished when its tag stream is idle, no returned way is left, its release and read have been taken and every read has its data event. Every op of a step carries ``source`` (``SrcScrub`` or ``SrcMaint``), which reaches the error log through ``err_evt_t``. The tag pipeline serves the slot channel after fill completions, replays and tracker requests, and lets a slot request wait at most 16 cycles.
+A step is finished when its tag stream is idle, no returned way is left, its release and read have been taken and every read has its data event. Every op of a step carries ``source`` (``SrcScrub`` or ``SrcMaint``), which reaches the error log through ``err_evt_t``. The tag pipeline serves the slot channel after fill completions, replays and tracker requests, and lets a slot request wait at most 4 cycles.
 
 Meeting other operations
 ^^^^^^^^^^^^^^^^^^^^^^^^
 
 Demand requests and fills never meet a running step in its own set. The step runs only once every tracker active in the set at its open has been freed, and a tracker holds its way until its fill, its corrected write-back and its data ops have finished, so no pending entry, busy way or queued write of the set remains. Requests admitted later wait in their trackers until the slot is idle. A retirement step raised by a correctable word that a scrub read found waits in the step register until the scrub slot has closed the set, because two open slots never hold one set, and it then runs as a step of its own.
 
-Other sets go on. The data array serves tracker ops first and a set-level op once it has waited 16 cycles, and ``dorl_data`` keeps set-level reads and tracker ops apart by set (Data array, Ordering). A corrected write-back of a scrub read uses the write port at its reserved cycles, so fills and writes of other sets meet it as they meet the write-back of a demand read. Victim-buffer entries are credited by the tag pipeline, and a ``TpSetWay`` that finds none parks like a miss.
+Other sets go on. The data array serves set-level ops first, so the reads of a stream start every second cycle, and a tracker op that has waited 16 cycles goes ahead of them. ``dorl_data`` keeps set-level reads and tracker ops apart by set (Data array, Ordering). A corrected write-back of a scrub read uses the write port at its reserved cycles, so fills and writes of other sets meet it as they meet the write-back of a demand read. Victim-buffer entries are credited by the tag pipeline, and a ``TpSetWay`` that finds none parks like a miss.
 
 Replay and park
 ^^^^^^^^^^^^^^^
@@ -509,7 +509,7 @@ The correctable-error table is held in flops with an age matrix for the replacem
 
 A range clean-invalidate or invalidate releases the markers of its whole range at the start pulse and sends no release per line. Marker releases are spaced by ``MarkerEntries`` + 2 cycles, because ``dorl_evict`` visits its markers one per cycle for each release. A retirement step carries ``SrcMaint`` and its victim read is sent without ``data_op_t.maint``, so a failed write of a retired line does not set ``maint_err_o``.
 
-A scrub step of a set with no error found holds its slot for a fixed part (open, wait for older trackers, scan, the first read start and the last read's event) plus 2 cycles per valid line when the read port is free. The bounds that verification uses are given in the interface specification (Patrol scrub). A sweep step whose scan returns no way holds its slot for about 10 cycles, so a sweep without covered lines runs at about 2.8 cycles per set with four slots. Each covered line of a maintenance step adds about 6 cycles for its ``TpSetWay``, and a removed line can wait for the spacing of marker releases.
+A scrub step of a set with no error found holds its slot for a fixed part (open, wait for older trackers, scan, the first read start and the last read's event) plus 2 cycles per valid line when the read port is free. The bounds that verification uses are given in the interface specification (Patrol scrub). A sweep step whose scan returns no way holds its slot for about 10 cycles, so a sweep without covered lines runs at about 2.8 cycles per set with four slots. Each covered line of a maintenance step adds about 7 cycles for its ``TpSetWay``, and each removed line the spacing of marker releases.
 
 Tracker storage
 ~~~~~~~~~~~~~~~
@@ -730,7 +730,7 @@ A demand read (``DoRdRsp`` or ``DoRdLbuf``) or a scrub read (``DoRdScrub``) whos
 Write path
 ~~~~~~~~~~
 
-Accepted ``DoWrLbuf`` ops wait in a four-entry queue that holds the tracker, set, way and line address. The write engine takes them in order and first registers the word classes of the op's tracker from ``dorl_lbuf`` (a word is empty, whole, or partial when only some of its bytes are written). A line with no partial word is read from the line buffer in one request, which returns both codewords with their byte masks and a flag per word for a nonzero syndrome. Word 0 is written to the array in the cycle the line returns, ``LbufRdLatency`` cycles after the request, and word 1 in the next cycle. A whole word keeps the line buffer's codeword, so a bit flipped in the buffer is still found by the array's check when the line is read. An empty word is neither read nor written.
+The write side (``dorl_data_wr``) holds the write queue, the write engine, the schedule of the write port and the merge of partial words. Accepted ``DoWrLbuf`` ops wait in a four-entry queue that holds the tracker, set, way and line address. The write engine takes them in order and first registers the word classes of the op's tracker from ``dorl_lbuf`` (a word is empty, whole, or partial when only some of its bytes are written). A line with no partial word is read from the line buffer in one request, which returns both codewords with their byte masks and a flag per word for a nonzero syndrome. Word 0 is written to the array in the cycle the line returns, ``LbufRdLatency`` cycles after the request, and word 1 in the next cycle. A whole word keeps the line buffer's codeword, so a bit flipped in the buffer is still found by the array's check when the line is read. An empty word is neither read nor written.
 
 A line with a partial word is a read-modify-write. The engine waits until its older writes have landed, reads the line through the read pipeline ahead of new read ops, and keeps its data bits in a two-word register file (``dorl_ram_1r1w``) and an uncorrectable flag per word in flops. It then reads the line buffer as above, merges each partial word over the held word under its byte mask and encodes it with the write path's encoder. Each old word is written into the register file as it passes the syndrome register and again as it leaves the corrector when the line is dirty, and it is read in the cycle before its write slot. One read-modify-write is in progress at a time. The engine registers the word classes of the next op while it writes the current one, so lines without a partial word start every second cycle, which is the write port's rate.
 
@@ -750,7 +750,7 @@ Ops to one set and way are performed in the order ``dorl_data`` accepts them.
 Set-level op port
 ~~~~~~~~~~~~~~~~~
 
-``dorl_sop`` sends its data ops on a second port (``sop_dop_valid_i``, ``sop_dop_i``, ``sop_dop_ready_o``, valid and ready like the tracker port). It carries only reads, ``DoRdVictim`` and ``DoRdScrub``, with ``trk`` set to ``SopTrkBase`` + slot. At most one op is accepted per cycle. The tracker port is served first. Once a set-level op has waited 16 cycles, the tracker port is held off until that op is accepted, so its wait is 16 cycles plus the time until a read can start (2 more cycles behind a stream of tracker reads).
+``dorl_sop`` sends its data ops on a second port (``sop_dop_valid_i``, ``sop_dop_i``, ``sop_dop_ready_o``, valid and ready like the tracker port). It carries only reads, ``DoRdVictim`` and ``DoRdScrub``, with ``trk`` set to ``SopTrkBase`` + slot. At most one op is accepted per cycle. The set-level port is served first, so a step's reads start every second cycle behind at most one tracker read in progress. Once a tracker op has waited 16 cycles, the set-level port is held off until that op is accepted, so a tracker op waits at most 16 cycles plus the time until a read can start.
 
 A ``DoRdVictim`` from this port is the same read as from the tracker port, and ``data_op_t.maint`` reaches ``victim_t.maint``. A ``DoRdScrub`` reads both words through the syndrome unit and the corrector as a demand read does and writes a corrected word back, but sends no data on any channel. Its data event carries the slot's number and the worst class of the two words, and ``devt_way_o`` gives its way. Data errors of every op are logged with the op's ``source``.
 
@@ -905,7 +905,7 @@ Tag pipeline
 
 A bank serves the initialization walk first, then the T4 write, then the T0 read. Because a set is never in T1 to T3 twice, the RRIP row read at T1 already holds the last write of its set, and no RRIP forwarding path is needed.
 
-The tracker port goes first at T0. A slot request that has waited 16 cycles (``SopWaitMax``) goes ahead of the tracker port in the next cycle in which its own set is free, and its wait count restarts when it is accepted or withdrawn. A port whose set is blocked never holds back the other port. Results of both ports leave on ``tp_rsp_o`` in acceptance order.
+The tracker port goes first at T0. A slot request that has waited 4 cycles (``SopWaitMax``) goes ahead of the tracker port in the next cycle in which its own set is free, and its wait count restarts when it is accepted or withdrawn. A port whose set is blocked never holds back the other port. Results of both ports leave on ``tp_rsp_o`` in acceptance order.
 
 Set-level requests
 ~~~~~~~~~~~~~~~~~~
@@ -1033,7 +1033,7 @@ Tag errors
 
 If any entry of the row has a nonzero syndrome, the operation gets ``TpReplay`` and its T4 write rewrites the row with every bad entry corrected, or written as lost if it is uncorrectable. One error event is raised for the pass. It is uncorrectable if any entry was, and it names the lowest bad way and carries that entry's 7-bit syndrome in the low bits of ``syn.s1``.
 
-The repair table holds ``RepairEntries`` corrected entries (set, way and code). The bad ways of a replay pass are entered at T4 in ring order from a pointer, lowest way first, and replace the oldest entries. Every later T4 write to a held set and way also updates the held code. An entry taken at T4 in cycle d+1 is matched by an operation at T1 in the same cycle, so a repair decided at T3 in cycle d is used by every operation that reaches T3 from cycle d+3 on.
+The repair table holds ``RepairEntries`` corrected entries (set, way and code). It is kept in ``dorl_tagpipe_repair``, which also forms the T2 row and the tag error event. The bad ways of a replay pass are entered at T4 in ring order from a pointer, lowest way first, and replace the oldest entries. Every later T4 write to a held set and way also updates the held code. An entry taken at T4 in cycle d+1 is matched by an operation at T1 in the same cycle, so a repair decided at T3 in cycle d is used by every operation that reaches T3 from cycle d+3 on.
 
 Victim-buffer credit
 ~~~~~~~~~~~~~~~~~~~~

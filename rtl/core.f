@@ -15,11 +15,13 @@ rtl/ecc/dorl_secded_fix.sv
 rtl/slice/dorl_part_count.sv
 rtl/slice/dorl_part.sv
 rtl/slice/dorl_tagpipe_cmp.sv
+rtl/slice/dorl_tagpipe_repair.sv
 rtl/slice/dorl_tagpipe.sv
 rtl/slice/dorl_trk_adm.sv
 rtl/slice/dorl_trk_entry.sv
 rtl/slice/dorl_trk_retry.sv
 rtl/slice/dorl_trk.sv
+rtl/slice/dorl_data_wr.sv
 rtl/slice/dorl_data.sv
 rtl/slice/dorl_rspq.sv
 rtl/slice/dorl_ras_ce.sv

@@ -47,15 +47,11 @@ module dorl_data
   localparam int unsigned BankDepth = NumSets / NumPairs * NumWays;
   localparam int unsigned BankAddrW = $clog2(BankDepth);
   localparam int unsigned WqDepth = 4;
-  localparam int unsigned WqW = $clog2(WqDepth);
   localparam int unsigned InflightMax = 8;
   localparam int unsigned InflightW = $clog2(InflightMax + 1);
-  localparam int unsigned NumSlots = 4;
-  localparam int unsigned SlotAhead = LbufRdLatency;
-  localparam int unsigned WbackAhead = EccCorLatency - 1;
   localparam int unsigned SynW = $bits(ecc_syn_t);
-  localparam int unsigned SopWaitLimit = 16;
-  localparam int unsigned SopWaitW = $clog2(SopWaitLimit + 1);
+  localparam int unsigned TrkWaitLimit = 16;
+  localparam int unsigned TrkWaitW = $clog2(TrkWaitLimit + 1);
   localparam int unsigned OpPorts = 2;
   localparam int unsigned TrkPort = 0;
   localparam int unsigned SopPort = 1;
@@ -76,36 +72,10 @@ module dorl_data
     logic used;
   } rd_beat_t;
 
-  // one planned use of the write port
-  typedef struct packed {
-    logic valid;
-    logic write;
-    logic wback;
-    logic pair;
-    logic word;
-    logic last;
-    logic partial;
-    bank_addr_t addr;
-    trk_id_t trk;
-  } wr_slot_t;
-
-  typedef struct packed {
-    trk_id_t trk;
-    logic [SetW-1:0] set;
-    logic [WayW-1:0] way;
-    line_addr_t addr;
-  } wr_op_t;
-
   typedef struct packed {
     data_evt_t evt;
     logic [WayW-1:0] way;
   } done_evt_t;
-
-  typedef enum logic [1:0] {
-    EngStart = 2'd0,
-    EngRmw   = 2'd1,
-    EngWrite = 2'd2
-  } eng_state_e;
 
   if (WordsPerLine != 2) begin : g_words_check
     $error("dorl_data moves a line as two words");
@@ -144,8 +114,8 @@ module dorl_data
   logic [OpPorts-1:0] port_is_rd;
   logic [OpPorts-1:0] port_hazard;
   logic [OpPorts-1:0] port_fits;
-  logic [SopWaitW-1:0] sop_wait_q;
-  logic sop_first;
+  logic [TrkWaitW-1:0] trk_wait_q;
+  logic trk_first;
   logic dop_is_rd;
   logic dop_take;
   logic sop_take;
@@ -206,60 +176,32 @@ module dorl_data
   logic out_rmw;
   logic wback_now;
 
-  // write queue and engine
-  wr_op_t wq_q[WqDepth];
-  logic [WqDepth-1:0] wq_valid_q;
-  logic [WqW:0] wq_head_q;
-  logic [WqW:0] wq_cur_q;
-  logic [WqW:0] wq_tail_q;
+  // write side
   logic wq_full;
   logic wq_push;
-  logic wq_pop;
-  wr_op_t cur_op;
-  eng_state_e eng_state_q;
-  logic [WordsPerLine-1:0] eng_part_q;
-  logic [WordsPerLine-1:0] eng_empty_q;
-  logic [WordsPerLine-1:0] cls_part_q;
-  logic [WordsPerLine-1:0] cls_empty_q;
-  logic [WqW:0] cls_idx;
-  logic [WqW:0] cls_idx_q;
-  logic cls_valid_q;
-  logic cls_fresh;
+  logic [WqDepth-1:0] wq_valid;
+  logic [WqDepth-1:0][SetW-1:0] wq_set;
+  logic [WqDepth-1:0][WayW-1:0] wq_way;
+  trk_id_t cur_trk;
+  logic [SetW-1:0] cur_set;
+  logic [WayW-1:0] cur_way;
+  line_addr_t cur_addr;
+  logic [WordsPerLine-1:0] cur_part;
   logic eng_hazard;
-  logic eng_writes_pending;
   logic eng_rmw_want;
-  logic eng_slot_free;
-  logic eng_plan;
-  logic lrd_take;
   logic hold_we;
   logic hold_waddr;
   word_data_t hold_wdata;
   logic hold_re;
+  logic hold_raddr;
   word_data_t hold_data;
   logic [WordsPerLine-1:0] hold_ue_q;
-
-  // write port
-  wr_slot_t slot_q[NumSlots];
-  wr_slot_t slot_d[NumSlots];
-  wr_slot_t slot_plan[WordsPerLine];
-  wr_slot_t slot_now;
-  logic [LbufRdLatency:0] lrd_pipe_q;
-  logic lbuf_word_valid;
-  code_word_t lbuf_code;
-  logic [WordBytes-1:0] lbuf_mask;
-  logic lbuf_bad0_q;
-  logic lbuf_write0_q;
-  code_word_t lbuf_code1_q;
-  logic [WordBytes-1:0] lbuf_mask1_q;
-  logic lbuf_bad1_q;
-  word_data_t merged;
-  code_word_t merged_code;
-  ecc_status_e word_status;
-  ecc_status_e op_status;
-  ecc_status_e eng_acc_q;
-  logic wr_go;
   logic [NumPairs-1:0][WordsPerLine-1:0] wr_bank;
+  bank_addr_t wr_addr;
   code_word_t wr_code;
+  trk_id_t wr_done_trk;
+  ecc_status_e wr_done_status;
+  logic [WayW-1:0] wr_done_way;
 
   // events
   logic rd_done;
@@ -288,8 +230,7 @@ module dorl_data
     for (int port = 0; port < OpPorts; port++) begin
       port_hazard[port] = 1'b0;
       for (int i = 0; i < WqDepth; i++) begin
-        if (wq_valid_q[i] && (wq_q[i].set == port_op[port].set) &&
-            (wq_q[i].way == port_op[port].way)) begin
+        if (wq_valid[i] && (wq_set[i] == port_op[port].set) && (wq_way[i] == port_op[port].way)) begin
           port_hazard[port] = 1'b1;
         end
       end
@@ -315,7 +256,7 @@ module dorl_data
   always_comb begin
     sop_set_in_queue = 1'b0;
     for (int i = 0; i < WqDepth; i++) begin
-      if (wq_valid_q[i] && (wq_q[i].set == sop_dop_i.set)) begin
+      if (wq_valid[i] && (wq_set[i] == sop_dop_i.set)) begin
         sop_set_in_queue = 1'b1;
       end
     end
@@ -326,17 +267,10 @@ module dorl_data
         ((|dirty_q[3:2]) && from_sop(line_d_q.op.trk) && (line_d_q.op.set == dop_i.set));
   end
 
-  for (genvar p = 0; p < NumPairs; p++) begin : g_pair_busy
-    assign word0_now[p] = slot_q[0].valid && slot_q[0].write && !slot_q[0].word &&
-        (slot_q[0].pair == 1'(p));
-    assign word1_next[p] = slot_q[1].valid && slot_q[1].write && slot_q[1].word &&
-        (slot_q[1].pair == 1'(p));
-  end
-
   // A dirty line blocks the read start in its decision cycle, because a line started then would
   // reach the output in the cycle of the corrected one.
   assign rd_slot = !rd_second_q && !dirty;
-  assign rmw_go = eng_rmw_want && rd_slot && pair_free(cur_op.set[0], word0_now, word1_next);
+  assign rmw_go = eng_rmw_want && rd_slot && pair_free(cur_set[0], word0_now, word1_next);
 
   assign room = (inflight_q != InflightW'(InflightMax));
 
@@ -352,21 +286,21 @@ module dorl_data
     end
   end
 
-  // The set-op port is served after the tracker port, and once its op has waited SopWaitLimit
-  // cycles the tracker port is held off until that op is taken.
+  // The set-op port is served first, so that a step streams its reads back to back. Once a
+  // tracker op has waited TrkWaitLimit cycles the set-op port is held off until that op is taken.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sop_wait_q <= '0;
-    end else if (!sop_dop_valid_i || sop_take) begin
-      sop_wait_q <= '0;
-    end else if (!sop_first) begin
-      sop_wait_q <= sop_wait_q + 1'b1;
+      trk_wait_q <= '0;
+    end else if (!dop_valid_i || dop_take) begin
+      trk_wait_q <= '0;
+    end else if (!trk_first) begin
+      trk_wait_q <= trk_wait_q + 1'b1;
     end
   end
 
-  assign sop_first = (sop_wait_q == SopWaitW'(SopWaitLimit));
-  assign dop_ready_o = port_fits[TrkPort] && !(sop_first && sop_dop_valid_i);
-  assign sop_dop_ready_o = port_fits[SopPort] && !(dop_valid_i && dop_ready_o);
+  assign trk_first = (trk_wait_q == TrkWaitW'(TrkWaitLimit));
+  assign sop_dop_ready_o = port_fits[SopPort] && !(trk_first && dop_valid_i);
+  assign dop_ready_o = port_fits[TrkPort] && !(sop_dop_valid_i && sop_dop_ready_o);
 
   assign dop_is_rd = port_is_rd[TrkPort];
   assign dop_take = dop_valid_i && dop_ready_o;
@@ -379,11 +313,11 @@ module dorl_data
     rd_line = '0;
     if (rmw_go) begin
       rd_line.op.op = DoWrLbuf;
-      rd_line.op.trk = cur_op.trk;
-      rd_line.op.set = cur_op.set;
-      rd_line.op.way = cur_op.way;
-      rd_line.op.addr = cur_op.addr;
-      rd_line.used = cls_part_q;
+      rd_line.op.trk = cur_trk;
+      rd_line.op.set = cur_set;
+      rd_line.op.way = cur_way;
+      rd_line.op.addr = cur_addr;
+      rd_line.used = cur_part;
     end else begin
       rd_line.op   = sop_take ? sop_dop_i : dop_i;
       rd_line.used = '1;
@@ -424,7 +358,7 @@ module dorl_data
           .rst_ni(rst_ni),
           .req_i(rd_req || wr_req),
           .we_i(wr_req),
-          .addr_i(wr_req ? slot_now.addr : rd_addr),
+          .addr_i(wr_req ? wr_addr : rd_addr),
           .wdata_i(wr_code),
           .rdata_o(bank_rdata[p][w])
       );
@@ -598,9 +532,6 @@ module dorl_data
     end
   end
 
-  // the word for a partial write is read in the cycle before its slot
-  assign hold_re = slot_q[1].valid && slot_q[1].partial;
-
   dorl_ram_1r1w #(
       .Depth(WordsPerLine),
       .Width(WordBits)
@@ -611,284 +542,101 @@ module dorl_data
       .waddr_i(hold_waddr),
       .wdata_i(hold_wdata),
       .re_i(hold_re),
-      .raddr_i(slot_q[1].word),
+      .raddr_i(hold_raddr),
       .rdata_o(hold_data)
   );
 
   // a dirty demand or scrub read writes its fixed words back as they leave the corrector
   assign wback_now = dirty && writes_back(line_b_q.op.op);
 
-  // write queue
-  assign wq_full = (wq_tail_q - wq_head_q) == (WqW + 1)'(WqDepth);
-  assign wq_push = dop_take && !dop_is_rd;
-  assign cur_op = wq_q[wq_cur_q[WqW-1:0]];
-
-  // The engine looks up the classes of the op after the one it is writing, so that a line
-  // without a partial word starts two cycles after the previous one.
-  assign cls_idx = (eng_state_q == EngStart) ? wq_cur_q : wq_cur_q + 1'b1;
-  assign lcls_trk_o = wq_q[cls_idx[WqW-1:0]].trk;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wq_valid_q <= '0;
-      wq_head_q  <= '0;
-      wq_tail_q  <= '0;
-      for (int i = 0; i < WqDepth; i++) begin
-        wq_q[i] <= '0;
-      end
-    end else begin
-      if (wq_pop) begin
-        wq_valid_q[wq_head_q[WqW-1:0]] <= 1'b0;
-        wq_head_q <= wq_head_q + 1'b1;
-      end
-      if (wq_push) begin
-        wq_valid_q[wq_tail_q[WqW-1:0]] <= 1'b1;
-        wq_q[wq_tail_q[WqW-1:0]] <= '{
-            trk: dop_i.trk,
-            set: dop_i.set,
-            way: dop_i.way,
-            addr: dop_i.addr
-        };
-        wq_tail_q <= wq_tail_q + 1'b1;
-      end
-    end
-  end
-
   // the engine waits for reads of its way whose write-back must land first
   always_comb begin
     eng_hazard = 1'b0;
     if (line_a_valid_q && same_way(
-            line_a_q.op.op, line_a_q.op.set, line_a_q.op.way, cur_op.set, cur_op.way
+            line_a_q.op.op, line_a_q.op.set, line_a_q.op.way, cur_set, cur_way
         )) begin
       eng_hazard = 1'b1;
     end
     if (line_b_valid_q && same_way(
-            line_b_q.op.op, line_b_q.op.set, line_b_q.op.way, cur_op.set, cur_op.way
+            line_b_q.op.op, line_b_q.op.set, line_b_q.op.way, cur_set, cur_way
         )) begin
       eng_hazard = 1'b1;
     end
     if ((|dirty_q[1:0]) && same_way(
-            line_c_q.op.op, line_c_q.op.set, line_c_q.op.way, cur_op.set, cur_op.way
+            line_c_q.op.op, line_c_q.op.set, line_c_q.op.way, cur_set, cur_way
         )) begin
       eng_hazard = 1'b1;
     end
     if ((|dirty_q[3:2]) && same_way(
-            line_d_q.op.op, line_d_q.op.set, line_d_q.op.way, cur_op.set, cur_op.way
+            line_d_q.op.op, line_d_q.op.set, line_d_q.op.way, cur_set, cur_way
         )) begin
       eng_hazard = 1'b1;
     end
   end
 
-  always_comb begin
-    eng_writes_pending = 1'b0;
-    for (int k = 0; k < NumSlots; k++) begin
-      if (slot_q[k].valid && !slot_q[k].wback) begin
-        eng_writes_pending = 1'b1;
-      end
-    end
-  end
-
-  // The word classes of the op are registered before the engine uses them, to keep the line
-  // buffer lookup off the read-port path.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cls_part_q  <= '0;
-      cls_empty_q <= '0;
-      cls_idx_q   <= '0;
-      cls_valid_q <= 1'b0;
-    end else begin
-      cls_part_q  <= lcls_part_i;
-      cls_empty_q <= lcls_empty_i;
-      cls_idx_q   <= cls_idx;
-      cls_valid_q <= (cls_idx != wq_tail_q);
-    end
-  end
-
-  assign cls_fresh = cls_valid_q && (cls_idx_q == wq_cur_q);
-
-  // a read-modify-write reads the array only after every older write has landed
-  assign eng_rmw_want = (eng_state_q == EngStart) && cls_fresh && !eng_hazard && (|cls_part_q) &&
-      !eng_writes_pending;
-
-  // a line takes two write slots, word 0 SlotAhead cycles after its read and word 1 next
-  assign eng_slot_free = !slot_q[SlotAhead].valid && !slot_q[SlotAhead+1].valid && !wback_now;
-  assign lrd_valid_o = (eng_state_q == EngWrite) && eng_slot_free;
-  assign lrd_trk_o = cur_op.trk;
-  assign lrd_take = lrd_valid_o && lrd_ready_i;
-  assign eng_plan = lrd_take;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      eng_state_q <= EngStart;
-      eng_part_q <= '0;
-      eng_empty_q <= '0;
-      wq_cur_q <= '0;
-    end else begin
-      unique case (eng_state_q)
-        EngStart: begin
-          if (cls_fresh && !eng_hazard && !(|cls_part_q)) begin
-            eng_state_q <= EngWrite;
-            eng_part_q  <= '0;
-            eng_empty_q <= cls_empty_q;
-          end else if (rmw_go) begin
-            eng_state_q <= EngRmw;
-            eng_part_q  <= cls_part_q;
-            eng_empty_q <= cls_empty_q;
-          end
-        end
-        EngRmw: begin
-          if (out_rmw) begin
-            eng_state_q <= EngWrite;
-          end
-        end
-        default: begin
-          if (eng_plan) begin
-            eng_state_q <= EngStart;
-            wq_cur_q <= wq_cur_q + 1'b1;
-          end
-        end
-      endcase
-    end
-  end
-
-  // write-port schedule, the engine plans SlotAhead cycles out and a write-back WbackAhead out
-  always_comb begin
-    for (int w = 0; w < WordsPerLine; w++) begin
-      slot_plan[w] = '{
-          valid: 1'b1,
-          write: !eng_empty_q[w],
-          wback: 1'b0,
-          pair: cur_op.set[0],
-          word: 1'(w),
-          last: (w == WordsPerLine - 1),
-          partial: eng_part_q[w],
-          addr: bank_addr_of(cur_op.set[SetW-1:1], cur_op.way),
-          trk: cur_op.trk
-      };
-    end
-  end
-
-  always_comb begin
-    for (int k = 0; k < NumSlots - 1; k++) begin
-      slot_d[k] = slot_q[k+1];
-    end
-    slot_d[NumSlots-1] = '0;
-    if (eng_plan) begin
-      for (int w = 0; w < WordsPerLine; w++) begin
-        slot_d[SlotAhead-1+w] = slot_plan[w];
-      end
-    end
-    if (wback_now) begin
-      for (int w = 0; w < WordsPerLine; w++) begin
-        slot_d[WbackAhead-1+w] = '{
-            valid: 1'b1,
-            write: 1'b1,
-            wback: 1'b1,
-            pair: line_b_q.op.set[0],
-            word: 1'(w),
-            last: 1'b0,
-            partial: 1'b0,
-            addr: bank_addr_of(line_b_q.op.set[SetW-1:1], line_b_q.op.way),
-            trk: line_b_q.op.trk
-        };
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int k = 0; k < NumSlots; k++) begin
-        slot_q[k] <= '0;
-      end
-    end else begin
-      for (int k = 0; k < NumSlots; k++) begin
-        slot_q[k] <= slot_d[k];
-      end
-    end
-  end
-
-  assign slot_now = slot_q[0];
-
-  // line buffer words arrive LbufRdLatency cycles after the request, in their write cycle
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lrd_pipe_q <= '0;
-    end else begin
-      lrd_pipe_q <= {lrd_pipe_q[LbufRdLatency-1:0], lrd_take};
-    end
-  end
-
-  assign lbuf_word_valid = lrd_pipe_q[LbufRdLatency-1+32'(slot_now.word)];
-
-  // word 1 of the line is written one cycle after word 0
-  always_ff @(posedge clk_i) begin
-    lbuf_code1_q  <= lrd_data_i[1];
-    lbuf_mask1_q  <= lrd_mask_i[WordBytes+:WordBytes];
-    lbuf_bad0_q   <= lrd_bad_i[0];
-    lbuf_bad1_q   <= lrd_bad_i[1];
-    lbuf_write0_q <= slot_now.write;
-  end
-
-  assign lbuf_code = slot_now.word ? lbuf_code1_q : lrd_data_i[0];
-  assign lbuf_mask = slot_now.word ? lbuf_mask1_q : lrd_mask_i[WordBytes-1:0];
-
-  // merge a partial word over the held old word and encode
-  always_comb begin
-    for (int b = 0; b < WordBytes; b++) begin
-      merged[8*b+:8] = lbuf_mask[b] ? lbuf_code[8*b+:8] : hold_data[8*b+:8];
-    end
-  end
-
-  dorl_ecc_enc u_enc (
-      .data_i(merged),
-      .code_o(merged_code)
+  // write side
+  dorl_data_wr #(
+      .WqDepth  (WqDepth),
+      .NumPairs (NumPairs),
+      .BankAddrW(BankAddrW)
+  ) u_wr (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .push_i       (wq_push),
+      .push_trk_i   (dop_i.trk),
+      .push_set_i   (dop_i.set),
+      .push_way_i   (dop_i.way),
+      .push_addr_i  (dop_i.addr),
+      .full_o       (wq_full),
+      .queued_o     (wq_valid),
+      .queued_set_o (wq_set),
+      .queued_way_o (wq_way),
+      .cur_trk_o    (cur_trk),
+      .cur_set_o    (cur_set),
+      .cur_way_o    (cur_way),
+      .cur_addr_o   (cur_addr),
+      .cur_part_o   (cur_part),
+      .hazard_i     (eng_hazard),
+      .rmw_want_o   (eng_rmw_want),
+      .rmw_go_i     (rmw_go),
+      .rmw_out_i    (out_rmw),
+      .rmw_ue_i     (hold_ue_q),
+      .hold_re_o    (hold_re),
+      .hold_raddr_o (hold_raddr),
+      .hold_data_i  (hold_data),
+      .wback_i      (wback_now),
+      .wback_set_i  (line_b_q.op.set),
+      .wback_way_i  (line_b_q.op.way),
+      .wback_trk_i  (line_b_q.op.trk),
+      .cor_code_i   (cor_code),
+      .cor_status_i (cor_status),
+      .cor_dirty_i  (dirty_q[3:2]),
+      .word0_now_o  (word0_now),
+      .word1_next_o (word1_next),
+      .bank_we_o    (wr_bank),
+      .bank_addr_o  (wr_addr),
+      .bank_wdata_o (wr_code),
+      .done_o       (wr_done),
+      .done_trk_o   (wr_done_trk),
+      .done_status_o(wr_done_status),
+      .done_way_o   (wr_done_way),
+      .lcls_trk_o   (lcls_trk_o),
+      .lcls_part_i  (lcls_part_i),
+      .lcls_empty_i (lcls_empty_i),
+      .lrd_valid_o  (lrd_valid_o),
+      .lrd_trk_o    (lrd_trk_o),
+      .lrd_ready_i  (lrd_ready_i),
+      .lrd_data_i   (lrd_data_i),
+      .lrd_mask_i   (lrd_mask_i),
+      .lrd_bad_i    (lrd_bad_i)
   );
 
-  // The check flags of both words are registered and counted with word 1, to keep the line
-  // buffer's syndrome units off the status path.
-  assign word_status = ((slot_now.partial && hold_ue_q[slot_now.word]) || (slot_now.word &&
-      ((lbuf_write0_q && lbuf_bad0_q) || (slot_now.write && lbuf_bad1_q)))) ?
-      EccUncorrectable : EccClean;
-  assign op_status = worse(eng_acc_q, word_status);
-  assign wr_go = slot_now.valid && slot_now.write &&
-      (!slot_now.wback || (cor_status == EccCorrected));
-
-  // A whole word keeps the line buffer's codeword, so a bit flipped in the buffer stays visible to
-  // the array's own check instead of being sealed under new check bits.
-  always_comb begin
-    if (slot_now.wback) begin
-      wr_code = cor_code;
-    end else if (slot_now.partial) begin
-      wr_code = merged_code;
-    end else begin
-      wr_code = lbuf_code;
-    end
-  end
-
-  for (genvar p = 0; p < NumPairs; p++) begin : g_wr_pair
-    for (genvar w = 0; w < WordsPerLine; w++) begin : g_wr_word
-      assign wr_bank[p][w] = wr_go && (slot_now.pair == 1'(p)) && (slot_now.word == 1'(w));
-    end
-  end
-
-  assign wr_done = slot_now.valid && !slot_now.wback && slot_now.last;
-  assign wq_pop  = wr_done;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      eng_acc_q <= EccClean;
-    end else if (slot_now.valid && !slot_now.wback) begin
-      eng_acc_q <= slot_now.last ? EccClean : op_status;
-    end
-  end
+  assign wq_push = dop_take && !dop_is_rd;
 
   // completions, reads at the output and writes at their last word
   assign rd_done = out_valid && !out_rmw;
   assign rd_done_evt = '{evt: '{trk: out_line.op.trk, status: out_worst}, way: out_line.op.way};
-  assign wr_done_evt = '{
-          evt: '{trk: slot_now.trk, status: op_status},
-          way: slot_now.addr[WayW-1:0]
-      };
+  assign wr_done_evt = '{evt: '{trk: wr_done_trk, status: wr_done_status}, way: wr_done_way};
 
   dorl_fifo #(
       .Depth(InflightMax),
@@ -978,7 +726,7 @@ module dorl_data
 
   // read only by assertions
   assign unused_checks = ^{devt_fifo_ready, rd_done_count_unused, wr_done_count_unused,
-                           out_line.used, lbuf_word_valid};
+                           out_line.used};
 
   `DORL_ASSERT(dop_held, dop_valid_i && !dop_ready_o |=> dop_valid_i && $stable(dop_i))
   `DORL_ASSERT(one_output, !(clean_out && cor_out))
@@ -995,22 +743,13 @@ module dorl_data
   `DORL_ASSERT(sop_trk_numbered, sop_dop_valid_i |-> from_sop(sop_dop_i.trk))
   `DORL_ASSERT(dop_trk_numbered, dop_valid_i |-> !from_sop(dop_i.trk))
   `DORL_ASSERT(one_take, !(dop_take && sop_take))
-  `DORL_ASSERT(sop_waits_no_longer, sop_first && sop_dop_valid_i |-> !dop_take)
+  `DORL_ASSERT(trk_waits_no_longer, trk_first && dop_valid_i |-> !sop_take)
   `DORL_ASSERT(no_read_past_write, dop_take && dop_is_rd |-> !port_hazard[TrkPort])
   `DORL_ASSERT(sop_no_read_past_write, sop_take |-> !port_hazard[SopPort])
   `DORL_ASSERT(sop_set_apart_from_writes, sop_take |-> !sop_set_in_queue)
   `DORL_ASSERT(trk_set_apart_from_sop, dop_take |-> !trk_set_in_sop_reads)
-  `DORL_ASSERT(plan_slot_free, eng_plan |-> !slot_q[SlotAhead].valid && !wback_now)
-  `DORL_ASSERT(wback_slots_free, wback_now |-> !slot_q[WbackAhead].valid)
   `DORL_ASSERT(hold_free_for_corrected, dirty_q[2] |-> !(syn_valid_q && !syn_word_q))
-  `DORL_ASSERT(engine_word_arrives,
-               slot_now.valid && slot_now.write && !slot_now.wback |-> lbuf_word_valid)
-  `DORL_ASSERT(wback_word_aligned,
-               slot_now.valid && slot_now.wback |-> dirty_q[2+32'(slot_now.word)])
-  `DORL_ASSERT(rmw_after_writes, rmw_go |-> (wq_cur_q == wq_head_q))
-  `DORL_ASSERT(rmw_one_at_a_time, out_rmw |-> (eng_state_q == EngRmw))
   `DORL_ASSERT(hold_written_before_read, hold_re |-> !hold_we)
-  `DORL_ASSERT(queue_order, wq_pop |-> wq_valid_q[wq_head_q[WqW-1:0]] && (wq_head_q != wq_cur_q))
   `DORL_ASSERT(error_known, data_err_valid_o |-> !$isunknown(data_err_o))
   `DORL_ASSERT_KNOWN(dop_ready_known, dop_valid_i && dop_ready_o)
   `DORL_ASSERT_KNOWN(sop_dop_ready_known, sop_dop_valid_i && sop_dop_ready_o)
@@ -1018,7 +757,6 @@ module dorl_data
   `DORL_ASSERT_KNOWN(drsp_valid_known, drsp_valid_o)
   `DORL_ASSERT_KNOWN(lwr_valid_known, lwr_valid_o)
   `DORL_ASSERT_KNOWN(vwr_valid_known, vwr_valid_o)
-  `DORL_ASSERT_KNOWN(lrd_valid_known, lrd_valid_o)
   `DORL_ASSERT_KNOWN(data_err_valid_known, data_err_valid_o)
 
 endmodule

@@ -40,9 +40,8 @@ module dorl_tagpipe
   localparam int unsigned RowAddrW = SetW - 1;
   localparam int unsigned RowW = NumWays * TagCodeW;
   localparam int unsigned RripRowW = NumWays * RripW;
-  localparam int unsigned RepairW = $clog2(RepairEntries);
   localparam int unsigned VbCountW = VbW + 1;
-  localparam int unsigned SopWaitMax = 16;
+  localparam int unsigned SopWaitMax = 4;
   localparam int unsigned SopWaitW = $clog2(SopWaitMax + 1);
   localparam int unsigned LowW = SetW + InterleaveW;
 
@@ -87,15 +86,6 @@ module dorl_tagpipe
   logic t4_rrip_we_q;
   rrip_row_t t4_rrip_q;
 
-  logic [RepairEntries-1:0] repair_valid_q;
-  logic [RepairEntries-1:0][SetW-1:0] repair_set_q;
-  logic [RepairEntries-1:0][NumWays-1:0] repair_onehot_q;
-  tag_code_t [RepairEntries-1:0] repair_code_q;
-  logic [RepairW-1:0] repair_ptr_q;
-  logic [NumWays-1:0][RepairEntries-1:0] row_repair_q;
-  logic [NumWays-1:0] row_bank0_q;
-  logic [NumWays-1:0] row_bank1_q;
-
   logic [VbCountW-1:0] vb_free_q;
   logic vb_take_q;
 
@@ -104,16 +94,6 @@ module dorl_tagpipe
   logic t2_first_low_q;
   logic t2_last_low_q;
   err_src_e t4_source_q;
-
-  // lowest set bit, with a log-depth prefix OR in place of a borrow chain
-  function automatic logic [NumWays-1:0] first_one(logic [NumWays-1:0] bits);
-    logic [NumWays-1:0] below;
-    below = bits << 1;
-    for (int shift = 1; shift < NumWays; shift = shift * 2) begin
-      below |= below << shift;
-    end
-    return bits & ~below;
-  endfunction
 
   // initialization walk
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -263,15 +243,27 @@ module dorl_tagpipe
   // T2 row, with repaired entries taken from the repair table
   tag_row_t t2_row;
 
-  always_comb begin
-    for (int w = 0; w < NumWays; w++) begin
-      t2_row[w] = row_bank0_q[w] ? bank_rdata[0][w] : '0;
-      t2_row[w] |= row_bank1_q[w] ? bank_rdata[1][w] : '0;
-      for (int e = 0; e < RepairEntries; e++) begin
-        t2_row[w] |= row_repair_q[w][e] ? repair_code_q[e] : '0;
-      end
-    end
-  end
+  dorl_tagpipe_repair u_repair (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .t1_set_i        (t1_req_q.set),
+      .t2_valid_i      (t2_valid_q),
+      .bank_rdata_i    (bank_rdata),
+      .t2_row_o        (t2_row),
+      .t4_we_i         (t4_we_q),
+      .t4_set_i        (t4_set_q),
+      .t4_onehot_i     (t4_onehot_q),
+      .t4_row_i        (t4_row_q),
+      .t4_code_i       (new_code),
+      .t4_repair_i     (t4_repair_q),
+      .t4_repair_ways_i(t4_repair_ways_q),
+      .t4_report_i     (t4_report_q),
+      .t4_ue_i         (t4_ue_q),
+      .t4_syn_i        (t4_syn_q),
+      .t4_source_i     (t4_source_q),
+      .tag_err_valid_o (tag_err_valid_o),
+      .tag_err_o       (tag_err_o)
+  );
 
   // T2 syndrome and tag compare of every way
   syn_row_t t2_syn;
@@ -547,127 +539,6 @@ module dorl_tagpipe
     end
   end
 
-  // repair table, kept in step with every write to its ways
-  logic [RepairEntries-1:0][NumWays-1:0] repair_new;
-  logic [RepairW:0] repair_count;
-
-  always_comb begin
-    logic [NumWays-1:0] left;
-    left = t4_repair_q ? t4_repair_ways_q : '0;
-    repair_count = '0;
-    for (int k = 0; k < RepairEntries; k++) begin
-      repair_new[k] = first_one(left);
-      left &= ~repair_new[k];
-      if (repair_new[k] != '0) begin
-        repair_count = repair_count + 1'b1;
-      end
-    end
-  end
-
-  logic [RepairEntries-1:0][RepairW-1:0] repair_slot;
-  logic [RepairEntries-1:0] repair_take;
-  logic [RepairEntries-1:0][NumWays-1:0] repair_way;
-  tag_code_t [RepairEntries-1:0] repair_capture;
-  logic [RepairEntries-1:0] repair_follow;
-
-  always_comb begin
-    for (int e = 0; e < RepairEntries; e++) begin
-      repair_slot[e] = RepairW'(e) - repair_ptr_q;
-      repair_take[e] = {1'b0, repair_slot[e]} < repair_count;
-      repair_way[e] = repair_new[repair_slot[e]];
-      repair_capture[e] = '0;
-      for (int w = 0; w < NumWays; w++) begin
-        repair_capture[e] |= repair_way[e][w] ? t4_row_q[w] : '0;
-      end
-      repair_follow[e] = repair_valid_q[e] && t4_we_q && (repair_set_q[e] == t4_set_q)
-          && ((repair_onehot_q[e] & t4_onehot_q) != '0);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      repair_valid_q <= '0;
-      repair_set_q <= '0;
-      repair_onehot_q <= '0;
-      repair_ptr_q <= '0;
-    end else begin
-      for (int e = 0; e < RepairEntries; e++) begin
-        if (repair_take[e]) begin
-          repair_valid_q[e] <= 1'b1;
-          repair_set_q[e] <= t4_set_q;
-          repair_onehot_q[e] <= repair_way[e];
-        end
-      end
-      repair_ptr_q <= repair_ptr_q + RepairW'(repair_count);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int e = 0; e < RepairEntries; e++) begin
-      if (repair_take[e]) begin
-        repair_code_q[e] <= repair_capture[e];
-      end else if (repair_follow[e]) begin
-        repair_code_q[e] <= new_code;
-      end
-    end
-  end
-
-  // each way's T2 source is decoded at T1 to keep the repair compare and its fanout off the
-  // T2 path, and an entry taken in that cycle is matched by its new set and way
-  logic repair_new_here;
-  logic [RepairEntries-1:0] repair_here;
-  logic [NumWays-1:0][RepairEntries-1:0] row_repair;
-  logic [NumWays-1:0] row_repaired;
-
-  assign repair_new_here = t4_set_q == t1_req_q.set;
-
-  always_comb begin
-    for (int e = 0; e < RepairEntries; e++) begin
-      repair_here[e] = repair_take[e] ? repair_new_here
-          : repair_valid_q[e] && (repair_set_q[e] == t1_req_q.set);
-    end
-    for (int w = 0; w < NumWays; w++) begin
-      for (int e = 0; e < RepairEntries; e++) begin
-        row_repair[w][e] = repair_here[e]
-            && (repair_take[e] ? repair_way[e][w] : repair_onehot_q[e][w]);
-      end
-      row_repaired[w] = row_repair[w] != '0;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      row_repair_q <= '0;
-      row_bank0_q  <= '0;
-      row_bank1_q  <= '0;
-    end else begin
-      row_repair_q <= row_repair;
-      row_bank0_q  <= ~row_repaired & {NumWays{!t1_req_q.set[0]}};
-      row_bank1_q  <= ~row_repaired & {NumWays{t1_req_q.set[0]}};
-    end
-  end
-
-  // tag error report
-  logic [WayW-1:0] t4_way;
-
-  always_comb begin
-    t4_way = '0;
-    for (int w = 0; w < NumWays; w++) begin
-      t4_way |= t4_report_q[w] ? WayW'(w) : '0;
-    end
-  end
-
-  always_comb begin
-    tag_err_o = '0;
-    tag_err_o.cls = t4_ue_q ? ErrTagUe : ErrTagCe;
-    tag_err_o.set = t4_set_q;
-    tag_err_o.way = t4_way;
-    tag_err_o.syn.s1 = 9'(t4_syn_q);
-    tag_err_o.source = t4_source_q;
-  end
-
-  assign tag_err_valid_o = t4_repair_q;
-
 `ifdef DORL_ASSERT_ON
   function automatic logic tag_twice(tag_row_t row);
     logic twice;
@@ -690,28 +561,6 @@ module dorl_tagpipe
       || (t1_valid_q && t3_valid_q && t1_req_q.set == t3_req_q.set)
       || (t2_valid_q && t3_valid_q && t2_req_q.set == t3_req_q.set);
 
-  logic row_single;
-
-  always_comb begin
-    row_single = 1'b1;
-    for (int w = 0; w < NumWays; w++) begin
-      row_single &= $onehot({row_repair_q[w], row_bank0_q[w], row_bank1_q[w]});
-    end
-  end
-
-  logic [RepairEntries-1:0] repair_same;
-
-  always_comb begin
-    repair_same = '0;
-    for (int i = 0; i < RepairEntries; i++) begin
-      for (int j = i + 1; j < RepairEntries; j++) begin
-        if (repair_valid_q[i] && repair_valid_q[j] && repair_set_q[i] == repair_set_q[j]
-            && (repair_onehot_q[i] & repair_onehot_q[j]) != '0) begin
-          repair_same[i] = 1'b1;
-        end
-      end
-    end
-  end
 `endif
 
   `DORL_ASSERT(no_tag_twice, t4_we_q && !init_busy_q |-> !tag_twice(write_row))
@@ -725,8 +574,6 @@ module dorl_tagpipe
   `DORL_ASSERT(rrip_read_after_write, t4_rrip_we_q && t1_valid_q |-> t4_set_q != t1_req_q.set)
   `DORL_ASSERT(vb_no_underflow, vb_take_q && !vb_release_i |-> vb_free_q != '0)
   `DORL_ASSERT(vb_no_overflow, vb_release_i && !vb_take_q |-> vb_free_q < VbCountW'(VbEntries))
-  `DORL_ASSERT(repair_unique, repair_same == '0)
-  `DORL_ASSERT(row_one_source, t2_valid_q |-> row_single)
   `DORL_ASSERT(repair_is_write, t4_repair_q |-> t4_we_q)
   `DORL_ASSERT(write_onehot, t4_we_q && !t4_repair_q |-> $onehot(t4_onehot_q))
   `DORL_ASSERT(repair_writes_row, t4_repair_q |-> t4_onehot_q == '0 && t4_repair_ways_q != '0)
@@ -737,6 +584,5 @@ module dorl_tagpipe
   `DORL_ASSERT_KNOWN(rsp_valid_known, tp_rsp_valid_o)
   `DORL_ASSERT_KNOWN(rsp_known, tp_rsp_valid_o ? tp_rsp_o : '0)
   `DORL_ASSERT_KNOWN(release_known, vb_release_i)
-  `DORL_ASSERT_KNOWN(tag_err_known, tag_err_valid_o)
 
 endmodule

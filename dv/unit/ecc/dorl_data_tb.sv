@@ -4,7 +4,7 @@ module dorl_data_tb;
   import dorl_pkg::*;
 
   localparam int unsigned Timeout = 200;
-  localparam int unsigned SopWaitLimit = 16;
+  localparam int unsigned SopWaitLimit = 0;
   localparam int unsigned NumChecks = 12;
 
   typedef logic [WordBits-1:0] word_t;
@@ -439,7 +439,7 @@ module dorl_data_tb;
             "merged line");
     end
 
-    // a set-op waits at most SopWaitLimit cycles behind a stream of tracker reads
+    // a set-op goes ahead of a stream of tracker reads and waits only for a read start
     stop_traffic = 1'b0;
     trk_sent = 0;
     worst_wait = 0;

@@ -57,7 +57,7 @@ fi
 # directed checks of the data array, its set-op port and scrub
 data_modules="rtl/lib/dorl_fifo.sv rtl/lib/dorl_rr_arb.sv rtl/lib/dorl_ram_sp.sv rtl/lib/dorl_ram_1r1w.sv"
 data_modules="$data_modules rtl/ecc/dorl_ecc_enc.sv rtl/ecc/dorl_ecc_syn.sv rtl/ecc/dorl_ecc_cor.sv"
-data_modules="$data_modules rtl/slice/dorl_data.sv"
+data_modules="$data_modules rtl/slice/dorl_data_wr.sv rtl/slice/dorl_data.sv"
 data_checks=12
 if verilator --binary --timing --assert +define+DORL_ASSERT_ON -Irtl/lib -j 2 \
   --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \

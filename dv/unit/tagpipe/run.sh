@@ -19,6 +19,7 @@ sources=(
   rtl/slice/dorl_part_count.sv
   rtl/slice/dorl_part.sv
   rtl/slice/dorl_tagpipe_cmp.sv
+  rtl/slice/dorl_tagpipe_repair.sv
   rtl/slice/dorl_tagpipe.sv
   dv/unit/tagpipe/tb_tagpipe.sv
   dv/unit/tagpipe/tb_fault.cpp

@@ -683,11 +683,11 @@ module tb_tagpipe;
         if (sop_valid && !sop_blocked && !trk_taken && !sop_taken) begin
           fail("slot request refused with its set free and no tracker request taken");
         end
-        if (sop_valid && !sop_blocked && trk_taken && sop_wait >= 16) begin
+        if (sop_valid && !sop_blocked && trk_taken && sop_wait >= 4) begin
           fail($sformatf(
                "tracker request taken ahead of a slot request that waited %0d cycles", sop_wait));
         end
-        if (sop_taken && sop_wait >= 16) begin
+        if (sop_taken && sop_wait >= 4) begin
           sop_first_count++;
         end
         sop_wait = (sop_valid && !sop_taken) ? sop_wait + 1 : 0;
@@ -1718,7 +1718,7 @@ module tb_tagpipe;
     release_vb(VbEntries);
   endtask
 
-  // the slot port waits behind tracker requests for at most 16 cycles
+  // the slot port waits behind tracker requests for at most 4 cycles
   task automatic test_arb();
     tp_rsp_t got;
     tp_req_t list[$];
@@ -1741,7 +1741,7 @@ module tb_tagpipe;
         offered = cycle;
         while (!sop_acc_seen) @(negedge clk);
         sop_valid = 1'b0;
-        if (sop_accept_cycle - offered != 16) begin
+        if (sop_accept_cycle - offered != 4) begin
           fail($sformatf(
                "slot request taken after %0d cycles behind tracker requests",
                sop_accept_cycle - offered
