@@ -4,7 +4,7 @@ module dorl_data_tb;
   import dorl_pkg::*;
 
   localparam int unsigned Timeout = 200;
-  localparam int unsigned SopWaitLimit = 16;
+  localparam int unsigned SopWaitLimit = 0;
   localparam int unsigned NumChecks = 12;
 
   typedef logic [WordBits-1:0] word_t;
@@ -57,6 +57,7 @@ module dorl_data_tb;
   logic sop_ready;
   logic devt_valid;
   data_evt_t devt;
+  logic [WayW-1:0] devt_way;
   logic drsp_valid;
   line_rsp_t drsp;
   trk_id_t lcls_trk;
@@ -99,6 +100,7 @@ module dorl_data_tb;
       .sop_dop_ready_o(sop_ready),
       .devt_valid_o(devt_valid),
       .devt_o(devt),
+      .devt_way_o(devt_way),
       .drsp_valid_o(drsp_valid),
       .drsp_o(drsp),
       .lcls_trk_o(lcls_trk),
@@ -437,7 +439,7 @@ module dorl_data_tb;
             "merged line");
     end
 
-    // a set-op waits at most SopWaitLimit cycles behind a stream of tracker reads
+    // a set-op goes ahead of a stream of tracker reads and waits only for a read start
     stop_traffic = 1'b0;
     trk_sent = 0;
     worst_wait = 0;
