@@ -390,7 +390,7 @@ The error events of the reads go to ``dorl_ras`` as for a demand read, so a corr
 Maintenance and retirement stream
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-Every way of a maintenance step changes its tag entry and occupancy, so the tag stream sends a ``TpSetWay`` with the command's op for each returned way, and a retirement step sends one for its way without a scan. The result returns the entry as it was (tag, owner, dirty and poison), and a dirty line that must be written takes a victim-buffer entry in the same pass. The slot then hands the line's marker release to the release register when the line was removed, and its ``DoRdVictim`` with ``data_op_t.maint`` set (clear for retirement) to the op register. The read goes through the syndrome unit and the corrector like a scrub read and writes the victim buffer with the corrected line, or with poison for an uncorrectable word. The next ``TpSetWay`` is sent once the release and the read of the previous way have been taken, so a victim read overlaps the next tag op. Each ``TpSetWay`` waits for the result of the previous one, about 7 cycles from request to result, and a removed line waits for its marker release. Releases are spaced by ``MarkerEntries`` + 2 cycles while ``dorl_evict`` visits its markers one per cycle, so a maintenance step that removes lines is held for about that spacing per removed line. These, not the data array, set the rate of a maintenance step. Set-and-way clean-invalidate and invalidate of a retired or lost entry write it invalid in the ``TpSetWay``.
+Every way of a maintenance step changes its tag entry and occupancy, so the tag stream sends a ``TpSetWay`` with the command's op for each returned way, and a retirement step sends one for its way without a scan. The result returns the entry as it was (tag, owner, dirty and poison), and a dirty line that must be written takes a victim-buffer entry in the same pass. The slot then hands the line's marker release to the release register when the line was removed, and its ``DoRdVictim`` with ``data_op_t.maint`` set (clear for retirement) to the op register. The read goes through the syndrome unit and the corrector like a scrub read and writes the victim buffer with the corrected line, or with poison for an uncorrectable word. The next ``TpSetWay`` is sent once the release and the read of the previous way have been taken, so a victim read overlaps the next tag op. Each ``TpSetWay`` waits for the result of the previous one, about 7 cycles from request to result, and a removed line waits for its marker release. Releases go at most every other cycle, because ``dorl_evict`` compares every marker at once and finishes a release in two cycles. The dependent ``TpSetWay`` loop, not the data array, sets the rate of a maintenance step. Set-and-way clean-invalidate and invalidate of a retired or lost entry write it invalid in the ``TpSetWay``.
 
 A step is finished when its tag stream is idle, no returned way is left, its release and read have been taken and every read has its data event. Every op of a step carries ``source`` (``SrcScrub`` or ``SrcMaint``), which reaches the error log through ``err_evt_t``. The tag pipeline serves the slot channel after fill completions, replays and tracker requests, and lets a slot request wait at most 4 cycles.
 
@@ -524,7 +524,7 @@ The correctable-error table is held in flops with an age matrix for the replacem
    * - ``TagPark``
      - waits 8 cycles, then ``TagWant``
 
-A range clean-invalidate or invalidate releases the markers of its whole range at the start pulse and sends no release per line. Marker releases are spaced by ``MarkerEntries`` + 2 cycles, because ``dorl_evict`` visits its markers one per cycle for each release. A retirement step carries ``SrcMaint`` and its victim read is sent without ``data_op_t.maint``, so a failed write of a retired line does not set ``maint_err_o``.
+A range clean-invalidate or invalidate releases the markers of its whole range at the start pulse and sends no release per line. Marker releases are spaced by two cycles, the time ``dorl_evict`` takes to finish one. A retirement step carries ``SrcMaint`` and its victim read is sent without ``data_op_t.maint``, so a failed write of a retired line does not set ``maint_err_o``.
 
 A scrub step of a set with no error found holds its slot for a fixed part (open, wait for older trackers, scan, the first read start and the last read's event) plus 2 cycles per valid line when the read port is free. The bounds that verification uses are given in the interface specification (Patrol scrub). A sweep step whose scan returns no way holds its slot for about 10 cycles, so a sweep without covered lines runs at about 2.8 cycles per set with four slots. Each covered line of a maintenance step adds about 7 cycles for its ``TpSetWay``, and each removed line the spacing of marker releases.
 

@@ -40,6 +40,12 @@ module dorl_trk_check
   logic [NumTrk-1:0][NumSop-1:0] behind_sop_q;
   logic [NumTrk-1:0][AgeW-1:0] age_q;
 
+  // a request admitted in the cycle of an open is older than that step, and one admitted in the
+  // next cycle is behind it even while sop_active has not risen yet
+  logic [NumSop-1:0] open_now;
+  logic [NumSop-1:0] open_last_q;
+  logic [SetW-1:0] open_set_q;
+
   logic tp_take;
   logic trk_result;
   logic decide;
@@ -50,6 +56,22 @@ module dorl_trk_check
   assign decide = trk_result && lookup_q[tp_rsp_i.trk] &&
       !(tp_rsp_i.result inside {TpPark, TpReplay});
   assign decide_trk = tp_rsp_i.trk;
+
+  always_comb begin
+    for (int k = 0; k < NumSop; k++) begin
+      open_now[k] = sop_open_valid_i && (sop_open_slot_i == SopW'(k));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_last_q <= '0;
+      open_set_q <= '0;
+    end else begin
+      open_last_q <= open_now;
+      open_set_q <= sop_open_set_i;
+    end
+  end
 
   // admission order among the undecided trackers
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -65,7 +87,9 @@ module dorl_trk_check
       for (int n = 0; n < NumTrk; n++) begin
         age_q[n] <= undecided_q[n] ? age_q[n] + 1'b1 : '0;
         for (int k = 0; k < NumSop; k++) begin
-          if (!sop_active_i[k]) behind_sop_q[n][k] <= 1'b0;
+          if (!sop_active_i[k] || (sop_open_valid_i && sop_open_slot_i == SopW'(k))) begin
+            behind_sop_q[n][k] <= 1'b0;
+          end
         end
       end
       if (trk_result) lookup_q[tp_rsp_i.trk] <= 1'b0;
@@ -82,7 +106,9 @@ module dorl_trk_check
           older_q[m][adm_wr_trk_o] <= undecided_q[m] && !(decide && decide_trk == trk_id_t'(m));
         end
         for (int k = 0; k < NumSop; k++) begin
-          behind_sop_q[adm_wr_trk_o][k] <= sop_active_i[k] && (sop_set_i[k] == set_of(req_i.addr));
+          behind_sop_q[adm_wr_trk_o][k] <= (sop_active_i[k] && !open_now[k] &&
+              (sop_set_i[k] == set_of(req_i.addr))) ||
+              (open_last_q[k] && (open_set_q == set_of(req_i.addr)));
         end
       end
     end
@@ -200,8 +226,5 @@ module dorl_trk_check
   answer_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) hung == '0)
   else $error("tracker undecided for too long");
-
-  logic unused;
-  assign unused = ^{sop_open_valid_i, sop_open_slot_i, sop_open_set_i};
 
 endmodule

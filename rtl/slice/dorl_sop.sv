@@ -42,7 +42,7 @@ module dorl_sop
 );
 
   localparam int unsigned ParkW = 3;
-  localparam int unsigned ReleaseGap = MarkerEntries + 1;
+  localparam int unsigned ReleaseGap = 1;
   localparam int unsigned ReleaseGapW = $clog2(ReleaseGap + 1);
   localparam int unsigned ReadsW = $clog2(NumWays + 2);
 
@@ -341,7 +341,8 @@ module dorl_sop
   end
 
   // Marker releases, the whole range of a range clean-invalidate or invalidate at its start. evict
-  // visits its markers one per cycle for each release, so releases are spaced by that visit.
+  // compares every marker at once and finishes a release in two cycles, so releases go every
+  // other cycle.
   assign range_start = maint_start_i && (maint_cmd_i.scope == ScopeRange)
       && (maint_cmd_i.op != MaintClean);
   assign release_open = release_gap_q == '0;
