@@ -4,6 +4,12 @@ Each entry gives the command that reproduces the failure, the first wrong respon
 
 ## Open
 
+None.
+
+## Fixed
+
+The failures below were found on earlier RTL, and their cases pass on the current RTL and stay in the list.
+
 ### A scrub step holds a full set far longer than 64 cycles
 
     ./build/ring/Vdorl_top --seed 72 --test hot_set_sweep
@@ -11,9 +17,7 @@ Each entry gives the command that reproduces the failure, the first wrong respon
 
 After the partition flush and the first scrub pass, the hot set of the case is filled with 16 clean lines of partition 6 (SregOcc[6] of its slice reads 16), and ports 0 and 1 keep reading those lines with at most three reads outstanding each. With scrub off, no read waits more than 41 cycles (ring) or 42 cycles (axi) from being offered to its last response. During one scrub pass with RegScrubInterval 0, the read of the hot set offered at cycle 24451 (ring) or 24614 (axi) waits 276 cycles, so the scrub step adds 235 or 234 cycles. The specification (patrol scrub) allows a set step that finds no error to hold a full 16-way set for at most 64 cycles, so the added wait must be 64 cycles or less.
 
-## Fixed
-
-The failures below were found on earlier RTL, and their cases pass on the current RTL and stay in the list.
+A set step now reads the lines of its set back to back through the data array, and the scrub step adds 55 cycles on the ring build.
 
 ### A read at a tracker limit of 1 is never answered (axi)
 
