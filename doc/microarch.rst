@@ -507,25 +507,132 @@ Only state that is compared or decided every cycle is held in flops. Request fie
      - ``dorl_trk_retry``
      - register file
    * - ``trk_pay_t`` (line address, partition, source, transaction, stash target)
-     - ``dorl_trk``
-     - payload RAMs for the tag request, data op, control response, line-buffer response, memory read, no-allocate write and event channels
+     - ``dorl_trk_req``, ``dorl_trk_rsp``
+     - payload RAMs for the tag request, data op, memory read and no-allocate write channels (``dorl_trk_req``) and for the control response, line-buffer response and event channels (``dorl_trk_rsp``)
    * - ``trk_victim_t`` (victim tag and owner)
-     - ``dorl_trk``
+     - ``dorl_trk_req``
      - victim RAM read by the data op channel
 
-Each channel puts the tracker chosen by its arbiter on its RAM read address with read enable equal to its output register load. The read data arrives one cycle later and forms the payload half of the output register, and it holds while read enable is low, so a stalled channel keeps a stable output. Control fields are taken from the entry flops into the output register. A lookup issued in its own admission cycle cannot read the RAM written in that cycle, so its set, tag and partition go through a bypass register selected by a registered flag. No other channel can choose a tracker in its admission cycle, because every request of an idle entry is low, and assertions check that no payload read meets the write of the same tracker. A victim read (``DoRdVictim`` of a read, write or stash) takes its address from the slice number, its own set and the victim tag (``line_addr_of``) and its partition from the victim RAM.
+Each channel puts the tracker in its pick register on its RAM read address with read enable equal to the move of the pick into the output register. The read data arrives one cycle later and forms the payload half of the output register, and it holds while read enable is low, so a stalled channel keeps a stable output. Control fields are taken from the entry flops into the output register. A lookup issued in its own admission cycle cannot read the RAM written in that cycle, so its set, tag and partition go through a bypass register selected by a registered flag. No other channel can take a tracker in its admission cycle, because every request of an idle entry is low, and assertions check that no payload read meets the write of the same tracker. A victim read (``DoRdVictim`` of a read, write or stash) takes its address from the slice number, its own set and the victim tag (``line_addr_of``) and its partition from the victim RAM.
+
+Tracker blocks
+~~~~~~~~~~~~~~
+
+``dorl_trk`` contains only the instances of five blocks and the wires between them, and each block is laid out on its own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - block
+     - contents
+   * - ``dorl_trk_adm``
+     - line-address CAM, set and line chains, trackers older than each set-level step, wake of parked misses, fill owner lookup of a merged read
+   * - ``dorl_trk_retry`` with ``dorl_trk_count``
+     - admission decision, lowest and highest free tracker, reservations and their time-out, grants and control queues (``dorl_trk_retry``), free and per-port counters with their flags and the ready vectors (``dorl_trk_count``)
+   * - ``dorl_trk_ent``
+     - the 48 ``dorl_trk_entry`` state machines, the per-tracker decode of admission and events, fill progress events for merged reads, busy ways
+   * - ``dorl_trk_req``
+     - tag request, data op, memory read and no-allocate write channels with their payload RAMs and the victim RAM
+   * - ``dorl_trk_rsp``
+     - response credits, control response, line-buffer response and event channels with their payload RAMs
+
+Every channel that chooses among trackers has a round-robin arbiter, a pick register and an output register, and ``dorl_trk_pick`` holds the arbiter and the pick register. The arbiter chooses among the trackers that request the channel, leaving out the one in the pick register. The pick register loads the choice when it is empty, when its tracker moves on in this cycle, or when its tracker no longer requests the channel. Its tracker moves into the output register in a cycle in which the output register can load, and it is taken in that same cycle. Its control fields are selected with the pick register's one-hot vector, and its payload RAM is read at the pick register's tracker number. A tracker whose request has fallen while it sat in the pick register is dropped without being taken, so the fields that reach the output register are always those of a requesting tracker. A channel still carries one transfer per cycle.
+
+Two transfers bypass the arbiter and the pick register. A lookup leaves in its admission cycle when the tag channel's pick register is empty and no tracker requests the channel. The data op of a hit loads the output register in the cycle after its tag result, ahead of the pick register, unless the previous load was also a hit's data op and the pick register holds a tracker. Neither gains a cycle, so the unloaded read hit is unchanged.
+
+Response credits go to trackers per port through an arbiter as before. The port's counter is decremented at the arbiter's choice, and the grant reaches the tracker from a register in the next cycle. A tracker whose grant is in that register is left out of the arbiter.
+
+The fill written and fill failed events of a merged read's owner are formed from registered rise flags in each entry, one cycle after the owner's flag changes. The fill owner lookup of ``dorl_trk_adm`` is registered, so the merged tracker loads its owner and the owner's flags two cycles after the ``TpMerge`` result. An event is seen by the merged tracker whenever the owner's flag was still clear at the load, because the event then arrives after it.
+
+Each boundary between the blocks is registered on at least one side. A registered signal leaves a flop, or enters one, with no more than a select or a few gates in front of it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - from, to
+     - signals
+     - registered in
+   * - ``dorl_trk_retry`` to every other block
+     - admission valid and tracker number
+     - the receiving block, where a decode and a select stand in front of the entry, CAM, chain and payload RAM write registers
+   * - ``dorl_trk_ent`` to ``dorl_trk_adm``
+     - active, free, hold, undecided, victim live, in pipe, write class, busy, fill owner, way
+     - ``dorl_trk_ent`` (entry flops)
+   * - ``dorl_trk_ent`` to ``dorl_trk_retry``
+     - active, free, port
+     - ``dorl_trk_ent`` (entry flops), and ``dorl_trk_count`` registers the release counts
+   * - ``dorl_trk_adm`` to ``dorl_trk_ent``
+     - issue ok, wake, merge load with owner number and owner flags
+     - ``dorl_trk_adm`` (``issue_ok_q``, wake register, merge result register)
+   * - ``dorl_trk_adm`` to ``dorl_trk_ent``
+     - line addresses (set of ``busy_o``)
+     - ``dorl_trk_adm`` (CAM flops)
+   * - ``dorl_trk_adm`` to ``dorl_trk_req``
+     - admission clear
+     - ``dorl_trk_req`` (one gate into the tag output register), and ``dorl_trk_ent`` for the fresh issue flag that ``dorl_trk_req`` forms from it (the admission decode and select)
+   * - ``dorl_trk_ent`` to ``dorl_trk_req``
+     - tag, data op, memory read and no-allocate write requests with their fields, hit of this cycle's tag result per tracker
+     - ``dorl_trk_ent`` (entry flops, and the tag result port for the hit)
+   * - ``dorl_trk_req`` to ``dorl_trk_ent``
+     - takes, fresh issue, data op slot open to a hit, data op accepted
+     - ``dorl_trk_req`` (pick registers and output registers, gated by the channel ready)
+   * - ``dorl_trk_ent`` to ``dorl_trk_rsp``
+     - credit, control response, line-buffer response and event requests with their fields, port
+     - ``dorl_trk_ent`` (entry flops)
+   * - ``dorl_trk_rsp`` to ``dorl_trk_ent``
+     - credit grants, takes, response accepted, credit available per port
+     - ``dorl_trk_rsp`` (grant register, pick registers, output registers, credit counters)
+   * - ``dorl_trk_rsp`` to ``dorl_trk_req``
+     - credit available per port
+     - ``dorl_trk_rsp`` (credit counters)
+   * - ``dorl_trk_req`` to ``dorl_trk_rsp``
+     - credit taken by a hit's data op
+     - ``dorl_trk_rsp`` (credit counters)
+   * - ``dorl_trk_retry`` to ``dorl_trk_rsp``
+     - control queue heads
+     - ``dorl_trk_retry`` (queue flops)
+   * - ``dorl_trk_rsp`` to ``dorl_trk_retry``
+     - control queue pop
+     - ``dorl_trk_rsp`` (pick register, gated by the channel ready)
+
+The timing changes add these cycles. Everything else keeps its timing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - change
+     - path removed
+     - cycles added
+   * - pick register in every channel
+     - entry state through an arbiter and the field select into an output register (``crsp_q`` and the others), and an arbiter's grant into entry state
+     - 1 for every arbitrated transfer, none for a lookup in its admission cycle or a hit's data op
+   * - registered credit grant
+     - credit arbiter into entry state
+     - 1 before a credit can be used
+   * - registered fill progress events
+     - entry next state into ``written_evt_poison_q``
+     - 1 for a merged read waiting on its owner
+   * - registered fill owner lookup
+     - owner compare into the merged tracker's owner flags
+     - 1 for every merged read
+   * - registered release counts
+     - release decision through the per-port population count into ``port_count_q`` and its flags
+     - a released tracker is counted free one cycle later
+   * - registered lowest and highest free tracker
+     - free vector priority into the admission and grant targets
+     - none
 
 Merged reads
 ~~~~~~~~~~~~
 
-A read whose lookup returns ``TpMerge`` waits in ``StMerge`` for the tracker that owns the fill of its line. The owner is the tracker with an allocation in the same set and way, found in the cycle after the tag result, together with the owner's written, error and poison flags at that time. Only the fill owner of the line holds that way, and no younger tracker of the set can have decided while the merged read is undecided. Later changes reach the merged tracker as events that carry the owner's number: fill written and fill failed (from the tag result or the fill event). The merged tracker acts from the cycle after it has taken its owner.
+A read whose lookup returns ``TpMerge`` waits in ``StMerge`` for the tracker that owns the fill of its line. The owner is the tracker with an allocation in the same set and way. It is found in the cycle after the tag result and registered, and the merged tracker loads it in the next cycle together with the owner's written, error and poison flags at that time. Only the fill owner of the line holds that way, and no younger tracker of the set can have decided while the merged read is undecided. Later changes reach the merged tracker as events that carry the owner's number: fill written and fill failed (from the tag result or the fill event). The merged tracker acts from the cycle after it has taken its owner.
 
 ``dorl_data`` reads the line buffer of a write only after it has accepted the op, so an allocated line counts as written at the data event of its write, not at acceptance. An uncorrectable status in that event poisons the line, so merged reads are answered with poison and the ``TpFill`` carries poison. The ``TpFill`` of an allocated line waits for that event. A tracker is never released while one of its data ops is outstanding, so its line buffer is not reused before the data unit has read it. This relies on ``dorl_data`` reporting the ops of one tracker in the order it accepted them, which holds because it performs ops to one set and way in that order.
 
 Admission, counters and grants
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Admission takes the lowest free unreserved tracker for a new request and the reservation of rank 0 of the source for a resend or a release. The free count and the per-port counts used by admission and grants are registered counters.
+Admission takes the lowest free unreserved tracker for a new request and the reservation of rank 0 of the source for a resend or a release. The lowest and the highest free unreserved tracker are registered, computed from the free vector of the next cycle (trackers released this cycle are free, the ones admitted, granted or still reserved are not), and an assertion compares them with the free vector every cycle. The free count and the per-port counts used by admission and grants are registered counters.
 
 .. list-table::
    :header-rows: 1
@@ -543,13 +650,13 @@ Admission takes the lowest free unreserved tracker for a new request and the res
      - grant to ``s``
      - reservation of ``s`` used, released or expired
 
-A resend that uses its reservation moves one tracker from the reservation count to the active count of the same port, so neither ``free_count_q`` nor ``port_count_q`` changes. Every counter is updated with the net change of the cycle, so two events on one counter in one cycle are both counted. Releases of trackers come from flops and are summed early, and the remaining events of the cycle (-2 to +2) select one of five sums formed in parallel. Concurrent assertions compare each counter every cycle with the population count it replaces, which is computed only in simulation.
+A resend that uses its reservation moves one tracker from the reservation count to the active count of the same port, so neither ``free_count_q`` nor ``port_count_q`` changes. Every counter is updated with the net change of the cycle, so two events on one counter in one cycle are both counted. Tracker releases are summed per port into a register and enter ``free_count_q`` and ``port_count_q`` one cycle later, so both counters are conservative by the releases of the previous cycle. The remaining events of the cycle (-2 to +2) select one of five sums formed in parallel. Concurrent assertions compare each counter every cycle with the population count it replaces, corrected by the registered releases, and that count is computed only in simulation.
 
 Grants go round robin over the 32 sources with a pending grant whose port is below its limit (counting the request that the crossbar may pick this cycle) and whose control queue has room, both judged from registered counts. The arbiter's pick is registered and becomes a grant in the next cycle if the source still has a pending grant and the port and a free tracker still have room after that cycle's admission or refusal. A pick that fails is dropped and the source waits for its next turn. A grant also needs a free tracker after this cycle's admission and one for the request that the crossbar may already hold.
 
 The per-port and free counts are compared with their thresholds one cycle ahead. For each count, registered flags hold whether the count plus 0 to 3 is below ``trk_limit`` (ports) or whether the count reaches 1 to 4 (free trackers). Every candidate sum of the next cycle is compared from the early base, and the late events of the cycle select the flag, so the grant and ready logic reads flags only. The flags use ``trk_limit`` one cycle late.
 
-The ready vectors ``acc_trk_o`` and ``acc_rsp_o`` are registered. For port ``p``, ``acc_trk_o[p]`` is set when ``port_count_q[p]`` plus the request in the crossbar register if it is admitted this cycle, the request that the crossbar may pick this cycle, this cycle's grant to ``p`` and one more request stays within ``trk_limit``, and a free tracker remains for it. The request in the crossbar register is counted explicitly because ``port_count_q`` does not include it yet, so a port at its limit minus one is never offered a second waiting request that would sit in the slice's only input register. Releases of the cycle are not credited, which delays a ready by at most one cycle.
+The ready vectors ``acc_trk_o`` and ``acc_rsp_o`` are registered. For port ``p``, ``acc_trk_o[p]`` is set when ``port_count_q[p]`` plus the request in the crossbar register if it is admitted this cycle, the request that the crossbar may pick this cycle, this cycle's grant to ``p`` and one more request stays within ``trk_limit``, and a free tracker remains for it. The request in the crossbar register is counted explicitly because ``port_count_q`` does not include it yet, so a port at its limit minus one is never offered a second waiting request that would sit in the slice's only input register. Releases reach the counters one cycle late, which delays a ready by at most two cycles.
 
 A request that the crossbar picks with ``acc_rsp_o[p]`` can also take a tracker (``AdmitRetry``), so it is counted against ``acc_trk_o``. When that count alone keeps ``acc_trk_o[p]`` low, ``acc_rsp_o[p]`` is withheld for one cycle, and when it keeps the last free tracker from being offered, ``acc_rsp_o`` of every port is withheld for one cycle. Without this, a port at a limit of 1 and a slice with one free tracker never offered it to a waiting request.
 
