@@ -538,7 +538,7 @@ Tracker blocks
 
 Every channel that chooses among trackers has a round-robin arbiter, a pick register and an output register, and ``dorl_trk_pick`` holds the arbiter and the pick register. The arbiter chooses among the trackers that request the channel, leaving out the one in the pick register. The pick register loads the choice when it is empty, when its tracker moves on in this cycle, or when its tracker no longer requests the channel. Its tracker moves into the output register in a cycle in which the output register can load, and it is taken in that same cycle. Its control fields are selected with the pick register's one-hot vector, and its payload RAM is read at the pick register's tracker number. A tracker whose request has fallen while it sat in the pick register is dropped without being taken, so the fields that reach the output register are always those of a requesting tracker. A channel still carries one transfer per cycle.
 
-Two transfers bypass the arbiter and the pick register. A lookup leaves in its admission cycle when the tag channel's pick register is empty and no tracker requests the channel. The data op of a hit loads the output register in the cycle after its tag result, ahead of the pick register, unless the previous load was also a hit's data op and the pick register holds a tracker. Neither gains a cycle, so the unloaded read hit is unchanged.
+Two transfers bypass the arbiter and the pick register. A lookup leaves in its admission cycle when the tag channel's output register can load and the pick register does not move into it in that cycle, and the pick register then moves in the next cycle. The data op of a hit loads the output register in the cycle after its tag result, ahead of the pick register, unless the previous load was also a hit's data op and the pick register holds a tracker. Neither gains a cycle, so the unloaded read hit is unchanged.
 
 Response credits go to trackers per port through an arbiter as before. The port's counter is decremented at the arbiter's choice, and the grant reaches the tracker from a register in the next cycle. A tracker whose grant is in that register is left out of the arbiter.
 
@@ -553,7 +553,7 @@ Each boundary between the blocks is registered on at least one side. A registere
      - signals
      - registered in
    * - ``dorl_trk_retry`` to every other block
-     - admission valid and tracker number
+     - admission valid and tracker number (the lowest free tracker or the source's reservation of rank 0)
      - the receiving block, where a decode and a select stand in front of the entry, CAM, chain and payload RAM write registers
    * - ``dorl_trk_ent`` to ``dorl_trk_adm``
      - active, free, hold, undecided, victim live, in pipe, write class, busy, fill owner, way
@@ -615,12 +615,9 @@ The timing changes add these cycles. Everything else keeps its timing.
    * - registered fill owner lookup
      - owner compare into the merged tracker's owner flags
      - 1 for every merged read
-   * - registered release counts
-     - release decision through the per-port population count into ``port_count_q`` and its flags
-     - a released tracker is counted free one cycle later
-   * - registered lowest and highest free tracker
-     - free vector priority into the admission and grant targets
-     - none
+   * - count registers updated from registered changes
+     - request fields through the admission decision into ``port_count_q`` and ``free_count_q``, and the release decision through the population count into the count flags
+     - a released tracker reaches the flags, and so the grants and ready vectors, one cycle later
 
 Merged reads
 ~~~~~~~~~~~~
@@ -632,7 +629,7 @@ A read whose lookup returns ``TpMerge`` waits in ``StMerge`` for the tracker tha
 Admission, counters and grants
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Admission takes the lowest free unreserved tracker for a new request and the reservation of rank 0 of the source for a resend or a release. The lowest and the highest free unreserved tracker are registered, computed from the free vector of the next cycle (trackers released this cycle are free, the ones admitted, granted or still reserved are not), and an assertion compares them with the free vector every cycle. The free count and the per-port counts used by admission and grants are registered counters.
+Admission takes the lowest free unreserved tracker for a new request and the reservation of rank 0 of the source for a resend or a release. The free count and the per-port counts used by admission and grants are registered counters.
 
 .. list-table::
    :header-rows: 1
@@ -650,11 +647,11 @@ Admission takes the lowest free unreserved tracker for a new request and the res
      - grant to ``s``
      - reservation of ``s`` used, released or expired
 
-A resend that uses its reservation moves one tracker from the reservation count to the active count of the same port, so neither ``free_count_q`` nor ``port_count_q`` changes. Every counter is updated with the net change of the cycle, so two events on one counter in one cycle are both counted. Tracker releases are summed per port into a register and enter ``free_count_q`` and ``port_count_q`` one cycle later, so both counters are conservative by the releases of the previous cycle. The remaining events of the cycle (-2 to +2) select one of five sums formed in parallel. Concurrent assertions compare each counter every cycle with the population count it replaces, corrected by the registered releases, and that count is computed only in simulation.
+A resend that uses its reservation moves one tracker from the reservation count to the active count of the same port, so neither ``free_count_q`` nor ``port_count_q`` changes. Every counter is updated with the net change of the cycle, so two events on one counter in one cycle are both counted. The count registers take the changes one cycle late: the tracker releases of a cycle are summed into a register, the admission, grant and release events of the cycle (-2 to +2) are registered as a step, and the count of a cycle is the count register plus the registered releases and step. It is formed from flops alone, so no request field reaches a count register. Concurrent assertions compare each count every cycle with the population count it replaces, which is computed only in simulation.
 
-Grants go round robin over the 32 sources with a pending grant whose port is below its limit (counting the request that the crossbar may pick this cycle) and whose control queue has room, both judged from registered counts. The arbiter's pick is registered and becomes a grant in the next cycle if the source still has a pending grant and the port and a free tracker still have room after that cycle's admission or refusal. A pick that fails is dropped and the source waits for its next turn. A grant also needs a free tracker after this cycle's admission and one for the request that the crossbar may already hold.
+Grants go round robin over the 32 sources with a pending grant whose port is below its limit (counting the request that the crossbar may pick this cycle) and whose control queue has room, both judged from registered counts. The arbiter's pick is registered and becomes a grant in the next cycle if the source still has a pending grant and the port and a free tracker still have room after that cycle's admission or refusal. A pick that fails on the registered counts and ready vectors alone is kept for up to two more cycles, because the ready registers of an idle port at a limit of 1 repeat with a period of three cycles and could otherwise meet every pick of that port in a failing cycle. Any other failing pick is dropped and the source waits for its next turn. A grant also needs a free tracker after this cycle's admission and one for the request that the crossbar may already hold.
 
-The per-port and free counts are compared with their thresholds one cycle ahead. For each count, registered flags hold whether the count plus 0 to 3 is below ``trk_limit`` (ports) or whether the count reaches 1 to 4 (free trackers). Every candidate sum of the next cycle is compared from the early base, and the late events of the cycle select the flag, so the grant and ready logic reads flags only. The flags use ``trk_limit`` one cycle late.
+The per-port and free counts are compared with their thresholds one cycle ahead. For each count, registered flags hold whether the count plus 0 to 3 is below ``trk_limit`` (ports) or whether the count reaches 1 to 4 (free trackers). Every candidate sum of the next cycle is compared from the count of this cycle, and the late events of the cycle select the flag, so the grant and ready logic reads flags only. The releases of a cycle are left out of that sum, so the flags are conservative by one cycle of releases. The flags use ``trk_limit`` one cycle late.
 
 The ready vectors ``acc_trk_o`` and ``acc_rsp_o`` are registered. For port ``p``, ``acc_trk_o[p]`` is set when ``port_count_q[p]`` plus the request in the crossbar register if it is admitted this cycle, the request that the crossbar may pick this cycle, this cycle's grant to ``p`` and one more request stays within ``trk_limit``, and a free tracker remains for it. The request in the crossbar register is counted explicitly because ``port_count_q`` does not include it yet, so a port at its limit minus one is never offered a second waiting request that would sit in the slice's only input register. Releases reach the counters one cycle late, which delays a ready by at most two cycles.
 

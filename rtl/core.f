@@ -16,9 +16,13 @@ rtl/slice/dorl_part_count.sv
 rtl/slice/dorl_part.sv
 rtl/slice/dorl_tagpipe_cmp.sv
 rtl/slice/dorl_tagpipe.sv
+rtl/slice/dorl_trk_pick.sv
 rtl/slice/dorl_trk_adm.sv
 rtl/slice/dorl_trk_entry.sv
+rtl/slice/dorl_trk_ent.sv
 rtl/slice/dorl_trk_retry.sv
+rtl/slice/dorl_trk_req.sv
+rtl/slice/dorl_trk_rsp.sv
 rtl/slice/dorl_trk.sv
 rtl/slice/dorl_data.sv
 rtl/slice/dorl_rspq.sv

@@ -9,7 +9,7 @@ module dorl_trk_adm
     input logic adm_valid_i,
     input trk_id_t adm_trk_i,
     input line_addr_t adm_addr_i,
-    input logic adm_write_class_i,
+    input line_op_e adm_op_i,
     output logic adm_clear_o,
 
     input logic [NumTrk-1:0] active_i,
@@ -27,11 +27,11 @@ module dorl_trk_adm
     output logic [NumTrk-1:0] issue_ok_o,
     output logic [NumTrk-1:0] wake_o,
 
-    input logic merge_valid_i,
-    input trk_id_t merge_trk_i,
+    input logic tp_rsp_valid_i,
+    input tp_rsp_t tp_rsp_i,
+    output logic [NumTrk-1:0] merge_load_o,
     output logic [NumTrk-1:0] merge_owner_hits_o,
     output trk_id_t merge_owner_o,
-    output logic merge_owner_found_o,
 
     input logic sop_open_valid_i,
     input logic [SopW-1:0] sop_open_slot_i,
@@ -42,6 +42,7 @@ module dorl_trk_adm
 );
 
   line_addr_t [NumTrk-1:0] addr_q;
+  logic adm_write_class;
   logic [NumTrk-1:0] issue_ok_q;
   logic [NumTrk-1:0] busy_prev_q;
 
@@ -94,6 +95,8 @@ module dorl_trk_adm
     return index;
   endfunction
 
+  assign adm_write_class = (adm_op_i != OpRead);
+
   // line and set compare against every live tracker
   assign live = active_i & ~free_i;
   assign adm_set = set_of(adm_addr_i);
@@ -129,13 +132,13 @@ module dorl_trk_adm
     end
   end
 
-  assign adm_clear_o = !(|(line_match & hold_i & (adm_write_class_i ? '1 : write_class_i))) &&
+  assign adm_clear_o = !(|(line_match & hold_i & (adm_write_class ? '1 : write_class_i))) &&
                        !(|(set_match & set_closed)) && !sop_block;
 
   // chain links taken at admission
   assign set_hit = set_match & set_tail_q;
   assign wr_hit = line_match & wr_tail_q;
-  assign rd_join = adm_write_class_i ? (line_match & ~write_class_i & ~rd_succ_q) : '0;
+  assign rd_join = adm_write_class ? (line_match & ~write_class_i & ~rd_succ_q) : '0;
 
   trk_id_t set_pred_new;
   trk_id_t wr_pred_new;
@@ -191,7 +194,7 @@ module dorl_trk_adm
           set_tail_q[n] <= 1'b1;
           set_link_q[n] <= |set_hit;
           set_pred_q[n] <= set_pred_new;
-          wr_tail_q[n]  <= adm_write_class_i;
+          wr_tail_q[n]  <= adm_write_class;
           wr_link_q[n]  <= |wr_hit;
           wr_pred_q[n]  <= wr_pred_new;
           rd_succ_q[n]  <= 1'b0;
@@ -206,7 +209,7 @@ module dorl_trk_adm
           if (free_i[n] || (adm_valid_i && set_hit[n])) begin
             set_tail_q[n] <= 1'b0;
           end
-          if (free_i[n] || (adm_valid_i && adm_write_class_i && wr_hit[n])) begin
+          if (free_i[n] || (adm_valid_i && adm_write_class && wr_hit[n])) begin
             wr_tail_q[n] <= 1'b0;
           end
           if (adm_valid_i && rd_join[n]) begin
@@ -261,13 +264,31 @@ module dorl_trk_adm
     end
   end
 
-  // The fill owner of a merged read is the allocating tracker of the same set and way.
+  // The owner of a merged read is looked up in the cycle after the tag result, from registered
+  // ordering state, to keep the result's tracker number off the 48-row select. The owner is the
+  // allocating tracker of the same set and way, and the result is registered toward the entries.
+  logic merge_q;
+  trk_id_t merge_trk_q;
   logic [NumTrk-1:0] owner_hits;
-  logic [  SetW-1:0] merge_set;
-  logic [  WayW-1:0] merge_way;
+  logic [SetW-1:0] merge_set;
+  logic [WayW-1:0] merge_way;
+  logic [NumTrk-1:0] merge_load_q;
+  logic [NumTrk-1:0] merge_hits_q;
+  trk_id_t merge_owner_q;
 
-  assign merge_set = set_of(addr_q[merge_trk_i]);
-  assign merge_way = way_i[merge_trk_i];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      merge_q <= 1'b0;
+      merge_trk_q <= '0;
+    end else begin
+      merge_q <= tp_rsp_valid_i && (32'(tp_rsp_i.trk) < NumTrk) &&
+          (tp_rsp_i.result == TpMerge) && in_pipe_i[tp_rsp_i.trk];
+      merge_trk_q <= tp_rsp_i.trk;
+    end
+  end
+
+  assign merge_set = set_of(addr_q[merge_trk_q]);
+  assign merge_way = way_i[merge_trk_q];
 
   always_comb begin
     for (int m = 0; m < NumTrk; m++) begin
@@ -275,9 +296,23 @@ module dorl_trk_adm
     end
   end
 
-  assign merge_owner_hits_o = owner_hits;
-  assign merge_owner_o = index_of(owner_hits);
-  assign merge_owner_found_o = |owner_hits;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      merge_load_q  <= '0;
+      merge_hits_q  <= '0;
+      merge_owner_q <= '0;
+    end else begin
+      for (int n = 0; n < NumTrk; n++) begin
+        merge_load_q[n] <= merge_q && (merge_trk_q == trk_id_t'(n));
+      end
+      merge_hits_q  <= owner_hits;
+      merge_owner_q <= index_of(owner_hits);
+    end
+  end
+
+  assign merge_load_o = merge_load_q;
+  assign merge_owner_hits_o = merge_hits_q;
+  assign merge_owner_o = merge_owner_q;
 
   // trackers older than each set-level step, a request admitted with the open counts
   logic [NumTrk-1:0] open_older;
@@ -320,6 +355,7 @@ module dorl_trk_adm
   `DORL_ASSERT(set_tail_unique, adm_valid_i |-> $onehot0(set_hit))
   `DORL_ASSERT(wr_tail_unique, adm_valid_i |-> $onehot0(wr_hit))
   `DORL_ASSERT(owner_unique, $onehot0(owner_hits))
+  `DORL_ASSERT(merge_has_owner, merge_q |-> |owner_hits)
   `DORL_ASSERT(sop_slot_unique, adm_valid_i |-> $onehot0(sop_hit))
   `DORL_ASSERT(sop_wait_not_in_pipe, (sop_wait_q & in_pipe_i) == '0)
 
@@ -374,7 +410,7 @@ module dorl_trk_adm
         link_dead = 1'b1;
       end
     end
-    ref_owner = line_older_q[merge_trk_i] & fill_owner_i;
+    ref_owner = line_older_q[merge_trk_q] & fill_owner_i;
   end
 
   logic [NumTrk-1:0] chain_line_block;
@@ -386,12 +422,14 @@ module dorl_trk_adm
   `DORL_ASSERT(links_are_live, !link_dead)
   `DORL_ASSERT(line_chain_matches, (chain_line_block & active_i) == (ref_line_block & active_i))
   `DORL_ASSERT(set_chain_matches, (set_wait & active_i) == (ref_set_block & active_i))
-  `DORL_ASSERT(owner_matches, merge_valid_i |-> owner_hits == ref_owner)
+  `DORL_ASSERT(owner_matches, merge_q |-> owner_hits == ref_owner)
   `DORL_ASSERT(wake_covers_older, (ref_wake & ~wake_o) == '0)
   `DORL_ASSERT(free_is_open, (free_i & (hold_i | set_closed)) == '0)
-`else
-  logic unused_check;
-  assign unused_check = ^{in_pipe_i, merge_valid_i};
 `endif
+
+  logic unused_rsp;
+  assign unused_rsp = ^{tp_rsp_i.way, tp_rsp_i.line_dirty, tp_rsp_i.line_poison, tp_rsp_i.lost,
+                        tp_rsp_i.victim_valid, tp_rsp_i.victim_dirty, tp_rsp_i.victim_poison,
+                        tp_rsp_i.victim_tag, tp_rsp_i.victim_part, tp_rsp_i.ways};
 
 endmodule

@@ -82,8 +82,7 @@ module dorl_trk_entry
     output logic fill_err_o,
     output logic fill_poison_o,
     output logic fill_written_rise_o,
-    output logic fill_poison_next_o,
-    output logic fill_err_rise_o,
+    output logic [1:0] fill_err_rise_o,
 
     output logic active_o,
     output logic undecided_o,
@@ -652,6 +651,22 @@ module dorl_trk_entry
     end
   end
 
+  // Rises of the fill flags are registered before they are broadcast to merged reads, so the
+  // events leave a flop. A failed fill is named by the tag result or by the fill event.
+  logic written_rise_q;
+  logic [1:0] err_rise_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      written_rise_q <= 1'b0;
+      err_rise_q <= '0;
+    end else begin
+      written_rise_q <= fill_written_d && !fill_written_q;
+      err_rise_q[0] <= fill_err_d && !fill_err_q && tp_evt;
+      err_rise_q[1] <= fill_err_d && !fill_err_q && fevt_valid_i;
+    end
+  end
+
   // a read op waits one cycle for a response credit before it falls back to the line buffer
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -807,9 +822,8 @@ module dorl_trk_entry
   assign fill_written_o = fill_written_q;
   assign fill_err_o = fill_err_q;
   assign fill_poison_o = fill_bad_q || lost_q;
-  assign fill_written_rise_o = fill_written_d && !fill_written_q;
-  assign fill_poison_next_o = fill_bad_d || lost_d;
-  assign fill_err_rise_o = fill_err_d && !fill_err_q;
+  assign fill_written_rise_o = written_rise_q;
+  assign fill_err_rise_o = err_rise_q;
 
   assign active_o = (state_q != StIdle);
   assign undecided_o = (state_q == StWait) || (state_q == StLookup) || (state_q == StPark);

@@ -23,8 +23,7 @@ module dorl_trk_retry
     input logic [NumTrk-1:0] free_i,
     input logic [NumTrk-1:0][PortW-1:0] port_i,
 
-    output logic adm_new_o,
-    output logic adm_rsv_o,
+    output logic adm_valid_o,
     output trk_id_t adm_trk_o,
 
     output logic [NumPorts-1:0] ctrl_valid_o,
@@ -236,8 +235,7 @@ module dorl_trk_retry
   end
 
   assign use_rsv   = adm_rsv || rel_rsv;
-  assign adm_new_o = adm_new;
-  assign adm_rsv_o = adm_rsv;
+  assign adm_valid_o = adm_new || adm_rsv;
   assign adm_trk_o = adm_rsv ? oldest_idx : free_low;
 
   always_comb begin
@@ -287,13 +285,26 @@ module dorl_trk_retry
   logic pick_valid_q;
   logic [$clog2(NumSrc)-1:0] pick_src_q;
 
+  // The ready registers of an idle port at a limit of 1 cycle with a period of three, and a
+  // pick that always met the failing phase would never become a grant. A pick that fails on
+  // registered state alone is therefore kept for up to two more cycles.
+  logic [1:0] pick_tries_q;
+  logic pick_keep;
+  logic pick_load;
+  logic pick_room;
+
+  assign pick_room = port_room_idle[pick_src_q[$clog2(NumSrc)-1-:PortW]] &&
+      queue_room_idle[pick_src_q[$clog2(NumSrc)-1-:PortW]] && free_room_idle;
+  assign pick_keep = pick_valid_q && pend_nz[pick_src_q] && !pick_room && (pick_tries_q != 2'd2);
+  assign pick_load = !pick_keep;
+
   dorl_rr_arb #(
       .N(NumSrc)
   ) u_grant_arb (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .req_i(grant_elig),
-      .advance_i(pick_any),
+      .advance_i(pick_load),
       .gnt_o(pick_onehot),
       .idx_o(pick_src),
       .valid_o(pick_any)
@@ -303,9 +314,13 @@ module dorl_trk_retry
     if (!rst_ni) begin
       pick_valid_q <= 1'b0;
       pick_src_q   <= '0;
-    end else begin
+      pick_tries_q <= '0;
+    end else if (pick_load) begin
       pick_valid_q <= pick_any;
       pick_src_q   <= pick_src;
+      pick_tries_q <= '0;
+    end else begin
+      pick_tries_q <= pick_tries_q + 1'b1;
     end
   end
 
@@ -494,14 +509,17 @@ module dorl_trk_retry
     end
   end
 
-  // Releases come from flops and are summed early. The late events of this cycle change a
-  // count by -2 to +2, so the five results are formed in parallel and the events pick one.
-  logic [CntW-1:0] free_base;
-  logic [NumPorts-1:0][CntW-1:0] port_base;
+  // The count registers take the releases and the late events of the previous cycle, which are
+  // registered, so no request field reaches them. The count of this cycle (free_count and
+  // port_count) is the register plus those changes, formed from flops alone.
+  logic [CntW-1:0] free_count;
+  logic [NumPorts-1:0][CntW-1:0] port_count;
+  logic [CntW-1:0] release_q;
+  logic [NumPorts-1:0][CntW-1:0] port_release_q;
   logic [2:0] free_delta;
   logic [NumPorts-1:0][2:0] port_delta;
-  logic [CntW-1:0] free_count_d;
-  logic [NumPorts-1:0][CntW-1:0] port_count_d;
+  logic [2:0] free_delta_q;
+  logic [NumPorts-1:0][2:0] port_delta_q;
 
   function automatic logic [CntW-1:0] step(logic [CntW-1:0] base, logic [2:0] delta);
     logic [CntW-1:0] result;
@@ -516,18 +534,17 @@ module dorl_trk_retry
   endfunction
 
   always_comb begin
-    free_base = free_count_q + release_count;
+    free_count = step(free_count_q + release_q, free_delta_q);
     free_delta = 3'd2 + 3'(rel_rsv) + 3'(expire) - 3'(adm_new) - 3'(grant_go);
-    free_count_d = step(free_base, free_delta);
     for (int p = 0; p < NumPorts; p++) begin
-      port_base[p] = port_count_q[p] - port_release_count[p];
+      port_count[p] = step(port_count_q[p] - port_release_q[p], port_delta_q[p]);
       port_delta[p] = 3'd2 + 3'(adm_port[p]) + 3'(grant_push[p]) - 3'(port_rsv_cleared[p]);
-      port_count_d[p] = step(port_base[p], port_delta[p]);
     end
   end
 
-  // The flags compare every candidate sum with its threshold from the early base, so the late
-  // events only pick a result. Port flags follow the limit one cycle late, like trk_limit_q.
+  // The flags compare every candidate sum with its threshold from the count of this cycle, so
+  // the late events only pick a result. Releases of this cycle reach the flags a cycle late.
+  // Port flags follow the limit one cycle late, like trk_limit_q.
   logic [7:0] free_cmp;
   logic [NumPorts-1:0][7:0] port_cmp;
   logic [3:0] free_ge_d;
@@ -535,9 +552,9 @@ module dorl_trk_retry
 
   always_comb begin
     for (int i = 0; i < 8; i++) begin
-      free_cmp[i] = (CntW + 1)'(free_base) + 1'b1 >= (CntW + 1)'(i);
+      free_cmp[i] = (CntW + 1)'(free_count) + 1'b1 >= (CntW + 1)'(i);
       for (int p = 0; p < NumPorts; p++) begin
-        port_cmp[p][i] = (CntW + 2)'(port_base[p]) + (CntW + 2)'(i) <
+        port_cmp[p][i] = (CntW + 2)'(port_count[p]) + (CntW + 2)'(i) <
             (CntW + 2)'(cfg_i.trk_limit) + (CntW + 2)'(2);
       end
     end
@@ -553,11 +570,19 @@ module dorl_trk_retry
     if (!rst_ni) begin
       free_count_q <= CntW'(NumTrk);
       port_count_q <= '0;
+      release_q <= '0;
+      port_release_q <= '0;
+      free_delta_q <= 3'd2;
+      port_delta_q <= {NumPorts{3'd2}};
       free_ge_q <= '1;
       port_lt_q <= '1;
     end else begin
-      free_count_q <= free_count_d;
-      port_count_q <= port_count_d;
+      free_count_q <= free_count;
+      port_count_q <= port_count;
+      release_q <= release_count;
+      port_release_q <= port_release_count;
+      free_delta_q <= free_delta;
+      port_delta_q <= port_delta;
       free_ge_q <= free_ge_d;
       port_lt_q <= port_lt_d;
     end
@@ -717,7 +742,7 @@ module dorl_trk_retry
   `DORL_ASSERT(oldest_unique, $onehot0(rsv_oldest))
   `DORL_ASSERT(oldest_exists, |rsv_match |-> |rsv_oldest)
   `DORL_ASSERT(has_rsv_is_match, req_has_rsv == |rsv_oldest)
-  `DORL_ASSERT(free_count_in_range, free_count_q <= CntW'(NumTrk))
+  `DORL_ASSERT(free_count_in_range, free_count <= CntW'(NumTrk))
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_ctrl_chk
     `DORL_ASSERT(ctrl_no_overflow,
@@ -725,7 +750,7 @@ module dorl_trk_retry
                                    CtrlCntW'(grant_push[p]) <= CtrlCntW'(CtrlDepth) +
                                    CtrlCntW'(ctrl_pop_i[p]))
     `DORL_ASSERT(ctrl_pop_valid, ctrl_pop_i[p] |-> ctrl_valid_o[p])
-    `DORL_ASSERT(grant_below_limit, grant_push[p] |-> port_count_q[p] < CntW'(trk_limit_q))
+    `DORL_ASSERT(grant_below_limit, grant_push[p] |-> port_count[p] < CntW'(trk_limit_q))
   end
 
 `ifdef DORL_ASSERT_ON
@@ -758,7 +783,7 @@ module dorl_trk_retry
     end
   end
 
-  `DORL_ASSERT(free_count_exact, free_count_q == free_pop)
+  `DORL_ASSERT(free_count_exact, free_count == free_pop)
 
   // the flags against the counters they stand for
   logic flags_wrong;
@@ -766,11 +791,11 @@ module dorl_trk_retry
   always_comb begin
     flags_wrong = 1'b0;
     for (int k = 0; k < 4; k++) begin
-      if (free_ge_q[k] != (free_count_q >= CntW'(k + 1))) begin
+      if (free_ge_q[k] != (free_count - release_q >= CntW'(k + 1))) begin
         flags_wrong = 1'b1;
       end
       for (int p = 0; p < NumPorts; p++) begin
-        if (port_lt_q[p][k] != ((CntW + 1)'(port_count_q[p]) + (CntW + 1)'(k) <
+        if (port_lt_q[p][k] != ((CntW + 1)'(port_count[p] + port_release_q[p]) + (CntW + 1)'(k) <
                                 (CntW + 1)'(trk_limit_q))) begin
           flags_wrong = 1'b1;
         end
@@ -779,7 +804,7 @@ module dorl_trk_retry
   end
 
   `DORL_ASSERT(count_flags_exact, !flags_wrong)
-  `DORL_ASSERT(port_count_exact, port_count_q == port_pop)
+  `DORL_ASSERT(port_count_exact, port_count == port_pop)
   `DORL_ASSERT(rsv_count_exact, rsv_count_q == src_pop)
   `DORL_ASSERT(rank_distinct, !rank_clash)
   `DORL_ASSERT(free_is_active, (free_i & ~active_i) == '0)

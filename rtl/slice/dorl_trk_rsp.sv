@@ -1,0 +1,441 @@
+`include "dorl_assert.svh"
+
+module dorl_trk_rsp
+  import dorl_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic [SliceW-1:0] slice_id_i,
+
+    input logic adm_valid_i,
+    input trk_id_t adm_trk_i,
+    input line_req_t req_i,
+    input logic tp_rsp_valid_i,
+    input trk_id_t tp_rsp_trk_i,
+
+    output logic crsp_valid_o,
+    output line_rsp_t crsp_o,
+    input logic crsp_ready_i,
+    output logic lrsp_req_valid_o,
+    output lbuf_rsp_req_t lrsp_req_o,
+    input logic lrsp_req_ready_i,
+    input logic [NumPorts-1:0] rsp_free_i,
+
+    output logic mrel_valid_o,
+    output line_addr_t mrel_o,
+    output logic notice_valid_o,
+    output notice_t notice_o,
+    output logic stash_drop_o,
+
+    input logic [NumPorts-1:0] ctrl_valid_i,
+    input line_rsp_t [NumPorts-1:0] ctrl_i,
+    output logic [NumPorts-1:0] ctrl_pop_o,
+
+    input logic [NumTrk-1:0] cred_want_i,
+    input logic [NumTrk-1:0] crsp_want_i,
+    input logic [NumTrk-1:0] lrsp_want_i,
+    input rsp_kind_e [NumTrk-1:0] rsp_kind_i,
+    input rsp_status_e [NumTrk-1:0] rsp_status_i,
+    input logic [NumTrk-1:0] rsp_poison_i,
+    input logic [NumTrk-1:0] mrel_want_i,
+    input logic [NumTrk-1:0] notice_want_i,
+    input logic [NumTrk-1:0] drop_want_i,
+    input logic [NumTrk-1:0][PortW-1:0] port_i,
+    input logic [NumPorts-1:0] fresh_take_i,
+
+    output logic [NumTrk-1:0] cred_give_o,
+    output logic [NumPorts-1:0] credit_nz_o,
+    output logic [NumTrk-1:0] crsp_take_o,
+    output logic [NumTrk-1:0] lrsp_take_o,
+    output logic [NumTrk-1:0] rsp_acc_o,
+    output logic [NumTrk-1:0] evt_take_o
+);
+
+  localparam int unsigned CredW = $clog2(RspqDepth + 1);
+  localparam int unsigned CrspN = NumTrk + NumPorts;
+  localparam int unsigned CrspIdxW = $clog2(CrspN);
+
+  trk_pay_t adm_pay;
+  logic trk_rsp_valid;
+
+  assign adm_pay = '{
+          addr: req_i.addr,
+          part: req_i.part,
+          src: req_i.src,
+          txn: req_i.txn,
+          stash_tgt: req_i.stash_tgt
+      };
+  assign trk_rsp_valid = tp_rsp_valid_i && (32'(tp_rsp_trk_i) < NumTrk);
+
+  // response credits, one counter per port
+  logic [NumPorts-1:0][CredW-1:0] credit_q;
+  logic [NumPorts-1:0] head_credit_q;
+  logic [NumTrk-1:0] cred_give_q;
+  logic [NumTrk-1:0] cred_give_d;
+  logic [NumPorts-1:0] fresh_possible;
+  logic [NumPorts-1:0] cred_go;
+  logic [NumPorts-1:0] head_give;
+  logic [NumPorts-1:0][NumTrk:0] cred_cand;
+  logic [NumPorts-1:0][NumTrk:0] cred_gnt;
+  logic [NumPorts-1:0] cred_any;
+  logic [NumPorts-1:0] ctrl_pop;
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_credit
+    logic [$clog2(NumTrk+1)-1:0] unused_idx;
+
+    // a tracker whose grant is still in the register is not offered again
+    always_comb begin
+      for (int n = 0; n < NumTrk; n++) begin
+        cred_cand[p][n] = cred_want_i[n] && !cred_give_q[n] && (port_i[n] == PortW'(p));
+      end
+      cred_cand[p][NumTrk] = ctrl_valid_i[p] && !head_credit_q[p];
+    end
+
+    dorl_rr_arb #(
+        .N(NumTrk + 1)
+    ) u_cred_arb (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .req_i(cred_cand[p]),
+        .advance_i(cred_go[p]),
+        .gnt_o(cred_gnt[p]),
+        .idx_o(unused_idx),
+        .valid_o(cred_any[p])
+    );
+
+    // the last credit is kept back when a hit may take it at T3
+    assign fresh_possible[p] = trk_rsp_valid && (port_i[tp_rsp_trk_i] == PortW'(p));
+    assign cred_go[p] = cred_any[p] && (credit_q[p] > CredW'(fresh_possible[p]));
+    assign head_give[p] = cred_go[p] && cred_gnt[p][NumTrk];
+    assign credit_nz_o[p] = (credit_q[p] != '0);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        credit_q[p] <= CredW'(RspqDepth);
+        head_credit_q[p] <= 1'b0;
+      end else begin
+        credit_q[p] <= credit_q[p] + CredW'(rsp_free_i[p]) - CredW'(fresh_take_i[p]) -
+                       CredW'(cred_go[p]);
+        if (head_give[p]) begin
+          head_credit_q[p] <= 1'b1;
+        end else if (ctrl_pop[p]) begin
+          head_credit_q[p] <= 1'b0;
+        end
+      end
+    end
+
+    `DORL_ASSERT(credit_in_range, credit_q[p] <= CredW'(RspqDepth))
+    `DORL_ASSERT(credit_no_underflow, credit_q[p] >= CredW'(fresh_take_i[p]) + CredW'(cred_go[p]))
+    `DORL_ASSERT(credit_no_overflow, rsp_free_i[p] |-> credit_q[p] < CredW'(RspqDepth))
+    `DORL_ASSERT(fresh_take_has_credit, fresh_take_i[p] |-> credit_q[p] != '0)
+  end
+
+  // the counter is decremented at the choice and the tracker gets its credit a cycle later
+  always_comb begin
+    cred_give_d = '0;
+    for (int p = 0; p < NumPorts; p++) begin
+      if (cred_go[p]) begin
+        cred_give_d = cred_give_d | cred_gnt[p][NumTrk-1:0];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cred_give_q <= '0;
+    end else begin
+      cred_give_q <= cred_give_d;
+    end
+  end
+
+  assign cred_give_o = cred_give_q;
+
+  // control responses: queued refusals and grants per port, and tracker responses
+  logic crsp_valid_q;
+  line_rsp_t crsp_q;
+  logic crsp_from_trk_q;
+  trk_id_t crsp_trk_q;
+  logic crsp_load;
+  logic crsp_move;
+  logic [CrspN-1:0] crsp_want;
+  logic [CrspN-1:0] crsp_gnt;
+  logic [CrspIdxW-1:0] crsp_idx;
+  logic [CrspN-1:0] crsp_take;
+  logic crsp_pick_valid;
+  logic crsp_pick_full;
+  logic crsp_from_trk;
+  trk_id_t crsp_trk;
+  line_rsp_t crsp_next;
+  line_rsp_t crsp_ctrl;
+  trk_pay_t crsp_pay;
+
+  assign crsp_load = !crsp_valid_q || crsp_ready_i;
+  assign crsp_want = {ctrl_valid_i & head_credit_q, crsp_want_i};
+
+  dorl_trk_pick #(
+      .N(CrspN)
+  ) u_crsp_pick (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .want_i(crsp_want),
+      .cand_i(crsp_want),
+      .move_i(crsp_load),
+      .valid_o(crsp_pick_valid),
+      .gnt_o(crsp_gnt),
+      .idx_o(crsp_idx),
+      .take_o(crsp_take),
+      .full_o(crsp_pick_full)
+  );
+
+  assign crsp_move = crsp_pick_valid && crsp_load;
+  assign crsp_take_o = crsp_take[NumTrk-1:0];
+  assign ctrl_pop = crsp_take[CrspN-1:NumTrk];
+  assign ctrl_pop_o = ctrl_pop;
+  assign crsp_from_trk = !(|crsp_gnt[CrspN-1:NumTrk]);
+  assign crsp_trk = trk_id_t'(crsp_idx);
+
+  // fields of the picked tracker or queue head, gathered with the one-hot grant
+  always_comb begin
+    crsp_ctrl = '0;
+    for (int p = 0; p < NumPorts; p++) begin
+      if (crsp_gnt[NumTrk+p]) begin
+        crsp_ctrl = crsp_ctrl | ctrl_i[p];
+      end
+    end
+  end
+
+  always_comb begin
+    if (!crsp_from_trk) begin
+      crsp_next = crsp_ctrl;
+    end else begin
+      crsp_next = '0;
+      for (int n = 0; n < NumTrk; n++) begin
+        if (crsp_gnt[n]) begin
+          crsp_next.kind = rsp_kind_e'(crsp_next.kind | rsp_kind_i[n]);
+          crsp_next.status = rsp_status_e'(crsp_next.status | rsp_status_i[n]);
+          crsp_next.poison = crsp_next.poison | rsp_poison_i[n];
+          crsp_next.port = crsp_next.port | port_i[n];
+        end
+      end
+      crsp_next.slice = slice_id_i;
+    end
+  end
+
+  dorl_ram_1r1w #(
+      .Depth(NumTrk),
+      .Width($bits(trk_pay_t))
+  ) u_pay_crsp (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .we_i(adm_valid_i),
+      .waddr_i(adm_trk_i),
+      .wdata_i(adm_pay),
+      .re_i(crsp_move && crsp_from_trk),
+      .raddr_i(crsp_trk),
+      .rdata_o(crsp_pay)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      crsp_valid_q <= 1'b0;
+      crsp_from_trk_q <= 1'b0;
+      crsp_trk_q <= '0;
+    end else if (crsp_load) begin
+      crsp_valid_q <= crsp_move;
+      crsp_from_trk_q <= crsp_move && crsp_from_trk;
+      crsp_trk_q <= crsp_trk;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (crsp_move) begin
+      crsp_q <= crsp_next;
+    end
+  end
+
+  always_comb begin
+    crsp_o = crsp_q;
+    if (crsp_from_trk_q) begin
+      crsp_o.src = crsp_pay.src;
+      crsp_o.txn = crsp_pay.txn;
+    end
+  end
+
+  assign crsp_valid_o = crsp_valid_q;
+
+  // responses from the line buffer
+  logic lrsp_valid_q;
+  lbuf_rsp_req_t lrsp_q;
+  logic lrsp_load;
+  logic lrsp_move;
+  logic lrsp_pick_valid;
+  logic [NumTrk-1:0] lrsp_gnt;
+  trk_id_t lrsp_idx;
+  logic lrsp_pick_full;
+  trk_pay_t lrsp_pay;
+
+  assign lrsp_load = !lrsp_valid_q || lrsp_req_ready_i;
+
+  dorl_trk_pick #(
+      .N(NumTrk)
+  ) u_lrsp_pick (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .want_i(lrsp_want_i),
+      .cand_i(lrsp_want_i),
+      .move_i(lrsp_load),
+      .valid_o(lrsp_pick_valid),
+      .gnt_o(lrsp_gnt),
+      .idx_o(lrsp_idx),
+      .take_o(lrsp_take_o),
+      .full_o(lrsp_pick_full)
+  );
+
+  assign lrsp_move = lrsp_pick_valid && lrsp_load;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lrsp_valid_q <= 1'b0;
+    end else if (lrsp_load) begin
+      lrsp_valid_q <= lrsp_move;
+    end
+  end
+
+  dorl_ram_1r1w #(
+      .Depth(NumTrk),
+      .Width($bits(trk_pay_t))
+  ) u_pay_lrsp (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .we_i(adm_valid_i),
+      .waddr_i(adm_trk_i),
+      .wdata_i(adm_pay),
+      .re_i(lrsp_move),
+      .raddr_i(lrsp_idx),
+      .rdata_o(lrsp_pay)
+  );
+
+  logic [PortW-1:0] lrsp_pick_port;
+
+  always_comb begin
+    lrsp_pick_port = '0;
+    for (int n = 0; n < NumTrk; n++) begin
+      if (lrsp_gnt[n]) begin
+        lrsp_pick_port = lrsp_pick_port | port_i[n];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (lrsp_move) begin
+      lrsp_q <= '{
+          trk: lrsp_idx,
+          port: lrsp_pick_port,
+          src: '0,
+          txn: '0,
+          poison: |(lrsp_gnt & rsp_poison_i)
+      };
+    end
+  end
+
+  always_comb begin
+    lrsp_req_o = lrsp_q;
+    lrsp_req_o.src = lrsp_pay.src;
+    lrsp_req_o.txn = lrsp_pay.txn;
+  end
+
+  assign lrsp_req_valid_o = lrsp_valid_q;
+
+  // a tracker stays allocated until its response has left the output register
+  always_comb begin
+    rsp_acc_o = '0;
+    if (crsp_valid_q && crsp_ready_i && crsp_from_trk_q) begin
+      rsp_acc_o[crsp_trk_q] = 1'b1;
+    end
+    if (lrsp_valid_q && lrsp_req_ready_i) begin
+      rsp_acc_o[lrsp_q.trk] = 1'b1;
+    end
+  end
+
+  // marker releases, stash notices and drops, one tracker per cycle
+  logic [NumTrk-1:0] evt_want;
+  logic [NumTrk-1:0] evt_gnt;
+  trk_id_t evt_idx;
+  logic evt_pick_valid;
+  logic evt_pick_full;
+  logic mrel_valid_q;
+  logic notice_valid_q;
+  logic drop_q;
+  trk_pay_t evt_pay;
+
+  assign evt_want = mrel_want_i | notice_want_i | drop_want_i;
+
+  dorl_trk_pick #(
+      .N(NumTrk)
+  ) u_evt_pick (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .want_i(evt_want),
+      .cand_i(evt_want),
+      .move_i(1'b1),
+      .valid_o(evt_pick_valid),
+      .gnt_o(evt_gnt),
+      .idx_o(evt_idx),
+      .take_o(evt_take_o),
+      .full_o(evt_pick_full)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mrel_valid_q <= 1'b0;
+      notice_valid_q <= 1'b0;
+      drop_q <= 1'b0;
+    end else begin
+      mrel_valid_q <= evt_pick_valid && |(evt_gnt & mrel_want_i);
+      notice_valid_q <= evt_pick_valid && |(evt_gnt & notice_want_i);
+      drop_q <= evt_pick_valid && |(evt_gnt & drop_want_i);
+    end
+  end
+
+  dorl_ram_1r1w #(
+      .Depth(NumTrk),
+      .Width($bits(trk_pay_t))
+  ) u_pay_evt (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .we_i(adm_valid_i),
+      .waddr_i(adm_trk_i),
+      .wdata_i(adm_pay),
+      .re_i(evt_pick_valid),
+      .raddr_i(evt_idx),
+      .rdata_o(evt_pay)
+  );
+
+  assign mrel_valid_o = mrel_valid_q;
+  assign mrel_o = evt_pay.addr;
+  assign notice_valid_o = notice_valid_q;
+  assign notice_o = '{tgt: evt_pay.stash_tgt, addr: evt_pay.addr, part: evt_pay.part};
+  assign stash_drop_o = drop_q;
+
+  // each channel uses only some payload and request fields
+  logic unused_fields;
+  assign unused_fields = ^{crsp_pay, lrsp_pay, evt_pay, crsp_pick_full, lrsp_pick_full, evt_pick_full, req_i.op,
+                           req_i.admit, req_i.mask, req_i.data, req_i.poison, req_i.port};
+
+  // checks
+  `DORL_ASSERT_KNOWN(crsp_valid_known, crsp_valid_o)
+  `DORL_ASSERT_KNOWN(lrsp_req_valid_known, lrsp_req_valid_o)
+  `DORL_ASSERT(crsp_held, crsp_valid_o && !crsp_ready_i |=> crsp_valid_o && $stable(crsp_o))
+  `DORL_ASSERT(lrsp_req_held, lrsp_req_valid_o && !lrsp_req_ready_i |=> lrsp_req_valid_o && $stable
+                              (lrsp_req_o))
+  `DORL_ASSERT(give_is_wanted, (cred_give_d & ~cred_want_i) == '0)
+  `DORL_ASSERT(give_not_repeated, (cred_give_d & cred_give_q) == '0)
+  `DORL_ASSERT(pop_has_credit, (ctrl_pop & ~head_credit_q) == '0)
+
+  // no channel reads the payload of the tracker admitted in the same cycle
+  `DORL_ASSERT(crsp_pay_not_written,
+               crsp_move && crsp_from_trk && adm_valid_i |-> crsp_trk != adm_trk_i)
+  `DORL_ASSERT(lrsp_pay_not_written, lrsp_move && adm_valid_i |-> lrsp_idx != adm_trk_i)
+  `DORL_ASSERT(evt_pay_not_written, evt_pick_valid && adm_valid_i |-> evt_idx != adm_trk_i)
+
+endmodule
