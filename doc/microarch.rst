@@ -540,7 +540,7 @@ Every channel that chooses among trackers has a round-robin arbiter, a pick regi
 
 Two transfers bypass the arbiter and the pick register. A lookup leaves in its admission cycle when the tag channel's output register can load and the pick register does not move into it in that cycle, and the pick register then moves in the next cycle. The data op of a hit loads the output register in the cycle after its tag result, ahead of the pick register, unless the previous load was also a hit's data op and the pick register holds a tracker. Neither gains a cycle, so the unloaded read hit is unchanged.
 
-Response credits go to trackers per port through an arbiter as before. The port's counter is decremented at the arbiter's choice, and the grant reaches the tracker from a register in the next cycle. A tracker whose grant is in that register is left out of the arbiter.
+Response credits go to trackers per port through an arbiter as before. The port's counter is decremented at the arbiter's choice, and the grant reaches the tracker from a register in the next cycle. A tracker whose grant is in that register is left out of the arbiter. A hit's data op takes its credit from the counter in the cycle of its tag result, which is also the cycle in which it loads the data op output register. In that cycle the arbiter hands out a credit of the result's port only if the counter holds more than one, so the last credit is kept for the hit. Assertions check that the counter never goes below zero and that a hit takes a credit only from a counter that is not zero.
 
 The fill written and fill failed events of a merged read's owner are formed from registered rise flags in each entry, one cycle after the owner's flag changes. The fill owner lookup of ``dorl_trk_adm`` is registered, so the merged tracker loads its owner and the owner's flags two cycles after the ``TpMerge`` result. An event is seen by the merged tracker whenever the owner's flag was still clear at the load, because the event then arrives after it.
 
@@ -575,13 +575,13 @@ Each boundary between the blocks is registered on at least one side. A registere
      - ``dorl_trk_ent`` (entry flops, and the tag result port for the hit)
    * - ``dorl_trk_req`` to ``dorl_trk_ent``
      - takes, fresh issue, data op slot open to a hit, data op accepted
-     - ``dorl_trk_req`` (pick registers and output registers, gated by the channel ready)
+     - ``dorl_trk_req`` (pick registers and output registers), except the channel ready, which passes through one gate into the takes and the slot open flag
    * - ``dorl_trk_ent`` to ``dorl_trk_rsp``
      - credit, control response, line-buffer response and event requests with their fields, port
      - ``dorl_trk_ent`` (entry flops)
    * - ``dorl_trk_rsp`` to ``dorl_trk_ent``
      - credit grants, takes, response accepted, credit available per port
-     - ``dorl_trk_rsp`` (grant register, pick registers, output registers, credit counters)
+     - ``dorl_trk_rsp`` (grant register, pick registers, output registers, credit counters), except the channel ready, which passes through one gate into the takes and the response accepted vector
    * - ``dorl_trk_rsp`` to ``dorl_trk_req``
      - credit available per port
      - ``dorl_trk_rsp`` (credit counters)
@@ -594,6 +594,8 @@ Each boundary between the blocks is registered on at least one side. A registere
    * - ``dorl_trk_rsp`` to ``dorl_trk_retry``
      - control queue pop
      - ``dorl_trk_rsp`` (pick register, gated by the channel ready)
+
+The ready of a channel comes from the unit that receives it (``dorl_tagpipe``, ``dorl_data``, ``dorl_mem``, ``dorl_evict``, ``dorl_rspq`` and ``dorl_lbuf``) and is not registered on the tracker side. A receiving unit that forms its ready from the tracker's output register, as the tag pipeline does with its set compare against T1 to T3, therefore closes a path from that register through the neighbour into the takes and the entry state that is registered on neither side of the ``dorl_trk_req`` or ``dorl_trk_rsp`` boundary to ``dorl_trk_ent``. A two-entry output queue per channel, whose registered space flag alone gates the move from the pick register, would remove these paths and is not built yet.
 
 The timing changes add these cycles. Everything else keeps its timing.
 
