@@ -20,6 +20,7 @@ rtl/slice/dorl_trk_pick.sv
 rtl/slice/dorl_trk_adm.sv
 rtl/slice/dorl_trk_entry.sv
 rtl/slice/dorl_trk_ent.sv
+rtl/slice/dorl_trk_count.sv
 rtl/slice/dorl_trk_retry.sv
 rtl/slice/dorl_trk_req.sv
 rtl/slice/dorl_trk_rsp.sv

@@ -63,9 +63,7 @@ module dorl_trk_retry
   logic rsv_timeout_q;
   logic [31:0] rsv_timeout_count_q;
 
-  // tracker counters, with flags that compare them ahead of use
-  logic [CntW-1:0] free_count_q;
-  logic [NumPorts-1:0][CntW-1:0] port_count_q;
+  // tracker count flags, registered in dorl_trk_count
   logic [3:0] free_ge_q;
   logic [NumPorts-1:0][3:0] port_lt_q;
 
@@ -489,104 +487,46 @@ module dorl_trk_retry
     end
   end
 
-  // free and per-port tracker counts follow the net change of each cycle
-  logic [CntW-1:0] release_count;
-  logic [NumPorts-1:0][CntW-1:0] port_release_count;
+  // reservations cleared per port, toward the counters
   logic [NumPorts-1:0][1:0] port_rsv_cleared;
 
   always_comb begin
-    release_count = '0;
-    port_release_count = '0;
-    for (int k = 0; k < NumTrk; k++) begin
-      release_count = release_count + CntW'(free_i[k]);
-      for (int p = 0; p < NumPorts; p++) begin
-        port_release_count[p] = port_release_count[p] + CntW'(free_i[k] && port_i[k] == PortW'(p));
-      end
-    end
     for (int p = 0; p < NumPorts; p++) begin
       port_rsv_cleared[p] = 2'(rel_rsv && req_port_i == PortW'(p)) +
           2'(expire && expire_src[SrcIdxW-1-:PortW] == PortW'(p));
     end
   end
 
-  // The count registers take the releases and the late events of the previous cycle, which are
-  // registered, so no request field reaches them. The count of this cycle (free_count and
-  // port_count) is the register plus those changes, formed from flops alone.
   logic [CntW-1:0] free_count;
   logic [NumPorts-1:0][CntW-1:0] port_count;
   logic [CntW-1:0] release_q;
   logic [NumPorts-1:0][CntW-1:0] port_release_q;
-  logic [2:0] free_delta;
-  logic [NumPorts-1:0][2:0] port_delta;
-  logic [2:0] free_delta_q;
-  logic [NumPorts-1:0][2:0] port_delta_q;
 
-  function automatic logic [CntW-1:0] step(logic [CntW-1:0] base, logic [2:0] delta);
-    logic [CntW-1:0] result;
-    unique case (delta)
-      3'd0: result = base - CntW'(2);
-      3'd1: result = base - CntW'(1);
-      3'd3: result = base + CntW'(1);
-      3'd4: result = base + CntW'(2);
-      default: result = base;
-    endcase
-    return result;
-  endfunction
-
-  always_comb begin
-    free_count = step(free_count_q + release_q, free_delta_q);
-    free_delta = 3'd2 + 3'(rel_rsv) + 3'(expire) - 3'(adm_new) - 3'(grant_go);
-    for (int p = 0; p < NumPorts; p++) begin
-      port_count[p] = step(port_count_q[p] - port_release_q[p], port_delta_q[p]);
-      port_delta[p] = 3'd2 + 3'(adm_port[p]) + 3'(grant_push[p]) - 3'(port_rsv_cleared[p]);
-    end
-  end
-
-  // The flags compare every candidate sum with its threshold from the count of this cycle, so
-  // the late events only pick a result. Releases of this cycle reach the flags a cycle late.
-  // Port flags follow the limit one cycle late, like trk_limit_q.
-  logic [7:0] free_cmp;
-  logic [NumPorts-1:0][7:0] port_cmp;
-  logic [3:0] free_ge_d;
-  logic [NumPorts-1:0][3:0] port_lt_d;
-
-  always_comb begin
-    for (int i = 0; i < 8; i++) begin
-      free_cmp[i] = (CntW + 1)'(free_count) + 1'b1 >= (CntW + 1)'(i);
-      for (int p = 0; p < NumPorts; p++) begin
-        port_cmp[p][i] = (CntW + 2)'(port_count[p]) + (CntW + 2)'(i) <
-            (CntW + 2)'(cfg_i.trk_limit) + (CntW + 2)'(2);
-      end
-    end
-    for (int k = 0; k < 4; k++) begin
-      free_ge_d[k] = free_cmp[3'(k+4)-free_delta];
-      for (int p = 0; p < NumPorts; p++) begin
-        port_lt_d[p][k] = port_cmp[p][3'(k)+port_delta[p]];
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      free_count_q <= CntW'(NumTrk);
-      port_count_q <= '0;
-      release_q <= '0;
-      port_release_q <= '0;
-      free_delta_q <= 3'd2;
-      port_delta_q <= {NumPorts{3'd2}};
-      free_ge_q <= '1;
-      port_lt_q <= '1;
-    end else begin
-      free_count_q <= free_count;
-      port_count_q <= port_count;
-      release_q <= release_count;
-      port_release_q <= port_release_count;
-      free_delta_q <= free_delta;
-      port_delta_q <= port_delta;
-      free_ge_q <= free_ge_d;
-      port_lt_q <= port_lt_d;
-    end
-  end
+  dorl_trk_count u_count (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .init_done_i(init_done_i),
+      .trk_limit_i(cfg_i.trk_limit),
+      .free_i(free_i),
+      .port_i(port_i),
+      .adm_new_i(adm_new),
+      .adm_port_i(adm_port),
+      .grant_go_i(grant_go),
+      .grant_push_i(grant_push),
+      .rel_rsv_i(rel_rsv),
+      .expire_i(expire),
+      .port_rsv_cleared_i(port_rsv_cleared),
+      .refuse_push_i(refuse_push),
+      .ctrl_room_i(ctrl_room),
+      .free_ge_o(free_ge_q),
+      .port_lt_o(port_lt_q),
+      .acc_trk_o(acc_trk_q),
+      .acc_rsp_o(acc_rsp_q),
+      .free_count_o(free_count),
+      .port_count_o(port_count),
+      .release_o(release_q),
+      .port_release_o(port_release_q)
+  );
 
   // pending grant counters
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -657,78 +597,17 @@ module dorl_trk_retry
     end
   end
 
-  // The ready vectors count the request in the crossbar register (admitted this cycle), the one
-  // the crossbar may pick this cycle and this cycle's grant, so a port at its limit minus one
-  // never gets a second waiting request into the slice's only input register.
-  logic [NumPorts-1:0] acc_trk_d;
-  logic [NumPorts-1:0] acc_rsp_d;
-  logic pick_xbar;
-  logic pick_trk;
-  logic [1:0] free_taken;
-  logic [2:0] free_room;
-  logic [2:0] free_room_trk;
-
-  assign pick_xbar  = |(acc_trk_q | acc_rsp_q);
-  assign pick_trk   = |acc_trk_q;
-  assign free_taken = 2'(adm_new) + 2'(grant_go);
-
-  always_comb begin
-    for (int taken = 0; taken < 3; taken++) begin
-      free_room[taken] = free_ge_q[2'(pick_xbar)+2'(taken)];
-      free_room_trk[taken] = free_ge_q[2'(pick_trk)+2'(taken)];
-    end
-  end
-
-  logic [NumPorts-1:0][2:0] port_room;
-  logic [NumPorts-1:0][2:0] port_room_trk;
-  logic [NumPorts-1:0][1:0] port_taken;
-  logic [NumPorts-1:0][2:0] queue_room;
-  logic [NumPorts-1:0][1:0] queue_taken;
-  logic [NumPorts-1:0] trk_if_no_rsp;
-  logic [NumPorts-1:0] port_yield;
-  logic free_yield;
-
-  always_comb begin
-    for (int p = 0; p < NumPorts; p++) begin
-      port_taken[p]  = 2'(adm_port[p]) + 2'(grant_push[p]);
-      queue_taken[p] = 2'(refuse_push[p]) + 2'(grant_push[p]);
-      for (int taken = 0; taken < 3; taken++) begin
-        port_room[p][taken] = port_lt_q[p][2'(acc_trk_q[p]||acc_rsp_q[p])+2'(taken)];
-        port_room_trk[p][taken] = port_lt_q[p][2'(acc_trk_q[p])+2'(taken)];
-        queue_room[p][taken] = ctrl_room[p] >= RoomW'(acc_rsp_q[p]) + RoomW'(taken) + 1'b1;
-      end
-      acc_trk_d[p] = init_done_i && free_room[free_taken] && port_room[p][port_taken[p]];
-      trk_if_no_rsp[p] = free_room_trk[free_taken] && port_room_trk[p][port_taken[p]];
-      port_yield[p] = trk_if_no_rsp[p] && !port_room[p][port_taken[p]];
-    end
-  end
-
-  // A request that the crossbar may pick with acc_rsp can take a tracker, so it is counted
-  // against acc_trk. When that count alone keeps acc_trk low, acc_rsp is withheld for a cycle
-  // to avoid starving a port at a limit of 1 or a slice with one free tracker.
-  assign free_yield = |trk_if_no_rsp && !free_room[free_taken];
-
-  always_comb begin
-    for (int p = 0; p < NumPorts; p++) begin
-      acc_rsp_d[p] = init_done_i && queue_room[p][queue_taken[p]] && !port_yield[p] && !free_yield;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      acc_trk_q <= '0;
-      acc_rsp_q <= '0;
-    end else begin
-      acc_trk_q <= acc_trk_d;
-      acc_rsp_q <= acc_rsp_d;
-    end
-  end
-
   assign acc_trk_o = acc_trk_q;
   assign acc_rsp_o = acc_rsp_q;
 
   logic unused_cfg;
-  assign unused_cfg = ^{cfg_i.part_count, cfg_i.scrub_en, cfg_i.scrub_interval, cfg_i.retire_threshold};
+  assign unused_cfg = ^{cfg_i.part_count, cfg_i.scrub_en, cfg_i.scrub_interval, cfg_i.retire_threshold,
+                        free_ge_q[3]};
+
+`ifndef DORL_ASSERT_ON
+  logic unused_counts;
+  assign unused_counts = ^{free_count, port_count, release_q, port_release_q};
+`endif
   assign rsv_timeout_o = rsv_timeout_q;
   assign rsv_timeout_count_o = rsv_timeout_count_q;
 
