@@ -538,7 +538,7 @@ Tracker blocks
 
 Every channel that chooses among trackers has a round-robin arbiter, a pick register and an output register, and ``dorl_trk_pick`` holds the arbiter and the pick register. The arbiter chooses among the trackers that request the channel, leaving out the one in the pick register. The pick register loads the choice when it is empty, when its tracker moves on in this cycle, or when its tracker no longer requests the channel. Its tracker moves into the output register in a cycle in which the output register can load, and it is taken in that same cycle. Its control fields are selected with the pick register's one-hot vector, and its payload RAM is read at the pick register's tracker number. A tracker whose request has fallen while it sat in the pick register is dropped without being taken, so the fields that reach the output register are always those of a requesting tracker. A channel still carries one transfer per cycle.
 
-Two transfers bypass the arbiter and the pick register. A lookup leaves in its admission cycle when the tag channel's output register can load and the pick register does not move into it in that cycle, and the pick register then moves in the next cycle. The data op of a hit loads the output register in the cycle after its tag result, ahead of the pick register, unless the previous load was also a hit's data op and the pick register holds a tracker. Neither gains a cycle, so the unloaded read hit is unchanged.
+Two transfers bypass the arbiter and the pick register. A lookup leaves in its admission cycle when the tag channel's output register can load and the pick register does not move into it in that cycle, and the pick register then moves in the next cycle. The data op of a hit loads the output register in the cycle of its tag result and leaves in the next cycle, ahead of the pick register, unless the previous load was also a hit's data op and the pick register holds a tracker. Neither gains a cycle, so the unloaded read hit is unchanged.
 
 Response credits go to trackers per port through an arbiter as before. The port's counter is decremented at the arbiter's choice, and the grant reaches the tracker from a register in the next cycle. A tracker whose grant is in that register is left out of the arbiter. A hit's data op takes its credit from the counter in the cycle of its tag result, which is also the cycle in which it loads the data op output register. In that cycle the arbiter hands out a credit of the result's port only if the counter holds more than one, so the last credit is kept for the hit. Assertions check that the counter never goes below zero and that a hit takes a credit only from a counter that is not zero.
 
