@@ -11,21 +11,25 @@ SLANG ?= slang
 LINT_FLAGS := --lint-only -Wall -Irtl/lib +define+DORL_ASSERT_ON rtl/lint/waivers.vlt
 VL_FLAGS := --cc --exe --build --hierarchical --assert -O2 --x-assign unique --x-initial unique \
 	-Wno-fatal -Irtl/lib +define+DORL_ASSERT_ON +define+DORL_RAM_FAULTS \
-	--build-jobs $(JOBS) -CFLAGS "-O1 -std=c++17" rtl/lint/waivers.vlt dv/tb/hier.vlt
+	--build-jobs $(JOBS) -CFLAGS "-O1 -std=c++17" rtl/lint/waivers.vlt dv/tb/hier.vlt \
+	--coverage-line --coverage-user
 TB_SRCS := $(wildcard dv/tb/*.cpp)
 TB_HDRS := $(wildcard dv/tb/*.h)
 RTL_SRCS := $(shell find rtl -name '*.sv' -o -name '*.svh' -o -name '*.f')
+BIND_LISTS := $(wildcard dv/formal/bind.f)
+BIND_SRCS := $(wildcard dv/formal/*.sv) $(wildcard dv/cover/*.sv) $(wildcard dv/cover/*.f)
 
 .PHONY: all lint test elab model mutants measure build unit top clean
 
 all: lint test elab
 
-$(BUILD)/%/Vdorl_top: $(RTL_SRCS) $(TB_SRCS) $(TB_HDRS) dv/lib/dorl_ram_fault_pkg.sv dv/tb/hier.vlt
+$(BUILD)/%/Vdorl_top: $(RTL_SRCS) $(TB_SRCS) $(TB_HDRS) $(BIND_LISTS) $(BIND_SRCS) dv/lib/dorl_ram_fault_pkg.sv dv/tb/hier.vlt
 	@mkdir -p $(BUILD)/$*
 	@echo "build $@ (log $(BUILD)/$*/build.log)"
 	@$(VERILATOR) $(VL_FLAGS) -Mdir $(BUILD)/$*/obj --top-module dorl_top \
 		-CFLAGS "-DDORL_VARIANT_$(shell echo $* | tr a-z A-Z)" \
-		dv/lib/dorl_ram_fault_pkg.sv -f rtl/$*.f $(abspath $(TB_SRCS)) -o ../Vdorl_top \
+		dv/lib/dorl_ram_fault_pkg.sv -f rtl/$*.f $(addprefix -f ,$(BIND_LISTS)) -f dv/cover/$*.f \
+		$(abspath $(TB_SRCS)) -o ../Vdorl_top \
 		>$(BUILD)/$*/build.log 2>&1 || { tail -40 $(BUILD)/$*/build.log; exit 1; }
 
 build: $(BUILD)/$(VARIANT)/Vdorl_top

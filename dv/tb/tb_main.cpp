@@ -1,5 +1,9 @@
 #include <cstdlib>
 
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
+
 #include "env.h"
 #include "tests.h"
 
@@ -140,6 +144,10 @@ int main(int argc, char** argv) {
                 tb::g_errors ? "FAIL" : "PASS", tb::variant_name(), (unsigned long long)opt.seed, name.c_str(),
                 (unsigned long long)tb::g_now, (unsigned long long)env.requests_done,
                 (unsigned long long)env.model.checked_reads(), tb::g_errors);
+    // the counters belong to the model, so they are written before it is destroyed
+#if VM_COVERAGE
+    if (const char* path = std::getenv("DORL_COVERAGE_FILE")) context->coveragep()->write(path);
+#endif
   }
   std::fflush(stdout);
   return tb::g_errors ? 1 : 0;

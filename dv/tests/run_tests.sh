@@ -3,6 +3,7 @@
 #   SEEDS is a list such as 1, 1,2,5 or 1-4. Seed k runs each case with its listed --seed plus k - 1.
 #   BUILD (default build) is where VARIANT/Vdorl_top is found, JOBS (default 2) how many cases run at once.
 #   CASE_TIMEOUT (default 600, and 10800 for a case marked measure) limits each case in seconds.
+#   A build with coverage writes the data of each case next to its log, as CASE@SEED.dat.
 set -u
 cd "$(dirname "$0")/../.."
 
@@ -75,7 +76,8 @@ run_one() {
   local index=$1
   local log="$logs/${names[$index]}.log"
   local start=$SECONDS
-  timeout "${limits[$index]}" bash -c "${commands[$index]}" >"$log" 2>&1
+  rm -f "$logs/${names[$index]}.dat"
+  DORL_COVERAGE_FILE="$logs/${names[$index]}.dat" timeout "${limits[$index]}" bash -c "${commands[$index]}" >"$log" 2>&1
   echo "$? $((SECONDS - start))" >"$log.status"
 }
 

@@ -1,0 +1,9 @@
+dv/cover/dorl_core_cover.sv
+dv/cover/dorl_cfg_cover.sv
+dv/cover/dorl_data_cover.sv
+dv/cover/dorl_tagpipe_cover.sv
+dv/cover/dorl_trk_cover.sv
+dv/cover/dorl_fifo_cover.sv
+dv/cover/dorl_cover_bind.sv
+dv/cover/dorl_ingress_axi_cover.sv
+dv/cover/dorl_cover_bind_axi.sv

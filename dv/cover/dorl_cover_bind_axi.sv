@@ -1,0 +1,19 @@
+bind dorl_ingress_axi dorl_ingress_axi_cover u_ingress_cover (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .sub_awvalid_i(sub_awvalid_i),
+    .sub_awready_o(sub_awready_o),
+    .sub_awburst_i(sub_awburst_i),
+    .sub_wvalid_i(sub_wvalid_i),
+    .sub_wready_o(sub_wready_o),
+    .sub_bvalid_o(sub_bvalid_o),
+    .sub_bready_i(sub_bready_i),
+    .sub_bresp_o(sub_bresp_o),
+    .sub_arvalid_i(sub_arvalid_i),
+    .sub_arready_o(sub_arready_o),
+    .sub_arburst_i(sub_arburst_i),
+    .sub_rvalid_o(sub_rvalid_o),
+    .sub_rready_i(sub_rready_i),
+    .sub_rresp_o(sub_rresp_o),
+    .sub_ruser_o(sub_ruser_o)
+);
