@@ -32,28 +32,52 @@ module dorl_data_cover
   endfunction
 
   // Each op is remembered by its tracker for the line event and by its set and way for the word
-  // events, because an error event carries no tracker number.
+  // events, because an error event carries no tracker number. A line write that follows a read of
+  // the same way within ReadCycles does not replace it, because the read's errors are still on
+  // their way.
   localparam int unsigned LineIdxW = SetW + WayW;
+  localparam int unsigned ReadCycles = 32;
 
   read_kind_e kind_by_trk_q[2**TrkW];
   read_kind_e kind_by_line_q[2**LineIdxW];
   logic evict_by_line_q[2**LineIdxW];
+  logic [31:0] time_by_line_q[2**LineIdxW];
+  logic [31:0] now_q;
   logic dop_take;
   logic sop_take;
+  logic dop_keep;
+  logic [LineIdxW-1:0] dop_line;
+  logic [LineIdxW-1:0] sop_line;
 
   assign dop_take = dop_valid_i && dop_ready_o;
   assign sop_take = sop_dop_valid_i && sop_dop_ready_o;
+  assign dop_line = {dop_i.set, dop_i.way};
+  assign sop_line = {sop_dop_i.set, sop_dop_i.way};
+  assign dop_keep = dop_i.op == DoWrLbuf && kind_by_line_q[dop_line] != KindRmw &&
+      now_q - time_by_line_q[dop_line] < ReadCycles;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      now_q <= '0;
+    end else begin
+      now_q <= now_q + 1;
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (dop_take) begin
       kind_by_trk_q[dop_i.trk] <= kind_of(dop_i.op);
-      kind_by_line_q[{dop_i.set, dop_i.way}] <= kind_of(dop_i.op);
-      evict_by_line_q[{dop_i.set, dop_i.way}] <= dop_i.op == DoRdVictim && !dop_i.maint;
+    end
+    if (dop_take && !dop_keep) begin
+      kind_by_line_q[dop_line] <= kind_of(dop_i.op);
+      evict_by_line_q[dop_line] <= dop_i.op == DoRdVictim && !dop_i.maint;
+      time_by_line_q[dop_line] <= now_q;
     end
     if (sop_take) begin
       kind_by_trk_q[sop_dop_i.trk] <= kind_of(sop_dop_i.op);
-      kind_by_line_q[{sop_dop_i.set, sop_dop_i.way}] <= kind_of(sop_dop_i.op);
-      evict_by_line_q[{sop_dop_i.set, sop_dop_i.way}] <= sop_dop_i.op == DoRdVictim && !sop_dop_i.maint;
+      kind_by_line_q[sop_line] <= kind_of(sop_dop_i.op);
+      evict_by_line_q[sop_line] <= sop_dop_i.op == DoRdVictim && !sop_dop_i.maint;
+      time_by_line_q[sop_line] <= now_q;
     end
   end
 

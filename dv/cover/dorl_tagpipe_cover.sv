@@ -18,9 +18,9 @@ module dorl_tagpipe_cover
 );
 
   // Events of one set count as meeting when they are this many cycles apart or closer. A lookup
-  // and the tag error it finds leave the pipeline within a few cycles of each other.
-  localparam int unsigned NearCycles = 16;
-  localparam int unsigned RaceCycles = 64;
+  // that finds a bad entry is replayed after the repair, so its hit can come well after the report.
+  localparam int unsigned NearCycles = 256;
+  localparam int unsigned RaceCycles = 128;
 
   logic [31:0] now_q;
   logic [NumParts-1:0][NumWays-1:0] mask_q;
