@@ -19,7 +19,7 @@ RTL_SRCS := $(shell find rtl -name '*.sv' -o -name '*.svh' -o -name '*.f')
 BIND_LISTS := $(wildcard dv/formal/bind.f)
 BIND_SRCS := $(wildcard dv/formal/*.sv) $(wildcard dv/cover/*.sv) $(wildcard dv/cover/*.f)
 
-.PHONY: all lint test elab model mutants measure build unit top clean
+.PHONY: all lint test elab model mutants measure build build-all unit top coverage clean
 
 all: lint test elab
 
@@ -33,6 +33,8 @@ $(BUILD)/%/Vdorl_top: $(RTL_SRCS) $(TB_SRCS) $(TB_HDRS) $(BIND_LISTS) $(BIND_SRC
 		>$(BUILD)/$*/build.log 2>&1 || { tail -40 $(BUILD)/$*/build.log; exit 1; }
 
 build: $(BUILD)/$(VARIANT)/Vdorl_top
+
+build-all: $(foreach v,$(VARIANTS),$(BUILD)/$(v)/Vdorl_top)
 
 LINT_TARGETS := $(foreach v,$(VARIANTS),lint-$(v) lint-$(v)-pnr slang-$(v))
 ELAB_TARGETS := $(foreach v,$(VARIANTS),elab-$(v) elab-$(v)-pnr)
@@ -84,7 +86,14 @@ measure-%: $(BUILD)/%/Vdorl_top
 mutants:
 	bash dv/mutants/run_mutants.sh
 
+# reads the data that the last make test left, so it runs after it
+coverage:
+	python3 dv/cover/report.py --out $(BUILD)/coverage --exclude dv/cover/exclusions.txt \
+		--known dv/cover/known_issues.txt $(foreach v,$(VARIANTS),$(v)=$(BUILD)/$(v)/logs) \
+		$(foreach u,$(UNITS),$(u)=$(BUILD)/cover/$(u))
+
 -include dv/model/model.mk
+-include dv/formal/formal.mk
 -include syn/syn.mk
 
 clean:
