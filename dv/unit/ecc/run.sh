@@ -59,12 +59,14 @@ data_modules="rtl/lib/dorl_fifo.sv rtl/lib/dorl_rr_arb.sv rtl/lib/dorl_ram_sp.sv
 data_modules="$data_modules rtl/ecc/dorl_ecc_enc.sv rtl/ecc/dorl_ecc_syn.sv rtl/ecc/dorl_ecc_cor.sv"
 data_modules="$data_modules rtl/slice/dorl_data.sv"
 data_checks=12
-if verilator --binary --timing --assert +define+DORL_ASSERT_ON -Irtl/lib -j 2 \
+mkdir -p build/cover/ecc
+if verilator --binary --timing --assert +define+DORL_ASSERT_ON -Irtl/lib -j 2 --coverage-line \
   --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
   --top-module dorl_data_tb -Mdir "$build/data_obj" -o Vdorl_data_tb \
   $packages $data_modules "$here/dorl_data_tb.sv" >"$build/data_build.log" 2>&1; then
   result 0 "data testbench build" "$build/data_build.log"
   "$build/data_obj/Vdorl_data_tb" +verilator+rand+reset+2 +verilator+seed+"$seed" \
+    +verilator+coverage+file+"build/cover/ecc/data_$seed.dat" \
     >"$build/data_sim.log" 2>&1
   status=$?
   grep -E '^(PASS|FAIL) ' "$build/data_sim.log"

@@ -35,7 +35,8 @@ run_size() {
   [ "$size" = pnr ] && defines="+define+DORL_PNR"
 
   mkdir -p "$dir"
-  if ! verilator --binary --timing --timescale 1ns/1ps --assert -Wno-fatal -Wno-lint -Wno-style \
+  mkdir -p build/cover/tagpipe
+  if ! verilator --binary --timing --timescale 1ns/1ps --assert -Wno-fatal -Wno-lint -Wno-style --coverage-line \
       $defines +define+DORL_ASSERT_ON +define+DORL_RAM_FAULTS -Irtl/lib \
       --x-assign unique --x-initial unique --build-jobs "$jobs" \
       -CFLAGS -O1 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" \
@@ -59,7 +60,7 @@ run_size() {
     set -- $run
     local log=$dir/$1_$2.log
     timeout 120 "$dir/Vtb_tagpipe" +test="$1" +seed="$2" +verilator+rand+reset+2 \
-      +verilator+seed+"$2" > "$log" 2>&1
+      +verilator+seed+"$2" +verilator+coverage+file+"build/cover/tagpipe/${size}_$1_$2.dat" > "$log" 2>&1
     if grep -q "^TEST $1 PASS" "$log"; then
       passed=$((passed + 1))
     else

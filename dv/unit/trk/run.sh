@@ -17,7 +17,7 @@ build() {
   local name=$1
   shift
   mkdir -p "$out/$name"
-  verilator --binary --timing --timescale 1ns/1ps --assert -Wno-fatal -Wno-lint -Wno-style -O2 \
+  verilator --binary --timing --timescale 1ns/1ps --assert -Wno-fatal -Wno-lint -Wno-style -O2 --coverage-line \
     -CFLAGS "-O1" --build-jobs 2 -Irtl/lib +define+DORL_ASSERT_ON "$@" \
     -Mdir "$out/$name/obj" --top-module tb_trk -o ../tb_trk \
     rtl/pkg/dorl_pkg.sv rtl/lib/dorl_rr_arb.sv rtl/lib/dorl_ram_1r1w.sv rtl/slice/dorl_trk_entry.sv \
@@ -39,7 +39,9 @@ for size in $sizes; do
   for t in $tests; do
     for s in $seeds; do
       log="$out/$size/$t.$s.log"
-      "$out/$size/tb_trk" +test="$t" +seed="$s" +verilator+seed+"$s" >"$log" 2>&1
+      mkdir -p build/cover/trk
+      "$out/$size/tb_trk" +test="$t" +seed="$s" +verilator+seed+"$s" \
+        +verilator+coverage+file+"build/cover/trk/${size}_${t}_$s.dat" >"$log" 2>&1
       if [ $? -eq 0 ] && grep -q "^PASS" "$log" && ! grep -q "%Error\|assertion" "$log"; then
         passed=$((passed + 1))
         echo "pass $size $t $s"
