@@ -1,14 +1,17 @@
 #!/usr/bin/env bash
 # Apply each mutant of an enabled unit to a copy of the tree and run the test named in its row.
 # The test exits 1 when it catches the mutant, 3 when it did not build and 124 when it ran out
-# of wall-clock time. Only exit 1 is a kill.
+# of wall-clock time. Only exit 1 is a kill. MUTANT_KIND=top or unit runs only the rows that
+# use a top-level case or only those that use a unit testbench.
 set -uo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 table=$root/dv/mutants/mutants.tsv
 enabled=$root/dv/mutants/enabled.txt
 waived=$root/dv/mutants/waived.txt
 equivalent=$root/dv/mutants/equivalent.txt
+kind=${MUTANT_KIND:-all}
 work=$root/build/mutants${MUTANT_UNITS:+_run}
+[ "$kind" = all ] || work=${work}_$kind
 jobs=${MUTANT_JOBS:-4}
 
 [ -f "$table" ] || { echo "mutants: no table $table"; exit 1; }
@@ -59,6 +62,10 @@ while IFS=$'\t' read -r id unit file line kind old new test; do
   else
     grep -qx "$unit" "$enabled" || continue
   fi
+  case $kind in
+    top) [[ $test == *top_case.sh* ]] || continue ;;
+    unit) [[ $test != *top_case.sh* ]] || continue ;;
+  esac
   ids+=("$id")
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
     wait -n
