@@ -85,7 +85,7 @@ def read_list(path, fields):
             line = line.rstrip("\n")
             if not line.strip() or line.startswith("#"):
                 continue
-            parts = line.split("\t") if fields == 3 else line.split(None, 1)
+            parts = line.split("\t") if fields == 4 else line.split(None, 1)
             entries.append(parts)
     return entries
 
@@ -126,12 +126,15 @@ def main():
             return 1
 
     # exclusions, each a file pattern, a line pattern and a reason
+    # each exclusion is a file pattern, a first-line pattern, a last-line pattern (- for the
+    # first line alone) and the reason
     rules = []
-    for parts in read_list(args.exclude, 3):
-        if len(parts) != 3:
+    for parts in read_list(args.exclude, 4):
+        if len(parts) != 4:
             print(f"coverage: exclusion line not understood: {parts}")
             return 1
-        rules.append((re.compile(parts[0]), re.compile(parts[1]), parts[2]))
+        last = None if parts[2] == "-" else re.compile(parts[2])
+        rules.append((re.compile(parts[0]), re.compile(parts[1]), last, parts[3]))
 
     lines, branches = read_info(info, root)
     sources = sorted(path for path in set(lines) | set(branches) if path.startswith("rtl/"))
@@ -146,12 +149,16 @@ def main():
         with open(path) as text:
             body = text.read().split("\n")
         skip = set()
-        for file_rule, line_rule, reason in rules:
-            if file_rule.search(path):
-                for number, content in enumerate(body, 1):
-                    if line_rule.search(content):
-                        skip.add(number)
+        for file_rule, first_rule, last_rule, reason in rules:
+            if not file_rule.search(path):
+                continue
+            inside = False
+            for number, content in enumerate(body, 1):
+                if inside or first_rule.search(content):
+                    inside = last_rule is not None and not (inside and last_rule.search(content))
+                    if number in lines[path] and number not in skip:
                         excluded[reason] += 1
+                    skip.add(number)
         counts = per_unit[unit_of(path)]
         for number, count in lines[path].items():
             if number in skip:
