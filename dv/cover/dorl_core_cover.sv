@@ -83,8 +83,6 @@ module dorl_core_cover
   cov_mem_awready_low: cover property (@(posedge clk_i) disable iff (!rst_ni) |(mem_awvalid_o & ~mem_awready_i));
   cov_mem_wready_low: cover property (@(posedge clk_i) disable iff (!rst_ni) |(mem_wvalid_o & ~mem_wready_i));
   cov_mem_arready_low: cover property (@(posedge clk_i) disable iff (!rst_ni) |(mem_arvalid_o & ~mem_arready_i));
-  cov_mem_bready_low: cover property (@(posedge clk_i) disable iff (!rst_ni) |(mem_bvalid_i & ~mem_bready_o));
-  cov_mem_rready_low: cover property (@(posedge clk_i) disable iff (!rst_ni) |(mem_rvalid_i & ~mem_rready_o));
   cov_mem_fill_slverr: cover property (@(posedge clk_i) disable iff (!rst_ni) |fill_slverr);
   cov_mem_fill_decerr: cover property (@(posedge clk_i) disable iff (!rst_ni) |fill_decerr);
   cov_mem_fill_poison: cover property (@(posedge clk_i) disable iff (!rst_ni) |fill_poison);

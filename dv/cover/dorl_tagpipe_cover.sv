@@ -139,45 +139,42 @@ module dorl_tagpipe_cover
                                   (tag_ue && hit_seen_q && tag_err_o.set == hit_set_q &&
                                    now_q - hit_time_q <= NearCycles));
 
-  // partition flush and stash in one set
+  // Stash during a partition flush, and a flush step in a set that took a stash during that flush.
+  // Steps follow each other closely while a flush runs, so a flush counts as running until
+  // RaceCycles after its last step.
   logic flush_step;
+  logic flush_running;
   logic flush_seen_q;
-  logic stash_seen_q;
-  logic [SetW-1:0] flush_set_q;
-  logic [SetW-1:0] stash_set_q;
   logic [31:0] flush_time_q;
-  logic [31:0] stash_time_q;
+  logic stash_open_q;
+  logic [SetW-1:0] stash_set_q;
 
   assign flush_step = sop_req_valid_i && sop_req_ready_o && sop_req_i.source == SrcMaint &&
       sop_req_i.scope == ScopePart;
+  assign flush_running = flush_seen_q && now_q - flush_time_q <= RaceCycles;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       flush_seen_q <= 1'b0;
-      stash_seen_q <= 1'b0;
-      flush_set_q <= '0;
-      stash_set_q <= '0;
       flush_time_q <= '0;
-      stash_time_q <= '0;
+      stash_open_q <= 1'b0;
+      stash_set_q <= '0;
     end else begin
       if (flush_step) begin
         flush_seen_q <= 1'b1;
-        flush_set_q <= sop_req_i.set;
         flush_time_q <= now_q;
       end
-      if (stash) begin
-        stash_seen_q <= 1'b1;
+      if (stash && flush_running) begin
+        stash_open_q <= 1'b1;
         stash_set_q <= tp_req_i.set;
-        stash_time_q <= now_q;
+      end else if (!flush_running && !flush_step) begin
+        stash_open_q <= 1'b0;
       end
     end
   end
 
-  cov_flush_stash_race: cover property (@(posedge clk_i) disable iff (!rst_ni)
-                                        (stash && flush_step && tp_req_i.set == sop_req_i.set) ||
-                                        (stash && flush_seen_q && tp_req_i.set == flush_set_q &&
-                                         now_q - flush_time_q <= RaceCycles) ||
-                                        (flush_step && stash_seen_q && sop_req_i.set == stash_set_q &&
-                                         now_q - stash_time_q <= RaceCycles));
+  cov_flush_stash: cover property (@(posedge clk_i) disable iff (!rst_ni) stash && flush_running);
+  cov_flush_stash_same_set: cover property (@(posedge clk_i) disable iff (!rst_ni)
+                                            flush_step && stash_open_q && sop_req_i.set == stash_set_q);
 
 endmodule
