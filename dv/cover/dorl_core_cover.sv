@@ -61,7 +61,6 @@ module dorl_core_cover
   cov_rsp_comp_slverr: cover property (@(posedge clk_i) disable iff (!rst_ni) |rsp_slverr);
   cov_rsp_comp_decerr: cover property (@(posedge clk_i) disable iff (!rst_ni) |rsp_decerr);
   cov_req_ready_low: cover property (@(posedge clk_i) disable iff (!rst_ni) |req_stall);
-  cov_rsp_ready_low: cover property (@(posedge clk_i) disable iff (!rst_ni) |(rsp_valid_o & ~rsp_ready_i));
 
   // memory port handshakes
   logic [NumSlices-1:0] fill_slverr;

@@ -30,4 +30,7 @@ module dorl_retry_cover
   cov_resend: cover property (@(posedge clk_i) disable iff (!rst_ni) |resend);
   cov_resend_refused: cover property (@(posedge clk_i) disable iff (!rst_ni) |refused);
 
+  // the axi ingress takes every line response at once, so only the ring build holds one back
+  cov_rsp_ready_low: cover property (@(posedge clk_i) disable iff (!rst_ni) |(rsp_valid_o & ~rsp_ready_i));
+
 endmodule
