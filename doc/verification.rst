@@ -548,7 +548,7 @@ These cover points are hit by no case and are listed in ``dv/cover/known_issues.
      - axi
      - no axi case corrects a 2-bit error in the old line of a partial write, which ``correction_2bit`` does on the ring build
 
-The run above was made with an earlier revision of the checkers, in which the partition-flush race was a single point that no case hit and the memory response ready signals had points that cannot be hit. The present points were run on ``partition_flush_stash`` of both builds only, where both flush points are hit.
+The run above was made with an earlier revision of the checkers, in which the partition-flush race was a single point that no case hit and the memory response ready signals had points that cannot be hit, and the held line response was also collected on the axi build, whose ingress never holds one. The present points were run on ``partition_flush_stash`` of both builds only, where both flush points are hit.
 
 Continuous integration
 ----------------------
@@ -558,33 +558,37 @@ Continuous integration
 .. list-table:: CI stages
    :header-rows: 1
 
-   * - wave
-     - stage
+   * - stage
      - make target
+     - starts
      - jobs
-   * - 1
-     - lint_elab
+   * - lint_elab
      - ``lint elab``
+     - at once
      - ``nproc`` / 4
-   * - 1
-     - formal
+   * - formal
      - ``formal``
+     - at once
      - as ``dv/formal`` sets them
-   * - 1
-     - mutants_unit
+   * - mutants_unit
      - ``mutants`` with ``MUTANT_KIND=unit``
+     - at once
      - ``nproc`` / 4 rows at a time
-   * - 1
-     - build
+   * - build
      - ``build-all``
+     - at once
      - two builds, each with ``nproc`` / 4 compile jobs
-   * - 2
-     - test, then coverage
-     - ``test``, ``coverage``
-     - ``nproc`` / 2 make jobs and cases per build at a time
-   * - 2
-     - mutants_top
+   * - test
+     - ``test``
+     - after build
+     - ``nproc`` / 2 make jobs, and as many cases at a time per build
+   * - coverage
+     - ``coverage``
+     - after test
+     - one
+   * - mutants_top
      - ``mutants`` with ``MUTANT_KIND=top``
+     - after build
      - ``nproc`` / 4 rows at a time
 
-The unit mutant rows need only their unit testbench, so they run in the first wave. The top-level rows start once the two simulation builds are in the object cache, so a mutant build compiles only the code that its fault changed. ``make formal`` comes from ``dv/formal/formal.mk``, and the stage fails when that file or its target is missing.
+The unit mutant rows need only their unit testbench, so they start at once. The top-level rows start once the two simulation builds are in the object cache, so a mutant build compiles only the code that its fault changed. ``make formal`` comes from ``dv/formal/formal.mk``, and the stage fails when that file or its target is missing.
