@@ -592,3 +592,25 @@ Continuous integration
      - ``nproc`` / 4 rows at a time
 
 The unit mutant rows need only their unit testbench, so they start at once. The top-level rows start once the two simulation builds are in the object cache, so a mutant build compiles only the code that its fault changed. ``make formal`` comes from ``dv/formal/formal.mk``, and the stage fails when that file or its target is missing.
+
+.. list-table:: Stage times measured outside CI, on eight cores loaded to 30 to 40 runnable jobs
+   :header-rows: 1
+
+   * - step
+     - wall time
+   * - ring build with coverage, 2 compile jobs
+     - 448 s
+   * - axi build with coverage, 2 compile jobs, objects cached
+     - 217 s
+   * - ring cases, 3 at a time
+     - 2,861 s
+   * - axi cases, 3 at a time
+     - 2,764 s
+   * - ECC unit testbench
+     - 1,402 s
+   * - tag pipeline unit testbench
+     - 1,610 s
+   * - ``make coverage`` report
+     - 6 s
+
+The case times add up to 7,522 s for the ring build and 8,018 s for the axi build. The same cases ran about 2.6 times faster on the lightly loaded machine, which puts the test stage at roughly 15 minutes on eight idle cores. The lint, elab, formal and mutant stages and a whole ``.ci/run`` were not run.
