@@ -17,7 +17,7 @@ The target is at least 90 % of lines and at least 90 % of branches over the whol
 Exclusions
 ~~~~~~~~~~
 
-Exclusions are listed in ``dv/cover/exclusions.txt`` as a file pattern, a source-line pattern and the reason. The report counts the lines removed under each reason.
+Exclusions are listed in ``dv/cover/exclusions.txt`` as a file pattern, a pattern for the first line and one for the last line of the excluded code, and the reason. The report counts the lines removed under each reason.
 
 .. list-table:: Exclusions
    :header-rows: 1
@@ -26,13 +26,15 @@ Exclusions are listed in ``dv/cover/exclusions.txt`` as a file pattern, a source
      - reason
    * - blocks between ```ifdef DORL_ASSERT_ON`` and its ```else`` or ```endif`` in ``rtl/``
      - helper logic of the design's own assertions, which is compiled for simulation only and is not taped out
+   * - the functions ``row_masks`` of ``dorl_secded_enc`` and ``data_columns`` of ``dorl_secded_fix``
+     - they give a localparam its value, so they run while the design is elaborated and never at run time
 
 No default arm, and no code of one build, is excluded. A default arm that no case reaches is counted as missed and is listed in ``missed.txt``.
 
 Results
 ~~~~~~~
 
-The figures below come from one run of every case of ``dv/tests/tests.txt`` on both builds (seed 1, 63 ring and 59 axi cases) and from the unit testbenches of the data array and the tag pipeline. The ``isolation`` case of the ring build ran out of its 600 s limit in that run, on a machine loaded far beyond its eight cores, and its data comes from a run of it alone, which passed in 158 s. The tracker unit testbench did not finish in time to be merged. Both targets are met, and every unit is above 90 %.
+The figures below come from one run of every case that ``make test`` takes from ``dv/tests/tests.txt`` on both builds (seed 1, 63 ring and 59 axi cases) and from the unit testbenches of the data array and the tag pipeline. The ``isolation`` case of the ring build ran out of its 600 s limit in that run, on a machine loaded far beyond its eight cores, and its data comes from a run of it alone, which passed in 158 s. The tracker unit testbench did not finish in time to be merged. Both targets are met, and every unit is above 90 %.
 
 .. list-table:: Line and branch coverage
    :header-rows: 1
