@@ -34,7 +34,7 @@ No default arm, and no code of one build, is excluded. A default arm that no cas
 Results
 ~~~~~~~
 
-The figures below come from one run of every case that ``make test`` takes from ``dv/tests/tests.txt`` on both builds (seed 1, 63 ring and 59 axi cases) and from the unit testbenches of the data array and the tag pipeline. The ``isolation`` case of the ring build ran out of its 600 s limit in that run, on a machine loaded far beyond its eight cores, and its data comes from a run of it alone, which passed in 158 s. The tracker unit testbench did not finish in time to be merged. Both targets are met, and every unit is above 90 %.
+The figures below come from one run of every case that ``make test`` takes from ``dv/tests/tests.txt`` on both builds (seed 1, 63 ring and 59 axi cases) and from the unit testbenches of the data array, the tag pipeline and the trackers. The ``isolation`` case of the ring build ran out of its 600 s limit in that run, on a machine loaded far beyond its eight cores, and its data comes from a run of it alone, which passed in 158 s. Both targets are met, and every unit is above 90 %.
 
 .. list-table:: Line and branch coverage
    :header-rows: 1
@@ -92,7 +92,7 @@ The figures below come from one run of every case that ``make test`` takes from 
    * - ``lib``
      - 93 of 93
      - 100.0
-     - 105 of 105
+     - 107 of 107
      - 100.0
    * - ``mem``
      - 89 of 89
@@ -125,17 +125,17 @@ The figures below come from one run of every case that ``make test`` takes from 
      - 474 of 475
      - 99.8
    * - ``trk``
-     - 1078 of 1089
-     - 99.0
-     - 370 of 376
-     - 98.4
+     - 1084 of 1089
+     - 99.5
+     - 1256 of 1264
+     - 99.4
    * - total
-     - 4156 of 4214
-     - 98.6
-     - 2773 of 2808
+     - 4162 of 4214
      - 98.8
+     - 3661 of 3698
+     - 99.0
 
-The ``pkg`` and ``slice`` files hold no procedural code, so they have no line or branch of their own. Of the 58 lines still missed, 31 are in ``dorl_sop``, mostly where the tag pipeline replays or parks a set step, and 11 in ``dorl_trk_entry``.
+The ``pkg`` and ``slice`` files hold no procedural code, so they have no line or branch of their own. Of the 52 lines still missed, 31 are in ``dorl_sop``, mostly where the tag pipeline replays or parks a set step. Branches are counted as ``verilator_coverage`` lists them, so a unit testbench model that numbers the branches of a file differently from ``dorl_top`` adds its own, which is why ``trk`` shows more branches than lines.
 
 Cover points
 ------------
