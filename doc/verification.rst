@@ -612,6 +612,8 @@ The unit mutant rows need only their unit testbench, so they start at once. The 
      - 1,402 s
    * - tag pipeline unit testbench
      - 1,610 s
+   * - tracker unit testbench
+     - 740 s
    * - ``make coverage`` report
      - 6 s
 
