@@ -550,7 +550,7 @@ These cover points are hit by no case and are listed in ``dv/cover/known_issues.
      - axi
      - no axi case corrects a 2-bit error in the old line of a partial write, which ``correction_2bit`` does on the ring build
 
-The run above was made with an earlier revision of the checkers, in which the partition-flush race was a single point that no case hit and the memory response ready signals had points that cannot be hit, and the held line response was also collected on the axi build, whose ingress never holds one. The present points were run on ``partition_flush_stash`` of both builds only, where both flush points are hit.
+The run above was made with an earlier revision of the checkers, in which the partition-flush race was a single point that no case hit and the memory response ready signals had points that cannot be hit, and the held line response was also collected on the axi build, whose ingress never holds one. The present points were run on ``partition_flush_stash`` of both builds, where both flush points are hit, and on every ring case.
 
 Continuous integration
 ----------------------
@@ -616,5 +616,7 @@ The unit mutant rows need only their unit testbench, so they start at once. The 
      - 740 s
    * - ``make coverage`` report
      - 6 s
+   * - ring cases, 3 at a time, on the same machine lightly loaded
+     - 345 s
 
-The case times add up to 7,522 s for the ring build and 8,018 s for the axi build. The same cases ran about 2.6 times faster on the lightly loaded machine, which puts the test stage at roughly 15 minutes on eight idle cores. The lint, elab, formal and mutant stages and a whole ``.ci/run`` were not run.
+The case times add up to 7,522 s for the ring build and 8,018 s for the axi build on the loaded machine, and to 1,015 s for the ring build on the lightly loaded one, where all 63 ring cases passed with the present checkers and every ring cover point was hit or listed as a known issue. The unit testbenches, which spend most of their time building models and, for ECC, computing the galois reference, then take longer than the top-level cases. The lint, elab, formal and mutant stages and a whole ``.ci/run`` were not run.
