@@ -11,25 +11,30 @@ SLANG ?= slang
 LINT_FLAGS := --lint-only -Wall -Irtl/lib +define+DORL_ASSERT_ON rtl/lint/waivers.vlt
 VL_FLAGS := --cc --exe --build --hierarchical --assert -O2 --x-assign unique --x-initial unique \
 	-Wno-fatal -Irtl/lib +define+DORL_ASSERT_ON +define+DORL_RAM_FAULTS \
-	--build-jobs $(JOBS) -CFLAGS "-O1 -std=c++17" rtl/lint/waivers.vlt dv/tb/hier.vlt
+	--build-jobs $(JOBS) -CFLAGS "-O1 -std=c++17" rtl/lint/waivers.vlt dv/tb/hier.vlt \
+	--coverage-line --coverage-user
 TB_SRCS := $(wildcard dv/tb/*.cpp)
 TB_HDRS := $(wildcard dv/tb/*.h)
 RTL_SRCS := $(shell find rtl -name '*.sv' -o -name '*.svh' -o -name '*.f')
+BIND_LISTS := $(wildcard dv/formal/bind.f)
+BIND_SRCS := $(wildcard dv/formal/*.sv) $(wildcard dv/cover/*.sv) $(wildcard dv/cover/*.f)
 
-.PHONY: all lint test elab model mutants measure build unit top clean
+.PHONY: all lint test elab model mutants measure build build-all unit top coverage clean
 
 all: lint test elab
 
-$(BUILD)/%/Vdorl_top: $(RTL_SRCS) $(TB_SRCS) $(TB_HDRS) dv/lib/dorl_ram_fault_pkg.sv dv/tb/hier.vlt \
-		dv/formal/bind.f $(wildcard dv/formal/*_check.sv) dv/formal/dorl_bind.sv
+$(BUILD)/%/Vdorl_top: $(RTL_SRCS) $(TB_SRCS) $(TB_HDRS) $(BIND_LISTS) $(BIND_SRCS) dv/lib/dorl_ram_fault_pkg.sv dv/tb/hier.vlt
 	@mkdir -p $(BUILD)/$*
 	@echo "build $@ (log $(BUILD)/$*/build.log)"
 	@$(VERILATOR) $(VL_FLAGS) -Mdir $(BUILD)/$*/obj --top-module dorl_top \
 		-CFLAGS "-DDORL_VARIANT_$(shell echo $* | tr a-z A-Z)" \
-		dv/lib/dorl_ram_fault_pkg.sv -f rtl/$*.f -f dv/formal/bind.f $(abspath $(TB_SRCS)) -o ../Vdorl_top \
+		dv/lib/dorl_ram_fault_pkg.sv -f rtl/$*.f $(addprefix -f ,$(BIND_LISTS)) -f dv/cover/$*.f \
+		$(abspath $(TB_SRCS)) -o ../Vdorl_top \
 		>$(BUILD)/$*/build.log 2>&1 || { tail -40 $(BUILD)/$*/build.log; exit 1; }
 
 build: $(BUILD)/$(VARIANT)/Vdorl_top
+
+build-all: $(foreach v,$(VARIANTS),$(BUILD)/$(v)/Vdorl_top)
 
 LINT_TARGETS := $(foreach v,$(VARIANTS),lint-$(v) lint-$(v)-pnr slang-$(v))
 ELAB_TARGETS := $(foreach v,$(VARIANTS),elab-$(v) elab-$(v)-pnr)
@@ -81,9 +86,15 @@ measure-%: $(BUILD)/%/Vdorl_top
 mutants:
 	bash dv/mutants/run_mutants.sh
 
+# reads the data that the last make test left, so it runs after it
+coverage:
+	python3 dv/cover/report.py --out $(BUILD)/coverage --exclude dv/cover/exclusions.txt \
+		--known dv/cover/known_issues.txt $(foreach v,$(VARIANTS),$(v)=$(BUILD)/$(v)/logs) \
+		$(foreach u,$(UNITS),$(u)=$(BUILD)/cover/$(u))
+
 -include dv/model/model.mk
--include syn/syn.mk
 -include dv/formal/formal.mk
+-include syn/syn.mk
 
 clean:
 	rm -rf $(BUILD)
