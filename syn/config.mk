@@ -6,7 +6,11 @@ block.dorl_ingress_axi_port := ingress_axi_port axi fakeregfile_32x46
 block.dorl_hash := hash ring
 block.dorl_cfg := cfg ring
 block.dorl_notice_arb := notice_arb ring
-block.dorl_trk := trk ring fakeregfile_64x64
+block.dorl_trk_adm := trk_adm ring
+block.dorl_trk_retry := trk_retry ring fakeregfile_64x64
+block.dorl_trk_ent := trk_ent ring
+block.dorl_trk_req := trk_req ring fakeregfile_64x64
+block.dorl_trk_rsp := trk_rsp ring fakeregfile_64x64
 block.dorl_tagpipe := tagpipe ring fakeram7_256x256 fakeregfile_128x64 fakeregfile_64x64
 block.dorl_data := data ring fakeram7_2048x39 fakeregfile_32x46
 block.dorl_lbuf := lbuf ring fakeregfile_64x64 fakeregfile_32x46
@@ -22,7 +26,7 @@ block.dorl_sop := sop ring
 utilization.dorl_ingress_ring := 30
 utilization.dorl_hash := 10
 
-BLOCK ?= dorl_trk
+BLOCK ?= dorl_trk_adm
 DORL_BLOCK := $(block.$(BLOCK))
 ifeq ($(DORL_BLOCK),)
 $(error unknown block $(BLOCK))
