@@ -170,5 +170,15 @@ The architecture was reviewed before design work by working concrete cases throu
    * - 32
      - A partition invalidate removes 16 clean lines of one set. Each removed line waits for its marker release, and releases are spaced ``MarkerEntries`` + 2 cycles, so the step holds the set for about 290 cycles, while the manual gave the tag pipeline spacing of 4 cycles per way as the rate.
      - wrong statement
-     - The manual now gives the rate as about 7 cycles per way for the dependent ``TpSetWay`` plus the release spacing per removed line. The spacing follows the sequential marker visit of ``dorl_evict``, and a step must hold its set until its releases are done, so only a faster release in ``dorl_evict`` shortens it.
+     - The manual now gives the rate as about 7 cycles per way for the dependent ``TpSetWay`` loop. ``dorl_evict`` compares every marker at once and finishes a release in two cycles, so ``dorl_sop`` sends releases every other cycle and a removed line no longer adds the 18-cycle spacing.
      - Top-level cases partition_flush_stash, part_sweep_mask and range_marker (both builds)
+   * - 33
+     - Port 0 has one response credit left at a slice. A tracker with its fill wins the credit arbiter in the cycle in which a read hit's data op loads the data op register on the registered credit flag of port 0, so both take the last credit and two responses go to a queue with one free entry.
+     - data loss or hang
+     - The credit arbiter keeps a port's last credit back in the cycle of a hit's tag result, which is the cycle in which the hit takes it. Assertions in ``dorl_trk_rsp`` check that a port's credit counter never goes below zero or above the queue depth.
+     - Tracker unit testbench and every top-level case (assertions). Top-level cases bandwidth and stuck_port (both builds)
+   * - 34
+     - A lookup waits in the tag channel's output register while a fill of its set is in T1 to T3, so ``tp_req_ready`` is low. The take that moves the channel's pick register and changes the entry state is formed from that ready, which passes through the tag pipeline's set compare, so the path into the entry flops is unregistered on both sides of the block boundary. The data op and control response channels have the same shape.
+     - missed target (timing)
+     - Not fixed. The manual names the path. A two-entry output queue per channel whose registered not-full flag alone gates the move from the pick register would take the downstream ready off the path.
+     - ``bash syn/synth.sh pnr dorl_trk`` (README known issues)
