@@ -531,17 +531,17 @@ The tasks run in parallel, one per core (``FORMAL_JOBS`` overrides the count), a
      - bounded at depth 15
      - 62 s
    * - ``trk_answer_bound``
-     - With every ready high, lookups never parked or replayed, memory answering after two cycles and no new request after cycle 8, every admitted request is answered within 24 cycles.
-     - bounded at depth 30
-     - 77 s
+     - With every ready high, lookups never parked or replayed, memory answering after two cycles and no new request after cycle 8, every admitted request is answered within 28 cycles.
+     - bounded at depth 40
+     - 86 s
    * - ``trk_grant_bound``
-     - Under the same environment, a port with a pending grant, no tracker or reservation of its own and two trackers free receives its grant within 12 cycles.
-     - bounded at depth 30
-     - 81 s
+     - Under the same environment, a port with a pending grant, no tracker or reservation of its own and two trackers free receives its grant within 16 cycles.
+     - bounded at depth 40
+     - 143 s
    * - ``trk_cover_events``
-     - Two write-class requests of one line, a read behind a write, a step opened on a busy set, a request admitted behind an open step, a retry, a grant and a line-buffer answer all occur within the tracker depth.
-     - every cover reached within depth 15
-     - 138 s
+     - Two write-class requests of one line, a read behind a write, a step opened on a busy set, a request admitted behind an open step, a retry, a grant and a line-buffer answer all occur within 20 cycles.
+     - every cover reached within depth 20
+     - 77 s
 
 The times above are from one run of the whole target, which took 3 minutes 17 seconds on eight cores shared with other jobs at a load average of about 31.
 
@@ -550,7 +550,7 @@ Harness environments
 
 ``dorl_ring_credit_formal`` drives ``dorl_ingress_ring`` with unconstrained flits, headers, data, ready and configuration inputs. The sender model counts the credits returned and discards a flit sent without one, as the link rules do. The receiver holds 8 response credits at reset, gives one whenever it holds a free slot and frees the slots of received flits at will. The crossbar presents a response only in the cycle after ``rsp_ready_o``, with the port number of the ingress port. The request property needs supporting invariants to be inductive: the sender count equals the ingress credit mirror, the FIFO count equals the pointer distance and stays within the depth, the empty flag matches the count, and the head is valid while the encoder is busy. These are asserted in the same tasks.
 
-``dorl_trk_formal`` drives ``dorl_trk`` through its ports only. Requests come through a crossbar register that picks a port with ``acc_trk_o`` or ``acc_rsp_o`` and presents the request in the next cycle. Each port uses one source. The ops are read, full-line write, one-byte write, clean, clean-invalidate and invalidate, on four lines in two sets, and every waiting request has its own transaction number. A resend is sent only for a grant that its port has received and not yet used, and no release or stash is sent. The tag pipeline answers every accepted request three cycles later. A lookup misses without allocation (``TpDone`` for maintenance), or is parked or replayed at will, so no way is ever held and the data array receives no op. Memory reads and no-allocate writes are answered two cycles after acceptance, with an OK or error status chosen at will. A response queue returns a credit at most three cycles after it takes a response. Set-level steps open on a free slot and a set that no open slot holds, wait for ``sop_older_o`` to fall from the second cycle after the open, and close at will. The ordering tasks admit with ``AdmitWait`` only and a ``trk_limit`` of 3. The other tasks also retry, grant and resend, with a ``trk_limit`` of 1 so that a second request of a port is retried at once, and ``rsv_timeout`` is 6 cycles. The two progress tasks hold every ready high, never park or replay a lookup and send no request after cycle 8, so that every wait ends within the proof. Their bounds are close to the worst case. With a bound of 20 the answer task fails on a write that waits for an older write of its line and is answered after 20 cycles.
+``dorl_trk_formal`` drives ``dorl_trk`` through its ports only. Requests come through a crossbar register that picks a port with ``acc_trk_o`` or ``acc_rsp_o`` and presents the request in the next cycle. Each port uses one source. The ops are read, full-line write, one-byte write, clean, clean-invalidate and invalidate, on four lines in two sets, and every waiting request has its own transaction number. A resend is sent only for a grant that its port has received and not yet used, and no release or stash is sent. The tag pipeline answers every accepted request three cycles later. A lookup misses without allocation (``TpDone`` for maintenance), or is parked or replayed at will, so no way is ever held and the data array receives no op. Memory reads and no-allocate writes are answered two cycles after acceptance, with an OK or error status chosen at will. A response queue returns a credit at most three cycles after it takes a response. Set-level steps open on a free slot and a set that no open slot holds, wait for ``sop_older_o`` to fall from the second cycle after the open, and close at will. The ordering tasks admit with ``AdmitWait`` only and a ``trk_limit`` of 3. The other tasks also retry, grant and resend, with a ``trk_limit`` of 1 so that a second request of a port is retried at once, and ``rsv_timeout`` is 6 cycles. The two progress tasks hold every ready high, never park or replay a lookup and send no request after cycle 8, so that every wait ends within the proof. Their bounds are close to the worst case. The tracker blocks add a cycle to every arbitrated transfer, and with the earlier bounds of 24 and 12 cycles both tasks fail, the answer task in its 29th cycle.
 
 ``dorl_tagpipe_formal`` drives ``dorl_tagpipe`` from four tracker models. A model sends a lookup (read or full-line write, two tags in two sets) only when no tracker of its set waits for a result, holds the way of a ``TpMissAlloc`` busy and later fills it valid with the same tag. Partition writes, set-level requests and victim-buffer releases are not driven.
 
@@ -583,4 +583,4 @@ In simulation the receiver of the ring responses is not visible, so the response
 Limits
 ~~~~~~
 
-The tracker tasks are bounded at 15 cycles after reset (14 for ``trk_one_response``, whose last step is the slowest), and the progress tasks at 30. The cover task shows that two write-class requests of one line, a retry, a grant and an answer fall within that depth, but a complete round of retry, grant, resend, fill and answer takes at least 20 cycles in this environment and is not covered. Because the tag pipeline model never allocates, hits, merged reads, fills, victim reads and data-array ops are not exercised by the tracker proofs. The registered free and per-port counts of ``dorl_trk`` are internal and are not compared with the populations they mirror. ``trk_port_count`` checks only their effect at admission. ``trk_sop_older`` and ``trk_grant_bound`` have no concurrent counterpart, because a tracker's release and the slice's free trackers are not visible at ``dorl_trk``'s ports in the full design.
+The tracker tasks are bounded at 15 cycles after reset (14 for ``trk_one_response``, whose last step is the slowest), and the progress tasks at 40. The cover task shows that two write-class requests of one line, a retry, a grant and an answer fall within 20 cycles, but the ordering tasks stop at 15, and a complete round of retry, grant, resend, fill and answer takes at least 20 cycles in this environment and is not covered. Because the tag pipeline model never allocates, hits, merged reads, fills, victim reads and data-array ops are not exercised by the tracker proofs. The registered free and per-port counts of ``dorl_trk`` are internal and are not compared with the populations they mirror. ``trk_port_count`` checks only their effect at admission. ``trk_sop_older`` and ``trk_grant_bound`` have no concurrent counterpart, because a tracker's release and the slice's free trackers are not visible at ``dorl_trk``'s ports in the full design.

@@ -49,8 +49,8 @@ module dorl_trk_formal
   localparam int unsigned RspBound = 2;
   // bounds that the design must keep, under the bounded environment of PROGRESS
   localparam int unsigned QuietAfter = 8;
-  localparam int unsigned AnswerBound = 24;
-  localparam int unsigned GrantBound = 12;
+  localparam int unsigned AnswerBound = 28;
+  localparam int unsigned GrantBound = 16;
 
   logic rst_ni;
   logic started_q = 1'b0;

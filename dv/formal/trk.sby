@@ -1,5 +1,5 @@
 [tasks]
-cover_events covers depth15
+cover_events covers depth20
 order_line_write proofs depth15
 order_line_read proofs depth15
 order_set proofs depth15
@@ -8,15 +8,16 @@ one_response proofs depth14
 alloc_once proofs depth15
 port_count proofs depth15
 rsv_once proofs depth15
-answer_bound proofs depth30
-grant_bound proofs depth30
+answer_bound proofs depth40
+grant_bound proofs depth40
 
 [options]
 covers: mode cover
 proofs: mode bmc
 depth14: depth 14
 depth15: depth 15
-depth30: depth 30
+depth20: depth 20
+depth40: depth 40
 timeout 420
 
 [engines]
