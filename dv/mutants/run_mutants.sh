@@ -9,9 +9,9 @@ table=$root/dv/mutants/mutants.tsv
 enabled=$root/dv/mutants/enabled.txt
 waived=$root/dv/mutants/waived.txt
 equivalent=$root/dv/mutants/equivalent.txt
-kind=${MUTANT_KIND:-all}
+want=${MUTANT_KIND:-all}
 work=$root/build/mutants${MUTANT_UNITS:+_run}
-[ "$kind" = all ] || work=${work}_$kind
+[ "$want" = all ] || work=${work}_$want
 jobs=${MUTANT_JOBS:-4}
 
 [ -f "$table" ] || { echo "mutants: no table $table"; exit 1; }
@@ -62,7 +62,7 @@ while IFS=$'\t' read -r id unit file line kind old new test; do
   else
     grep -qx "$unit" "$enabled" || continue
   fi
-  case $kind in
+  case $want in
     top) [[ $test == *top_case.sh* ]] || continue ;;
     unit) [[ $test != *top_case.sh* ]] || continue ;;
   esac
