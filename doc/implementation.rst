@@ -176,7 +176,7 @@ Layout
 
 The pnr size is laid out unit by unit, because the whole design at that size is far past the 40,000 cells that the flow routes here. ``make pnr`` runs each block through the flow on its own. A block is one module at the pnr size, read with the defines ``DORL_PNR`` and ``DORL_MACROS`` from the file list of its build, and every unit of the pnr-size design falls in exactly one block. ``make pnr BLOCK=dorl_mem`` runs one block, and ``PNR_STAGE`` names the last flow stage (``synth``, ``floorplan``, ``place``, ``cts``, ``route`` or ``finish``). Every boundary between blocks must be registered on at least one side, so that the port delays of the constraint file hold for the neighbour, and no block may exceed 60,000 cells. ``syn/pnr.sh`` reads the cell count of the flow's own synthesis and fails for a block over that limit.
 
-Each block is one line of ``syn/config.mk`` that gives the module, its flow nickname, its build and the macros it contains, for example ``block.dorl_stash := stash ring fakeregfile_32x46``. A block that is bound by its pins rather than its cells adds a line such as ``utilization.dorl_hash := 10``. The tracker is to be laid out as its admission and ordering unit, its retry unit and one tracker entry, and the axi ingress as one subordinate port (``dorl_ingress_axi_port``). Each of these will take one line in place of the ``dorl_trk`` and ``dorl_ingress_axi`` lines below.
+Each block is one line of ``syn/config.mk`` that gives the module, its flow nickname, its build and the macros it contains, for example ``block.dorl_stash := stash ring fakeregfile_32x46``. A block that is bound by its pins rather than its cells adds a line such as ``utilization.dorl_hash := 10``. The tracker is laid out as its five units, and the axi ingress as one subordinate port, laid out once for the four. ``dorl_trk`` and ``dorl_ingress_axi`` hold only instances and wiring.
 
 .. list-table:: Blocks
    :header-rows: 1
@@ -187,7 +187,7 @@ Each block is one line of ``syn/config.mk`` that gives the module, its flow nick
    * - ``dorl_ingress_ring``
      - ring
      - ``fakeregfile_32x46``
-   * - ``dorl_ingress_axi``
+   * - ``dorl_ingress_axi_port``
      - axi
      - ``fakeregfile_32x46``
    * - ``dorl_hash`` (hash and both crossbars)
@@ -199,7 +199,19 @@ Each block is one line of ``syn/config.mk`` that gives the module, its flow nick
    * - ``dorl_notice_arb``
      - ring
      - none
-   * - ``dorl_trk``
+   * - ``dorl_trk_adm``
+     - ring
+     - none
+   * - ``dorl_trk_retry`` (with ``dorl_trk_count``)
+     - ring
+     - ``fakeregfile_64x64``
+   * - ``dorl_trk_ent``
+     - ring
+     - none
+   * - ``dorl_trk_req``
+     - ring
+     - ``fakeregfile_64x64``
+   * - ``dorl_trk_rsp``
      - ring
      - ``fakeregfile_64x64``
    * - ``dorl_tagpipe`` (with ``dorl_part``)
