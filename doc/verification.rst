@@ -34,7 +34,7 @@ No default arm, and no code of one build, is excluded. A default arm that no cas
 Results
 ~~~~~~~
 
-The figures below come from one run of every case that ``make test`` takes from ``dv/tests/tests.txt`` on both builds (seed 1, 63 ring and 59 axi cases) and from the unit testbenches of the data array, the tag pipeline and the trackers. The ``isolation`` case of the ring build ran out of its 600 s limit in that run, on a machine loaded far beyond its eight cores, and its data comes from a run of it alone, which passed in 158 s. Both targets are met, and every unit is above 90 %.
+The figures below come from the ``make coverage`` stage of one ``.ci/run`` in a clean clone, over every case that ``make test`` takes from ``dv/tests/tests.txt`` on both builds (seed 1, 63 ring and 60 axi cases) and the unit testbenches of the data array, the tag pipeline and the trackers. Both targets are met, and every unit is at or above 90 %.
 
 .. list-table:: Line and branch coverage
    :header-rows: 1
@@ -45,34 +45,34 @@ The figures below come from one run of every case that ``make test`` takes from 
      - branches
      - branch %
    * - ``cfg``
-     - 322 of 326
+     - 333 of 337
      - 98.8
-     - 76 of 79
-     - 96.2
+     - 88 of 91
+     - 96.7
    * - ``core``
      - 8 of 8
      - 100.0
      - 4 of 4
      - 100.0
    * - ``data``
-     - 303 of 303
+     - 306 of 306
      - 100.0
-     - 368 of 368
-     - 100.0
+     - 372 of 373
+     - 99.7
    * - ``ecc``
      - 123 of 124
      - 99.2
-     - 134 of 137
-     - 97.8
+     - 135 of 137
+     - 98.5
    * - ``egress``
      - 7 of 7
      - 100.0
      - 7 of 7
      - 100.0
    * - ``evict``
-     - 209 of 209
+     - 191 of 191
      - 100.0
-     - 86 of 86
+     - 79 of 79
      - 100.0
    * - ``hash``
      - 45 of 47
@@ -80,19 +80,19 @@ The figures below come from one run of every case that ``make test`` takes from 
      - 18 of 20
      - 90.0
    * - ``ingress``
-     - 561 of 561
+     - 612 of 612
      - 100.0
-     - 587 of 587
+     - 440 of 440
      - 100.0
    * - ``lbuf``
-     - 107 of 108
-     - 99.1
-     - 34 of 35
-     - 97.1
+     - 91 of 92
+     - 98.9
+     - 26 of 27
+     - 96.3
    * - ``lib``
-     - 93 of 93
+     - 113 of 113
      - 100.0
-     - 107 of 107
+     - 133 of 133
      - 100.0
    * - ``mem``
      - 89 of 89
@@ -105,19 +105,19 @@ The figures below come from one run of every case that ``make test`` takes from 
      - 189 of 193
      - 97.9
    * - ``ras``
-     - 548 of 584
-     - 93.8
-     - 240 of 255
-     - 94.1
+     - 581 of 598
+     - 97.2
+     - 233 of 243
+     - 95.9
    * - ``rspq``
-     - 61 of 61
-     - 100.0
-     - 27 of 27
-     - 100.0
-   * - ``stash``
-     - 26 of 26
+     - 43 of 43
      - 100.0
      - 16 of 16
+     - 100.0
+   * - ``stash``
+     - 10 of 10
+     - 100.0
+     - 8 of 8
      - 100.0
    * - ``tagpipe``
      - 412 of 413
@@ -125,17 +125,17 @@ The figures below come from one run of every case that ``make test`` takes from 
      - 474 of 475
      - 99.8
    * - ``trk``
-     - 1084 of 1089
-     - 99.5
-     - 1256 of 1264
+     - 1,134 of 1,139
+     - 99.6
+     - 1,311 of 1,319
      - 99.4
    * - total
-     - 4162 of 4214
-     - 98.8
-     - 3661 of 3698
-     - 99.0
+     - 4,262 of 4,295
+     - 99.2
+     - 3,571 of 3,603
+     - 99.1
 
-The ``pkg`` and ``slice`` files hold no procedural code, so they have no line or branch of their own. Of the 52 lines still missed, 31 are in ``dorl_sop``, mostly where the tag pipeline replays or parks a set step. Branches are counted as ``verilator_coverage`` lists them, so a unit testbench model that numbers the branches of a file differently from ``dorl_top`` adds its own, which is why ``trk`` shows more branches than lines.
+The ``pkg`` and ``slice`` files hold no procedural code, so they have no line or branch of their own. Of the 33 lines still missed, 12 are in ``dorl_sop``, where the tag pipeline replays or parks a set step and where a set-and-way clean or clean-invalidate would be issued. Branches are counted as ``verilator_coverage`` lists them, so a unit testbench model that numbers the branches of a file differently from ``dorl_top`` adds its own, which is why ``trk`` shows more branches than lines.
 
 Cover points
 ------------
@@ -595,28 +595,26 @@ Continuous integration
 
 The unit mutant rows need only their unit testbench, so they start at once. The top-level rows start once the two simulation builds are in the object cache, so a mutant build compiles only the code that its fault changed. ``make formal`` comes from ``dv/formal/formal.mk``, and the stage fails when that file or its target is missing.
 
-.. list-table:: Stage times measured outside CI, on eight cores loaded to 30 to 40 runnable jobs
+.. list-table:: Stage times of one ``.ci/run`` in a clean clone with an empty ``HOME``, on eight otherwise idle cores
    :header-rows: 1
 
-   * - step
+   * - stage
      - wall time
-   * - ring build with coverage, 2 compile jobs
-     - 448 s
-   * - axi build with coverage, 2 compile jobs, objects cached
-     - 217 s
-   * - ring cases, 3 at a time
-     - 2,861 s
-   * - axi cases, 3 at a time
-     - 2,764 s
-   * - ECC unit testbench
-     - 1,402 s
-   * - tag pipeline unit testbench
-     - 1,610 s
-   * - tracker unit testbench
-     - 740 s
-   * - ``make coverage`` report
-     - 6 s
-   * - ring cases, 3 at a time, on the same machine lightly loaded
-     - 345 s
+   * - formal
+     - 108 s
+   * - build
+     - 454 s
+   * - lint_elab
+     - 498 s
+   * - mutants_unit
+     - 1,595 s
+   * - test (after build)
+     - 1,157 s
+   * - coverage (after test)
+     - 7 s
+   * - mutants_top (after build)
+     - 1,527 s
+   * - total
+     - 1,981 s
 
-The case times add up to 7,522 s for the ring build and 8,018 s for the axi build on the loaded machine, and to 1,015 s for the ring build on the lightly loaded one, where all 63 ring cases passed with the present checkers and every ring cover point was hit or listed as a known issue. The unit testbenches, which spend most of their time building models and, for ECC, computing the galois reference, then take longer than the top-level cases. The lint, elab, formal and mutant stages and a whole ``.ci/run`` were not run.
+The total is past the 30-minute aim by 181 s. The path through the build and the top-level mutant rows sets it, and the slowest unit-testbench rows (rows 10 and 11 of the tracker, 598 s and 398 s) keep the unit mutant stage close behind.
