@@ -501,61 +501,61 @@ The tasks run in parallel, one per core (``FORMAL_JOBS`` overrides the count), a
    * - ``ring_credit_req_credits``
      - On each port, the request credits held by the sender, the flits in the request FIFO, the credits owed and the credit pulse on its way sum to ``RingFifoDepth``, and the sender never holds more.
      - proved
-     - 44 s
+     - 13 s
    * - ``ring_credit_rsp_credits``
      - On each port, the response credits held by the receiver, the flits it holds, the flit on the link and the credits held by the block sum to 8, and the block never holds more than 8.
      - proved
-     - 19 s
+     - 6 s
    * - ``tagpipe_tag_once``
      - No row written to the tag array holds one tag in two ways that are valid or pending. Rows change only through writes and initialization writes every row invalid, so no set holds a tag twice.
      - bounded at depth 28
-     - 181 s
+     - 52 s
    * - ``trk_order_line_write``
      - Write-class requests to one line are decided (a tag result other than ``TpPark`` or ``TpReplay``) in admission order.
      - bounded at depth 15
-     - 97 s
+     - 33 s
    * - ``trk_order_line_read``
      - A read is never decided while an older write-class request to its line is undecided.
      - bounded at depth 15
-     - 101 s
+     - 33 s
    * - ``trk_order_set``
      - Requests to one set are decided in admission order, and a request admitted while a set-level step holds its set is not decided until the step ends (Dorab-LLC microarchitecture, Line and set order).
      - bounded at depth 15
-     - 116 s
+     - 39 s
    * - ``trk_sop_older``
      - ``sop_older_o`` of a step is low only when every tracker that was live in its set at the open event, the one admitted in that cycle included, has been answered.
      - bounded at depth 15
-     - 98 s
+     - 32 s
    * - ``trk_one_response``
      - Every answer on the control and line-buffer channels belongs to a waiting request and ends it, a retry goes only to a request that allowed one, a completion goes to a live tracker unless the request was refused, and each decision is for a live undecided tracker.
      - bounded at depth 14
-     - 155 s
+     - 32 s
    * - ``trk_alloc_once``
      - A tracker is never allocated while its request is still unanswered.
      - bounded at depth 15
-     - 75 s
+     - 26 s
    * - ``trk_port_count``
      - A new request is admitted only while its port holds fewer trackers than ``trk_limit`` and at least one tracker of the slice is neither live nor reserved.
      - bounded at depth 15
-     - 69 s
+     - 23 s
    * - ``trk_rsv_once``
      - Resends admitted on reservations and expiries never outnumber the grants handed out before them, so no reservation is used twice or both used and expired in one cycle.
      - bounded at depth 15
-     - 62 s
+     - 19 s
    * - ``trk_answer_bound``
      - With every ready high, lookups never parked or replayed, memory answering after two cycles and no new request after cycle 8, every admitted request is answered within 28 cycles.
      - bounded at depth 40
-     - 86 s
+     - 41 s
    * - ``trk_grant_bound``
      - Under the same environment, a port with a pending grant, no tracker or reservation of its own and two trackers free receives its grant within 16 cycles.
      - bounded at depth 40
-     - 143 s
+     - 70 s
    * - ``trk_cover_events``
      - Two write-class requests of one line, a read behind a write, a step opened on a busy set, a request admitted behind an open step, a retry, a grant and a line-buffer answer all occur within 20 cycles.
      - every cover reached within depth 20
-     - 77 s
+     - 58 s
 
-The times above are from one run of the whole target, which took 3 minutes 17 seconds on eight cores shared with other jobs at a load average of about 31.
+The times above are from the formal stage of one ``.ci/run``, which took 108 s on eight cores shared with the other CI stages.
 
 Harness environments
 ~~~~~~~~~~~~~~~~~~~~
