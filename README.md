@@ -102,7 +102,7 @@ Synthesis of each unit alone at the pnr size (`bash syn/synth.sh pnr MODULE`, Yo
 | `dorl_ras` | 5,701 | 184.5 ps |
 | `dorl_cfg` | 9,178 | 258.1 ps |
 
-The tracker units were timed inside `bash syn/synth.sh pnr dorl_trk` (936 failing endpoints, the worst from the request input through the reservation ranks into the grant), and `dorl_trk_req` and `dorl_trk_rsp` fail at the full size (`bash syn/synth.sh full dorl_trk`, worst -440.4 ps in the retry unit). The axi ingress as a whole has 102,730 cells and 370.0 ps at both sizes. `make synth-pnr` and `make synth` were not run on this tree. On the RTL before the tracker blocks `make synth` completed for the first time: 1,777,240 cells, 2,316 macros and a worst slack of -322.9 ps with 816 failing endpoints, 813 of them in `dorl_trk` (`doc/implementation.rst`, Results).
+The tracker units were timed inside `bash syn/synth.sh pnr dorl_trk` (936 failing endpoints, the worst from the request input through the reservation ranks into the grant), and `dorl_trk_req` and `dorl_trk_rsp` fail at the full size (`bash syn/synth.sh full dorl_trk`, worst -440.4 ps in the retry unit). The axi ingress as a whole has 102,730 cells and 370.0 ps at both sizes. `make synth-pnr` on this RTL gives the ring build 235,182 cells and 234 macros (the trackers 96,775) and fails 575 MHz inside the slice with a worst slack of -230.7 ps and 1,235 failing endpoints, the worst from the tag pipeline's partition decode register through the tag result into tracker entry state, and by 18.7 ps on one slice output. Every shared unit meets it with at least 265.2 ps. `make synth` was not run on this RTL. On the RTL before the tracker blocks `make synth` completed for the first time: 1,777,240 cells, 2,316 macros and a worst slack of -322.9 ps with 816 failing endpoints, 813 of them in `dorl_trk` (`doc/implementation.rst`, Results).
 
 `make pnr BLOCK=NAME PNR_STAGE=finish` took `dorl_mem` and `dorl_notice_arb` (RTL before the tracker blocks, unchanged since) through the whole flow with every net routed, no router DRC violation and positive setup slack at WC and hold slack at BC (`doc/implementation.rst`, Layout).
 
@@ -121,11 +121,11 @@ The tracker units were timed inside `bash syn/synth.sh pnr dorl_trk` (936 failin
 
 ## Known issues
 
-- The trackers fail 575 MHz at both sizes after two attempts. The best figures are those of the unit before its split into blocks, -151.1 ps with 850 failing endpoints at the pnr size (`make synth-pnr`) and -323.0 ps at the full size (`bash syn/synth.sh full dorl_trk`). The split with a registered pick in every channel, registered credit grants, fill events, owner lookup and release counts gave -175.5 ps with 936 failing endpoints at the pnr size (request input through the reservation ranks into the grant) and -440.4 ps at the full size (request input into the count flags, and the tag result into entry state). The ready of the tag, data op and control response channels still reaches entry state through each channel's take, unregistered on both sides of the boundary between `dorl_trk_req` or `dorl_trk_rsp` and `dorl_trk_ent` (`doc/design_review.rst`, row 34).
+- The trackers fail 575 MHz at both sizes after two attempts. The best figures are those of the unit before its split into blocks, -151.1 ps with 850 failing endpoints at the pnr size (`make synth-pnr`) and -323.0 ps at the full size (`bash syn/synth.sh full dorl_trk`). The split with a registered pick in every channel, registered credit grants, fill events, owner lookup and release counts gave -175.5 ps with 936 failing endpoints at the pnr size (request input through the reservation ranks into the grant) and -440.4 ps at the full size (request input into the count flags, and the tag result into entry state). The ready of the tag, data op and control response channels still reaches entry state through each channel's take, unregistered on both sides of the boundary between `dorl_trk_req` or `dorl_trk_rsp` and `dorl_trk_ent` (`doc/design_review.rst`, row 34). In the whole pnr-size design (`make synth-pnr`) the worst path runs from the tag pipeline through the tag result into tracker entry state, -230.7 ps with 1,235 failing endpoints.
 - On the RTL before the tracker blocks, the full size (`make synth`) also failed on two `dorl_evict` endpoints (-18.5 ps) and on `mem_wlast_o` of the slice (-18.7 ps). `dorl_evict` alone now has 345.8 ps at both sizes, but the full size has not been synthesized again.
 - Only `dorl_mem` and `dorl_notice_arb` have been laid out through the whole flow. `dorl_ingress_ring` stops in clock-tree synthesis: its request FIFO macros are written straight from the ports and need 50 ps of hold, which took 7,625 hold buffers of which 219 could not be placed, and `req_o` is driven straight from macro read data and fails setup by 124.5 ps. The fix is a register on each side of the FIFO in the RTL. `dorl_hash` stopped in placement and was not rerun. The other blocks have not been through the flow on this RTL, and the gate-level check (`make gl_check`) has not been run on this RTL.
 - Block boundaries with logic on both sides remain: the axi line request's ready from the crossbar, which meets about 780 ps of logic inside `dorl_ingress_axi_port`, the tracker channel takes above, and those that `make boundary` listed on an earlier tree (ingress to hash requests, the response ready chain into `dorl_rspq`, stash to notice arbiter, data array to line buffer, victim buffer and trackers, tag pipeline to trackers, line buffer to response queue, victim buffer and memory port, and `dorl_ras` to `dorl_cfg` and the tag pipeline). The constraint file treats a logic-side port as driven from a flop on the other side, which holds only where the boundary is registered. The refused-resend register of `dorl_core` (a few flops) and the reset synchronizer `dorl_rst_sync` lie outside every layout block.
-- The cell budgets of the area revision stay missed and are not worked on for their own sake (`doc/implementation.rst`): the trackers at about 97,000 cells against 40,000, the buffer group, the slice and the ring ingress. `make synth-pnr` has not been run on this RTL.
+- The cell budgets of the area revision stay missed and are not worked on for their own sake (`doc/implementation.rst`): the trackers at about 97,000 cells against 40,000, the buffer group, the slice and the ring ingress. `make synth-pnr` counts 235,182 cells on this RTL.
 - The miss-stream memory bandwidth is below the 32 B/cycle per slice of the memory port (figures above). A fill or tag update reads the tag row before writing it, because the tag RAM has no per-way write enable, so a miss takes four tag-RAM slots instead of three. On the axi build the four 32-byte subordinate ports shared by eight slices bound the figure at 16 B/cycle per slice.
 - A maintenance set step sends one `TpSetWay` per way and waits for its result, about 7 cycles per way, so it is not held to the 64 cycles of a scrub step. Before the marker release became a parallel compare a 16-line partition flush held its set about 295 cycles. Releases now go every other cycle, and the step time with that change has not been measured.
 - The response queues, victim buffer and line buffer move one codeword per cycle inside, but the channels from `dorl_data` into them (`lrd`, `lwr`, `vwr`, `drsp`) still carry whole lines.
