@@ -292,7 +292,7 @@ Gate-level check
 Results
 -------
 
-The figures below were measured by ``make synth-pnr`` (Yosys and ABC at the SS corner) on commit 4209de7, whose RTL is that of this release. The ring build has 224,224 cells and 235 macros at the pnr size. A group in the slice counts one slice. The axi ingress is synthesized by the same target from ``rtl/axi.f``.
+The figures below were measured by ``make synth-pnr`` (Yosys and ABC at the SS corner) on commit 4209de7, before the tracker blocks, the pipelined set step and the parallel marker release. The ring build had 224,224 cells and 235 macros at the pnr size. On the present RTL (commit f524cdd) the same target gives 235,182 cells and 234 macros, with the tracker units at 96,775 cells (``dorl_trk_adm`` 35,182, ``dorl_trk_ent`` 29,113, ``dorl_trk_retry`` 15,390, ``dorl_trk_rsp`` 10,226, ``dorl_trk_req`` 6,864), and a worst slack of -230.7 ps with 1,235 failing endpoints in the slice, from the tag pipeline's partition decode register through the tag result into tracker entry state. A group in the slice counts one slice. The axi ingress is synthesized by the same target from ``rtl/axi.f``.
 
 .. list-table:: Cells per budget group at the pnr size
    :header-rows: 1
