@@ -17,15 +17,15 @@ The design is synthesized with Yosys and laid out with the stock OpenROAD flow s
    * - ``make synth-pnr``
      - ``syn/synth.sh pnr``
      - ``build/syn/pnr/``
-     - the same at the pnr size, plus the axi ingress from ``rtl/axi.f`` and the cells per budget group (``budget.txt``)
+     - the same at the pnr size, plus the axi ingress from ``rtl/axi.f``, the cells per budget group (``budget.txt``), the axi build's ``dorl_top`` (``build/syn/pnr-axi/``) and the boundary check of both builds
    * - ``make pnr``
      - ``syn/pnr.sh``
      - ``build/pnr/``
      - OpenROAD flow of every block, or of ``BLOCK``, from ``syn/config.mk`` and ``syn/dorl.sdc`` up to ``PNR_STAGE`` (default ``floorplan``)
    * - ``make boundary``
      - ``syn/boundary.sh``
-     - ``build/pnr/boundary.txt``
-     - the side of every block port as the constraint file sees it
+     - ``build/syn/boundary.txt``
+     - every block port with logic at both ends, in the pnr-size netlists of both builds (``BUILDS=ring`` for one)
    * - ``make gl_check``
      - ``syn/gl_check.sh``
      - ``build/syn/gl/``
@@ -282,7 +282,7 @@ With ``PNR_STAGE=finish``, ``syn/signoff.tcl`` is run on each block's final data
 
 The logs are in ``build/pnr/logs/asap7/NICKNAME/base/``, and the table of each block is written to ``build/pnr/BLOCK.report``. ``python3 syn/pnr_report.py build/pnr BLOCK...`` prints the table for several finished blocks.
 
-``make boundary`` reads each block's netlist from the flow's synthesis with OpenSTA and ``syn/dorl.sdc``, and lists every port bus with its side and the number of its bits on the logic side (``build/pnr/boundary.txt``). A boundary where the output of one block and the input of the next are both on the logic side is unregistered on both sides, and the port delays of the constraint file do not hold for it.
+``make boundary`` reads the whole pnr-size netlist of each build (``build/syn/pnr/dorl_top.v`` and ``build/syn/pnr-axi/dorl_top.v``, synthesized first if missing) with OpenSTA, finds every instance of a layout block in it, and follows each output pin of a block through buffers and inverters in both directions. A pin whose first cell other than a buffer, inverter, tie cell, flop or macro lies on both sides has logic at both ends and is listed with the number of such bits in its bus and the neighbour block where the logic lies (``build/syn/boundary.txt``). An input pin whose first such cell lies outside every block is listed too, because that logic belongs to no layout. The check fails on any listed pin, so ``make synth-pnr``, which runs it last, fails as well. The per-block sides that the constraint file assigns are a separate matter: they only set each port's budget, and they hold for the neighbour only where this check finds nothing.
 
 Gate-level check
 ----------------

@@ -10,9 +10,11 @@ synth:
 synth-pnr:
 	FLOW_HOME=$(FLOW_HOME) bash syn/synth.sh pnr
 	FLOW_HOME=$(FLOW_HOME) bash syn/synth.sh pnr dorl_ingress_axi
+	FLOW_HOME=$(FLOW_HOME) bash syn/synth.sh pnr dorl_top axi
 	python3 syn/cell_report.py --budget build/syn/pnr/stat.json build/syn/pnr-dorl_ingress_axi/stat.json \
 		>build/syn/pnr/budget.txt
 	cat build/syn/pnr/budget.txt
+	FLOW_HOME=$(FLOW_HOME) bash syn/boundary.sh ring axi
 
 pnr:
 	FLOW_HOME=$(FLOW_HOME) bash syn/pnr.sh $(BLOCK) $(PNR_STAGE)
@@ -21,4 +23,4 @@ gl_check:
 	FLOW_HOME=$(FLOW_HOME) bash syn/gl_check.sh
 
 boundary:
-	bash syn/boundary.sh $(BLOCK)
+	FLOW_HOME=$(FLOW_HOME) bash syn/boundary.sh $(BUILDS)

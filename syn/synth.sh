@@ -1,11 +1,13 @@
 #!/usr/bin/env bash
-# usage: syn/synth.sh [full|pnr] [module]
-#   a module other than dorl_top is synthesized and timed alone, into build/syn/SIZE-MODULE
+# usage: syn/synth.sh [full|pnr] [module] [ring|axi]
+#   a module other than dorl_top is synthesized and timed alone, into build/syn/SIZE-MODULE,
+#   and dorl_top of the axi build goes into build/syn/SIZE-axi
 set -euo pipefail
 cd "$(dirname "$0")/.."
 
 size=${1:-full}
 top=${2:-dorl_top}
+build=${3:-ring}
 flow=${FLOW_HOME:-/opt/orfs/flow}
 platform=$flow/platforms/asap7
 lib=$platform/lib/NLDM
@@ -13,6 +15,10 @@ out=build/syn/$size
 [ "$top" = dorl_top ] || out=$out-$top
 filelist=rtl/ring.f
 case $top in *axi*) filelist=rtl/axi.f ;; esac
+if [ "$build" = axi ]; then
+  filelist=rtl/axi.f
+  [ "$top" != dorl_top ] || out=$out-axi
+fi
 export TMPDIR=/tmp
 
 case $size in
@@ -28,7 +34,7 @@ esac
 slice_args=""
 slice_stat=""
 slice_model=""
-if [ "$size" = full ] && [ "$top" = dorl_top ]; then
+if [ "$size" = full ] && [ "$top" = dorl_top ] && [ "$build" = ring ]; then
   bash syn/synth.sh full dorl_slice
   slice_args="--blackboxed-module dorl_slice"
   slice_stat=build/syn/full-dorl_slice/stat.json

@@ -49,7 +49,7 @@ The tools are Verilator 5.052, Yosys 0.69 with `read_slang`, slang, SymbiYosys w
 | `make model` | the rumur models of the retry handshake and the slice pipeline (outside CI) |
 | `make synth`, `make synth-pnr` | Yosys synthesis of the full or pnr size with cells per unit and OpenSTA timing (outside CI, `doc/implementation.rst`) |
 | `make pnr` | the OpenROAD flow on the pnr size block by block from `syn/config.mk` and `syn/dorl.sdc`, through synthesis and floorplan by default (`BLOCK=` picks one block, `PNR_STAGE=finish` runs to the end and tabulates the sign-off reports with `syn/pnr_report.py`; outside CI) |
-| `make boundary` | the side of every block port (flop or logic) as the constraint file sees it (outside CI) |
+| `make boundary` | every block port with logic at both ends in the pnr-size netlists of both builds, failing on any (run by `make synth-pnr`, outside CI) |
 
 The testbench binary runs a case directly, for example:
 
