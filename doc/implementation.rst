@@ -287,7 +287,7 @@ The logs are in ``build/pnr/logs/asap7/NICKNAME/base/``, and the table of each b
 Gate-level check
 ----------------
 
-``syn/gl_check.sh`` first compares each wrapper size used by the design, with and without ``DORL_MACROS``, over 20,000 cycles of random requests in Icarus. The two read-data traces must be identical cycle by cycle. It then simulates the whole-design netlist of ``make synth-pnr`` (``build/syn/pnr/dorl_top.v``, synthesized first if it is missing) with the ASAP7 RVT cell models and the macro models. Every flop and macro starts unknown, reset is asserted for 8 cycles with the inputs idle, and the testbench ``syn/dorl_gl_tb.sv`` checks for 1200 cycles after the release that every control output is known (``ring_req_crd_o``, ``ring_rsp_valid_o``, the AXI valid and ready outputs, ``apb_pready_o``, ``apb_pslverr_o``, ``notice_valid_o`` and the three interrupts) and that each ring port returns exactly ``RingFifoDepth`` credits after initialization.
+``syn/gl_check.sh`` first compares each wrapper size used by the design, with and without ``DORL_MACROS``, over 20,000 cycles of random requests in Icarus. The two read-data traces must be identical cycle by cycle. It then simulates the whole-design netlist of ``make synth-pnr`` (``build/syn/pnr/dorl_top.v``, synthesized first if it is missing) with the ASAP7 RVT cell models and the macro models. Every flop and macro starts unknown, reset is asserted for 8 cycles with the inputs idle, and the testbench ``syn/dorl_gl_tb.sv`` checks for 1200 cycles after the release that every control output is known (``ring_req_crd_o``, ``ring_rsp_valid_o``, the AXI valid and ready outputs, ``apb_pready_o``, ``apb_pslverr_o``, ``notice_valid_o`` and the three interrupts) and that each ring port returns exactly ``RingFifoDepth`` credits after initialization. It then gives port 0 eight response credits, sends a full-line write unique of a line pattern, which allocates without memory traffic, and a read of the same line, and checks that the write is answered with an ok completion and the read with the written data, no poison and an ok status, each within 200 cycles. The run prints ``gate-level reset check`` and ``gate-level transaction check`` lines with their error counts, and both must be zero.
 
 Results
 -------

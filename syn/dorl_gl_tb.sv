@@ -5,6 +5,8 @@ module dorl_gl_tb;
 
   localparam int unsigned ResetCycles = 8;
   localparam int unsigned RunCycles = 1200;
+  localparam int unsigned AnswerCycles = 200;
+  localparam logic [AddrW-1:0] LineAddr = 48'h0000_1234_5640;
 
   logic clk;
   logic rst_n;
@@ -16,6 +18,7 @@ module dorl_gl_tb;
   logic [NumPorts-1:0] ring_rsp_valid;
   logic [NumPorts*$bits(ring_rsp_hdr_t)-1:0] ring_rsp_hdr;
   logic [NumPorts*LineBits-1:0] ring_rsp_data;
+  logic [NumPorts-1:0] ring_rsp_crd;
 
   logic [NumSlices-1:0] mem_awvalid;
   logic [NumSlices-1:0] mem_wvalid;
@@ -41,7 +44,7 @@ module dorl_gl_tb;
       .ring_rsp_valid_o(ring_rsp_valid),
       .ring_rsp_hdr_o(ring_rsp_hdr),
       .ring_rsp_data_o(ring_rsp_data),
-      .ring_rsp_crd_i('0),
+      .ring_rsp_crd_i(ring_rsp_crd),
       .mem_awvalid_o(mem_awvalid),
       .mem_awready_i('0),
       .mem_awid_o(),
@@ -115,6 +118,7 @@ module dorl_gl_tb;
   always #(1739 / 2) clk = !clk;
 
   int unsigned errors;
+  logic [LineBits-1:0] line;
   int unsigned credits[NumPorts];
 
   // every flop and macro starts unknown, and reset alone must make the control outputs known
@@ -124,6 +128,7 @@ module dorl_gl_tb;
     ring_req_valid = '0;
     ring_req_hdr = '0;
     ring_req_data = '0;
+    ring_rsp_crd = '0;
     errors = 0;
     for (int p = 0; p < NumPorts; p++) begin
       credits[p] = 0;
@@ -158,8 +163,69 @@ module dorl_gl_tb;
       end
     end
     $display("gate-level reset check: %0d errors", errors);
+
+    // a full-line write that allocates without memory traffic, then a read hit of that line
+    for (int word = 0; word < LineBits / 32; word++) begin
+      line[word*32+:32] = 32'h9e37_79b9 * (word + 1);
+    end
+    for (int credit = 0; credit < RingFifoDepth; credit++) begin
+      @(negedge clk);
+      ring_rsp_crd = NumPorts'(1);
+    end
+    @(negedge clk);
+    ring_rsp_crd = '0;
+    send(RingWriteUnique, 8'h21, line);
+    expect_answer(RingRspComp, 8'h21, 'x);
+    send(RingRead, 8'h22, '0);
+    expect_answer(RingRspData, 8'h22, line);
+    $display("gate-level transaction check: %0d errors", errors);
     $finish;
   end
+
+  task automatic send(input ring_op_e opcode, input logic [TxnW-1:0] txn,
+                      input logic [LineBits-1:0] data);
+    ring_req_hdr_t header;
+    header = '0;
+    header.opcode = opcode;
+    header.txn = txn;
+    header.addr = LineAddr;
+    header.size = 3'd6;
+    header.mask = '1;
+    header.allow_retry = 1'b1;
+    header.data_parity = ^data;
+    header.hdr_parity = ^header;
+    @(negedge clk);
+    ring_req_valid = NumPorts'(1);
+    ring_req_hdr[RingReqHdrW-1:0] = header;
+    ring_req_data[LineBits-1:0] = data;
+    @(negedge clk);
+    ring_req_valid = '0;
+  endtask
+
+  task automatic expect_answer(input ring_rsp_kind_e kind, input logic [TxnW-1:0] txn,
+                               input logic [LineBits-1:0] data);
+    ring_rsp_hdr_t header;
+    for (int cycle = 0; cycle < AnswerCycles; cycle++) begin
+      @(negedge clk);
+      if (ring_rsp_valid[0] !== 1'b1) begin
+        continue;
+      end
+      header = ring_rsp_hdr[RingRspHdrW-1:0];
+      if (header.kind !== kind || header.status !== RingStsOk || header.txn !== txn ||
+          header.poison !== 1'b0) begin
+        errors++;
+        $display("txn %h: answer %p, expected kind %s with status ok", txn, header, kind.name());
+      end else if (kind == RingRspData && ring_rsp_data[LineBits-1:0] !== data) begin
+        errors++;
+        $display("txn %h: read data %h, expected %h", txn, ring_rsp_data[LineBits-1:0], data);
+      end else begin
+        $display("txn %h: %s after %0d cycles", txn, kind.name(), cycle + 1);
+      end
+      return;
+    end
+    errors++;
+    $display("txn %h: no answer within %0d cycles", txn, AnswerCycles);
+  endtask
 
   // reset assertion alone must already make the outputs known
   initial begin

@@ -54,5 +54,6 @@ iverilog -g2012 -DDORL_PNR -o "$out/gl_sim" -s dorl_gl_tb \
   "$cells"/asap7sc7p5t_SIMPLE_RVT_TT_201020.v 2>"$out/gl_compile.log"
 vvp -n "$out/gl_sim" | tee "$out/gl_sim.log"
 grep -q "gate-level reset check: 0 errors" "$out/gl_sim.log" || status=1
+grep -q "gate-level transaction check: 0 errors" "$out/gl_sim.log" || status=1
 
 exit $status
