@@ -493,6 +493,7 @@ void AxiPort::on_b(int id, int resp) {
     }
     if (!allowed.count(resp)) fail("axi port %d %s answered BRESP %d", port_, describe(b).c_str(), resp);
     done.status = resp == kRespOkay ? Status::Ok : Status::MemErr;
+    done.bresp = resp;
     for (size_t i = 0; i < b.lines.size(); i++) {
       LinePart& part = b.lines[i];
       env_.part_end(part.line, b.shape.part);

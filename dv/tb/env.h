@@ -52,12 +52,14 @@ struct Req {
   bool allow_retry = true;
   int bad = 0;
   uint64_t tag = 0;
+  bool follow_read = false;
 };
 
 struct Done {
   const Req* req = nullptr;
   uint64_t tag = 0;
   Status status = Status::Ok;
+  int bresp = 0;
   bool poison = false;
   LineData data{};
   uint64_t t_issue = 0;

@@ -217,7 +217,7 @@ void MemModel::accept_ar(int slice) {
   job.data = memory.data;
   job.poison = memory.poison;
   if (rng_.chance(err_read)) {
-    const int resp = rng_.chance(0.5) ? kAxiSlvErr : kAxiDecErr;
+    const int resp = error_resp ? error_resp : rng_.chance(0.5) ? kAxiSlvErr : kAxiDecErr;
     const int which = int(rng_.below(3));
     job.resp[0] = which != 1 ? resp : 0;
     job.resp[1] = which != 0 ? resp : 0;
@@ -313,7 +313,7 @@ void MemModel::finish_write(int slice, WriteJob& job) {
   b.id = job.id;
   b.line = job.line;
   if (rng_.chance(err_write)) {
-    b.resp = rng_.chance(0.5) ? kAxiSlvErr : kAxiDecErr;
+    b.resp = error_resp ? error_resp : rng_.chance(0.5) ? kAxiSlvErr : kAxiDecErr;
     write_errors++;
   } else {
     env_.mem.write(job.line, job.data.data(), job.mask, poison);

@@ -20,6 +20,8 @@ class MemModel {
   double err_write = 0;
   double poison_rate = 0;
   double bp = 0;
+  // error response of a failed read or write, or 0 for SLVERR and DECERR at random
+  int error_resp = 0;
 
   uint64_t reads_by_part[kParts] = {};
   uint64_t reads = 0;

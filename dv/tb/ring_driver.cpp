@@ -342,7 +342,19 @@ void RingPort::grant(int src, int slice) {
       if (resend.bad == kRingBadPart) resend.part = rng_.range(env_.part_count, kParts - 1);
     }
     resends++;
+    const bool follow = resend.req.follow_read && resend.req.op != Op::Read && resend.bad == kRingGood;
+    Req read;
+    read.line = resend.req.line;
+    read.part = resend.req.part;
+    read.src = resend.src;
+    read.tag = resend.req.tag;
     queue_.push_front(std::move(resend));
+    if (follow) {
+      push(read, follow_done);
+      Pending next = std::move(queue_.back());
+      queue_.pop_back();
+      queue_.insert(queue_.begin() + 1, std::move(next));
+    }
     return;
   }
   fail("ring port %d grant to src %d from slice %d finds no retried request", port_, src, slice);

@@ -40,6 +40,8 @@ class RingPort : public PortDriver {
   std::deque<int> refuse_plan;
   // cycles a resend is held back after its grant
   uint64_t resend_delay = 0;
+  // a resent write of a request marked follow_read is followed in the next cycle by a read of its line
+  std::function<void(const Done&)> follow_done;
   // one response credit more than the block may hold
   void extra_response_credit() { extra_credit_ = true; }
   int credits() const { return credits_; }
