@@ -1011,6 +1011,218 @@ void test_reset_sweep(Env& env) {
   }
 }
 
+namespace {
+
+// a partition whose mask holds one way places each new line in that way
+uint64_t place(Env& env, int port, const Req& req, int way) {
+  env.set_mask(req.part, 1u << way);
+  env.request(port, req);
+  return req.line;
+}
+
+MaintCmd setway_cmd(uint32_t op, uint64_t line, int way) {
+  MaintCmd cmd;
+  cmd.op = op;
+  cmd.scope = DORL_MAINT_SET_WAY;
+  cmd.slice = slice_of(line);
+  cmd.set = set_of(line);
+  cmd.way = way;
+  return cmd;
+}
+
+void expect_memory(Env& env, uint64_t line, const Req& written, bool poison, const char* what) {
+  const MemVersion memory = env.mem.current(line);
+  if (memory.data != written.data || memory.poison != poison) {
+    fail("%s: memory holds %s poison %d for line %012llx, expected %s poison %d", what,
+         hex_line(memory.data.data(), kAllBytes).c_str(), memory.poison, (unsigned long long)line,
+         hex_line(written.data.data(), kAllBytes).c_str(), poison);
+  }
+}
+
+}  // namespace
+
+// clean and clean-invalidate by set and way of dirty, poisoned and clean lines
+void test_setway_clean(Env& env) {
+  Rng& rng = env.rng;
+  const int part = 9;
+  const int first_set = int(rng.below(kSets));
+  no_ways_partition(env);
+  for (int round = 0; round < 3; round++) {
+    const int slice = int(rng.below(kSlices));
+    const int set = (first_set + 97 * round) % kSets;
+    const int base = round * 5 % (kWays - 5);
+    const Req dirty = write_req(rng, fresh_line(slice, set), kAllBytes, false, part);
+    const Req poisoned = write_req(rng, fresh_line(slice, set), kAllBytes, true, part);
+    const Req dirty_inv = write_req(rng, fresh_line(slice, set), kAllBytes, false, part);
+    const uint64_t clean = place(env, 1, read_req(fresh_line(slice, set), part), base + 1);
+    const uint64_t clean_inv = place(env, 2, read_req(fresh_line(slice, set), part), base + 4);
+    place(env, 0, dirty, base);
+    place(env, 3, poisoned, base + 2);
+    place(env, 0, dirty_inv, base + 3);
+    wait_idle(env);
+    const uint32_t occ = occupancy(env, slice, part);
+
+    // clean keeps the line and writes it back once
+    for (int repeat = 0; repeat < 2; repeat++) {
+      maint_run(env, setway_cmd(DORL_MAINT_CLEAN, dirty.line, base), {dirty.line}, {});
+      maint_run(env, setway_cmd(DORL_MAINT_CLEAN, poisoned.line, base + 2), {poisoned.line}, {});
+      if (writes_of(env, dirty.line) != 1 || writes_of(env, poisoned.line) != 1) {
+        fail("set-and-way clean %d of two dirty lines gave %d and %d memory writes, expected 1 and 1", repeat + 1,
+             writes_of(env, dirty.line), writes_of(env, poisoned.line));
+      }
+    }
+    expect_memory(env, dirty.line, dirty, false, "set-and-way clean of a dirty line");
+    if (!env.mem.current(poisoned.line).poison) fail("set-and-way clean wrote poisoned line %012llx without WUSER", (unsigned long long)poisoned.line);
+    const int64_t taken = maint_run(env, setway_cmd(DORL_MAINT_CLEAN, clean, base + 1), {clean}, {});
+    if (taken < 0 || uint64_t(taken) > kSetWayLimit) {
+      fail("set-and-way clean of a clean line took %lld cycles, at most %llu allowed", (long long)taken,
+           (unsigned long long)kSetWayLimit);
+    }
+    if (writes_of(env, clean)) fail("set-and-way clean of clean line %012llx wrote memory", (unsigned long long)clean);
+    if (occupancy(env, slice, part) != occ) fail("set-and-way clean moved partition %d occupancy from %u to %u", part, occ, occupancy(env, slice, part));
+    for (uint64_t line : {dirty.line, poisoned.line, clean}) {
+      if (!held(env, int(line & 3), line)) fail("line %012llx not held after a set-and-way clean", (unsigned long long)line);
+    }
+    expect_poison(env.request(1, read_req(poisoned.line, part)), true, "poisoned line after a set-and-way clean");
+
+    // clean-invalidate writes back the dirty line and removes both
+    maint_run(env, setway_cmd(DORL_MAINT_CLEAN_INV, dirty_inv.line, base + 3), {dirty_inv.line}, {});
+    const int64_t removed = maint_run(env, setway_cmd(DORL_MAINT_CLEAN_INV, clean_inv, base + 4), {clean_inv}, {});
+    if (removed < 0 || uint64_t(removed) > kSetWayLimit) {
+      fail("set-and-way clean-invalidate of a clean line took %lld cycles, at most %llu allowed", (long long)removed,
+           (unsigned long long)kSetWayLimit);
+    }
+    if (writes_of(env, dirty_inv.line) != 1) fail("set-and-way clean-invalidate of a dirty line wrote memory %d times", writes_of(env, dirty_inv.line));
+    if (writes_of(env, clean_inv)) fail("set-and-way clean-invalidate of clean line %012llx wrote memory", (unsigned long long)clean_inv);
+    expect_memory(env, dirty_inv.line, dirty_inv, false, "set-and-way clean-invalidate of a dirty line");
+    if (occupancy(env, slice, part) != occ - 2) {
+      fail("two set-and-way clean-invalidates moved partition %d occupancy from %u to %u", part, occ, occupancy(env, slice, part));
+    }
+    for (uint64_t line : {dirty_inv.line, clean_inv}) {
+      if (held(env, int(line & 3), line)) fail("line %012llx still held after a set-and-way clean-invalidate", (unsigned long long)line);
+    }
+
+    // an invalid way is left alone
+    maint_run(env, setway_cmd(DORL_MAINT_CLEAN_INV, dirty.line, base + 5), {}, {});
+    if (occupancy(env, slice, part) != occ - 2) fail("set-and-way clean-invalidate of an invalid way changed occupancy");
+    for (uint64_t line : {dirty.line, poisoned.line, clean}) {
+      if (!held(env, int(line & 3), line)) fail("line %012llx lost by a clean-invalidate of another way", (unsigned long long)line);
+    }
+  }
+}
+
+// memory writes of maintenance answered with an error set the error bit and mark their lines
+void test_maint_wb_error(Env& env) {
+  Rng& rng = env.rng;
+  no_ways_partition(env);
+  env.apb_write(kRegIrqEnable, DORL_IRQ_UE);
+  for (int round = 0; round < 4; round++) {
+    const int part = 13 + round;
+    const int slice = int(rng.below(kSlices));
+    const int set = int(rng.below(kSets));
+    const int way = int(rng.below(kWays));
+    const Req line = write_req(rng, fresh_line(slice, set), kAllBytes, false, part);
+    place(env, round & 3, line, way);
+    wait_idle(env);
+    env.apb_write(slice_addr(slice, kSregUeAddrHi), DORL_UE_ADDR_VALID);
+    env.apb_write(kRegIrqStatus, DORL_IRQ_UE);
+    const uint32_t ue_before = env.slice_reg(slice, kSregDataUeCount);
+    const uint32_t marked_before = DORL_FIELD(env.slice_reg(slice, kSregMarkerCount), DORL_MARKER_COUNT_LSB, DORL_MARKER_COUNT_W);
+
+    // set-and-way clean-invalidate, partition clean, range clean and set-and-way clean in turn
+    MaintCmd cmd = setway_cmd(round & 1 ? DORL_MAINT_CLEAN : DORL_MAINT_CLEAN_INV, line.line, way);
+    if (round == 1) {
+      cmd.scope = DORL_MAINT_PART;
+      cmd.part = part;
+    } else if (round == 2) {
+      cmd.op = DORL_MAINT_CLEAN;
+      cmd.scope = DORL_MAINT_RANGE;
+      cmd.first = line.line;
+      cmd.last = line.line;
+    }
+    const bool removes = cmd.op == DORL_MAINT_CLEAN_INV;
+    env.memory->err_write = 1.0;
+    env.memory->error_resp = round & 1 ? 2 : 3;
+    if (maint_start(env, cmd)) {
+      const uint64_t id = env.model.maint_begin(model_op(cmd.op), {line.line}, {});
+      maint_wait(env, kSweepLimit, true);
+      env.model.maint_end(id);
+    }
+    wait_idle(env);
+    env.memory->err_write = 0;
+    env.memory->error_resp = 0;
+    if (writes_of(env, line.line) != 1) fail("maintenance wrote dirty line %012llx %d times", (unsigned long long)line.line, writes_of(env, line.line));
+
+    const uint32_t ue = env.slice_reg(slice, kSregDataUeCount);
+    const uint32_t marked = DORL_FIELD(env.slice_reg(slice, kSregMarkerCount), DORL_MARKER_COUNT_LSB, DORL_MARKER_COUNT_W);
+    if (ue != ue_before + 1) fail("slice %d SregDataUeCount went from %u to %u on one failed maintenance write", slice, ue_before, ue);
+    if (marked != marked_before + 1) fail("slice %d holds %u markers after a failed maintenance write, %u before", slice, marked, marked_before);
+    const uint32_t hi = env.slice_reg(slice, kSregUeAddrHi);
+    const uint32_t lo = env.slice_reg(slice, kSregUeAddrLo);
+    const uint64_t logged = (uint64_t(DORL_FIELD(hi, DORL_UE_ADDR_HI_LSB, DORL_UE_ADDR_HI_W)) << 32) |
+                            (uint64_t(DORL_FIELD(lo, DORL_UE_ADDR_LO_LSB, DORL_UE_ADDR_LO_W)) << 6);
+    if (!(hi & DORL_UE_ADDR_VALID) || logged != (line.line << 6)) {
+      fail("SregUeAddr %08x %08x after the failed maintenance write of %012llx", hi, lo, (unsigned long long)(line.line << 6));
+    }
+    if (!(env.apb_read(kRegIrqStatus) & DORL_IRQ_UE)) fail("UE status not set by a failed maintenance write");
+    env.run(2);
+    if (!env.top->irq_ue_o) fail("irq_ue_o low with the UE interrupt pending and enabled");
+
+    // a removed line reads as poison from its marker, and a kept line is removed to release it
+    if (removes) {
+      expect_poison(env.request((round + 1) & 3, read_req(line.line, kNoWays)), true, "read of a line whose maintenance write failed");
+    } else {
+      maint_run(env, setway_cmd(DORL_MAINT_CLEAN_INV, line.line, way), {line.line}, {});
+      if (writes_of(env, line.line) != 1) fail("clean-invalidate of a line cleaned before wrote memory");
+    }
+    env.request((round + 2) & 3, write_req(rng, line.line, kAllBytes, false, part));
+    expect_poison(env.request((round + 3) & 3, read_req(line.line, part)), false, "full write over a marked line");
+    const uint32_t left = DORL_FIELD(env.slice_reg(slice, kSregMarkerCount), DORL_MARKER_COUNT_LSB, DORL_MARKER_COUNT_W);
+    if (left != marked_before) fail("slice %d holds %u markers after the line was written again, %u before the failure", slice, left, marked_before);
+  }
+}
+
+// a full write that hits a line whose clean failed releases its marker, so the line reads back after eviction
+void test_marker_write_hit(Env& env) {
+  Rng& rng = env.rng;
+  no_ways_partition(env);
+  for (int round = 0; round < 4; round++) {
+    const int part = 20 + round;
+    const int slice = int(rng.below(kSlices));
+    const int set = int(rng.below(kSets));
+    const int way = int(rng.below(kWays));
+    const uint64_t line = place(env, round & 3, write_req(rng, fresh_line(slice, set), kAllBytes, false, part), way);
+    wait_idle(env);
+    const uint32_t marked_before = DORL_FIELD(env.slice_reg(slice, kSregMarkerCount), DORL_MARKER_COUNT_LSB, DORL_MARKER_COUNT_W);
+
+    // line clean request or set-and-way clean, whose write-back fails
+    env.memory->err_write = 1.0;
+    if (round & 1) {
+      maint_start(env, setway_cmd(DORL_MAINT_CLEAN, line, way));
+      maint_wait(env, kSweepLimit, true);
+    } else {
+      expect_status(env.request((round + 1) & 3, op_req(Op::Clean, line, part)), Status::Ok, "clean whose write-back fails");
+    }
+    wait_idle(env);
+    env.memory->err_write = 0;
+    const uint32_t marked = DORL_FIELD(env.slice_reg(slice, kSregMarkerCount), DORL_MARKER_COUNT_LSB, DORL_MARKER_COUNT_W);
+    if (marked != marked_before + 1) fail("slice %d holds %u markers after a failed clean, %u before", slice, marked, marked_before);
+    if (!held(env, (round + 2) & 3, line)) fail("line %012llx not held after its clean failed", (unsigned long long)line);
+
+    // full write hit, then the next line of the one-way partition evicts it
+    const Req rewrite = write_req(rng, line, kAllBytes, false, part);
+    env.request((round + 3) & 3, rewrite);
+    expect_poison(env.request(round & 3, read_req(line, part)), false, "read hit after a full write over a marked line");
+    env.request((round + 1) & 3, write_req(rng, fresh_line(slice, set), kAllBytes, false, part));
+    wait_idle(env);
+    if (writes_of(env, line) != 2) fail("line %012llx written to memory %d times after its eviction, expected 2", (unsigned long long)line, writes_of(env, line));
+    expect_memory(env, line, rewrite, false, "eviction after a full write over a marked line");
+    expect_poison(env.request((round + 2) & 3, read_req(line, kNoWays)), false, "read miss after a full write over a marked line was evicted");
+    const uint32_t left = DORL_FIELD(env.slice_reg(slice, kSregMarkerCount), DORL_MARKER_COUNT_LSB, DORL_MARKER_COUNT_W);
+    if (left != marked_before) fail("slice %d holds %u markers after a full write hit the marked line, %u before", slice, left, marked_before);
+  }
+}
+
 // a maintenance command written in the first cycle after reset waits for initialization
 void test_maint_first_access(Env& env) {
   Rng& rng = env.rng;
@@ -1335,6 +1547,9 @@ const RasCase kRasCases[] = {
     {"maint_first_access", test_maint_first_access, false},
     {"maint_second_cmd", test_maint_second_cmd, false},
     {"part_sweep_mask", test_part_sweep_mask, false},
+    {"setway_clean", test_setway_clean, false},
+    {"maint_wb_error", test_maint_wb_error, false},
+    {"marker_write_hit", test_marker_write_hit, false},
 #ifdef DORL_VARIANT_RING
     {"resend_oldest", test_resend_oldest, false},
 #endif

@@ -266,7 +266,12 @@ const Case kCases[] = {
 #ifdef DORL_VARIANT_RING
     {"rsv_expiry", test_rsv_expiry, false},
     {"retry_overtake", test_retry_overtake, true},
+    {"resend_read", test_resend_read, false},
 #endif
+    {"fill_decerr", test_fill_decerr, false},
+    {"noalloc_decerr", test_noalloc_decerr, false},
+    {"ecc_rmw_2bit", test_ecc_rmw_2bit, false},
+    {"rsp_last_credit", test_rsp_last_credit, false},
 };
 
 }  // namespace

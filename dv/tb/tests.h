@@ -96,6 +96,13 @@ void test_axi_turn(Env& env);
 #ifdef DORL_VARIANT_RING
 void test_rsv_expiry(Env& env);
 #endif
+void test_fill_decerr(Env& env);
+void test_noalloc_decerr(Env& env);
+void test_ecc_rmw_2bit(Env& env);
+void test_rsp_last_credit(Env& env);
+#ifdef DORL_VARIANT_RING
+void test_resend_read(Env& env);
+#endif
 
 void check_counter_writes(Env& env);
 bool run_ras_case(Env& env, const std::string& name);
