@@ -197,8 +197,8 @@ The memory ports give no backpressure on responses, because ``mem_rready_o`` and
      - ``fill_error``
    * - completion, DECERR from memory
      - ``dorl_core``
-     - not hit
-     - not hit
+     - ``noalloc_decerr``
+     - ``noalloc_decerr``
    * - ring data flit, not poisoned
      - ``dorl_ingress_ring``
      - ``tag_ue_hit``
@@ -298,7 +298,7 @@ The memory ports give no backpressure on responses, because ``mem_rready_o`` and
    * - B response DECERR
      - ``dorl_ingress_axi``
      - not in this build
-     - not hit
+     - ``noalloc_decerr``
    * - R beat OKAY
      - ``dorl_ingress_axi``
      - not in this build
@@ -409,20 +409,20 @@ The memory ports give no backpressure on responses, because ``mem_rready_o`` and
      - ``correction_1bit``
    * - read-modify-write, word with a 2-bit error corrected
      - ``dorl_data``
-     - ``correction_2bit``
-     - not hit
+     - ``ecc_rmw_2bit``
+     - ``ecc_rmw_2bit``
    * - read-modify-write, uncorrectable word
      - ``dorl_data``
      - ``ecc_rmw``
      - ``ecc_rmw``
    * - maintenance by set and way, clean
      - ``dorl_cfg``
-     - not hit
-     - not hit
+     - ``setway_clean``
+     - ``marker_write_hit``
    * - maintenance by set and way, clean-invalidate
      - ``dorl_cfg``
-     - not hit
-     - not hit
+     - ``setway_clean``
+     - ``setway_clean``
    * - maintenance by set and way, invalidate
      - ``dorl_cfg``
      - ``lost_entry_setway``
@@ -453,8 +453,8 @@ The memory ports give no backpressure on responses, because ``mem_rready_o`` and
      - ``partition_flush_stash``
    * - maintenance write-back answered with an error
      - ``dorl_cfg``
-     - not hit
-     - not hit
+     - ``marker_write_hit``
+     - ``marker_write_hit``
    * - line request held by the crossbar (``req_ready_o`` low)
      - ``dorl_core``
      - ``merge``
@@ -529,28 +529,9 @@ The first case is the shortest case of that build that hits the point. A cover p
 Known issues
 ------------
 
-These cover points are hit by no case and are listed in ``dv/cover/known_issues.txt``.
+Every cover point is hit by a case of each build that has it, and ``dv/cover/known_issues.txt`` lists none.
 
-.. list-table:: Cover points not hit
-   :header-rows: 1
-
-   * - cover point
-     - builds
-     - reason
-   * - maintenance by set and way, clean and clean-invalidate
-     - ring, axi
-     - no case issues either operation by set and way
-   * - maintenance write-back answered with an error
-     - ring, axi
-     - no case answers a memory write of a maintenance operation with an error
-   * - completion, DECERR from memory, and B response DECERR
-     - ring, axi (B response axi only)
-     - no case answers a fill that a write needs, or a no-allocate write, with DECERR
-   * - read-modify-write, word with a 2-bit error corrected
-     - axi
-     - no axi case corrects a 2-bit error in the old line of a partial write, which ``correction_2bit`` does on the ring build
-
-The run above was made with an earlier revision of the checkers, in which the partition-flush race was a single point that no case hit and the memory response ready signals had points that cannot be hit, and the held line response was also collected on the axi build, whose ingress never holds one. The present points were run on ``partition_flush_stash`` of both builds, where both flush points are hit, and on every ring case.
+The run above was made with an earlier revision of the checkers, in which the partition-flush race was a single point that no case hit and the memory response ready signals had points that cannot be hit, and the held line response was also collected on the axi build, whose ingress never holds one. The present points were run on ``partition_flush_stash`` of both builds, where both flush points are hit, and on every ring case. The set-and-way clean, maintenance write error, DECERR and 2-bit read-modify-write points were hit on the present RTL by the cases named for them in the table. Those cases were run on both builds, and ``dv/cover/report.py`` was run over their data alone. Two of them fail on the present RTL (``marker_write_hit`` on both builds and ``fill_decerr`` on the axi build). They are listed in ``dv/tests/known_issues.txt``, and ``dv/tests/failures.md`` describes the failures.
 
 Continuous integration
 ----------------------

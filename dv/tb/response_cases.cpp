@@ -42,7 +42,9 @@ void test_fill_decerr(Env& env) {
     const uint64_t line = fresh_line(int(rng.below(kSlices)), int(rng.below(kSets)));
     const uint64_t mask = (rng.next() | 1) & ~(1ull << 63);
     env.memory->err_read = 1.0;
-    expect_decerr(env.request(port, write_req(rng, line, mask)), "partial write miss whose fill got DECERR");
+    const Done done = env.request(port, write_req(rng, line, mask));
+    expect_decerr(done, strf("partial write miss of %012llx sent at %llu whose fill got DECERR", (unsigned long long)line,
+                             (unsigned long long)done.t_issue).c_str());
     env.memory->err_read = 0;
     if (writes_of(env, line)) fail("line %012llx written to memory after its fill failed", (unsigned long long)line);
     expect_poison(env.request((port + 1) & 3, read_req(line)), false, "read after a failed fill");
