@@ -417,7 +417,7 @@ The memory ports give no backpressure on responses, because ``mem_rready_o`` and
      - ``ecc_rmw``
    * - maintenance by set and way, clean
      - ``dorl_cfg``
-     - ``setway_clean``
+     - ``marker_write_hit``
      - ``marker_write_hit``
    * - maintenance by set and way, clean-invalidate
      - ``dorl_cfg``
