@@ -189,6 +189,27 @@ void test_rsp_last_credit(Env& env) {
     }
   }
   note("%llu rounds of queued responses", (unsigned long long)rounds);
+
+  // responses taken in one cycle of three while hits, misses and writes keep arriving
+  PortDriver& port = *env.ports[0];
+  int offered = 0;
+  int answered = 0;
+  auto count = [&](const Done&) { answered++; };
+  for (int cycle = 0; cycle < 4000 && !g_stop; cycle++) {
+    port.stall_responses = cycle % 3 != 0;
+    if (port.pending() < 40 && rng.chance(0.5)) {
+      const uint32_t choice = rng.below(3);
+      const uint64_t line = hits[rng.below(uint32_t(hits.size()))].line;
+      if (choice == 0) env.offer(0, read_req(line), count);
+      if (choice == 1) env.offer(0, read_req(fresh_line(slice, int(rng.below(kSets)))), count);
+      if (choice == 2) env.offer(0, write_req(rng, line), count);
+      offered++;
+    }
+    env.step();
+  }
+  port.stall_responses = false;
+  wait_idle(env);
+  if (answered != offered) fail("port 0 got %d responses for %d requests under a slow response drain", answered, offered);
 }
 
 #ifdef DORL_VARIANT_RING
