@@ -370,12 +370,13 @@ The figures below were measured by ``make synth-pnr`` (Yosys and ABC at the SS c
 
 OpenSTA on that netlist at the WC corner, without wire parasitics, fails 575 MHz in ``dorl_trk`` with a worst setup slack of -151.1 ps and 850 failing endpoints (a tracker entry's state into the retry unit's per-port count flags and into the control-response register). ``dorl_evict`` meets timing with 20.3 ps, below the 150 ps margin, on the path from ``dorl_mem``'s line-check address through the marker compare into the range-release mask. Every other unit has at least 150 ps (ingress 172.0 ps, ``dorl_cfg`` 179.2 ps, ``dorl_ras`` 184.5 ps, ``dorl_sop`` 394.8 ps, the rest more). Timed alone with ``bash syn/synth.sh pnr dorl_ingress_axi``, the axi ingress (56 macros) fails 575 MHz by 14.7 ps on 24 endpoints of port 0, in the reorder buffer's direct retire, and ports 1 to 3 have 8.8 ps.
 
-The table below was produced by ``make pnr BLOCK=NAME PNR_STAGE=finish`` through ``syn/pnr_report.py``, on the RTL of commit d82b5f5. ``dorl_mem`` ran with the constraints and flow settings of commit ae2d62d, and ``dorl_notice_arb`` with those of commit d82b5f5 and the sign-off script of commit ae2d62d.
+The table below was produced by ``make pnr BLOCK=NAME PNR_STAGE=finish`` through ``syn/pnr_report.py``, each block on the RTL of the commit in its row. ``dorl_mem`` ran with the constraints and flow settings of commit ae2d62d, ``dorl_notice_arb`` with those of commit d82b5f5 and the sign-off script of commit ae2d62d, and ``dorl_cfg`` with those of commit d890674. A block whose RTL changed after its commit has to be run again.
 
-.. list-table:: Layout results (``make pnr``, RTL of commit d82b5f5)
+.. list-table:: Layout results (``make pnr BLOCK=NAME PNR_STAGE=finish``)
    :header-rows: 1
 
    * - block
+     - RTL commit
      - routed nets
      - DRC
      - WC setup WNS (ps)
@@ -386,6 +387,7 @@ The table below was produced by ``make pnr BLOCK=NAME PNR_STAGE=finish`` through
      - utilization
      - result
    * - ``dorl_mem``
+     - d82b5f5
      - 3,790 of 3,790
      - 0
      - 81.6
@@ -396,6 +398,7 @@ The table below was produced by ``make pnr BLOCK=NAME PNR_STAGE=finish`` through
      - 46.8 %
      - pass
    * - ``dorl_notice_arb``
+     - d82b5f5
      - 630 of 630
      - 0
      - 726.0
@@ -404,6 +407,17 @@ The table below was produced by ``make pnr BLOCK=NAME PNR_STAGE=finish`` through
      - 681
      - 83
      - 45.4 %
+     - pass
+   * - ``dorl_cfg``
+     - d890674
+     - 11,970 of 11,970
+     - 0
+     - 63.3
+     - 0.0
+     - 11.7
+     - 12,607
+     - 1,575
+     - 44.2 %
      - pass
 
 The worst hold slack of ``dorl_mem`` at WC is 12.0 ps and its worst setup slack at BC is 176.5 ps. With the constraints and settings of commit d82b5f5, three blocks stopped before routing. ``dorl_mem`` stopped in clock tree synthesis because its hold repair reached the flow's buffer limit. Its 352 hold violations (worst -69 ps) were inputs that go straight into flops (``mem_rdata_i`` into the read data register), whose port delays were referred to the ideal clock edge while the flops saw the insertion delay. The fix is in the constraints (port delays referred to a flop's clock pin). ``dorl_ingress_ring`` (9,830 ports) and ``dorl_hash`` (8,012 ports) stopped in pin placement for want of positions on the die edge. The fix is in the floorplan settings of ``syn/config.mk`` (pins on every track and a lower utilization). No fix is needed in the RTL for these stops.
