@@ -73,8 +73,19 @@ module dorl_ras
     return sum[32] ? '1 : sum[31:0];
   endfunction
 
+  logic data_err_valid_q;
+  err_evt_t data_err_q;
+  line_addr_t data_err_addr_q;
+  logic tag_err_valid_q;
+  err_evt_t tag_err_q;
+  logic wb_ue_valid_q;
+  line_addr_t wb_ue_addr_q;
+  logic [MarkerCountW-1:0] marker_count_q;
+  logic marker_overflow_q;
+
   logic wr;
   logic rd;
+  logic occ_rd;
   logic data_ce;
   logic data_ue;
   logic tag_ce;
@@ -127,17 +138,41 @@ module dorl_ras
   logic ce_overflow_clear;
   logic ce_entry_rd;
 
+  // Events and marker state from the other units go straight into flops, so that no port of the
+  // block meets logic on both sides. Every event takes the same cycle, which keeps their order.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      data_err_valid_q <= 1'b0;
+      tag_err_valid_q <= 1'b0;
+      wb_ue_valid_q <= 1'b0;
+      marker_overflow_q <= 1'b0;
+    end else begin
+      data_err_valid_q <= data_err_valid_i;
+      tag_err_valid_q <= tag_err_valid_i;
+      wb_ue_valid_q <= ue_valid_i;
+      marker_overflow_q <= marker_overflow_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    data_err_q <= data_err_i;
+    data_err_addr_q <= data_err_addr_i;
+    tag_err_q <= tag_err_i;
+    wb_ue_addr_q <= ue_addr_i;
+    marker_count_q <= marker_count_i[MarkerCountW-1:0];
+  end
+
   assign wr = sreg_valid_i && sreg_i.write;
   assign rd = sreg_valid_i && !sreg_i.write;
 
-  assign data_ce = data_err_valid_i && (data_err_i.cls == ErrDataCe);
-  assign data_ue = data_err_valid_i && (data_err_i.cls == ErrDataUe);
-  assign tag_ce = tag_err_valid_i && (tag_err_i.cls == ErrTagCe);
-  assign tag_ue = tag_err_valid_i && (tag_err_i.cls == ErrTagUe);
+  assign data_ce = data_err_valid_q && (data_err_q.cls == ErrDataCe);
+  assign data_ue = data_err_valid_q && (data_err_q.cls == ErrDataUe);
+  assign tag_ce = tag_err_valid_q && (tag_err_q.cls == ErrTagCe);
+  assign tag_ue = tag_err_valid_q && (tag_err_q.cls == ErrTagUe);
 
   // error counters, an event in the same cycle as a clear is kept
   assign count_inc[ErrDataCe] = 2'(data_ce);
-  assign count_inc[ErrDataUe] = 2'(data_ue) + 2'(ue_valid_i);
+  assign count_inc[ErrDataUe] = 2'(data_ue) + 2'(wb_ue_valid_q);
   assign count_inc[ErrTagCe] = 2'(tag_ce);
   assign count_inc[ErrTagUe] = 2'(tag_ue);
 
@@ -206,18 +241,18 @@ module dorl_ras
       end
 
       if (log_held) begin
-        if (data_err_valid_i || tag_err_valid_i) begin
+        if (data_err_valid_q || tag_err_valid_q) begin
           log_overflow_q <= 1'b1;
         end
-      end else if (data_err_valid_i) begin
+      end else if (data_err_valid_q) begin
         log_valid_q <= 1'b1;
-        log_q <= data_err_i;
-        if (tag_err_valid_i) begin
+        log_q <= data_err_q;
+        if (tag_err_valid_q) begin
           log_overflow_q <= 1'b1;
         end
-      end else if (tag_err_valid_i) begin
+      end else if (tag_err_valid_q) begin
         log_valid_q <= 1'b1;
-        log_q <= tag_err_i;
+        log_q <= tag_err_q;
       end
     end
   end
@@ -239,10 +274,10 @@ module dorl_ras
       if (!ue_held) begin
         if (data_ue) begin
           ue_valid_q <= 1'b1;
-          ue_addr_q  <= data_err_addr_i;
-        end else if (ue_valid_i) begin
+          ue_addr_q  <= data_err_addr_q;
+        end else if (wb_ue_valid_q) begin
           ue_valid_q <= 1'b1;
-          ue_addr_q  <= ue_addr_i;
+          ue_addr_q  <= wb_ue_addr_q;
         end
       end
     end
@@ -285,8 +320,8 @@ module dorl_ras
       .rst_ni(rst_ni),
       .threshold_i(cfg_i.retire_threshold),
       .ce_valid_i(data_ce),
-      .ce_set_i(data_err_i.set),
-      .ce_way_i(data_err_i.way),
+      .ce_set_i(data_err_q.set),
+      .ce_way_i(data_err_q.way),
       .free_valid_i(ce_free),
       .free_set_i(maint_cmd_i.set),
       .free_way_i(maint_cmd_i.way),
@@ -320,8 +355,12 @@ module dorl_ras
     end
   end
 
-  // register reads, occupancy straight from the tag pipeline one cycle later
-  assign occ_rd_valid_o = rd && (sreg_i.addr >= SregOccBase);
+  // Register reads. The occupancy copy of the tag pipeline is read in every cycle at the partition
+  // of the bus address, which comes from a register of dorl_cfg, so neither read pin has logic in
+  // this block. Its data arrives one cycle later and is selected onto the read data without a
+  // register, because dorl_cfg takes the read data in the cycle after the bus request.
+  assign occ_rd = rd && (sreg_i.addr >= SregOccBase);
+  assign occ_rd_valid_o = 1'b1;
   assign occ_rd_part_o = sreg_i.addr[2+:PartW];
   assign ce_entry_rd = (sreg_i.addr >= SregCeEntryBase)
       && (sreg_i.addr < SregCeEntryBase + SregAddrW'(4 * CeTableEntries));
@@ -355,8 +394,8 @@ module dorl_ras
       SregNoticeDrop: rdata_d = ext_diff_q[ExtNotice];
       SregRsvTimeoutCount: rdata_d = ext_diff_q[ExtRsv];
       SregMarkerCount: begin
-        rdata_d[MarkerCountW-1:0]  = marker_count_i[MarkerCountW-1:0];
-        rdata_d[MarkerOverflowBit] = marker_overflow_i;
+        rdata_d[MarkerCountW-1:0]  = marker_count_q;
+        rdata_d[MarkerOverflowBit] = marker_overflow_q;
       end
       SregScrubPos: rdata_d = 32'(scrub_pos);
       SregScrubPasses: rdata_d = scrub_passes_q;
@@ -375,7 +414,7 @@ module dorl_ras
       rdata_q   <= '0;
       occ_sel_q <= 1'b0;
     end else begin
-      occ_sel_q <= occ_rd_valid_o;
+      occ_sel_q <= occ_rd;
       if (rd) begin
         rdata_q <= rdata_d;
       end
@@ -390,7 +429,7 @@ module dorl_ras
       irq_q <= '0;
     end else begin
       irq_q.ce   <= data_ce || tag_ce;
-      irq_q.ue   <= data_ue || tag_ue || ue_valid_i;
+      irq_q.ue   <= data_ue || tag_ue || wb_ue_valid_q;
       irq_q.link <= rsv_timeout_i;
     end
   end
@@ -406,8 +445,8 @@ module dorl_ras
           step_done_i.way
       };
 
-  `DORL_ASSERT(data_err_class, data_err_valid_i |-> data_err_i.cls inside {ErrDataCe, ErrDataUe})
-  `DORL_ASSERT(tag_err_class, tag_err_valid_i |-> tag_err_i.cls inside {ErrTagCe, ErrTagUe})
+  `DORL_ASSERT(data_err_class, data_err_valid_q |-> data_err_q.cls inside {ErrDataCe, ErrDataUe})
+  `DORL_ASSERT(tag_err_class, tag_err_valid_q |-> tag_err_q.cls inside {ErrTagCe, ErrTagUe})
   `DORL_ASSERT(marker_count_range, 32'(marker_count_i) <= MarkerEntries)
   `DORL_ASSERT(log_valid_fields, !log_valid_q |-> log_q == '0 && !log_overflow_q)
   `DORL_ASSERT(occ_one_cycle, occ_sel_q |-> !$isunknown(occ_rd_data_i))

@@ -47,10 +47,6 @@ module dorl_ras_ce
   logic [N-1:0] older_q[N];
   logic overflow_q;
 
-  logic ce_q;
-  logic [SetW-1:0] ce_set_q;
-  logic [WayW-1:0] ce_way_q;
-
   logic [N-1:0] match;
   logic [N-1:0] free_match;
   logic [N-1:0] empty;
@@ -65,25 +61,10 @@ module dorl_ras_ce
   logic [CountW-1:0] count_next;
   logic full;
 
-  // the event is registered so that its update sees the table with the previous one applied
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ce_q <= 1'b0;
-      ce_set_q <= '0;
-      ce_way_q <= '0;
-    end else begin
-      ce_q <= ce_valid_i;
-      if (ce_valid_i) begin
-        ce_set_q <= ce_set_i;
-        ce_way_q <= ce_way_i;
-      end
-    end
-  end
-
   // lookup, free entry and replacement choice
   always_comb begin
     for (int i = 0; i < N; i++) begin
-      match[i] = valid_q[i] && (set_q[i] == ce_set_q) && (way_q[i] == ce_way_q);
+      match[i] = valid_q[i] && (set_q[i] == ce_set_i) && (way_q[i] == ce_way_i);
       free_match[i] = free_valid_i && valid_q[i] && (set_q[i] == free_set_i)
           && (way_q[i] == free_way_i);
       empty[i] = !valid_q[i];
@@ -130,7 +111,7 @@ module dorl_ras_ce
   always_comb begin
     take = '0;
     bump = '0;
-    if (ce_q) begin
+    if (ce_valid_i) begin
       if (match != '0) begin
         bump = match & ~retired_q;
       end else if (!full) begin
@@ -169,7 +150,7 @@ module dorl_ras_ce
         older_q[i] <= '0;
       end
     end else begin
-      if (ce_q && full && (candidate == '0) && (match == '0)) begin
+      if (ce_valid_i && full && (candidate == '0) && (match == '0)) begin
         overflow_q <= 1'b1;
       end else if (overflow_clear_i) begin
         overflow_q <= 1'b0;
@@ -183,8 +164,8 @@ module dorl_ras_ce
           valid_q[i] <= 1'b1;
           retired_q[i] <= 1'b0;
           pend_q[i] <= 1'b0;
-          set_q[i] <= ce_set_q;
-          way_q[i] <= ce_way_q;
+          set_q[i] <= ce_set_i;
+          way_q[i] <= ce_way_i;
           older_q[i] <= '0;
         end else if (take != '0) begin
           older_q[i] <= older_q[i] | take;
