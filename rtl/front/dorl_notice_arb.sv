@@ -17,49 +17,91 @@ module dorl_notice_arb
 
   localparam int unsigned SliceIdxW = (NumSlices > 1) ? $clog2(NumSlices) : 1;
   localparam int unsigned SkidDepth = 2;
+  localparam int unsigned SkidCountW = $clog2(SkidDepth + 1);
+
+  logic [NumSlices-1:0] ready_q;
+  logic [NumSlices-1:0] push;
+  logic [NumSlices-1:0] pop;
+  logic [NumSlices-1:0] held;
+  logic [NumSlices-1:0] unused_push_ready;
+  notice_t [NumSlices-1:0] head;
+  logic [NumSlices-1:0][SkidCountW-1:0] count;
 
   logic [NumSlices-1:0] grant;
   logic [SliceIdxW-1:0] winner;
-  logic any_valid;
-  logic push_ready;
-  logic [$clog2(SkidDepth+1)-1:0] skid_count;
-  logic unused_checks;
+  logic any_held;
+  logic out_load;
+  logic out_valid_q;
+  notice_t out_q;
 
+  // skid buffer per slice, whose ready is the registered not-full flag
+  for (genvar s = 0; s < NumSlices; s++) begin : gen_skid
+    assign push[s] = slice_notice_valid_i[s] && ready_q[s];
+
+    dorl_fifo #(
+        .Depth(SkidDepth),
+        .T(notice_t)
+    ) u_skid (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .push_valid_i(push[s]),
+        .push_ready_o(unused_push_ready[s]),
+        .push_data_i(slice_notice_i[s]),
+        .pop_valid_o(held[s]),
+        .pop_ready_i(pop[s]),
+        .pop_data_o(head[s]),
+        .count_o(count[s])
+    );
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ready_q[s] <= 1'b1;
+      end else begin
+        ready_q[s] <= (count[s] + SkidCountW'(push[s]) - SkidCountW'(pop[s])) < SkidCountW'(SkidDepth);
+      end
+    end
+
+    `DORL_ASSERT(ready_matches_room, ready_q[s] == unused_push_ready[s])
+  end
+
+  assign slice_notice_ready_o = ready_q;
+
+  // one slice per cycle into the output register
   dorl_rr_arb #(
       .N(NumSlices)
   ) u_arb (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .req_i(slice_notice_valid_i),
-      .advance_i(push_ready),
+      .req_i(held),
+      .advance_i(out_load),
       .gnt_o(grant),
       .idx_o(winner),
-      .valid_o(any_valid)
+      .valid_o(any_held)
   );
 
-  assign slice_notice_ready_o = push_ready ? grant : '0;
+  assign out_load = !out_valid_q || notice_ready_i;
+  assign pop = out_load ? grant : '0;
 
-  // two entries keep the port ready off the slices' paths
-  dorl_fifo #(
-      .Depth(SkidDepth),
-      .T(notice_t)
-  ) u_skid (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .push_valid_i(any_valid),
-      .push_ready_o(push_ready),
-      .push_data_i(slice_notice_i[winner]),
-      .pop_valid_o(notice_valid_o),
-      .pop_ready_i(notice_ready_i),
-      .pop_data_o(notice_o),
-      .count_o(skid_count)
-  );
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+    end else if (out_load) begin
+      out_valid_q <= any_held;
+    end
+  end
 
-  assign unused_checks = ^skid_count;
+  always_ff @(posedge clk_i) begin
+    if (out_load && any_held) begin
+      out_q <= head[winner];
+    end
+  end
 
-  `DORL_ASSERT(skid_in_range, 32'(skid_count) <= SkidDepth)
+  assign notice_valid_o = out_valid_q;
+  assign notice_o = out_q;
+
   `DORL_ASSERT_KNOWN(notice_ready_known, notice_ready_i)
-  `DORL_ASSERT(slice_ready_granted, (slice_notice_ready_o & ~slice_notice_valid_i) == '0)
+  `DORL_ASSERT_KNOWN(slice_valid_known, slice_notice_valid_i)
+  `DORL_ASSERT(pop_held, (pop & ~held) == '0)
   `DORL_ASSERT(notice_held, notice_valid_o && !notice_ready_i |=> notice_valid_o && $stable
                             (notice_o))
 

@@ -28,8 +28,10 @@ module dorl_stash
   logic [31:0] stash_drop_q;
   logic [31:0] notice_drop_q;
 
-  // A notice that meets a full queue is lost even if the head leaves in the same cycle.
-  assign queue_full = (32'(count) == NoticeDepth);
+  // A notice that meets a full queue is lost even if the head leaves in the same cycle. The queue
+  // stops one entry short of its depth, because dorl_notice_arb can hold three notices of one slice
+  // (two in its skid buffer and one in its output register).
+  assign queue_full = (32'(count) == NoticeDepth - 1);
   assign push = notice_valid_i && !queue_full;
   assign notice_lost = notice_valid_i && queue_full;
 
