@@ -58,12 +58,14 @@ module dorl_mem
   logic [PendEntries-1:0] pend_valid_d;
   mem_req_t pend_q[PendEntries];
   logic [PendW-1:0] free_idx;
-  logic pend_full;
+  logic mreq_ready_q;
   logic mreq_fire;
 
-  // candidate for this cycle and the next
+  // line under the same-line check, and the candidate checked in the cycle before
+  logic [PendW-1:0] chk_q;
+  logic [PendW-1:0] chk_d;
+  line_addr_t lchk_addr_q;
   logic [PendW-1:0] cand_q;
-  logic [PendW-1:0] cand_d;
   logic cand_valid;
   mem_req_t cand;
   logic ar_free;
@@ -106,16 +108,14 @@ module dorl_mem
     end
   end
 
-  assign pend_full = &pend_valid_q;
-  assign mreq_ready_o = !pend_full;
-  assign mreq_fire = mreq_valid_i && mreq_ready_o;
+  assign mreq_ready_o = mreq_ready_q;
+  assign mreq_fire = mreq_valid_i && mreq_ready_q;
 
-  // The same-line check is registered in dorl_evict, so it is asked for the next candidate and
-  // its answer arrives in the cycle that decides that candidate. A line allocated in this cycle
-  // is not in the table yet and goes to the check from the request port.
+  // The address to check leaves a register and dorl_evict registers its answer, so a line is
+  // checked in one cycle and decided in the next. A line allocated in this cycle is not in the
+  // table yet and goes to the address register from the request port.
   assign cand_valid = pend_valid_q[cand_q];
   assign cand = pend_q[cand_q];
-  assign lchk_addr_o = (mreq_fire && (free_idx == cand_d)) ? mreq_i.addr : pend_q[cand_d].addr;
   assign ar_free = !ar_valid_q || mem_arready_i;
   assign issue = cand_valid && !lchk_busy_i && !lchk_marked_i && ar_free;
   assign finish_marked = cand_valid && !lchk_busy_i && lchk_marked_i && !evt_q[FevtLag-1].valid;
@@ -132,10 +132,10 @@ module dorl_mem
 
   // rotate to the next pending line every cycle, so a blocked line never holds up others
   always_comb begin
-    cand_d = cand_q;
+    chk_d = chk_q;
     for (int step = PendEntries; step >= 1; step--) begin
-      if (pend_valid_d[PendW'(32'(cand_q)+step)]) begin
-        cand_d = PendW'(32'(cand_q) + step);
+      if (pend_valid_d[PendW'(32'(chk_q)+step)]) begin
+        chk_d = PendW'(32'(chk_q) + step);
       end
     end
   end
@@ -143,12 +143,22 @@ module dorl_mem
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pend_valid_q <= '0;
+      mreq_ready_q <= 1'b1;
+      chk_q <= '0;
       cand_q <= '0;
     end else begin
       pend_valid_q <= pend_valid_d;
-      cand_q <= cand_d;
+      mreq_ready_q <= !(&pend_valid_d);
+      chk_q <= chk_d;
+      cand_q <= chk_q;
     end
   end
+
+  always_ff @(posedge clk_i) begin
+    lchk_addr_q <= (mreq_fire && (free_idx == chk_d)) ? mreq_i.addr : pend_q[chk_d].addr;
+  end
+
+  assign lchk_addr_o = lchk_addr_q;
 
   always_ff @(posedge clk_i) begin
     if (mreq_fire) begin
@@ -284,6 +294,7 @@ module dorl_mem
   `DORL_ASSERT_KNOWN(arready_known, mem_arready_i)
   `DORL_ASSERT(lchk_known, cand_valid |-> !$isunknown({lchk_busy_i, lchk_marked_i}))
   `DORL_ASSERT(mreq_held, mreq_valid_i && !mreq_ready_o |=> mreq_valid_i && $stable(mreq_i))
+  `DORL_ASSERT(ready_when_room, mreq_ready_q == !(&pend_valid_q))
   `DORL_ASSERT(ar_kept, mem_arvalid_o && !mem_arready_i |=> mem_arvalid_o)
   `DORL_ASSERT(ar_stable, mem_arvalid_o && !mem_arready_i |=> $stable(ar_q))
   `DORL_ASSERT(rid_in_range, r_fire |-> (32'(mem_rid_i) < NumTrk))
