@@ -37,6 +37,7 @@ rtl/slice/dorl_sop.sv
 rtl/slice/dorl_lbuf.sv
 rtl/slice/dorl_mem.sv
 rtl/slice/dorl_evict_mark.sv
+rtl/slice/dorl_evict_w.sv
 rtl/slice/dorl_evict.sv
 rtl/slice/dorl_stash.sv
 rtl/slice/dorl_slice.sv

@@ -97,7 +97,6 @@ module dorl_evict
   typedef struct packed {
     line_addr_t addr;
     trk_id_t trk;
-    logic nalloc;
   } b_meta_t;
 
   typedef struct packed {
@@ -113,6 +112,7 @@ module dorl_evict
   logic [VbEntries-1:0] vb_tail_q;
   logic [VbEntries-1:0] vb_poison_q;
   logic [VbEntries-1:0] vb_maint_q;
+  logic [VbEntries-1:0] vb_nalloc_q;
   match_t vb_match_q[VbEntries];
   vb_idx_t vb_pred_q[VbEntries];
 
@@ -121,7 +121,11 @@ module dorl_evict
   logic [VbEntries-1:0] live_vec;
   vb_idx_t alloc_idx;
   logic any_free;
+  logic nreq_ready_q;
   logic nreq_fire;
+  logic hold_valid_q;
+  nalloc_req_t hold_q;
+  logic hold_alloc;
   logic alloc;
   line_addr_t alloc_addr;
   match_t alloc_key;
@@ -159,16 +163,8 @@ module dorl_evict
   logic [IssueCountW-1:0] unused_issue_count;
   logic wq_valid;
   vb_idx_t wq_idx;
-  logic w_free;
   logic w_load;
-  logic w_valid_q;
-  logic w_beat_q;
-  logic [WordsPerLine-1:0] w_sel_q;
-  logic [EntryW-1:0] w_word;
-  logic w_poison_q;
   logic [WordsPerLine-1:0][EntryW-1:0] ram_rdata;
-  ecc_syn_t [WordsPerLine-1:0] unused_w_syn;
-  logic [WordsPerLine-1:0] w_clean;
   logic unused_checks;
 
   // write response
@@ -179,6 +175,7 @@ module dorl_evict
   logic [VbEntries-1:0] b_free;
   b_meta_t b_meta;
   logic b_fire_q;
+  logic nevt_valid_q;
   logic b_err_q;
   rsp_status_e b_status_q;
   logic maint_err_q;
@@ -190,7 +187,9 @@ module dorl_evict
   // same-line check
   logic [VbEntries-1:0] lchk_vb_match;
   match_t lchk_key;
+  logic lchk_hold_match;
   logic lchk_busy_q;
+  logic maint_busy_q;
 
   // one allocation per cycle, and a victim never waits
   assign free_vec = ~vb_valid_q;
@@ -205,11 +204,30 @@ module dorl_evict
     end
   end
 
+  // A no-allocate request is taken into a register on a registered ready and allocated from
+  // there in a cycle without a victim, because a victim arrives without notice.
   assign nrd_idle = !nrd_req_valid_q && !land1_q.valid && !land2_q.valid;
-  assign nreq_ready_o = nrd_idle && any_free && !vwr_valid_i;
-  assign nreq_fire = nreq_valid_i && nreq_ready_o;
-  assign alloc = vwr_valid_i || nreq_fire;
-  assign alloc_addr = vwr_valid_i ? vwr_i.addr : nreq_i.addr;
+  assign nreq_ready_o = nreq_ready_q;
+  assign nreq_fire = nreq_valid_i && nreq_ready_q;
+  assign hold_alloc = hold_valid_q && nrd_idle && any_free && !vwr_valid_i;
+  assign alloc = vwr_valid_i || hold_alloc;
+  assign alloc_addr = vwr_valid_i ? vwr_i.addr : hold_q.addr;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_valid_q <= 1'b0;
+      nreq_ready_q <= 1'b1;
+    end else begin
+      hold_valid_q <= nreq_fire || (hold_valid_q && !hold_alloc);
+      nreq_ready_q <= !nreq_fire && !(hold_valid_q && !hold_alloc);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (nreq_fire) begin
+      hold_q <= nreq_i;
+    end
+  end
 
   // a new entry waits on the youngest live entry for its line
   assign alloc_key = fold(alloc_addr);
@@ -233,6 +251,7 @@ module dorl_evict
       vb_wait_q   <= '0;
       vb_tail_q   <= '0;
       vb_maint_q  <= '0;
+      vb_nalloc_q <= '0;
     end else begin
       for (int i = 0; i < VbEntries; i++) begin
         if (b_free[i]) begin
@@ -260,6 +279,7 @@ module dorl_evict
         vb_wait_q[alloc_idx]   <= |alloc_match;
         vb_tail_q[alloc_idx]   <= 1'b1;
         vb_maint_q[alloc_idx]  <= vwr_valid_i && vwr_i.maint;
+        vb_nalloc_q[alloc_idx] <= !vwr_valid_i;
       end
     end
   end
@@ -268,12 +288,12 @@ module dorl_evict
     if (alloc) begin
       vb_match_q[alloc_idx]  <= alloc_key;
       vb_pred_q[alloc_idx]   <= alloc_pred;
-      vb_poison_q[alloc_idx] <= vwr_valid_i ? vwr_i.poison : nreq_i.poison;
+      vb_poison_q[alloc_idx] <= vwr_valid_i ? vwr_i.poison : hold_q.poison;
     end
   end
 
-  assign aw_wdata = '{addr: alloc_addr, part: vwr_valid_i ? vwr_i.part : nreq_i.part};
-  assign b_wdata  = '{addr: alloc_addr, trk: nreq_i.trk, nalloc: !vwr_valid_i};
+  assign aw_wdata = '{addr: alloc_addr, part: vwr_valid_i ? vwr_i.part : hold_q.part};
+  assign b_wdata  = '{addr: alloc_addr, trk: hold_q.trk};
 
   dorl_ram_1r1w #(
       .Depth(VbEntries),
@@ -313,7 +333,7 @@ module dorl_evict
       land1_q <= '0;
       land2_q <= '0;
     end else begin
-      if (nreq_fire || land_lost) begin
+      if (hold_alloc || land_lost) begin
         nrd_req_valid_q <= 1'b1;
       end else if (nrd_ready_i) begin
         nrd_req_valid_q <= 1'b0;
@@ -325,8 +345,8 @@ module dorl_evict
   end
 
   always_ff @(posedge clk_i) begin
-    if (nreq_fire) begin
-      nrd_req_trk_q <= nreq_i.trk;
+    if (hold_alloc) begin
+      nrd_req_trk_q <= hold_q.trk;
       nrd_req_idx_q <= alloc_idx;
     end
   end
@@ -422,55 +442,21 @@ module dorl_evict
       .count_o(unused_issue_count)
   );
 
-  // Both words of a line are read together and stay in the RAM outputs until the last beat is
-  // taken, which is also the cycle that reads the next line, so a bad word anywhere sets WUSER
-  // on both beats.
-  assign w_free = !w_valid_q || (w_beat_q && mem_wready_i);
-  assign w_load = wq_valid && w_free;
-
-  // the beat is also kept as a one-hot word select, so each W bit is one AND-OR
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      w_valid_q <= 1'b0;
-      w_beat_q  <= 1'b0;
-      w_sel_q   <= 2'b01;
-    end else if (w_load) begin
-      w_valid_q <= 1'b1;
-      w_beat_q  <= 1'b0;
-      w_sel_q   <= 2'b01;
-    end else if (w_valid_q && mem_wready_i) begin
-      w_valid_q <= !w_beat_q;
-      w_beat_q  <= 1'b1;
-      w_sel_q   <= 2'b10;
-    end
-  end
-
-  always_comb begin
-    w_word = '0;
-    for (int w = 0; w < WordsPerLine; w++) begin
-      w_word |= {EntryW{w_sel_q[w]}} & ram_rdata[w];
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (w_load) begin
-      w_poison_q <= vb_poison_q[wq_idx];
-    end
-  end
-
-  for (genvar w = 0; w < WordsPerLine; w++) begin : gen_chk
-    dorl_ecc_syn u_syn (
-        .code_i(ram_rdata[w][CodeBits-1:0]),
-        .syn_o (unused_w_syn[w]),
-        .zero_o(w_clean[w])
-    );
-  end
-
-  assign mem_wvalid_o = w_valid_q;
-  assign mem_wdata_o  = w_word[WordBits-1:0];
-  assign mem_wstrb_o  = w_word[EntryW-1:CodeBits];
-  assign mem_wlast_o  = w_beat_q;
-  assign mem_wuser_o  = w_poison_q || !(&w_clean);
+  // W beats, from a register of their own
+  dorl_evict_w u_w (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .line_valid_i(wq_valid),
+      .line_poison_i(vb_poison_q[wq_idx]),
+      .line_read_o(w_load),
+      .line_data_i(ram_rdata),
+      .mem_wvalid_o(mem_wvalid_o),
+      .mem_wready_i(mem_wready_i),
+      .mem_wdata_o(mem_wdata_o),
+      .mem_wstrb_o(mem_wstrb_o),
+      .mem_wlast_o(mem_wlast_o),
+      .mem_wuser_o(mem_wuser_o)
+  );
 
   // write responses
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -498,10 +484,12 @@ module dorl_evict
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       b_fire_q <= 1'b0;
+      nevt_valid_q <= 1'b0;
       b_err_q <= 1'b0;
       maint_err_q <= 1'b0;
     end else begin
       b_fire_q <= b_fire;
+      nevt_valid_q <= b_fire && vb_nalloc_q[b_idx];
       b_err_q <= b_fire && b_err;
       maint_err_q <= b_fire && b_err && vb_maint_q[b_idx];
     end
@@ -518,13 +506,21 @@ module dorl_evict
   end
 
   assign vb_release_o = b_fire_q;
-  assign nevt_valid_o = b_fire_q && b_meta.nalloc;
+  assign nevt_valid_o = nevt_valid_q;
   assign nevt_o = '{trk: b_meta.trk, status: b_status_q};
   assign wb_ue_valid_o = mk_insert;
   assign wb_ue_addr_o = b_meta.addr;
 
-  // maintenance writes
-  assign maint_wr_busy_o = |(vb_valid_q & vb_maint_q);
+  // maintenance writes, busy registered from the entry state of the next cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      maint_busy_q <= 1'b0;
+    end else begin
+      maint_busy_q <= (|(vb_valid_q & vb_maint_q & ~b_free)) || (vwr_valid_i && vwr_i.maint);
+    end
+  end
+
+  assign maint_wr_busy_o = maint_busy_q;
   assign maint_wr_err_o = maint_err_q;
 
   // poison markers for failed write-backs and no-allocate writes
@@ -549,8 +545,9 @@ module dorl_evict
 
   // Same-line check for the memory port's candidate, answered one cycle later. Any change of
   // the markers or of a matching entry in the cycle of the check makes the answer busy, so the
-  // candidate is checked again.
+  // candidate is checked again. A no-allocate write waiting in its register counts as an entry.
   assign lchk_key = fold(lchk_addr_i);
+  assign lchk_hold_match = hold_valid_q && (fold(hold_q.addr) == lchk_key);
 
   always_comb begin
     for (int i = 0; i < VbEntries; i++) begin
@@ -562,7 +559,8 @@ module dorl_evict
     if (!rst_ni) begin
       lchk_busy_q <= 1'b0;
     end else begin
-      lchk_busy_q <= mark_changing || (|lchk_vb_match) || (alloc && (alloc_key == lchk_key));
+      lchk_busy_q <= mark_changing || (|lchk_vb_match) || lchk_hold_match
+          || (alloc && (alloc_key == lchk_key));
     end
   end
 
@@ -572,17 +570,15 @@ module dorl_evict
   `DORL_ASSERT_KNOWN(nreq_valid_known, nreq_valid_i)
   `DORL_ASSERT_KNOWN(bvalid_known, mem_bvalid_i)
   `DORL_ASSERT_KNOWN(awready_known, mem_awready_i)
-  `DORL_ASSERT_KNOWN(wready_known, mem_wready_i)
   `DORL_ASSERT_KNOWN(nrd_ready_known, nrd_ready_i)
   `DORL_ASSERT(vwr_has_entry, vwr_valid_i |-> any_free)
   `DORL_ASSERT(nreq_held, nreq_valid_i && !nreq_ready_o |=> nreq_valid_i && $stable(nreq_i))
+  `DORL_ASSERT(nreq_ready_when_empty, nreq_ready_q == !hold_valid_q)
+  `DORL_ASSERT(maint_busy_matches, maint_busy_q == |(vb_valid_q & vb_maint_q))
   `DORL_ASSERT(nrd_held, nrd_valid_o && !nrd_ready_i |=> nrd_valid_o && $stable(nrd_trk_o))
   `DORL_ASSERT(aw_kept, mem_awvalid_o && !mem_awready_i |=> mem_awvalid_o)
   `DORL_ASSERT(aw_stable, mem_awvalid_o && !mem_awready_i |=> $stable({mem_awid_o, mem_awaddr_o,
                                                                        mem_awuser_o}))
-  `DORL_ASSERT(w_kept, mem_wvalid_o && !mem_wready_i |=> mem_wvalid_o)
-  `DORL_ASSERT(w_stable, mem_wvalid_o && !mem_wready_i |=> $stable({mem_wdata_o, mem_wstrb_o,
-                                                                    mem_wlast_o, mem_wuser_o}))
   `DORL_ASSERT(bid_in_range, b_fire |-> (32'(mem_bid_i) < VbEntries))
   `DORL_ASSERT(b_for_issued, b_fire |-> vb_valid_q[b_idx] && vb_issued_q[b_idx])
   `DORL_ASSERT(one_nrd_in_flight, $onehot0({nrd_req_valid_q, land1_q.valid, land2_q.valid}))
@@ -590,20 +586,5 @@ module dorl_evict
   `DORL_ASSERT(one_tail_per_line, alloc |-> $onehot0(alloc_match))
   `DORL_ASSERT(maint_busy_after_write, vwr_valid_i && vwr_i.maint |=> maint_wr_busy_o)
   `DORL_ASSERT(maint_err_from_maint, maint_wr_err_o |-> b_err_q)
-
-`ifdef DORL_ASSERT_ON
-  logic wuser_first_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wuser_first_q <= 1'b0;
-    end else if (mem_wvalid_o && mem_wready_i && !mem_wlast_o) begin
-      wuser_first_q <= mem_wuser_o;
-    end
-  end
-
-  `DORL_ASSERT(w_sel_matches, w_sel_q == (w_beat_q ? 2'b10 : 2'b01))
-  `DORL_ASSERT(wuser_per_line, mem_wvalid_o && mem_wlast_o |-> mem_wuser_o == wuser_first_q)
-`endif
 
 endmodule

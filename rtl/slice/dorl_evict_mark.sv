@@ -67,12 +67,11 @@ module dorl_evict_mark
     end
   end
 
+  // the range bounds load in every cycle, because dorl_sop selects them through logic
   always_ff @(posedge clk_i) begin
     mrel_q <= mrel_i;
-    if (mrange_valid_i) begin
-      range_first_q <= mrange_first_i;
-      range_last_q  <= mrange_last_i;
-    end
+    range_first_q <= mrange_first_i;
+    range_last_q <= mrange_last_i;
   end
 
   // A range covers the markers held at its event. One written in that cycle takes a slot that
