@@ -231,7 +231,7 @@ module dorl_evict
 
   // a new entry waits on the youngest live entry for its line
   assign alloc_key = fold(alloc_addr);
-  assign live_vec = vb_valid_q & ~b_free;
+  assign live_vec  = vb_valid_q & ~b_free;
 
   // at most one tail matches, so the index is an OR instead of a priority chain
   always_comb begin
