@@ -152,11 +152,15 @@ module dorl_evict
   logic [VbEntries-1:0] issue_gnt;
   vb_idx_t issue_idx;
   logic issue_any;
-  logic aw_free;
+  logic meta_free;
   logic issue_fire;
+  logic meta_valid_q;
+  vb_idx_t meta_idx_q;
+  aw_meta_t aw_meta;
+  logic aw_load;
   logic aw_valid_q;
   vb_idx_t aw_idx_q;
-  aw_meta_t aw_meta;
+  aw_meta_t aw_q;
 
   // write data
   logic issue_ready;
@@ -175,7 +179,11 @@ module dorl_evict
   logic [VbEntries-1:0] b_free;
   b_meta_t b_meta;
   logic b_fire_q;
+  logic b_nalloc_q;
   logic nevt_valid_q;
+  nalloc_evt_t nevt_q;
+  logic wb_ue_valid_q;
+  line_addr_t wb_ue_addr_q;
   logic b_err_q;
   rsp_status_e b_status_q;
   logic maint_err_q;
@@ -388,8 +396,9 @@ module dorl_evict
 
   // pick an entry to send
   assign ready_vec = vb_valid_q & vb_filled_q & ~vb_issued_q & ~vb_wait_q;
-  assign aw_free = !aw_valid_q || mem_awready_i;
-  assign issue_fire = issue_any && aw_free && issue_ready;
+  assign aw_load = meta_valid_q && (!aw_valid_q || mem_awready_i);
+  assign meta_free = !meta_valid_q || aw_load;
+  assign issue_fire = issue_any && meta_free && issue_ready;
 
   dorl_rr_arb #(
       .N(VbEntries)
@@ -403,28 +412,39 @@ module dorl_evict
       .valid_o(issue_any)
   );
 
-  // the AW payload is the meta RAM output, which holds while no entry is issued
+  // The meta RAM output holds while no entry is issued, and it is copied into the AW register,
+  // because a macro's clock to output leaves too little of the port budget.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      aw_valid_q <= 1'b0;
-    end else if (aw_free) begin
-      aw_valid_q <= issue_fire;
+      meta_valid_q <= 1'b0;
+      aw_valid_q   <= 1'b0;
+    end else begin
+      if (meta_free) begin
+        meta_valid_q <= issue_fire;
+      end
+      if (!aw_valid_q || mem_awready_i) begin
+        aw_valid_q <= meta_valid_q;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (issue_fire) begin
-      aw_idx_q <= issue_idx;
+      meta_idx_q <= issue_idx;
+    end
+    if (aw_load) begin
+      aw_idx_q <= meta_idx_q;
+      aw_q <= aw_meta;
     end
   end
 
   assign mem_awvalid_o = aw_valid_q;
   assign mem_awid_o = MemIdW'(aw_idx_q);
-  assign mem_awaddr_o = {aw_meta.addr, {LineOffW{1'b0}}};
+  assign mem_awaddr_o = {aw_q.addr, {LineOffW{1'b0}}};
   assign mem_awlen_o = 8'd1;
   assign mem_awsize_o = 3'd5;
   assign mem_awburst_o = BurstIncr;
-  assign mem_awuser_o = MemUserW'(aw_meta.part);
+  assign mem_awuser_o = MemUserW'(aw_q.part);
 
   // W beats follow the AW order
   dorl_fifo #(
@@ -480,19 +500,29 @@ module dorl_evict
     end
   end
 
-  // the entry's address and tracker come from the meta RAM one cycle after the response
+  // The entry's address and tracker come from the meta RAM one cycle after the response. The
+  // write done event and the failed write toward dorl_ras are registered once more from there.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       b_fire_q <= 1'b0;
+      b_nalloc_q <= 1'b0;
       nevt_valid_q <= 1'b0;
       b_err_q <= 1'b0;
+      wb_ue_valid_q <= 1'b0;
       maint_err_q <= 1'b0;
     end else begin
       b_fire_q <= b_fire;
-      nevt_valid_q <= b_fire && vb_nalloc_q[b_idx];
+      b_nalloc_q <= b_fire && vb_nalloc_q[b_idx];
+      nevt_valid_q <= b_nalloc_q;
       b_err_q <= b_fire && b_err;
+      wb_ue_valid_q <= b_err_q;
       maint_err_q <= b_fire && b_err && vb_maint_q[b_idx];
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    nevt_q <= '{trk: b_meta.trk, status: b_status_q};
+    wb_ue_addr_q <= b_meta.addr;
   end
 
   always_ff @(posedge clk_i) begin
@@ -507,9 +537,9 @@ module dorl_evict
 
   assign vb_release_o = b_fire_q;
   assign nevt_valid_o = nevt_valid_q;
-  assign nevt_o = '{trk: b_meta.trk, status: b_status_q};
-  assign wb_ue_valid_o = mk_insert;
-  assign wb_ue_addr_o = b_meta.addr;
+  assign nevt_o = nevt_q;
+  assign wb_ue_valid_o = wb_ue_valid_q;
+  assign wb_ue_addr_o = wb_ue_addr_q;
 
   // maintenance writes, busy registered from the entry state of the next cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
