@@ -23,15 +23,20 @@ module dorl_stash
   logic [CountW-1:0] count;
   logic unused_push_ready;
   logic push;
+  logic head_valid;
+  notice_t head;
+  logic out_load;
+  logic out_valid_q;
+  notice_t out_q;
   logic queue_full;
   logic notice_lost;
   logic [31:0] stash_drop_q;
   logic [31:0] notice_drop_q;
 
   // A notice that meets a full queue is lost even if the head leaves in the same cycle. The queue
-  // stops one entry short of its depth, because dorl_notice_arb can hold three notices of one slice
-  // (two in its skid buffer and one in its output register).
-  assign queue_full = (32'(count) == NoticeDepth - 1);
+  // and the output register together stop one notice short of the depth, because dorl_notice_arb
+  // can hold three notices of one slice (two in its skid buffer and one in its output register).
+  assign queue_full = (32'(count) + 32'(out_valid_q) == NoticeDepth - 1);
   assign push = notice_valid_i && !queue_full;
   assign notice_lost = notice_valid_i && queue_full;
 
@@ -44,11 +49,31 @@ module dorl_stash
       .push_valid_i(push),
       .push_ready_o(unused_push_ready),
       .push_data_i(notice_i),
-      .pop_valid_o(notice_valid_o),
-      .pop_ready_i(notice_ready_i),
-      .pop_data_o(notice_o),
+      .pop_valid_o(head_valid),
+      .pop_ready_i(out_load),
+      .pop_data_o(head),
       .count_o(count)
   );
+
+  // output register, so that the notice does not leave from the RAM output
+  assign out_load = !out_valid_q || notice_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+    end else if (out_load) begin
+      out_valid_q <= head_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (out_load && head_valid) begin
+      out_q <= head;
+    end
+  end
+
+  assign notice_valid_o = out_valid_q;
+  assign notice_o = out_q;
 
   // drop counters, saturating
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -73,6 +98,6 @@ module dorl_stash
   `DORL_ASSERT_KNOWN(notice_ready_known, notice_ready_i)
   `DORL_ASSERT(notice_kept, notice_valid_o && !notice_ready_i |=> notice_valid_o)
   `DORL_ASSERT(notice_stable, notice_valid_o && !notice_ready_i |=> $stable(notice_o))
-  `DORL_ASSERT(queue_in_range, 32'(count) <= NoticeDepth)
+  `DORL_ASSERT(queue_in_range, 32'(count) + 32'(out_valid_q) < NoticeDepth)
 
 endmodule
