@@ -64,8 +64,10 @@ module dorl_mem
   // line under the same-line check, and the candidate checked in the cycle before
   logic [PendW-1:0] chk_q;
   logic [PendW-1:0] chk_d;
+  logic chk_live_q;
   line_addr_t lchk_addr_q;
   logic [PendW-1:0] cand_q;
+  logic cand_live_q;
   logic cand_valid;
   mem_req_t cand;
   logic ar_free;
@@ -113,8 +115,10 @@ module dorl_mem
 
   // The address to check leaves a register and dorl_evict registers its answer, so a line is
   // checked in one cycle and decided in the next. A line allocated in this cycle is not in the
-  // table yet and goes to the address register from the request port.
-  assign cand_valid = pend_valid_q[cand_q];
+  // table yet and goes to the address register from the request port. The line under the check
+  // counts only if it was pending when its address was loaded, because a freed entry that stays
+  // picked can be taken by a new read before its decision.
+  assign cand_valid = cand_live_q && pend_valid_q[cand_q];
   assign cand = pend_q[cand_q];
   assign ar_free = !ar_valid_q || mem_arready_i;
   assign issue = cand_valid && !lchk_busy_i && !lchk_marked_i && ar_free;
@@ -145,12 +149,16 @@ module dorl_mem
       pend_valid_q <= '0;
       mreq_ready_q <= 1'b1;
       chk_q <= '0;
+      chk_live_q <= 1'b0;
       cand_q <= '0;
+      cand_live_q <= 1'b0;
     end else begin
       pend_valid_q <= pend_valid_d;
       mreq_ready_q <= !(&pend_valid_d);
       chk_q <= chk_d;
+      chk_live_q <= pend_valid_d[chk_d];
       cand_q <= chk_q;
+      cand_live_q <= chk_live_q;
     end
   end
 
