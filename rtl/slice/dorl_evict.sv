@@ -213,10 +213,11 @@ module dorl_evict
   end
 
   // A no-allocate request is taken into a register on a registered ready and allocated from
-  // there in a cycle without a victim, because a victim arrives without notice.
+  // there in a cycle without a victim, because a victim arrives without notice. The ready
+  // register drives only the port, and the take uses the empty flag, which has the same value.
   assign nrd_idle = !nrd_req_valid_q && !land1_q.valid && !land2_q.valid;
   assign nreq_ready_o = nreq_ready_q;
-  assign nreq_fire = nreq_valid_i && nreq_ready_q;
+  assign nreq_fire = nreq_valid_i && !hold_valid_q;
   assign hold_alloc = hold_valid_q && nrd_idle && any_free && !vwr_valid_i;
   assign alloc = vwr_valid_i || hold_alloc;
   assign alloc_addr = vwr_valid_i ? vwr_i.addr : hold_q.addr;
