@@ -776,7 +776,7 @@ Slice ports
    * - ``notice_valid_o``, ``notice_o``, ``notice_ready_i``
      - out, out, in
      - 1, ``notice_t``, 1
-     - head of the notice queue
+     - output register of the notice queue
    * - ``cfg_i``
      - in
      - ``cfg_glb_t``
@@ -949,7 +949,7 @@ Slice datapath channels
    * - same-line check
      - ``dorl_mem`` to ``dorl_evict``
      - ``line_addr_t`` in, busy and marked out
-     - busy and marked are registered and answer the address of the previous cycle
+     - the address leaves a register, and busy and marked are registered and answer the address of the previous cycle
    * - counters
      - units to ``dorl_ras``
      - 32-bit values
@@ -971,7 +971,7 @@ The line buffer, victim buffer, response queues and stash queue keep lines and q
      - the held count plus the response reads in flight stays within the depth
    * - ``dorl_stash``
      - ``NoticeDepth``
-     - a notice that finds the held count at the depth is dropped and counted
+     - a notice that finds the held count and the output register together at ``NoticeDepth`` − 1 is dropped and counted
    * - ``dorl_rspq``
      - ``RspqDepth`` per port
      - the RAM has a free entry, so a port holds up to ``RspqDepth`` + 1 responses with the head
@@ -987,16 +987,19 @@ The line buffer, victim buffer, response queues and stash queue keep lines and q
      - word source and empty and full flags per word, merge poison per tracker
    * - ``dorl_evict``
      - entry data per word with byte mask, address and partition for AW, address, tracker and no-allocate flag for B
-     - entry state, a ``MatchW``-bit fold of the line address, predecessor, poison and maintenance flags, the marker table (``dorl_evict_mark``)
+     - entry state, a ``MatchW``-bit fold of the line address, predecessor, poison, maintenance and no-allocate flags, the no-allocate input register, the W register, the marker table (``dorl_evict_mark``)
    * - ``dorl_rspq``
      - ``RspqDepth`` responses per port
      - one bypass register for the slice
    * - ``dorl_stash``
      - ``NoticeDepth`` notices
-     - drop counters
+     - drop counters, the output register
+   * - ``dorl_notice_arb``
+     - none
+     - a two-entry skid buffer per slice, the output register
    * - ``dorl_mem``
      - none
-     - four pending reads, beat state per tracker, the R beat register
+     - four pending reads, the line-check address register, beat state per tracker, the R beat register
 
 Line buffer
 ~~~~~~~~~~~
@@ -1013,15 +1016,170 @@ The slice takes one response per cycle into its queues. A data response always t
 Victim buffer
 ~~~~~~~~~~~~~
 
-Both words of an entry are read together and stay in the RAM outputs until the second W beat is taken, which is also the cycle that reads the next entry. Two syndrome units check the RAM outputs, and ``WUSER`` of both beats is set when the entry is poisoned or either word has a nonzero syndrome. The B response reads the entry's address, tracker and no-allocate flag from RAM, so the write done event, the marker insertion and ``wb_ue_valid_o`` follow the B handshake by one cycle.
+Both words of an entry are read together and stay in the RAM outputs until the second beat has moved into the W register, which is also the cycle that reads the next entry. The W register loads whenever it is empty or its beat is taken, so a line leaves at one beat per cycle, and the first beat is valid at the port two cycles after the entry's RAM read. Two syndrome units check the RAM outputs, and ``WUSER`` of both beats is set when the entry is poisoned or either word has a nonzero syndrome. The AW payload is read from its meta RAM when the entry is issued and is copied into the AW register, so AW is valid two cycles after the issue and the first W beat one cycle later. The B response reads the entry's address and tracker from RAM, so the marker insertion follows the B handshake by one cycle. The write done event and ``wb_ue_valid_o`` are registered once more and follow it by two cycles. The no-allocate flag of each entry is kept in flops.
 
-The same-line check is answered in the cycle after ``dorl_mem`` presents an address. The answer is busy when a valid entry has the same fold of the line address (12 bits), when an entry with that fold is allocated in the cycle of the check, and whenever the marker table changes in that cycle or the next (insertion, single-line release, range release). ``dorl_mem`` presents the pending read that it will decide in the next cycle (a read allocated in the same cycle is taken from the request port), so the answer arrives in the cycle of the decision and a miss issues as early as with a combinational check.
+A no-allocate write is taken into an input register while ``nreq_ready_o`` is high, and ``nreq_ready_o`` is the registered empty flag of that register. The write is allocated from the register in the first cycle without a victim write in which no other no-allocate data read is in flight, because a victim write arrives without notice and always takes its entry at once. A write waiting in the register answers the same-line check as an entry does.
 
-``maint_wr_busy_o`` is the OR of the valid entries written with ``victim_t.maint`` set, so it rises in the cycle after the victim write and falls in the cycle after the entry's B response. ``maint_wr_err_o`` is a one-cycle event, one cycle after a B response with SLVERR or DECERR for such an entry. The entry's line also enters the marker table as any failed write-back does.
+The same-line check is answered in the cycle after ``dorl_mem`` presents an address. The answer is busy when a valid entry or the waiting no-allocate write has the same fold of the line address (12 bits), when an entry with that fold is allocated in the cycle of the check, and whenever the marker table changes in that cycle or the next (insertion, single-line release, range release). ``dorl_mem`` presents the address from a register in the cycle before it decides that read, so the answer arrives in the cycle of the decision.
+
+``maint_wr_busy_o`` is registered from the entry state of the next cycle. It is the OR of the valid entries written with ``victim_t.maint`` set, so it rises in the cycle after the victim write and falls in the cycle after the entry's B response. ``maint_wr_err_o`` is a one-cycle event, one cycle after a B response with SLVERR or DECERR for such an entry. The entry's line also enters the marker table as any failed write-back does.
 
 The marker table sits in ``dorl_evict_mark`` and holds its addresses in flops. A single-line release (``mrel``) and a range release (``mrange_valid_i``) are registered and compared with all ``MarkerEntries`` markers in the next cycle, and the cleared markers are invalid from the second cycle after the event. A release can arrive in every cycle. A range release clears each marker that was held at its event and whose line address is from ``mrange_first_i`` to ``mrange_last_i``, both included. A marker written in the event cycle is outside the range's mask and is kept. A slot cleared by a range is reused only from the next cycle. The overflow state ends with a release that leaves the table empty.
 
-The same-line check compares the address from ``dorl_mem`` with the markers on comparators of its own, so that late address reaches only the registered check result and never the table update. The check answers busy in both cycles of a release, so no read miss is decided on a marker that is about to be released.
+The same-line check compares the address from ``dorl_mem`` with the markers on comparators of its own, so that this address reaches only the registered check result and never the table update. The check answers busy in both cycles of a release, so no read miss is decided on a marker that is about to be released. The range bounds from ``dorl_sop`` are selected there through logic, and the marker table loads them into its release registers in every cycle without an enable.
+
+The victim buffer's boundaries are registered as follows. Where the table names a neighbouring unit, the victim buffer takes the signal into logic and relies on that unit's register.
+
+.. list-table::
+   :header-rows: 1
+
+   * - boundary
+     - signals
+     - registered in
+   * - ``dorl_data`` to ``dorl_evict``
+     - ``vwr_valid``, ``vwr``
+     - ``dorl_data``
+   * - ``dorl_trk`` to ``dorl_evict``
+     - ``nreq_valid``, ``nreq``
+     - ``dorl_trk`` (request register of ``dorl_trk_req``)
+   * - ``dorl_evict`` to ``dorl_trk``
+     - ``nreq_ready``
+     - ``dorl_evict`` (ready register)
+   * - ``dorl_evict`` to ``dorl_trk``
+     - ``nevt_valid``, ``nevt``
+     - ``dorl_evict`` (event register)
+   * - ``dorl_trk`` to ``dorl_evict``
+     - ``mrel_valid``, ``mrel``
+     - ``dorl_trk`` for the valid, ``dorl_evict_mark`` for the address
+   * - ``dorl_sop`` to ``dorl_evict``
+     - ``mrange_valid``, ``mrange_first``, ``mrange_last``
+     - ``dorl_sop`` for the valid, ``dorl_evict_mark`` for the bounds
+   * - ``dorl_evict`` to ``dorl_lbuf``
+     - ``nrd_valid``, ``nrd_trk``
+     - ``dorl_evict`` (read request register)
+   * - ``dorl_lbuf`` to ``dorl_evict``
+     - ``nrd_ready``, ``nrd_data``, ``nrd_mask``
+     - ``dorl_lbuf``
+   * - ``dorl_evict`` to ``dorl_tagpipe``
+     - ``vb_release``
+     - ``dorl_evict``
+   * - ``dorl_evict`` to ``dorl_mem``
+     - ``lchk_busy``, ``lchk_marked``
+     - ``dorl_evict`` (answer registers)
+   * - ``dorl_evict`` to ``dorl_ras``
+     - ``maint_wr_busy``, ``maint_wr_err``, ``wb_ue_valid``, ``wb_ue_addr``, marker count
+     - ``dorl_evict``, and ``dorl_ras`` for the marker count
+   * - ``dorl_evict`` to memory
+     - AW, W, ``mem_bready_o``
+     - ``dorl_evict`` (AW register, W register, ready register)
+
+Memory port
+~~~~~~~~~~~
+
+``dorl_mem`` keeps up to four reads in its pending table and looks at one of them per cycle, moving on to the next pending read every cycle so that a read held by the same-line check never holds up the others. A read is checked in one cycle and decided in the next. In the check cycle its line address leaves the address register toward ``dorl_evict``, and the registered busy and marked flags come back in the decision cycle. A read that enters the table in the cycle in which it is picked for the check is loaded into the address register from the request port. A read that finds the table empty is therefore decided in the second cycle after it is taken and is valid on AR in the third.
+
+``mreq_ready_o`` is a register loaded with the not-full flag of the table's next state, so it has the value that a flag formed from the table would have. R beats are taken into the beat register before they go to the line buffer, and fill events leave the fill event register.
+
+.. list-table::
+   :header-rows: 1
+
+   * - boundary
+     - signals
+     - registered in
+   * - ``dorl_trk`` to ``dorl_mem``
+     - ``mreq_valid``, ``mreq``
+     - ``dorl_trk`` (request register of ``dorl_trk_req``)
+   * - ``dorl_mem`` to ``dorl_trk``
+     - ``mreq_ready``, ``fevt_valid``, ``fevt``
+     - ``dorl_mem`` (ready register, fill event register)
+   * - ``dorl_mem`` to ``dorl_lbuf``
+     - ``fbeat_valid``, ``fbeat_trk``, ``fbeat_word``, ``fbeat_data``
+     - ``dorl_mem`` (beat register)
+   * - ``dorl_mem`` to ``dorl_evict``
+     - ``lchk_addr``
+     - ``dorl_mem`` (address register)
+   * - ``dorl_mem`` to memory
+     - AR, ``mem_rready_o``
+     - ``dorl_mem`` (AR register, ready register)
+
+Stash notices
+~~~~~~~~~~~~~
+
+``dorl_stash`` queues the notices of its slice and sends them from an output register. A notice that finds ``NoticeDepth`` − 1 notices held in the queue and the output register is dropped. ``dorl_notice_arb`` collects the notices of all slices for the notice port. It holds a two-entry skid buffer per slice, and its ready to each slice is that buffer's not-full flag, registered from the buffer's count in the next cycle, so a slice can send a notice in every cycle. A round-robin arbiter over the slices with a held notice loads the output register whenever it is empty or its notice is taken. A notice at the head of a slice's queue is valid at the port two cycles later when nothing else waits.
+
+While ``notice_ready_i`` is low a slice holds ``NoticeDepth`` − 1 notices in ``dorl_stash`` and two in its skid buffer, and the output register of ``dorl_notice_arb`` may hold one more of them, so the slice keeps five or six notices. That is why ``dorl_stash`` stops one short of its queue depth.
+
+.. list-table::
+   :header-rows: 1
+
+   * - boundary
+     - signals
+     - registered in
+   * - ``dorl_trk`` to ``dorl_stash``
+     - ``notice_valid``, ``notice``, ``stash_drop``
+     - ``dorl_trk`` (response unit registers)
+   * - ``dorl_stash`` to ``dorl_notice_arb``
+     - ``notice_valid``, ``notice``
+     - ``dorl_stash`` (output register)
+   * - ``dorl_notice_arb`` to ``dorl_stash``
+     - ``notice_ready``
+     - ``dorl_notice_arb`` (not-full register of the slice's skid buffer)
+   * - ``dorl_notice_arb`` to the notice port
+     - ``notice_valid_o``, ``notice_o``
+     - ``dorl_notice_arb`` (output register)
+   * - ``dorl_stash`` to ``dorl_ras``
+     - drop counts
+     - ``dorl_stash`` (counters)
+
+Error counters and slice registers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dorl_ras`` counts and logs the error events of the slice, keeps the correctable-error table, issues the set-level steps and answers the slice register bus. The error events of ``dorl_data``, ``dorl_tagpipe`` and ``dorl_evict`` and the marker count are taken into registers at the ports with nothing in front of them, and the counters, logs, interrupts and table act on them one cycle later. Every event takes that cycle, so a data event and a tag event are still logged in the order in which they arrived.
+
+``dorl_cfg`` raises ``sreg_valid`` for one cycle and takes ``sreg_rdata`` in the next, so a read must be answered in the cycle after the request. ``dorl_ras`` loads its read data register in the request cycle. The occupancy copy of ``dorl_tagpipe`` is read in every cycle (``occ_rd_valid_o`` is tied high) at the partition given by the bus address, which reaches the RAM address of ``dorl_tagpipe`` from the bus register of ``dorl_cfg`` through wires only. For a ``SregOcc`` read the occupancy, formed in ``dorl_tagpipe`` from the RAM output, is selected onto ``sreg_rdata_o`` in the cycle after the request. That path is the only one of the unit with logic on both sides of its boundaries. It can be registered only if ``dorl_cfg`` waits two more cycles for a ``SregOcc`` read.
+
+.. list-table::
+   :header-rows: 1
+
+   * - boundary
+     - signals
+     - registered in
+   * - ``dorl_cfg`` to ``dorl_ras``
+     - ``sreg_valid``, ``sreg``, ``cfg``, ``maint_start``, ``maint_cmd``
+     - ``dorl_cfg`` (bus, configuration and command registers)
+   * - ``dorl_ras`` to ``dorl_cfg``
+     - ``sreg_rdata``
+     - ``dorl_ras`` (read data register), except for a ``SregOcc`` read, which is registered on neither side
+   * - ``dorl_ras`` to ``dorl_cfg``
+     - ``irq``, ``maint_done``, ``maint_err``
+     - ``dorl_ras``
+   * - ``dorl_ras`` to ``dorl_tagpipe``
+     - ``occ_rd_valid``, ``occ_rd_part``
+     - ``dorl_tagpipe`` (tied high, and the bus address into the RAM address)
+   * - ``dorl_tagpipe`` to ``dorl_ras``
+     - ``occ_rd_data``
+     - neither
+   * - ``dorl_tagpipe`` to ``dorl_ras``
+     - ``tag_err_valid``, ``tag_err``
+     - ``dorl_ras`` (input registers)
+   * - ``dorl_tagpipe`` to ``dorl_ras``
+     - ``init_done``
+     - ``dorl_tagpipe``
+   * - ``dorl_data`` to ``dorl_ras``
+     - ``data_err_valid``, ``data_err``, ``data_err_addr``
+     - both
+   * - ``dorl_trk`` to ``dorl_ras``
+     - ``rsv_timeout``, ``rsv_timeout_count``
+     - ``dorl_trk`` (retry unit registers)
+   * - ``dorl_ras`` to ``dorl_sop``
+     - ``step_valid``, ``step``
+     - ``dorl_ras`` (step register)
+   * - ``dorl_sop`` to ``dorl_ras``
+     - ``step_ready``
+     - neither (formed from the slot state in ``dorl_sop`` and used in the step register load)
+   * - ``dorl_sop`` to ``dorl_ras``
+     - ``step_done_valid``, ``step_done``
+     - ``dorl_sop`` (finish report register)
 
 Tag pipeline
 ------------
