@@ -1105,7 +1105,7 @@ Memory port
 Stash notices
 ~~~~~~~~~~~~~
 
-``dorl_stash`` queues the notices of its slice and sends them from an output register. A notice that finds ``NoticeDepth`` − 1 notices held in the queue and the output register is dropped. ``dorl_notice_arb`` collects the notices of all slices for the notice port. It holds a two-entry skid buffer per slice, and its ready to each slice is that buffer's not-full flag, registered from the buffer's count in the next cycle, so a slice can send a notice in every cycle. A round-robin arbiter over the slices with a held notice loads the output register whenever it is empty or its notice is taken. A notice at the head of a slice's queue is valid at the port two cycles later when nothing else waits.
+``dorl_stash`` queues the notices of its slice and sends them from an output register. A notice that finds ``NoticeDepth`` − 1 notices held in the queue and the output register is dropped. ``dorl_notice_arb`` collects the notices of all slices for the notice port. It holds a two-entry skid buffer per slice, and its ready to each slice is that buffer's not-full flag, registered from the buffer's count in the next cycle, so a slice can send a notice in every cycle. A round-robin arbiter over the slices with a held notice loads the output register whenever it is empty or its notice is taken. A notice in the output register of ``dorl_stash`` is valid at the port two cycles later when nothing else waits.
 
 While ``notice_ready_i`` is low a slice holds ``NoticeDepth`` − 1 notices in ``dorl_stash`` and two in its skid buffer, and the output register of ``dorl_notice_arb`` may hold one more of them, so the slice keeps five or six notices. That is why ``dorl_stash`` stops one short of its queue depth.
 
@@ -1134,7 +1134,7 @@ While ``notice_ready_i`` is low a slice holds ``NoticeDepth`` − 1 notices in `
 Error counters and slice registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``dorl_ras`` counts and logs the error events of the slice, keeps the correctable-error table, issues the set-level steps and answers the slice register bus. The error events of ``dorl_data``, ``dorl_tagpipe`` and ``dorl_evict`` and the marker count are taken into registers at the ports with nothing in front of them, and the counters, logs, interrupts and table act on them one cycle later. Every event takes that cycle, so a data event and a tag event are still logged in the order in which they arrived.
+``dorl_ras`` counts and logs the error events of the slice, keeps the correctable-error table, issues the set-level steps and answers the slice register bus. The error events of ``dorl_data``, ``dorl_tagpipe`` and ``dorl_evict`` and the marker count are taken into registers at the ports with nothing in front of them, and the counters, logs, interrupts and table act on them one cycle later. Every event takes that cycle, so data and tag events keep their order in the log.
 
 ``dorl_cfg`` raises ``sreg_valid`` for one cycle and takes ``sreg_rdata`` in the next, so a read must be answered in the cycle after the request. ``dorl_ras`` loads its read data register in the request cycle. The occupancy copy of ``dorl_tagpipe`` is read in every cycle (``occ_rd_valid_o`` is tied high) at the partition given by the bus address, which reaches the RAM address of ``dorl_tagpipe`` from the bus register of ``dorl_cfg`` through wires only. For a ``SregOcc`` read the occupancy, formed in ``dorl_tagpipe`` from the RAM output, is selected onto ``sreg_rdata_o`` in the cycle after the request. That path is the only one of the unit with logic on both sides of its boundaries. It can be registered only if ``dorl_cfg`` waits two more cycles for a ``SregOcc`` read.
 
