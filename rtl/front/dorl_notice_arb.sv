@@ -32,6 +32,7 @@ module dorl_notice_arb
   logic any_held;
   logic out_load;
   logic out_valid_q;
+  logic out_empty_q;
   notice_t out_q;
 
   // skid buffer per slice, whose ready is the registered not-full flag
@@ -79,14 +80,18 @@ module dorl_notice_arb
       .valid_o(any_held)
   );
 
-  assign out_load = !out_valid_q || notice_ready_i;
+  // The load uses an inverted copy of the valid flag, which synthesis does not merge with it, so
+  // that the port flop drives only the port.
+  assign out_load = out_empty_q || notice_ready_i;
   assign pop = out_load ? grant : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_valid_q <= 1'b0;
+      out_empty_q <= 1'b1;
     end else if (out_load) begin
       out_valid_q <= any_held;
+      out_empty_q <= !any_held;
     end
   end
 
@@ -102,6 +107,7 @@ module dorl_notice_arb
   `DORL_ASSERT_KNOWN(notice_ready_known, notice_ready_i)
   `DORL_ASSERT_KNOWN(slice_valid_known, slice_notice_valid_i)
   `DORL_ASSERT(pop_held, (pop & ~held) == '0)
+  `DORL_ASSERT(out_empty_flag, out_empty_q == !out_valid_q)
   `DORL_ASSERT(notice_held, notice_valid_o && !notice_ready_i |=> notice_valid_o && $stable
                             (notice_o))
 

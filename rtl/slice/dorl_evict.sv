@@ -159,6 +159,7 @@ module dorl_evict
   aw_meta_t aw_meta;
   logic aw_load;
   logic aw_valid_q;
+  logic aw_empty_q;
   vb_idx_t aw_idx_q;
   aw_meta_t aw_q;
 
@@ -397,7 +398,7 @@ module dorl_evict
 
   // pick an entry to send
   assign ready_vec = vb_valid_q & vb_filled_q & ~vb_issued_q & ~vb_wait_q;
-  assign aw_load = meta_valid_q && (!aw_valid_q || mem_awready_i);
+  assign aw_load = meta_valid_q && (aw_empty_q || mem_awready_i);
   assign meta_free = !meta_valid_q || aw_load;
   assign issue_fire = issue_any && meta_free && issue_ready;
 
@@ -414,17 +415,20 @@ module dorl_evict
   );
 
   // The meta RAM output holds while no entry is issued, and it is copied into the AW register,
-  // because a macro's clock to output leaves too little of the port budget.
+  // because a macro's clock to output leaves too little of the port budget. The AW valid flop
+  // drives only the port, and an inverted copy (which synthesis does not merge) the enables.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       meta_valid_q <= 1'b0;
       aw_valid_q   <= 1'b0;
+      aw_empty_q   <= 1'b1;
     end else begin
       if (meta_free) begin
         meta_valid_q <= issue_fire;
       end
-      if (!aw_valid_q || mem_awready_i) begin
+      if (aw_empty_q || mem_awready_i) begin
         aw_valid_q <= meta_valid_q;
+        aw_empty_q <= !meta_valid_q;
       end
     end
   end
@@ -608,6 +612,7 @@ module dorl_evict
   `DORL_ASSERT(maint_busy_matches, maint_busy_q == |(vb_valid_q & vb_maint_q))
   `DORL_ASSERT(nrd_held, nrd_valid_o && !nrd_ready_i |=> nrd_valid_o && $stable(nrd_trk_o))
   `DORL_ASSERT(aw_kept, mem_awvalid_o && !mem_awready_i |=> mem_awvalid_o)
+  `DORL_ASSERT(aw_empty_flag, aw_empty_q == !aw_valid_q)
   `DORL_ASSERT(aw_stable, mem_awvalid_o && !mem_awready_i |=> $stable({mem_awid_o, mem_awaddr_o,
                                                                        mem_awuser_o}))
   `DORL_ASSERT(bid_in_range, b_fire |-> (32'(mem_bid_i) < VbEntries))

@@ -36,6 +36,7 @@ module dorl_ras_walk
   localparam logic [SetW-1:0] LastSet = SetW'(NumSets - 1);
 
   logic step_load;
+  logic step_empty_q;
   logic scrub_req;
   logic maint_req;
   logic retire_gnt;
@@ -62,8 +63,10 @@ module dorl_ras_walk
   logic maint_done_q;
   logic maint_err_q;
 
-  // step register, retirement first so a location is cleaned soon after its count is reached
-  assign step_load = !step_valid_o || step_ready_i;
+  // Step register, retirement first so a location is cleaned soon after its count is reached. The
+  // load enables use an empty flag kept beside the valid flag, so that the port flop drives only
+  // the port. It is kept inverted so that synthesis does not merge the two.
+  assign step_load = step_empty_q || step_ready_i;
   assign retire_gnt = step_load && retire_valid_i;
   assign maint_gnt = step_load && !retire_valid_i && maint_req;
   assign scrub_gnt = step_load && !retire_valid_i && !maint_req && scrub_req;
@@ -72,9 +75,11 @@ module dorl_ras_walk
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       step_valid_o <= 1'b0;
+      step_empty_q <= 1'b1;
       step_o <= '0;
     end else if (step_load) begin
       step_valid_o <= retire_valid_i || maint_req || scrub_req;
+      step_empty_q <= !(retire_valid_i || maint_req || scrub_req);
       if (retire_valid_i) begin
         step_o <= '{kind: StepRetire, set: retire_set_i, way: retire_way_i};
       end else if (maint_req) begin
@@ -180,6 +185,7 @@ module dorl_ras_walk
   };
 
   `DORL_ASSERT(step_stable, step_valid_o && !step_ready_i |=> step_valid_o && $stable(step_o))
+  `DORL_ASSERT(step_empty_flag, step_empty_q == !step_valid_o)
   `DORL_ASSERT(start_when_idle, maint_start_i |-> !maint_active_q && outstanding_q == '0)
   `DORL_ASSERT(start_after_init, maint_start_i |-> init_done_i)
   `DORL_ASSERT(maint_done_counted, maint_step_done |-> outstanding_q != '0 || maint_gnt)
