@@ -15,6 +15,8 @@ module dorl_trk_formal
     // environment choices
     input logic tp_ready_i,
     input tp_result_e tp_result_i,
+    input logic tp_alloc_i,
+    input logic [WayW-1:0] tp_way_i,
     input logic dop_ready_i,
     input logic mreq_ready_i,
     input logic fevt_fail_i,
@@ -42,6 +44,7 @@ module dorl_trk_formal
 `endif
   localparam int unsigned RsvTimeout = 6;
   localparam int unsigned TpLatency = 3;
+  localparam int unsigned DataLatency = 2;
   localparam int unsigned CountW = 4;
 
   // latencies that the environment keeps
@@ -77,7 +80,10 @@ module dorl_trk_formal
   logic tp_rsp_valid;
   tp_rsp_t tp_rsp;
   logic dop_valid;
+  data_op_t dop;
   logic devt_valid;
+  data_evt_t devt;
+  busy_way_t [NumTrk-1:0] busy;
   logic crsp_valid;
   line_rsp_t crsp;
   logic lrsp_valid;
@@ -117,12 +123,12 @@ module dorl_trk_formal
       .tp_req_ready_i(tp_ready_i),
       .tp_rsp_valid_i(tp_rsp_valid),
       .tp_rsp_i(tp_rsp),
-      .busy_o(),
+      .busy_o(busy),
       .dop_valid_o(dop_valid),
-      .dop_o(),
+      .dop_o(dop),
       .dop_ready_i(dop_ready_i),
-      .devt_valid_i(1'b0),
-      .devt_i('0),
+      .devt_valid_i(devt_valid),
+      .devt_i(devt),
       .crsp_valid_o(crsp_valid),
       .crsp_o(crsp),
       .crsp_ready_i(crsp_ready_i),
@@ -174,7 +180,6 @@ module dorl_trk_formal
   logic [TxnSlotW-1:0] next_txn_q;
 
   // reservations held by each port (one source per port)
-  logic [NumPorts-1:0] retried_q;
   logic [NumPorts-1:0][CountW-1:0] pending_q;
   logic [NumPorts-1:0][CountW-1:0] rsv_q;
   logic [NumPorts-1:0][AgeW-1:0] grant_wait_q;
@@ -253,50 +258,182 @@ module dorl_trk_formal
   assign req_valid = xreg_valid_q;
   assign req = xreg_q;
 
-  // tag pipeline: every accepted request is answered after TpLatency cycles
+  // tag pipeline
+  typedef struct packed {
+    tp_kind_e kind;
+    trk_id_t trk;
+    line_op_e op;
+    logic [SetW-1:0] set;
+    logic tag;
+    logic [WayW-1:0] way;
+    tag_state_e state;
+    logic dirty;
+  } tp_slot_t;
+
+  tp_slot_t [TpLatency-1:0] tp_slot_q;
   logic [TpLatency-1:0] tp_valid_q;
-  trk_id_t [TpLatency-1:0] tp_trk_q;
-  logic [TpLatency-1:0] tp_lookup_q;
-  logic [TpLatency-1:0] tp_maint_q;
+  tp_slot_t tp_in;
+  tp_slot_t tp_out;
   logic tp_take;
 
   assign tp_take = tp_req_valid && tp_ready_i;
 
+  always_comb begin
+    tp_in = '0;
+    tp_in.kind = tp_req.kind;
+    tp_in.trk = tp_req.trk;
+    tp_in.op = tp_req.op;
+    tp_in.set = tp_req.set;
+    tp_in.tag = tp_req.tag[TagW-1];
+    tp_in.way = tp_req.way;
+    tp_in.state = tp_req.state;
+    tp_in.dirty = tp_req.dirty;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tp_valid_q <= '0;
-      tp_trk_q <= '0;
-      tp_lookup_q <= '0;
-      tp_maint_q <= '0;
+      tp_slot_q  <= '0;
     end else begin
       tp_valid_q <= {tp_valid_q[TpLatency-2:0], tp_take};
-      tp_trk_q <= {tp_trk_q[TpLatency-2:0], tp_req.trk};
-      tp_lookup_q <= {tp_lookup_q[TpLatency-2:0], tp_req.kind == TpLookup};
-      tp_maint_q <= {tp_maint_q[TpLatency-2:0], tp_req.op inside {OpClean, OpCleanInv, OpInv}};
+      tp_slot_q  <= {tp_slot_q[TpLatency-2:0], tp_in};
     end
   end
 
-  // Lookups miss without allocation, or are parked or replayed, so no way is ever held. This
-  // is the behaviour of a partition without ways and keeps the data array out of the proof.
-  tp_result_e lookup_result;
-  always_comb begin
-    lookup_result = tp_maint_q[TpLatency-1] ? TpDone : TpMissNoAlloc;
-`ifndef PROGRESS
-    if (tp_result_i == TpPark || tp_result_i == TpReplay) begin
-      lookup_result = tp_result_i;
-    end
-`endif
-    tp_rsp = '0;
-    tp_rsp.trk = tp_trk_q[TpLatency-1];
-    tp_rsp.result = tp_lookup_q[TpLatency-1] ? lookup_result : TpDone;
-  end
+  assign tp_out = tp_slot_q[TpLatency-1];
   assign tp_rsp_valid = tp_valid_q[TpLatency-1];
+
+  // Lines differ only in their top tag bit. Each lookup is decided from the array as it stands
+  // when it leaves the pipeline, and fills and updates write the array in that same cycle, so
+  // results and writes take effect in pipeline order.
+  tag_state_e [NumSets-1:0][NumWays-1:0] arr_state_q;
+  logic [NumSets-1:0][NumWays-1:0] arr_tag_q;
+  logic [NumSets-1:0][NumWays-1:0] arr_dirty_q;
+  logic [NumSets-1:0][NumWays-1:0] way_busy;
+
+  always_comb begin
+    way_busy = '0;
+    for (int n = 0; n < NumTrk; n++) begin
+      if (busy[n].valid) way_busy[busy[n].set][busy[n].way] = 1'b1;
+    end
+  end
+
+  logic [NumWays-1:0] way_hit;
+  logic [NumWays-1:0] way_pending;
+  logic [NumWays-1:0] way_free;
+  logic [WayW-1:0] hit_way;
+  logic [WayW-1:0] pending_way;
+  logic [WayW-1:0] alloc_way;
+  logic lookup;
+  logic maint_op;
+
+  always_comb begin
+    hit_way = '0;
+    pending_way = '0;
+    for (int w = NumWays - 1; w >= 0; w--) begin
+      way_hit[w] = arr_state_q[tp_out.set][w] == TagValid && arr_tag_q[tp_out.set][w] == tp_out.tag;
+      way_pending[w] = arr_state_q[tp_out.set][w] == TagPending &&
+          arr_tag_q[tp_out.set][w] == tp_out.tag;
+      way_free[w] = arr_state_q[tp_out.set][w] != TagPending && !way_busy[tp_out.set][w];
+      if (way_hit[w]) hit_way = WayW'(w);
+      if (way_pending[w]) pending_way = WayW'(w);
+    end
+    alloc_way = way_free[tp_way_i] ? tp_way_i : ~tp_way_i;
+  end
+
+  assign lookup   = tp_rsp_valid && tp_out.kind == TpLookup;
+  assign maint_op = tp_out.op inside {OpClean, OpCleanInv, OpInv};
+
+  // under PROGRESS no lookup allocates, hits, parks or replays
+  always_comb begin
+    tp_rsp = '0;
+    tp_rsp.trk = tp_out.trk;
+    tp_rsp.result = TpDone;
+    if (tp_out.kind == TpLookup) begin
+`ifdef PROGRESS
+      tp_rsp.result = maint_op ? TpDone : TpMissNoAlloc;
+`else
+      if (way_hit != '0) begin
+        tp_rsp.result = TpHit;
+        tp_rsp.way = hit_way;
+        tp_rsp.line_dirty = arr_dirty_q[tp_out.set][hit_way];
+      end else if (way_pending != '0) begin
+        tp_rsp.result = (tp_out.op == OpRead) ? TpMerge : TpReplay;
+        tp_rsp.way = pending_way;
+      end else if (maint_op) begin
+        tp_rsp.result = TpDone;
+      end else if (tp_alloc_i && way_free != '0) begin
+        tp_rsp.result = TpMissAlloc;
+        tp_rsp.way = alloc_way;
+        tp_rsp.victim_valid = arr_state_q[tp_out.set][alloc_way] == TagValid;
+        tp_rsp.victim_dirty = arr_dirty_q[tp_out.set][alloc_way];
+        tp_rsp.victim_tag = {arr_tag_q[tp_out.set][alloc_way], (TagW - 1)'(0)};
+      end else begin
+        tp_rsp.result = TpMissNoAlloc;
+      end
+      if (tp_result_i == TpPark || tp_result_i == TpReplay) begin
+        tp_rsp.result = tp_result_i;
+      end
+`endif
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arr_state_q <= '{default: TagInvalid};
+      arr_tag_q   <= '0;
+      arr_dirty_q <= '0;
+    end else if (tp_rsp_valid) begin
+      if (tp_out.kind != TpLookup) begin
+        arr_state_q[tp_out.set][tp_out.way] <= tp_out.state;
+        arr_dirty_q[tp_out.set][tp_out.way] <= tp_out.dirty;
+      end else if (tp_rsp.result == TpHit) begin
+        if (tp_out.op inside {OpCleanInv, OpInv}) begin
+          arr_state_q[tp_out.set][hit_way] <= TagInvalid;
+        end
+        if (tp_out.op == OpWrite) begin
+          arr_dirty_q[tp_out.set][hit_way] <= 1'b1;
+        end else if (maint_op) begin
+          arr_dirty_q[tp_out.set][hit_way] <= 1'b0;
+        end
+      end else if (tp_rsp.result == TpMissAlloc) begin
+        arr_state_q[tp_out.set][alloc_way] <= TagPending;
+        arr_tag_q[tp_out.set][alloc_way]   <= tp_out.tag;
+        arr_dirty_q[tp_out.set][alloc_way] <= 1'b0;
+      end
+    end
+  end
 
   logic decide;
   trk_id_t decide_trk;
-  assign decide = tp_rsp_valid && tp_lookup_q[TpLatency-1] &&
-      !(tp_rsp.result inside {TpPark, TpReplay});
+  assign decide = lookup && !(tp_rsp.result inside {TpPark, TpReplay});
   assign decide_trk = tp_rsp.trk;
+
+  // data array: every op is reported DataLatency cycles after it is taken
+  logic [DataLatency-1:0] data_valid_q;
+  trk_id_t [DataLatency-1:0] data_trk_q;
+  logic dop_take;
+  logic data_answer;
+
+  assign dop_take = dop_valid && dop_ready_i;
+  assign data_answer = dop_take && dop.op == DoRdRsp;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      data_valid_q <= '0;
+      data_trk_q   <= '0;
+    end else begin
+      data_valid_q <= {data_valid_q[DataLatency-2:0], dop_take};
+      data_trk_q   <= {data_trk_q[DataLatency-2:0], dop.trk};
+    end
+  end
+
+  always_comb begin
+    devt_valid = data_valid_q[DataLatency-1];
+    devt = '0;
+    devt.trk = data_trk_q[DataLatency-1];
+    devt.status = EccClean;
+  end
 
   // memory reads and no-allocate writes answer within MemBound cycles
   logic [NumTrk-1:0] mem_wait_q;
@@ -367,7 +504,8 @@ module dorl_trk_formal
       for (int p = 0; p < NumPorts; p++) begin
         rspq_q[p] <= rspq_q[p] - CountW'(rsp_free[p])
             + CountW'(crsp_take && crsp.port == PortW'(p))
-            + CountW'(lrsp_take && lrsp.port == PortW'(p));
+            + CountW'(lrsp_take && lrsp.port == PortW'(p))
+            + CountW'(data_answer && dop.port == PortW'(p));
         rspq_age_q[p] <= (rspq_q[p] != '0 && !rsp_free[p]) ? rspq_age_q[p] + 1'b1 : '0;
       end
     end
@@ -444,19 +582,23 @@ module dorl_trk_formal
     end
   end
 
-  // answers: a control or line-buffer response ends the request of its transaction
+  // answers: a control or line-buffer response, or a read sent from the data array, ends the
+  // request of its transaction
   logic [TxnSlotW-1:0] crsp_slot;
   logic [TxnSlotW-1:0] lrsp_slot;
+  logic [TxnSlotW-1:0] data_slot;
   logic crsp_final;
   logic crsp_retry;
   logic crsp_grant;
   logic [NumTrk-1:0] crsp_trk;
   logic [NumTrk-1:0] lrsp_trk;
+  logic [NumTrk-1:0] data_trk;
   logic adm_reserved;
   logic refused;
 
   assign crsp_slot = TxnSlotW'(crsp.txn);
   assign lrsp_slot = TxnSlotW'(lrsp.txn);
+  assign data_slot = TxnSlotW'(dop.txn);
   assign crsp_retry = crsp_take && crsp.kind == RspRetry;
   assign crsp_grant = crsp_take && crsp.kind == RspGrant;
   assign crsp_final = crsp_take && !(crsp.kind inside {RspRetry, RspGrant});
@@ -467,7 +609,8 @@ module dorl_trk_formal
     for (int n = 0; n < NumTrk; n++) begin
       crsp_trk[n] = crsp_final && live_q[n] && (txn_q[n] == crsp_slot);
       lrsp_trk[n] = lrsp_take && live_q[n] && (txn_q[n] == lrsp_slot);
-      freed[n] = crsp_trk[n] || lrsp_trk[n];
+      data_trk[n] = data_answer && live_q[n] && (txn_q[n] == data_slot);
+      freed[n] = crsp_trk[n] || lrsp_trk[n] || data_trk[n];
     end
   end
 
@@ -507,6 +650,7 @@ module dorl_trk_formal
       end
       if (crsp_take && crsp.kind != RspGrant) wait_q[crsp_slot] <= 1'b0;
       if (lrsp_take) wait_q[lrsp_slot] <= 1'b0;
+      if (data_answer) wait_q[data_slot] <= 1'b0;
 
       if (adm_valid) begin
         live_q[adm_trk] <= 1'b1;
@@ -580,6 +724,7 @@ module dorl_trk_formal
       assume (lrsp_ready_i);
       assume (mreq_ready_i);
       assume (nreq_ready_i);
+      assume (dop_ready_i);
 `endif
     end
   end
@@ -607,6 +752,129 @@ module dorl_trk_formal
       cover (crsp_retry);
       cover (crsp_grant);
       cover (lrsp_take);
+      cover (decide && tp_rsp.result == TpHit);
+      cover (decide && tp_rsp.result == TpMerge);
+      cover (tp_rsp_valid && tp_out.kind == TpFill && tp_out.state == TagValid);
+      cover (dop_take && dop.op == DoRdVictim);
+      cover (data_answer);
+    end
+  end
+`endif
+
+`ifdef COVER_ROUND
+  // rounds of retry, grant, resend, fill and answer, each begun after the last one ended
+  logic [NumTrk-1:0] resend_q;
+  logic [NumTrk-1:0] alloc_q;
+  logic [NumTrk-1:0] filled_q;
+  logic retry_seen_q;
+  logic [1:0] rounds_q;
+  logic round_end;
+
+  assign round_end = (freed & resend_q & filled_q) != '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resend_q <= '0;
+      alloc_q <= '0;
+      filled_q <= '0;
+      retry_seen_q <= 1'b0;
+      rounds_q <= '0;
+    end else begin
+      if (decide && tp_rsp.result == TpMissAlloc) alloc_q[decide_trk] <= 1'b1;
+      if (fevt_valid && fevt.status == FillOk && alloc_q[fevt.trk]) filled_q[fevt.trk] <= 1'b1;
+      if (adm_valid) begin
+        resend_q[adm_trk] <= adm_reserved && retry_seen_q;
+        alloc_q[adm_trk]  <= 1'b0;
+        filled_q[adm_trk] <= 1'b0;
+      end
+      if (round_end) begin
+        retry_seen_q <= 1'b0;
+        if (rounds_q != '1) rounds_q <= rounds_q + 1'b1;
+      end
+      if (crsp_retry) retry_seen_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      cover (round_end && rounds_q == 2'd0);
+      cover (round_end && rounds_q == 2'd1);
+    end
+  end
+`endif
+
+`ifdef CHECK_COUNT
+  // The registered counts and the fields they count are internal to dorl_trk, so they are
+  // reached by name, all in this one place.
+  localparam int unsigned CntW = TrkW + 1;
+  localparam int unsigned SrcIdxW = PortW + SrcW;
+  logic [NumTrk-1:0] trk_active;
+  logic [NumTrk-1:0][PortW-1:0] trk_port;
+  logic [NumTrk-1:0] trk_reserved;
+  logic [NumTrk-1:0][SrcIdxW-1:0] trk_rsv_src;
+  logic [NumTrk-1:0][CntW-1:0] trk_rsv_rank;
+  logic [NumSrc-1:0][CntW-1:0] src_rsv_count;
+  logic [CntW-1:0] free_count;
+  logic [NumPorts-1:0][CntW-1:0] port_count;
+  logic [CntW-1:0] free_release;
+  logic [NumPorts-1:0][CntW-1:0] port_release;
+  logic [3:0] free_ge;
+  logic [NumPorts-1:0][3:0] port_lt;
+
+  assign trk_active = u_dut.active;
+  assign trk_port = u_dut.port;
+  assign trk_reserved = u_dut.u_retry.rsv_q;
+  assign trk_rsv_src = u_dut.u_retry.rsv_src_q;
+  assign trk_rsv_rank = u_dut.u_retry.rsv_rank_q;
+  assign src_rsv_count = u_dut.u_retry.rsv_count_q;
+  assign free_count = u_dut.u_retry.free_count;
+  assign port_count = u_dut.u_retry.port_count;
+  assign free_release = u_dut.u_retry.release_q;
+  assign port_release = u_dut.u_retry.port_release_q;
+  assign free_ge = u_dut.u_retry.free_ge_q;
+  assign port_lt = u_dut.u_retry.port_lt_q;
+
+  logic [CntW-1:0] free_pop;
+  logic [NumPorts-1:0][CntW-1:0] port_pop;
+  logic [NumSrc-1:0][CntW-1:0] src_pop;
+  logic rank_wrong;
+  logic flags_wrong;
+
+  always_comb begin
+    free_pop = '0;
+    port_pop = '0;
+    src_pop = '0;
+    rank_wrong = 1'b0;
+    for (int n = 0; n < NumTrk; n++) begin
+      free_pop = free_pop + CntW'(!trk_active[n] && !trk_reserved[n]);
+      for (int p = 0; p < NumPorts; p++) begin
+        port_pop[p] = port_pop[p] + CntW'(trk_active[n] && trk_port[n] == PortW'(p)) +
+            CntW'(trk_reserved[n] && trk_rsv_src[n][SrcIdxW-1-:PortW] == PortW'(p));
+      end
+      for (int k = 0; k < NumSrc; k++) begin
+        src_pop[k] = src_pop[k] + CntW'(trk_reserved[n] && trk_rsv_src[n] == SrcIdxW'(k));
+      end
+      if (trk_reserved[n] && trk_rsv_rank[n] >= src_rsv_count[trk_rsv_src[n]]) rank_wrong = 1'b1;
+      for (int m = n + 1; m < NumTrk; m++) begin
+        if (trk_reserved[n] && trk_reserved[m] && trk_rsv_src[n] == trk_rsv_src[m] &&
+            trk_rsv_rank[n] == trk_rsv_rank[m]) begin
+          rank_wrong = 1'b1;
+        end
+      end
+    end
+  end
+
+  // the port flags take the limit a cycle after reset
+  always_comb begin
+    flags_wrong = 1'b0;
+    for (int k = 0; k < 4; k++) begin
+      if (free_ge[k] != (free_count - free_release >= CntW'(k + 1))) flags_wrong = 1'b1;
+      for (int p = 0; p < NumPorts; p++) begin
+        if (cycle_q != '0 && port_lt[p][k] != ((CntW + 1)'(port_count[p] + port_release[p]) +
+                                               (CntW + 1)'(k) < (CntW + 1)'(TrkLimit))) begin
+          flags_wrong = 1'b1;
+        end
+      end
     end
   end
 `endif
@@ -649,6 +917,8 @@ module dorl_trk_formal
       if (crsp_retry) assert (may_retry_q[crsp_slot]);
       if (lrsp_take) assert (wait_q[lrsp_slot]);
       if (lrsp_take) assert (live_q[lrsp.trk] && txn_q[lrsp.trk] == lrsp_slot);
+      if (data_answer) assert (wait_q[data_slot]);
+      if (data_answer) assert (live_q[dop.trk] && txn_q[dop.trk] == data_slot);
       if (crsp_final && !(refused_q[crsp_slot])) assert (crsp_trk != '0);
       if (decide) assert (live_q[decide_trk] && undecided_q[decide_trk]);
 `endif
@@ -663,6 +933,14 @@ module dorl_trk_formal
 `endif
 `ifdef CHECK_RSV_ONCE
       assert (32'(adm_reserved) + 32'(rsv_timeout) <= 32'(rsv_total));
+`endif
+`ifdef CHECK_COUNT
+      assert (free_count == free_pop);
+      assert (port_count == port_pop);
+      assert ((trk_reserved & trk_active) == '0);
+      assert (src_rsv_count == src_pop);
+      assert (!rank_wrong);
+      assert (!flags_wrong);
 `endif
 `ifdef CHECK_ANSWER_BOUND
       for (int n = 0; n < NumTrk; n++) assert (age_q[n] < AgeW'(AnswerBound));

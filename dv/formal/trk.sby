@@ -1,31 +1,39 @@
 [tasks]
 cover_events covers depth20
+cover_round covers depth60
 order_line_write proofs depth15
 order_line_read proofs depth15
 order_set proofs depth15
 sop_older proofs depth15
 one_response proofs depth14
-alloc_once proofs depth15
+alloc_once proofs depth20
 port_count proofs depth15
-rsv_once proofs depth15
+count invariants
+rsv_once proofs depth25
 answer_bound proofs depth40
 grant_bound proofs depth40
 
 [options]
 covers: mode cover
 proofs: mode bmc
+invariants: mode prove
+invariants: depth 3
 depth14: depth 14
 depth15: depth 15
 depth20: depth 20
+depth25: depth 25
+depth60: depth 60
 depth40: depth 40
 timeout 420
 
 [engines]
 covers: smtbmc yices
 proofs: abc bmc3
+invariants: smtbmc yices
 
 [script]
 cover_events: read_slang -DDORL_FORMAL -DCOVER_EVENTS -DWITH_SOP -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
+cover_round: read_slang -DDORL_FORMAL -DCOVER_ROUND -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
 order_line_write: read_slang -DDORL_FORMAL -DCHECK_ORDER_LINE_WRITE -DWAIT_ONLY -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
 order_line_read: read_slang -DDORL_FORMAL -DCHECK_ORDER_LINE_READ -DWAIT_ONLY -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
 order_set: read_slang -DDORL_FORMAL -DCHECK_ORDER_SET -DWAIT_ONLY -DWITH_SOP -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
@@ -33,6 +41,7 @@ sop_older: read_slang -DDORL_FORMAL -DCHECK_SOP_OLDER -DWAIT_ONLY -DWITH_SOP -I 
 one_response: read_slang -DDORL_FORMAL -DCHECK_ONE_RESPONSE -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
 alloc_once: read_slang -DDORL_FORMAL -DCHECK_ALLOC_ONCE -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
 port_count: read_slang -DDORL_FORMAL -DCHECK_PORT_COUNT -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
+count: read_slang -DDORL_FORMAL -DCHECK_COUNT -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
 rsv_once: read_slang -DDORL_FORMAL -DCHECK_RSV_ONCE -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
 answer_bound: read_slang -DDORL_FORMAL -DCHECK_ANSWER_BOUND -DPROGRESS -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
 grant_bound: read_slang -DDORL_FORMAL -DCHECK_GRANT_BOUND -DPROGRESS -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
