@@ -39,7 +39,13 @@ bind dorl_trk dorl_trk_check u_formal_check (
     .sop_open_slot_i(sop_open_slot_i),
     .sop_open_set_i(sop_open_set_i),
     .sop_active_i(sop_active_i),
-    .sop_set_i(sop_set_i)
+    .sop_set_i(sop_set_i),
+    .trk_active_i(active),
+    .trk_port_i(port),
+    .trk_reserved_i(u_retry.rsv_q),
+    .trk_rsv_src_i(u_retry.rsv_src_q),
+    .free_count_i(u_retry.free_count),
+    .port_count_i(u_retry.port_count)
 );
 
 bind dorl_ram_sp dorl_tag_check #(

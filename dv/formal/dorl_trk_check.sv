@@ -23,7 +23,13 @@ module dorl_trk_check
     input logic [SopW-1:0] sop_open_slot_i,
     input logic [SetW-1:0] sop_open_set_i,
     input logic [NumSop-1:0] sop_active_i,
-    input logic [NumSop-1:0][SetW-1:0] sop_set_i
+    input logic [NumSop-1:0][SetW-1:0] sop_set_i,
+    input logic [NumTrk-1:0] trk_active_i,
+    input logic [NumTrk-1:0][PortW-1:0] trk_port_i,
+    input logic [NumTrk-1:0] trk_reserved_i,
+    input logic [NumTrk-1:0][PortW+SrcW-1:0] trk_rsv_src_i,
+    input logic [TrkW:0] free_count_i,
+    input logic [NumPorts-1:0][TrkW:0] port_count_i
 );
 
   // a tracker left undecided this long is taken as a hang
@@ -66,10 +72,10 @@ module dorl_trk_check
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       open_last_q <= '0;
-      open_set_q <= '0;
+      open_set_q  <= '0;
     end else begin
       open_last_q <= open_now;
-      open_set_q <= sop_open_set_i;
+      open_set_q  <= sop_open_set_i;
     end
   end
 
@@ -217,6 +223,30 @@ module dorl_trk_check
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       32'(resend_admit) + 32'(rsv_timeout_o) <= rsv_q + 32'(grant_take))
   else $error("reservation used or expired more often than granted");
+
+  // registered tracker counts against the entries they count
+  logic [TrkW:0] free_pop;
+  logic [NumPorts-1:0][TrkW:0] port_pop;
+
+  always_comb begin
+    free_pop = '0;
+    port_pop = '0;
+    for (int n = 0; n < NumTrk; n++) begin
+      free_pop = free_pop + (TrkW + 1)'(!trk_active_i[n] && !trk_reserved_i[n]);
+      for (int p = 0; p < NumPorts; p++) begin
+        port_pop[p] = port_pop[p] + (TrkW + 1)'(trk_active_i[n] && trk_port_i[n] == PortW'(p)) +
+            (TrkW + 1)'(trk_reserved_i[n] && trk_rsv_src_i[n][PortW+SrcW-1-:PortW] == PortW'(p));
+      end
+    end
+  end
+
+  free_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) free_count_i == free_pop)
+  else $error("free tracker count differs from the trackers neither live nor reserved");
+
+  port_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) port_count_i == port_pop)
+  else $error("port tracker count differs from the port's live and reserved trackers");
 
   logic [NumTrk-1:0] hung;
   always_comb begin
