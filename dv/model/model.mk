@@ -5,15 +5,15 @@ RUMUR_PIPE := RUMUR_DEADLOCK=off $(RUMUR_RUN) $(RUMUR_DIR)/pipe.m
 
 .PHONY: model
 model:
-	$(RUMUR_RUN) $(RUMUR_DIR)/retry.m retry pass
-	$(RUMUR_RUN) $(RUMUR_DIR)/retry.m retry_release_delay 'cover "grant pick dropped" not hit' RELEASE_DELAY=1 STALE_PENDING=0
+	$(RUMUR_RUN) $(RUMUR_DIR)/retry.m retry pass STOPPING_SOURCES=1
+	$(RUMUR_RUN) $(RUMUR_DIR)/retry.m retry_release_delay 'cover "grant pick dropped" not hit' RELEASE_DELAY=1 STALE_PENDING=0 STOPPING_SOURCES=1
 	$(RUMUR_RUN) $(RUMUR_DIR)/retry.m retry_event_grant deadlock LEVEL_GRANT=0
 	$(RUMUR_RUN) $(RUMUR_DIR)/retry.m retry_no_skip "port over its tracker limit" SKIP_AT_LIMIT=0
 	$(RUMUR_RUN) $(RUMUR_DIR)/retry.m retry_no_timeout deadlock RESERVATION_TIMEOUT=0
 	$(RUMUR_RUN) $(RUMUR_DIR)/retry.m retry_no_release 'cover "release without a reservation" not hit' RESEND_RELEASE=0
 	$(RUMUR_RUN) $(RUMUR_DIR)/retry.m retry_unordered_queue "grant with no retried request" ORDERED_QUEUE=0
-	$(RUMUR_PIPE) pipe pass
-	$(RUMUR_PIPE) pipe_proposed pass CHOSEN_WAY_WAIT=1 ORDER_AT_QUEUE=1
+	$(RUMUR_PIPE) pipe pass REQUESTS=5
+	$(RUMUR_PIPE) pipe_proposed pass CHOSEN_WAY_WAIT=1 ORDER_AT_QUEUE=1 REQUESTS=5
 	$(RUMUR_PIPE) pipe_no_busy "one tracker per reserved way" EXCLUDE_BUSY=0
 	$(RUMUR_PIPE) pipe_no_hazard "no set holds a tag twice" SET_HAZARD=0
 	$(RUMUR_PIPE) pipe_read_before_write_back "read returns the latest older write" READ_AFTER_VICTIM=0

@@ -5,6 +5,7 @@ const
   PORT_LIMIT: 1;
   QUEUE_DEPTH: 4;
   FIFO_DEPTH: 4;
+  STOPPING_SOURCES: 2;
 
   -- rules of the architecture, cleared one at a time by the runner to show each is needed
   LEVEL_GRANT: 1;
@@ -359,7 +360,8 @@ ruleset s: source_t do
   end;
 
   rule "port stops taking responses"
-    forall p: source_t do !stopped[p] end
+    s < STOPPING_SOURCES
+    & forall p: source_t do !stopped[p] end
   ==>
   begin
     stopped[s] := true;

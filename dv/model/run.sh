@@ -44,7 +44,7 @@ start=$(date +%s)
 status=0
 timeout "$limit" "$build/$name" > "$log" 2>&1 || status=$?
 seconds=$(( $(date +%s) - start ))
-states=$(grep -Eo '^[[:space:]]*[0-9]+ states' "$log" | tail -n 1 | tr -dc '0-9')
+states=$(grep -Eo '^[[:space:]]*[0-9]+ states' "$log" | tail -n 1 | tr -dc '0-9' || true)
 summary="$name: ${states:-?} states, ${seconds} s"
 
 # exit status 124 is the time limit, which fails whatever was expected
