@@ -562,7 +562,23 @@ Harness environments
 
 ``dorl_ring_credit_formal`` drives ``dorl_ingress_ring`` with unconstrained flits, headers, data, ready and configuration inputs. The sender model counts the credits returned and discards a flit sent without one, as the link rules do. The receiver holds 8 response credits at reset, gives one whenever it holds a free slot and frees the slots of received flits at will. The crossbar presents a response only in the cycle after ``rsp_ready_o``, with the port number of the ingress port. The request property needs supporting invariants to be inductive: the sender count equals the ingress credit mirror, the FIFO count equals the pointer distance and stays within the depth, the empty flag matches the count, and the head is valid while the encoder is busy. These are asserted in the same tasks.
 
-``dorl_trk_formal`` drives ``dorl_trk`` through its ports only. Requests come through a crossbar register that picks a port with ``acc_trk_o`` or ``acc_rsp_o`` and presents the request in the next cycle. Each port uses one source. The ops are read, full-line write, one-byte write, clean, clean-invalidate and invalidate, on four lines in two sets, and every waiting request has its own transaction number. A resend is sent only for a grant that its port has received and not yet used, and no release or stash is sent. The tag pipeline answers every accepted request three cycles later. A lookup misses without allocation (``TpDone`` for maintenance), or is parked or replayed at will, so no way is ever held and the data array receives no op. Memory reads and no-allocate writes are answered two cycles after acceptance, with an OK or error status chosen at will. A response queue returns a credit at most three cycles after it takes a response. Set-level steps open on a free slot and a set that no open slot holds, wait for ``sop_older_o`` to fall from the second cycle after the open, and close at will. The ordering tasks admit with ``AdmitWait`` only and a ``trk_limit`` of 3. The other tasks also retry, grant and resend, with a ``trk_limit`` of 1 so that a second request of a port is retried at once, and ``rsv_timeout`` is 6 cycles. The two progress tasks hold every ready high, never park or replay a lookup and send no request after cycle 8, so that every wait ends within the proof. Their bounds are close to the worst case. The tracker blocks add a cycle to every arbitrated transfer, and with the earlier bounds of 24 and 12 cycles both tasks fail, the answer task in its 29th cycle.
+``dorl_trk_formal`` drives ``dorl_trk`` through its ports only, except in ``trk_count``. Requests come through a crossbar register that picks a port with ``acc_trk_o`` or ``acc_rsp_o`` and presents the request in the next cycle. Each port uses one source. The ops are read, full-line write, one-byte write, clean, clean-invalidate and invalidate, on four lines in two sets, and every waiting request has its own transaction number. A resend is sent only for a grant that its port has received and not yet used, and no release or stash is sent.
+
+The tag pipeline model answers every accepted request three cycles later and holds a tag array of the two sets and two ways, in which the lines of a set differ only in their top tag bit. A lookup is decided from the array as it stands when the lookup leaves the pipeline, and fills and updates write the array in that same cycle, so decisions and writes take effect in pipeline order. The decisions are these.
+
+* A lookup that finds its line valid hits. A write hit marks the way dirty, a clean clears the dirty bit, and a clean-invalidate or invalidate clears the way.
+* A read that finds its line pending merges onto that way. Any other op to a pending line is replayed.
+* A read or write that misses is allocated at will to a way that is neither pending nor busy (``busy_o``), the way itself chosen at will. The way becomes pending with the new line, and a valid line in it is handed over as the victim with its dirty bit. The tracker's fill or update writes the way later.
+* Any other miss is answered ``TpMissNoAlloc``, or ``TpDone`` for maintenance.
+* Any lookup can instead be parked or replayed at will.
+
+The data array takes an op whenever ``dop_ready_i`` is high and reports it with a clean status two cycles later. A ``DoRdRsp`` answers its request when it is taken and counts in its port's response queue. Memory reads and no-allocate writes are answered two cycles after acceptance, with an OK or error status chosen at will. A response queue returns a credit at most three cycles after it takes a response. Set-level steps open on a free slot and a set that no open slot holds, wait for ``sop_older_o`` to fall from the second cycle after the open, and close at will.
+
+The ordering tasks admit with ``AdmitWait`` only and a ``trk_limit`` of 3. The other tasks also retry, grant and resend, with a ``trk_limit`` of 1 so that a second request of a port is retried at once, and ``rsv_timeout`` is 6 cycles. The two progress tasks hold every ready high, never allocate, hit, park or replay a lookup and send no request after cycle 8, so that every wait ends within the proof. Their bounds are close to the worst case. The tracker blocks add a cycle to every arbitrated transfer, and with the earlier bounds of 24 and 12 cycles both tasks fail, the answer task in its 29th cycle.
+
+``trk_count`` reads the count registers of ``dorl_trk_retry`` and the entry fields they count by hierarchical name, all in one block of the harness. It is proved by k-induction at depth 3 with these supporting invariants, asserted in the same task: no tracker is both live and reserved, each source's reservation count equals its reservations, the ranks of one source's reservations are distinct and below that count, and the free and per-port flags agree with the counts. The port flags are compared from the second cycle on, because they take ``trk_limit`` a cycle after reset.
+
+``trk_cover_round`` follows the steps of a round. A round begins with a retry and ends with the answer of a resend that was admitted after that retry, missed with allocation and received an OK fill.
 
 ``dorl_tagpipe_formal`` drives ``dorl_tagpipe`` from four tracker models. A model sends a lookup (read or full-line write, two tags in two sets) only when no tracker of its set waits for a result, holds the way of a ``TpMissAlloc`` busy and later fills it valid with the same tag. Partition writes, set-level requests and victim-buffer releases are not driven.
 
@@ -585,14 +601,23 @@ Every Verilator build of ``dorl_top`` compiles ``dv/formal/bind.f``, which binds
      - ``rsp_credits_held``, ``rsp_credits_range``, ``rsp_send_credit``
    * - ``dorl_trk_check``
      - ``dorl_trk``
-     - ``order_line_write``, ``order_line_read``, ``order_set``, ``alloc_once``, ``decide_once``, ``one_response``, ``rsv_once``, ``answer_bound``
+     - ``order_line_write``, ``order_line_read``, ``order_set``, ``alloc_once``, ``decide_once``, ``one_response``, ``rsv_once``, ``free_count``, ``port_count``, ``answer_bound``
    * - ``dorl_tag_check``
      - ``dorl_ram_sp`` of kind 2 (tag array)
      - ``tag_once``
 
-In simulation the receiver of the ring responses is not visible, so the response check compares the block's credit count with the credits given less the flits sent. Reads that hit are answered by the data array, outside ``dorl_trk``'s ports, so ``one_response`` checks only that every answer on the control and line-buffer channels belongs to a request that is still waiting, and ``alloc_once`` that no tracker is allocated while it holds an undecided request. Releases are not counted in ``rsv_once``. The progress check is a hang limit of 20,000 cycles on an undecided tracker, because the tests do not bound memory latency or backpressure.
+In simulation the receiver of the ring responses is not visible, so the response check compares the block's credit count with the credits given less the flits sent. Reads that hit are answered by the data array, outside ``dorl_trk``'s ports, so ``one_response`` checks only that every answer on the control and line-buffer channels belongs to a request that is still waiting, and ``alloc_once`` that no tracker is allocated while it holds an undecided request. Releases are not counted in ``rsv_once``. ``free_count`` and ``port_count`` compare the registered counts of ``dorl_trk_retry`` with the population counts of the entries and reservations, which the bind reaches by hierarchical name inside ``dorl_trk``. The progress check is a hang limit of 20,000 cycles on an undecided tracker, because the tests do not bound memory latency or backpressure.
 
 Limits
 ~~~~~~
 
-The tracker tasks are bounded at 15 cycles after reset (14 for ``trk_one_response``, whose last step is the slowest), and the progress tasks at 40. The cover task shows that two write-class requests of one line, a retry, a grant and an answer fall within 20 cycles, but the ordering tasks stop at 15, and a complete round of retry, grant, resend, fill and answer takes at least 20 cycles in this environment and is not covered. Because the tag pipeline model never allocates, hits, merged reads, fills, victim reads and data-array ops are not exercised by the tracker proofs. The registered free and per-port counts of ``dorl_trk`` are internal and are not compared with the populations they mirror. ``trk_port_count`` checks only their effect at admission. ``trk_sop_older`` and ``trk_grant_bound`` have no concurrent counterpart, because a tracker's release and the slice's free trackers are not visible at ``dorl_trk``'s ports in the full design.
+The tracker tasks other than ``trk_count`` are bounded. Their properties are not k-inductive without invariants that tie the harness's shadow of each tracker to the entry's state and payload, and ``abc pdr`` closed none of ``trk_alloc_once``, ``trk_rsv_once``, ``trk_one_response`` and ``trk_order_line_write`` within 420 s. The ordering tasks and ``trk_port_count`` are bounded at 15 cycles after reset, ``trk_one_response`` at 14, ``trk_alloc_once`` at 20 and ``trk_rsv_once`` at 25. Each further cycle more than doubles the solver time of the ordering tasks, which already take more than half of their limit on a loaded machine.
+
+A round of retry, grant, resend, fill and answer is longer than these bounds. ``trk_cover_round`` reaches a grant that follows a retry in cycle 13 and the admission of the resend in cycle 15. With ``COVER_ROUND_END`` defined the task also covers the answer of a resend that missed with allocation and was filled, and a run of ten minutes did not reach that answer within 20 cycles. A round therefore takes more than 20 cycles, so the bounded tasks see the retry, the grant and the resend of one round but not its fill and answer, and two full rounds are far beyond the depth that fits in 420 s.
+
+The progress tasks keep a tag pipeline without allocation or hits, so fills, merges and data-array ops are checked only within the bounds above. ``trk_port_count`` checks the counts only by their effect at admission, and ``trk_count`` checks the counts themselves. ``trk_sop_older`` and ``trk_grant_bound`` have no concurrent counterpart, because a tracker's release and the slice's free trackers are not visible at ``dorl_trk``'s ports in the full design.
+
+Known failures
+~~~~~~~~~~~~~~
+
+``trk_rsv_once`` fails in cycle 23. Port 0 holds its one tracker, and its next request is retried. A grant is pushed in cycle 10 and leaves the control queue for the control response output in cycle 15, which arms its time-out. ``crsp_ready_i`` is low from cycle 16, so the grant stays on ``crsp_o``. The reservation expires in cycle 22, and ``rsv_timeout_o`` rises in cycle 23 although no grant has reached the port. The time-out is counted from the grant leaving the control queue rather than from the grant leaving ``dorl_trk``, so a port that holds back its responses for ``rsv_timeout`` cycles loses a reservation that it has never been told of.

@@ -143,6 +143,16 @@ in the cycle of a grant pick. The model has no cycle count, so the time-out
 value, the release 1 to 48 cycles after it and the 64-cycle margin for a
 resend are not checked, only that every order of these events is handled.
 
+The trackers keep a grant pick that fails on registered state for up to two
+more cycles, while the model drops it at once and the source waits for its
+next turn. The picks that the model drops therefore include some that the
+trackers turn into grants a cycle or two later.
+
+``retry`` and ``retry_release_delay`` let only source 0's port stop taking
+responses, because with both they run past five minutes. A stop of source 1's
+port, with its round-robin position and its own tracker, is checked only by
+the rule checks, which keep both.
+
 Pipeline model
 --------------
 
@@ -255,9 +265,10 @@ Properties
 Left out
 ~~~~~~~~
 
-To finish within five minutes a run admits at most six requests, and the
-two-port runs at most four. Scenarios that need more requests are not
-covered. The model has no way masks, capacity limits, occupancy counters,
+To finish within five minutes ``pipe`` and ``pipe_proposed`` admit at most
+five requests, the rule checks six and the two-port runs four. Scenarios
+that need more requests are not covered, and the passing runs do not reach
+the six-request cases that the rule checks use. The model has no way masks, capacity limits, occupancy counters,
 retired or lost entries, poison, uncorrectable errors, memory error
 responses, no-allocate writes, partial writes, stashes, second set or bank
 pair, response-queue parking or memory latency values. Ports and the

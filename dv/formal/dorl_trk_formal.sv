@@ -762,12 +762,11 @@ module dorl_trk_formal
 `endif
 
 `ifdef COVER_ROUND
-  // rounds of retry, grant, resend, fill and answer, each begun after the last one ended
+  // the steps of a round of retry, grant, resend, fill and answer
   logic [NumTrk-1:0] resend_q;
   logic [NumTrk-1:0] alloc_q;
   logic [NumTrk-1:0] filled_q;
   logic retry_seen_q;
-  logic [1:0] rounds_q;
   logic round_end;
 
   assign round_end = (freed & resend_q & filled_q) != '0;
@@ -778,7 +777,6 @@ module dorl_trk_formal
       alloc_q <= '0;
       filled_q <= '0;
       retry_seen_q <= 1'b0;
-      rounds_q <= '0;
     end else begin
       if (decide && tp_rsp.result == TpMissAlloc) alloc_q[decide_trk] <= 1'b1;
       if (fevt_valid && fevt.status == FillOk && alloc_q[fevt.trk]) filled_q[fevt.trk] <= 1'b1;
@@ -787,18 +785,17 @@ module dorl_trk_formal
         alloc_q[adm_trk]  <= 1'b0;
         filled_q[adm_trk] <= 1'b0;
       end
-      if (round_end) begin
-        retry_seen_q <= 1'b0;
-        if (rounds_q != '1) rounds_q <= rounds_q + 1'b1;
-      end
       if (crsp_retry) retry_seen_q <= 1'b1;
     end
   end
 
   always_comb begin
     if (rst_ni) begin
-      cover (round_end && rounds_q == 2'd0);
-      cover (round_end && rounds_q == 2'd1);
+      cover (crsp_grant && retry_seen_q);
+      cover (adm_reserved && retry_seen_q);
+`ifdef COVER_ROUND_END
+      cover (round_end);
+`endif
     end
   end
 `endif

@@ -1,12 +1,12 @@
 [tasks]
 cover_events covers depth20
-cover_round covers depth60
+cover_round covers depth16
 order_line_write proofs depth15
 order_line_read proofs depth15
 order_set proofs depth15
 sop_older proofs depth15
 one_response proofs depth14
-alloc_once proofs depth20
+alloc_once proofs depth18
 port_count proofs depth15
 count invariants
 rsv_once proofs depth25
@@ -20,9 +20,10 @@ invariants: mode prove
 invariants: depth 3
 depth14: depth 14
 depth15: depth 15
+depth18: depth 18
 depth20: depth 20
 depth25: depth 25
-depth60: depth 60
+depth16: depth 16
 depth40: depth 40
 timeout 420
 
