@@ -17,6 +17,9 @@ module dorl_trk_formal
     input tp_result_e tp_result_i,
     input logic tp_alloc_i,
     input logic [WayW-1:0] tp_way_i,
+    input logic [NumSets-1:0][NumWays-1:0] arr_valid_i,
+    input logic [NumSets-1:0] arr_tag_i,
+    input logic [NumSets-1:0][NumWays-1:0] arr_dirty_i,
     input logic dop_ready_i,
     input logic mreq_ready_i,
     input logic fevt_fail_i,
@@ -378,11 +381,17 @@ module dorl_trk_formal
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  // The array starts with lines chosen at will, as if the slice had run before, so hits and
+  // victims occur early. The two ways of a set never start with the same line.
+  always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      arr_state_q <= '{default: TagInvalid};
-      arr_tag_q   <= '0;
-      arr_dirty_q <= '0;
+      for (int k = 0; k < NumSets; k++) begin
+        for (int w = 0; w < NumWays; w++) begin
+          arr_state_q[k][w] <= arr_valid_i[k][w] ? TagValid : TagInvalid;
+          arr_tag_q[k][w]   <= arr_tag_i[k] ^ w[0];
+          arr_dirty_q[k][w] <= arr_valid_i[k][w] && arr_dirty_i[k][w];
+        end
+      end
     end else if (tp_rsp_valid) begin
       if (tp_out.kind != TpLookup) begin
         arr_state_q[tp_out.set][tp_out.way] <= tp_out.state;
@@ -751,12 +760,19 @@ module dorl_trk_formal
       ) && sop_active[0]);
       cover (crsp_retry);
       cover (crsp_grant);
-      cover (lrsp_take);
       cover (decide && tp_rsp.result == TpHit);
       cover (decide && tp_rsp.result == TpMerge);
-      cover (tp_rsp_valid && tp_out.kind == TpFill && tp_out.state == TagValid);
       cover (dop_take && dop.op == DoRdVictim);
       cover (data_answer);
+    end
+  end
+`endif
+
+`ifdef COVER_FILL
+  always_comb begin
+    if (rst_ni) begin
+      cover (lrsp_take);
+      cover (tp_rsp_valid && tp_out.kind == TpFill && tp_out.state == TagValid);
     end
   end
 `endif

@@ -1,5 +1,6 @@
 [tasks]
-cover_events covers depth20
+cover_events covers depth14
+cover_fill covers depth19
 cover_round covers depth16
 order_line_write proofs depth15
 order_line_read proofs depth15
@@ -21,7 +22,7 @@ invariants: depth 3
 depth14: depth 14
 depth15: depth 15
 depth18: depth 18
-depth20: depth 20
+depth19: depth 19
 depth25: depth 25
 depth16: depth 16
 depth40: depth 40
@@ -34,6 +35,7 @@ invariants: smtbmc yices
 
 [script]
 cover_events: read_slang -DDORL_FORMAL -DCOVER_EVENTS -DWITH_SOP -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
+cover_fill: read_slang -DDORL_FORMAL -DCOVER_FILL -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
 cover_round: read_slang -DDORL_FORMAL -DCOVER_ROUND -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
 order_line_write: read_slang -DDORL_FORMAL -DCHECK_ORDER_LINE_WRITE -DWAIT_ONLY -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
 order_line_read: read_slang -DDORL_FORMAL -DCHECK_ORDER_LINE_READ -DWAIT_ONLY -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
