@@ -501,61 +501,73 @@ The tasks run in parallel, one per core (``FORMAL_JOBS`` overrides the count), a
    * - ``ring_credit_req_credits``
      - On each port, the request credits held by the sender, the flits in the request FIFO, the credits owed and the credit pulse on its way sum to ``RingFifoDepth``, and the sender never holds more.
      - proved
-     - 13 s
+     - 74 s
    * - ``ring_credit_rsp_credits``
      - On each port, the response credits held by the receiver, the flits it holds, the flit on the link and the credits held by the block sum to 8, and the block never holds more than 8.
      - proved
-     - 6 s
+     - 35 s
    * - ``tagpipe_tag_once``
      - No row written to the tag array holds one tag in two ways that are valid or pending. Rows change only through writes and initialization writes every row invalid, so no set holds a tag twice.
      - bounded at depth 28
-     - 52 s
+     - 303 s
    * - ``trk_order_line_write``
      - Write-class requests to one line are decided (a tag result other than ``TpPark`` or ``TpReplay``) in admission order.
      - bounded at depth 15
-     - 33 s
+     - 256 s
    * - ``trk_order_line_read``
      - A read is never decided while an older write-class request to its line is undecided.
      - bounded at depth 15
-     - 33 s
+     - 232 s
    * - ``trk_order_set``
      - Requests to one set are decided in admission order, and a request admitted while a set-level step holds its set is not decided until the step ends (Dorab-LLC microarchitecture, Line and set order).
      - bounded at depth 15
-     - 39 s
+     - 260 s
    * - ``trk_sop_older``
      - ``sop_older_o`` of a step is low only when every tracker that was live in its set at the open event, the one admitted in that cycle included, has been answered.
      - bounded at depth 15
-     - 32 s
+     - 296 s
    * - ``trk_one_response``
-     - Every answer on the control and line-buffer channels belongs to a waiting request and ends it, a retry goes only to a request that allowed one, a completion goes to a live tracker unless the request was refused, and each decision is for a live undecided tracker.
+     - Every answer on the control and line-buffer channels and every read answered by the data array belongs to a waiting request and ends it, a retry goes only to a request that allowed one, a completion goes to a live tracker unless the request was refused, and each decision is for a live undecided tracker.
      - bounded at depth 14
-     - 32 s
+     - 252 s
    * - ``trk_alloc_once``
      - A tracker is never allocated while its request is still unanswered.
-     - bounded at depth 15
-     - 26 s
+     - bounded at depth 18
+     - 306 s
    * - ``trk_port_count``
      - A new request is admitted only while its port holds fewer trackers than ``trk_limit`` and at least one tracker of the slice is neither live nor reserved.
      - bounded at depth 15
-     - 23 s
+     - 184 s
+   * - ``trk_count``
+     - The registered free count and per-port counts of ``dorl_trk_retry`` equal the population counts of the entries and reservations in every cycle.
+     - proved
+     - 262 s
    * - ``trk_rsv_once``
      - Resends admitted on reservations and expiries never outnumber the grants handed out before them, so no reservation is used twice or both used and expired in one cycle.
-     - bounded at depth 15
-     - 19 s
+     - fails in cycle 23 (known)
+     - 240 s
    * - ``trk_answer_bound``
-     - With every ready high, lookups never parked or replayed, memory answering after two cycles and no new request after cycle 8, every admitted request is answered within 28 cycles.
+     - With every ready high, lookups never allocated, hit, parked or replayed, memory answering after two cycles and no new request after cycle 8, every admitted request is answered within 28 cycles.
      - bounded at depth 40
-     - 41 s
+     - 268 s
    * - ``trk_grant_bound``
      - Under the same environment, a port with a pending grant, no tracker or reservation of its own and two trackers free receives its grant within 16 cycles.
      - bounded at depth 40
-     - 70 s
+     - 318 s
    * - ``trk_cover_events``
-     - Two write-class requests of one line, a read behind a write, a step opened on a busy set, a request admitted behind an open step, a retry, a grant and a line-buffer answer all occur within 20 cycles.
-     - every cover reached within depth 20
-     - 58 s
+     - Two write-class requests of one line, a read behind a write, a step opened on a busy set, a request admitted behind an open step, a retry, a grant, a hit, a merge, a victim read and a read answered by the data array all occur within 14 cycles.
+     - every cover reached within depth 14
+     - 409 s
+   * - ``trk_cover_fill``
+     - A line-buffer answer and a fill written valid occur within 19 cycles.
+     - every cover reached within depth 19
+     - 364 s
+   * - ``trk_cover_round``
+     - A grant that follows a retry and the admission of the resend on it both occur within 16 cycles.
+     - every cover reached within depth 16
+     - 241 s
 
-The times above are from the formal stage of one ``.ci/run``, which took 108 s on eight cores shared with the other CI stages.
+The times above are from one ``make formal`` on eight cores shared with other jobs at a load average of about 30, which makes every task several times slower than in an unloaded run. In that run ``tagpipe_tag_once`` ran out of its 420 s, and its time is from the run before, at the same load.
 
 Harness environments
 ~~~~~~~~~~~~~~~~~~~~
@@ -564,7 +576,7 @@ Harness environments
 
 ``dorl_trk_formal`` drives ``dorl_trk`` through its ports only, except in ``trk_count``. Requests come through a crossbar register that picks a port with ``acc_trk_o`` or ``acc_rsp_o`` and presents the request in the next cycle. Each port uses one source. The ops are read, full-line write, one-byte write, clean, clean-invalidate and invalidate, on four lines in two sets, and every waiting request has its own transaction number. A resend is sent only for a grant that its port has received and not yet used, and no release or stash is sent.
 
-The tag pipeline model answers every accepted request three cycles later and holds a tag array of the two sets and two ways, in which the lines of a set differ only in their top tag bit. A lookup is decided from the array as it stands when the lookup leaves the pipeline, and fills and updates write the array in that same cycle, so decisions and writes take effect in pipeline order. The decisions are these.
+The tag pipeline model answers every accepted request three cycles later and holds a tag array of the two sets and two ways, in which the lines of a set differ only in their top tag bit. The array starts with valid, dirty or invalid ways chosen at will, as if the slice had run before, with the two ways of a set holding different lines, so that hits and dirty victims occur within a few cycles of reset. A lookup is decided from the array as it stands when the lookup leaves the pipeline, and fills and updates write the array in that same cycle, so decisions and writes take effect in pipeline order. The decisions are these.
 
 * A lookup that finds its line valid hits. A write hit marks the way dirty, a clean clears the dirty bit, and a clean-invalidate or invalidate clears the way.
 * A read that finds its line pending merges onto that way. Any other op to a pending line is replayed.
@@ -611,7 +623,7 @@ In simulation the receiver of the ring responses is not visible, so the response
 Limits
 ~~~~~~
 
-The tracker tasks other than ``trk_count`` are bounded. Their properties are not k-inductive without invariants that tie the harness's shadow of each tracker to the entry's state and payload, and ``abc pdr`` closed none of ``trk_alloc_once``, ``trk_rsv_once``, ``trk_one_response`` and ``trk_order_line_write`` within 420 s. The ordering tasks and ``trk_port_count`` are bounded at 15 cycles after reset, ``trk_one_response`` at 14, ``trk_alloc_once`` at 20 and ``trk_rsv_once`` at 25. Each further cycle more than doubles the solver time of the ordering tasks, which already take more than half of their limit on a loaded machine.
+The tracker tasks other than ``trk_count`` are bounded. Their properties are not k-inductive without invariants that tie the harness's shadow of each tracker to the entry's state and payload, and ``abc pdr`` closed none of ``trk_alloc_once``, ``trk_rsv_once``, ``trk_one_response`` and ``trk_order_line_write`` within 420 s. The ordering tasks and ``trk_port_count`` are bounded at 15 cycles after reset, ``trk_one_response`` at 14, ``trk_alloc_once`` at 18 and ``trk_rsv_once`` at 25. Each further cycle more than doubles the solver time of the ordering tasks, which already take more than half of their limit on a loaded machine.
 
 A round of retry, grant, resend, fill and answer is longer than these bounds. ``trk_cover_round`` reaches a grant that follows a retry in cycle 13 and the admission of the resend in cycle 15. With ``COVER_ROUND_END`` defined the task also covers the answer of a resend that missed with allocation and was filled, and a run of ten minutes did not reach that answer within 20 cycles. A round therefore takes more than 20 cycles, so the bounded tasks see the retry, the grant and the resend of one round but not its fill and answer, and two full rounds are far beyond the depth that fits in 420 s.
 
@@ -620,4 +632,4 @@ The progress tasks keep a tag pipeline without allocation or hits, so fills, mer
 Known failures
 ~~~~~~~~~~~~~~
 
-``trk_rsv_once`` fails in cycle 23. Port 0 holds its one tracker, and its next request is retried. A grant is pushed in cycle 10 and leaves the control queue for the control response output in cycle 15, which arms its time-out. ``crsp_ready_i`` is low from cycle 16, so the grant stays on ``crsp_o``. The reservation expires in cycle 22, and ``rsv_timeout_o`` rises in cycle 23 although no grant has reached the port. The time-out is counted from the grant leaving the control queue rather than from the grant leaving ``dorl_trk``, so a port that holds back its responses for ``rsv_timeout`` cycles loses a reservation that it has never been told of.
+``trk_rsv_once`` fails in cycle 23. Port 0 holds its one tracker, and its next request is retried. A grant is pushed and leaves the control queue for the control response output in cycle 15, which arms its time-out. ``crsp_ready_i`` is low from cycle 16, so the grant stays on ``crsp_o``. The reservation expires in cycle 22, and ``rsv_timeout_o`` rises in cycle 23 although no grant has reached the port. The time-out is counted from the grant leaving the control queue rather than from the grant leaving ``dorl_trk``, so a port that holds back its responses for ``rsv_timeout`` cycles loses a reservation that it has never been told of.
