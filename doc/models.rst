@@ -477,9 +477,8 @@ count were added, and the checks still end in the same property.
 Results
 -------
 
-The table gives the result of ``make model`` on the project's build machine
-with two checker threads. The state count of a check that ends in a
-counterexample depends on thread timing.
+The table gives the result of ``make model`` with two checker threads. The
+state count of a check that ends in a counterexample depends on thread timing.
 
 .. list-table::
    :header-rows: 1
@@ -490,92 +489,99 @@ counterexample depends on thread timing.
      - states
      - seconds
    * - ``retry``
-     - architecture, grant pick and registered pending count
-     - 2,863,968
-     - 339
+     - architecture, grant pick and registered pending count, only source 0 stops
+     - 1,909,312
+     - 419
    * - ``retry_release_delay``
-     - architecture, grant pick and release after the time-out, pending count not registered
-     - 2,475,720
-     - 209
+     - architecture, grant pick and release after the time-out, pending count not registered, only source 0 stops
+     - 1,650,480
+     - 486
    * - ``retry_event_grant``
      - no level grant
-     - 19,305
+     - 15,760
      - 2
    * - ``retry_no_skip``
      - no skip at limit
-     - 254
+     - 150
      - 0
    * - ``retry_no_timeout``
      - no time-out
-     - 82,848
-     - 9
+     - 101,770
+     - 8
    * - ``retry_no_release``
      - no release
      - 1,374,168
-     - 155
+     - 98
    * - ``retry_unordered_queue``
      - unordered response queue
-     - 646
-     - 0
+     - 2,801
+     - 1
    * - ``pipe``
-     - architecture, six requests
-     - 2,576,607
-     - 156
+     - architecture, five requests
+     - 625,359
+     - 61
    * - ``pipe_proposed``
-     - with both proposed changes
-     - 3,091,315
-     - 160
+     - with both proposed changes, five requests
+     - 648,528
+     - 66
    * - ``pipe_no_busy``
      - no busy exclusion
-     - 20,858
+     - 21,558
      - 1
    * - ``pipe_no_hazard``
      - no per-set hazard
-     - 3,730
+     - 574
      - 0
    * - ``pipe_read_before_write_back``
      - read not held by victim entry
-     - 52,328
-     - 1
+     - 79,456
+     - 12
    * - ``pipe_write_back_order``
      - victim entries not ordered
-     - 601,618
-     - 11
+     - 621,315
+     - 101
    * - ``pipe_fill_before_victim_read``
      - no victim-read rule
-     - 64,820
-     - 1
+     - 56,501
+     - 7
    * - ``pipe_open_park``
      - park leaves the set open
-     - 1,724,186
-     - 31
+     - 1,497,996
+     - 113
    * - ``pipe_fill_timing``
      - read A, B, C, B
-     - 2,338
-     - 0
+     - 2,428
+     - 1
    * - ``pipe_fill_timing_chosen_way``
      - read A, B, C, B, chosen way
      - 1,380
-     - 0
+     - 1
    * - ``pipe_port_stall``
      - two ports, port 0 stops, no set ops
      - 911,206
-     - 46
+     - 509
    * - ``pipe_port_stall_sweep``
      - two ports, port 0 stops
      - 1,027,703
-     - 64
+     - 183
    * - ``pipe_port_stall_order_at_queue``
      - two ports, port 0 stops, order released at the response queue
      - 1,358,832
-     - 75
+     - 343
 
-Every check gave its expected result. The retry rows were run again after the
-grant pick, the registered pending count and the release after the time-out
-were added, on a machine shared with other long runs (load average about 30),
-which accounts for most of the longer times. ``retry`` took 339 seconds there,
-past the five-minute aim. The pipeline rows are from the earlier run of the
-whole of ``make model``, which took about 12 minutes.
+Every check gave its expected result. The table is from one run of the whole
+of ``make model``, which took about 53 minutes on a machine shared with other
+long jobs at a load average between 20 and 35 on eight cores. The times are
+therefore several times those of a lightly loaded machine. ``pipe_port_stall``,
+for example, took 46 seconds in an earlier run and 509 seconds here.
+
+In a run of ``make model`` before the cuts, at the same load, ``retry`` took 430 seconds for 2,863,968
+states and ``retry_release_delay`` 478 seconds for 2,475,720 states, and
+``pipe`` with six requests ran into the ten-minute limit of ``run.sh``. The
+cuts remove a third of the states of the retry checks and three quarters of
+those of ``pipe``. Under this load ``retry`` and ``retry_release_delay`` still
+took more than five minutes, while ``pipe`` and ``pipe_proposed`` took about
+one.
 
 ``retry_release_delay`` expects its cover point of a dropped grant pick to stay
 unreached. Without the registered pending count no request can be admitted
