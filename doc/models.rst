@@ -19,7 +19,8 @@ not give its expected result. It runs outside CI. Each check is made by
 constants changed, generates the checker with rumur (two threads), compiles it
 with ``cc -O2 -mcx16 -pthread`` and runs it. A check expects either a pass or a
 counterexample whose report contains a given text. A check that runs for more
-than ten minutes fails, and the largest runs are kept under five minutes.
+than ten minutes fails, and the largest checks are cut to fewer states (see
+Left out and Results).
 
 Both models carry constants that switch one rule of the architecture off. A
 check with such a switch expects the counterexample that shows why the rule is
