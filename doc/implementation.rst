@@ -501,73 +501,73 @@ The tasks run in parallel, one per core (``FORMAL_JOBS`` overrides the count), a
    * - ``ring_credit_req_credits``
      - On each port, the request credits held by the sender, the flits in the request FIFO, the credits owed and the credit pulse on its way sum to ``RingFifoDepth``, and the sender never holds more.
      - proved
-     - 74 s
+     - 73 s
    * - ``ring_credit_rsp_credits``
      - On each port, the response credits held by the receiver, the flits it holds, the flit on the link and the credits held by the block sum to 8, and the block never holds more than 8.
      - proved
-     - 35 s
+     - 28 s
    * - ``tagpipe_tag_once``
      - No row written to the tag array holds one tag in two ways that are valid or pending. Rows change only through writes and initialization writes every row invalid, so no set holds a tag twice.
      - bounded at depth 28
-     - 303 s
+     - 391 s
    * - ``trk_order_line_write``
      - Write-class requests to one line are decided (a tag result other than ``TpPark`` or ``TpReplay``) in admission order.
      - bounded at depth 15
-     - 256 s
+     - 233 s
    * - ``trk_order_line_read``
      - A read is never decided while an older write-class request to its line is undecided.
      - bounded at depth 15
-     - 232 s
+     - 206 s
    * - ``trk_order_set``
      - Requests to one set are decided in admission order, and a request admitted while a set-level step holds its set is not decided until the step ends (Dorab-LLC microarchitecture, Line and set order).
      - bounded at depth 15
-     - 260 s
+     - 236 s
    * - ``trk_sop_older``
      - ``sop_older_o`` of a step is low only when every tracker that was live in its set at the open event, the one admitted in that cycle included, has been answered.
      - bounded at depth 15
-     - 296 s
+     - 264 s
    * - ``trk_one_response``
      - Every answer on the control and line-buffer channels and every read answered by the data array belongs to a waiting request and ends it, a retry goes only to a request that allowed one, a completion goes to a live tracker unless the request was refused, and each decision is for a live undecided tracker.
      - bounded at depth 14
-     - 252 s
+     - 244 s
    * - ``trk_alloc_once``
      - A tracker is never allocated while its request is still unanswered.
      - bounded at depth 18
-     - 306 s
+     - 305 s
    * - ``trk_port_count``
      - A new request is admitted only while its port holds fewer trackers than ``trk_limit`` and at least one tracker of the slice is neither live nor reserved.
      - bounded at depth 15
-     - 184 s
+     - 173 s
    * - ``trk_count``
      - The registered free count and per-port counts of ``dorl_trk_retry`` equal the population counts of the entries and reservations in every cycle.
      - proved
-     - 262 s
+     - 284 s
    * - ``trk_rsv_once``
      - Resends admitted on reservations and expiries never outnumber the grants handed out before them, so no reservation is used twice or both used and expired in one cycle.
      - fails in cycle 23 (known)
-     - 240 s
+     - 266 s
    * - ``trk_answer_bound``
      - With every ready high, lookups never allocated, hit, parked or replayed, memory answering after two cycles and no new request after cycle 8, every admitted request is answered within 28 cycles.
      - bounded at depth 40
-     - 268 s
+     - 265 s
    * - ``trk_grant_bound``
      - Under the same environment, a port with a pending grant, no tracker or reservation of its own and two trackers free receives its grant within 16 cycles.
      - bounded at depth 40
-     - 318 s
+     - 259 s
    * - ``trk_cover_events``
      - Two write-class requests of one line, a read behind a write, a step opened on a busy set, a request admitted behind an open step, a retry, a grant, a hit, a merge, a victim read and a read answered by the data array all occur within 14 cycles.
      - every cover reached within depth 14
-     - 409 s
+     - 401 s
    * - ``trk_cover_fill``
      - A line-buffer answer and a fill written valid occur within 19 cycles.
      - every cover reached within depth 19
-     - 364 s
+     - 298 s
    * - ``trk_cover_round``
      - A grant that follows a retry and the admission of the resend on it both occur within 16 cycles.
      - every cover reached within depth 16
-     - 241 s
+     - 211 s
 
-The times above are from one ``make formal`` on eight cores shared with other jobs at a load average of about 30, which makes every task several times slower than in an unloaded run. In that run ``tagpipe_tag_once`` ran out of its 420 s, and its time is from the run before, at the same load.
+The times above are from one ``make formal`` that passed on eight cores shared with other jobs at a load average between 20 and 38, which makes every task several times slower than in an unloaded run. The slowest tasks come within 20 s of their limit at that load.
 
 Harness environments
 ~~~~~~~~~~~~~~~~~~~~
