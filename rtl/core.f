@@ -23,6 +23,9 @@ rtl/slice/dorl_trk_adm.sv
 rtl/slice/dorl_trk_entry.sv
 rtl/slice/dorl_trk_ent.sv
 rtl/slice/dorl_trk_count.sv
+rtl/slice/dorl_trk_rsv.sv
+rtl/slice/dorl_trk_grant.sv
+rtl/slice/dorl_trk_ctrlq.sv
 rtl/slice/dorl_trk_retry.sv
 rtl/slice/dorl_trk_req.sv
 rtl/slice/dorl_trk_rsp.sv

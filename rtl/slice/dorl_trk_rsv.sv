@@ -1,0 +1,294 @@
+`include "dorl_assert.svh"
+
+module dorl_trk_rsv
+  import dorl_pkg::*;
+#(
+    localparam int unsigned SrcIdxW = PortW + SrcW,
+    localparam int unsigned CntW = TrkW + 1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic [15:0] timeout_i,
+
+    input logic [SrcIdxW-1:0] req_source_i,
+    input logic use_i,
+
+    input logic grant_i,
+    input logic [SrcIdxW-1:0] grant_src_i,
+    input trk_id_t grant_trk_i,
+
+    input logic arm_i,
+    input trk_id_t arm_trk_i,
+
+    output logic [NumTrk-1:0] rsv_o,
+    output logic [NumTrk-1:0][SrcIdxW-1:0] rsv_src_o,
+    output logic [NumSrc-1:0] has_rsv_o,
+    output trk_id_t oldest_o,
+    output logic expire_o,
+    output logic [PortW-1:0] expire_port_o,
+
+    output logic timeout_o,
+    output logic [31:0] timeout_count_o
+);
+
+  localparam int unsigned StampW = 17;
+  localparam int unsigned SweepLast = NumTrk - 1;
+
+  logic [NumTrk-1:0] rsv_q;
+  logic [NumTrk-1:0][SrcIdxW-1:0] rsv_src_q;
+  logic [NumTrk-1:0] rsv_armed_q;
+  logic [NumTrk-1:0][CntW-1:0] rsv_rank_q;
+  logic [NumSrc-1:0][CntW-1:0] rsv_count_q;
+  logic [NumSrc-1:0] has_rsv_q;
+  logic timeout_q;
+  logic [31:0] timeout_count_q;
+
+  // A grant is written into the table one cycle after its decision, to keep the grant decision off
+  // the enables of 48 rows. The tracker is held out of the free vector through rsv_o meanwhile.
+  logic grant_q;
+  trk_id_t grant_trk_q;
+  logic [SrcIdxW-1:0] grant_src_q;
+
+  logic [NumTrk-1:0] rsv_match;
+  logic [NumTrk-1:0] rsv_oldest;
+  logic [NumTrk-1:0] rsv_clear;
+  logic [NumSrc-1:0] src_used;
+  logic [NumSrc-1:0] src_expired;
+  logic expire;
+  logic [SrcIdxW-1:0] expire_src;
+  logic [CntW-1:0] expire_rank;
+
+  function automatic trk_id_t index_of(logic [NumTrk-1:0] onehot);
+    trk_id_t index;
+    index = '0;
+    for (int k = 0; k < NumTrk; k++) begin
+      index = index | (onehot[k] ? trk_id_t'(k) : '0);
+    end
+    return index;
+  endfunction
+
+  // oldest reservation of the requesting source has rank zero
+  always_comb begin
+    for (int k = 0; k < NumTrk; k++) begin
+      rsv_match[k]  = rsv_q[k] && (rsv_src_q[k] == req_source_i);
+      rsv_oldest[k] = rsv_match[k] && (rsv_rank_q[k] == '0);
+    end
+  end
+
+  assign oldest_o = index_of(rsv_oldest);
+
+  // time-out limit, a cycle late
+  logic [15:0] timeout_limit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      timeout_limit_q <= 16'(RsvTimeoutDefault);
+    end else begin
+      timeout_limit_q <= timeout_i;
+    end
+  end
+
+  // Arm times sit in a register file and one tracker is checked per cycle, so a reservation
+  // is released between rsv_timeout + 1 and rsv_timeout + NumTrk cycles after its grant left.
+  logic [StampW-1:0] now_q;
+  trk_id_t sweep_q;
+  trk_id_t check_q;
+  logic check_stale_q;
+  logic [StampW-1:0] arm_stamp;
+  logic [StampW-1:0] check_age;
+
+  dorl_ram_1r1w #(
+      .Depth(NumTrk),
+      .Width(StampW)
+  ) u_stamp (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .we_i(arm_i),
+      .waddr_i(arm_trk_i),
+      .wdata_i(now_q),
+      .re_i(1'b1),
+      .raddr_i(sweep_q),
+      .rdata_o(arm_stamp)
+  );
+
+  // The age is compared in the cycle after the read and the expiry acts one cycle later, with
+  // the check skipped when the arm time was written during either cycle.
+  logic aged_q;
+  trk_id_t due_trk_q;
+  logic due_stale_q;
+  logic expire_due;
+  logic due_used;
+
+  assign check_age = now_q - arm_stamp;
+
+  // A reservation used or released in the cycle it falls due is used, not expired. The used
+  // reservation is the rank 0 of the request's source, so one compare against the due row does.
+  assign expire_due = aged_q && rsv_q[due_trk_q] && rsv_armed_q[due_trk_q] && !due_stale_q;
+  assign due_used = use_i && rsv_rank_q[due_trk_q] == '0 && rsv_src_q[due_trk_q] == req_source_i;
+  assign expire = expire_due && !due_used;
+  assign expire_src = rsv_src_q[due_trk_q];
+  assign expire_rank = rsv_rank_q[due_trk_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      now_q <= '0;
+      sweep_q <= '0;
+      check_q <= '0;
+      check_stale_q <= 1'b1;
+      aged_q <= 1'b0;
+      due_trk_q <= '0;
+      due_stale_q <= 1'b1;
+    end else begin
+      now_q <= now_q + 1'b1;
+      sweep_q <= (sweep_q == trk_id_t'(SweepLast)) ? '0 : sweep_q + 1'b1;
+      check_q <= sweep_q;
+      check_stale_q <= arm_i && (arm_trk_i == sweep_q);
+      aged_q <= check_age >= StampW'(timeout_limit_q);
+      due_trk_q <= check_q;
+      due_stale_q <= check_stale_q || (arm_i && arm_trk_i == check_q);
+    end
+  end
+
+  always_comb begin
+    rsv_clear = '0;
+    if (use_i) begin
+      rsv_clear[oldest_o] = 1'b1;
+    end
+    if (expire) begin
+      rsv_clear[due_trk_q] = 1'b1;
+    end
+  end
+
+  // clears per source
+  always_comb begin
+    for (int s = 0; s < NumSrc; s++) begin
+      src_used[s] = use_i && (req_source_i == SrcIdxW'(s));
+      src_expired[s] = expire && (expire_src == SrcIdxW'(s));
+    end
+  end
+
+  // The rank of a late grant is the count of its source, which already holds it, less one and
+  // less the clears of its source in the cycle of the write.
+  logic [CntW-1:0] grant_rank;
+
+  assign grant_rank = rsv_count_q[grant_src_q] - CntW'(1) - CntW'(src_used[grant_src_q]) -
+      CntW'(src_expired[grant_src_q]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grant_q <= 1'b0;
+      grant_trk_q <= '0;
+      grant_src_q <= '0;
+    end else begin
+      grant_q <= grant_i;
+      grant_trk_q <= grant_trk_i;
+      grant_src_q <= grant_src_i;
+    end
+  end
+
+  // A usable reservation leaves out the grant still on its way into the table.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsv_q <= '0;
+      rsv_src_q <= '0;
+      rsv_armed_q <= '0;
+      rsv_rank_q <= '0;
+      rsv_count_q <= '0;
+      has_rsv_q <= '0;
+      timeout_q <= 1'b0;
+      timeout_count_q <= '0;
+    end else begin
+      timeout_q <= expire;
+      if (timeout_q) begin
+        timeout_count_q <= timeout_count_q + 32'(timeout_count_q != '1);
+      end
+      for (int k = 0; k < NumTrk; k++) begin
+        if (arm_i && arm_trk_i == trk_id_t'(k) && rsv_q[k]) begin
+          rsv_armed_q[k] <= 1'b1;
+        end
+        rsv_rank_q[k] <= rsv_rank_q[k] -
+            CntW'(use_i && rsv_match[k] && rsv_rank_q[k] != '0) -
+            CntW'(expire && rsv_src_q[k] == expire_src && rsv_rank_q[k] > expire_rank);
+      end
+      for (int s = 0; s < NumSrc; s++) begin
+        rsv_count_q[s] <= rsv_count_q[s] + CntW'(grant_i && grant_src_i == SrcIdxW'(s)) -
+            CntW'(src_used[s]) - CntW'(src_expired[s]);
+        has_rsv_q[s] <= (rsv_count_q[s] - CntW'(src_used[s]) - CntW'(src_expired[s])) != '0;
+      end
+      rsv_q <= rsv_q & ~rsv_clear;
+
+      // The source is written with the decision, into a tracker that is free and unreserved, so
+      // the row's other fields do not depend on it.
+      if (grant_i) begin
+        rsv_src_q[grant_trk_i] <= grant_src_i;
+      end
+      if (grant_q) begin
+        rsv_q[grant_trk_q] <= 1'b1;
+        rsv_armed_q[grant_trk_q] <= arm_i && arm_trk_i == grant_trk_q;
+        rsv_rank_q[grant_trk_q] <= grant_rank;
+      end
+    end
+  end
+
+  always_comb begin
+    rsv_o = rsv_q;
+    if (grant_q) begin
+      rsv_o[grant_trk_q] = 1'b1;
+    end
+  end
+
+  assign rsv_src_o = rsv_src_q;
+  assign has_rsv_o = has_rsv_q;
+  assign expire_o = expire;
+  assign expire_port_o = expire_src[SrcIdxW-1-:PortW];
+  assign timeout_o = timeout_q;
+  assign timeout_count_o = timeout_count_q;
+
+  // checks
+  `DORL_ASSERT(oldest_unique, $onehot0(rsv_oldest))
+  `DORL_ASSERT(oldest_exists, |rsv_match |-> |rsv_oldest)
+  `DORL_ASSERT(has_rsv_is_match, has_rsv_q[req_source_i] == |rsv_oldest)
+  `DORL_ASSERT(use_has_rsv, use_i |-> has_rsv_q[req_source_i])
+  `DORL_ASSERT(grant_into_free_row, grant_i |-> !rsv_o[grant_trk_i])
+  `DORL_ASSERT(late_grant_not_cleared, grant_q |-> !rsv_clear[grant_trk_q])
+
+`ifdef DORL_ASSERT_ON
+  logic [NumSrc-1:0][CntW-1:0] src_pop;
+  logic rank_clash;
+  logic rank_arm_order;
+
+  always_comb begin
+    src_pop = '0;
+    rank_clash = 1'b0;
+    for (int k = 0; k < NumTrk; k++) begin
+      for (int s = 0; s < NumSrc; s++) begin
+        src_pop[s] = src_pop[s] + CntW'(rsv_o[k] && rsv_src_q[k] == SrcIdxW'(s));
+      end
+      for (int m = k + 1; m < NumTrk; m++) begin
+        if (rsv_q[k] && rsv_q[m] && rsv_src_q[k] == rsv_src_q[m] &&
+            rsv_rank_q[k] == rsv_rank_q[m]) begin
+          rank_clash = 1'b1;
+        end
+      end
+    end
+  end
+
+  // a reservation is armed after its grant, so the oldest rank is armed first
+  always_comb begin
+    rank_arm_order = 1'b1;
+    for (int k = 0; k < NumTrk; k++) begin
+      for (int m = 0; m < NumTrk; m++) begin
+        if (rsv_q[k] && rsv_q[m] && rsv_src_q[k] == rsv_src_q[m] &&
+            rsv_rank_q[k] < rsv_rank_q[m] && rsv_armed_q[m] && !rsv_armed_q[k]) begin
+          rank_arm_order = 1'b0;
+        end
+      end
+    end
+  end
+
+  `DORL_ASSERT(rsv_count_exact, rsv_count_q == src_pop)
+  `DORL_ASSERT(rank_distinct, !rank_clash)
+  `DORL_ASSERT(rank_follows_arm_order, rank_arm_order)
+`endif
+
+endmodule
