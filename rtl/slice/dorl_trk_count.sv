@@ -29,6 +29,8 @@ module dorl_trk_count
     output logic [NumPorts-1:0][3:0] port_lt_o,
     output logic [NumPorts-1:0] acc_trk_o,
     output logic [NumPorts-1:0] acc_rsp_o,
+    output logic [NumPorts-1:0] acc_trk_out_o,
+    output logic [NumPorts-1:0] acc_rsp_out_o,
 
     output logic [CntW-1:0] free_count_o,
     output logic [NumPorts-1:0][CntW-1:0] port_count_o,
@@ -194,21 +196,31 @@ module dorl_trk_count
     end
   end
 
+  // The ready vectors leave the block from copies held inverted. The flop's QN output then
+  // drives the port with no inverter after it, and the copy is not merged with acc_trk_q.
+  logic [NumPorts-1:0] acc_trk_n_q;
+  logic [NumPorts-1:0] acc_rsp_n_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      acc_trk_q <= '0;
-      acc_rsp_q <= '0;
+      acc_trk_q   <= '0;
+      acc_rsp_q   <= '0;
+      acc_trk_n_q <= '1;
+      acc_rsp_n_q <= '1;
     end else begin
-      acc_trk_q <= acc_trk_d;
-      acc_rsp_q <= acc_rsp_d;
+      acc_trk_q   <= acc_trk_d;
+      acc_rsp_q   <= acc_rsp_d;
+      acc_trk_n_q <= ~acc_trk_d;
+      acc_rsp_n_q <= ~acc_rsp_d;
     end
   end
-
 
   assign free_ge_o = free_ge_q;
   assign port_lt_o = port_lt_q;
   assign acc_trk_o = acc_trk_q;
   assign acc_rsp_o = acc_rsp_q;
+  assign acc_trk_out_o = ~acc_trk_n_q;
+  assign acc_rsp_out_o = ~acc_rsp_n_q;
   assign free_count_o = free_count;
   assign port_count_o = port_count;
   assign release_o = release_q;
