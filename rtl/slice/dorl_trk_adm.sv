@@ -226,13 +226,14 @@ module dorl_trk_adm
   assign issue_ok_o = issue_ok_q;
 
   // A parked miss is woken when a way of its set is released. One release is named by its set,
-  // and when several fall in one cycle every parked tracker is woken.
+  // and when several fall in one cycle every parked tracker is woken. The set compare is made in
+  // the cycle of the release, so the wake leaves a flop toward the entries.
   logic [NumTrk-1:0] busy_fall;
   logic [NumTrk-1:0] fall_first;
   logic [NumTrk-1:0] fall_below;
-  logic wake_q;
-  logic wake_many_q;
-  logic [SetW-1:0] wake_set_q;
+  logic [SetW-1:0] fall_set;
+  logic fall_many;
+  logic [NumTrk-1:0] wake_q;
 
   assign busy_fall = busy_prev_q & ~busy_i;
 
@@ -246,23 +247,20 @@ module dorl_trk_adm
     fall_first = busy_fall & ~fall_below;
   end
 
+  assign fall_set  = set_of(addr_q[index_of(fall_first)]);
+  assign fall_many = |(busy_fall & ~fall_first);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wake_q <= 1'b0;
-      wake_many_q <= 1'b0;
-      wake_set_q <= '0;
+      wake_q <= '0;
     end else begin
-      wake_q <= |busy_fall;
-      wake_many_q <= |(busy_fall & ~fall_first);
-      wake_set_q <= set_of(addr_q[index_of(fall_first)]);
+      for (int n = 0; n < NumTrk; n++) begin
+        wake_q[n] <= |busy_fall && (fall_many || set_of(addr_q[n]) == fall_set);
+      end
     end
   end
 
-  always_comb begin
-    for (int n = 0; n < NumTrk; n++) begin
-      wake_o[n] = wake_q && (wake_many_q || set_of(addr_q[n]) == wake_set_q);
-    end
-  end
+  assign wake_o = wake_q;
 
   // The owner of a merged read is looked up in the cycle after the tag result, from registered
   // ordering state, to keep the result's tracker number off the 48-row select. The owner is the
