@@ -682,7 +682,27 @@ A read whose lookup returns ``TpMerge`` waits in ``StMerge`` for the tracker tha
 Admission, counters and grants
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Admission takes the lowest free unreserved tracker for a new request and the reservation of rank 0 of the source for a resend or a release. The free count and the per-port counts used by admission and grants are registered counters.
+Admission takes the lowest free unreserved tracker for a new request and the reservation of rank 0 of the source for a resend or a release. The decision, the free tracker search and the reservation match all act in the cycle in which the request arrives, so a resend enters the line and set compare of ``dorl_trk_adm`` in that cycle like any other request, and a read hit keeps its cycle count. The port limit and the reservation of a source are read from registered flags, and the request only selects one.
+
+The retry block is built from these modules.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - ``dorl_trk_retry``
+     - admission decision, lowest and highest free tracker
+   * - ``dorl_trk_grant``
+     - pending grant counters, grant arbiter and pick register, grant decision
+   * - ``dorl_trk_rsv``
+     - reservation table, ranks, arm times and time-out
+   * - ``dorl_trk_ctrlq``
+     - control queues with a head register per port
+   * - ``dorl_trk_count``
+     - free and per-port counters, their flags and the ready vectors
+
+The free count and the per-port counts used by admission and grants are registered counters.
 
 .. list-table::
    :header-rows: 1
@@ -700,22 +720,69 @@ Admission takes the lowest free unreserved tracker for a new request and the res
      - grant to ``s``
      - reservation of ``s`` used, released or expired
 
-A resend that uses its reservation moves one tracker from the reservation count to the active count of the same port, so neither ``free_count_q`` nor ``port_count_q`` changes. Every counter is updated with the net change of the cycle, so two events on one counter in one cycle are both counted. The count registers take the changes one cycle late: the tracker releases of a cycle are summed into a register, the admission, grant and release events of the cycle (-2 to +2) are registered as a step, and the count of a cycle is the count register plus the registered releases and step. It is formed from flops alone, so no request field reaches a count register. Concurrent assertions compare each count every cycle with the population count it replaces, which is computed only in simulation.
+A resend that uses its reservation moves one tracker from the reservation count to the active count of the same port, so neither ``free_count_q`` nor ``port_count_q`` changes. Every counter is updated with the net change of the cycle, so two events on one counter in one cycle are both counted. The count registers take the changes one cycle late. The tracker releases of a cycle are summed into a register, the admission, grant and release events of the cycle (-2 to +2) are registered as a step, and the count of a cycle is the count register plus the registered releases and step. It is formed from flops alone, so no request field reaches a count register. Concurrent assertions compare each count every cycle with the population count it replaces, which is computed only in simulation.
 
-Grants go round robin over the 32 sources with a pending grant whose port is below its limit (counting the request that the crossbar may pick this cycle) and whose control queue has room, both judged from registered counts. The arbiter's pick is registered and becomes a grant in the next cycle if the source still has a pending grant and the port and a free tracker still have room after that cycle's admission or refusal. A pick that fails on the registered counts and ready vectors alone is kept for up to two more cycles, because the ready registers of an idle port at a limit of 1 repeat with a period of three cycles and could otherwise meet every pick of that port in a failing cycle. Any other failing pick is dropped and the source waits for its next turn. A grant also needs a free tracker after this cycle's admission and one for the request that the crossbar may already hold.
+Grants go round robin over the 32 sources with a pending grant whose port is below its limit (counting the request that the crossbar may pick this cycle) and whose control queue has room, both judged from registered counts. The arbiter's pick is registered and becomes a grant in the next cycle if the source still has a pending grant and the port and a free tracker still have room after that cycle's request. A pick that fails on the registered counts and ready vectors alone is kept for up to two more cycles, because the ready registers of an idle port at a limit of 1 repeat with a period of three cycles and could otherwise meet every pick of that port in a failing cycle. Any other failing pick is dropped and the source waits for its next turn. A grant also needs a free tracker after this cycle's admission and one for the request that the crossbar may already hold.
+
+The grant decision judges the request of its cycle by kind and port alone. A pending grant refuses every ``AdmitRetry`` request, so in a cycle in which a grant can go only an ``AdmitWait`` request takes a tracker, and an ``AdmitRetry`` or ``AdmitReserved`` request at the picked port is counted as a refusal that takes a control queue entry. A resend that holds a reservation is counted as refused as well. This can drop a grant that would have fitted, and it keeps the reservation match out of the decision.
 
 The per-port and free counts are compared with their thresholds one cycle ahead. For each count, registered flags hold whether the count plus 0 to 3 is below ``trk_limit`` (ports) or whether the count reaches 1 to 4 (free trackers). Every candidate sum of the next cycle is compared from the count of this cycle, and the late events of the cycle select the flag, so the grant and ready logic reads flags only. The releases of a cycle are left out of that sum, so the flags are conservative by one cycle of releases. The flags use ``trk_limit`` one cycle late.
 
-The ready vectors ``acc_trk_o`` and ``acc_rsp_o`` are registered. For port ``p``, ``acc_trk_o[p]`` is set when ``port_count_q[p]`` plus the request in the crossbar register if it is admitted this cycle, the request that the crossbar may pick this cycle, this cycle's grant to ``p`` and one more request stays within ``trk_limit``, and a free tracker remains for it. The request in the crossbar register is counted explicitly because ``port_count_q`` does not include it yet, so a port at its limit minus one is never offered a second waiting request that would sit in the slice's only input register. Releases reach the counters one cycle late, which delays a ready by at most two cycles.
+The ready vectors ``acc_trk_o`` and ``acc_rsp_o`` are registered. For port ``p``, ``acc_trk_o[p]`` is set when ``port_count_q[p]`` plus the request in the crossbar register if it is admitted this cycle, the request that the crossbar may pick this cycle, this cycle's grant to ``p`` and one more request stays within ``trk_limit``, and a free tracker remains for it. The request in the crossbar register is counted explicitly because ``port_count_q`` does not include it yet, so a port at its limit minus one is never offered a second waiting request that would sit in the slice's only input register. Releases reach the counters one cycle late, which delays a ready by at most two cycles. The ports are driven from copies of the ready registers that drive nothing else. The copies hold the inverted value, so the flop output reaches the port without an inverter.
 
 A request that the crossbar picks with ``acc_rsp_o[p]`` can also take a tracker (``AdmitRetry``), so it is counted against ``acc_trk_o``. When that count alone keeps ``acc_trk_o[p]`` low, ``acc_rsp_o[p]`` is withheld for one cycle, and when it keeps the last free tracker from being offered, ``acc_rsp_o`` of every port is withheld for one cycle. Without this, a port at a limit of 1 and a slice with one free tracker never offered it to a waiting request.
+
+The boundaries of ``dorl_trk_adm`` and the retry block are registered on the side given below. Where the table names neither side, logic stands on both sides of the pin.
+
+.. list-table::
+   :header-rows: 1
+
+   * - from, to
+     - signals
+     - registered in
+   * - ``dorl_hash`` to ``dorl_trk_retry`` and ``dorl_trk_adm``
+     - ``req_valid``, ``req``
+     - ``dorl_hash`` (crossbar register)
+   * - ``dorl_trk_retry`` to ``dorl_hash``
+     - ``acc_trk``, ``acc_rsp``
+     - ``dorl_trk_count`` (port copies of the ready registers)
+   * - ``dorl_trk_retry`` to ``dorl_trk_rsp``
+     - control queue valid and head
+     - ``dorl_trk_ctrlq`` (head registers)
+   * - ``dorl_trk_rsp`` to ``dorl_trk_retry``
+     - control queue pop
+     - neither. The pop is the pick register gated by the channel ready, and it moves the head pointer, count and head register.
+   * - ``dorl_trk_retry`` to every other tracker block
+     - admission valid and tracker number
+     - neither. Both are formed from the request, and for a resend from the reservation match, and every receiving block decodes them.
+   * - ``dorl_trk_ent`` to ``dorl_trk_retry``
+     - active, free, port
+     - ``dorl_trk_ent`` for the port. Active is a decode of the entry state and free is the release decision.
+   * - ``dorl_trk_adm`` to ``dorl_trk_ent``
+     - issue ok, wake, merge load with owner number and owner flags, line addresses
+     - ``dorl_trk_adm`` (``issue_ok_q``, ``wake_q``, merge result registers, CAM flops)
+   * - ``dorl_trk_adm`` to ``dorl_trk_req``
+     - admission clear
+     - neither. The CAM compare in ``dorl_trk_adm`` meets the gate into the tag output register of ``dorl_trk_req``.
+   * - ``dorl_trk_ent`` to ``dorl_trk_adm``
+     - busy, fill owner, way
+     - ``dorl_trk_ent`` (entry flops)
+   * - ``dorl_trk_ent`` to ``dorl_trk_adm``
+     - active, free, hold, undecided, victim live, in pipe, write class
+     - neither. Each is a decode of the entry state, and each meets the compare and chain logic of ``dorl_trk_adm``.
+
+The wake of parked misses compares every tracker's set with the set of the released way in the cycle of the release and leaves ``dorl_trk_adm`` from ``wake_q`` in the next cycle.
 
 Reservations
 ~~~~~~~~~~~~
 
-A grant reserves the highest free unreserved tracker and gives it the rank ``rsv_count_q[s]`` of its source, less any reservation of that source cleared in the same cycle. When a reservation of a source is cleared, every reservation of that source with a higher rank drops by one for each clear below it, so rank 0 is always the oldest. Grants of one source leave through one control queue in order, so rank order is also arm order.
+A grant reserves the highest free unreserved tracker and gives it the rank of the next reservation of its source. When a reservation of a source is cleared, every reservation of that source with a higher rank drops by one for each clear below it, so rank 0 is always the oldest. Grants of one source leave through one control queue in order, so rank order is also arm order.
 
-The reservation is armed when its grant leaves the control queue, and the arm time (a 17-bit cycle count) is written into a register file at the tracker number. One tracker per cycle is checked in turn. The age of the tracker read from the register file is compared in the next cycle, and a reserved, armed tracker whose age has reached ``rsv_timeout`` expires one cycle later and is counted in ``rsv_timeout_count_o``, so a reservation expires between ``rsv_timeout`` + 1 and ``rsv_timeout`` + 48 cycles after its grant left. The check is skipped when the tracker's arm time is written in the cycle it is read or in the cycle of the compare. A reservation that is used by its resend or released in the cycle in which it would expire is used or released and not expired, and the counters and the time-out count see exactly one clear.
+The reservation table takes a grant in two steps, so the grant decision does not reach the enables of the 48 rows. The source is written into the tracker's row in the cycle of the decision. In the next cycle the valid flag, the armed flag and the rank are written, and the rank is ``rsv_count_q[s]`` less one and less the reservations of ``s`` cleared in that cycle. In between, the tracker is kept out of the free vector. The registered flag that tells admission whether a source holds a reservation counts only the reservations already in the table, so a resend is matched against the reservations written before its cycle.
+
+The reservation is armed when its grant leaves the control queue, and the arm time (a 17-bit cycle count) is written into a register file at the tracker number. One tracker per cycle is checked in turn. The age of the tracker read from the register file is compared in the next cycle, and a reserved, armed tracker whose age has reached ``rsv_timeout`` expires one cycle later and is counted in ``rsv_timeout_count_o``, so a reservation expires between ``rsv_timeout`` + 1 and ``rsv_timeout`` + 48 cycles after its grant left. The check is skipped when the tracker's arm time is written in the cycle it is read or in the cycle of the compare. A reservation that is used by its resend or released in the cycle in which it would expire is used or released and not expired, and the counters and the time-out count see exactly one clear. The used reservation is the rank 0 of the request's source, so that case is found by comparing the source and rank of the expiring row alone.
+
+Each control queue holds four entries. The refusal of a cycle is written ahead of a grant of the same cycle. The head of each queue is kept in its own register, which is loaded from the entry behind the head or from the push of the cycle, so the control response channel reads flops only. As with the ready vectors, the channel is driven from inverted copies of these registers.
 
 Fill status
 ~~~~~~~~~~~
