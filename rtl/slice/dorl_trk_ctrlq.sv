@@ -52,7 +52,6 @@ module dorl_trk_ctrlq
   // The head of each queue is kept in its own register, so the control response channel reads
   // flops only. It is loaded from the entry behind the head or from this cycle's push.
   ctrl_entry_t [NumPorts-1:0] head_q;
-  logic [NumPorts-1:0] head_valid_q;
   ctrl_entry_t refuse_entry;
   ctrl_entry_t grant_entry;
 
@@ -97,24 +96,42 @@ module dorl_trk_ctrlq
     end
   end
 
+  // The channel is driven from inverted copies of the head registers, so each flop output
+  // reaches the port without an inverter.
+  localparam int unsigned OutW = $bits(rsp_kind_e) + $bits(rsp_status_e) + SrcW + TxnW;
+
+  ctrl_entry_t [NumPorts-1:0] head_d;
+  logic [NumPorts-1:0][OutW-1:0] head_out_n_q;
+  logic [NumPorts-1:0] head_valid_n_q;
+
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      if (kept[p] != '0) begin
+        head_d[p] = ctrl_q[p][head_next[p]];
+      end else if (refuse_push_i[p]) begin
+        head_d[p] = refuse_entry;
+      end else if (grant_push_i[p]) begin
+        head_d[p] = grant_entry;
+      end else begin
+        head_d[p] = head_q[p];
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ctrl_head_q <= '0;
       ctrl_count_q <= '0;
-      head_valid_q <= '0;
+      head_valid_n_q <= '1;
       head_q <= '0;
+      head_out_n_q <= '1;
     end else begin
       for (int p = 0; p < NumPorts; p++) begin
-        ctrl_head_q[p]  <= head_next[p];
+        ctrl_head_q[p] <= head_next[p];
         ctrl_count_q[p] <= count_d[p];
-        head_valid_q[p] <= (count_d[p] != '0);
-        if (kept[p] != '0) begin
-          head_q[p] <= ctrl_q[p][head_next[p]];
-        end else if (refuse_push_i[p]) begin
-          head_q[p] <= refuse_entry;
-        end else if (grant_push_i[p]) begin
-          head_q[p] <= grant_entry;
-        end
+        head_valid_n_q[p] <= (count_d[p] == '0);
+        head_q[p] <= head_d[p];
+        head_out_n_q[p] <= ~{head_d[p].kind, head_d[p].status, head_d[p].src, head_d[p].txn};
       end
     end
   end
@@ -131,27 +148,23 @@ module dorl_trk_ctrlq
     end
   end
 
-  // every field of the channel comes from a register
-  logic [SliceW-1:0] slice_q;
+  logic [SliceW-1:0] slice_n_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      slice_q <= '0;
+      slice_n_q <= '1;
     end else begin
-      slice_q <= slice_id_i;
+      slice_n_q <= ~slice_id_i;
     end
   end
 
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
-      ctrl_valid_o[p] = head_valid_q[p];
+      ctrl_valid_o[p] = !head_valid_n_q[p];
       ctrl_o[p] = '0;
-      ctrl_o[p].kind = head_q[p].kind;
-      ctrl_o[p].status = head_q[p].status;
-      ctrl_o[p].src = head_q[p].src;
-      ctrl_o[p].txn = head_q[p].txn;
+      {ctrl_o[p].kind, ctrl_o[p].status, ctrl_o[p].src, ctrl_o[p].txn} = ~head_out_n_q[p];
       ctrl_o[p].port = PortW'(p);
-      ctrl_o[p].slice = slice_q;
+      ctrl_o[p].slice = ~slice_n_q;
     end
   end
 
@@ -162,7 +175,7 @@ module dorl_trk_ctrlq
                                    CtrlCntW'(grant_push_i[p]) <= CtrlCntW'(CtrlDepth) +
                                    CtrlCntW'(ctrl_pop_i[p]))
     `DORL_ASSERT(ctrl_pop_valid, ctrl_pop_i[p] |-> ctrl_valid_o[p])
-    `DORL_ASSERT(ctrl_head_matches, head_valid_q[p] |-> head_q[p] == ctrl_q[p][ctrl_head_q[p]])
+    `DORL_ASSERT(ctrl_head_matches, !head_valid_n_q[p] |-> head_q[p] == ctrl_q[p][ctrl_head_q[p]])
   end
 
 endmodule

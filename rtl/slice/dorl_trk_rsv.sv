@@ -43,6 +43,11 @@ module dorl_trk_rsv
   logic timeout_q;
   logic [31:0] timeout_count_q;
 
+  // The outputs leave from inverted copies, so the flop output reaches the port without an
+  // inverter and without the fanout of the counter.
+  logic timeout_n_q;
+  logic [31:0] timeout_count_n_q;
+
   // A grant is written into the table one cycle after its decision, to keep the grant decision off
   // the enables of 48 rows. The tracker is held out of the free vector through rsv_o meanwhile.
   logic grant_q;
@@ -159,6 +164,11 @@ module dorl_trk_rsv
     end
   end
 
+  // the count follows the registered expiry pulse, a cycle behind it
+  logic [31:0] timeout_count_next;
+
+  assign timeout_count_next = timeout_count_q + 32'(timeout_count_q != '1);
+
   // clears per source
   always_comb begin
     for (int s = 0; s < NumSrc; s++) begin
@@ -197,10 +207,14 @@ module dorl_trk_rsv
       has_rsv_q <= '0;
       timeout_q <= 1'b0;
       timeout_count_q <= '0;
+      timeout_n_q <= 1'b1;
+      timeout_count_n_q <= '1;
     end else begin
-      timeout_q <= expire;
+      timeout_q   <= expire;
+      timeout_n_q <= !expire;
       if (timeout_q) begin
-        timeout_count_q <= timeout_count_q + 32'(timeout_count_q != '1);
+        timeout_count_q   <= timeout_count_next;
+        timeout_count_n_q <= ~timeout_count_next;
       end
       for (int k = 0; k < NumTrk; k++) begin
         if (arm_i && arm_trk_i == trk_id_t'(k) && rsv_q[k]) begin
@@ -241,8 +255,8 @@ module dorl_trk_rsv
   assign has_rsv_o = has_rsv_q;
   assign expire_o = expire;
   assign expire_port_o = expire_src[SrcIdxW-1-:PortW];
-  assign timeout_o = timeout_q;
-  assign timeout_count_o = timeout_count_q;
+  assign timeout_o = ~timeout_n_q;
+  assign timeout_count_o = ~timeout_count_n_q;
 
   // checks
   `DORL_ASSERT(oldest_unique, $onehot0(rsv_oldest))
