@@ -43,7 +43,9 @@ module dorl_trk_adm
 
   line_addr_t [NumTrk-1:0] addr_q;
   logic adm_write_class;
-  logic [NumTrk-1:0] issue_ok_q;
+  // Registers that drive a port alone are held inverted, so the flop output reaches the port
+  // without an inverter.
+  logic [NumTrk-1:0] issue_ok_n_q;
   logic [NumTrk-1:0] busy_prev_q;
 
   // set chain: youngest live tracker of each set, and the one each tracker waits behind
@@ -175,7 +177,7 @@ module dorl_trk_adm
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      issue_ok_q <= '0;
+      issue_ok_n_q <= '1;
       busy_prev_q <= '0;
       set_tail_q <= '0;
       set_link_q <= '0;
@@ -190,18 +192,18 @@ module dorl_trk_adm
     end else begin
       for (int n = 0; n < NumTrk; n++) begin
         if (adm_valid_i && adm_trk_i == trk_id_t'(n)) begin
-          issue_ok_q[n] <= adm_clear_o;
+          issue_ok_n_q[n] <= !adm_clear_o;
           set_tail_q[n] <= 1'b1;
           set_link_q[n] <= |set_hit;
           set_pred_q[n] <= set_pred_new;
-          wr_tail_q[n]  <= adm_write_class;
-          wr_link_q[n]  <= |wr_hit;
-          wr_pred_q[n]  <= wr_pred_new;
-          rd_succ_q[n]  <= 1'b0;
+          wr_tail_q[n] <= adm_write_class;
+          wr_link_q[n] <= |wr_hit;
+          wr_pred_q[n] <= wr_pred_new;
+          rd_succ_q[n] <= 1'b0;
           sop_wait_q[n] <= sop_block;
           sop_slot_q[n] <= sop_slot;
         end else begin
-          issue_ok_q[n] <= !blocked[n];
+          issue_ok_n_q[n] <= blocked[n];
           set_link_q[n] <= set_wait[n];
           wr_link_q[n] <= wr_wait[n];
           sop_wait_q[n] <= sop_wait_q[n] && sop_active_i[sop_slot_q[n]] &&
@@ -223,7 +225,7 @@ module dorl_trk_adm
   end
 
   assign addr_o = addr_q;
-  assign issue_ok_o = issue_ok_q;
+  assign issue_ok_o = ~issue_ok_n_q;
 
   // A parked miss is woken when a way of its set is released. One release is named by its set,
   // and when several fall in one cycle every parked tracker is woken. The set compare is made in
@@ -233,7 +235,7 @@ module dorl_trk_adm
   logic [NumTrk-1:0] fall_below;
   logic [SetW-1:0] fall_set;
   logic fall_many;
-  logic [NumTrk-1:0] wake_q;
+  logic [NumTrk-1:0] wake_n_q;
 
   assign busy_fall = busy_prev_q & ~busy_i;
 
@@ -252,15 +254,15 @@ module dorl_trk_adm
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wake_q <= '0;
+      wake_n_q <= '1;
     end else begin
       for (int n = 0; n < NumTrk; n++) begin
-        wake_q[n] <= |busy_fall && (fall_many || set_of(addr_q[n]) == fall_set);
+        wake_n_q[n] <= !(|busy_fall && (fall_many || set_of(addr_q[n]) == fall_set));
       end
     end
   end
 
-  assign wake_o = wake_q;
+  assign wake_o = ~wake_n_q;
 
   // The owner of a merged read is looked up in the cycle after the tag result, from registered
   // ordering state, to keep the result's tracker number off the 48-row select. The owner is the
@@ -270,9 +272,9 @@ module dorl_trk_adm
   logic [NumTrk-1:0] owner_hits;
   logic [SetW-1:0] merge_set;
   logic [WayW-1:0] merge_way;
-  logic [NumTrk-1:0] merge_load_q;
-  logic [NumTrk-1:0] merge_hits_q;
-  trk_id_t merge_owner_q;
+  logic [NumTrk-1:0] merge_load_n_q;
+  logic [NumTrk-1:0] merge_hits_n_q;
+  trk_id_t merge_owner_n_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -296,21 +298,21 @@ module dorl_trk_adm
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      merge_load_q  <= '0;
-      merge_hits_q  <= '0;
-      merge_owner_q <= '0;
+      merge_load_n_q  <= '1;
+      merge_hits_n_q  <= '1;
+      merge_owner_n_q <= '1;
     end else begin
       for (int n = 0; n < NumTrk; n++) begin
-        merge_load_q[n] <= merge_q && (merge_trk_q == trk_id_t'(n));
+        merge_load_n_q[n] <= !(merge_q && (merge_trk_q == trk_id_t'(n)));
       end
-      merge_hits_q  <= owner_hits;
-      merge_owner_q <= index_of(owner_hits);
+      merge_hits_n_q  <= ~owner_hits;
+      merge_owner_n_q <= ~index_of(owner_hits);
     end
   end
 
-  assign merge_load_o = merge_load_q;
-  assign merge_owner_hits_o = merge_hits_q;
-  assign merge_owner_o = merge_owner_q;
+  assign merge_load_o = ~merge_load_n_q;
+  assign merge_owner_hits_o = ~merge_hits_n_q;
+  assign merge_owner_o = ~merge_owner_n_q;
 
   // trackers older than each set-level step, a request admitted with the open counts
   logic [NumTrk-1:0] open_older;
@@ -322,19 +324,30 @@ module dorl_trk_adm
     end
   end
 
+  logic [NumSop-1:0][NumTrk-1:0] sop_older_d;
+  logic [NumSop-1:0] sop_older_n_q;
+
+  always_comb begin
+    for (int s = 0; s < NumSop; s++) begin
+      if (sop_open_valid_i && sop_open_slot_i == SopW'(s)) begin
+        sop_older_d[s] = open_older;
+      end else begin
+        sop_older_d[s] = sop_older_q[s] & ~free_i;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sop_older_q <= '0;
+      sop_older_n_q <= '1;
       open_prev_q <= 1'b0;
       open_prev_slot_q <= '0;
       open_prev_set_q <= '0;
     end else begin
       for (int s = 0; s < NumSop; s++) begin
-        if (sop_open_valid_i && sop_open_slot_i == SopW'(s)) begin
-          sop_older_q[s] <= open_older;
-        end else begin
-          sop_older_q[s] <= sop_older_q[s] & ~free_i;
-        end
+        sop_older_q[s]   <= sop_older_d[s];
+        sop_older_n_q[s] <= !(|sop_older_d[s]);
       end
       open_prev_q <= sop_open_valid_i;
       open_prev_slot_q <= sop_open_slot_i;
@@ -342,11 +355,7 @@ module dorl_trk_adm
     end
   end
 
-  always_comb begin
-    for (int s = 0; s < NumSop; s++) begin
-      sop_older_o[s] = |sop_older_q[s];
-    end
-  end
+  assign sop_older_o = ~sop_older_n_q;
 
   // checks
   `DORL_ASSERT(adm_to_free_tracker, adm_valid_i |-> !active_i[adm_trk_i])
