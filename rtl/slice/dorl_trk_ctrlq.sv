@@ -148,23 +148,13 @@ module dorl_trk_ctrlq
     end
   end
 
-  logic [SliceW-1:0] slice_n_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      slice_n_q <= '1;
-    end else begin
-      slice_n_q <= ~slice_id_i;
-    end
-  end
-
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
       ctrl_valid_o[p] = !head_valid_n_q[p];
       ctrl_o[p] = '0;
       {ctrl_o[p].kind, ctrl_o[p].status, ctrl_o[p].src, ctrl_o[p].txn} = ~head_out_n_q[p];
       ctrl_o[p].port = PortW'(p);
-      ctrl_o[p].slice = ~slice_n_q;
+      ctrl_o[p].slice = slice_id_i;
     end
   end
 

@@ -165,11 +165,13 @@ module dorl_trk_retry
     end
   end
 
-  // request kinds as the grant sees them
+  // request kinds as the grant and the expiry see them
   logic req_wait;
   logic req_may_refuse;
+  logic req_use_kind;
 
   assign req_wait = req_valid_i && !is_release && req_admit_i == AdmitWait;
+  assign req_use_kind = req_valid_i && (is_release || req_admit_i == AdmitReserved);
   assign req_may_refuse = req_valid_i && !is_release && req_admit_i != AdmitWait;
 
   dorl_trk_grant #(
@@ -198,6 +200,7 @@ module dorl_trk_retry
       .timeout_i(cfg_i.rsv_timeout),
       .req_source_i(req_source),
       .use_i(use_rsv),
+      .use_kind_i(req_use_kind),
       .grant_i(grant_go),
       .grant_src_i(grant_src),
       .grant_trk_i(free_high),

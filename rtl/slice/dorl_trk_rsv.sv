@@ -12,6 +12,7 @@ module dorl_trk_rsv
 
     input logic [SrcIdxW-1:0] req_source_i,
     input logic use_i,
+    input logic use_kind_i,
 
     input logic grant_i,
     input logic [SrcIdxW-1:0] grant_src_i,
@@ -127,9 +128,10 @@ module dorl_trk_rsv
   assign check_age = now_q - arm_stamp;
 
   // A reservation used or released in the cycle it falls due is used, not expired. The used
-  // reservation is the rank 0 of the request's source, so one compare against the due row does.
+  // reservation is the rank 0 of the request's source, so one compare against the due row does,
+  // and the request kind stands in for use_i, whose fanout is too slow for the counters.
   assign expire_due = aged_q && rsv_q[due_trk_q] && rsv_armed_q[due_trk_q] && !due_stale_q;
-  assign due_used = use_i && rsv_rank_q[due_trk_q] == '0 && rsv_src_q[due_trk_q] == req_source_i;
+  assign due_used = use_kind_i && rsv_rank_q[due_trk_q] == '0 && rsv_src_q[due_trk_q] == req_source_i;
   assign expire = expire_due && !due_used;
   assign expire_src = rsv_src_q[due_trk_q];
   assign expire_rank = rsv_rank_q[due_trk_q];
@@ -263,6 +265,7 @@ module dorl_trk_rsv
   `DORL_ASSERT(oldest_exists, |rsv_match |-> |rsv_oldest)
   `DORL_ASSERT(has_rsv_is_match, has_rsv_q[req_source_i] == |rsv_oldest)
   `DORL_ASSERT(use_has_rsv, use_i |-> has_rsv_q[req_source_i])
+  `DORL_ASSERT(due_used_is_use, due_used && expire_due |-> use_i && rsv_oldest[due_trk_q])
   `DORL_ASSERT(grant_into_free_row, grant_i |-> !rsv_o[grant_trk_i])
   `DORL_ASSERT(late_grant_not_cleared, grant_q |-> !rsv_clear[grant_trk_q])
 
