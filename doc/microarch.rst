@@ -760,7 +760,10 @@ The boundaries of ``dorl_trk_adm`` and the retry block are registered on the sid
      - ``dorl_trk_ent`` for the port. Active is a decode of the entry state and free is the release decision.
    * - ``dorl_trk_adm`` to ``dorl_trk_ent``
      - issue ok, wake, merge load with owner number and owner flags, line addresses
-     - ``dorl_trk_adm`` (``issue_ok_q``, ``wake_q``, merge result registers, CAM flops)
+     - ``dorl_trk_adm`` (issue, wake and merge result registers, CAM flops)
+   * - ``dorl_trk_adm`` to ``dorl_sop``
+     - ``sop_older``
+     - ``dorl_trk_adm`` (a register per slot holding the OR of its record)
    * - ``dorl_trk_adm`` to ``dorl_trk_req``
      - admission clear
      - neither. The CAM compare in ``dorl_trk_adm`` meets the gate into the tag output register of ``dorl_trk_req``.
@@ -771,7 +774,7 @@ The boundaries of ``dorl_trk_adm`` and the retry block are registered on the sid
      - active, free, hold, undecided, victim live, in pipe, write class
      - neither. Each is a decode of the entry state, and each meets the compare and chain logic of ``dorl_trk_adm``.
 
-The wake of parked misses compares every tracker's set with the set of the released way in the cycle of the release and leaves ``dorl_trk_adm`` from ``wake_q`` in the next cycle.
+The wake of parked misses compares every tracker's set with the set of the released way in the cycle of the release and leaves ``dorl_trk_adm`` from a register in the next cycle. The registers that drive a port of ``dorl_trk_adm`` alone hold the inverted value, like the ready vectors.
 
 Reservations
 ~~~~~~~~~~~~
@@ -780,9 +783,9 @@ A grant reserves the highest free unreserved tracker and gives it the rank of th
 
 The reservation table takes a grant in two steps, so the grant decision does not reach the enables of the 48 rows. The source is written into the tracker's row in the cycle of the decision. In the next cycle the valid flag, the armed flag and the rank are written, and the rank is ``rsv_count_q[s]`` less one and less the reservations of ``s`` cleared in that cycle. In between, the tracker is kept out of the free vector. The registered flag that tells admission whether a source holds a reservation counts only the reservations already in the table, so a resend is matched against the reservations written before its cycle.
 
-The reservation is armed when its grant leaves the control queue, and the arm time (a 17-bit cycle count) is written into a register file at the tracker number. One tracker per cycle is checked in turn. The age of the tracker read from the register file is compared in the next cycle, and a reserved, armed tracker whose age has reached ``rsv_timeout`` expires one cycle later and is counted in ``rsv_timeout_count_o``, so a reservation expires between ``rsv_timeout`` + 1 and ``rsv_timeout`` + 48 cycles after its grant left. The check is skipped when the tracker's arm time is written in the cycle it is read or in the cycle of the compare. A reservation that is used by its resend or released in the cycle in which it would expire is used or released and not expired, and the counters and the time-out count see exactly one clear. The used reservation is the rank 0 of the request's source, so that case is found by comparing the source and rank of the expiring row alone.
+The reservation is armed when its grant leaves the control queue, and the arm time (a 17-bit cycle count) is written into a register file at the tracker number. One tracker per cycle is checked in turn. The age of the tracker read from the register file is compared in the next cycle, and a reserved, armed tracker whose age has reached ``rsv_timeout`` expires one cycle later and is counted in ``rsv_timeout_count_o``, so a reservation expires between ``rsv_timeout`` + 1 and ``rsv_timeout`` + 48 cycles after its grant left. The check is skipped when the tracker's arm time is written in the cycle it is read or in the cycle of the compare. A reservation that is used by its resend or released in the cycle in which it would expire is used or released and not expired, and the counters and the time-out count see exactly one clear. The used reservation is the rank 0 of the request's source, so that case is found from the request kind and the source and rank of the expiring row alone.
 
-Each control queue holds four entries. The refusal of a cycle is written ahead of a grant of the same cycle. The head of each queue is kept in its own register, which is loaded from the entry behind the head or from the push of the cycle, so the control response channel reads flops only. As with the ready vectors, the channel is driven from inverted copies of these registers.
+Each control queue holds four entries. The refusal of a cycle is written ahead of a grant of the same cycle. The head of each queue is kept in its own register, which is loaded from the entry behind the head or from the push of the cycle, so the control response channel reads flops only, apart from the slice number, which comes straight from ``slice_id_i``. As with the ready vectors, the channel is driven from inverted copies of these registers.
 
 Fill status
 ~~~~~~~~~~~
