@@ -27,6 +27,9 @@ rtl/slice/dorl_trk_retry.sv
 rtl/slice/dorl_trk_req.sv
 rtl/slice/dorl_trk_rsp.sv
 rtl/slice/dorl_trk.sv
+rtl/slice/dorl_data_skid.sv
+rtl/slice/dorl_data_in.sv
+rtl/slice/dorl_data_evt.sv
 rtl/slice/dorl_data_wr.sv
 rtl/slice/dorl_data.sv
 rtl/slice/dorl_rspq.sv

@@ -8,3 +8,6 @@ lint_off -rule SYNCASYNCNET
 
 // the generated table package holds constants for every ECC stage
 lint_off -rule UNUSEDPARAM -file "*rtl/ecc/dorl_ecc_tbl_pkg.sv"
+
+// the read hit op channel is tied off until the tag pipeline drives it
+lint_off -rule UNUSEDSIGNAL -file "*rtl/slice/dorl_slice.sv" -match "*'hop_ready'*"

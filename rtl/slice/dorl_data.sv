@@ -7,6 +7,9 @@ module dorl_data
     input logic rst_ni,
     input logic [SliceW-1:0] slice_id_i,
 
+    input logic hop_valid_i,
+    input data_op_t hop_i,
+    output logic hop_ready_o,
     input logic dop_valid_i,
     input data_op_t dop_i,
     output logic dop_ready_o,
@@ -48,13 +51,7 @@ module dorl_data
   localparam int unsigned BankAddrW = $clog2(BankDepth);
   localparam int unsigned WqDepth = 4;
   localparam int unsigned InflightMax = 8;
-  localparam int unsigned InflightW = $clog2(InflightMax + 1);
   localparam int unsigned SynW = $bits(ecc_syn_t);
-  localparam int unsigned TrkWaitLimit = 16;
-  localparam int unsigned TrkWaitW = $clog2(TrkWaitLimit + 1);
-  localparam int unsigned OpPorts = 2;
-  localparam int unsigned TrkPort = 0;
-  localparam int unsigned SopPort = 1;
 
   typedef logic [BankAddrW-1:0] bank_addr_t;
   typedef logic [WordBits-1:0] word_data_t;
@@ -71,11 +68,6 @@ module dorl_data
     logic pair;
     logic used;
   } rd_beat_t;
-
-  typedef struct packed {
-    data_evt_t evt;
-    logic [WayW-1:0] way;
-  } done_evt_t;
 
   if (WordsPerLine != 2) begin : g_words_check
     $error("dorl_data moves a line as two words");
@@ -94,44 +86,15 @@ module dorl_data
     return (op == DoRdRsp) || (op == DoRdLbuf) || (op == DoRdScrub);
   endfunction
 
-  function automatic logic same_way(data_op_e op, logic [SetW-1:0] op_set, logic [WayW-1:0] op_way,
-                                    logic [SetW-1:0] set, logic [WayW-1:0] way);
-    return writes_back(op) && (op_set == set) && (op_way == way);
-  endfunction
-
-  function automatic logic from_sop(trk_id_t trk);
-    return 32'(trk) >= SopTrkBase;
-  endfunction
-
-  // a read starting on a pair meets a word-0 write there now or a word-1 write next cycle
-  function automatic logic pair_free(logic pair, logic [NumPairs-1:0] word0_now,
-                                     logic [NumPairs-1:0] word1_next);
-    return !word0_now[pair] && !word1_next[pair];
-  endfunction
-
-  // op ports
-  data_op_t port_op[OpPorts];
-  logic [OpPorts-1:0] port_is_rd;
-  logic [OpPorts-1:0] port_hazard;
-  logic [OpPorts-1:0] port_fits;
-  logic [TrkWaitW-1:0] trk_wait_q;
-  logic trk_first;
-  logic dop_is_rd;
-  logic dop_take;
-  logic sop_take;
-  logic sop_dop_stall;
-  logic op_rd_take;
+  // op intake
   logic room;
-  logic sop_set_in_queue;
-  logic trk_set_in_sop_reads;
-  logic rd_slot;
-  logic [NumPairs-1:0] word0_now;
-  logic [NumPairs-1:0] word1_next;
+  logic take;
   logic rmw_go;
   logic rd_go;
   rd_line_t rd_line;
   logic rd_second_q;
-  logic [InflightW-1:0] inflight_q;
+  logic [NumPairs-1:0] word0_now;
+  logic [NumPairs-1:0] word1_next;
 
   // read pipeline
   rd_line_t line_a_q;
@@ -179,6 +142,10 @@ module dorl_data
   // write side
   logic wq_full;
   logic wq_push;
+  trk_id_t wq_trk;
+  logic [SetW-1:0] wq_push_set;
+  logic [WayW-1:0] wq_push_way;
+  line_addr_t wq_addr;
   logic [WqDepth-1:0] wq_valid;
   logic [WqDepth-1:0][SetW-1:0] wq_set;
   logic [WqDepth-1:0][WayW-1:0] wq_way;
@@ -206,123 +173,59 @@ module dorl_data
   // events
   logic rd_done;
   logic wr_done;
-  done_evt_t rd_done_evt;
-  done_evt_t wr_done_evt;
-  logic [1:0] devt_req;
-  logic [1:0] devt_gnt;
-  logic devt_sel;
-  done_evt_t devt_head[2];
-  logic [1:0] devt_fifo_ready;
-  logic [InflightW-1:0] rd_done_count_unused;
-  logic [InflightW-1:0] wr_done_count_unused;
   logic err_poisoned_scrub;
   logic err_now;
-  logic err_valid_q;
-  err_evt_t err_q;
-  line_addr_t err_addr_q;
   logic unused_checks;
 
-  assign port_op[TrkPort] = dop_i;
-  assign port_op[SopPort] = sop_dop_i;
-
-  // read ops wait for older writes and pending write-backs of their way
-  always_comb begin
-    for (int port = 0; port < OpPorts; port++) begin
-      port_hazard[port] = 1'b0;
-      for (int i = 0; i < WqDepth; i++) begin
-        if (wq_valid[i] && (wq_set[i] == port_op[port].set) && (wq_way[i] == port_op[port].way)) begin
-          port_hazard[port] = 1'b1;
-        end
-      end
-      if ((|dirty_q[1:0]) && same_way(
-              line_c_q.op.op, line_c_q.op.set, line_c_q.op.way, port_op[port].set, port_op[port].way
-          )) begin
-        port_hazard[port] = 1'b1;
-      end
-      if ((|dirty_q[3:2]) && same_way(
-              line_d_q.op.op, line_d_q.op.set, line_d_q.op.way, port_op[port].set, port_op[port].way
-          )) begin
-        port_hazard[port] = 1'b1;
-      end
-      if (dirty && same_way(
-              line_b_q.op.op, line_b_q.op.set, line_b_q.op.way, port_op[port].set, port_op[port].way
-          )) begin
-        port_hazard[port] = 1'b1;
-      end
-    end
-  end
-
-  // set-level ops and tracker ops never share a set
-  always_comb begin
-    sop_set_in_queue = 1'b0;
-    for (int i = 0; i < WqDepth; i++) begin
-      if (wq_valid[i] && (wq_set[i] == sop_dop_i.set)) begin
-        sop_set_in_queue = 1'b1;
-      end
-    end
-    trk_set_in_sop_reads = (line_a_valid_q && from_sop(line_a_q.op.trk) &&
-                            (line_a_q.op.set == dop_i.set)) ||
-        (line_b_valid_q && from_sop(line_b_q.op.trk) && (line_b_q.op.set == dop_i.set)) ||
-        ((|dirty_q[1:0]) && from_sop(line_c_q.op.trk) && (line_c_q.op.set == dop_i.set)) ||
-        ((|dirty_q[3:2]) && from_sop(line_d_q.op.trk) && (line_d_q.op.set == dop_i.set));
-  end
-
-  // A dirty line blocks the read start in its decision cycle, because a line started then would
-  // reach the output in the cycle of the corrected one.
-  assign rd_slot = !rd_second_q && !dirty;
-  assign rmw_go = eng_rmw_want && rd_slot && pair_free(cur_set[0], word0_now, word1_next);
-
-  assign room = (inflight_q != InflightW'(InflightMax));
-
-  always_comb begin
-    for (int port = 0; port < OpPorts; port++) begin
-      port_is_rd[port] = (port_op[port].op != DoWrLbuf);
-      if (port_is_rd[port]) begin
-        port_fits[port] = rd_slot && !rmw_go && !port_hazard[port] && room &&
-            pair_free(port_op[port].set[0], word0_now, word1_next);
-      end else begin
-        port_fits[port] = !wq_full && room;
-      end
-    end
-  end
-
-  // The set-op port is served first, so that a step streams its reads back to back. Once a
-  // tracker op has waited TrkWaitLimit cycles the set-op port is held off until that op is taken.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      trk_wait_q <= '0;
-    end else if (!dop_valid_i || dop_take) begin
-      trk_wait_q <= '0;
-    end else if (!trk_first) begin
-      trk_wait_q <= trk_wait_q + 1'b1;
-    end
-  end
-
-  assign trk_first = (trk_wait_q == TrkWaitW'(TrkWaitLimit));
-  assign sop_dop_ready_o = port_fits[SopPort] && !(trk_first && dop_valid_i);
-  assign dop_ready_o = port_fits[TrkPort] && !(sop_dop_valid_i && sop_dop_ready_o);
-
-  assign dop_is_rd = port_is_rd[TrkPort];
-  assign dop_take = dop_valid_i && dop_ready_o;
-  assign sop_take = sop_dop_valid_i && sop_dop_ready_o;
-  assign op_rd_take = (dop_take && dop_is_rd) || sop_take;
-  assign rd_go = rmw_go || op_rd_take;
-  assign sop_dop_stall = sop_dop_valid_i && !sop_dop_ready_o;
-
-  always_comb begin
-    rd_line = '0;
-    if (rmw_go) begin
-      rd_line.op.op = DoWrLbuf;
-      rd_line.op.trk = cur_trk;
-      rd_line.op.set = cur_set;
-      rd_line.op.way = cur_way;
-      rd_line.op.addr = cur_addr;
-      rd_line.used = cur_part;
-    end else begin
-      rd_line.op   = sop_take ? sop_dop_i : dop_i;
-      rd_line.used = '1;
-    end
-  end
+  dorl_data_in #(
+      .WqDepth (WqDepth),
+      .NumPairs(NumPairs)
+  ) u_in (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .hop_valid_i    (hop_valid_i),
+      .hop_i          (hop_i),
+      .hop_ready_o    (hop_ready_o),
+      .dop_valid_i    (dop_valid_i),
+      .dop_i          (dop_i),
+      .dop_ready_o    (dop_ready_o),
+      .sop_dop_valid_i(sop_dop_valid_i),
+      .sop_dop_i      (sop_dop_i),
+      .sop_dop_ready_o(sop_dop_ready_o),
+      .wq_full_i      (wq_full),
+      .wq_valid_i     (wq_valid),
+      .wq_set_i       (wq_set),
+      .wq_way_i       (wq_way),
+      .cur_trk_i      (cur_trk),
+      .cur_set_i      (cur_set),
+      .cur_way_i      (cur_way),
+      .cur_addr_i     (cur_addr),
+      .cur_part_i     (cur_part),
+      .rmw_want_i     (eng_rmw_want),
+      .word0_now_i    (word0_now),
+      .word1_next_i   (word1_next),
+      .rd_second_i    (rd_second_q),
+      .room_i         (room),
+      .line_a_valid_i (line_a_valid_q),
+      .line_a_i       (line_a_q.op),
+      .line_b_valid_i (line_b_valid_q),
+      .line_b_i       (line_b_q.op),
+      .line_c_i       (line_c_q.op),
+      .line_d_i       (line_d_q.op),
+      .dirty_i        (dirty),
+      .dirty_q_i      (dirty_q),
+      .eng_hazard_o   (eng_hazard),
+      .rmw_go_o       (rmw_go),
+      .rd_go_o        (rd_go),
+      .rd_op_o        (rd_line.op),
+      .rd_used_o      (rd_line.used),
+      .wq_push_o      (wq_push),
+      .wq_trk_o       (wq_trk),
+      .wq_set_o       (wq_push_set),
+      .wq_way_o       (wq_push_way),
+      .wq_addr_o      (wq_addr),
+      .take_o         (take)
+  );
 
   // word 0 is read in the start cycle and word 1 in the next
   always_comb begin
@@ -549,31 +452,6 @@ module dorl_data
   // a dirty demand or scrub read writes its fixed words back as they leave the corrector
   assign wback_now = dirty && writes_back(line_b_q.op.op);
 
-  // the engine waits for reads of its way whose write-back must land first
-  always_comb begin
-    eng_hazard = 1'b0;
-    if (line_a_valid_q && same_way(
-            line_a_q.op.op, line_a_q.op.set, line_a_q.op.way, cur_set, cur_way
-        )) begin
-      eng_hazard = 1'b1;
-    end
-    if (line_b_valid_q && same_way(
-            line_b_q.op.op, line_b_q.op.set, line_b_q.op.way, cur_set, cur_way
-        )) begin
-      eng_hazard = 1'b1;
-    end
-    if ((|dirty_q[1:0]) && same_way(
-            line_c_q.op.op, line_c_q.op.set, line_c_q.op.way, cur_set, cur_way
-        )) begin
-      eng_hazard = 1'b1;
-    end
-    if ((|dirty_q[3:2]) && same_way(
-            line_d_q.op.op, line_d_q.op.set, line_d_q.op.way, cur_set, cur_way
-        )) begin
-      eng_hazard = 1'b1;
-    end
-  end
-
   // write side
   dorl_data_wr #(
       .WqDepth  (WqDepth),
@@ -583,10 +461,10 @@ module dorl_data
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .push_i       (wq_push),
-      .push_trk_i   (dop_i.trk),
-      .push_set_i   (dop_i.set),
-      .push_way_i   (dop_i.way),
-      .push_addr_i  (dop_i.addr),
+      .push_trk_i   (wq_trk),
+      .push_set_i   (wq_push_set),
+      .push_way_i   (wq_push_way),
+      .push_addr_i  (wq_addr),
       .full_o       (wq_full),
       .queued_o     (wq_valid),
       .queued_set_o (wq_set),
@@ -631,129 +509,59 @@ module dorl_data
       .lrd_bad_i    (lrd_bad_i)
   );
 
-  assign wq_push = dop_take && !dop_is_rd;
-
-  // completions, reads at the output and writes at their last word
-  assign rd_done = out_valid && !out_rmw;
-  assign rd_done_evt = '{evt: '{trk: out_line.op.trk, status: out_worst}, way: out_line.op.way};
-  assign wr_done_evt = '{evt: '{trk: wr_done_trk, status: wr_done_status}, way: wr_done_way};
-
-  dorl_fifo #(
-      .Depth(InflightMax),
-      .T(done_evt_t)
-  ) u_rd_done (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .push_valid_i(rd_done),
-      .push_ready_o(devt_fifo_ready[0]),
-      .push_data_i(rd_done_evt),
-      .pop_valid_o(devt_req[0]),
-      .pop_ready_i(devt_gnt[0]),
-      .pop_data_o(devt_head[0]),
-      .count_o(rd_done_count_unused)
-  );
-
-  dorl_fifo #(
-      .Depth(InflightMax),
-      .T(done_evt_t)
-  ) u_wr_done (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .push_valid_i(wr_done),
-      .push_ready_o(devt_fifo_ready[1]),
-      .push_data_i(wr_done_evt),
-      .pop_valid_o(devt_req[1]),
-      .pop_ready_i(devt_gnt[1]),
-      .pop_data_o(devt_head[1]),
-      .count_o(wr_done_count_unused)
-  );
-
-  dorl_rr_arb #(
-      .N(2)
-  ) u_devt_arb (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .req_i(devt_req),
-      .advance_i(1'b1),
-      .gnt_o(devt_gnt),
-      .idx_o(devt_sel),
-      .valid_o(devt_valid_o)
-  );
-
-  assign devt_o = devt_head[devt_sel].evt;
-  assign devt_way_o = devt_head[devt_sel].way;
-
-  // ops accepted and not yet reported, which bounds both completion queues
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      inflight_q <= '0;
-    end else begin
-      inflight_q <= inflight_q + InflightW'(dop_take || sop_take) - InflightW'(devt_valid_o);
-    end
-  end
-
   // A scrub of a line that is already poisoned logs no uncorrectable word, because the line was
   // counted when it was poisoned. Its data event still carries the class.
   assign err_poisoned_scrub = (line_d_q.op.op == DoRdScrub) && line_d_q.op.poison &&
       (cor_status == EccUncorrectable);
   assign err_now = (|dirty_q[3:2]) && (cor_status != EccClean) && !err_poisoned_scrub;
+  assign rd_done = out_valid && !out_rmw;
 
-  // error events leave the corrector one word per cycle
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_valid_q <= 1'b0;
-      err_q <= '0;
-      err_addr_q <= '0;
-    end else begin
-      err_valid_q <= err_now;
-      if (err_now) begin
-        err_q <= '{
-            cls: (cor_status == EccUncorrectable) ? ErrDataUe : ErrDataCe,
-            set: line_d_q.op.set,
-            way: line_d_q.op.way,
-            word: dirty_q[3],
-            syn: cor_syn,
-            source: line_d_q.op.source
-        };
-        err_addr_q <= line_d_q.op.addr;
-      end
-    end
-  end
-
-  assign data_err_valid_o = err_valid_q;
-  assign data_err_o = err_q;
-  assign data_err_addr_o = err_addr_q;
+  dorl_data_evt #(
+      .InflightMax(InflightMax)
+  ) u_evt (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .take_i(take),
+      .room_o(room),
+      .rd_done_i(rd_done),
+      .rd_evt_i('{trk: out_line.op.trk, status: out_worst}),
+      .rd_way_i(out_line.op.way),
+      .wr_done_i(wr_done),
+      .wr_evt_i('{trk: wr_done_trk, status: wr_done_status}),
+      .wr_way_i(wr_done_way),
+      .err_i(err_now),
+      .err_evt_i(
+      '{
+          cls: (cor_status == EccUncorrectable) ? ErrDataUe : ErrDataCe,
+          set: line_d_q.op.set,
+          way: line_d_q.op.way,
+          word: dirty_q[3],
+          syn: cor_syn,
+          source: line_d_q.op.source
+      }
+      ),
+      .err_addr_i(line_d_q.op.addr),
+      .devt_valid_o(devt_valid_o),
+      .devt_o(devt_o),
+      .devt_way_o(devt_way_o),
+      .data_err_valid_o(data_err_valid_o),
+      .data_err_o(data_err_o),
+      .data_err_addr_o(data_err_addr_o)
+  );
 
   // read only by assertions
-  assign unused_checks = ^{devt_fifo_ready, rd_done_count_unused, wr_done_count_unused,
-                           out_line.used};
+  assign unused_checks = ^{out_line.used};
 
-  `DORL_ASSERT(dop_held, dop_valid_i && !dop_ready_o |=> dop_valid_i && $stable(dop_i))
   `DORL_ASSERT(one_output, !(clean_out && cor_out))
   `DORL_ASSERT(decide_has_line, decide |-> line_b_valid_q)
   `DORL_ASSERT(dirty_spaced, dirty |-> !(|dirty_q[0]))
   `DORL_ASSERT(corrector_aligned, (|dirty_q[3:2]) |-> cor_valid)
   `DORL_ASSERT(start_not_second, !(rd_go && rd_second_q))
-  `DORL_ASSERT(inflight_range, inflight_q <= InflightW'(InflightMax))
-  `DORL_ASSERT(rd_done_room, rd_done |-> devt_fifo_ready[0])
-  `DORL_ASSERT(wr_done_room, wr_done |-> devt_fifo_ready[1])
-  `DORL_ASSERT(sop_dop_held, sop_dop_stall |=> sop_dop_valid_i && $stable(sop_dop_i))
-  `DORL_ASSERT(sop_reads_only,
-               sop_dop_valid_i |-> (sop_dop_i.op == DoRdVictim) || (sop_dop_i.op == DoRdScrub))
-  `DORL_ASSERT(sop_trk_numbered, sop_dop_valid_i |-> from_sop(sop_dop_i.trk))
-  `DORL_ASSERT(dop_trk_numbered, dop_valid_i |-> !from_sop(dop_i.trk))
-  `DORL_ASSERT(one_take, !(dop_take && sop_take))
-  `DORL_ASSERT(trk_waits_no_longer, trk_first && dop_valid_i |-> !sop_take)
-  `DORL_ASSERT(no_read_past_write, dop_take && dop_is_rd |-> !port_hazard[TrkPort])
-  `DORL_ASSERT(sop_no_read_past_write, sop_take |-> !port_hazard[SopPort])
-  `DORL_ASSERT(sop_set_apart_from_writes, sop_take |-> !sop_set_in_queue)
-  `DORL_ASSERT(trk_set_apart_from_sop, dop_take |-> !trk_set_in_sop_reads)
   `DORL_ASSERT(hold_free_for_corrected, dirty_q[2] |-> !(syn_valid_q && !syn_word_q))
   `DORL_ASSERT(hold_written_before_read, hold_re |-> !hold_we)
-  `DORL_ASSERT(error_known, data_err_valid_o |-> !$isunknown(data_err_o))
   `DORL_ASSERT_KNOWN(dop_ready_known, dop_valid_i && dop_ready_o)
+  `DORL_ASSERT_KNOWN(hop_ready_known, hop_valid_i && hop_ready_o)
   `DORL_ASSERT_KNOWN(sop_dop_ready_known, sop_dop_valid_i && sop_dop_ready_o)
-  `DORL_ASSERT_KNOWN(devt_valid_known, devt_valid_o)
   `DORL_ASSERT_KNOWN(drsp_valid_known, drsp_valid_o)
   `DORL_ASSERT_KNOWN(lwr_valid_known, lwr_valid_o)
   `DORL_ASSERT_KNOWN(vwr_valid_known, vwr_valid_o)

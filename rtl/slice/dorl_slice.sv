@@ -91,6 +91,9 @@ module dorl_slice
   logic dop_valid;
   data_op_t dop;
   logic dop_ready;
+  logic hop_valid;
+  data_op_t hop;
+  logic hop_ready;
   logic devt_valid;
   data_evt_t devt;
   logic [WayW-1:0] devt_way;
@@ -281,10 +284,17 @@ module dorl_slice
       .init_done_o(init_done)
   );
 
+  // read hit ops stay with the tracker until the tag pipeline forms them
+  assign hop_valid = 1'b0;
+  assign hop = '0;
+
   dorl_data u_data (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .slice_id_i(slice_id_i),
+      .hop_valid_i(hop_valid),
+      .hop_i(hop),
+      .hop_ready_o(hop_ready),
       .dop_valid_i(dop_valid),
       .dop_i(dop),
       .dop_ready_o(dop_ready),
