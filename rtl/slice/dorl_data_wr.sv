@@ -116,7 +116,13 @@ module dorl_data_wr
   logic wq_full;
   logic wq_pop;
   wr_op_t cur_op;
+  wr_op_t cur_op_q;
+  wr_op_t push_op;
   eng_state_e eng_state_q;
+  eng_state_e eng_state_d;
+  logic [WqW:0] wq_cur_d;
+  logic [WqW:0] cls_idx_d;
+  trk_id_t lcls_trk_q;
   logic [WordsPerLine-1:0] eng_part_q;
   logic [WordsPerLine-1:0] eng_empty_q;
   logic [WordsPerLine-1:0] cls_part_q;
@@ -156,12 +162,13 @@ module dorl_data_wr
 
   // write queue
   assign wq_full = (wq_tail_q - wq_head_q) == (WqW + 1)'(WqDepth);
-  assign cur_op = wq_q[wq_cur_q[WqW-1:0]];
+  assign cur_op = cur_op_q;
+  assign push_op = '{trk: push_trk_i, set: push_set_i, way: push_way_i, addr: push_addr_i};
 
   // The engine looks up the classes of the op after the one it is writing, so that a line
   // without a partial word starts two cycles after the previous one.
   assign cls_idx = (eng_state_q == EngStart) ? wq_cur_q : wq_cur_q + 1'b1;
-  assign lcls_trk_o = wq_q[cls_idx[WqW-1:0]].trk;
+  assign lcls_trk_o = lcls_trk_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -178,12 +185,7 @@ module dorl_data_wr
       end
       if (push_i) begin
         wq_valid_q[wq_tail_q[WqW-1:0]] <= 1'b1;
-        wq_q[wq_tail_q[WqW-1:0]] <= '{
-            trk: push_trk_i,
-            set: push_set_i,
-            way: push_way_i,
-            addr: push_addr_i
-        };
+        wq_q[wq_tail_q[WqW-1:0]] <= push_op;
         wq_tail_q <= wq_tail_q + 1'b1;
       end
     end
@@ -227,6 +229,31 @@ module dorl_data_wr
   assign lrd_take = lrd_valid_o && lrd_ready_i;
   assign eng_plan = lrd_take;
 
+  always_comb begin
+    eng_state_d = eng_state_q;
+    wq_cur_d = wq_cur_q;
+    unique case (eng_state_q)
+      EngStart: begin
+        if (cls_fresh && !hazard_i && !(|cls_part_q)) begin
+          eng_state_d = EngWrite;
+        end else if (rmw_go_i) begin
+          eng_state_d = EngRmw;
+        end
+      end
+      EngRmw: begin
+        if (rmw_out_i) begin
+          eng_state_d = EngWrite;
+        end
+      end
+      default: begin
+        if (eng_plan) begin
+          eng_state_d = EngStart;
+          wq_cur_d = wq_cur_q + 1'b1;
+        end
+      end
+    endcase
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       eng_state_q <= EngStart;
@@ -234,30 +261,35 @@ module dorl_data_wr
       eng_empty_q <= '0;
       wq_cur_q <= '0;
     end else begin
-      unique case (eng_state_q)
-        EngStart: begin
-          if (cls_fresh && !hazard_i && !(|cls_part_q)) begin
-            eng_state_q <= EngWrite;
-            eng_part_q  <= '0;
-            eng_empty_q <= cls_empty_q;
-          end else if (rmw_go_i) begin
-            eng_state_q <= EngRmw;
-            eng_part_q  <= cls_part_q;
-            eng_empty_q <= cls_empty_q;
-          end
-        end
-        EngRmw: begin
-          if (rmw_out_i) begin
-            eng_state_q <= EngWrite;
-          end
-        end
-        default: begin
-          if (eng_plan) begin
-            eng_state_q <= EngStart;
-            wq_cur_q <= wq_cur_q + 1'b1;
-          end
-        end
-      endcase
+      eng_state_q <= eng_state_d;
+      wq_cur_q <= wq_cur_d;
+      if ((eng_state_q == EngStart) && (eng_state_d != EngStart)) begin
+        eng_part_q  <= (eng_state_d == EngRmw) ? cls_part_q : '0;
+        eng_empty_q <= cls_empty_q;
+      end
+    end
+  end
+
+  // The op under the engine and the tracker number for the class lookup are kept in registers,
+  // loaded from the queue slot they will point at, to keep the queue read off the read start and
+  // off the line buffer port.
+  assign cls_idx_d = (eng_state_d == EngStart) ? wq_cur_d : wq_cur_d + 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cur_op_q   <= '0;
+      lcls_trk_q <= '0;
+    end else begin
+      if (push_i && (wq_tail_q[WqW-1:0] == wq_cur_d[WqW-1:0])) begin
+        cur_op_q <= push_op;
+      end else begin
+        cur_op_q <= wq_q[wq_cur_d[WqW-1:0]];
+      end
+      if (push_i && (wq_tail_q[WqW-1:0] == cls_idx_d[WqW-1:0])) begin
+        lcls_trk_q <= push_trk_i;
+      end else begin
+        lcls_trk_q <= wq_q[cls_idx_d[WqW-1:0]].trk;
+      end
     end
   end
 
@@ -442,6 +474,8 @@ module dorl_data_wr
   `DORL_ASSERT(rmw_one_at_a_time, rmw_out_i |-> (eng_state_q == EngRmw))
   `DORL_ASSERT(queue_order, wq_pop |-> wq_valid_q[wq_head_q[WqW-1:0]] && (wq_head_q != wq_cur_q))
   `DORL_ASSERT(no_push_when_full, push_i |-> !wq_full)
+  `DORL_ASSERT(cur_op_matches, cur_op_q == wq_q[wq_cur_q[WqW-1:0]])
+  `DORL_ASSERT(lcls_trk_matches, lcls_trk_q == wq_q[cls_idx[WqW-1:0]].trk)
   `DORL_ASSERT_KNOWN(lrd_valid_known, lrd_valid_o)
 
 endmodule
