@@ -42,8 +42,6 @@ module dorl_sop
 );
 
   localparam int unsigned ParkW = 3;
-  localparam int unsigned ReleaseGap = 1;
-  localparam int unsigned ReleaseGapW = $clog2(ReleaseGap + 1);
   localparam int unsigned ReadsW = $clog2(NumWays + 2);
 
   typedef enum logic [2:0] {
@@ -120,14 +118,14 @@ module dorl_sop
   slot_phase_e phase_q[NumSop];
   req_state_e req_q[NumSop];
   req_kind_e req_kind_q[NumSop];
-  step_kind_e kind_q[NumSop];
-  logic [SetW-1:0] set_q[NumSop];
+  step_kind_e [NumSop-1:0] kind_q;
+  logic [NumSop-1:0][SetW-1:0] set_q;
   logic [WayW-1:0] step_way_q[NumSop];
-  logic [WayW-1:0] way_q[NumSop];
-  logic [NumWays-1:0] ways_q[NumSop];
+  logic [NumSop-1:0][WayW-1:0] way_q;
+  logic [NumSop-1:0][NumWays-1:0] ways_q;
   logic [NumWays-1:0] update_ways_q[NumSop];
-  logic [TagW-1:0] tag_q[NumSop];
-  logic [PartW-1:0] part_q[NumSop];
+  logic [NumSop-1:0][TagW-1:0] tag_q;
+  logic [NumSop-1:0][PartW-1:0] part_q;
   logic [NumSop-1:0] poison_q;
   logic [NumSop-1:0] read_pend_q;
   logic [NumSop-1:0] release_pend_q;
@@ -153,16 +151,7 @@ module dorl_sop
   logic [NumSop-1:0] done_pick;
   logic [NumSop-1:0] finished;
   logic tp_load;
-  logic dop_load;
-  data_op_t dop_next;
-  logic range_start;
-  logic release_range_q;
-  line_addr_t release_line_q;
-  logic [SopW-1:0] tp_slot_q;
-  logic range_release;
-  logic range_pend_q;
-  logic [ReleaseGapW-1:0] release_gap_q;
-  logic release_open;
+  tp_req_t req_next;
 
   // results for the slots, registered off the tag compare and the event arbiter
   logic [NumSop-1:0] rsp_hit_q;
@@ -198,18 +187,6 @@ module dorl_sop
     for (int s = 0; s < NumSop; s++) begin
       row_load[s] = tp_rsp_valid_i && (tp_rsp_i.trk == trk_id_t'(SopTrkBase + s)) && is_scrub[s]
           && (phase_q[s] == SlotScan);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      row_tag_q <= '0;
-      row_poison_q <= '0;
-    end else if (row_load != '0) begin
-      for (int w = 0; w < NumWays; w++) begin
-        row_tag_q[w] <= scan_row_i[w].tag;
-        row_poison_q[w] <= scan_row_i[w].poison;
-      end
     end
   end
 
@@ -255,128 +232,92 @@ module dorl_sop
     assign sop_set_o[s] = set_q[s];
   end
 
-  // Slot tag requests. Only the slot number is registered, because a slot keeps its fields while
-  // it waits for the result of its request.
+  // Slot tag requests. The request is registered whole, so that the tag pipeline sees a flop on
+  // every bit, and a slot keeps its fields while it waits for the result.
   assign tp_load = !sop_req_valid_o || sop_req_ready_i;
   assign tp_pick = tp_load ? first_slot(tp_want) : '0;
+
+  always_comb begin
+    req_next = '0;
+    for (int slot = 0; slot < NumSop; slot++) begin
+      tp_req_t req;
+
+      req = '0;
+      req.trk = trk_id_t'(SopTrkBase + slot);
+      req.set = set_q[slot];
+      req.way = way_q[slot];
+      req.tag = tag_q[slot];
+      req.part = part_q[slot];
+      req.source = is_scrub[slot] ? SrcScrub : SrcMaint;
+      req.scope = (kind_q[slot] == StepMaint) ? maint_cmd_i.scope : ScopeSetWay;
+      unique case (kind_q[slot])
+        StepScrub: req.op = OpRead;
+        StepMaint: req.op = line_op_of(maint_cmd_i.op);
+        default:   req.op = OpCleanInv;
+      endcase
+      unique case (req_kind_q[slot])
+        ReqScan: req.kind = TpSetScan;
+        ReqWay: begin
+          req.kind  = TpSetWay;
+          req.state = (kind_q[slot] == StepRetire) ? TagRetired : TagInvalid;
+        end
+        default: begin
+          req.kind   = TpUpdate;
+          req.poison = 1'b1;
+          req.dirty  = 1'b1;
+        end
+      endcase
+      req_next |= {$bits(tp_req_t) {tp_pick[slot]}} & req;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sop_req_valid_o <= 1'b0;
-      tp_slot_q <= '0;
+      sop_req_o <= '0;
     end else if (tp_load) begin
       sop_req_valid_o <= tp_want != '0;
-      tp_slot_q <= slot_index(tp_pick);
+      sop_req_o <= req_next;
     end
   end
 
-  always_comb begin
-    sop_req_o = '0;
-    sop_req_o.trk = trk_id_t'(SopTrkBase) + trk_id_t'(tp_slot_q);
-    sop_req_o.set = set_q[tp_slot_q];
-    sop_req_o.way = way_q[tp_slot_q];
-    sop_req_o.tag = tag_q[tp_slot_q];
-    sop_req_o.part = part_q[tp_slot_q];
-    sop_req_o.source = is_scrub[tp_slot_q] ? SrcScrub : SrcMaint;
-    sop_req_o.scope = (kind_q[tp_slot_q] == StepMaint) ? maint_cmd_i.scope : ScopeSetWay;
-    unique case (kind_q[tp_slot_q])
-      StepScrub: sop_req_o.op = OpRead;
-      StepMaint: sop_req_o.op = line_op_of(maint_cmd_i.op);
-      default:   sop_req_o.op = OpCleanInv;
-    endcase
-    unique case (req_kind_q[tp_slot_q])
-      ReqScan: sop_req_o.kind = TpSetScan;
-      ReqWay: begin
-        sop_req_o.kind  = TpSetWay;
-        sop_req_o.state = (kind_q[tp_slot_q] == StepRetire) ? TagRetired : TagInvalid;
-      end
-      default: begin
-        sop_req_o.kind   = TpUpdate;
-        sop_req_o.poison = 1'b1;
-        sop_req_o.dirty  = 1'b1;
-      end
-    endcase
-  end
+  dorl_sop_dop u_dop (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .slice_id_i(slice_id_i),
+      .row_load_i(row_load != '0),
+      .scan_row_i(scan_row_i),
+      .row_tag_o(row_tag_q),
+      .row_poison_o(row_poison_q),
+      .want_i(dop_want),
+      .scrub_i(is_scrub),
+      .kind_i(kind_q),
+      .set_i(set_q),
+      .way_i(way_q),
+      .ways_i(ways_q),
+      .tag_i(tag_q),
+      .part_i(part_q),
+      .poison_i(poison_q),
+      .pick_o(dop_pick),
+      .sop_dop_valid_o(sop_dop_valid_o),
+      .sop_dop_o(sop_dop_o),
+      .sop_dop_ready_i(sop_dop_ready_i)
+  );
 
-  // Slot reads. The op is registered whole, because a scrub slot moves on to its next way as soon
-  // as a read is picked. A victim read of maintenance is marked so that evict reports its write.
-  assign dop_load = !sop_dop_valid_o || sop_dop_ready_i;
-  assign dop_pick = dop_load ? first_slot(dop_want) : '0;
-
-  always_comb begin
-    logic [SopW-1:0] slot;
-    logic [NumWays-1:0] scrub_way;
-
-    slot = slot_index(dop_pick);
-    scrub_way = first_way(ways_q[slot]);
-    dop_next = '0;
-    dop_next.trk = trk_id_t'(SopTrkBase) + trk_id_t'(slot);
-    dop_next.set = set_q[slot];
-    dop_next.part = part_q[slot];
-    dop_next.source = is_scrub[slot] ? SrcScrub : SrcMaint;
-    dop_next.maint = kind_q[slot] == StepMaint;
-    if (is_scrub[slot]) begin
-      dop_next.op = DoRdScrub;
-      dop_next.way = way_index(scrub_way);
-      dop_next.poison = |(row_poison_q & scrub_way);
-      dop_next.addr = line_addr_of(slice_id_i, set_q[slot], row_tag_q[way_index(scrub_way)]);
-    end else begin
-      dop_next.op = DoRdVictim;
-      dop_next.way = way_q[slot];
-      dop_next.poison = poison_q[slot];
-      dop_next.addr = line_addr_of(slice_id_i, set_q[slot], tag_q[slot]);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sop_dop_valid_o <= 1'b0;
-      sop_dop_o <= '0;
-    end else if (dop_load) begin
-      sop_dop_valid_o <= dop_want != '0;
-      if (dop_want != '0) begin
-        sop_dop_o <= dop_next;
-      end
-    end
-  end
-
-  // Marker releases, the whole range of a range clean-invalidate or invalidate at its start. evict
-  // compares every marker at once and finishes a release in two cycles, so releases go every
-  // other cycle.
-  assign range_start = maint_start_i && (maint_cmd_i.scope == ScopeRange)
-      && (maint_cmd_i.op != MaintClean);
-  assign release_open = release_gap_q == '0;
-  assign range_release = release_open && (range_pend_q || range_start);
-  assign release_pick = (release_open && !range_release) ? first_slot(release_want) : '0;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      range_pend_q <= 1'b0;
-      release_gap_q <= '0;
-      mrange_valid_o <= 1'b0;
-      release_range_q <= 1'b0;
-      release_line_q <= '0;
-    end else begin
-      range_pend_q <= (range_pend_q || range_start) && !range_release;
-      mrange_valid_o <= range_release || (release_pick != '0);
-      release_range_q <= range_release;
-      if (range_release || (release_pick != '0)) begin
-        release_gap_q <= ReleaseGapW'(ReleaseGap);
-      end else if (!release_open) begin
-        release_gap_q <= release_gap_q - 1'b1;
-      end
-
-      for (int s = 0; s < NumSop; s++) begin
-        if (release_pick[s]) begin
-          release_line_q <= line_addr_of(slice_id_i, set_q[s], tag_q[s]);
-        end
-      end
-    end
-  end
-
-  // the command is held until the operation is done
-  assign mrange_first_o = release_range_q ? maint_cmd_i.first : release_line_q;
-  assign mrange_last_o = release_range_q ? maint_cmd_i.last : release_line_q;
+  dorl_sop_rel u_rel (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .slice_id_i(slice_id_i),
+      .maint_start_i(maint_start_i),
+      .maint_cmd_i(maint_cmd_i),
+      .want_i(release_want),
+      .set_i(set_q),
+      .tag_i(tag_q),
+      .pick_o(release_pick),
+      .mrange_valid_o(mrange_valid_o),
+      .mrange_first_o(mrange_first_o),
+      .mrange_last_o(mrange_last_o)
+  );
 
   // finished steps
   assign done_pick = first_slot(done_want);
@@ -566,7 +507,8 @@ module dorl_sop
           rsp_q.line_dirty,
           rsp_q.line_poison,
           rsp_q.lost,
-          scan_row_i
+          maint_cmd_i.first,
+          maint_cmd_i.last
       };
 
   // checks
@@ -624,20 +566,16 @@ module dorl_sop
   `DORL_ASSERT(reads_bounded, (dop_pick & reads_full) == '0)
   `DORL_ASSERT(rsp_one_slot, $onehot0(rsp_hit_q))
   `DORL_ASSERT(devt_one_slot, $onehot0(devt_hit_q))
-  `DORL_ASSERT(req_slot_waits, sop_req_valid_o |-> tp_wait[tp_slot_q])
+  `DORL_ASSERT(req_slot_waits,
+               sop_req_valid_o |-> tp_wait[SopW'(sop_req_o.trk-trk_id_t'(SopTrkBase))])
   `DORL_ASSERT(dop_slot_reads,
                sop_dop_valid_o |-> !reads_none[SopW'(sop_dop_o.trk-trk_id_t'(SopTrkBase))])
   `DORL_ASSERT(req_stable, sop_req_valid_o && !sop_req_ready_i |=> sop_req_valid_o && $stable
                            (sop_req_o))
-  `DORL_ASSERT(dop_stable, sop_dop_valid_o && !sop_dop_ready_i |=> sop_dop_valid_o && $stable
-                           (sop_dop_o))
-  `DORL_ASSERT(release_spaced, mrange_valid_o |=> !mrange_valid_o [* ReleaseGap])
   `DORL_ASSERT(open_active, sop_open_valid_o |-> sop_active_o[sop_open_slot_o])
   `DORL_ASSERT(step_count, 32'(steps_open_q) == $countones(sop_active_o))
   `DORL_ASSERT(done_quiet, (done_want & ~reads_none) == '0)
   `DORL_ASSERT_KNOWN(req_valid_known, sop_req_valid_o)
-  `DORL_ASSERT_KNOWN(dop_valid_known, sop_dop_valid_o)
-  `DORL_ASSERT_KNOWN(mrange_valid_known, mrange_valid_o)
   `DORL_ASSERT_KNOWN(done_valid_known, step_done_valid_o)
 `endif
 
