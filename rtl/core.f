@@ -32,6 +32,7 @@ rtl/slice/dorl_data_in.sv
 rtl/slice/dorl_data_evt.sv
 rtl/slice/dorl_data_wr.sv
 rtl/slice/dorl_data.sv
+rtl/slice/dorl_rspq_in.sv
 rtl/slice/dorl_rspq.sv
 rtl/slice/dorl_ras_ce.sv
 rtl/slice/dorl_ras_walk.sv

@@ -24,6 +24,12 @@ module dorl_rspq
   localparam int unsigned CountW = $clog2(RspqDepth + 2);
   localparam int unsigned RspW = $bits(line_rsp_t);
 
+  // inputs of the tracker and the line buffer
+  logic crsp_valid;
+  line_rsp_t crsp;
+  logic lrsp_valid;
+  line_rsp_t lrsp;
+
   // write slot
   logic [NumPorts-1:0] room;
   logic crsp_ok;
@@ -50,10 +56,36 @@ module dorl_rspq
   logic [NumPorts-1:0] pop;
   logic [NumPorts-1:0] free_q;
 
+  dorl_rspq_in #(
+      .KeepData(1'b0)
+  ) u_crsp_in (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .in_valid_i(crsp_valid_i),
+      .in_i(crsp_i),
+      .in_ready_o(crsp_ready_o),
+      .out_valid_o(crsp_valid),
+      .out_o(crsp),
+      .out_take_i(crsp_take)
+  );
+
+  dorl_rspq_in #(
+      .KeepData(1'b1)
+  ) u_lrsp_in (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .in_valid_i(lrsp_valid_i),
+      .in_i(lrsp_i),
+      .in_ready_o(lrsp_ready_o),
+      .out_valid_o(lrsp_valid),
+      .out_o(lrsp),
+      .out_take_i(lrsp_take)
+  );
+
   // The slice takes one response per cycle. A data response cannot wait, so it always gets the
   // slot, and control and line-buffer responses alternate in the remaining cycles.
-  assign crsp_ok = crsp_valid_i && !drsp_valid_i && room[crsp_i.port];
-  assign lrsp_ok = lrsp_valid_i && !drsp_valid_i && room[lrsp_i.port];
+  assign crsp_ok = crsp_valid && !drsp_valid_i && room[crsp.port];
+  assign lrsp_ok = lrsp_valid && !drsp_valid_i && room[lrsp.port];
   assign crsp_take = crsp_ok && !(lrsp_ok && lrsp_first_q);
   assign lrsp_take = lrsp_ok && !(crsp_ok && !lrsp_first_q);
   assign push = drsp_valid_i || crsp_take || lrsp_take;
@@ -72,22 +104,19 @@ module dorl_rspq
     if (drsp_valid_i) begin
       push_data = drsp_i;
     end else if (crsp_take) begin
-      push_data = crsp_i;
+      push_data = crsp;
     end else begin
-      push_data = lrsp_i;
+      push_data = lrsp;
     end
     push_data.data = ({$bits(code_line_t) {drsp_valid_i}} & drsp_i.data) |
-        ({$bits(code_line_t) {lrsp_take}} & lrsp_i.data);
+        ({$bits(code_line_t) {lrsp_take}} & lrsp.data);
   end
-
-  assign crsp_ready_o = crsp_take;
-  assign lrsp_ready_o = lrsp_take;
 
   // A response for an idle port skips its queue RAM through the one shared bypass register, to
   // keep the write-to-read cycle of the RAM off the hit latency.
-  assign byp_sel = byp_sel_q;
+  assign byp_sel  = byp_sel_q;
 
-  assign byp_pop = |(byp_sel & rsp_ready_i);
+  assign byp_pop  = |(byp_sel & rsp_ready_i);
   assign byp_take = push && queue_empty[push_data.port] && (!byp_valid_q || byp_pop);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -181,7 +210,6 @@ module dorl_rspq
 
   assign rsp_free_o = free_q;
 
-  `DORL_ASSERT(crsp_held, crsp_valid_i && !crsp_ready_o |=> crsp_valid_i && $stable(crsp_i))
   `DORL_ASSERT(byp_one_port, $onehot0(byp_sel))
   `DORL_ASSERT(byp_sel_matches, byp_sel == ({NumPorts{byp_valid_q}} & (NumPorts'(1) << byp_q.port)))
   `DORL_ASSERT(sel_complement, ram_sel_q == ~byp_sel_q)
