@@ -5,7 +5,7 @@ module dorl_data_tb;
 
   localparam int unsigned Timeout = 200;
   localparam int unsigned SopWaitLimit = 0;
-  localparam int unsigned NumChecks = 12;
+  localparam int unsigned NumChecks = 13;
 
   typedef logic [WordBits-1:0] word_t;
 
@@ -26,7 +26,8 @@ module dorl_data_tb;
     ChkSopSource,
     ChkSopWait,
     ChkTrkEvents,
-    ChkPartialWrite
+    ChkPartialWrite,
+    ChkHitPort
   } check_e;
 
   string check_names[NumChecks] = '{
@@ -41,7 +42,8 @@ module dorl_data_tb;
       "set-op error source",
       "set-op wait bound",
       "tracker events under set-op traffic",
-      "partial write over a corrected old line"
+      "partial write over a corrected old line",
+      "read through the hit op port"
   };
 
   tally_t tally[NumChecks];
@@ -52,6 +54,9 @@ module dorl_data_tb;
   logic dop_valid;
   data_op_t dop;
   logic dop_ready;
+  logic hop_valid;
+  data_op_t hop;
+  logic hop_ready;
   logic sop_valid;
   data_op_t sop;
   logic sop_ready;
@@ -84,6 +89,7 @@ module dorl_data_tb;
   int unsigned lwr_count;
   int unsigned sop_takes;
   int unsigned cycle;
+  int unsigned drsp_cycle;
 
   initial clk = 1'b0;
   always #5 clk = !clk;
@@ -92,6 +98,9 @@ module dorl_data_tb;
       .clk_i(clk),
       .rst_ni(rst_n),
       .slice_id_i('0),
+      .hop_valid_i(hop_valid),
+      .hop_i(hop),
+      .hop_ready_o(hop_ready),
       .dop_valid_i(dop_valid),
       .dop_i(dop),
       .dop_ready_o(dop_ready),
@@ -126,7 +135,10 @@ module dorl_data_tb;
     cycle <= cycle + 1;
     if (rst_n) begin
       if (devt_valid) devt_seen.push_back(devt);
-      if (drsp_valid) drsp_seen.push_back(drsp);
+      if (drsp_valid) begin
+        drsp_seen.push_back(drsp);
+        drsp_cycle <= cycle;
+      end
       if (vwr_valid) vwr_seen.push_back(vwr);
       if (lwr_valid) lwr_count <= lwr_count + 1;
       if (sop_valid && sop_ready) sop_takes <= sop_takes + 1;
@@ -200,6 +212,22 @@ module dorl_data_tb;
     @(posedge clk);
     #1;
     dop_valid = 1'b0;
+  endtask
+
+  // the hit port must take an op in the cycle it is presented when its buffer is empty
+  task automatic send_hop(data_op_t op, output logic at_once);
+    @(negedge clk);
+    hop_valid = 1'b1;
+    hop = op;
+    #1;
+    at_once = hop_ready;
+    while (!hop_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(posedge clk);
+    #1;
+    hop_valid = 1'b0;
   endtask
 
   task automatic send_sop(data_op_t op, output int unsigned waited);
@@ -313,6 +341,34 @@ module dorl_data_tb;
     end
   endtask
 
+  // The same clean read through the tracker port and then the hit port must give the same
+  // line and event, with the response the same number of cycles after the op was presented.
+  task automatic hit_read(int unsigned trk, int unsigned set, int unsigned way,
+                          code_line_t expect_line, string what);
+    data_evt_t found;
+    logic ok;
+    logic at_once;
+    int unsigned start;
+    int unsigned trk_cycles;
+    drsp_seen.delete();
+    start = cycle;
+    send_trk(make_op(DoRdRsp, trk, set, way, 1'b0, SrcRequest, 1'b0));
+    wait_event(trk, found, ok);
+    settle();
+    trk_cycles = drsp_cycle - start;
+    drsp_seen.delete();
+    start = cycle;
+    send_hop(make_op(DoRdRsp, trk + 1, set, way, 1'b0, SrcRequest, 1'b0), at_once);
+    wait_event(trk + 1, found, ok);
+    settle();
+    check(ChkHitPort, at_once, $sformatf("%s: ready when empty", what));
+    check(ChkHitPort, ok && (found.status == EccClean), $sformatf("%s: class", what));
+    check(ChkHitPort, (drsp_seen.size() == 1) && (drsp_seen[0].txn == TxnW'(trk + 1)) &&
+          (drsp_seen[0].data == expect_line), $sformatf("%s: response", what));
+    check(ChkHitPort, (drsp_cycle - start) == trk_cycles,
+          $sformatf("%s: %0d cycles against %0d", what, drsp_cycle - start, trk_cycles));
+  endtask
+
   code_line_t clean_a;
   code_line_t clean_b;
   code_line_t clean_c;
@@ -331,6 +387,8 @@ module dorl_data_tb;
     rst_n = 1'b0;
     dop_valid = 1'b0;
     dop = '0;
+    hop_valid = 1'b0;
+    hop = '0;
     sop_valid = 1'b0;
     sop = '0;
     lbuf_line = '0;
@@ -359,6 +417,7 @@ module dorl_data_tb;
     scrub(0, 6, 2, 1'b0, EccCorrected, 1, 0, "scrub of one error");
     scrub(1, 6, 2, 1'b0, EccClean, 0, 0, "second scrub of one error");
     demand_read(2, 6, 2, clean_a, EccClean, "read after scrub of one error");
+    hit_read(20, 6, 2, clean_a, "hit read after scrub");
 
     // two errors in word 1 are corrected the same way
     line = clean_b;
