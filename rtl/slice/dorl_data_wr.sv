@@ -121,7 +121,7 @@ module dorl_data_wr
   eng_state_e eng_state_q;
   eng_state_e eng_state_d;
   logic [WqW:0] wq_cur_d;
-  logic [WqW:0] cls_idx_d;
+  logic [WqW-1:0] cls_idx_d;
   trk_id_t lcls_trk_q;
   logic [WordsPerLine-1:0] eng_part_q;
   logic [WordsPerLine-1:0] eng_empty_q;
@@ -273,7 +273,7 @@ module dorl_data_wr
   // The op under the engine and the tracker number for the class lookup are kept in registers,
   // loaded from the queue slot they will point at, to keep the queue read off the read start and
   // off the line buffer port.
-  assign cls_idx_d = (eng_state_d == EngStart) ? wq_cur_d : wq_cur_d + 1'b1;
+  assign cls_idx_d = (eng_state_d == EngStart) ? wq_cur_d[WqW-1:0] : wq_cur_d[WqW-1:0] + 1'b1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -285,10 +285,10 @@ module dorl_data_wr
       end else begin
         cur_op_q <= wq_q[wq_cur_d[WqW-1:0]];
       end
-      if (push_i && (wq_tail_q[WqW-1:0] == cls_idx_d[WqW-1:0])) begin
+      if (push_i && (wq_tail_q[WqW-1:0] == cls_idx_d)) begin
         lcls_trk_q <= push_trk_i;
       end else begin
-        lcls_trk_q <= wq_q[cls_idx_d[WqW-1:0]].trk;
+        lcls_trk_q <= wq_q[cls_idx_d].trk;
       end
     end
   end
