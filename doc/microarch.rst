@@ -444,7 +444,7 @@ The tag stream of a slot has one request in flight. ``TpReplay`` resends the sam
    * - slot data op
      - ``dorl_sop`` to ``dorl_data``
      - ``data_op_t``
-     - valid and ready, second op port of the data array
+     - valid and ready, set-level op port of the data array, with a registered ready
    * - scan row
      - ``dorl_tagpipe`` to ``dorl_sop``
      - ``scan_row_o``, ``tag_entry_t`` per way
@@ -486,7 +486,7 @@ Step sources and slots
 
 The correctable-error table is held in flops with an age matrix for the replacement order. A corrected word is registered and applied in the next cycle, so the two words of one line update the table in consecutive cycles. An entry that reaches the threshold is marked retired with a pending flag, and the lowest pending entry is offered to the step register. ``SregRetireCount`` counts when the retirement step reports finished.
 
-``dorl_sop`` accepts a step when a slot is free and no slot that is not idle holds the step's set, and takes the lowest free slot. Tag results and data events are registered together with the slot they belong to before a slot acts on them. The tag request, data op, marker release and finish report are each given to the lowest slot that wants them. The tag request register holds only the slot number, and the request is formed from the slot's own fields, which do not change while the slot waits for its result. The op register holds the whole ``data_op_t``, because the way and tag of a slot move on as soon as its read has been taken. The scrub walker has at most one step outstanding, so one kept row serves every scrub step, which an assertion checks.
+``dorl_sop`` accepts a step when a slot is free and no slot that is not idle holds the step's set, and takes the lowest free slot. Tag results and data events are registered together with the slot they belong to before a slot acts on them. The tag request, data op, marker release and finish report are each given to the lowest slot that wants them. Every slot forms its tag request and its data op from its own fields in parallel, and the pick selects one of each into a register that holds the whole ``tp_req_t`` or ``data_op_t``. A slot keeps its fields while it waits for its tag result, and the way and tag of a slot move on as soon as its read has been taken. The data op register is split into ``dorl_sop_dop`` together with the kept scan row, and the marker releases into ``dorl_sop_rel``. The scrub walker has at most one step outstanding, so one kept row serves every scrub step, which an assertion checks.
 
 .. list-table:: Slot phases
    :header-rows: 1
@@ -846,14 +846,14 @@ Cycles are counted from the cycle ``x`` in which ``dorl_data`` accepts a read op
 
 The slice has one syndrome unit and one corrector. Every word enters the corrector in the cycle after its syndrome is registered, at the read port's own rate of one word per cycle, so the corrector never stalls the pipeline. When both syndromes of a line are zero the line leaves at x+4 and its copy in the corrector is dropped. Otherwise the line leaves at x+8 with both words taken from the corrector. A dirty line holds off the read start in its decision cycle, because a line started then would reach the output in the same cycle as the corrected one. An unused word of a read-modify-write is treated as clean.
 
-A line leaves in one cycle with both words, as a data response (``DoRdRsp``), a line buffer write (``DoRdLbuf``), a victim write (``DoRdVictim``) or the old line of a read-modify-write. It never leaves before both syndromes are known, and its poison bit is the op's poison or an uncorrectable word in either half. A line whose second word is uncorrectable is therefore poisoned as a whole, and the AXI build sets ``RUSER`` on both beats.
+A line leaves in one cycle with both words, as a data response (``DoRdRsp``), a line buffer write (``DoRdLbuf``), a victim write (``DoRdVictim``) or the old line of a read-modify-write. It never leaves before both syndromes are known, and its poison bit is the op's poison or an uncorrectable word in either half. A line whose second word is uncorrectable is therefore poisoned as a whole, and the AXI build sets ``RUSER`` on both beats. A data response goes straight to ``dorl_rspq``, which keeps the hit latency. A line buffer write and a victim write pass through one shared line output register and reach their unit one cycle later.
 
-A demand read (``DoRdRsp`` or ``DoRdLbuf``) or a scrub read (``DoRdScrub``) whose line was dirty reserves the write port for x+7 and x+8 and writes back the words that the corrector fixed as they leave it. The data event of a read is sent when its line leaves, which for a corrected demand read is also the cycle of its last write-back. Error events are taken from the corrector output one word per cycle, with the word index and syndrome, and are passed to ``dorl_ras`` in the next cycle.
+A demand read (``DoRdRsp`` or ``DoRdLbuf``) or a scrub read (``DoRdScrub``) whose line was dirty reserves the write port for x+7 and x+8 and writes back the words that the corrector fixed as they leave it. The data event of a read is queued when its line leaves, which for a corrected demand read is also the cycle of its last write-back. The read and write completion queues are served round robin (``dorl_data_evt``), and the chosen event leaves through the event register in the next cycle. Error events are taken from the corrector output one word per cycle, with the word index and syndrome, and are passed to ``dorl_ras`` in the next cycle.
 
 Write path
 ~~~~~~~~~~
 
-The write side (``dorl_data_wr``) holds the write queue, the write engine, the schedule of the write port and the merge of partial words. Accepted ``DoWrLbuf`` ops wait in a four-entry queue that holds the tracker, set, way and line address. The write engine takes them in order and first registers the word classes of the op's tracker from ``dorl_lbuf`` (a word is empty, whole, or partial when only some of its bytes are written). A line with no partial word is read from the line buffer in one request, which returns both codewords with their byte masks and a flag per word for a nonzero syndrome. Word 0 is written to the array in the cycle the line returns, ``LbufRdLatency`` cycles after the request, and word 1 in the next cycle. A whole word keeps the line buffer's codeword, so a bit flipped in the buffer is still found by the array's check when the line is read. An empty word is neither read nor written.
+The write side (``dorl_data_wr``) holds the write queue, the write engine, the schedule of the write port and the merge of partial words. Accepted ``DoWrLbuf`` ops wait in a four-entry queue that holds the tracker, set, way and line address. The write engine takes them in order and first registers the word classes of the op's tracker from ``dorl_lbuf`` (a word is empty, whole, or partial when only some of its bytes are written). The op under the engine and the tracker number of the class lookup are kept in registers that load from the queue slot they will name in the next cycle, or from the op being pushed into that slot, so neither the read start nor the line buffer port sees the queue read. A line with no partial word is read from the line buffer in one request, which returns both codewords with their byte masks and a flag per word for a nonzero syndrome. Word 0 is written to the array in the cycle the line returns, ``LbufRdLatency`` cycles after the request, and word 1 in the next cycle. A whole word keeps the line buffer's codeword, so a bit flipped in the buffer is still found by the array's check when the line is read. An empty word is neither read nor written.
 
 A line with a partial word is a read-modify-write. The engine waits until its older writes have landed, reads the line through the read pipeline ahead of new read ops, and keeps its data bits in a two-word register file (``dorl_ram_1r1w``) and an uncorrectable flag per word in flops. It then reads the line buffer as above, merges each partial word over the held word under its byte mask and encodes it with the write path's encoder. Each old word is written into the register file as it passes the syndrome register and again as it leaves the corrector when the line is dirty, and it is read in the cycle before its write slot. One read-modify-write is in progress at a time. The engine registers the word classes of the next op while it writes the current one, so lines without a partial word start every second cycle, which is the write port's rate.
 
@@ -868,16 +868,93 @@ Ops to one set and way are performed in the order ``dorl_data`` accepts them.
 * The write engine starts no op while a demand or scrub read of the same set and way is in the read pipeline, so a corrected write-back never lands after a younger write.
 * A write accepted after a read of the same way reaches the array at least four cycles after the read's last word, which keeps a victim read ahead of every write into its way.
 * A fill merge in the line buffer takes precedence over the engine's line-buffer read, and the engine claims its write-port slots only when its read is taken.
-* These rules apply to the ops of both op ports alike. The set-level rules keep a set-level op and a tracker op apart by set, and assertions check that no set-level op is accepted while the write queue holds its set and that no tracker op is accepted while a set-level read of its set is in the read pipeline.
+* These rules apply to the ops of all three op ports alike. The set-level rules keep a set-level op and a tracker op apart by set, and assertions check that no set-level op is accepted while the write queue holds its set and that no tracker op is accepted while a set-level read of its set is in the read pipeline.
 
-Set-level op port
-~~~~~~~~~~~~~~~~~
+Op ports
+~~~~~~~~
 
-``dorl_sop`` sends its data ops on a second port (``sop_dop_valid_i``, ``sop_dop_i``, ``sop_dop_ready_o``, valid and ready like the tracker port). It carries only reads, ``DoRdVictim`` and ``DoRdScrub``, with ``trk`` set to ``SopTrkBase`` + slot. At most one op is accepted per cycle. The set-level port is served first, so a step's reads start every second cycle behind at most one tracker read in progress. Once a tracker op has waited 16 cycles, the set-level port is held off until that op is accepted, so a tracker op waits at most 16 cycles plus the time until a read can start.
+``dorl_data`` takes ops on three ports, each with valid and ready. Every ready comes from a flop, and an op presented while it is high is accepted. Each port has a two-entry skid buffer (``dorl_data_skid``) in ``dorl_data_in``. An op that finds its buffer empty is offered to the start logic in the cycle it arrives and is stored only when it does not start, so a hit op whose bank pair is free starts in the cycle it is presented. The ready falls when both entries are held.
 
-A ``DoRdVictim`` from this port is the same read as from the tracker port, and ``data_op_t.maint`` reaches ``victim_t.maint``. A ``DoRdScrub`` reads both words through the syndrome unit and the corrector as a demand read does and writes a corrected word back, but sends no data on any channel. Its data event carries the slot's number and the worst class of the two words, and ``devt_way_o`` gives its way. Data errors of every op are logged with the op's ``source``.
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - signals
+     - source
+     - ops
+   * - hit
+     - ``hop_valid_i``, ``hop_i``, ``hop_ready_o``
+     - the tag pipeline's output register at T3 (tied low in ``dorl_slice`` until the tag pipeline drives it)
+     - ``DoRdRsp``
+   * - tracker
+     - ``dop_valid_i``, ``dop_i``, ``dop_ready_o``
+     - ``dorl_trk``
+     - ``DoRdRsp``, ``DoRdLbuf``, ``DoRdVictim``, ``DoWrLbuf``
+   * - set-level
+     - ``sop_dop_valid_i``, ``sop_dop_i``, ``sop_dop_ready_o``
+     - the op register of ``dorl_sop``
+     - ``DoRdVictim``, ``DoRdScrub``
+
+At most one op starts per cycle. The array read of a read-modify-write goes first, then the hit port, the set-level port and the tracker port. The set-level port is served ahead of the tracker port, so a step's reads start every second cycle, but once a tracker op has waited 16 cycles the set-level port is held off until that op starts. The hit port is not held off by that rule.
+
+A hit op and a tracker op of one set and way start in the order their ports accepted them. Each stored entry of the hit and tracker buffers keeps one flag per entry of the other buffer that was accepted before it, and an op waits while an older op of the other buffer has its set and way. A tracker op accepted in the same cycle as a hit op counts as the older, because its tag decision came first.
+
+Set-level ops
+~~~~~~~~~~~~~
+
+The set-level port carries only reads, with ``trk`` set to ``SopTrkBase`` + slot. A ``DoRdVictim`` from this port is the same read as from the tracker port, and ``data_op_t.maint`` reaches ``victim_t.maint``. A ``DoRdScrub`` reads both words through the syndrome unit and the corrector as a demand read does and writes a corrected word back, but sends no data on any channel. Its data event carries the slot's number and the worst class of the two words, and ``devt_way_o`` gives its way. Data errors of every op are logged with the op's ``source``.
 
 A ``DoRdScrub`` with ``data_op_t.poison`` set names a line that is already poisoned. Its uncorrectable words raise no error event, so they are not counted again, while its correctable words are corrected, written back and logged as for any read. The class in its data event is not changed by this rule.
+
+Boundaries
+~~~~~~~~~~
+
+The data array, the set-level unit and the response queues are separate layout blocks. The table gives, for each of their ports toward another block, the side on which the boundary is registered.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signals
+     - between
+     - registered in
+   * - ``hop_valid_i``, ``hop_i``, ``dop_valid_i``, ``dop_i``
+     - tag pipeline and tracker to ``dorl_data``
+     - the sender, because the skid buffer passes an op to the start logic in the cycle it arrives
+   * - ``sop_dop_valid_i``, ``sop_dop_i``
+     - ``dorl_sop`` to ``dorl_data``
+     - ``dorl_sop`` (op register)
+   * - ``hop_ready_o``, ``dop_ready_o``, ``sop_dop_ready_o``
+     - ``dorl_data`` to its senders
+     - ``dorl_data`` (ready flop of each skid buffer)
+   * - ``devt_valid_o``, ``devt_o``, ``devt_way_o``
+     - ``dorl_data`` to ``dorl_trk`` and ``dorl_sop``
+     - ``dorl_data`` (event register)
+   * - ``lwr_*``, ``vwr_*``
+     - ``dorl_data`` to ``dorl_lbuf`` and ``dorl_evict``
+     - ``dorl_data`` (line output register)
+   * - ``lcls_trk_o``
+     - ``dorl_data`` to ``dorl_lbuf``
+     - ``dorl_data`` (class lookup register)
+   * - ``lcls_part_i``, ``lcls_empty_i``
+     - ``dorl_lbuf`` to ``dorl_data``
+     - ``dorl_data`` (class registers)
+   * - ``data_err_*``
+     - ``dorl_data`` to ``dorl_ras``
+     - ``dorl_data`` (error register)
+   * - ``sop_req_valid_o``, ``sop_req_o``
+     - ``dorl_sop`` to ``dorl_tagpipe``
+     - ``dorl_sop`` (request register)
+   * - ``crsp_valid``, ``crsp``, ``lrsp_valid``, ``lrsp``
+     - tracker and ``dorl_lbuf`` to ``dorl_rspq``
+     - ``dorl_rspq`` (capture registers)
+   * - ``crsp_ready``, ``lrsp_ready``
+     - ``dorl_rspq`` to the tracker and ``dorl_lbuf``
+     - ``dorl_rspq`` (ready flops)
+   * - ``sop_open_*``, ``step_done_*``, ``sop_set_o``, ``mrange_valid_o``
+     - ``dorl_sop`` to ``dorl_trk``, ``dorl_ras`` and ``dorl_evict``
+     - ``dorl_sop``
+
+These ports still have logic on both sides: the line buffer read (``lrd_valid_o`` and ``lrd_ready_i`` meet in the take of the write engine, and ``lrd_data_i`` passes the merge and encoder before the bank write data), the data response (``drsp_valid_o`` and ``drsp_o`` are selected between the syndrome register and the corrector, and ``dorl_rspq`` selects among its three sources before the bypass register), ``step_ready_o`` and ``sop_active_o`` of ``dorl_sop``, ``mrange_first_o`` and ``mrange_last_o``, which select between the held command and the release register, and the response ports of ``dorl_rspq``. There ``rsp_valid_o`` and ``rsp_o`` select between the bypass register and the queue heads, and ``rsp_ready_i`` reaches the bypass and queue pops, while the response crossbar forms that ready through its arbiter and takes the valid into it.
 
 Hit latency
 ~~~~~~~~~~~
@@ -917,7 +994,7 @@ Slice datapath channels
    * - word classes
      - ``dorl_data`` to ``dorl_lbuf``
      - tracker in, partial and empty flags per word out
-     - combinational lookup, registered by ``dorl_data``
+     - the tracker number leaves a register of ``dorl_data``, the line buffer looks it up through logic, and ``dorl_data`` registers the flags
    * - line buffer read
      - ``dorl_data`` to ``dorl_lbuf``
      - tracker in, ``code_line_t``, ``line_mask_t`` and a nonzero-syndrome flag per word out
@@ -925,11 +1002,15 @@ Slice datapath channels
    * - line buffer write
      - ``dorl_data`` to ``dorl_lbuf``
      - tracker, ``code_line_t``
-     - event (result of ``DoRdLbuf``)
+     - event (result of ``DoRdLbuf``), from the line output register
    * - victim write
      - ``dorl_data`` to ``dorl_evict``
      - ``victim_t``
-     - event, entry credited by the tag pipeline
+     - event, entry credited by the tag pipeline, from the line output register
+   * - data event
+     - ``dorl_data`` to ``dorl_trk`` and ``dorl_sop``
+     - ``data_evt_t``, way
+     - event, from the event register
    * - data response
      - ``dorl_data`` to ``dorl_rspq``
      - ``line_rsp_t``
@@ -941,7 +1022,7 @@ Slice datapath channels
    * - line buffer response
      - ``dorl_lbuf`` to ``dorl_rspq``
      - ``line_rsp_t``
-     - valid and ready, except that a line offered from the read pipeline is withdrawn into the line buffer's response RAM when it is not taken
+     - valid and ready with a registered ready, except that a line offered from the read pipeline is withdrawn into the line buffer's response RAM when it is not taken
    * - no-allocate data
      - ``dorl_evict`` to ``dorl_lbuf``
      - tracker in, ``code_line_t`` and ``line_mask_t`` out
@@ -990,7 +1071,7 @@ The line buffer, victim buffer, response queues and stash queue keep lines and q
      - entry state, a ``MatchW``-bit fold of the line address, predecessor, poison and maintenance flags, the marker table (``dorl_evict_mark``)
    * - ``dorl_rspq``
      - ``RspqDepth`` responses per port
-     - one bypass register for the slice
+     - one bypass register for the slice, and a capture register and two-entry FIFO for each of the control and line buffer inputs
    * - ``dorl_stash``
      - ``NoticeDepth`` notices
      - drop counters
@@ -1008,7 +1089,9 @@ The tracker is released when the line buffer accepts its response request, and t
 Response queues
 ~~~~~~~~~~~~~~~
 
-The slice takes one response per cycle into its queues. A data response always takes the cycle, and control and line buffer responses alternate in the remaining cycles when both are offered. A response for a port whose queue and RAM output are empty goes into the slice's bypass register when that register is free or leaves in the same cycle, and is valid at the port in the next cycle. Any other response is written into its port's RAM and is valid at the port two cycles later. The bypass entry is always older than anything queued for its port.
+The slice takes one response per cycle into its queues. A data response always takes the cycle, and control and line buffer responses alternate in the remaining cycles when both are offered.
+
+Control responses from the tracker and line responses from the line buffer enter through a capture register each (``dorl_rspq_in``), which loads in every cycle together with the ready shown in that cycle, so these channels meet only flops in ``dorl_rspq``. An accepted response moves into a two-entry FIFO and competes for the write slot from there, two cycles after it was presented. The ready of each channel is a flop, set while the FIFO and the capture register together leave room for one more response. The control FIFO holds no data. A response for a port whose queue and RAM output are empty goes into the slice's bypass register when that register is free or leaves in the same cycle, and is valid at the port in the next cycle. Any other response is written into its port's RAM and is valid at the port two cycles later. The bypass entry is always older than anything queued for its port.
 
 Victim buffer
 ~~~~~~~~~~~~~
