@@ -138,11 +138,6 @@ module dorl_data
   logic out_poison;
   logic out_rmw;
   logic wback_now;
-  logic lwr_valid_q;
-  logic vwr_valid_q;
-  code_line_t line_out_q;
-  data_op_t line_op_q;
-  logic poison_q;
 
   // write side
   logic wq_full;
@@ -400,37 +395,17 @@ module dorl_data
           slice: slice_id_i
       };
 
-  // Lines for the line buffer and the victim buffer leave through one shared output register,
-  // because both receivers decode the tracker or address before they store the line.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lwr_valid_q <= 1'b0;
-      vwr_valid_q <= 1'b0;
-    end else begin
-      lwr_valid_q <= out_valid && (out_line.op.op == DoRdLbuf);
-      vwr_valid_q <= out_valid && (out_line.op.op == DoRdVictim);
-    end
-  end
+  assign lwr_valid_o = out_valid && (out_line.op.op == DoRdLbuf);
+  assign lwr_trk_o = out_line.op.trk;
+  assign lwr_data_o = out_code;
 
-  always_ff @(posedge clk_i) begin
-    if (out_valid) begin
-      line_out_q <= out_code;
-      line_op_q  <= out_line.op;
-      poison_q   <= out_poison;
-    end
-  end
-
-  assign lwr_valid_o = lwr_valid_q;
-  assign lwr_trk_o = line_op_q.trk;
-  assign lwr_data_o = line_out_q;
-
-  assign vwr_valid_o = vwr_valid_q;
+  assign vwr_valid_o = out_valid && (out_line.op.op == DoRdVictim);
   assign vwr_o = '{
-          addr: line_op_q.addr,
-          part: line_op_q.part,
-          data: line_out_q,
-          poison: poison_q,
-          maint: line_op_q.maint
+          addr: out_line.op.addr,
+          part: out_line.op.part,
+          data: out_code,
+          poison: out_poison,
+          maint: out_line.op.maint
       };
 
   // the old line of a read-modify-write
@@ -574,10 +549,8 @@ module dorl_data
       .data_err_addr_o(data_err_addr_o)
   );
 
-  // fields with no reader here
-  assign unused_checks = ^{out_line.used, line_op_q.op, line_op_q.set, line_op_q.way,
-                           line_op_q.poison, line_op_q.port, line_op_q.src, line_op_q.txn,
-                           line_op_q.source};
+  // read only by assertions
+  assign unused_checks = ^{out_line.used};
 
   `DORL_ASSERT(one_output, !(clean_out && cor_out))
   `DORL_ASSERT(decide_has_line, decide |-> line_b_valid_q)
