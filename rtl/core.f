@@ -30,12 +30,18 @@ rtl/slice/dorl_trk_retry.sv
 rtl/slice/dorl_trk_req.sv
 rtl/slice/dorl_trk_rsp.sv
 rtl/slice/dorl_trk.sv
+rtl/slice/dorl_data_skid.sv
+rtl/slice/dorl_data_in.sv
+rtl/slice/dorl_data_evt.sv
 rtl/slice/dorl_data_wr.sv
 rtl/slice/dorl_data.sv
+rtl/slice/dorl_rspq_in.sv
 rtl/slice/dorl_rspq.sv
 rtl/slice/dorl_ras_ce.sv
 rtl/slice/dorl_ras_walk.sv
 rtl/slice/dorl_ras.sv
+rtl/slice/dorl_sop_rel.sv
+rtl/slice/dorl_sop_dop.sv
 rtl/slice/dorl_sop.sv
 rtl/slice/dorl_lbuf.sv
 rtl/slice/dorl_mem.sv
