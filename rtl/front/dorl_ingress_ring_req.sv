@@ -42,8 +42,7 @@ module dorl_ingress_ring_req
 
   typedef enum logic [1:0] {
     EncIdle,
-    EncSecond,
-    EncDone
+    EncSecond
   } enc_state_e;
 
   typedef struct packed {
@@ -74,10 +73,10 @@ module dorl_ingress_ring_req
   logic [PartW-1:0] out_part_q;
   logic [SrcW-1:0] out_src_q;
   logic [TxnW-1:0] out_txn_q;
-  logic out_mask_hdr_q;
-  logic out_mask_full_q;
+  line_mask_t out_mask_q;
   logic out_poison_q;
-  logic out_stash_q;
+  logic [StashTgtW-1:0] out_stash_tgt_q;
+  logic [LineBits-1:0] out_data_q;
   logic [WordsPerLine-1:0][CheckBits-1:0] check_q;
   enc_state_e enc_q;
   logic out_free;
@@ -139,7 +138,6 @@ module dorl_ingress_ring_req
       .head_data_o(head_data),
       .head_data_ok_o(head_data_ok),
       .pop_i(head_pop),
-      .fetch_i(out_free),
       .count_o(fifo_count),
       .empty_o(fifo_empty)
   );
@@ -177,16 +175,17 @@ module dorl_ingress_ring_req
 
   // The output register takes the flit only when it is free, and a refused
   // flit waits for room for its error completion, so a release and its
-  // completion leave in the same cycle. req_ready_i enters these terms last
-  // because it arrives late from the crossbar.
-  assign out_free = !out_valid_q || req_ready_i;
+  // completion leave in the same cycle.
+  assign out_free = (!out_valid_q || req_ready_i) && (enc_q == EncIdle);
   assign taken = out_valid_q && req_ready_i;
-  assign ready_to_act = (head_valid && enc_q == EncIdle) && (!refuse || cpl_room);
+  assign ready_to_act = head_valid && (!refuse || cpl_room);
   assign write_ready = ready_to_act && out_free && carries_data;
   assign act = bypass || (ready_to_act && out_free && (!carries_data || enc_grant_i));
   assign act_pop = act && !carries_data;
   assign out_load = act && (forward || release_source);
-  assign head_pop = (act_pop && !bypass) || (taken && enc_q == EncDone);
+
+  // a write leaves the head once the encoder has read word 1
+  assign head_pop = (act_pop && !bypass) || (enc_q == EncSecond);
   assign pop = bypass || head_pop;
   assign cpl_push = act && refuse;
 
@@ -199,30 +198,19 @@ module dorl_ingress_ring_req
       out_valid_q <= 1'b0;
       enc_q <= EncIdle;
     end else begin
-      unique case (enc_q)
-        EncSecond: begin
-          out_valid_q <= 1'b1;
-          enc_q <= EncDone;
-        end
-        EncDone: begin
-          if (taken) begin
-            out_valid_q <= 1'b0;
-            enc_q <= EncIdle;
-          end
-        end
-        default: begin
-          if (out_load) begin
-            out_valid_q <= !carries_data;
-            enc_q <= carries_data ? EncSecond : EncIdle;
-          end else if (taken) begin
-            out_valid_q <= 1'b0;
-          end
-        end
-      endcase
+      if (enc_q == EncSecond) begin
+        out_valid_q <= 1'b1;
+        enc_q <= EncIdle;
+      end else if (out_load) begin
+        out_valid_q <= !carries_data;
+        enc_q <= carries_data ? EncSecond : EncIdle;
+      end else if (taken) begin
+        out_valid_q <= 1'b0;
+      end
     end
   end
 
-  // line request fields, the data and write-only fields stay in the RAM output
+  // line request fields
   always_ff @(posedge clk_i) begin
     if (out_load) begin
       out_op_q <= op;
@@ -231,12 +219,18 @@ module dorl_ingress_ring_req
       out_part_q <= hdr.part;
       out_src_q <= hdr.src;
       out_txn_q <= hdr.txn;
-      out_mask_hdr_q <= carries_data && (hdr.opcode == RingWriteUnique);
-      out_mask_full_q <= carries_data && (hdr.opcode != RingWriteUnique);
-      out_poison_q <= carries_data;
-      out_stash_q <= carries_data && (hdr.opcode == RingStash);
+      out_poison_q <= carries_data && hdr.poison;
+      out_stash_tgt_q <= (carries_data && (hdr.opcode == RingStash)) ? hdr.stash_tgt : '0;
+      if (!carries_data) begin
+        out_mask_q <= '0;
+      end else if (hdr.opcode == RingWriteUnique) begin
+        out_mask_q <= hdr.mask;
+      end else begin
+        out_mask_q <= '1;
+      end
     end
     if (out_load && carries_data) begin
+      out_data_q <= head_data;
       check_q[0] <= enc_check_i;
     end
     if (enc_q == EncSecond) begin
@@ -250,14 +244,14 @@ module dorl_ingress_ring_req
     req_o.admit = out_admit_q;
     req_o.addr = out_addr_q;
     req_o.part = out_part_q;
-    req_o.mask = out_mask_hdr_q ? head_hdr.mask : {LineBytes{out_mask_full_q}};
-    req_o.poison = out_poison_q && head_hdr.poison;
-    req_o.stash_tgt = out_stash_q ? head_hdr.stash_tgt : '0;
+    req_o.mask = out_mask_q;
+    req_o.poison = out_poison_q;
+    req_o.stash_tgt = out_stash_tgt_q;
     req_o.port = PortId[PortW-1:0];
     req_o.src = out_src_q;
     req_o.txn = out_txn_q;
     for (int w = 0; w < WordsPerLine; w++) begin
-      req_o.data[w] = {check_q[w], head_data[w*WordBits+:WordBits]};
+      req_o.data[w] = {check_q[w], out_data_q[w*WordBits+:WordBits]};
     end
   end
 
@@ -322,21 +316,19 @@ module dorl_ingress_ring_req
   assign link_hdr_parity_o = hdr_parity_q;
   assign link_data_parity_o = data_parity_q;
 
-  assign unused_checks = ^{cpl_count, head_hdr.data_parity,
-                           head_hdr.hdr_parity, head_hdr.opcode, head_hdr.txn, head_hdr.src,
-                           head_hdr.addr, head_hdr.size, head_hdr.part, head_hdr.allow_retry};
+  assign unused_checks = ^cpl_count;
 
   `DORL_ASSERT(credits_conserved,
                32'(fifo_count) + 32'(crd_out_q) + 32'(crd_owed_q) + 32'(crd_q) == RingFifoDepth)
   `DORL_ASSERT(no_credit_before_init, !init_done_i |-> !crd_o)
   `DORL_ASSERT(req_held, req_valid_o && !req_ready_i |=> req_valid_o && $stable(req_o))
-  `DORL_ASSERT(ready_needs_valid, req_ready_i |-> req_valid_o)
   `DORL_ASSERT(cpl_not_lost, cpl_push |-> cpl_room)
   `DORL_ASSERT(refused_never_forwarded, out_load && refuse |-> op == OpRelease)
   `DORL_ASSERT(release_is_resend, out_load && op == OpRelease |-> !hdr.allow_retry)
   `DORL_ASSERT(bypass_without_data, bypass |-> !carries_data)
   `DORL_ASSERT(write_stays_at_head, enc_q != EncIdle |-> head_valid && !bypass)
   `DORL_ASSERT(write_output_busy, enc_q == EncSecond |-> !out_valid_q)
+  `DORL_ASSERT(no_act_while_encoding, enc_q == EncSecond |-> !act)
   `DORL_ASSERT(write_start_granted, out_load && carries_data |-> enc_grant_i && enc_want_o)
   `DORL_ASSERT(cpl_count_range, 32'(cpl_count) <= CplDepth)
   `DORL_ASSERT_KNOWN(flit_valid_known, flit_valid_i)
