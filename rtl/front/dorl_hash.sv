@@ -24,21 +24,11 @@ module dorl_hash
     output logic [NumSlices-1:0][NumPorts-1:0] slice_rsp_ready_o
 );
 
-  logic [NumPorts-1:0][SliceW-1:0] req_slice;
-
-  // slice of every port head
-  always_comb begin
-    for (int p = 0; p < NumPorts; p++) begin
-      req_slice[p] = slice_of(req_i[p].addr);
-    end
-  end
-
   dorl_xbar_req u_xbar_req (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .req_valid_i(req_valid_i),
       .req_i(req_i),
-      .req_slice_i(req_slice),
       .req_ready_o(req_ready_o),
       .slice_req_valid_o(slice_req_valid_o),
       .slice_req_o(slice_req_o),

@@ -8,7 +8,6 @@ module dorl_xbar_req
 
     input logic [NumPorts-1:0] req_valid_i,
     input line_req_t [NumPorts-1:0] req_i,
-    input logic [NumPorts-1:0][SliceW-1:0] req_slice_i,
     output logic [NumPorts-1:0] req_ready_o,
 
     output logic [NumSlices-1:0] slice_req_valid_o,
@@ -17,6 +16,13 @@ module dorl_xbar_req
     input logic [NumSlices-1:0][NumPorts-1:0] slice_acc_rsp_i
 );
 
+  logic [NumPorts-1:0] ready_q;
+  logic [NumPorts-1:0] cand_valid;
+  line_req_t [NumPorts-1:0] cand;
+  logic [NumPorts-1:0][SliceW-1:0] cand_slice;
+  logic [NumPorts-1:0] cand_taken;
+  logic [NumPorts-1:0] head_valid_q;
+  line_req_t [NumPorts-1:0] head_q;
   logic [NumSlices-1:0][NumPorts-1:0] eligible;
   logic [NumSlices-1:0][NumPorts-1:0] grant;
   logic [NumSlices-1:0][PortW-1:0] winner;
@@ -24,19 +30,98 @@ module dorl_xbar_req
   logic [NumSlices-1:0] out_valid_q;
   line_req_t [NumSlices-1:0] out_q;
 
+  // The ready toward each port is the registered not-full flag of a
+  // two-entry skid buffer. An empty buffer passes the port request straight
+  // to the arbiters, so an unloaded request loses no cycle here.
+  for (genvar p = 0; p < NumPorts; p++) begin : gen_skid
+    logic tail_valid_q;
+    line_req_t tail_q;
+    logic [SliceW-1:0] head_slice_q;
+    logic [SliceW-1:0] tail_slice_q;
+    logic [SliceW-1:0] port_slice;
+    logic push;
+    logic head_load;
+    logic head_from_tail;
+    logic tail_load;
+    logic head_valid_d;
+    logic tail_valid_d;
+
+    assign port_slice = slice_of(req_i[p].addr);
+    assign push = req_valid_i[p] && ready_q[p];
+
+    assign cand_valid[p] = head_valid_q[p] || req_valid_i[p];
+    assign cand[p] = head_valid_q[p] ? head_q[p] : req_i[p];
+    assign cand_slice[p] = head_valid_q[p] ? head_slice_q : port_slice;
+
+    // entries move up as the head leaves
+    assign head_from_tail = tail_valid_q && cand_taken[p];
+    assign head_load = head_valid_q[p] ? (cand_taken[p] && (tail_valid_q || push)) :
+        (push && !cand_taken[p]);
+    assign tail_load = push && head_valid_q[p] && !(cand_taken[p] && !tail_valid_q);
+    assign head_valid_d = head_valid_q[p] ? (!cand_taken[p] || tail_valid_q || push) :
+        (push && !cand_taken[p]);
+    assign tail_valid_d = tail_valid_q ? !cand_taken[p] : tail_load;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        head_valid_q[p] <= 1'b0;
+        tail_valid_q <= 1'b0;
+        ready_q[p] <= 1'b1;
+      end else begin
+        head_valid_q[p] <= head_valid_d;
+        tail_valid_q <= tail_valid_d;
+        ready_q[p] <= !tail_valid_d;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (head_load) begin
+        head_q[p] <= head_from_tail ? tail_q : req_i[p];
+        head_slice_q <= head_from_tail ? tail_slice_q : port_slice;
+      end
+      if (tail_load) begin
+        tail_q <= req_i[p];
+        tail_slice_q <= port_slice;
+      end
+    end
+
+    `DORL_ASSERT(ready_is_room, ready_q[p] == !tail_valid_q)
+    `DORL_ASSERT(tail_behind_head, tail_valid_q |-> head_valid_q[p])
+    `DORL_ASSERT(taken_needs_candidate, cand_taken[p] |-> cand_valid[p])
+    `DORL_ASSERT(slice_in_range, cand_valid[p] |-> (32'(cand_slice[p]) < NumSlices))
+  end
+
+  assign req_ready_o = ready_q;
+
+  function automatic logic heads_kept(logic [NumPorts-1:0] held, logic [NumPorts-1:0] valid,
+                                      line_req_t [NumPorts-1:0] previous,
+                                      line_req_t [NumPorts-1:0] current);
+    for (int p = 0; p < NumPorts; p++) begin
+      if (held[p] && (!valid[p] || current[p] != previous[p])) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // sampled-value history is shared between generate iterations in Verilator,
+  // so this check is written once over all ports.
+  `DORL_ASSERT(head_held, heads_kept($past(head_valid_q & ~cand_taken), head_valid_q,
+                                     $past(head_q), head_q))
+
   // ports whose head can enter each slice
   always_comb begin
     for (int s = 0; s < NumSlices; s++) begin
       for (int p = 0; p < NumPorts; p++) begin
         logic accept;
-        if (req_i[p].op == OpRelease) begin
+        if (cand[p].op == OpRelease) begin
           accept = 1'b1;
-        end else if (req_i[p].admit == AdmitWait) begin
+        end else if (cand[p].admit == AdmitWait) begin
           accept = slice_acc_trk_i[s][p];
         end else begin
           accept = slice_acc_rsp_i[s][p];
         end
-        eligible[s][p] = req_valid_i[p] && (32'(req_slice_i[p]) == s) && accept;
+        eligible[s][p] = cand_valid[p] && (32'(cand_slice[p]) == s) && accept;
       end
     end
   end
@@ -65,7 +150,7 @@ module dorl_xbar_req
 
     // the register loads in every cycle, its contents count only when valid
     always_ff @(posedge clk_i) begin
-      out_q[s] <= req_i[winner[s]];
+      out_q[s] <= cand[winner[s]];
     end
 
     `DORL_ASSERT(grant_onehot, $onehot0(grant[s]))
@@ -80,9 +165,9 @@ module dorl_xbar_req
 
   // a port's head goes to exactly one slice
   always_comb begin
-    req_ready_o = '0;
+    cand_taken = '0;
     for (int s = 0; s < NumSlices; s++) begin
-      req_ready_o |= grant[s];
+      cand_taken |= grant[s];
     end
   end
 
@@ -100,10 +185,5 @@ module dorl_xbar_req
   endfunction
 
   `DORL_ASSERT(one_slice_per_port, one_slice_each(grant))
-  `DORL_ASSERT(ready_needs_valid, (req_ready_o & ~req_valid_i) == '0)
-
-  for (genvar p = 0; p < NumPorts; p++) begin : gen_port
-    `DORL_ASSERT(slice_in_range, req_valid_i[p] |-> (32'(req_slice_i[p]) < NumSlices))
-  end
 
 endmodule
