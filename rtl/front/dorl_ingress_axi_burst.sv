@@ -43,6 +43,8 @@ module dorl_ingress_axi_burst
     output logic valid_next_o,
     output logic refused_next_o,
     output logic revisit_next_o,
+    output line_addr_t line_next_o,
+    output logic [PartW-1:0] part_next_o,
 
     input logic [PartW:0] part_count_i,
     input logic init_done_i
@@ -266,6 +268,10 @@ module dorl_ingress_axi_burst
   assign revisit_next_o = !load && cur_q.held && (stepping || !first_q) &&
                           (line_low_next == cur_q.start);
 
+  // line and partition of the item in the next cycle
+  assign line_next_o = load ? load_burst.line : (stepping ? line_step : cur_q.line);
+  assign part_next_o = load ? load_burst.part : cur_q.part;
+
   assign ax_ready_o = ready_q;
   assign accept_o = handshake;
   assign valid_next_o = valid_d;
@@ -298,6 +304,8 @@ module dorl_ingress_axi_burst
   `DORL_ASSERT(wrap_within_line, valid_q && cur_q.narrow_wrap |-> item_last_o)
   `DORL_ASSERT(refused_next_exact, valid_d |=> item_refused_o == $past(refused_next_o))
   `DORL_ASSERT(revisit_next_exact, valid_d |=> item_revisit_o == $past(revisit_next_o))
+  `DORL_ASSERT(line_next_exact, valid_d |=> item_line_o == $past(line_next_o))
+  `DORL_ASSERT(part_next_exact, valid_d |=> item_part_o == $past(part_next_o))
   `DORL_ASSERT_KNOWN(ax_valid_known, ax_valid_i)
   `DORL_ASSERT(ax_fields_known, ax_valid_i |-> !$isunknown(port_ax))
 

@@ -81,6 +81,8 @@ module dorl_ingress_axi_port
   logic ar_item_done;
   logic ar_accept;
   logic ar_valid_next;
+  line_addr_t ar_line_next;
+  logic [PartW-1:0] ar_part_next;
 
   logic aw_accept;
   logic [WrTagW-1:0] aw_tag;
@@ -102,13 +104,17 @@ module dorl_ingress_axi_port
   logic aw_item_stash;
   logic [StashTgtW-1:0] aw_item_stash_tgt;
   logic aw_valid_next;
+  line_addr_t aw_line_next;
+  logic [PartW-1:0] aw_part_next;
   logic w_beat_done;
 
   logic rreq_valid;
   line_req_t rreq;
+  line_req_t rreq_next;
   logic rreq_ready;
   logic wreq_valid;
   line_req_t wreq;
+  line_req_t wreq_next;
   logic wreq_ready;
 
   logic form_valid;
@@ -134,6 +140,8 @@ module dorl_ingress_axi_port
   logic wreq_valid_next;
   logic offer_valid_q;
   logic offer_write_q;
+  logic offer_write_d;
+  line_req_t offer_q;
   logic prefer_write_q;
   logic prefer_write;
   logic pick_write;
@@ -178,6 +186,8 @@ module dorl_ingress_axi_port
       .valid_next_o(ar_valid_next),
       .refused_next_o(ar_refused_next),
       .revisit_next_o(ar_revisit_next),
+      .line_next_o(ar_line_next),
+      .part_next_o(ar_part_next),
       .part_count_i(part_count_i),
       .init_done_i(init_done_i)
   );
@@ -189,6 +199,8 @@ module dorl_ingress_axi_port
       .item_valid_next_i(ar_valid_next),
       .item_refused_next_i(ar_refused_next),
       .item_revisit_next_i(ar_revisit_next),
+      .item_line_next_i(ar_line_next),
+      .item_part_next_i(ar_part_next),
       .item_id_i(ar_item_id),
       .item_line_i(ar_item_line),
       .item_off_i(ar_item_off),
@@ -204,6 +216,7 @@ module dorl_ingress_axi_port
       .rreq_valid_o(rreq_valid),
       .rreq_valid_next_o(rreq_valid_next),
       .rreq_o(rreq),
+      .rreq_next_o(rreq_next),
       .rreq_ready_i(rreq_ready),
       .rsp_valid_i(rsp_valid_i && !rsp_write),
       .rsp_slot_i(rsp_i.txn[RobSlotW-1:0]),
@@ -257,6 +270,8 @@ module dorl_ingress_axi_port
       .valid_next_o(aw_valid_next),
       .refused_next_o(aw_refused_next),
       .revisit_next_o(aw_revisit_next),
+      .line_next_o(aw_line_next),
+      .part_next_o(aw_part_next),
       .part_count_i(part_count_i),
       .init_done_i(init_done_i)
   );
@@ -291,6 +306,7 @@ module dorl_ingress_axi_port
       .wreq_valid_o(wreq_valid),
       .wreq_valid_next_o(wreq_valid_next),
       .wreq_o(wreq),
+      .wreq_next_o(wreq_next),
       .wreq_ready_i(wreq_ready),
       .form_valid_o(form_valid),
       .form_tag_o(form_tag),
@@ -324,25 +340,26 @@ module dorl_ingress_axi_port
   );
 
   // Reads and writes take turns on the line request, and a request that
-  // was not taken keeps its place until it is. The offer is chosen a cycle
-  // ahead from the read and write valids of the next cycle, so the request
-  // leaves the port from registers through one select.
+  // was not taken keeps its place until it is. The offer register is loaded
+  // a cycle ahead from the read and write requests of the next cycle, so the
+  // request leaves the port straight from flops.
   assign pick_write = offer_write_q;
   assign req_valid_o = offer_valid_q;
-  assign req_o = pick_write ? wreq : rreq;
+  assign req_o = offer_q;
   assign rreq_ready = req_valid_o && req_ready_i && !pick_write;
   assign wreq_ready = req_valid_o && req_ready_i && pick_write;
   assign prefer_write = (req_valid_o && req_ready_i) ? !pick_write : prefer_write_q;
+  assign offer_write_d = wreq_valid_next && (!rreq_valid_next || prefer_write);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      offer_valid_q <= 1'b0;
-      offer_write_q <= 1'b0;
+      offer_valid_q  <= 1'b0;
+      offer_write_q  <= 1'b0;
       prefer_write_q <= 1'b0;
     end else begin
       if (!req_valid_o || req_ready_i) begin
         offer_valid_q <= rreq_valid_next || wreq_valid_next;
-        offer_write_q <= wreq_valid_next && (!rreq_valid_next || prefer_write);
+        offer_write_q <= offer_write_d;
       end
       if (req_valid_o && req_ready_i) begin
         prefer_write_q <= !pick_write;
@@ -350,8 +367,14 @@ module dorl_ingress_axi_port
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    if (!req_valid_o || req_ready_i) begin
+      offer_q <= offer_write_d ? wreq_next : rreq_next;
+    end
+  end
+
   // responses are never held, because each read line owns a buffer slot
-  assign rsp_write = rsp_i.txn[TxnW-1];
+  assign rsp_write   = rsp_i.txn[TxnW-1];
   assign rsp_ready_o = 1'b1;
 
   // Burst progress and write completions reach the pending-line counters a
@@ -383,11 +406,13 @@ module dorl_ingress_axi_port
   end
 
   assign unused_bits = ^{ar_item_tag, ar_item_op, ar_item_stash, ar_item_stash_tgt, ar_accept,
-                         aw_refused_next, aw_revisit_next, aw_item_id, aw_item_wrap, rsp_i.txn[TxnW-2:RobSlotW],
-                         rsp_i.kind, rsp_i.port, rsp_i.src, rsp_i.slice};
+                         aw_refused_next, aw_revisit_next, aw_line_next, aw_part_next, aw_item_id,
+                         aw_item_wrap, rsp_i.txn[TxnW-2:RobSlotW], rsp_i.kind, rsp_i.port,
+                         rsp_i.src, rsp_i.slice};
 
   `DORL_ASSERT(req_held, req_valid_o && !req_ready_i |=> req_valid_o && $stable(req_o))
   `DORL_ASSERT(offer_matches, req_valid_o == (pick_write ? wreq_valid : rreq_valid))
+  `DORL_ASSERT(offer_content, req_valid_o |-> req_o == (pick_write ? wreq : rreq))
   `DORL_ASSERT(offer_when_any, req_valid_o == (rreq_valid || wreq_valid))
 
   // a waiting line is passed by at most one line of the other kind

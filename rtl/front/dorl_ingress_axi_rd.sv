@@ -13,6 +13,8 @@ module dorl_ingress_axi_rd
     input logic item_valid_next_i,
     input logic item_refused_next_i,
     input logic item_revisit_next_i,
+    input line_addr_t item_line_next_i,
+    input logic [PartW-1:0] item_part_next_i,
     input logic [SubIdW-1:0] item_id_i,
     input line_addr_t item_line_i,
     input logic [LineOffW-1:0] item_off_i,
@@ -29,6 +31,7 @@ module dorl_ingress_axi_rd
     output logic rreq_valid_o,
     output logic rreq_valid_next_o,
     output line_req_t rreq_o,
+    output line_req_t rreq_next_o,
     input logic rreq_ready_i,
 
     input logic rsp_valid_i,
@@ -60,6 +63,7 @@ module dorl_ingress_axi_rd
   logic next_valid_q;
   logic next_valid_d;
   logic [SlotW-1:0] next_slot_q;
+  logic [SlotW-1:0] next_slot_d;
   logic [SlotW-1:0] held_slot_q;
   logic [RobLines-1:0] held_q;
   logic [RobLines-1:0] filled_q;
@@ -146,6 +150,7 @@ module dorl_ingress_axi_rd
   assign alloc = item_valid_i && next_valid_q && (!needs_read || rreq_ready_i);
   assign item_done_o = alloc;
   assign next_valid_d = (!next_valid_q || alloc) ? |spare : next_valid_q;
+  assign next_slot_d = (!next_valid_q || alloc) ? spare_slot : next_slot_q;
   assign rreq_valid_next_o = item_valid_next_i && next_valid_d && !item_refused_next_i &&
                              !item_revisit_next_i;
 
@@ -156,6 +161,16 @@ module dorl_ingress_axi_rd
     rreq_o.addr = item_line_i;
     rreq_o.part = item_part_i;
     rreq_o.txn = TxnW'(next_slot_q);
+  end
+
+  // the request of the next cycle, for the port's request register
+  always_comb begin
+    rreq_next_o = '0;
+    rreq_next_o.op = OpRead;
+    rreq_next_o.admit = AdmitWait;
+    rreq_next_o.addr = item_line_next_i;
+    rreq_next_o.part = item_part_next_i;
+    rreq_next_o.txn = TxnW'(next_slot_d);
   end
 
   always_comb begin
@@ -324,9 +339,7 @@ module dorl_ingress_axi_rd
       revisit_q <= '0;
     end else begin
       next_valid_q <= next_valid_d;
-      if (!next_valid_q || alloc) begin
-        next_slot_q <= spare_slot;
-      end
+      next_slot_q  <= next_slot_d;
 
       if (alloc) begin
         filled_q[next_slot_q]  <= 1'b0;
@@ -492,6 +505,7 @@ module dorl_ingress_axi_rd
                r_valid_q && r_direct_q |-> !direct_desc.refused && !direct_desc.revisit)
   `DORL_ASSERT(rreq_held, rreq_valid_o && !rreq_ready_i |=> rreq_valid_o && $stable(rreq_o))
   `DORL_ASSERT(rreq_valid_next_exact, 1'b1 |=> rreq_valid_o == $past(rreq_valid_next_o))
+  `DORL_ASSERT(rreq_next_exact, rreq_valid_next_o |=> rreq_o == $past(rreq_next_o))
   `DORL_ASSERT(rreq_ready_needs_valid, rreq_ready_i |-> rreq_valid_o)
   `DORL_ASSERT(r_held, rvalid_o && !rready_i |=> rvalid_o && $stable
                        ({rid_o, rdata_o, rresp_o, rlast_o, ruser_o}))

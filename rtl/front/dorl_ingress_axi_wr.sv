@@ -36,6 +36,7 @@ module dorl_ingress_axi_wr
     output logic wreq_valid_o,
     output logic wreq_valid_next_o,
     output line_req_t wreq_o,
+    output line_req_t wreq_next_o,
     input logic wreq_ready_i,
 
     output logic form_valid_o,
@@ -263,7 +264,7 @@ module dorl_ingress_axi_wr
   // taken while the head is encoded and the request op is decoded from flops.
   always_ff @(posedge clk_i) begin
     if (enc_start) begin
-      check_q[0] <= enc_code[WordBits+:CheckBits];
+      check_q[0]  <= enc_code[WordBits+:CheckBits];
       full_line_q <= &mask_q[head];
     end
     if (enc_busy_q) begin
@@ -300,6 +301,16 @@ module dorl_ingress_axi_wr
     endcase
   end
 
+  // The check bits of word 1 are still at the encoder output in the cycle
+  // before a freshly coded slot is offered, so the next request takes them
+  // from there.
+  always_comb begin
+    wreq_next_o = wreq_o;
+    if (enc_busy_q) begin
+      wreq_next_o.data[1] = {enc_code[WordBits+:CheckBits], head_data[WordBits+:WordBits]};
+    end
+  end
+
   assign wreq_valid_o = (full_count_q != '0) && coded_q;
   assign wreq_valid_next_o = !issue && (coded_q || enc_busy_q);
   assign wready_o = wready_q;
@@ -328,6 +339,7 @@ module dorl_ingress_axi_wr
   `DORL_ASSERT(full_line_current, wreq_valid_o |-> full_line_q == &mask_q[head])
   `DORL_ASSERT(wreq_held, wreq_valid_o && !wreq_ready_i |=> wreq_valid_o && $stable(wreq_o))
   `DORL_ASSERT(wreq_valid_next_exact, 1'b1 |=> wreq_valid_o == $past(wreq_valid_next_o))
+  `DORL_ASSERT(wreq_next_exact, wreq_valid_next_o |=> wreq_o == $past(wreq_next_o))
   `DORL_ASSERT(wreq_ready_needs_valid, wreq_ready_i |-> wreq_valid_o)
   `DORL_ASSERT(no_ready_before_init, !init_done_i |-> !wready_q)
   `DORL_ASSERT_KNOWN(wvalid_known, wvalid_i)
