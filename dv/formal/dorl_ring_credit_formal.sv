@@ -120,6 +120,7 @@ module dorl_ring_credit_formal
         // supporting invariants of the credit mirror and the FIFO pointers
         assert (sender_credits_q[p] == CountW'(u_dut.gen_port[p].u_req.crd_out_q));
         assert (fifo_ram[2:0] == fifo_span);
+        assert (fifo_ram <= CountW'(RingFifoDepth));
         assert (buffered <= CountW'(RingFifoDepth));
         assert (u_dut.gen_port[p].u_req.u_fifo.empty_q == (buffered == '0));
         assert (u_dut.gen_port[p].u_req.enc_q == EncIdle || u_dut.gen_port[p].u_req.head_valid);
