@@ -21,8 +21,8 @@ module dorl_xbar_req
   line_req_t [NumPorts-1:0] cand;
   logic [NumPorts-1:0][SliceW-1:0] cand_slice;
   logic [NumPorts-1:0] cand_taken;
-  logic [NumPorts-1:0] head_valid_q;
-  line_req_t [NumPorts-1:0] head_q;
+  logic [NumPorts-1:0] skid_valid_q;
+  line_req_t [NumPorts-1:0] skid_q;
   logic [NumSlices-1:0][NumPorts-1:0] eligible;
   logic [NumSlices-1:0][NumPorts-1:0] grant;
   logic [NumSlices-1:0][PortW-1:0] winner;
@@ -30,72 +30,50 @@ module dorl_xbar_req
   logic [NumSlices-1:0] out_valid_q;
   line_req_t [NumSlices-1:0] out_q;
 
-  // The ready toward each port is the registered not-full flag of a
-  // two-entry skid buffer. An empty buffer passes the port request straight
-  // to the arbiters, so an unloaded request loses no cycle here.
+  // The ready toward each port is the registered empty flag of a one-entry
+  // skid register. An empty register passes the port request straight to the
+  // arbiters, so an unloaded request loses no cycle here, and a request that
+  // is not granted in that cycle waits in the register.
   for (genvar p = 0; p < NumPorts; p++) begin : gen_skid
-    logic tail_valid_q;
-    line_req_t tail_q;
-    logic [SliceW-1:0] head_slice_q;
-    logic [SliceW-1:0] tail_slice_q;
+    logic [SliceW-1:0] skid_slice_q;
     logic [SliceW-1:0] port_slice;
-    logic push;
-    logic head_load;
-    logic head_from_tail;
-    logic tail_load;
-    logic head_valid_d;
-    logic tail_valid_d;
+    logic skid_valid_d;
 
     assign port_slice = slice_of(req_i[p].addr);
-    assign push = req_valid_i[p] && ready_q[p];
 
-    assign cand_valid[p] = head_valid_q[p] || req_valid_i[p];
-    assign cand[p] = head_valid_q[p] ? head_q[p] : req_i[p];
-    assign cand_slice[p] = head_valid_q[p] ? head_slice_q : port_slice;
+    assign cand_valid[p] = skid_valid_q[p] || req_valid_i[p];
+    assign cand[p] = skid_valid_q[p] ? skid_q[p] : req_i[p];
+    assign cand_slice[p] = skid_valid_q[p] ? skid_slice_q : port_slice;
+    assign skid_valid_d = cand_valid[p] && !cand_taken[p];
 
-    // entries move up as the head leaves
-    assign head_from_tail = tail_valid_q && cand_taken[p];
-    assign head_load = head_valid_q[p] ? (cand_taken[p] && (tail_valid_q || push)) :
-        (push && !cand_taken[p]);
-    assign tail_load = push && head_valid_q[p] && !(cand_taken[p] && !tail_valid_q);
-    assign head_valid_d = head_valid_q[p] ? (!cand_taken[p] || tail_valid_q || push) :
-        (push && !cand_taken[p]);
-    assign tail_valid_d = tail_valid_q ? !cand_taken[p] : tail_load;
-
+    // the ready register drives only the port, the valid flag is its copy here
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        head_valid_q[p] <= 1'b0;
-        tail_valid_q <= 1'b0;
+        skid_valid_q[p] <= 1'b0;
         ready_q[p] <= 1'b1;
       end else begin
-        head_valid_q[p] <= head_valid_d;
-        tail_valid_q <= tail_valid_d;
-        ready_q[p] <= !tail_valid_d;
+        skid_valid_q[p] <= skid_valid_d;
+        ready_q[p] <= !skid_valid_d;
       end
     end
 
     always_ff @(posedge clk_i) begin
-      if (head_load) begin
-        head_q[p] <= head_from_tail ? tail_q : req_i[p];
-        head_slice_q <= head_from_tail ? tail_slice_q : port_slice;
-      end
-      if (tail_load) begin
-        tail_q <= req_i[p];
-        tail_slice_q <= port_slice;
+      if (!skid_valid_q[p]) begin
+        skid_q[p] <= req_i[p];
+        skid_slice_q <= port_slice;
       end
     end
 
-    `DORL_ASSERT(ready_is_room, ready_q[p] == !tail_valid_q)
-    `DORL_ASSERT(tail_behind_head, tail_valid_q |-> head_valid_q[p])
+    `DORL_ASSERT(ready_is_empty, ready_q[p] == !skid_valid_q[p])
     `DORL_ASSERT(taken_needs_candidate, cand_taken[p] |-> cand_valid[p])
     `DORL_ASSERT(slice_in_range, cand_valid[p] |-> (32'(cand_slice[p]) < NumSlices))
   end
 
   assign req_ready_o = ready_q;
 
-  function automatic logic heads_kept(logic [NumPorts-1:0] held, logic [NumPorts-1:0] valid,
-                                      line_req_t [NumPorts-1:0] previous,
-                                      line_req_t [NumPorts-1:0] current);
+  function automatic logic skid_kept(logic [NumPorts-1:0] held, logic [NumPorts-1:0] valid,
+                                     line_req_t [NumPorts-1:0] previous,
+                                     line_req_t [NumPorts-1:0] current);
     for (int p = 0; p < NumPorts; p++) begin
       if (held[p] && (!valid[p] || current[p] != previous[p])) begin
         return 1'b0;
@@ -106,8 +84,8 @@ module dorl_xbar_req
 
   // sampled-value history is shared between generate iterations in Verilator,
   // so this check is written once over all ports.
-  `DORL_ASSERT(head_held, heads_kept($past(head_valid_q & ~cand_taken), head_valid_q,
-                                     $past(head_q), head_q))
+  `DORL_ASSERT(skid_held, skid_kept($past(skid_valid_q & ~cand_taken), skid_valid_q, $past(skid_q),
+                                    skid_q))
 
   // ports whose head can enter each slice
   always_comb begin
