@@ -163,9 +163,9 @@ Ring ingress
 
 Each port has a request path (``dorl_ingress_ring_req`` with ``dorl_ingress_ring_fifo``) and a response path (``dorl_ingress_ring_rsp``).
 
-Request flits are written into the 8-entry FIFO RAM. The RAM output register is the head of the FIFO, and the parity checks, the field checks and the encoder work from it directly, so no copy of a flit is kept in flops. A flit without data (a read or a maintenance request) that arrives while the FIFO is empty and the output register is free does not enter the RAM. It is checked on the port bus and loaded straight into the output register, which keeps an unloaded read at one ingress cycle.
+Request flits are registered at the port and written into the 8-entry FIFO RAM in the next cycle. The macro needs about 50 ps of hold on its write pins, which a port cannot give without thousands of hold buffers, so the RAM is never written straight from the ports. The RAM output register is the head of the FIFO, and the parity checks, the field checks and the encoder work from it directly. A flit without data (a read or a maintenance request) that arrives while the FIFO and its input register are empty and the output register is free does not enter the RAM. It is checked on the port bus and loaded straight into the output register, which keeps an unloaded read at one ingress cycle. A flit that goes through the RAM is at the head three cycles after it arrives.
 
-The output register holds the request fields that every opcode uses (op, admit, address, partition, source, txn) and the check bits of both words. The data bits, the byte mask, the poison bit and the stash target of a write are taken from the FIFO head, which is held until the crossbar takes the request. The head advances only while the output register is free, so a waiting request never changes. A write stays at the head for three cycles: word 0 is encoded in the first, word 1 in the second, and the request is valid from the third. A read, a maintenance request and a refused flit take one cycle.
+The output register holds the whole line request (``line_req_t``), so ``req_o`` leaves the block from flops and never from the RAM read data. A write stays at the head for two cycles. In the first, word 0 is encoded and the data, byte mask, poison bit and stash target are loaded from the head. In the second, word 1 is encoded and the head is popped. The request is valid from the third cycle. A read, a maintenance request and a refused flit leave the head in one cycle. The head is refilled from the RAM as soon as it is empty or popped, also while the output register waits for the crossbar.
 
 Ports 0 and 1 share one encoder, and ports 2 and 3 another (``dorl_ingress_ring_enc``). A write may start only in a cycle in which its port holds the pair's turn and the encoder is not taking word 1 of the other port's write. The turn is a register. It passes to the other port when that port has a write waiting and the holder has just started one or has none waiting, so a port writing alone keeps its rate of one line every three cycles, and two ports writing at once alternate at one line every four cycles each. The encoder input is selected by a one-hot register, and the FIFO empty flag that selects between the port bus and the FIFO head is a register too.
 
@@ -180,7 +180,7 @@ AXI ingress
 
 Each subordinate port is one ``dorl_ingress_axi_port`` with its burst splitters (``dorl_ingress_axi_burst``), read path (``dorl_ingress_axi_rd``), write path (``dorl_ingress_axi_wr``) and write response unit (``dorl_ingress_axi_b``). The four instances are the same module with no parameter, so the port is laid out once as a block. ``dorl_ingress_axi`` holds only the four instances and fills in the port number of each line request, which the port leaves at zero.
 
-Reads and writes of a port take turns on the line request. The read request comes from the burst register and the next reorder-buffer slot, and the write request from the oldest full write slot. When both are valid the kind that was not taken last is offered. An offered request is held until the crossbar takes it, because the crossbar requires a waiting request to stay stable. The offer is a pair of registers (valid and write) loaded a cycle ahead from the read and write valids of the next cycle, which the burst splitter, the read path and the write path compute from their own next-state terms. The request therefore leaves the port through one select, and an assertion checks that the offer is valid exactly when a read or a write is.
+Reads and writes of a port take turns on the line request. The read request comes from the burst register and the next reorder-buffer slot, and the write request from the oldest full write slot. When both are valid the kind that was not taken last is offered. An offered request is held until the crossbar takes it, because the crossbar requires a waiting request to stay stable. The offer register holds the whole request with its valid and write flags. It is loaded a cycle ahead from the read and write requests of the next cycle, which the burst splitter, the read path and the write path compute from their own next-state terms: the next line and partition of the burst, the next reorder-buffer slot, and the check bits of word 1 while they are still at the encoder output. The request therefore leaves the port straight from flops. Assertions check that the offer equals the request it was loaded for and that it is valid exactly when a read or a write is.
 
 The write path gathers beats into two line slots. Full slots leave in the order in which they were completed, and one encoder takes the oldest full slot a word per cycle through the slot select that the line request already uses. The slot is offered as a line request once both of its words are encoded, so a line write takes at least three cycles, while the other slot keeps gathering beats. The read path checks lines with the same ``dorl_egress_chk`` as the ring, after the reorder buffer or on the direct path to the R register.
 
@@ -193,14 +193,18 @@ The lines formed, the end of each write burst and the write completions are regi
 Crossbars
 ~~~~~~~~~
 
-``dorl_hash`` holds for every slice a round-robin arbiter over the four ports' head requests that hash to that slice and that the slice can accept, and the registered output toward the slice. A slice exports two ready vectors per port, registered and conservative: ``acc_trk_o[p]`` (a request that must wait for a tracker, ``AdmitWait``, can be taken) and ``acc_rsp_o[p]`` (a request that can be refused, ``AdmitRetry`` or ``AdmitReserved``, can be taken because the port's response path has room for a retry or an error completion). The register toward the slice holds one request, which the slice admits in the next cycle without back-pressure. It loads the winner in every cycle, and its contents count only while its valid bit is set.
+``dorl_hash`` holds for every slice a round-robin arbiter over the four ports' head requests that hash to that slice and that the slice can accept, and the registered output toward the slice. A slice exports two ready vectors per port, registered and conservative: ``acc_trk_o[p]`` (a request that must wait for a tracker, ``AdmitWait``, can be taken) and ``acc_rsp_o[p]`` (a request that can be refused, ``AdmitRetry`` or ``AdmitReserved``, can be taken because the port's response path has room for a retry or an error completion). The register toward the slice holds one request, which the slice admits in the next cycle without back-pressure. It loads the winner in every cycle, and its contents count only while its valid bit is set. The ready vectors count the request in that register and the one the crossbar may pick in the same cycle, so a port at its tracker limit never parks a second waiting request there.
+
+Each port enters the request crossbar through a one-entry skid register. ``req_ready_o`` toward the port is a register that is asserted while the skid register is empty, and a request offered while it is asserted is taken in that cycle. The arbiters see the skid register, or the port's request itself while the skid register is empty, so an unloaded request reaches the register toward its slice in the cycle in which it is offered. A request that is not granted in that cycle waits in the skid register, and the port's next request waits in the ingress. One entry is enough to keep a port's rate, because a port's requests leave the skid register in order and the next one is offered in the cycle after a grant. The slice of a request is hashed as it enters and kept with the entry. The skid registers leave the count of the ready vectors correct, because every slice arbiter still picks at most one request per cycle.
 
 The response crossbar has one register per port. It loads the head chosen by the port's round-robin arbiter over the slices in every cycle, and its valid bit is set only when that port's ingress granted the cycle. A slice's head leaves its response queue in the same cycle. Both crossbars move one whole line per transfer.
+
+The ready toward a slice's response queue is formed through the arbiter from the ingress grant register and the slice's registered valid, and it is not registered. The response of an unloaded hit becomes valid at the queue in the cycle in which it must be taken to keep the 14-cycle latency, and a registered ready would need a buffer for every slice and port in the crossbar. The response queue must therefore take this ready only into flops.
 
 Block boundaries
 ~~~~~~~~~~~~~~~~
 
-The ingress, the crossbars and each slice are laid out as separate blocks. On the axi build the ingress block is ``dorl_ingress_axi_port``, laid out once and placed four times, and ``dorl_ingress_axi`` is wiring. A signal between blocks leaves a register or enters one with no more than a select or a few gates in front of it,.
+The ingress, the crossbars and each slice are laid out as separate blocks. On the axi build the ingress block is ``dorl_ingress_axi_port``, laid out once and placed four times, and ``dorl_ingress_axi`` is wiring. Every signal between blocks is driven from a flop or a macro output register through buffers only, or reaches only flops and macros through buffers on the receiving side. Every ready between blocks comes from a flop, except the ready toward the slices' response queues (Crossbars above).
 
 .. list-table::
    :header-rows: 1
@@ -210,7 +214,7 @@ The ingress, the crossbars and each slice are laid out as separate blocks. On th
      - registered in
    * - ring ports to ``dorl_ingress_ring``
      - request flits
-     - the ingress (FIFO RAM write, or the output register through the checks for a flit that skips the RAM)
+     - the ingress (FIFO input register, or the output register through the checks for a flit that skips the RAM)
    * - ``dorl_ingress_ring`` to ring ports
      - response flits, request credits
      - the ingress (port register, credit register)
@@ -225,10 +229,10 @@ The ingress, the crossbars and each slice are laid out as separate blocks. On th
      - the port (ready registers, B register, R register through the beat select)
    * - ingress to ``dorl_hash``
      - ``req_valid``, ``req``
-     - the ring ingress (output register and FIFO RAM output). The axi port drives ``req_valid`` from its offer register and ``req`` from its burst, reorder-slot and write-slot registers through the select of its offer register. The port number is a constant filled in by ``dorl_ingress_axi``.
+     - the ingress (ring output register, axi offer register). The axi port number is a constant filled in by ``dorl_ingress_axi``.
    * - ``dorl_hash`` to ingress
      - ``req_ready``
-     - the ring ingress, where it is the last term of the output register and FIFO enables. The axi port uses it in the next-cycle read and write valids that load its offer register and in the enables of its burst, reorder-slot and write-slot registers, which is more than a few gates. The crossbar's path to it starts at the port's offer register. A taken line read enters the ID order a cycle later.
+     - the crossbar (empty flag register of the port's skid register)
    * - ``dorl_hash`` to ingress
      - ``rsp_valid``, ``rsp``
      - the crossbar (per-port register)
@@ -243,12 +247,14 @@ The ingress, the crossbars and each slice are laid out as separate blocks. On th
      - the slice (ready registers, response queue output register)
    * - ``dorl_hash`` to slice
      - ``rsp_ready``
-     - the slice response queue. The crossbar forms it from the ingress grant register and the slice's registered valid through the arbiter.
+     - the slice, which must take it only into flops. The crossbar forms it through the arbiter from the ingress grant register and the slice's registered valid.
 
 Front-end latency
 ~~~~~~~~~~~~~~~~~
 
-An unloaded ring read spends one cycle in the ingress (port bus to output register), one in the request crossbar register, one in the response crossbar register and one in the ring port register. The axi read uses the burst splitter's register in place of the ingress output register and the R register in place of the port register. The whole hit path is counted under Hit latency below.
+An unloaded ring read spends one cycle in the ingress (port bus to output register), one in the request crossbar register, which it reaches through the empty skid register, one in the response crossbar register and one in the ring port register. The axi read uses the offer register, loaded together with the burst splitter's register, in place of the ingress output register and the R register in place of the port register. The whole hit path is counted under Hit latency below.
+
+A ring flit that enters the FIFO goes through its input register and the RAM. It is at the head three cycles after it arrives and can be valid at the output register one cycle after that.
 
 Slice
 -----
