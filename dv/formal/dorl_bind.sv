@@ -42,8 +42,8 @@ bind dorl_trk dorl_trk_check u_formal_check (
     .sop_set_i(sop_set_i),
     .trk_active_i(active),
     .trk_port_i(port),
-    .trk_reserved_i(u_retry.rsv_q),
-    .trk_rsv_src_i(u_retry.rsv_src_q),
+    .trk_reserved_i(u_retry.u_rsv.rsv_q),
+    .trk_rsv_src_i(u_retry.u_rsv.rsv_src_q),
     .free_count_i(u_retry.free_count),
     .port_count_i(u_retry.port_count)
 );

@@ -836,10 +836,10 @@ module dorl_trk_formal
 
   assign trk_active = u_dut.active;
   assign trk_port = u_dut.port;
-  assign trk_reserved = u_dut.u_retry.rsv_q;
-  assign trk_rsv_src = u_dut.u_retry.rsv_src_q;
-  assign trk_rsv_rank = u_dut.u_retry.rsv_rank_q;
-  assign src_rsv_count = u_dut.u_retry.rsv_count_q;
+  assign trk_reserved = u_dut.u_retry.u_rsv.rsv_q;
+  assign trk_rsv_src = u_dut.u_retry.u_rsv.rsv_src_q;
+  assign trk_rsv_rank = u_dut.u_retry.u_rsv.rsv_rank_q;
+  assign src_rsv_count = u_dut.u_retry.u_rsv.rsv_count_q;
   assign free_count = u_dut.u_retry.free_count;
   assign port_count = u_dut.u_retry.port_count;
   assign free_release = u_dut.u_retry.release_q;
