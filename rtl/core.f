@@ -20,6 +20,9 @@ rtl/slice/dorl_tagpipe_repair.sv
 rtl/slice/dorl_tagpipe.sv
 rtl/slice/dorl_trk_pick.sv
 rtl/slice/dorl_trk_adm.sv
+rtl/slice/dorl_trk_entry_pkg.sv
+rtl/slice/dorl_trk_entry_decide.sv
+rtl/slice/dorl_trk_entry_progress.sv
 rtl/slice/dorl_trk_entry.sv
 rtl/slice/dorl_trk_ent.sv
 rtl/slice/dorl_trk_count.sv

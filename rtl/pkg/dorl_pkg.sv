@@ -325,6 +325,10 @@ package dorl_pkg;
     logic dirty;
     maint_scope_e scope;
     err_src_e source;
+    logic [PortW-1:0] port;
+    logic [SrcW-1:0] src;
+    logic [TxnW-1:0] txn;
+    logic credit;
   } tp_req_t;
 
   typedef enum logic [2:0] {
@@ -350,6 +354,9 @@ package dorl_pkg;
     logic [TagW-1:0] victim_tag;
     logic [PartW-1:0] victim_part;
     logic [NumWays-1:0] ways;
+    logic data_op;
+    logic credit;
+    logic [PortW-1:0] port;
   } tp_rsp_t;
 
   typedef struct packed {

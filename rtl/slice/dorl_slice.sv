@@ -91,6 +91,14 @@ module dorl_slice
   logic dop_valid;
   data_op_t dop;
   logic dop_ready;
+  logic hop_valid;
+  data_op_t hop;
+  logic hop_ready;
+  logic data_dop_valid;
+  data_op_t data_dop;
+  logic data_dop_ready;
+  logic hop_first;
+  logic trk_dop_held_q;
   logic devt_valid;
   data_evt_t devt;
   logic [WayW-1:0] devt_way;
@@ -272,6 +280,9 @@ module dorl_slice
       .tp_rsp_o(tp_rsp),
       .scan_row_o(scan_row),
       .busy_i(busy),
+      .hop_valid_o(hop_valid),
+      .hop_o(hop),
+      .hop_ready_i(hop_ready),
       .vb_release_i(vb_release),
       .tag_err_valid_o(tag_err_valid),
       .tag_err_o(tag_err),
@@ -281,13 +292,29 @@ module dorl_slice
       .init_done_o(init_done)
   );
 
+  // The read op of a hit shares the tracker port of dorl_data, ahead of the tracker op unless a
+  // refused tracker op still holds the port. An offered op must stay until it is taken.
+  assign hop_first = hop_valid && !trk_dop_held_q;
+  assign data_dop_valid = hop_valid || dop_valid;
+  assign data_dop = hop_first ? hop : dop;
+  assign hop_ready = hop_first && data_dop_ready;
+  assign dop_ready = !hop_first && data_dop_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trk_dop_held_q <= 1'b0;
+    end else begin
+      trk_dop_held_q <= dop_valid && !hop_first && !data_dop_ready;
+    end
+  end
+
   dorl_data u_data (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .slice_id_i(slice_id_i),
-      .dop_valid_i(dop_valid),
-      .dop_i(dop),
-      .dop_ready_o(dop_ready),
+      .dop_valid_i(data_dop_valid),
+      .dop_i(data_dop),
+      .dop_ready_o(data_dop_ready),
       .sop_dop_valid_i(sop_dop_valid),
       .sop_dop_i(sop_dop),
       .sop_dop_ready_o(sop_dop_ready),

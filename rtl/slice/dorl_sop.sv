@@ -566,6 +566,9 @@ module dorl_sop
           rsp_q.line_dirty,
           rsp_q.line_poison,
           rsp_q.lost,
+          rsp_q.data_op,
+          rsp_q.credit,
+          rsp_q.port,
           scan_row_i
       };
 

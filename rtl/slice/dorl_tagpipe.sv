@@ -23,6 +23,10 @@ module dorl_tagpipe
     output tag_entry_t [NumWays-1:0] scan_row_o,
     input busy_way_t [NumTrk-1:0] busy_i,
 
+    output logic hop_valid_o,
+    output data_op_t hop_o,
+    input logic hop_ready_i,
+
     input logic vb_release_i,
 
     output logic tag_err_valid_o,
@@ -120,22 +124,58 @@ module dorl_tagpipe
     return init_done_q && !blocked;
   endfunction
 
+  // Tracker requests pass a two-entry skid buffer, so the ready leaves a flop. An empty buffer
+  // passes the request on in its own cycle, which keeps the hit latency.
+  logic [1:0] skid_count_q;
+  tp_req_t [1:0] skid_q;
+  logic skid_ready_q;
+  logic skid_push;
+  logic skid_pop;
+  logic [1:0] skid_count_d;
+
+  logic trk_valid;
+  tp_req_t trk_req;
   logic trk_free;
+  logic trk_take;
   logic sop_free;
   logic sop_first;
   logic sop_take;
   logic t0_accept;
   tp_req_t t0_req;
 
+  assign trk_valid = (skid_count_q != '0) || tp_req_valid_i;
+  assign trk_req = (skid_count_q != '0) ? skid_q[0] : tp_req_i;
+
   // the slot port goes after the trackers until it has waited SopWaitMax cycles
-  assign trk_free = set_free(tp_req_i.set);
+  assign trk_free = set_free(trk_req.set);
   assign sop_free = set_free(sop_req_i.set);
   assign sop_first = sop_wait_q == SopWaitW'(SopWaitMax);
-  assign sop_take = sop_req_valid_i && sop_free && (sop_first || !(tp_req_valid_i && trk_free));
-  assign tp_req_ready_o = trk_free && !(sop_req_valid_i && sop_free && sop_first);
-  assign sop_req_ready_o = sop_free && (sop_first || !(tp_req_valid_i && trk_free));
-  assign t0_accept = (tp_req_valid_i && tp_req_ready_o) || sop_take;
-  assign t0_req = sop_take ? sop_req_i : tp_req_i;
+  assign sop_take = sop_req_valid_i && sop_free && (sop_first || !(trk_valid && trk_free));
+  assign trk_take = trk_valid && trk_free && !(sop_req_valid_i && sop_free && sop_first);
+  assign sop_req_ready_o = sop_free && (sop_first || !(trk_valid && trk_free));
+  assign t0_accept = trk_take || sop_take;
+  assign t0_req = sop_take ? sop_req_i : trk_req;
+
+  assign tp_req_ready_o = skid_ready_q;
+  assign skid_push = tp_req_valid_i && skid_ready_q && !(skid_count_q == '0 && trk_take);
+  assign skid_pop = (skid_count_q != '0) && trk_take;
+  assign skid_count_d = skid_count_q + 2'(skid_push) - 2'(skid_pop);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      skid_count_q <= '0;
+      skid_ready_q <= 1'b1;
+      skid_q <= '0;
+    end else begin
+      skid_count_q <= skid_count_d;
+      skid_ready_q <= skid_count_d != 2'd2;
+      if (skid_pop) begin
+        skid_q[0] <= skid_push ? tp_req_i : skid_q[1];
+      end else if (skid_push) begin
+        skid_q[skid_count_q[0]] <= tp_req_i;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -413,6 +453,7 @@ module dorl_tagpipe
   );
 
   // T3 decision
+  tp_rsp_t cmp_rsp;
   logic wr_valid;
   logic [NumWays-1:0] wr_onehot;
   tag_entry_t wr_entry;
@@ -446,7 +487,7 @@ module dorl_tagpipe
       .victim_onehot_i (victim_onehot),
       .victim_blocked_i(victim_blocked),
       .rrip_aged_i     (rrip_aged),
-      .rsp_o           (tp_rsp_o),
+      .rsp_o           (cmp_rsp),
       .wr_valid_o      (wr_valid),
       .wr_onehot_o     (wr_onehot),
       .wr_entry_o      (wr_entry),
@@ -466,8 +507,69 @@ module dorl_tagpipe
       .vb_take_o       (vb_take)
   );
 
-  assign tp_rsp_valid_o = t3_valid_q;
-  assign scan_row_o = t3_entries;
+  // the row written back at T4 equals the row read whenever the result is not a replay
+  always_comb begin
+    for (int w = 0; w < NumWays; w++) begin
+      scan_row_o[w] = t4_row_q[w].entry;
+    end
+  end
+
+  // Results leave a register one cycle after T3. A read hit that holds a response credit is
+  // formed into a data op at T3 when the op register is free or being taken.
+  tp_rsp_t rsp_next;
+  logic rsp_valid_q;
+  tp_rsp_t rsp_q;
+  logic hop_valid_q;
+  data_op_t hop_q;
+  logic hop_form;
+
+  assign hop_form = t3_valid_q && cmp_rsp.result == TpHit && t3_req_q.kind == TpLookup &&
+      t3_req_q.op == OpRead && t3_req_q.credit && (!hop_valid_q || hop_ready_i);
+
+  always_comb begin
+    rsp_next = cmp_rsp;
+    rsp_next.data_op = hop_form;
+    rsp_next.credit = t3_req_q.credit;
+    rsp_next.port = t3_req_q.port;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_valid_q <= 1'b0;
+      hop_valid_q <= 1'b0;
+    end else begin
+      rsp_valid_q <= t3_valid_q;
+      hop_valid_q <= hop_form || (hop_valid_q && !hop_ready_i);
+    end
+  end
+
+  // the payload flops have no reset, which keeps their clock to output short at the ports
+  always_ff @(posedge clk_i) begin
+    if (t3_valid_q) begin
+      rsp_q <= rsp_next;
+    end
+    if (hop_form) begin
+      hop_q <= '{
+          op: DoRdRsp,
+          trk: t3_req_q.trk,
+          set: t3_req_q.set,
+          way: cmp_rsp.way,
+          poison: cmp_rsp.line_poison,
+          port: t3_req_q.port,
+          src: t3_req_q.src,
+          txn: t3_req_q.txn,
+          addr: line_addr_of(slice_id_i, t3_req_q.set, t3_req_q.tag),
+          part: t3_req_q.part,
+          source: SrcRequest,
+          maint: 1'b0
+      };
+    end
+  end
+
+  assign tp_rsp_valid_o = rsp_valid_q;
+  assign tp_rsp_o = rsp_q;
+  assign hop_valid_o = hop_valid_q;
+  assign hop_o = hop_q;
 
   // victim-buffer credit
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -556,6 +658,13 @@ module dorl_tagpipe
   endfunction
 
   logic set_clash;
+  logic busy_late;
+
+  // A tracker exports the way of its hit or merge as busy one cycle after the registered result.
+  // Victim choice reads busy ways at T2, which no op of the same set reaches before then.
+  assign busy_late = rsp_valid_q && (32'(rsp_q.trk) < NumTrk) &&
+      (rsp_q.result == TpHit || rsp_q.result == TpMerge) && t2_valid_q &&
+      t2_req_q.set == t4_set_q;
 
   assign set_clash = (t1_valid_q && t2_valid_q && t1_req_q.set == t2_req_q.set)
       || (t1_valid_q && t3_valid_q && t1_req_q.set == t3_req_q.set)
@@ -566,11 +675,17 @@ module dorl_tagpipe
   `DORL_ASSERT(no_tag_twice, t4_we_q && !init_busy_q |-> !tag_twice(write_row))
   `DORL_ASSERT(no_accept_in_init, t0_accept |-> init_done_q)
   `DORL_ASSERT(t4_write_own_bank, t4_we_q |-> !(t0_accept && t0_req.set[0] == t4_set_q[0]))
-  `DORL_ASSERT(one_port_per_cycle, !(tp_req_valid_i && tp_req_ready_o && sop_take))
+  `DORL_ASSERT(one_port_per_cycle, !(trk_take && sop_take))
   `DORL_ASSERT(sop_wait_bound, sop_first && sop_req_valid_i && sop_free |-> sop_req_ready_o)
   `DORL_ASSERT(sop_trk_number, sop_take |-> sop_req_i.trk >= trk_id_t'(SopTrkBase))
-  `DORL_ASSERT(trk_number, tp_req_valid_i && tp_req_ready_o |-> tp_req_i.trk < trk_id_t'(NumTrk))
+  `DORL_ASSERT(trk_number, trk_take |-> trk_req.trk < trk_id_t'(NumTrk))
+  `DORL_ASSERT(skid_in_range, skid_count_q <= 2'd2)
+  `DORL_ASSERT(skid_ready_room, skid_ready_q == (skid_count_q != 2'd2))
+  `DORL_ASSERT(hop_has_credit, hop_form |-> t3_req_q.credit && t3_req_q.trk < trk_id_t'(NumTrk))
+  `DORL_ASSERT(hop_held, hop_valid_o && !hop_ready_i |=> hop_valid_o && $stable(hop_o))
+  `DORL_ASSERT(sop_no_credit, sop_take |-> !sop_req_i.credit)
   `DORL_ASSERT(one_op_per_set, !set_clash)
+  `DORL_ASSERT(busy_before_t2, !busy_late)
   `DORL_ASSERT(rrip_read_after_write, t4_rrip_we_q && t1_valid_q |-> t4_set_q != t1_req_q.set)
   `DORL_ASSERT(vb_no_underflow, vb_take_q && !vb_release_i |-> vb_free_q != '0)
   `DORL_ASSERT(vb_no_overflow, vb_release_i && !vb_take_q |-> vb_free_q < VbCountW'(VbEntries))
@@ -583,6 +698,8 @@ module dorl_tagpipe
   `DORL_ASSERT_KNOWN(sop_req_known, sop_req_valid_i ? sop_req_i : '0)
   `DORL_ASSERT_KNOWN(rsp_valid_known, tp_rsp_valid_o)
   `DORL_ASSERT_KNOWN(rsp_known, tp_rsp_valid_o ? tp_rsp_o : '0)
+  `DORL_ASSERT_KNOWN(hop_valid_known, hop_valid_o)
+  `DORL_ASSERT_KNOWN(hop_known, hop_valid_o ? hop_o : '0)
   `DORL_ASSERT_KNOWN(release_known, vb_release_i)
 
 endmodule

@@ -43,9 +43,11 @@ module dorl_tagpipe_cmp
 
   localparam int unsigned InsertLevel = 2;
 
-  // set, scope and source are used by the stages around this one
-  logic [SetW+$bits(maint_scope_e)+$bits(err_src_e)-1:0] unused_req;
-  assign unused_req = {req_i.set, req_i.scope, req_i.source};
+  // set, scope, source and the requester are used by the stages around this one
+  logic [SetW+$bits(maint_scope_e)+$bits(err_src_e)+PortW+SrcW+TxnW:0] unused_req;
+  assign unused_req = {
+    req_i.set, req_i.scope, req_i.source, req_i.port, req_i.src, req_i.txn, req_i.credit
+  };
 
   localparam tag_entry_t LostEntry = '{
       tag: '0,

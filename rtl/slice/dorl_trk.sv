@@ -78,7 +78,6 @@ module dorl_trk
   tag_state_e [NumTrk-1:0] tp_state;
   logic [NumTrk-1:0] tp_dirty;
   logic [NumTrk-1:0] tp_poison;
-  logic [NumTrk-1:0] hit;
   logic [NumTrk-1:0] dop_want;
   data_op_e [NumTrk-1:0] dop_kind;
   logic [NumTrk-1:0] dop_poison;
@@ -100,10 +99,8 @@ module dorl_trk
   logic [NumTrk-1:0] in_pipe;
   logic [NumTrk-1:0] hold;
   logic [NumTrk-1:0] write_class;
-  logic [NumTrk-1:0] is_read;
   line_op_e [NumTrk-1:0] op;
   logic [NumTrk-1:0] full;
-  logic [NumTrk-1:0] poison;
   logic [NumTrk-1:0][PortW-1:0] port;
   logic [NumTrk-1:0] free;
   logic [NumTrk-1:0] busy;
@@ -114,18 +111,20 @@ module dorl_trk
 
   logic [NumTrk-1:0] tp_take;
   logic [NumTrk-1:0] dop_take;
-  logic dop_open;
+  logic dop_take_rsp;
   logic [NumTrk-1:0] dop_acc;
   logic [NumTrk-1:0] mreq_take;
   logic [NumTrk-1:0] nreq_take;
-  logic [NumPorts-1:0] fresh_take;
-  logic fresh_issue;
+  logic [NumPorts-1:0][1:0] look_credit;
+  logic [NumPorts-1:0] look_take;
   logic [NumTrk-1:0] cred_give;
-  logic [NumPorts-1:0] credit_nz;
   logic [NumTrk-1:0] crsp_take;
   logic [NumTrk-1:0] lrsp_take;
   logic [NumTrk-1:0] rsp_acc;
   logic [NumTrk-1:0] evt_take;
+  logic evt_take_mrel;
+  logic evt_take_notice;
+  logic evt_take_drop;
 
   logic adm_valid;
   trk_id_t adm_trk;
@@ -208,7 +207,6 @@ module dorl_trk
       .adm_mask_i(req_i.mask),
       .adm_poison_i(req_i.poison),
       .adm_port_i(req_i.port),
-      .fresh_issue_i(fresh_issue),
       .issue_ok_i(issue_ok),
       .wake_i(wake),
       .addr_i(addr),
@@ -225,16 +223,18 @@ module dorl_trk
       .nevt_i(nevt_i),
       .tp_take_i(tp_take),
       .dop_take_i(dop_take),
-      .dop_open_i(dop_open),
+      .dop_take_rsp_i(dop_take_rsp),
       .dop_acc_i(dop_acc),
       .mreq_take_i(mreq_take),
       .nreq_take_i(nreq_take),
       .cred_give_i(cred_give),
-      .credit_nz_i(credit_nz),
       .crsp_take_i(crsp_take),
       .lrsp_take_i(lrsp_take),
       .rsp_acc_i(rsp_acc),
       .evt_take_i(evt_take),
+      .evt_take_mrel_i(evt_take_mrel),
+      .evt_take_notice_i(evt_take_notice),
+      .evt_take_drop_i(evt_take_drop),
       .tp_fill_want_o(tp_fill_want),
       .tp_replay_want_o(tp_replay_want),
       .tp_lookup_want_o(tp_lookup_want),
@@ -242,7 +242,6 @@ module dorl_trk
       .tp_state_o(tp_state),
       .tp_dirty_o(tp_dirty),
       .tp_poison_o(tp_poison),
-      .hit_o(hit),
       .dop_want_o(dop_want),
       .dop_kind_o(dop_kind),
       .dop_poison_o(dop_poison),
@@ -264,10 +263,8 @@ module dorl_trk
       .in_pipe_o(in_pipe),
       .hold_o(hold),
       .write_class_o(write_class),
-      .is_read_o(is_read),
       .op_o(op),
       .full_o(full),
-      .poison_o(poison),
       .port_o(port),
       .free_o(free),
       .busy_o(busy),
@@ -285,7 +282,6 @@ module dorl_trk
       .adm_trk_i(adm_trk),
       .req_i(req_i),
       .adm_clear_i(adm_clear),
-      .fresh_issue_o(fresh_issue),
       .adm_wr_valid_o(adm_wr_valid_o),
       .adm_wr_trk_o(adm_wr_trk_o),
       .adm_wr_data_o(adm_wr_data_o),
@@ -312,7 +308,6 @@ module dorl_trk
       .tp_state_i(tp_state),
       .tp_dirty_i(tp_dirty),
       .tp_poison_i(tp_poison),
-      .hit_i(hit),
       .dop_want_i(dop_want),
       .dop_kind_i(dop_kind),
       .dop_poison_i(dop_poison),
@@ -320,20 +315,18 @@ module dorl_trk
       .mreq_want_i(mreq_want),
       .nreq_want_i(nreq_want),
       .nreq_poison_i(nreq_poison),
-      .is_read_i(is_read),
       .op_i(op),
       .full_i(full),
-      .poison_i(poison),
       .port_i(port),
       .way_i(way),
-      .credit_nz_i(credit_nz),
+      .look_credit_i(look_credit),
+      .look_take_o(look_take),
       .tp_take_o(tp_take),
       .dop_take_o(dop_take),
-      .dop_open_o(dop_open),
+      .dop_take_rsp_o(dop_take_rsp),
       .dop_acc_o(dop_acc),
       .mreq_take_o(mreq_take),
-      .nreq_take_o(nreq_take),
-      .fresh_take_o(fresh_take)
+      .nreq_take_o(nreq_take)
   );
 
   dorl_trk_rsp u_rsp (
@@ -344,7 +337,7 @@ module dorl_trk
       .adm_trk_i(adm_trk),
       .req_i(req_i),
       .tp_rsp_valid_i(tp_rsp_valid_i),
-      .tp_rsp_trk_i(tp_rsp_i.trk),
+      .tp_rsp_i(tp_rsp_i),
       .crsp_valid_o(crsp_valid_o),
       .crsp_o(crsp_o),
       .crsp_ready_i(crsp_ready_i),
@@ -370,13 +363,16 @@ module dorl_trk
       .notice_want_i(notice_want),
       .drop_want_i(drop_want),
       .port_i(port),
-      .fresh_take_i(fresh_take),
+      .look_credit_o(look_credit),
+      .look_take_i(look_take),
       .cred_give_o(cred_give),
-      .credit_nz_o(credit_nz),
       .crsp_take_o(crsp_take),
       .lrsp_take_o(lrsp_take),
       .rsp_acc_o(rsp_acc),
-      .evt_take_o(evt_take)
+      .evt_take_o(evt_take),
+      .evt_take_mrel_o(evt_take_mrel),
+      .evt_take_notice_o(evt_take_notice),
+      .evt_take_drop_o(evt_take_drop)
   );
 
   `DORL_ASSERT_KNOWN(req_valid_known, req_valid_i)

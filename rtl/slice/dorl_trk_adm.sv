@@ -430,6 +430,7 @@ module dorl_trk_adm
   logic unused_rsp;
   assign unused_rsp = ^{tp_rsp_i.way, tp_rsp_i.line_dirty, tp_rsp_i.line_poison, tp_rsp_i.lost,
                         tp_rsp_i.victim_valid, tp_rsp_i.victim_dirty, tp_rsp_i.victim_poison,
-                        tp_rsp_i.victim_tag, tp_rsp_i.victim_part, tp_rsp_i.ways};
+                        tp_rsp_i.victim_tag, tp_rsp_i.victim_part, tp_rsp_i.ways,
+                        tp_rsp_i.data_op, tp_rsp_i.credit, tp_rsp_i.port};
 
 endmodule

@@ -12,7 +12,6 @@ module dorl_trk_ent
     input line_mask_t adm_mask_i,
     input logic adm_poison_i,
     input logic [PortW-1:0] adm_port_i,
-    input logic fresh_issue_i,
 
     input logic [NumTrk-1:0] issue_ok_i,
     input logic [NumTrk-1:0] wake_i,
@@ -32,16 +31,18 @@ module dorl_trk_ent
 
     input logic [NumTrk-1:0] tp_take_i,
     input logic [NumTrk-1:0] dop_take_i,
-    input logic dop_open_i,
+    input logic dop_take_rsp_i,
     input logic [NumTrk-1:0] dop_acc_i,
     input logic [NumTrk-1:0] mreq_take_i,
     input logic [NumTrk-1:0] nreq_take_i,
     input logic [NumTrk-1:0] cred_give_i,
-    input logic [NumPorts-1:0] credit_nz_i,
     input logic [NumTrk-1:0] crsp_take_i,
     input logic [NumTrk-1:0] lrsp_take_i,
     input logic [NumTrk-1:0] rsp_acc_i,
     input logic [NumTrk-1:0] evt_take_i,
+    input logic evt_take_mrel_i,
+    input logic evt_take_notice_i,
+    input logic evt_take_drop_i,
 
     output logic [NumTrk-1:0] tp_fill_want_o,
     output logic [NumTrk-1:0] tp_replay_want_o,
@@ -50,7 +51,6 @@ module dorl_trk_ent
     output tag_state_e [NumTrk-1:0] tp_state_o,
     output logic [NumTrk-1:0] tp_dirty_o,
     output logic [NumTrk-1:0] tp_poison_o,
-    output logic [NumTrk-1:0] hit_o,
     output logic [NumTrk-1:0] dop_want_o,
     output data_op_e [NumTrk-1:0] dop_kind_o,
     output logic [NumTrk-1:0] dop_poison_o,
@@ -73,10 +73,8 @@ module dorl_trk_ent
     output logic [NumTrk-1:0] in_pipe_o,
     output logic [NumTrk-1:0] hold_o,
     output logic [NumTrk-1:0] write_class_o,
-    output logic [NumTrk-1:0] is_read_o,
     output line_op_e [NumTrk-1:0] op_o,
     output logic [NumTrk-1:0] full_o,
-    output logic [NumTrk-1:0] poison_o,
     output logic [NumTrk-1:0][PortW-1:0] port_o,
     output logic [NumTrk-1:0] free_o,
     output logic [NumTrk-1:0] busy_o,
@@ -88,13 +86,11 @@ module dorl_trk_ent
 
   logic trk_rsp_valid;
   logic [NumTrk-1:0] adm_sel;
-  logic [NumTrk-1:0] adm_issued;
   logic [NumTrk-1:0] tp_evt;
   logic [NumTrk-1:0] devt_sel;
   logic [NumTrk-1:0] fevt_sel;
   logic [NumTrk-1:0] nevt_sel;
-  logic [NumTrk-1:0] dop_fresh;
-  logic [NumTrk-1:0] dop_rsp;
+  logic [NumTrk-1:0] is_read;
   logic [NumTrk-1:0] fill_written;
   logic [NumTrk-1:0] fill_err;
   logic [NumTrk-1:0] fill_poison;
@@ -119,7 +115,6 @@ module dorl_trk_ent
   always_comb begin
     for (int n = 0; n < NumTrk; n++) begin
       adm_sel[n] = adm_valid_i && (adm_trk_i == trk_id_t'(n));
-      adm_issued[n] = adm_sel[n] && fresh_issue_i;
       tp_evt[n] = trk_rsp_valid && (tp_rsp_i.trk == trk_id_t'(n));
       devt_sel[n] = devt_valid_i && (devt_i.trk == trk_id_t'(n));
       fevt_sel[n] = fevt_valid_i && (fevt_i.trk == trk_id_t'(n));
@@ -127,14 +122,13 @@ module dorl_trk_ent
     end
   end
 
-  // A hit's data op goes out in the cycle after its tag result when the data channel is open to
-  // it. A read sends its data straight to the response queue when its port has a credit.
+  // Each entry gets its own copy of the result, gated with its select. The result port then
+  // drives logic of this block, where synthesis can buffer it, instead of the pins of every entry.
+  tp_rsp_t [NumTrk-1:0] tp_rsp_sel;
+
   always_comb begin
     for (int n = 0; n < NumTrk; n++) begin
-      hit_o[n] = tp_evt[n] && (tp_rsp_i.result == TpHit) && in_pipe_o[n] &&
-          (op_o[n] == OpRead || op_o[n] == OpWrite || op_o[n] == OpStash);
-      dop_fresh[n] = hit_o[n] && dop_open_i;
-      dop_rsp[n] = dop_fresh[n] ? (is_read_o[n] && credit_nz_i[port_o[n]]) : credit_o[n];
+      tp_rsp_sel[n] = tp_evt[n] ? tp_rsp_i : '0;
     end
   end
 
@@ -188,7 +182,6 @@ module dorl_trk_ent
         .adm_full_i(adm_full),
         .adm_poison_i(adm_poison_i),
         .adm_port_i(adm_port_i),
-        .adm_issued_i(adm_issued[n]),
         .issue_ok_i(issue_ok_i[n]),
         .wake_i(wake_i[n]),
         .tp_fill_want_o(tp_fill_want_o[n]),
@@ -200,7 +193,7 @@ module dorl_trk_ent
         .tp_poison_o(tp_poison_o[n]),
         .tp_take_i(tp_take_i[n]),
         .tp_rsp_valid_i(tp_evt[n]),
-        .tp_rsp_i(tp_rsp_i),
+        .tp_rsp_i(tp_rsp_sel[n]),
         .merge_load_i(merge_load_i[n]),
         .merge_owner_i(merge_owner_i),
         .merge_written_i(merge_written),
@@ -210,9 +203,8 @@ module dorl_trk_ent
         .dop_kind_o(dop_kind_o[n]),
         .dop_poison_o(dop_poison_o[n]),
         .dop_take_i(dop_take_i[n]),
-        .dop_fresh_i(dop_fresh[n]),
         .dop_acc_i(dop_acc_i[n]),
-        .dop_rsp_i(dop_rsp[n]),
+        .dop_rsp_i(dop_take_rsp_i),
         .devt_valid_i(devt_sel[n]),
         .devt_status_i(devt_i.status),
         .mreq_want_o(mreq_want_o[n]),
@@ -239,6 +231,9 @@ module dorl_trk_ent
         .notice_want_o(notice_want_o[n]),
         .drop_want_o(drop_want_o[n]),
         .evt_take_i(evt_take_i[n]),
+        .evt_take_mrel_i(evt_take_mrel_i),
+        .evt_take_notice_i(evt_take_notice_i),
+        .evt_take_drop_i(evt_take_drop_i),
         .written_evt_valid_i(written_evt_q),
         .written_evt_trk_i(written_evt_trk_q),
         .written_evt_poison_i(written_evt_poison_q),
@@ -255,10 +250,9 @@ module dorl_trk_ent
         .in_pipe_o(in_pipe_o[n]),
         .hold_o(hold_o[n]),
         .write_class_o(write_class_o[n]),
-        .is_read_o(is_read_o[n]),
+        .is_read_o(is_read[n]),
         .op_o(op_o[n]),
         .full_o(full_o[n]),
-        .poison_o(poison_o[n]),
         .port_o(port_o[n]),
         .free_o(free_o[n]),
         .busy_o(busy_o[n]),
@@ -285,7 +279,7 @@ module dorl_trk_ent
   `DORL_ASSERT(one_err_rise_by_tag, $onehot0(err_rise_by_src[0]))
   `DORL_ASSERT(one_err_rise_by_fill, $onehot0(err_rise_by_src[1]))
   `DORL_ASSERT(one_merge_load, $onehot0(merge_load_i))
-  `DORL_ASSERT(take_once_per_cycle, $onehot0(dop_take_i | dop_fresh))
+  `DORL_ASSERT(take_once_per_cycle, $onehot0(dop_take_i))
 
 `ifdef DORL_ASSERT_ON
   logic busy_clash;
@@ -296,7 +290,7 @@ module dorl_trk_ent
     for (int a = 0; a < NumTrk; a++) begin
       for (int b = a + 1; b < NumTrk; b++) begin
         if (busy_o[a] && busy_o[b] && way_o[a] == way_o[b] &&
-            set_of(addr_i[a]) == set_of(addr_i[b]) && !(is_read_o[a] && is_read_o[b])) begin
+            set_of(addr_i[a]) == set_of(addr_i[b]) && !(is_read[a] && is_read[b])) begin
           busy_clash = 1'b1;
         end
       end

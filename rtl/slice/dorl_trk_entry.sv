@@ -2,9 +2,8 @@
 
 module dorl_trk_entry
   import dorl_pkg::*;
-#(
-    parameter int unsigned BackoffCycles = 16
-) (
+  import dorl_trk_entry_pkg::*;
+(
     input logic clk_i,
     input logic rst_ni,
 
@@ -13,7 +12,6 @@ module dorl_trk_entry
     input logic adm_full_i,
     input logic adm_poison_i,
     input logic [PortW-1:0] adm_port_i,
-    input logic adm_issued_i,
 
     input logic issue_ok_i,
     input logic wake_i,
@@ -38,7 +36,6 @@ module dorl_trk_entry
     output data_op_e dop_kind_o,
     output logic dop_poison_o,
     input logic dop_take_i,
-    input logic dop_fresh_i,
     input logic dop_acc_i,
     input logic dop_rsp_i,
     input logic devt_valid_i,
@@ -71,6 +68,9 @@ module dorl_trk_entry
     output logic notice_want_o,
     output logic drop_want_o,
     input  logic evt_take_i,
+    input  logic evt_take_mrel_i,
+    input  logic evt_take_notice_i,
+    input  logic evt_take_drop_i,
 
     input logic written_evt_valid_i,
     input trk_id_t written_evt_trk_i,
@@ -92,7 +92,6 @@ module dorl_trk_entry
     output logic is_read_o,
     output line_op_e op_o,
     output logic full_o,
-    output logic poison_o,
     output logic [PortW-1:0] port_o,
     output logic free_o,
     output logic busy_o,
@@ -100,84 +99,18 @@ module dorl_trk_entry
     output logic [WayW-1:0] way_o
 );
 
-  typedef enum logic [2:0] {
-    StIdle,
-    StWait,
-    StLookup,
-    StPark,
-    StMerge,
-    StAccess
-  } state_e;
 
-  typedef enum logic [1:0] {
-    RouteNone,
-    RouteCtl,
-    RouteLbuf
-  } route_e;
 
-  localparam int unsigned BackoffW = $clog2(BackoffCycles + 1);
-
-  state_e state_q, state_d;
-  line_op_e op_q, op_d;
-  logic full_q, full_d;
-  logic poison_q, poison_d;
-  logic [PortW-1:0] port_q, port_d;
-  logic [BackoffW-1:0] backoff_q, backoff_d;
-  logic [WayW-1:0] way_q, way_d;
-  trk_id_t owner_q, owner_d;
-  logic own_valid_q, own_valid_d;
-  logic own_written_q, own_written_d;
-  logic own_err_q, own_err_d;
-  logic own_poison_q, own_poison_d;
-
-  logic vic_pend_q, vic_pend_d;
-  logic vic_out_q, vic_out_d;
-  logic mreq_pend_q, mreq_pend_d;
-  logic fill_wait_q, fill_wait_d;
-  logic wr_pend_q, wr_pend_d;
-  logic rd_pend_q, rd_pend_d;
+  entry_t q;
+  entry_t decided;
+  entry_t d;
   logic rd_tried_q;
-  logic in_slot_q, in_slot_d;
-  logic slot_wr_q, slot_wr_d;
   logic rsp_slot_q;
-  logic rd_out_q, rd_out_d;
-  logic tpf_pend_q, tpf_pend_d;
-  logic tpu_pend_q, tpu_pend_d;
-  logic tp_out_q, tp_out_d;
-  logic tp_fill_out_q, tp_fill_out_d;
-  logic nreq_pend_q, nreq_pend_d;
-  logic nevt_wait_q, nevt_wait_d;
-  logic [1:0] dop_out_q, dop_out_d;
 
-  logic rsp_pend_q, rsp_pend_d;
-  route_e route_q, route_d;
-  rsp_kind_e rsp_kind_q, rsp_kind_d;
-  rsp_status_e rsp_status_q, rsp_status_d;
-  logic rsp_poison_q, rsp_poison_d;
-  logic credit_q, credit_d;
 
-  logic mrel_pend_q, mrel_pend_d;
-  logic notice_pend_q, notice_pend_d;
-  logic drop_pend_q, drop_pend_d;
 
-  logic busy_q, busy_d;
-  logic alloc_q, alloc_d;
-  logic lost_q, lost_d;
-  logic vic_poison_q, vic_poison_d;
-  logic rd_poison_q, rd_poison_d;
-  logic wr_poison_q, wr_poison_d;
-  tag_state_e fill_state_q, fill_state_d;
-  logic fill_dirty_q, fill_dirty_d;
-  logic fill_acc_q, fill_acc_d;
-  logic fill_written_q, fill_written_d;
-  logic fill_err_q, fill_err_d;
-  logic fill_bad_q, fill_bad_d;
 
   logic is_read;
-  logic is_write;
-  logic is_stash;
-  logic is_maint;
-  logic drops_marker;
   logic way_ops_done;
   logic access_done;
   logic effect_done;
@@ -188,469 +121,95 @@ module dorl_trk_entry
   logic owner_written;
   logic owner_err;
   logic owner_poison;
-  logic fill_failed;
-  logic fill_poisoned;
+  logic hop_sent;
 
   // op classes
-  assign is_read = (op_q == OpRead);
-  assign is_write = (op_q == OpWrite) || (op_q == OpStash);
-  assign is_stash = (op_q == OpStash);
-  assign is_maint = (op_q == OpClean) || (op_q == OpCleanInv) || (op_q == OpInv);
-  assign drops_marker = (op_q == OpCleanInv) || (op_q == OpInv);
+  assign is_read = op_is_read(q.op);
 
   assign tp_evt = tp_rsp_valid_i;
   assign result = tp_rsp_i.result;
-
-  // A marked line is never installed for a read, while a partial write installs it poisoned.
-  assign fill_failed = (fevt_status_i == FillErr) || (fevt_status_i == FillMarked && !is_write);
-  assign fill_poisoned = (fevt_status_i == FillPoison) || (fevt_status_i == FillMarked);
+  assign hop_sent = tp_evt && (q.state == StLookup) && (result == TpHit) && tp_rsp_i.data_op;
 
   // owner found in the cycle after the merge result, later changes arrive as events
-  assign owner_written = own_written_q || (written_evt_valid_i && written_evt_trk_i == owner_q);
-  assign owner_err = own_err_q || (err_evt_valid_i[0] && err_evt_trk_i[0] == owner_q) ||
-      (err_evt_valid_i[1] && err_evt_trk_i[1] == owner_q);
-  assign owner_poison = own_written_q ? own_poison_q : written_evt_poison_i;
+  assign owner_written = q.own_written || (written_evt_valid_i && written_evt_trk_i == q.owner);
+  assign owner_err = q.own_err || (err_evt_valid_i[0] && err_evt_trk_i[0] == q.owner) ||
+      (err_evt_valid_i[1] && err_evt_trk_i[1] == q.owner);
+  assign owner_poison = q.own_written ? q.own_poison : written_evt_poison_i;
 
   // progress of the array access
-  assign way_ops_done = !(vic_pend_q || mreq_pend_q || fill_wait_q || wr_pend_q || rd_pend_q ||
-                          rd_out_q || tpf_pend_q || tpu_pend_q || tp_out_q) && (dop_out_q == '0);
-  assign access_done = (state_q == StAccess) && way_ops_done && !nreq_pend_q && !nevt_wait_q;
-  assign effect_done = (state_q == StAccess) && !in_slot_q &&
-      !(vic_pend_q || mreq_pend_q || fill_wait_q || wr_pend_q || tpf_pend_q || tp_out_q ||
-        nreq_pend_q || nevt_wait_q);
+  assign way_ops_done = !(q.vic_pend || q.mreq_pend || q.fill_wait || q.wr_pend || q.rd_pend ||
+                          q.rd_out || q.tpf_pend || q.tpu_pend || q.tp_out) && (q.dop_out == '0);
+  assign access_done = (q.state == StAccess) && way_ops_done && !q.nreq_pend && !q.nevt_wait;
+  assign effect_done = (q.state == StAccess) && !q.in_slot &&
+      !(q.vic_pend || q.mreq_pend || q.fill_wait || q.wr_pend || q.tpf_pend || q.tp_out ||
+        q.nreq_pend || q.nevt_wait);
 
   always_comb begin
     rsp_ready = 1'b0;
-    if (rsp_pend_q && state_q == StAccess) begin
-      unique case (route_q)
-        RouteLbuf: rsp_ready = !(fill_wait_q || mreq_pend_q || rd_pend_q || rd_out_q);
-        RouteCtl:  rsp_ready = (rsp_kind_q == RspComp) ? effect_done : 1'b1;
+    if (q.rsp_pend && q.state == StAccess) begin
+      unique case (q.route)
+        RouteLbuf: rsp_ready = !(q.fill_wait || q.mreq_pend || q.rd_pend || q.rd_out);
+        RouteCtl:  rsp_ready = (q.rsp_kind == RspComp) ? effect_done : 1'b1;
         default:   rsp_ready = 1'b0;
       endcase
     end
   end
 
-  assign release_now = access_done && !rsp_pend_q && !rsp_slot_q && !mrel_pend_q &&
-                       !notice_pend_q && !drop_pend_q && !credit_q;
+  assign release_now = access_done && !q.rsp_pend && !rsp_slot_q && !q.mrel_pend &&
+                       !q.notice_pend && !q.drop_pend && !q.credit;
 
-  // next state
-  always_comb begin
-    state_d = state_q;
-    op_d = op_q;
-    full_d = full_q;
-    poison_d = poison_q;
-    port_d = port_q;
-    backoff_d = backoff_q;
-    way_d = way_q;
-    owner_d = owner_q;
-    own_valid_d = own_valid_q;
-    own_written_d = own_written_q;
-    own_err_d = own_err_q;
-    own_poison_d = own_poison_q;
-    vic_pend_d = vic_pend_q;
-    vic_out_d = vic_out_q;
-    mreq_pend_d = mreq_pend_q;
-    fill_wait_d = fill_wait_q;
-    wr_pend_d = wr_pend_q;
-    rd_pend_d = rd_pend_q;
-    rd_out_d = rd_out_q;
-    tpf_pend_d = tpf_pend_q;
-    tpu_pend_d = tpu_pend_q;
-    tp_out_d = tp_out_q;
-    tp_fill_out_d = tp_fill_out_q;
-    nreq_pend_d = nreq_pend_q;
-    nevt_wait_d = nevt_wait_q;
-    dop_out_d = dop_out_q;
-    rsp_pend_d = rsp_pend_q;
-    route_d = route_q;
-    rsp_kind_d = rsp_kind_q;
-    rsp_status_d = rsp_status_q;
-    rsp_poison_d = rsp_poison_q;
-    credit_d = credit_q;
-    mrel_pend_d = mrel_pend_q;
-    notice_pend_d = notice_pend_q;
-    drop_pend_d = drop_pend_q;
-    busy_d = busy_q;
-    alloc_d = alloc_q;
-    lost_d = lost_q;
-    vic_poison_d = vic_poison_q;
-    rd_poison_d = rd_poison_q;
-    wr_poison_d = wr_poison_q;
-    fill_state_d = fill_state_q;
-    fill_dirty_d = fill_dirty_q;
-    fill_acc_d = fill_acc_q;
-    fill_written_d = fill_written_q;
-    fill_err_d = fill_err_q;
-    fill_bad_d = fill_bad_q;
-    in_slot_d = in_slot_q;
-    slot_wr_d = slot_wr_q;
+  // next state: the tag decision, then the progress of the issued ops and events
+  dorl_trk_entry_decide u_decide (
+      .q(q),
+      .tp_take_i(tp_take_i),
+      .wake_i(wake_i),
+      .tp_rsp_valid_i(tp_rsp_valid_i),
+      .tp_rsp_i(tp_rsp_i),
+      .merge_load_i(merge_load_i),
+      .merge_owner_i(merge_owner_i),
+      .merge_written_i(merge_written_i),
+      .merge_err_i(merge_err_i),
+      .merge_poison_i(merge_poison_i),
+      .owner_written_i(owner_written),
+      .owner_err_i(owner_err),
+      .owner_poison_i(owner_poison),
+      .d_o(decided)
+  );
 
-    // waiting for the tag pipeline
-    if (state_q == StWait && tp_take_i) begin
-      state_d = StLookup;
-    end
-    if (state_q == StPark) begin
-      if (wake_i) begin
-        backoff_d = '0;
-      end else if (backoff_q != '0) begin
-        backoff_d = backoff_q - 1'b1;
-      end
-      if (tp_take_i) begin
-        state_d = StLookup;
-      end
-    end
-
-    // tag decision
-    if (state_q == StLookup && tp_evt) begin
-      unique case (result)
-        TpHit: begin
-          state_d = StAccess;
-          busy_d = 1'b1;
-          way_d = tp_rsp_i.way;
-          rsp_pend_d = 1'b1;
-          route_d = RouteCtl;
-          rsp_kind_d = RspComp;
-          rsp_status_d = StsOk;
-          rsp_poison_d = 1'b0;
-          if (is_read) begin
-            rd_poison_d = tp_rsp_i.line_poison;
-            rsp_pend_d  = 1'b0;
-            if (dop_fresh_i) begin
-              rd_out_d = 1'b1;
-              if (!dop_rsp_i) begin
-                rsp_pend_d = 1'b1;
-                route_d = RouteLbuf;
-                rsp_kind_d = RspData;
-                rsp_poison_d = tp_rsp_i.line_poison;
-              end
-            end else begin
-              rd_pend_d = 1'b1;
-            end
-          end else if (is_write) begin
-            wr_poison_d = poison_q || (tp_rsp_i.line_poison && !full_q);
-            wr_pend_d = !dop_fresh_i;
-            notice_pend_d = is_stash;
-            // a cached line can still have a marker only while it is poisoned
-            mrel_pend_d = full_q && tp_rsp_i.line_poison;
-          end else begin
-            vic_pend_d   = (op_q != OpInv) && tp_rsp_i.line_dirty;
-            vic_poison_d = tp_rsp_i.line_poison;
-            mrel_pend_d  = drops_marker;
-          end
-        end
-
-        TpMerge: begin
-          state_d = StMerge;
-          busy_d = 1'b1;
-          way_d = tp_rsp_i.way;
-          own_valid_d = 1'b0;
-        end
-
-        TpMissAlloc: begin
-          state_d = StAccess;
-          busy_d = 1'b1;
-          alloc_d = 1'b1;
-          way_d = tp_rsp_i.way;
-          lost_d = tp_rsp_i.lost;
-          vic_pend_d = tp_rsp_i.victim_valid && tp_rsp_i.victim_dirty;
-          vic_poison_d = tp_rsp_i.victim_poison;
-          fill_dirty_d = is_write;
-          rsp_pend_d = 1'b1;
-          route_d = RouteCtl;
-          rsp_kind_d = RspComp;
-          rsp_status_d = StsOk;
-          rsp_poison_d = 1'b0;
-          if (is_write && full_q) begin
-            // full line, no fill
-            wr_pend_d = 1'b1;
-            wr_poison_d = poison_q;
-            tpf_pend_d = 1'b1;
-            fill_state_d = TagValid;
-            mrel_pend_d = 1'b1;
-            notice_pend_d = is_stash;
-          end else if (is_read && tp_rsp_i.lost) begin
-            tpf_pend_d   = 1'b1;
-            fill_state_d = TagInvalid;
-            fill_err_d   = 1'b1;
-            rsp_kind_d   = RspData;
-            rsp_poison_d = 1'b1;
-          end else if (is_maint) begin
-            tpf_pend_d   = 1'b1;
-            fill_state_d = TagInvalid;
-            fill_err_d   = 1'b1;
-            mrel_pend_d  = drops_marker;
-          end else begin
-            mreq_pend_d = 1'b1;
-            fill_wait_d = 1'b1;
-            rsp_pend_d  = 1'b0;
-          end
-        end
-
-        // a maintenance miss comes back as done
-        TpMissNoAlloc, TpDone: begin
-          state_d = StAccess;
-          rsp_pend_d = 1'b1;
-          route_d = RouteCtl;
-          rsp_kind_d = RspComp;
-          rsp_status_d = StsOk;
-          rsp_poison_d = 1'b0;
-          if (is_read) begin
-            if (tp_rsp_i.lost) begin
-              rsp_kind_d   = RspData;
-              rsp_poison_d = 1'b1;
-            end else begin
-              mreq_pend_d = 1'b1;
-              fill_wait_d = 1'b1;
-              rsp_pend_d  = 1'b0;
-            end
-          end else if (is_write) begin
-            nreq_pend_d = 1'b1;
-            nevt_wait_d = 1'b1;
-            drop_pend_d = is_stash;
-            wr_poison_d = poison_q || (tp_rsp_i.lost && !full_q);
-          end else begin
-            mrel_pend_d = drops_marker;
-          end
-        end
-
-        TpPark: begin
-          state_d   = StPark;
-          backoff_d = BackoffW'(BackoffCycles);
-        end
-
-        TpReplay: begin
-          state_d   = StPark;
-          backoff_d = '0;
-        end
-
-        default: ;
-      endcase
-    end
-
-    // merged read waits for the owner of the fill
-    if (merge_load_i) begin
-      owner_d = merge_owner_i;
-      own_valid_d = 1'b1;
-      own_written_d = merge_written_i;
-      own_err_d = merge_err_i;
-      own_poison_d = merge_poison_i;
-    end
-    if (state_q == StMerge && own_valid_q) begin
-      if (owner_err) begin
-        state_d = StAccess;
-        rsp_pend_d = 1'b1;
-        route_d = RouteCtl;
-        rsp_kind_d = RspData;
-        rsp_poison_d = 1'b1;
-      end else if (owner_written) begin
-        state_d = StAccess;
-        rd_pend_d = 1'b1;
-        rd_poison_d = owner_poison;
-      end
-    end
-
-    // fill returned
-    if (fill_wait_q && fevt_valid_i) begin
-      fill_wait_d  = 1'b0;
-      rsp_pend_d   = 1'b1;
-      rsp_status_d = StsOk;
-      if (fill_failed) begin
-        route_d = RouteCtl;
-        rsp_kind_d = is_read ? RspData : RspComp;
-        rsp_status_d = is_read ? StsOk : StsSlvErr;
-        rsp_poison_d = is_read;
-        if (alloc_q) begin
-          tpf_pend_d   = 1'b1;
-          fill_state_d = TagInvalid;
-          fill_err_d   = 1'b1;
-        end
-      end else begin
-        route_d = is_read ? RouteLbuf : RouteCtl;
-        rsp_kind_d = is_read ? RspData : RspComp;
-        rsp_poison_d = is_read && fill_poisoned;
-        if (alloc_q) begin
-          wr_pend_d = 1'b1;
-          wr_poison_d = fill_poisoned || (is_write && (poison_q || lost_q));
-          tpf_pend_d = 1'b1;
-          fill_state_d = TagValid;
-          fill_bad_d = fill_poisoned;
-          notice_pend_d = is_stash;
-        end
-      end
-    end
-
-    // no-allocate write finished, a whole line written to memory ends any marker of the line
-    if (nevt_wait_q && nevt_valid_i) begin
-      nevt_wait_d  = 1'b0;
-      rsp_status_d = nevt_status_i;
-      mrel_pend_d  = full_q && (nevt_status_i == StsOk);
-    end
-
-    // issued ops
-    if (tp_take_i && state_q == StAccess) begin
-      tp_out_d = 1'b1;
-      tp_fill_out_d = tpf_pend_q;
-      if (tpf_pend_q) begin
-        tpf_pend_d = 1'b0;
-      end else begin
-        tpu_pend_d = 1'b0;
-      end
-    end
-    if (state_q != StLookup && tp_evt && result == TpDone) begin
-      tp_out_d = 1'b0;
-      if (!tpf_pend_q && !tpu_pend_q) begin
-        alloc_d = 1'b0;
-      end
-    end
-
-    // a fill or update that met a tag error in its set is sent again after the repair
-    if (state_q != StLookup && tp_evt && result == TpReplay) begin
-      tp_out_d = 1'b0;
-      if (tp_fill_out_q) begin
-        tpf_pend_d = 1'b1;
-      end else begin
-        tpu_pend_d = 1'b1;
-      end
-    end
-
-    // an op sits in the output register until the data unit accepts it
-    if (dop_acc_i) begin
-      in_slot_d  = 1'b0;
-      fill_acc_d = fill_acc_q || (slot_wr_q && alloc_q);
-    end
-    if (dop_fresh_i) begin
-      in_slot_d = 1'b1;
-      slot_wr_d = is_write;
-    end
-    if (dop_take_i) begin
-      in_slot_d = 1'b1;
-      slot_wr_d = !vic_pend_q && wr_pend_q;
-      if (vic_pend_q) begin
-        vic_pend_d = 1'b0;
-      end else if (wr_pend_q) begin
-        wr_pend_d = 1'b0;
-      end else begin
-        rd_pend_d = 1'b0;
-        rd_out_d  = 1'b1;
-        if (dop_rsp_i) begin
-          credit_d = 1'b0;
-        end else begin
-          rsp_pend_d = 1'b1;
-          route_d = RouteLbuf;
-          rsp_kind_d = RspData;
-          rsp_poison_d = rd_poison_q;
-        end
-      end
-    end
-    dop_out_d = dop_out_q + 2'(dop_take_i || dop_fresh_i) - 2'(devt_valid_i);
-
-    // the victim read counts as live until every op issued with it has reported
-    if (dop_take_i && vic_pend_q) begin
-      vic_out_d = 1'b1;
-    end else if (dop_out_d == '0) begin
-      vic_out_d = 1'b0;
-    end
-    if (devt_valid_i && rd_out_q) begin
-      rd_out_d = 1'b0;
-      if (devt_status_i == EccUncorrectable) begin
-        tpu_pend_d   = 1'b1;
-        rsp_poison_d = 1'b1;
-      end
-    end
-
-    // The data unit reads the line buffer after it has accepted the write, so an allocated line
-    // counts as written only at the data event of its write, which also reports a bad buffer word.
-    if (fill_acc_q && !fill_written_q && dop_out_d == '0) begin
-      fill_written_d = 1'b1;
-      if (devt_valid_i && devt_status_i == EccUncorrectable) begin
-        fill_bad_d  = 1'b1;
-        wr_poison_d = 1'b1;
-      end
-    end
-
-    // A read-modify-write that met an uncorrectable word has re-encoded it with good check bits,
-    // so the line is marked poisoned here. A write hit has no other op that could report.
-    if (devt_valid_i && is_write && !alloc_q && devt_status_i == EccUncorrectable) begin
-      tpu_pend_d = 1'b1;
-    end
-
-    if (mreq_take_i) begin
-      mreq_pend_d = 1'b0;
-    end
-    if (nreq_take_i) begin
-      nreq_pend_d = 1'b0;
-    end
-
-    // responses and events
-    if (cred_give_i) begin
-      credit_d = 1'b1;
-    end
-    if (crsp_take_i || lrsp_take_i) begin
-      rsp_pend_d = 1'b0;
-      credit_d   = 1'b0;
-    end
-    if (evt_take_i) begin
-      mrel_pend_d   = mrel_pend_d && !mrel_pend_q;
-      notice_pend_d = notice_pend_q && !effect_done;
-      drop_pend_d   = 1'b0;
-    end
-
-    // way no longer in use
-    if (busy_q && way_ops_done && state_q == StAccess) begin
-      busy_d = 1'b0;
-    end
-
-    if (release_now) begin
-      state_d = StIdle;
-      busy_d  = 1'b0;
-      alloc_d = 1'b0;
-    end
-
-    // admission
-    if (adm_i) begin
-      state_d = adm_issued_i ? StLookup : StWait;
-      op_d = adm_op_i;
-      full_d = adm_full_i;
-      poison_d = adm_poison_i;
-      port_d = adm_port_i;
-      backoff_d = '0;
-      vic_pend_d = 1'b0;
-      vic_out_d = 1'b0;
-      mreq_pend_d = 1'b0;
-      fill_wait_d = 1'b0;
-      wr_pend_d = 1'b0;
-      rd_pend_d = 1'b0;
-      rd_out_d = 1'b0;
-      tpf_pend_d = 1'b0;
-      tpu_pend_d = 1'b0;
-      tp_out_d = 1'b0;
-      nreq_pend_d = 1'b0;
-      nevt_wait_d = 1'b0;
-      dop_out_d = '0;
-      rsp_pend_d = 1'b0;
-      route_d = RouteNone;
-      rsp_kind_d = RspComp;
-      rsp_status_d = StsOk;
-      rsp_poison_d = 1'b0;
-      credit_d = 1'b0;
-      mrel_pend_d = 1'b0;
-      notice_pend_d = 1'b0;
-      drop_pend_d = 1'b0;
-      busy_d = 1'b0;
-      alloc_d = 1'b0;
-      lost_d = 1'b0;
-      vic_poison_d = 1'b0;
-      rd_poison_d = 1'b0;
-      wr_poison_d = 1'b0;
-      fill_state_d = TagInvalid;
-      fill_dirty_d = 1'b0;
-      fill_acc_d = 1'b0;
-      fill_written_d = 1'b0;
-      fill_err_d = 1'b0;
-      fill_bad_d = 1'b0;
-    end
-  end
-
+  dorl_trk_entry_progress u_progress (
+      .q(q),
+      .decided_i(decided),
+      .adm_i(adm_i),
+      .adm_op_i(adm_op_i),
+      .adm_full_i(adm_full_i),
+      .adm_poison_i(adm_poison_i),
+      .adm_port_i(adm_port_i),
+      .tp_take_i(tp_take_i),
+      .tp_rsp_valid_i(tp_rsp_valid_i),
+      .tp_result_i(result),
+      .hop_sent_i(hop_sent),
+      .dop_take_i(dop_take_i),
+      .dop_acc_i(dop_acc_i),
+      .dop_rsp_i(dop_rsp_i),
+      .devt_valid_i(devt_valid_i),
+      .devt_status_i(devt_status_i),
+      .mreq_take_i(mreq_take_i),
+      .fevt_valid_i(fevt_valid_i),
+      .fevt_status_i(fevt_status_i),
+      .nreq_take_i(nreq_take_i),
+      .nevt_valid_i(nevt_valid_i),
+      .nevt_status_i(nevt_status_i),
+      .cred_give_i(cred_give_i),
+      .crsp_take_i(crsp_take_i),
+      .lrsp_take_i(lrsp_take_i),
+      .evt_take_i(evt_take_i),
+      .evt_take_mrel_i(evt_take_mrel_i),
+      .evt_take_notice_i(evt_take_notice_i),
+      .evt_take_drop_i(evt_take_drop_i),
+      .way_ops_done_i(way_ops_done),
+      .release_now_i(release_now),
+      .d_o(d)
+  );
   // Rises of the fill flags are registered before they are broadcast to merged reads, so the
   // events leave a flop. A failed fill is named by the tag result or by the fill event.
   logic written_rise_q;
@@ -661,9 +220,9 @@ module dorl_trk_entry
       written_rise_q <= 1'b0;
       err_rise_q <= '0;
     end else begin
-      written_rise_q <= fill_written_d && !fill_written_q;
-      err_rise_q[0] <= fill_err_d && !fill_err_q && tp_evt;
-      err_rise_q[1] <= fill_err_d && !fill_err_q && fevt_valid_i;
+      written_rise_q <= d.fill_written && !q.fill_written;
+      err_rise_q[0]  <= d.fill_err && !q.fill_err && tp_evt;
+      err_rise_q[1]  <= d.fill_err && !q.fill_err && fevt_valid_i;
     end
   end
 
@@ -671,8 +230,6 @@ module dorl_trk_entry
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_tried_q <= 1'b0;
-      in_slot_q  <= 1'b0;
-      slot_wr_q  <= 1'b0;
       rsp_slot_q <= 1'b0;
     end else begin
       if (crsp_take_i || lrsp_take_i) begin
@@ -680,186 +237,96 @@ module dorl_trk_entry
       end else if (rsp_acc_i) begin
         rsp_slot_q <= 1'b0;
       end
-      rd_tried_q <= rd_pend_q && !dop_take_i;
-      in_slot_q  <= in_slot_d;
-      slot_wr_q  <= slot_wr_d;
+      rd_tried_q <= q.rd_pend && !dop_take_i;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q <= StIdle;
-      op_q <= OpRead;
-      full_q <= 1'b0;
-      poison_q <= 1'b0;
-      port_q <= '0;
-      backoff_q <= '0;
-      way_q <= '0;
-      owner_q <= '0;
-      own_valid_q <= 1'b0;
-      own_written_q <= 1'b0;
-      own_err_q <= 1'b0;
-      own_poison_q <= 1'b0;
-      vic_pend_q <= 1'b0;
-      vic_out_q <= 1'b0;
-      mreq_pend_q <= 1'b0;
-      fill_wait_q <= 1'b0;
-      wr_pend_q <= 1'b0;
-      rd_pend_q <= 1'b0;
-      rd_out_q <= 1'b0;
-      tpf_pend_q <= 1'b0;
-      tpu_pend_q <= 1'b0;
-      tp_out_q <= 1'b0;
-      tp_fill_out_q <= 1'b0;
-      nreq_pend_q <= 1'b0;
-      nevt_wait_q <= 1'b0;
-      dop_out_q <= '0;
-      rsp_pend_q <= 1'b0;
-      route_q <= RouteNone;
-      rsp_kind_q <= RspComp;
-      rsp_status_q <= StsOk;
-      rsp_poison_q <= 1'b0;
-      credit_q <= 1'b0;
-      mrel_pend_q <= 1'b0;
-      notice_pend_q <= 1'b0;
-      drop_pend_q <= 1'b0;
-      busy_q <= 1'b0;
-      alloc_q <= 1'b0;
-      lost_q <= 1'b0;
-      vic_poison_q <= 1'b0;
-      rd_poison_q <= 1'b0;
-      wr_poison_q <= 1'b0;
-      fill_state_q <= TagInvalid;
-      fill_dirty_q <= 1'b0;
-      fill_acc_q <= 1'b0;
-      fill_written_q <= 1'b0;
-      fill_err_q <= 1'b0;
-      fill_bad_q <= 1'b0;
+      q <= EntryReset;
     end else begin
-      state_q <= state_d;
-      op_q <= op_d;
-      full_q <= full_d;
-      poison_q <= poison_d;
-      port_q <= port_d;
-      backoff_q <= backoff_d;
-      way_q <= way_d;
-      owner_q <= owner_d;
-      own_valid_q <= own_valid_d;
-      own_written_q <= own_written_d;
-      own_err_q <= own_err_d;
-      own_poison_q <= own_poison_d;
-      vic_pend_q <= vic_pend_d;
-      vic_out_q <= vic_out_d;
-      mreq_pend_q <= mreq_pend_d;
-      fill_wait_q <= fill_wait_d;
-      wr_pend_q <= wr_pend_d;
-      rd_pend_q <= rd_pend_d;
-      rd_out_q <= rd_out_d;
-      tpf_pend_q <= tpf_pend_d;
-      tpu_pend_q <= tpu_pend_d;
-      tp_out_q <= tp_out_d;
-      tp_fill_out_q <= tp_fill_out_d;
-      nreq_pend_q <= nreq_pend_d;
-      nevt_wait_q <= nevt_wait_d;
-      dop_out_q <= dop_out_d;
-      rsp_pend_q <= rsp_pend_d;
-      route_q <= route_d;
-      rsp_kind_q <= rsp_kind_d;
-      rsp_status_q <= rsp_status_d;
-      rsp_poison_q <= rsp_poison_d;
-      credit_q <= credit_d;
-      mrel_pend_q <= mrel_pend_d;
-      notice_pend_q <= notice_pend_d;
-      drop_pend_q <= drop_pend_d;
-      busy_q <= busy_d;
-      alloc_q <= alloc_d;
-      lost_q <= lost_d;
-      vic_poison_q <= vic_poison_d;
-      rd_poison_q <= rd_poison_d;
-      wr_poison_q <= wr_poison_d;
-      fill_state_q <= fill_state_d;
-      fill_dirty_q <= fill_dirty_d;
-      fill_acc_q <= fill_acc_d;
-      fill_written_q <= fill_written_d;
-      fill_err_q <= fill_err_d;
-      fill_bad_q <= fill_bad_d;
+      q <= d;
     end
   end
 
   // requests toward the shared channels
-  assign tp_lookup_want_o = (state_q == StWait) && issue_ok_i;
-  assign tp_replay_want_o = (state_q == StPark) && (backoff_q == '0);
-  assign tp_fill_want_o = (state_q == StAccess) && !tp_out_q && !in_slot_q &&
-      ((tpf_pend_q && !vic_pend_q && !wr_pend_q && !fill_wait_q &&
-        (!fill_acc_q || fill_written_q)) || (tpu_pend_q && !rd_out_q));
-  assign tp_kind_o = (state_q != StAccess) ? TpLookup : (tpf_pend_q ? TpFill : TpUpdate);
-  assign tp_state_o = tpf_pend_q ? fill_state_q : TagValid;
-  assign tp_dirty_o = tpf_pend_q ? fill_dirty_q : 1'b1;
-  assign tp_poison_o = (state_q != StAccess) ? poison_q : (tpf_pend_q ? wr_poison_q : 1'b1);
+  assign tp_lookup_want_o = (q.state == StWait) && issue_ok_i;
+  assign tp_replay_want_o = (q.state == StPark) && (q.backoff == '0);
+  assign tp_fill_want_o = (q.state == StAccess) && !q.tp_out && !q.in_slot &&
+      ((q.tpf_pend && !q.vic_pend && !q.wr_pend && !q.fill_wait &&
+        (!q.fill_acc || q.fill_written)) || (q.tpu_pend && !q.rd_out));
+  assign tp_kind_o = (q.state != StAccess) ? TpLookup : (q.tpf_pend ? TpFill : TpUpdate);
+  assign tp_state_o = q.tpf_pend ? q.fill_state : TagValid;
+  assign tp_dirty_o = q.tpf_pend ? q.fill_dirty : 1'b1;
+  assign tp_poison_o = (q.state != StAccess) ? q.poison : (q.tpf_pend ? q.wr_poison : 1'b1);
 
-  assign dop_want_o = (state_q == StAccess) &&
-      (vic_pend_q || (wr_pend_q && !fill_wait_q) || (rd_pend_q && (credit_q || rd_tried_q)));
-  assign dop_kind_o = vic_pend_q ? DoRdVictim : (wr_pend_q ? DoWrLbuf : DoRdRsp);
-  assign dop_poison_o = vic_pend_q ? vic_poison_q : (wr_pend_q ? wr_poison_q : rd_poison_q);
+  assign dop_want_o = (q.state == StAccess) &&
+      (q.vic_pend || (q.wr_pend && !q.fill_wait) || (q.rd_pend && (q.credit || rd_tried_q)));
+  assign dop_kind_o = q.vic_pend ? DoRdVictim : (q.wr_pend ? DoWrLbuf : DoRdRsp);
+  assign dop_poison_o = q.vic_pend ? q.vic_poison : (q.wr_pend ? q.wr_poison : q.rd_poison);
 
-  assign mreq_want_o = mreq_pend_q && !vic_pend_q && !in_slot_q;
-  assign nreq_want_o = nreq_pend_q;
-  assign nreq_poison_o = wr_poison_q;
+  assign mreq_want_o = q.mreq_pend && !q.vic_pend && !q.in_slot;
+  assign nreq_want_o = q.nreq_pend;
+  assign nreq_poison_o = q.wr_poison;
 
-  assign cred_want_o = !credit_q && (rsp_ready || rd_pend_q);
-  assign credit_o = credit_q;
-  assign crsp_want_o = credit_q && rsp_ready && (route_q == RouteCtl);
-  assign lrsp_want_o = credit_q && rsp_ready && (route_q == RouteLbuf);
-  assign rsp_kind_o = rsp_kind_q;
-  assign rsp_status_o = rsp_status_q;
-  assign rsp_poison_o = rsp_poison_q;
+  assign cred_want_o = !q.credit && (rsp_ready || q.rd_pend);
+  assign credit_o = q.credit;
+  assign crsp_want_o = q.credit && rsp_ready && (q.route == RouteCtl);
+  assign lrsp_want_o = q.credit && rsp_ready && (q.route == RouteLbuf);
+  assign rsp_kind_o = q.rsp_kind;
+  assign rsp_status_o = q.rsp_status;
+  assign rsp_poison_o = q.rsp_poison;
 
-  assign mrel_want_o = mrel_pend_q;
-  assign notice_want_o = notice_pend_q && effect_done;
-  assign drop_want_o = drop_pend_q;
+  assign mrel_want_o = q.mrel_pend;
+  assign notice_want_o = q.notice_pend && effect_done;
+  assign drop_want_o = q.drop_pend;
 
-  assign fill_owner_o = alloc_q;
-  assign fill_written_o = fill_written_q;
-  assign fill_err_o = fill_err_q;
-  assign fill_poison_o = fill_bad_q || lost_q;
+  assign fill_owner_o = q.alloc;
+  assign fill_written_o = q.fill_written;
+  assign fill_err_o = q.fill_err;
+  assign fill_poison_o = q.fill_bad || q.lost;
   assign fill_written_rise_o = written_rise_q;
   assign fill_err_rise_o = err_rise_q;
 
-  assign active_o = (state_q != StIdle);
-  assign undecided_o = (state_q == StWait) || (state_q == StLookup) || (state_q == StPark);
-  assign in_pipe_o = (state_q == StLookup);
-  assign hold_o = (state_q != StIdle) && !access_done;
+  assign active_o = (q.state != StIdle);
+  assign undecided_o = (q.state == StWait) || (q.state == StLookup) || (q.state == StPark);
+  assign in_pipe_o = (q.state == StLookup);
+  assign hold_o = (q.state != StIdle) && !access_done;
   assign write_class_o = !is_read;
   assign is_read_o = is_read;
-  assign op_o = op_q;
-  assign full_o = full_q;
-  assign poison_o = poison_q;
-  assign port_o = port_q;
+  assign op_o = q.op;
+  assign full_o = q.full;
+  assign port_o = q.port;
   assign free_o = release_now;
-  assign busy_o = busy_q;
-  assign vic_live_o = vic_pend_q || vic_out_q;
-  assign way_o = way_q;
+  assign busy_o = q.busy;
+  assign vic_live_o = q.vic_pend || q.vic_out;
+  assign way_o = q.way;
 
   // checks
-  `DORL_ASSERT(adm_only_when_idle, adm_i |-> state_q == StIdle)
+  `DORL_ASSERT(adm_only_when_idle, adm_i |-> q.state == StIdle)
   `DORL_ASSERT(tp_rsp_expected,
-               tp_evt |-> state_q == StLookup || (tp_out_q && result inside {TpDone, TpReplay}))
-  `DORL_ASSERT(merge_only_reads, tp_evt && state_q == StLookup && result == TpMerge |-> is_read)
-  `DORL_ASSERT(owner_after_merge, merge_load_i |-> state_q == StMerge && !own_valid_q)
-  `DORL_ASSERT(devt_expected, devt_valid_i |-> dop_out_q != '0)
-  `DORL_ASSERT(fevt_expected, fevt_valid_i |-> fill_wait_q && !mreq_pend_q)
-  `DORL_ASSERT(nevt_expected, nevt_valid_i |-> nevt_wait_q && !nreq_pend_q)
-  `DORL_ASSERT(dop_out_no_wrap, dop_take_i |-> dop_out_q != 2'd3)
-  `DORL_ASSERT(one_op_in_slot, dop_take_i || dop_fresh_i |-> !in_slot_q || dop_acc_i)
-  `DORL_ASSERT(acc_has_op, dop_acc_i |-> in_slot_q)
+               tp_evt |-> q.state == StLookup || (q.tp_out && result inside {TpDone, TpReplay}))
+  `DORL_ASSERT(merge_only_reads, tp_evt && q.state == StLookup && result == TpMerge |-> is_read)
+  `DORL_ASSERT(owner_after_merge, merge_load_i |-> q.state == StMerge && !q.own_valid)
+  `DORL_ASSERT(devt_expected, devt_valid_i |-> q.dop_out != '0)
+  `DORL_ASSERT(fevt_expected, fevt_valid_i |-> q.fill_wait && !q.mreq_pend)
+  `DORL_ASSERT(nevt_expected, nevt_valid_i |-> q.nevt_wait && !q.nreq_pend)
+  `DORL_ASSERT(dop_out_no_wrap, dop_take_i |-> q.dop_out != 2'd3)
+  `DORL_ASSERT(one_op_in_slot, dop_take_i |-> !q.in_slot || dop_acc_i)
+  `DORL_ASSERT(data_op_only_for_reads, hop_sent |-> is_read)
+  `DORL_ASSERT(
+      evt_take_wanted,
+      evt_take_i |-> (evt_take_mrel_i && q.mrel_pend) || (evt_take_notice_i && q.notice_pend) || (evt_take_drop_i && q.drop_pend))
+  `DORL_ASSERT(acc_has_op, dop_acc_i |-> q.in_slot)
   `DORL_ASSERT(acc_has_rsp, rsp_acc_i |-> rsp_slot_q)
-  `DORL_ASSERT(credit_used_once, cred_give_i |-> !credit_q)
-  `DORL_ASSERT(rsp_take_ready, crsp_take_i || lrsp_take_i |-> rsp_ready && credit_q)
-  `DORL_ASSERT(free_without_credit, release_now |-> !credit_q)
-  `DORL_ASSERT(free_after_data_events, release_now |-> dop_out_q == '0 && !in_slot_q)
+  `DORL_ASSERT(credit_used_once, cred_give_i |-> !q.credit)
+  `DORL_ASSERT(rsp_take_ready, crsp_take_i || lrsp_take_i |-> rsp_ready && q.credit)
+  `DORL_ASSERT(free_without_credit, release_now |-> !q.credit)
+  `DORL_ASSERT(free_after_data_events, release_now |-> q.dop_out == '0 && !q.in_slot)
 
   logic unused_rsp_fields;
-  assign unused_rsp_fields = ^{tp_rsp_i.trk, tp_rsp_i.victim_tag, tp_rsp_i.victim_part, tp_rsp_i.ways};
+  assign unused_rsp_fields = ^{tp_rsp_i.trk, tp_rsp_i.victim_tag, tp_rsp_i.victim_part, tp_rsp_i.ways,
+                               tp_rsp_i.credit, tp_rsp_i.port};
 
 `ifdef DORL_ASSERT_ON
   localparam int unsigned LiveBound = 1 << 20;
@@ -868,7 +335,7 @@ module dorl_trk_entry
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       live_count_q <= 0;
-    end else if (state_q == StIdle) begin
+    end else if (q.state == StIdle) begin
       live_count_q <= 0;
     end else begin
       live_count_q <= live_count_q + 1;

@@ -15,6 +15,7 @@ module dorl_trk_pick #(
     output logic [N-1:0] gnt_o,
     output logic [IdxW-1:0] idx_o,
     output logic [N-1:0] take_o,
+    output logic [N-1:0] moved_o,
     output logic full_o
 );
 
@@ -27,12 +28,16 @@ module dorl_trk_pick #(
   logic [N-1:0] arb_gnt;
   logic [IdxW-1:0] arb_idx;
   logic arb_any;
+  logic [N-1:0] moved;
+  logic [N-1:0] take_q;
 
   // the held tracker must still want the channel when it moves on
   assign still = |(gnt_q & want_i);
   assign valid_o = held_q && still;
   assign load = !held_q || !still || move_i;
-  assign arb_req = cand_i & ~(held_q ? gnt_q : '0);
+  // A tracker hears of its take a cycle after the move and still wants the channel in that
+  // cycle, so it is kept out of the choice until then.
+  assign arb_req = cand_i & ~(held_q ? gnt_q : '0) & ~take_q;
 
   dorl_rr_arb #(
       .N(N)
@@ -58,14 +63,25 @@ module dorl_trk_pick #(
     end
   end
 
-  assign gnt_o  = gnt_q;
-  assign idx_o  = idx_q;
-  assign take_o = (valid_o && move_i) ? gnt_q : '0;
-  assign full_o = held_q;
+  assign gnt_o   = gnt_q;
+  assign idx_o   = idx_q;
+  assign moved   = (valid_o && move_i) ? gnt_q : '0;
+  assign moved_o = moved;
+  assign full_o  = held_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      take_q <= '0;
+    end else begin
+      take_q <= moved;
+    end
+  end
+
+  assign take_o = take_q;
 
   `DORL_ASSERT(pick_onehot, held_q |-> $onehot(gnt_q))
   `DORL_ASSERT(pick_index, held_q |-> gnt_q[idx_q])
-  `DORL_ASSERT(take_is_wanted, (take_o & ~want_i) == '0)
+  `DORL_ASSERT(move_is_wanted, (moved & ~want_i) == '0)
   `DORL_ASSERT(cand_wants, (cand_i & ~want_i) == '0)
 
 endmodule

@@ -11,7 +11,6 @@ module dorl_trk_req
     input trk_id_t adm_trk_i,
     input line_req_t req_i,
     input logic adm_clear_i,
-    output logic fresh_issue_o,
 
     output logic adm_wr_valid_o,
     output trk_id_t adm_wr_trk_o,
@@ -44,7 +43,6 @@ module dorl_trk_req
     input tag_state_e [NumTrk-1:0] tp_state_i,
     input logic [NumTrk-1:0] tp_dirty_i,
     input logic [NumTrk-1:0] tp_poison_i,
-    input logic [NumTrk-1:0] hit_i,
     input logic [NumTrk-1:0] dop_want_i,
     input data_op_e [NumTrk-1:0] dop_kind_i,
     input logic [NumTrk-1:0] dop_poison_i,
@@ -52,27 +50,24 @@ module dorl_trk_req
     input logic [NumTrk-1:0] mreq_want_i,
     input logic [NumTrk-1:0] nreq_want_i,
     input logic [NumTrk-1:0] nreq_poison_i,
-    input logic [NumTrk-1:0] is_read_i,
     input line_op_e [NumTrk-1:0] op_i,
     input logic [NumTrk-1:0] full_i,
-    input logic [NumTrk-1:0] poison_i,
     input logic [NumTrk-1:0][PortW-1:0] port_i,
     input logic [NumTrk-1:0][WayW-1:0] way_i,
-    input logic [NumPorts-1:0] credit_nz_i,
+    input logic [NumPorts-1:0][1:0] look_credit_i,
+    output logic [NumPorts-1:0] look_take_o,
 
     output logic [NumTrk-1:0] tp_take_o,
     output logic [NumTrk-1:0] dop_take_o,
-    output logic dop_open_o,
+    output logic dop_take_rsp_o,
     output logic [NumTrk-1:0] dop_acc_o,
     output logic [NumTrk-1:0] mreq_take_o,
-    output logic [NumTrk-1:0] nreq_take_o,
-    output logic [NumPorts-1:0] fresh_take_o
+    output logic [NumTrk-1:0] nreq_take_o
 );
 
   trk_pay_t adm_pay;
   trk_victim_t adm_victim;
   logic victim_we;
-  trk_id_t rsp_trk;
 
   // Request and victim fields are written once into a RAM per output channel, and each channel
   // reads its copy with the tracker in its pick register. The read data is the payload half of
@@ -87,7 +82,6 @@ module dorl_trk_req
   assign adm_victim = '{tag: tp_rsp_i.victim_tag, part: tp_rsp_i.victim_part};
   assign victim_we = tp_rsp_valid_i && (32'(tp_rsp_i.trk) < NumTrk) &&
       (tp_rsp_i.result == TpMissAlloc);
-  assign rsp_trk = tp_rsp_i.trk;
 
   // data and mask into the line buffer, an empty mask for ops that carry no data
   assign adm_wr_valid_o = adm_valid_i;
@@ -109,11 +103,16 @@ module dorl_trk_req
   logic tp_pick_full;
   logic tp_move;
   tp_req_t tp_next;
+  logic [NumTrk-1:0] tp_pick_take;
+  logic [NumTrk-1:0] tp_moved_unused;
+  logic [NumTrk-1:0] fresh_take_q;
+  logic [NumTrk-1:0] tp_want_open;
 
   assign tp_load = !tp_valid_q || tp_req_ready_i;
   assign tp_want = tp_fill_want_i | tp_replay_want_i | tp_lookup_want_i;
-  assign tp_cand = (|tp_fill_want_i) ? tp_fill_want_i :
-      ((|tp_replay_want_i) ? tp_replay_want_i : tp_lookup_want_i);
+  assign tp_want_open = tp_want & ~fresh_take_q;
+  assign tp_cand = tp_want_open & ((|(tp_fill_want_i & ~fresh_take_q)) ? tp_fill_want_i :
+      ((|(tp_replay_want_i & ~fresh_take_q)) ? tp_replay_want_i : tp_lookup_want_i));
 
   dorl_trk_pick #(
       .N(NumTrk)
@@ -126,7 +125,8 @@ module dorl_trk_req
       .valid_o(tp_pick_valid),
       .gnt_o(tp_gnt),
       .idx_o(tp_idx),
-      .take_o(tp_take_o),
+      .take_o(tp_pick_take),
+      .moved_o(tp_moved_unused),
       .full_o(tp_pick_full)
   );
 
@@ -136,13 +136,29 @@ module dorl_trk_req
   assign tp_fresh_try = tp_load && adm_valid_i && !tp_pick_valid;
   assign tp_fresh = tp_fresh_try && adm_clear_i;
   assign tp_move = tp_pick_valid && tp_load;
-  assign fresh_issue_o = tp_fresh;
+
+  // a lookup issued in its admission cycle is reported to its tracker a cycle later, like a take
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fresh_take_q <= '0;
+    end else begin
+      fresh_take_q <= '0;
+      if (tp_fresh) begin
+        fresh_take_q[adm_trk_i] <= 1'b1;
+      end
+    end
+  end
+
+  assign tp_take_o = tp_pick_take | fresh_take_q;
 
   // a lookup issued in its admission cycle bypasses the payload RAM
   logic tp_fresh_q;
+  logic [NumPorts-1:0] look_free;
   logic [SetW-1:0] tp_fresh_set_q;
   logic [TagW-1:0] tp_fresh_tag_q;
   logic [PartW-1:0] tp_fresh_part_q;
+  logic [SrcW-1:0] tp_fresh_src_q;
+  logic [TxnW-1:0] tp_fresh_txn_q;
   trk_pay_t tp_pay;
   tp_req_t tp_pick_fields;
 
@@ -158,6 +174,7 @@ module dorl_trk_req
         tp_pick_fields.way = tp_pick_fields.way | way_i[n];
         tp_pick_fields.state = tag_state_e'(tp_pick_fields.state | tp_state_i[n]);
         tp_pick_fields.dirty = tp_pick_fields.dirty | tp_dirty_i[n];
+        tp_pick_fields.port = tp_pick_fields.port | port_i[n];
       end
     end
   end
@@ -171,11 +188,36 @@ module dorl_trk_req
       tp_next.full = &req_i.mask;
       tp_next.poison = req_i.poison;
       tp_next.state = TagInvalid;
+      tp_next.port = req_i.port;
     end else begin
       tp_next = tp_pick_fields;
       tp_next.trk = tp_idx;
     end
+    tp_next.credit = tp_next.kind == TpLookup && tp_next.op == OpRead && look_free[tp_next.port];
   end
+
+  // Each port keeps up to two response credits set aside for read lookups. A credit used here
+  // is counted off in the response block a cycle later, so it is not offered again meanwhile.
+  logic [NumPorts-1:0] look_used_q;
+
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      look_free[p] = look_credit_i[p] > 2'(look_used_q[p]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      look_used_q <= '0;
+    end else begin
+      look_used_q <= '0;
+      if ((tp_fresh || tp_move) && tp_next.credit) begin
+        look_used_q[tp_next.port] <= 1'b1;
+      end
+    end
+  end
+
+  assign look_take_o = look_used_q;
 
   dorl_ram_1r1w #(
       .Depth(NumTrk),
@@ -209,6 +251,8 @@ module dorl_trk_req
       tp_fresh_set_q  <= set_of(req_i.addr);
       tp_fresh_tag_q  <= tag_of(req_i.addr);
       tp_fresh_part_q <= req_i.part;
+      tp_fresh_src_q  <= req_i.src;
+      tp_fresh_txn_q  <= req_i.txn;
     end
   end
 
@@ -217,33 +261,27 @@ module dorl_trk_req
     tp_req_o.set = tp_fresh_q ? tp_fresh_set_q : set_of(tp_pay.addr);
     tp_req_o.tag = tp_fresh_q ? tp_fresh_tag_q : tag_of(tp_pay.addr);
     tp_req_o.part = tp_fresh_q ? tp_fresh_part_q : tp_pay.part;
+    tp_req_o.src = tp_fresh_q ? tp_fresh_src_q : tp_pay.src;
+    tp_req_o.txn = tp_fresh_q ? tp_fresh_txn_q : tp_pay.txn;
   end
 
   assign tp_req_valid_o = tp_valid_q;
 
-  // data ops, a hit goes out in the cycle after its tag result
+  // data ops
   logic dop_valid_q;
   data_op_t dop_q;
   logic dop_load;
-  logic hit_evt;
-  logic fresh_ok;
-  logic fresh_last_q;
-  logic fresh_credit;
   logic dop_pick_valid;
   logic [NumTrk-1:0] dop_gnt;
   trk_id_t dop_idx;
   logic dop_pick_full;
   logic dop_move;
-  logic dop_read;
-  trk_id_t dop_trk;
+  logic [NumTrk-1:0] dop_moved_unused;
+  logic dop_take_rsp_q;
+  logic [NumTrk-1:0] dop_acc_q;
   data_op_t dop_next;
 
-  // The open flag comes from flops and the ready alone, because the entries act on it.
   assign dop_load = !dop_valid_q || dop_ready_i;
-  assign dop_open_o = dop_load && !(fresh_last_q && dop_pick_full);
-  assign hit_evt = |hit_i;
-  assign fresh_ok = hit_evt && dop_open_o;
-  assign fresh_credit = credit_nz_i[port_i[rsp_trk]];
 
   dorl_trk_pick #(
       .N(NumTrk)
@@ -252,29 +290,33 @@ module dorl_trk_req
       .rst_ni(rst_ni),
       .want_i(dop_want_i),
       .cand_i(dop_want_i),
-      .move_i(dop_load && !fresh_ok),
+      .move_i(dop_load),
       .valid_o(dop_pick_valid),
       .gnt_o(dop_gnt),
       .idx_o(dop_idx),
       .take_o(dop_take_o),
+      .moved_o(dop_moved_unused),
       .full_o(dop_pick_full)
   );
 
-  assign dop_move = dop_pick_valid && dop_load && !fresh_ok;
+  assign dop_move = dop_pick_valid && dop_load;
 
-  always_comb begin
-    dop_acc_o = '0;
-    if (dop_valid_q && dop_ready_i) begin
-      dop_acc_o[dop_q.trk] = 1'b1;
+  // the take and the acceptance reach the trackers from registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dop_take_rsp_q <= 1'b0;
+      dop_acc_q <= '0;
+    end else begin
+      dop_take_rsp_q <= dop_move && dop_next.op == DoRdRsp;
+      dop_acc_q <= '0;
+      if (dop_valid_q && dop_ready_i) begin
+        dop_acc_q[dop_q.trk] <= 1'b1;
+      end
     end
   end
 
-  always_comb begin
-    fresh_take_o = '0;
-    if (fresh_ok) begin
-      fresh_take_o[port_i[rsp_trk]] = is_read_i[rsp_trk] && fresh_credit;
-    end
-  end
+  assign dop_take_rsp_o = dop_take_rsp_q;
+  assign dop_acc_o = dop_acc_q;
 
   // fields of the picked tracker, gathered with its one-hot grant
   data_op_e dop_pick_op;
@@ -282,7 +324,6 @@ module dorl_trk_req
   logic dop_pick_poison;
   logic [PortW-1:0] dop_pick_port;
   logic dop_pick_victim;
-  logic dop_victim;
   logic dop_victim_q;
   trk_pay_t dop_pay;
   trk_victim_t dop_vic;
@@ -310,26 +351,12 @@ module dorl_trk_req
 
   always_comb begin
     dop_next = '0;
-    dop_victim = 1'b0;
-    if (fresh_ok) begin
-      dop_next.op = is_read_i[rsp_trk] ? (fresh_credit ? DoRdRsp : DoRdLbuf) : DoWrLbuf;
-      dop_next.trk = rsp_trk;
-      dop_next.way = tp_rsp_i.way;
-      dop_next.poison = is_read_i[rsp_trk] ? tp_rsp_i.line_poison :
-          (poison_i[rsp_trk] || (tp_rsp_i.line_poison && !full_i[rsp_trk]));
-      dop_next.port = port_i[rsp_trk];
-    end else begin
-      dop_next.op = dop_pick_op;
-      dop_next.trk = dop_idx;
-      dop_next.way = dop_pick_way;
-      dop_next.poison = dop_pick_poison;
-      dop_next.port = dop_pick_port;
-      dop_victim = dop_pick_victim;
-    end
+    dop_next.op = dop_pick_op;
+    dop_next.trk = dop_idx;
+    dop_next.way = dop_pick_way;
+    dop_next.poison = dop_pick_poison;
+    dop_next.port = dop_pick_port;
   end
-
-  assign dop_read = fresh_ok || dop_move;
-  assign dop_trk  = fresh_ok ? rsp_trk : dop_idx;
 
   dorl_ram_1r1w #(
       .Depth(NumTrk),
@@ -340,8 +367,8 @@ module dorl_trk_req
       .we_i(adm_valid_i),
       .waddr_i(adm_trk_i),
       .wdata_i(adm_pay),
-      .re_i(dop_read),
-      .raddr_i(dop_trk),
+      .re_i(dop_move),
+      .raddr_i(dop_idx),
       .rdata_o(dop_pay)
   );
 
@@ -354,25 +381,23 @@ module dorl_trk_req
       .we_i(victim_we),
       .waddr_i(tp_rsp_i.trk),
       .wdata_i(adm_victim),
-      .re_i(dop_read),
-      .raddr_i(dop_trk),
+      .re_i(dop_move),
+      .raddr_i(dop_idx),
       .rdata_o(dop_vic)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dop_valid_q  <= 1'b0;
-      fresh_last_q <= 1'b0;
       dop_victim_q <= 1'b0;
     end else if (dop_load) begin
-      dop_valid_q  <= dop_read;
-      fresh_last_q <= fresh_ok;
-      dop_victim_q <= dop_victim;
+      dop_valid_q  <= dop_move;
+      dop_victim_q <= dop_pick_victim;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (dop_read) begin
+    if (dop_move) begin
       dop_q <= dop_next;
     end
   end
@@ -397,6 +422,7 @@ module dorl_trk_req
   logic [NumTrk-1:0] mreq_gnt;
   trk_id_t mreq_idx;
   logic mreq_pick_full;
+  logic [NumTrk-1:0] mreq_moved_unused;
   trk_id_t mreq_trk_q;
   trk_pay_t mreq_pay;
 
@@ -414,6 +440,7 @@ module dorl_trk_req
       .gnt_o(mreq_gnt),
       .idx_o(mreq_idx),
       .take_o(mreq_take_o),
+      .moved_o(mreq_moved_unused),
       .full_o(mreq_pick_full)
   );
 
@@ -458,6 +485,7 @@ module dorl_trk_req
   logic [NumTrk-1:0] nreq_gnt;
   trk_id_t nreq_idx;
   logic nreq_pick_full;
+  logic [NumTrk-1:0] nreq_moved_unused;
   trk_id_t nreq_trk_q;
   logic nreq_poison_q;
   trk_pay_t nreq_pay;
@@ -476,6 +504,7 @@ module dorl_trk_req
       .gnt_o(nreq_gnt),
       .idx_o(nreq_idx),
       .take_o(nreq_take_o),
+      .moved_o(nreq_moved_unused),
       .full_o(nreq_pick_full)
   );
 
@@ -520,10 +549,13 @@ module dorl_trk_req
 
   // each channel uses only some payload and request fields
   logic unused_fields;
-  assign unused_fields = ^{tp_pay, dop_pay, mreq_pay, nreq_pay, tp_pick_full, mreq_pick_full, nreq_pick_full, mreq_gnt, req_i.admit,
-                           req_i.port, tp_rsp_i.line_dirty, tp_rsp_i.lost,
-                           tp_rsp_i.victim_valid, tp_rsp_i.victim_dirty, tp_rsp_i.victim_poison,
-                           tp_rsp_i.ways};
+  assign unused_fields = ^{tp_pay, dop_pay, mreq_pay, nreq_pay, tp_pick_full, dop_pick_full,
+                           mreq_pick_full, nreq_pick_full, mreq_gnt, req_i.admit,
+                           tp_moved_unused, dop_moved_unused, mreq_moved_unused, nreq_moved_unused,
+                           tp_rsp_i.line_dirty, tp_rsp_i.lost, tp_rsp_i.victim_valid,
+                           tp_rsp_i.victim_dirty, tp_rsp_i.victim_poison, tp_rsp_i.ways,
+                           tp_rsp_i.way, tp_rsp_i.line_poison, tp_rsp_i.data_op, tp_rsp_i.credit,
+                           tp_rsp_i.port};
 
   // checks
   `DORL_ASSERT_KNOWN(tp_req_valid_known, tp_req_valid_o)
@@ -535,15 +567,13 @@ module dorl_trk_req
   `DORL_ASSERT(dop_held, dop_valid_o && !dop_ready_i |=> dop_valid_o && $stable(dop_o))
   `DORL_ASSERT(mreq_held, mreq_valid_o && !mreq_ready_i |=> mreq_valid_o && $stable(mreq_o))
   `DORL_ASSERT(nreq_held, nreq_valid_o && !nreq_ready_i |=> nreq_valid_o && $stable(nreq_o))
-  `DORL_ASSERT(one_hit, $onehot0(hit_i))
-  `DORL_ASSERT(hit_is_result, hit_evt |-> tp_rsp_valid_i && hit_i[rsp_trk])
-  `DORL_ASSERT(fresh_or_pick, !(fresh_ok && dop_move))
   `DORL_ASSERT(fresh_issue_or_pick, !(tp_fresh_try && tp_move))
+  `DORL_ASSERT(look_credit_held, (tp_fresh || tp_move) && tp_next.credit |-> look_free[tp_next.port])
 
   // no channel reads the payload of the tracker admitted in the same cycle
   `DORL_ASSERT(tp_pay_not_written, tp_move && adm_valid_i |-> tp_idx != adm_trk_i)
-  `DORL_ASSERT(dop_pay_not_written, dop_read && adm_valid_i |-> dop_trk != adm_trk_i)
-  `DORL_ASSERT(dop_victim_not_written, dop_read && victim_we |-> dop_trk != tp_rsp_i.trk)
+  `DORL_ASSERT(dop_pay_not_written, dop_move && adm_valid_i |-> dop_idx != adm_trk_i)
+  `DORL_ASSERT(dop_victim_not_written, dop_move && victim_we |-> dop_idx != tp_rsp_i.trk)
   `DORL_ASSERT(mreq_pay_not_written, mreq_move && adm_valid_i |-> mreq_idx != adm_trk_i)
   `DORL_ASSERT(nreq_pay_not_written, nreq_move && adm_valid_i |-> nreq_idx != adm_trk_i)
 

@@ -11,7 +11,7 @@ module dorl_trk_rsp
     input trk_id_t adm_trk_i,
     input line_req_t req_i,
     input logic tp_rsp_valid_i,
-    input trk_id_t tp_rsp_trk_i,
+    input tp_rsp_t tp_rsp_i,
 
     output logic crsp_valid_o,
     output line_rsp_t crsp_o,
@@ -41,19 +41,24 @@ module dorl_trk_rsp
     input logic [NumTrk-1:0] notice_want_i,
     input logic [NumTrk-1:0] drop_want_i,
     input logic [NumTrk-1:0][PortW-1:0] port_i,
-    input logic [NumPorts-1:0] fresh_take_i,
+    output logic [NumPorts-1:0][1:0] look_credit_o,
+    input logic [NumPorts-1:0] look_take_i,
 
     output logic [NumTrk-1:0] cred_give_o,
-    output logic [NumPorts-1:0] credit_nz_o,
     output logic [NumTrk-1:0] crsp_take_o,
     output logic [NumTrk-1:0] lrsp_take_o,
     output logic [NumTrk-1:0] rsp_acc_o,
-    output logic [NumTrk-1:0] evt_take_o
+    output logic [NumTrk-1:0] evt_take_o,
+    output logic evt_take_mrel_o,
+    output logic evt_take_notice_o,
+    output logic evt_take_drop_o
 );
 
   localparam int unsigned CredW = $clog2(RspqDepth + 1);
   localparam int unsigned CrspN = NumTrk + NumPorts;
   localparam int unsigned CrspIdxW = $clog2(CrspN);
+
+  localparam int unsigned LookCredits = 2;
 
   trk_pay_t adm_pay;
   logic trk_rsp_valid;
@@ -65,14 +70,16 @@ module dorl_trk_rsp
           txn: req_i.txn,
           stash_tgt: req_i.stash_tgt
       };
-  assign trk_rsp_valid = tp_rsp_valid_i && (32'(tp_rsp_trk_i) < NumTrk);
+  assign trk_rsp_valid = tp_rsp_valid_i && (32'(tp_rsp_i.trk) < NumTrk);
 
   // response credits, one counter per port
   logic [NumPorts-1:0][CredW-1:0] credit_q;
   logic [NumPorts-1:0] head_credit_q;
   logic [NumTrk-1:0] cred_give_q;
   logic [NumTrk-1:0] cred_give_d;
-  logic [NumPorts-1:0] fresh_possible;
+  logic [NumPorts-1:0][1:0] look_q;
+  logic [NumPorts-1:0] look_fill;
+  logic [NumPorts-1:0] look_back;
   logic [NumPorts-1:0] cred_go;
   logic [NumPorts-1:0] head_give;
   logic [NumPorts-1:0][NumTrk:0] cred_cand;
@@ -103,19 +110,25 @@ module dorl_trk_rsp
         .valid_o(cred_any[p])
     );
 
-    // the last credit is kept back when a hit may take it at T3
-    assign fresh_possible[p] = trk_rsp_valid && (port_i[tp_rsp_trk_i] == PortW'(p));
-    assign cred_go[p] = cred_any[p] && (credit_q[p] > CredW'(fresh_possible[p]));
+    // Credits set aside for read lookups are refilled ahead of the trackers. A lookup whose
+    // result forms no data op hands its credit back here.
+    assign look_fill[p] = (look_q[p] - 2'(look_take_i[p]) < 2'(LookCredits)) &&
+        (credit_q[p] != '0);
+    assign look_back[p] = trk_rsp_valid && tp_rsp_i.credit && !tp_rsp_i.data_op &&
+        (tp_rsp_i.port == PortW'(p));
+    assign cred_go[p] = cred_any[p] && (credit_q[p] > CredW'(look_fill[p]));
     assign head_give[p] = cred_go[p] && cred_gnt[p][NumTrk];
-    assign credit_nz_o[p] = (credit_q[p] != '0);
+    assign look_credit_o[p] = look_q[p];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         credit_q[p] <= CredW'(RspqDepth);
+        look_q[p] <= '0;
         head_credit_q[p] <= 1'b0;
       end else begin
-        credit_q[p] <= credit_q[p] + CredW'(rsp_free_i[p]) - CredW'(fresh_take_i[p]) -
-                       CredW'(cred_go[p]);
+        look_q[p] <= look_q[p] - 2'(look_take_i[p]) + 2'(look_fill[p]);
+        credit_q[p] <= credit_q[p] + CredW'(rsp_free_i[p]) + CredW'(look_back[p]) -
+                       CredW'(look_fill[p]) - CredW'(cred_go[p]);
         if (head_give[p]) begin
           head_credit_q[p] <= 1'b1;
         end else if (ctrl_pop[p]) begin
@@ -125,9 +138,11 @@ module dorl_trk_rsp
     end
 
     `DORL_ASSERT(credit_in_range, credit_q[p] <= CredW'(RspqDepth))
-    `DORL_ASSERT(credit_no_underflow, credit_q[p] >= CredW'(fresh_take_i[p]) + CredW'(cred_go[p]))
-    `DORL_ASSERT(credit_no_overflow, rsp_free_i[p] |-> credit_q[p] < CredW'(RspqDepth))
-    `DORL_ASSERT(fresh_take_has_credit, fresh_take_i[p] |-> credit_q[p] != '0)
+    `DORL_ASSERT(credit_no_underflow, credit_q[p] >= CredW'(look_fill[p]) + CredW'(cred_go[p]))
+    `DORL_ASSERT(credit_no_overflow,
+                 credit_q[p] + CredW'(rsp_free_i[p]) + CredW'(look_back[p]) <= CredW'(RspqDepth))
+    `DORL_ASSERT(look_in_range, look_q[p] <= 2'(LookCredits))
+    `DORL_ASSERT(look_take_has_credit, look_take_i[p] |-> look_q[p] != '0)
   end
 
   // the counter is decremented at the choice and the tracker gets its credit a cycle later
@@ -161,6 +176,7 @@ module dorl_trk_rsp
   logic [CrspN-1:0] crsp_gnt;
   logic [CrspIdxW-1:0] crsp_idx;
   logic [CrspN-1:0] crsp_take;
+  logic [CrspN-1:0] crsp_moved;
   logic crsp_pick_valid;
   logic crsp_pick_full;
   logic crsp_from_trk;
@@ -184,6 +200,7 @@ module dorl_trk_rsp
       .gnt_o(crsp_gnt),
       .idx_o(crsp_idx),
       .take_o(crsp_take),
+      .moved_o(crsp_moved),
       .full_o(crsp_pick_full)
   );
 
@@ -272,6 +289,7 @@ module dorl_trk_rsp
   logic [NumTrk-1:0] lrsp_gnt;
   trk_id_t lrsp_idx;
   logic lrsp_pick_full;
+  logic [NumTrk-1:0] lrsp_moved_unused;
   trk_pay_t lrsp_pay;
 
   assign lrsp_load = !lrsp_valid_q || lrsp_req_ready_i;
@@ -288,6 +306,7 @@ module dorl_trk_rsp
       .gnt_o(lrsp_gnt),
       .idx_o(lrsp_idx),
       .take_o(lrsp_take_o),
+      .moved_o(lrsp_moved_unused),
       .full_o(lrsp_pick_full)
   );
 
@@ -347,15 +366,23 @@ module dorl_trk_rsp
   assign lrsp_req_valid_o = lrsp_valid_q;
 
   // a tracker stays allocated until its response has left the output register
-  always_comb begin
-    rsp_acc_o = '0;
-    if (crsp_valid_q && crsp_ready_i && crsp_from_trk_q) begin
-      rsp_acc_o[crsp_trk_q] = 1'b1;
-    end
-    if (lrsp_valid_q && lrsp_req_ready_i) begin
-      rsp_acc_o[lrsp_q.trk] = 1'b1;
+  logic [NumTrk-1:0] rsp_acc_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_acc_q <= '0;
+    end else begin
+      rsp_acc_q <= '0;
+      if (crsp_valid_q && crsp_ready_i && crsp_from_trk_q) begin
+        rsp_acc_q[crsp_trk_q] <= 1'b1;
+      end
+      if (lrsp_valid_q && lrsp_req_ready_i) begin
+        rsp_acc_q[lrsp_q.trk] <= 1'b1;
+      end
     end
   end
+
+  assign rsp_acc_o = rsp_acc_q;
 
   // marker releases, stash notices and drops, one tracker per cycle
   logic [NumTrk-1:0] evt_want;
@@ -363,6 +390,7 @@ module dorl_trk_rsp
   trk_id_t evt_idx;
   logic evt_pick_valid;
   logic evt_pick_full;
+  logic [NumTrk-1:0] evt_moved_unused;
   logic mrel_valid_q;
   logic notice_valid_q;
   logic drop_q;
@@ -382,6 +410,7 @@ module dorl_trk_rsp
       .gnt_o(evt_gnt),
       .idx_o(evt_idx),
       .take_o(evt_take_o),
+      .moved_o(evt_moved_unused),
       .full_o(evt_pick_full)
   );
 
@@ -417,10 +446,20 @@ module dorl_trk_rsp
   assign notice_o = '{tgt: evt_pay.stash_tgt, addr: evt_pay.addr, part: evt_pay.part};
   assign stash_drop_o = drop_q;
 
+  // the tracker learns which of its events left with the take
+  assign evt_take_mrel_o = mrel_valid_q;
+  assign evt_take_notice_o = notice_valid_q;
+  assign evt_take_drop_o = drop_q;
+
   // each channel uses only some payload and request fields
   logic unused_fields;
-  assign unused_fields = ^{crsp_pay, lrsp_pay, evt_pay, crsp_pick_full, lrsp_pick_full, evt_pick_full, req_i.op,
-                           req_i.admit, req_i.mask, req_i.data, req_i.poison, req_i.port};
+  assign unused_fields = ^{crsp_pay, lrsp_pay, evt_pay, crsp_pick_full, lrsp_pick_full,
+                           evt_pick_full, lrsp_moved_unused, evt_moved_unused, crsp_moved,
+                           req_i.op, req_i.admit, req_i.mask, req_i.data, req_i.poison,
+                           req_i.port, tp_rsp_i.result, tp_rsp_i.way, tp_rsp_i.line_dirty,
+                           tp_rsp_i.line_poison, tp_rsp_i.lost, tp_rsp_i.victim_valid,
+                           tp_rsp_i.victim_dirty, tp_rsp_i.victim_poison, tp_rsp_i.victim_tag,
+                           tp_rsp_i.victim_part, tp_rsp_i.ways};
 
   // checks
   `DORL_ASSERT_KNOWN(crsp_valid_known, crsp_valid_o)
@@ -431,6 +470,7 @@ module dorl_trk_rsp
   `DORL_ASSERT(give_is_wanted, (cred_give_d & ~cred_want_i) == '0)
   `DORL_ASSERT(give_not_repeated, (cred_give_d & cred_give_q) == '0)
   `DORL_ASSERT(pop_has_credit, (ctrl_pop & ~head_credit_q) == '0)
+  `DORL_ASSERT(data_op_had_credit, tp_rsp_valid_i && tp_rsp_i.data_op |-> tp_rsp_i.credit)
 
   // no channel reads the payload of the tracker admitted in the same cycle
   `DORL_ASSERT(crsp_pay_not_written,

@@ -38,6 +38,7 @@ module tb_tagpipe;
     logic [NumWays-1:0] busy;
     longint accepted;
     maint_cmd_t cmd;
+    int flips[NumWays];
   } flight_t;
 
   typedef struct {
@@ -86,6 +87,9 @@ module tb_tagpipe;
   logic [PartW-1:0] occ_rd_part;
   logic [CapW-1:0] occ_rd_data;
   logic init_done;
+  logic hop_valid;
+  data_op_t hop;
+  logic hop_ready;
 
   dorl_tagpipe u_dut (
       .clk_i          (clk),
@@ -105,6 +109,9 @@ module tb_tagpipe;
       .tp_rsp_o       (rsp),
       .scan_row_o     (scan_row),
       .busy_i         (busy),
+      .hop_valid_o    (hop_valid),
+      .hop_o          (hop),
+      .hop_ready_i    (hop_ready),
       .vb_release_i   (vb_release),
       .tag_err_valid_o(err_valid),
       .tag_err_o      (err),
@@ -151,6 +158,18 @@ module tb_tagpipe;
   int sop_first_count;
   bit recent_valid[4];
   int recent_set[4];
+  tp_req_t skid_model[$];
+  bit t0_seen;
+  bit hop_free_last;
+  bit hop_held_last;
+  int hop_count;
+  int hop_ready_pct = 100;
+  bit vb_release_last;
+
+  // the decision at T3 has not yet counted a release of the cycle before the result
+  function automatic bit vb_seen_empty();
+    return model_vb_free - int'(vb_release_last) == 0;
+  endfunction
 
   function automatic void fail(string msg);
     errors++;
@@ -176,6 +195,7 @@ module tb_tagpipe;
     flight.delete();
     err_expect.delete();
     allocs.delete();
+    skid_model.delete();
   endfunction
 
   function automatic bit live(tag_entry_t e);
@@ -268,10 +288,7 @@ module tb_tagpipe;
       first_ce = -1;
       first_ue = -1;
       for (int w = 0; w < NumWays; w++) begin
-        flips[w] = 0;
-        if (!fix_holds(s, w)) begin
-          flips[w] = tb_fault_count(s % 2, s / 2, w * TagCodeW, (w + 1) * TagCodeW);
-        end
+        flips[w] = f.flips[w];
         if (flips[w] == 1 && first_ce < 0) first_ce = w;
         if (flips[w] > 1 && first_ue < 0) first_ue = w;
         if (flips[w] > 0) bad++;
@@ -279,7 +296,7 @@ module tb_tagpipe;
       if (bad != 0) begin
         err_expect_t x;
         e.result = TpReplay;
-        x.cycle = cycle + 1;
+        x.cycle = f.accepted + 4;
         x.cls = first_ue >= 0 ? ErrTagUe : ErrTagCe;
         x.source = q.source;
         x.set = s;
@@ -298,7 +315,7 @@ module tb_tagpipe;
             fix_t entry;
             entry.set = s;
             entry.way = w;
-            entry.decided = cycle;
+            entry.decided = f.accepted + 3;
             fix_log.push_back(entry);
           end
         end
@@ -331,13 +348,13 @@ module tb_tagpipe;
             model_tag[s][hit_way].poison = q.poison | (ent.poison & ~q.full & q.op != OpStash);
             model_tag[s][hit_way].dirty  = 1'b1;
           end else if (q.op == OpClean && ent.dirty) begin
-            if (model_vb_free == 0) begin
+            if (vb_seen_empty()) begin
               return parked(q, 1'b0);
             end
             model_vb_free--;
             model_tag[s][hit_way].dirty = 1'b0;
           end else if (q.op == OpCleanInv) begin
-            if (ent.dirty && model_vb_free == 0) begin
+            if (ent.dirty && vb_seen_empty()) begin
               return parked(q, 1'b0);
             end
             if (ent.dirty) begin
@@ -386,7 +403,7 @@ module tb_tagpipe;
             end
           end
           if (top < 0) begin
-            if (q.op != OpRead && model_vb_free == 0) begin
+            if (q.op != OpRead && vb_seen_empty()) begin
               return parked(q, any_lost);
             end
             if (q.op != OpRead) begin
@@ -404,7 +421,7 @@ module tb_tagpipe;
             if (ent.state == TagPending || f.busy[victim]) begin
               return parked(q, any_lost);
             end
-            if (ent.state == TagValid && ent.dirty && model_vb_free == 0) begin
+            if (ent.state == TagValid && ent.dirty && vb_seen_empty()) begin
               return parked(q, any_lost);
             end
             e.result = TpMissAlloc;
@@ -501,7 +518,7 @@ module tb_tagpipe;
         e.victim_tag = ent.tag;
         e.victim_part = ent.owner;
         if (q.op == OpClean || q.op == OpCleanInv || q.op == OpInv) begin
-          if (q.op != OpInv && valid && ent.dirty && model_vb_free == 0) begin
+          if (q.op != OpInv && valid && ent.dirty && vb_seen_empty()) begin
             return parked(q, 1'b0);
           end
           if (valid && q.op != OpInv && ent.dirty) begin
@@ -586,6 +603,90 @@ module tb_tagpipe;
     if (!rst_n) begin
       cycle <= 0;
     end else begin
+      // the row faults are taken at T3, before the write of the cycle after
+      for (int i = 0; i < flight.size(); i++) begin
+        if (flight[i].accepted + 3 == cycle) begin
+          int fs;
+          fs = int'(flight[i].req.set);
+          for (int w = 0; w < NumWays; w++) begin
+            flight[i].flips[w] = fix_holds(fs, w) ? 0 :
+                tb_fault_count(fs % 2, fs / 2, w * TagCodeW, (w + 1) * TagCodeW);
+          end
+        end
+      end
+
+      if (rsp_valid) begin
+        if (flight.size() == 0) begin
+          fail("result without a request");
+        end else begin
+          flight_t f;
+          tp_rsp_t exp;
+          f = flight.pop_front();
+          if (f.accepted + 4 != cycle) begin
+            fail($sformatf("result %0d cycles after acceptance", cycle - f.accepted));
+          end
+          exp = model_decide(f);
+          // a read hit that holds a credit is sent to the data array if the op register was free
+          exp.credit = f.req.credit;
+          exp.port = f.req.port;
+          exp.data_op = exp.result == TpHit && f.req.kind == TpLookup && f.req.op == OpRead &&
+              f.req.credit && hop_free_last;
+          if (exp.data_op) begin
+            data_op_t op;
+            op = '0;
+            op.op = DoRdRsp;
+            op.trk = f.req.trk;
+            op.set = f.req.set;
+            op.way = exp.way;
+            op.poison = exp.line_poison;
+            op.port = f.req.port;
+            op.src = f.req.src;
+            op.txn = f.req.txn;
+            op.addr = addr_of(int'(slice_id), int'(f.req.set), f.req.tag);
+            op.part = f.req.part;
+            op.source = SrcRequest;
+            if (!hop_valid || hop != op) begin
+              fail($sformatf("data op of a read hit missing or wrong (valid %0d)", hop_valid));
+            end
+            hop_count++;
+          end
+          if (int'(f.req.set) == trace_set) begin
+            $display("%0d %s %s way %0d tag %0h -> %s way %0d", cycle, f.req.kind.name(),
+                     f.req.op.name(), f.req.way, f.req.tag, rsp.result.name(), rsp.way);
+          end
+          compare_rsp(rsp, exp, f.req);
+          result_count[int'(rsp.result)]++;
+          if (f.req.kind == TpSetScan && exp.result == TpDone) scan_count++;
+          if (retiring(f.req) && exp.result == TpDone) retire_count++;
+          if (f.req.kind == TpSetWay && f.req.op == OpRead) probe_count++;
+          last_rsp = rsp;
+          last_rsp_seen = 1'b1;
+          rsp_log.push_back(rsp);
+          if (rsp_log.size() > 64) void'(rsp_log.pop_front());
+          if (exp.result == TpMissAlloc) begin
+            alloc_t a;
+            a.set  = int'(f.req.set);
+            a.way  = int'(exp.way);
+            a.tag  = f.req.tag;
+            a.part = f.req.part;
+            allocs.push_back(a);
+          end
+        end
+      end
+
+      vb_release_last = vb_release;
+      if (vb_release) begin
+        model_vb_free++;
+        if (model_vb_free > VbEntries) begin
+          fail("victim-buffer release without an entry in use");
+        end
+      end
+
+      if (part_wr_valid) begin
+        model_mask[part_wr.idx]  = part_wr.mask;
+        model_limit[part_wr.idx] = int'(part_wr.limit);
+      end
+
       if (err_valid) begin
         if (err_expect.size() == 0 || err_expect[0].cycle != cycle) begin
           fail($sformatf("unexpected tag error set %0d way %0d", err.set, err.way));
@@ -618,51 +719,49 @@ module tb_tagpipe;
         void'(err_expect.pop_front());
       end
 
-      if (rsp_valid) begin
-        if (flight.size() == 0) begin
-          fail("result without a request");
-        end else begin
-          flight_t f;
-          tp_rsp_t exp;
-          f = flight.pop_front();
-          if (f.accepted + 3 != cycle) begin
-            fail($sformatf("result %0d cycles after acceptance", cycle - f.accepted));
-          end
-          exp = model_decide(f);
-          if (int'(f.req.set) == trace_set) begin
-            $display("%0d %s %s way %0d tag %0h -> %s way %0d", cycle, f.req.kind.name(),
-                     f.req.op.name(), f.req.way, f.req.tag, rsp.result.name(), rsp.way);
-          end
-          compare_rsp(rsp, exp, f.req);
-          result_count[int'(rsp.result)]++;
-          if (f.req.kind == TpSetScan && exp.result == TpDone) scan_count++;
-          if (retiring(f.req) && exp.result == TpDone) retire_count++;
-          if (f.req.kind == TpSetWay && f.req.op == OpRead) probe_count++;
-          last_rsp = rsp;
-          last_rsp_seen = 1'b1;
-          rsp_log.push_back(rsp);
-          if (rsp_log.size() > 64) void'(rsp_log.pop_front());
-          if (exp.result == TpMissAlloc) begin
-            alloc_t a;
-            a.set  = int'(f.req.set);
-            a.way  = int'(exp.way);
-            a.tag  = f.req.tag;
-            a.part = f.req.part;
-            allocs.push_back(a);
-          end
-        end
+      // a new data op appears only with the result that formed it
+      if (hop_valid && !hop_held_last && !(rsp_valid && rsp.data_op)) begin
+        fail("data op without a result that formed it");
       end
+      hop_free_last = !hop_valid || hop_ready;
+      hop_held_last = hop_valid && !hop_ready;
 
-      if (vb_release) begin
-        model_vb_free++;
-        if (model_vb_free > VbEntries) begin
-          fail("victim-buffer release without an entry in use");
+      // Tracker requests enter T0 from the skid buffer in order, and an empty buffer passes a
+      // request on in its own cycle unless its set is held or the slot port goes first.
+      begin
+        bit port_taken;
+        bit trk_blocked;
+        bit was_empty;
+        port_taken  = req_valid && req_ready;
+        was_empty   = skid_model.size() == 0;
+        trk_blocked = !init_done;
+        for (int i = 0; i < 3; i++) begin
+          trk_blocked |= recent_valid[i] && recent_set[i] == int'(req.set);
         end
-      end
-
-      if (part_wr_valid) begin
-        model_mask[part_wr.idx]  = part_wr.mask;
-        model_limit[part_wr.idx] = int'(part_wr.limit);
+        trk_blocked |= recent_valid[3] && recent_set[3] % 2 == int'(req.set) % 2;
+        if (req_ready != (skid_model.size() < 2)) begin
+          fail($sformatf("ready %0d with %0d requests in the skid buffer", req_ready,
+                         skid_model.size()));
+        end
+        if (u_dut.trk_take) begin
+          tp_req_t head;
+          if (was_empty && !port_taken) begin
+            fail("request entered T0 from an empty skid buffer");
+          end else begin
+            head = was_empty ? req : skid_model.pop_front();
+            if (u_dut.trk_req != head) begin
+              fail("request entered T0 out of order or changed");
+            end
+          end
+          t0_seen = 1'b1;
+        end
+        if (port_taken && !(was_empty && u_dut.trk_take)) begin
+          skid_model.push_back(req);
+        end
+        if (port_taken && was_empty && !u_dut.trk_take && !trk_blocked &&
+            !(sop_valid && sop_ready)) begin
+          fail("request held in an empty skid buffer with its set free");
+        end
       end
 
       // the slot port is refused only for its set, or for a tracker request it may not pass
@@ -670,7 +769,7 @@ module tb_tagpipe;
         bit trk_taken;
         bit sop_taken;
         bit sop_blocked;
-        trk_taken   = req_valid && req_ready;
+        trk_taken   = u_dut.trk_take;
         sop_taken   = sop_valid && sop_ready;
         sop_blocked = !init_done;
         for (int i = 0; i < 3; i++) begin
@@ -696,15 +795,19 @@ module tb_tagpipe;
           recent_set[i]   = recent_set[i-1];
         end
         recent_valid[0] = trk_taken || sop_taken;
-        recent_set[0]   = sop_taken ? int'(sop_req.set) : int'(req.set);
+        recent_set[0]   = sop_taken ? int'(sop_req.set) : int'(u_dut.trk_req.set);
       end
 
-      if ((req_valid && req_ready) || (sop_valid && sop_ready)) begin
+      if (req_valid && req_ready) begin
+        acc_seen = 1'b1;
+      end
+
+      if (u_dut.trk_take || (sop_valid && sop_ready)) begin
         flight_t f;
         if (!init_done) begin
           fail("request accepted before initialization finished");
         end
-        f.req = (sop_valid && sop_ready) ? sop_req : req;
+        f.req = (sop_valid && sop_ready) ? sop_req : u_dut.trk_req;
         f.mask = model_mask[f.req.part];
         f.limit = model_limit[f.req.part];
         f.busy = '0;
@@ -715,7 +818,6 @@ module tb_tagpipe;
           sop_acc_seen = 1'b1;
           sop_accept_cycle = cycle;
         end else begin
-          acc_seen = 1'b1;
           last_accept_cycle = cycle;
           accept_log.push_back(cycle);
         end
@@ -795,6 +897,13 @@ module tb_tagpipe;
     settle();
   endtask
 
+  // returns once the request has left the skid buffer for T0
+  task automatic drain_skid();
+    while (skid_model.size() != 0) begin
+      @(negedge clk);
+    end
+  endtask
+
   task automatic issue(tp_req_t r);
     @(negedge clk);
     req = r;
@@ -804,6 +913,7 @@ module tb_tagpipe;
       @(negedge clk);
     end while (!acc_seen);
     req_valid = 1'b0;
+    drain_skid();
   endtask
 
   // presents each request in the cycle after the previous one is taken
@@ -823,12 +933,14 @@ module tb_tagpipe;
       end
     end
     req_valid = 1'b0;
+    drain_skid();
   endtask
 
   task automatic settle();
     int guard;
     guard = 0;
-    while ((flight.size() != 0 || err_expect.size() != 0) && guard < 100) begin
+    while ((flight.size() != 0 || err_expect.size() != 0 || skid_model.size() != 0) &&
+           guard < 100) begin
       @(negedge clk);
       guard++;
     end
@@ -949,6 +1061,10 @@ module tb_tagpipe;
     part_wr_valid = 1'b0;
     part_wr = '0;
     busy = '0;
+    hop_ready = 1'b1;
+    hop_free_last = 1'b1;
+    hop_held_last = 1'b0;
+    vb_release_last = 1'b0;
     vb_release = 1'b0;
     occ_rd_valid = 1'b0;
     occ_rd_part = '0;
@@ -1009,14 +1125,18 @@ module tb_tagpipe;
     idle(3);
     model_reset();
     acc_seen = 1'b0;
+    t0_seen = 1'b0;
     req = make_req(TpLookup, OpRead, 3, tags[0], 0, 0);
     @(negedge clk);
     rst_n = 1'b1;
     req_valid = 1'b1;
     init_cycles = 0;
-    while (!acc_seen) begin
+    while (!t0_seen) begin
       @(negedge clk);
       init_cycles++;
+      if (acc_seen) begin
+        req_valid = 1'b0;
+      end
       if (init_cycles > 2 * NumSets) begin
         fail("request never accepted after reset");
         break;
@@ -1398,9 +1518,15 @@ module tb_tagpipe;
       fill(40 + i, int'(got.way), tags[i], TagValid, 1'b0, 1'b0);
     end
     for (int i = 0; i < 8; i++) begin
-      list.push_back(make_req(TpLookup, OpRead, 40 + i, tags[i], 0, 0));
+      tp_req_t r;
+      r = make_req(TpLookup, OpRead, 40 + i, tags[i], 0, 0);
+      r.credit = 1'b1;
+      r.port = PortW'(i % NumPorts);
+      r.txn = TxnW'(i);
+      list.push_back(r);
     end
     accept_log.delete();
+    hop_count = 0;
     issue_burst(list);
     list.delete();
     if (accept_log[7] - accept_log[0] != 7) begin
@@ -1408,6 +1534,7 @@ module tb_tagpipe;
     end
     settle();
     if (result_count[TpHit] < 8) fail("hits missing");
+    if (hop_count != 8) fail($sformatf("%0d of eight hits with a credit sent a data op", hop_count));
   endtask
 
   task automatic test_fill();
@@ -1828,6 +1955,10 @@ module tb_tagpipe;
           0
       );
       r.full = $urandom_range(3) != 0;
+      r.port = PortW'($urandom_range(NumPorts - 1));
+      r.src = SrcW'($urandom_range(NumSrcPerPort - 1));
+      r.txn = TxnW'($urandom());
+      r.credit = op == OpRead && $urandom_range(3) != 0;
       r.poison = $urandom_range(15) == 0;
       return r;
     end
@@ -1885,7 +2016,7 @@ module tb_tagpipe;
     req_valid = 1'b0;
     sop_valid = 1'b0;
     guard = 0;
-    while (flight.size() != 0 && guard < 20) begin
+    while ((flight.size() != 0 || skid_model.size() != 0) && guard < 20) begin
       @(negedge clk);
       guard++;
     end
@@ -1914,6 +2045,7 @@ module tb_tagpipe;
       if (presenting && acc_seen) begin
         presenting = 1'b0;
       end
+      hop_ready = $urandom_range(99) < hop_ready_pct;
       if (presenting && r.kind != TpFill && $urandom_range(7) == 0) begin
         presenting = 1'b0;
       end
@@ -1992,7 +2124,12 @@ module tb_tagpipe;
   endtask
 
   task automatic test_random(int flip_rate);
+    hop_count = 0;
+    hop_ready_pct = 70;
     random_traffic(20000, flip_rate);
+    hop_ready_pct = 100;
+    hop_ready = 1'b1;
+    if (hop_count < 100) fail($sformatf("only %0d read hits sent a data op", hop_count));
     busy = '0;
     settle();
     check_occ();

@@ -21,7 +21,8 @@ build() {
     -CFLAGS "-O1" --build-jobs 2 -Irtl/lib +define+DORL_ASSERT_ON "$@" \
     -Mdir "$out/$name/obj" --top-module tb_trk -o ../tb_trk \
     rtl/pkg/dorl_pkg.sv rtl/lib/dorl_rr_arb.sv rtl/lib/dorl_ram_1r1w.sv rtl/slice/dorl_trk_pick.sv \
-    rtl/slice/dorl_trk_entry.sv rtl/slice/dorl_trk_ent.sv rtl/slice/dorl_trk_adm.sv \
+    rtl/slice/dorl_trk_entry_pkg.sv rtl/slice/dorl_trk_entry_decide.sv \
+    rtl/slice/dorl_trk_entry_progress.sv rtl/slice/dorl_trk_entry.sv rtl/slice/dorl_trk_ent.sv rtl/slice/dorl_trk_adm.sv \
     rtl/slice/dorl_trk_count.sv rtl/slice/dorl_trk_retry.sv rtl/slice/dorl_trk_req.sv rtl/slice/dorl_trk_rsp.sv \
     rtl/slice/dorl_trk.sv \
     dv/unit/trk/tb_trk.sv >"$out/$name/build.log" 2>&1

@@ -29,6 +29,7 @@ module tb_trk;
   int pct_partial;
   int pct_poison_wr;
   int pct_tp_ready;
+  int pct_hop;
   int pct_dop_ready;
   int pct_mem_ready;
   int pct_crsp_ready;
@@ -833,7 +834,7 @@ module tb_trk;
     end
   endfunction
 
-  // tag pipeline model: three cycles from acceptance to the result
+  // tag pipeline model: four cycles from acceptance to the registered result
   task automatic drive_tp();
     tp_req_ready = chance(pct_tp_ready);
     tp_rsp_valid = 0;
@@ -866,6 +867,8 @@ module tb_trk;
     set = int'(q.set);
     rsp = '0;
     rsp.trk = q.trk;
+    rsp.credit = q.credit;
+    rsp.port = q.port;
     if (t_req[n] < 0) begin
       fail($sformatf("tag request from idle tracker %0d", n));
       rsp.result = TpDone;
@@ -989,7 +992,24 @@ module tb_trk;
       tag_poison[set][v] = 0;
       tag_owner[set][v] = n;
     end
+    // a read hit that holds a credit goes to the data array from the tag pipeline
+    if (rsp.result == TpHit && q.op == OpRead && q.credit && chance(pct_hop)) begin
+      rsp.data_op = 1;
+    end
     expect_decision(n, r, rsp, pend);
+    if (rsp.data_op) begin
+      data_op_t op;
+      op = '0;
+      op.op = DoRdRsp;
+      op.trk = q.trk;
+      op.set = q.set;
+      op.way = rsp.way;
+      op.poison = rsp.line_poison;
+      op.port = q.port;
+      op.src = q.src;
+      op.txn = q.txn;
+      data_read(n, op);
+    end
     return rsp;
   endfunction
 
@@ -1139,8 +1159,12 @@ module tb_trk;
                 reqs[t_req[n]].addr
             ) || tp_req.tag != tag_of(
                 reqs[t_req[n]].addr
-            ) || tp_req.op != reqs[t_req[n]].op) begin
+            ) || tp_req.op != reqs[t_req[n]].op || tp_req.port != PortW'(reqs[t_req[n]].port) ||
+            tp_req.src != SrcW'(reqs[t_req[n]].src) || tp_req.txn != TxnW'(reqs[t_req[n]].txn)) begin
           fail("lookup does not match its request");
+        end
+        if (tp_req.credit && tp_req.op != OpRead) begin
+          fail("credit held by a lookup that is not a read");
         end
         check_lookup_order(n);
         if (t_sop_gen[n] != 0 && gen_active[t_sop_gen[n]]) begin
@@ -1181,7 +1205,7 @@ module tb_trk;
       end
       default: fail("unexpected tag request kind");
     endcase
-    tp_pipe.push_back('{due: cycle + 3, r: tp_req});
+    tp_pipe.push_back('{due: cycle + 4, r: tp_req});
   endfunction
 
   // data unit model
@@ -1276,29 +1300,48 @@ module tb_trk;
         t_fill_written[n] = t_alloc[n];
       end
       default: begin
-        if (!e_rd[n]) begin
-          fail($sformatf("tracker %0d read not expected", n));
-        end
-        if (dop.port != PortW'(r.port) || dop.src != SrcW'(r.src) || dop.txn != TxnW'(r.txn)) begin
-          fail("read op carries the wrong requester");
-        end
-        e.data = arr.exists(arr_key(set, way)) ? arr[arr_key(set, way)] : '0;
-        e.ue = chance(pct_ue);
-        e_rd[n] = 0;
-        if (dop.op == DoRdRsp) begin
-          e.kind   = 1;
-          e_rsp[n] = RouteData;
-        end else begin
-          lb_data[n] = e.data;
-          lb_mask[n] = '1;
-          e_rsp[n] = RouteLbuf;
-          t_rd_lbuf[n] = 1;
-        end
-        if (cycle == t_decide_cycle[n] + 1) begin
-          hit_latency_n++;
-        end
+        data_read(n, dop);
+        return;
       end
     endcase
+    t_dop_out[n]++;
+    data_q.push_back(e);
+  endfunction
+
+  // a read of a hit line, from the tracker or formed with the tag result
+  function automatic void data_read(int n, data_op_t op);
+    int set;
+    int way;
+    Req r;
+    dev_t e;
+    set = int'(op.set);
+    way = int'(op.way);
+    r = reqs[t_req[n]];
+    e = '{due: cycle + 2 + $urandom_range(2), trk: n, kind: 0, op: op, data: '0, ue: 0};
+    if (data_q.size() != 0 && data_q[$].due > e.due) begin
+      e.due = data_q[$].due;
+    end
+    if (!e_rd[n]) begin
+      fail($sformatf("tracker %0d read not expected", n));
+    end
+    if (op.port != PortW'(r.port) || op.src != SrcW'(r.src) || op.txn != TxnW'(r.txn)) begin
+      fail("read op carries the wrong requester");
+    end
+    e.data = arr.exists(arr_key(set, way)) ? arr[arr_key(set, way)] : '0;
+    e.ue = chance(pct_ue);
+    e_rd[n] = 0;
+    if (op.op == DoRdRsp) begin
+      e.kind   = 1;
+      e_rsp[n] = RouteData;
+    end else begin
+      lb_data[n] = e.data;
+      lb_mask[n] = '1;
+      e_rsp[n] = RouteLbuf;
+      t_rd_lbuf[n] = 1;
+    end
+    if (cycle == t_decide_cycle[n]) begin
+      hit_latency_n++;
+    end
     t_dop_out[n]++;
     data_q.push_back(e);
   endfunction
@@ -1886,6 +1929,7 @@ module tb_trk;
     pct_partial = 40;
     pct_poison_wr = 0;
     pct_tp_ready = 85;
+    pct_hop = 75;
     pct_dop_ready = 80;
     pct_mem_ready = 80;
     pct_crsp_ready = 90;
@@ -2026,6 +2070,7 @@ module tb_trk;
         line_pool = 4;
         set_pool = 64;
         pct_tp_ready = 100;
+        pct_hop = 100;
         pct_dop_ready = 100;
         pct_crsp_ready = 100;
         pct_lrsp_ready = 100;
@@ -2158,7 +2203,7 @@ module tb_trk;
     if (test_name == "latency") begin
       if (hit_latency_n * 100 < hit_decisions * 98 || hit_decisions < n_req / 2) begin
         fail($sformatf(
-             "%0d of %0d read hits issued their data op in the next cycle",
+             "%0d of %0d read hits had their data op formed with the tag result",
              hit_latency_n,
              hit_decisions
              ));
