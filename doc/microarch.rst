@@ -581,17 +581,19 @@ Tracker blocks
    * - ``dorl_trk_retry`` with ``dorl_trk_count``
      - admission decision, lowest and highest free tracker, reservations and their time-out, grants and control queues (``dorl_trk_retry``), free and per-port counters with their flags and the ready vectors (``dorl_trk_count``)
    * - ``dorl_trk_ent``
-     - the 48 ``dorl_trk_entry`` state machines, the per-tracker decode of admission and events, fill progress events for merged reads, busy ways
+     - the 48 ``dorl_trk_entry`` state machines, each with its tag decision (``dorl_trk_entry_decide``) and the progress of its ops and events (``dorl_trk_entry_progress``) over one state register, the per-tracker decode of admission and events, a copy of the tag result per entry gated with its select, fill progress events for merged reads, busy ways
    * - ``dorl_trk_req``
      - tag request, data op, memory read and no-allocate write channels with their payload RAMs and the victim RAM
    * - ``dorl_trk_rsp``
      - response credits, control response, line-buffer response and event channels with their payload RAMs
 
-Every channel that chooses among trackers has a round-robin arbiter, a pick register and an output register, and ``dorl_trk_pick`` holds the arbiter and the pick register. The arbiter chooses among the trackers that request the channel, leaving out the one in the pick register. The pick register loads the choice when it is empty, when its tracker moves on in this cycle, or when its tracker no longer requests the channel. Its tracker moves into the output register in a cycle in which the output register can load, and it is taken in that same cycle. Its control fields are selected with the pick register's one-hot vector, and its payload RAM is read at the pick register's tracker number. A tracker whose request has fallen while it sat in the pick register is dropped without being taken, so the fields that reach the output register are always those of a requesting tracker. A channel still carries one transfer per cycle.
+Every channel that chooses among trackers has a round-robin arbiter, a pick register and an output register, and ``dorl_trk_pick`` holds the arbiter and the pick register. The arbiter chooses among the trackers that request the channel, leaving out the one in the pick register. The pick register loads the choice when it is empty, when its tracker moves on in this cycle, or when its tracker no longer requests the channel. Its tracker moves into the output register in a cycle in which the output register can load. Its control fields are selected with the pick register's one-hot vector, and its payload RAM is read at the pick register's tracker number. A tracker whose request has fallen while it sat in the pick register is dropped without being taken, so the fields that reach the output register are always those of a requesting tracker. A channel still carries one transfer per cycle.
 
-Two transfers bypass the arbiter and the pick register. A lookup leaves in its admission cycle when the tag channel's output register can load and the pick register does not move into it in that cycle, and the pick register then moves in the next cycle. The data op of a hit loads the output register in the cycle of its tag result and leaves in the next cycle, ahead of the pick register, unless the previous load was also a hit's data op and the pick register holds a tracker. Neither gains a cycle, so the unloaded read hit is unchanged.
+The take reaches the tracker from a register (``take_q`` in ``dorl_trk_pick``) in the cycle after the move, and the tracker acts on it then. The tracker still requests the channel in that cycle, so the arbiter leaves it out. A take carries what the tracker cannot tell from its own state one cycle later. The data op take says whether the read went with a credit (``dop_take_rsp_o``), and the event take says which of the marker release, notice and drop left (``evt_take_mrel_o``, ``evt_take_notice_o``, ``evt_take_drop_o``). The data op and response accept vectors are registered in the same way.
 
-Response credits go to trackers per port through an arbiter as before. The port's counter is decremented at the arbiter's choice, and the grant reaches the tracker from a register in the next cycle. A tracker whose grant is in that register is left out of the arbiter. A hit's data op takes its credit from the counter in the cycle of its tag result, which is also the cycle in which it loads the data op output register. In that cycle the arbiter hands out a credit of the result's port only if the counter holds more than one, so the last credit is kept for the hit. Assertions check that the counter never goes below zero and that a hit takes a credit only from a counter that is not zero.
+A lookup bypasses the arbiter and the pick register in its admission cycle when the tag channel's output register can load and the pick register does not move into it in that cycle. The pick register then moves in the next cycle. The tracker is admitted into ``StWait`` and learns of the issue from a register in the next cycle, like a take. The data op of a read hit that holds a credit is formed by the tag pipeline (Tag pipeline) and never passes the tracker, while every other data op, including that of a write hit, goes through the pick register.
+
+Response credits go to trackers per port through an arbiter. The port's counter is decremented at the arbiter's choice, and the grant reaches the tracker from a register in the next cycle. A tracker whose grant is in that register is left out of the arbiter. Each port also keeps up to two credits set aside for read lookups (``look_credit_o``, a register), refilled from the counter ahead of the arbiter. ``dorl_trk_req`` sets ``credit`` in a read lookup when it loads the lookup into the tag channel's output register and a set-aside credit of its port is free. It reports the use from a register in the next cycle (``look_take_o``), and does not offer that credit again until the response block has counted it off. A result that carries ``credit`` without ``data_op`` (a miss, merge, park, replay, or a hit whose op the tag pipeline could not form) hands the credit back to the counter. A read hit without a formed op is served as one without a credit, and the tracker sends its op through ``dorl_trk_req`` later. Assertions check that the counter stays between zero and ``RspqDepth``, that a used set-aside credit was there, and that every formed data op held a credit.
 
 The fill written and fill failed events of a merged read's owner are formed from registered rise flags in each entry, one cycle after the owner's flag changes. The fill owner lookup of ``dorl_trk_adm`` is registered, so the merged tracker loads its owner and the owner's flags two cycles after the ``TpMerge`` result. An event is seen by the merged tracker whenever the owner's flag was still clear at the load, because the event then arrives after it.
 
@@ -620,33 +622,36 @@ Each boundary between the blocks is registered on at least one side. A registere
      - ``dorl_trk_adm`` (CAM flops)
    * - ``dorl_trk_adm`` to ``dorl_trk_req``
      - admission clear
-     - ``dorl_trk_req`` (one gate into the tag output register), and ``dorl_trk_ent`` for the fresh issue flag that ``dorl_trk_req`` forms from it (the admission decode and select)
+     - ``dorl_trk_req`` (one gate into the tag output register valid, the fresh issue register and the credit use register)
    * - ``dorl_trk_ent`` to ``dorl_trk_req``
-     - tag, data op, memory read and no-allocate write requests with their fields, hit of this cycle's tag result per tracker
-     - ``dorl_trk_ent`` (entry flops, and the tag result port for the hit)
+     - tag, data op, memory read and no-allocate write requests with their fields
+     - ``dorl_trk_ent`` (entry flops)
    * - ``dorl_trk_req`` to ``dorl_trk_ent``
-     - takes, fresh issue, data op slot open to a hit, data op accepted
-     - ``dorl_trk_req`` (pick registers and output registers), except the channel ready, which passes through one gate into the takes and the slot open flag
+     - takes with the data op credit flag, data op accepted
+     - ``dorl_trk_req`` (``take_q`` of each pick, ``fresh_take_q``, ``dop_take_rsp_q``, ``dop_acc_q``)
    * - ``dorl_trk_ent`` to ``dorl_trk_rsp``
      - credit, control response, line-buffer response and event requests with their fields, port
      - ``dorl_trk_ent`` (entry flops)
    * - ``dorl_trk_rsp`` to ``dorl_trk_ent``
-     - credit grants, takes, response accepted, credit available per port
-     - ``dorl_trk_rsp`` (grant register, pick registers, output registers, credit counters), except the channel ready, which passes through one gate into the takes and the response accepted vector
+     - credit grants, takes with the kinds of event taken, response accepted
+     - ``dorl_trk_rsp`` (``cred_give_q``, ``take_q`` of each pick, event output registers, ``rsp_acc_q``)
    * - ``dorl_trk_rsp`` to ``dorl_trk_req``
-     - credit available per port
-     - ``dorl_trk_rsp`` (credit counters)
+     - set-aside credits per port
+     - ``dorl_trk_rsp`` (``look_q``)
    * - ``dorl_trk_req`` to ``dorl_trk_rsp``
-     - credit taken by a hit's data op
-     - ``dorl_trk_rsp`` (credit counters)
+     - set-aside credit used per port
+     - ``dorl_trk_req`` (``look_used_q``)
    * - ``dorl_trk_retry`` to ``dorl_trk_rsp``
      - control queue heads
      - ``dorl_trk_retry`` (queue flops)
    * - ``dorl_trk_rsp`` to ``dorl_trk_retry``
      - control queue pop
-     - ``dorl_trk_rsp`` (pick register, gated by the channel ready)
+     - ``dorl_trk_rsp`` (``take_q`` of the control response pick)
+   * - ``dorl_tagpipe`` to every tracker block
+     - tag result
+     - ``dorl_tagpipe`` (``rsp_q``)
 
-The ready of a channel comes from the unit that receives it (``dorl_tagpipe``, ``dorl_data``, ``dorl_mem``, ``dorl_evict``, ``dorl_rspq`` and ``dorl_lbuf``) and is not registered on the tracker side. A receiving unit that forms its ready from the tracker's output register, as the tag pipeline does with its set compare against T1 to T3, therefore closes a path from that register through the neighbour into the takes and the entry state that is registered on neither side of the ``dorl_trk_req`` or ``dorl_trk_rsp`` boundary to ``dorl_trk_ent``. A two-entry output queue per channel, whose registered space flag alone gates the move from the pick register, would remove these paths and is not built yet.
+The ready of a channel comes from the unit that receives it (``dorl_tagpipe``, ``dorl_data``, ``dorl_mem``, ``dorl_evict``, ``dorl_rspq`` and ``dorl_lbuf``). Inside the tracker it reaches only the move from the pick register into the output register and the accept registers, and every take and accept vector reaches ``dorl_trk_ent`` from a register, so no path runs from a neighbour's ready into entry state. The tag pipeline gives a registered ready (Tag pipeline). A receiver whose ready is formed through logic still closes a path from the tracker's output register through that receiver into the pick registers, so each receiver must give a registered ready.
 
 The timing changes add these cycles. Everything else keeps its timing.
 
@@ -658,7 +663,13 @@ The timing changes add these cycles. Everything else keeps its timing.
      - cycles added
    * - pick register in every channel
      - entry state through an arbiter and the field select into an output register (``crsp_q`` and the others), and an arbiter's grant into entry state
-     - 1 for every arbitrated transfer, none for a lookup in its admission cycle or a hit's data op
+     - 1 for every arbitrated transfer, none for a lookup in its admission cycle
+   * - registered tag result
+     - tag decision at T3 into entry state
+     - 1 before a tracker acts on its result, none for a read hit whose op the tag pipeline forms
+   * - registered takes and accept vectors
+     - channel ready through the take into entry state
+     - none for a transfer, 1 before a tracker acts on its take, and a write hit's data op goes through the pick register
    * - registered credit grant
      - credit arbiter into entry state
      - 1 before a credit can be used
@@ -889,7 +900,7 @@ The unloaded read hit takes 14 cycles from the request handshake at a port to re
 
    * - stage
      - cycles
-   * - ingress, request crossbar, admission and tag pipeline T0 to T3, up to the data op accepted by ``dorl_data``
+   * - ingress, request crossbar, admission and tag pipeline T0 to T3, up to the data op in the tag pipeline's op register, accepted by ``dorl_data``
      - 7
    * - data array, both words of the line (RAM 2, second word 1)
      - 3
@@ -903,6 +914,8 @@ The unloaded read hit takes 14 cycles from the request handshake at a port to re
      - 1
 
 The zero-syndrome bypass skips the corrector, and the response queue's RAM and the AXI reorder buffer are bypassed for an unloaded hit. The syndrome of word 0 is computed while word 1 is read and adds no cycle.
+
+The tag pipeline forms the read op of a hit at T3 into its own op register, so the op is offered to ``dorl_data`` in the cycle after T3, the same cycle in which the trackers see the registered result. The hit keeps its 14 cycles only when its lookup holds a credit and the op register is free or being taken at T3. Otherwise the tracker sends the op after its result, which adds at least two cycles.
 
 Slice datapath channels
 -----------------------
@@ -1026,7 +1039,7 @@ The same-line check compares the address from ``dorl_mem`` with the markers on c
 Tag pipeline
 ------------
 
-``dorl_tagpipe`` makes every tag decision of the slice. It accepts at most one operation per cycle at T0, presents its result (``tp_rsp_o``) at T3, three cycles later, and performs the tag write that goes with the decision at T4. Nothing after T0 stalls. The tag array is two banks of ``dorl_ram_sp`` interleaved by set parity, each row holding the ``NumWays`` entries of a set as ``tag_code_t`` (entry and ``TagEccW`` SECDED check bits). The macros have no write mask, so every tag write rewrites the whole row.
+``dorl_tagpipe`` makes every tag decision of the slice. It accepts at most one operation per cycle at T0, decides at T3, three cycles later, and presents the result (``tp_rsp_o``) from a register in the next cycle, T4, in which it also performs the tag write that goes with the decision. Nothing after T0 stalls. The tag array is two banks of ``dorl_ram_sp`` interleaved by set parity, each row holding the ``NumWays`` entries of a set as ``tag_code_t`` (entry and ``TagEccW`` SECDED check bits). The macros have no write mask, so every tag write rewrites the whole row.
 
 .. list-table:: Stages
    :header-rows: 1
@@ -1034,19 +1047,28 @@ Tag pipeline
    * - stage
      - work
    * - T0
-     - One of the two request ports is chosen. The request is accepted if initialization is done, no operation of its set is in T1 to T3, and the T4 write is not in its bank. The bank of the set is read.
+     - One of the two request ports is chosen, the tracker port from the head of its skid buffer or straight from the port. The request is accepted if initialization is done, no operation of its set is in T1 to T3, and the T4 write is not in its bank. The bank of the set is read.
    * - T1
      - First RAM cycle. The RRIP row, the partition's mask, limit and counts are read, and the set is matched against the repair table.
    * - T2
      - The tag row arrives, and entries held in the repair table replace their RAM entries. Every entry gets its syndrome and its tag compare. The busy ways, the at-limit flags and a victim for each of the two limit cases are found.
    * - T3
-     - The result is decided from registered flags. Entries with a nonzero syndrome are corrected (or made lost) from the T2 syndrome.
+     - The result is decided from registered flags. Entries with a nonzero syndrome are corrected (or made lost) from the T2 syndrome. A read hit that holds a credit is formed into a data op.
    * - T4
-     - Tag row write, RRIP write, repair table update and the tag error event (``tag_err_valid_o``).
+     - Result register, data op register, tag row write, RRIP write, repair table update and the tag error event (``tag_err_valid_o``).
 
 A bank serves the initialization walk first, then the T4 write, then the T0 read. Because a set is never in T1 to T3 twice, the RRIP row read at T1 already holds the last write of its set, and no RRIP forwarding path is needed.
 
 The tracker port goes first at T0. A slot request that has waited 4 cycles (``SopWaitMax``) goes ahead of the tracker port in the next cycle in which its own set is free, and its wait count restarts when it is accepted or withdrawn. A port whose set is blocked never holds back the other port. Results of both ports leave on ``tp_rsp_o`` in acceptance order.
+
+Tracker port and read hits
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tracker port has a two-entry skid buffer, so ``tp_req_ready_o`` is a flop (``skid_ready_q``), high while the buffer holds fewer than two requests. A request offered while the buffer is empty goes to T0 in the same cycle when T0 takes it, and is kept otherwise. Kept requests go to T0 in order, ahead of any new one. A lookup therefore reaches T0 in the cycle it is offered whenever its set is free.
+
+A read lookup from a tracker may hold a response credit (``tp_req_t.credit``) and carries the requester (``port``, ``src``, ``txn``). At T3 a hit of such a lookup is formed into a ``DoRdRsp`` op in the op register (``hop_o``) when that register is empty or is taken in that cycle. The op's address is rebuilt from the slice, set and tag. The result then carries ``data_op``, and always carries the lookup's ``credit`` and ``port``, so the tracker's response block takes back the credit of every result that formed no op. ``hop_ready_i`` must come from a flop in ``dorl_data``, and an op offered while it is high is accepted in that cycle. The op stays in the register, unchanged, until it is accepted.
+
+The tracker exports the way of a hit or merge as busy one cycle after the registered result. Victim choice reads the busy ways at T2, and no op of the same set reaches T2 before that cycle, because the set is held at T0 while the hit is in T1 to T3. An assertion (``busy_before_t2``) checks this.
 
 Set-level requests
 ~~~~~~~~~~~~~~~~~~
@@ -1119,7 +1141,7 @@ A pending entry is never changed by ``TpSetWay``, because the step that sends it
    * - ``tp_req_valid_i``, ``tp_req_i``, ``tp_req_ready_o``
      - in, in, out
      - 1, ``tp_req_t``, 1
-     - tracker request, accepted at T0 when valid and ready
+     - tracker request, taken into the skid buffer or T0 when valid and ready, ready from a flop
    * - ``sop_req_valid_i``, ``sop_req_i``, ``sop_req_ready_o``
      - in, in, out
      - 1, ``tp_req_t``, 1
@@ -1135,7 +1157,11 @@ A pending entry is never changed by ``TpSetWay``, because the step that sends it
    * - ``tp_rsp_valid_o``, ``tp_rsp_o``
      - out
      - 1, ``tp_rsp_t``
-     - result at T3, one per accepted request
+     - result at T4 from a register, one per accepted request
+   * - ``hop_valid_o``, ``hop_o``, ``hop_ready_i``
+     - out, out, in
+     - 1, ``data_op_t``, 1
+     - read op of a hit, from a register, taken when valid and ready
    * - ``busy_i``
      - in
      - ``busy_way_t [NumTrk-1:0]``
@@ -1151,7 +1177,7 @@ A pending entry is never changed by ``TpSetWay``, because the step that sends it
    * - ``scan_row_o``
      - out
      - ``tag_entry_t [NumWays-1:0]``
-     - checked entries of the row at T3, valid with ``tp_rsp_valid_o`` when the result is not ``TpReplay``
+     - checked entries of the row from the T4 row register, valid with ``tp_rsp_valid_o`` when the result is not ``TpReplay``
    * - ``tag_err_valid_o``, ``tag_err_o``
      - out
      - 1, ``err_evt_t``
