@@ -320,7 +320,8 @@ module dorl_trk_entry
   `DORL_ASSERT(acc_has_op, dop_acc_i |-> q.in_slot)
   `DORL_ASSERT(acc_has_rsp, rsp_acc_i |-> rsp_slot_q)
   `DORL_ASSERT(credit_used_once, cred_give_i |-> !q.credit)
-  `DORL_ASSERT(rsp_take_ready, crsp_take_i || lrsp_take_i |-> rsp_ready && q.credit)
+  // a take arrives a cycle after the move, when a tag update taken meanwhile may hold the response
+  `DORL_ASSERT(rsp_take_ready, crsp_take_i || lrsp_take_i |-> $past(rsp_ready) && q.credit)
   `DORL_ASSERT(free_without_credit, release_now |-> !q.credit)
   `DORL_ASSERT(free_after_data_events, release_now |-> q.dop_out == '0 && !q.in_slot)
 
