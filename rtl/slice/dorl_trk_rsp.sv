@@ -470,7 +470,7 @@ module dorl_trk_rsp
   `DORL_ASSERT(give_is_wanted, (cred_give_d & ~cred_want_i) == '0)
   `DORL_ASSERT(give_not_repeated, (cred_give_d & cred_give_q) == '0)
   `DORL_ASSERT(pop_has_credit, (ctrl_pop & ~head_credit_q) == '0)
-  `DORL_ASSERT(data_op_had_credit, tp_rsp_valid_i && tp_rsp_i.data_op |-> tp_rsp_i.credit)
+  `DORL_ASSERT(data_op_had_credit, trk_rsp_valid && tp_rsp_i.data_op |-> tp_rsp_i.credit)
 
   // no channel reads the payload of the tracker admitted in the same cycle
   `DORL_ASSERT(crsp_pay_not_written,
