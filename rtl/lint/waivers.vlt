@@ -10,4 +10,3 @@ lint_off -rule SYNCASYNCNET
 lint_off -rule UNUSEDPARAM -file "*rtl/ecc/dorl_ecc_tbl_pkg.sv"
 
 // the read hit op channel is tied off until the tag pipeline drives it
-lint_off -rule UNUSEDSIGNAL -file "*rtl/slice/dorl_slice.sv" -match "*'hop_ready'*"

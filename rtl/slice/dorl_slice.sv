@@ -275,6 +275,9 @@ module dorl_slice
       .tp_rsp_o(tp_rsp),
       .scan_row_o(scan_row),
       .busy_i(busy),
+      .hop_valid_o(hop_valid),
+      .hop_o(hop),
+      .hop_ready_i(hop_ready),
       .vb_release_i(vb_release),
       .tag_err_valid_o(tag_err_valid),
       .tag_err_o(tag_err),
@@ -284,9 +287,6 @@ module dorl_slice
       .init_done_o(init_done)
   );
 
-  // read hit ops stay with the tracker until the tag pipeline forms them
-  assign hop_valid = 1'b0;
-  assign hop = '0;
 
   dorl_data u_data (
       .clk_i(clk_i),

@@ -508,7 +508,10 @@ module dorl_sop
           rsp_q.line_poison,
           rsp_q.lost,
           maint_cmd_i.first,
-          maint_cmd_i.last
+          maint_cmd_i.last,
+          rsp_q.data_op,
+          rsp_q.credit,
+          rsp_q.port
       };
 
   // checks
