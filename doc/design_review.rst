@@ -1,7 +1,7 @@
 Dorab-LLC design review
 =======================
 
-The architecture was reviewed before design work by working concrete cases through it step by step: requests that meet on the same state, full queues, errors and resets in mid-operation, and a recount of its budgets. Each row below is a fault shown with a failing case, together with the fix that the design now carries and the test or run that covers it. Rows 14 to 19 came from a second pass over the revised plan. Tests are the named cases of ``dv/tests/tests.txt``, run by ``make test``, and the models run by ``make model``. Row 20 was found by the slice pipeline model. Rows 21 to 25 came from the review of the area, timing and layout revision, rows 26 to 30 from the review of the revised tracker and datapath structure written before it was built, and rows 31 and 32 from the review of the pipelined set step.
+The architecture was reviewed before design work by working concrete cases through it step by step: requests that meet on the same state, full queues, errors and resets in mid-operation, and a recount of its budgets. Each row below is a fault shown with a failing case, together with the fix that the design now carries and the test or run that covers it. Rows 14 to 19 came from a second pass over the revised plan. Tests are the named cases of ``dv/tests/tests.txt``, run by ``make test``, and the models run by ``make model``. Row 20 was found by the slice pipeline model. Rows 21 to 25 came from the review of the area, timing and layout revision, rows 26 to 30 from the review of the revised tracker and datapath structure written before it was built, rows 31 and 32 from the review of the pipelined set step, rows 35 to 37 from the review of the registered-boundary revision before it was built, rows 38 to 41 from a review of the boundaries as built, and row 42 from the tracker proofs.
 
 .. list-table::
    :header-rows: 1
@@ -180,5 +180,45 @@ The architecture was reviewed before design work by working concrete cases throu
    * - 34
      - A lookup waits in the tag channel's output register while a fill of its set is in T1 to T3, so ``tp_req_ready`` is low. The take that moves the channel's pick register and changes the entry state is formed from that ready, which passes through the tag pipeline's set compare, so the path into the entry flops is unregistered on both sides of the block boundary. The data op and control response channels have the same shape.
      - missed target (timing)
-     - Not fixed. The manual names the path. A two-entry output queue per channel whose registered not-full flag alone gates the move from the pick register would take the downstream ready off the path.
-     - ``bash syn/synth.sh pnr dorl_trk`` (README known issues)
+     - The tag pipeline gives ``tp_req_ready`` from a two-entry skid buffer at its input, which passes a lookup through when it is empty, and every take and accept vector into ``dorl_trk_ent`` leaves a register in ``dorl_trk_req`` or ``dorl_trk_rsp``.
+     - ``make boundary`` (no longer lists these pins). Top-level cases latency and bandwidth (both builds)
+   * - 35
+     - The tag pipeline issues a hit's data op and takes the port's response credit at T0, but the credit counter sits in the tracker and sees the take a cycle later. With one credit left, a fill answer or a second lookup takes the same credit, and two responses go to one free queue entry. If the lookup waits at T0 for a credit instead, a stuck port stops every other request queued behind it.
+     - data loss or hang
+     - The tracker's credit arbiter stays the one owner. It sets credits aside for read lookups, sends a credit-held flag with the lookup, and the registered result returns the credit of every result that forms no data op. A lookup without a credit still goes, and its hit is served later through the tracker's own data op channel.
+     - Credit assertions of ``dorl_trk_rsp`` and ``dorl_tagpipe`` in every test. Top-level cases rsp_last_credit, stuck_port and bandwidth (both builds)
+   * - 36
+     - A resend whose reservation match takes a second admission cycle is not yet in the line compare when the next request of the same port is admitted, so a read of the same line admitted a cycle later is decided first and returns data from before the write.
+     - data corruption
+     - A resend is admitted in the cycle it arrives, so every request enters the line and set compare in its admission cycle. Only the reservation table write of a new grant takes a later cycle.
+     - Top-level case resend_read (ring). Tracker ordering proofs (bounded)
+   * - 37
+     - A skid buffer on the hit path that always registers its output adds a cycle, and the read hit measures 15 cycles.
+     - missed target
+     - The skid buffers at the tag pipeline's input and at the op ports of ``dorl_data`` pass an entry through in its arrival cycle when they are empty.
+     - Top-level case latency (both builds), 14 cycles measured
+   * - 38
+     - A hit response sits in the response queue's bypass register and the port's ingress grant is set. ``rsp_valid`` and ``rsp`` are selected between the bypass register and the queue head in ``dorl_rspq``, the crossbar forms ``rsp_ready`` through its arbiter over eight slices, and that ready returns into the bypass take and the queue pop in the same cycle, so one path crosses the boundary twice with logic on both sides.
+     - missed target (timing)
+     - Not fixed. A per-port output register in ``dorl_rspq`` and a registered pop from the crossbar's choice would register both directions, at the cost of one cycle between back-to-back responses of one slice to one port.
+     - ``make boundary`` lists the pins
+   * - 39
+     - The engine's write slot of ``dorl_data`` frees, ``lrd_valid`` leaves through logic, and ``dorl_lbuf`` forms ``nrd_ready`` and ``lrsp_req_ready`` from it by its read priority, which drive the request register of ``dorl_evict`` and the output move of ``dorl_trk_rsp``. One cycle then runs through three blocks.
+     - missed target (timing)
+     - Not fixed. A one-entry input register per line buffer read requester, with the ready taken from its registered empty flag, would register the readies off the hit path.
+     - ``make boundary`` lists the pins
+   * - 40
+     - A new request is admitted. ``active`` and ``free`` are decoded from entry state in ``dorl_trk_ent``, the lowest free tracker is searched in ``dorl_trk_retry``, and its number is decoded into the entry, CAM and payload registers of four blocks, so admission crosses three layout blocks in one cycle. The manual's tracker boundary table called these boundaries registered.
+     - missed target (timing), wrong statement
+     - Not fixed in the RTL. A registered free vector in ``dorl_trk_ent`` and an admission decision repeated in each receiving block from registered inputs would register these boundaries. The manual's tables now agree with the RTL.
+     - ``make boundary`` lists the pins
+   * - 41
+     - The step register of ``dorl_ras`` meets the set compare in ``dorl_sop``, whose ``step_ready`` returns into the step register load in the same cycle. The occupancy read of ``SregOcc`` runs from the RAM through logic in ``dorl_tagpipe`` and ``dorl_ras`` into ``dorl_cfg``.
+     - missed target (timing)
+     - Not fixed. A one-entry step input register in ``dorl_sop`` with a registered ready, and two more wait cycles in ``dorl_cfg`` for a slice register read (within the eight wait states of the APB port), would register both.
+     - ``make boundary`` lists the pins
+   * - 42
+     - A grant leaves the control queue for the control response output, whose ready stays low, and its reservation's time-out starts. The reservation expires before the grant has left the slice, against the time-out rule of the interface specification, so a resend sent in time can be refused.
+     - wrong behaviour (a well-formed resend refused)
+     - Not fixed. The time-out must start when the grant is taken by the response queue.
+     - Formal task trk_rsv_once fails at step 23 (listed in ``dv/formal/known_failures.txt``)

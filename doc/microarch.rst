@@ -613,13 +613,13 @@ Each boundary between the blocks is registered on at least one side. A registere
      - registered in
    * - ``dorl_trk_retry`` to every other block
      - admission valid and tracker number (the lowest free tracker or the source's reservation of rank 0)
-     - the receiving block, where a decode and a select stand in front of the entry, CAM, chain and payload RAM write registers
+     - neither. They are formed from the request in ``dorl_trk_retry``, and every receiving block decodes them in front of its entry, CAM, chain and payload RAM write registers.
    * - ``dorl_trk_ent`` to ``dorl_trk_adm``
      - active, free, hold, undecided, victim live, in pipe, write class, busy, fill owner, way
-     - ``dorl_trk_ent`` (entry flops)
+     - neither for active, free, hold, undecided, victim live, in pipe and write class, which are decodes of entry state that meet the compare and chain logic of ``dorl_trk_adm``. ``dorl_trk_ent`` (entry flops) for the rest.
    * - ``dorl_trk_ent`` to ``dorl_trk_retry``
      - active, free, port
-     - ``dorl_trk_ent`` (entry flops), and ``dorl_trk_count`` registers the release counts
+     - ``dorl_trk_ent`` (entry flops) for port. Neither for active and free, which are decodes of entry state (free is the release decision), and ``dorl_trk_count`` registers the release counts.
    * - ``dorl_trk_adm`` to ``dorl_trk_ent``
      - issue ok, wake, merge load with owner number and owner flags
      - ``dorl_trk_adm`` (``issue_ok_q``, wake register, merge result register)
@@ -628,7 +628,7 @@ Each boundary between the blocks is registered on at least one side. A registere
      - ``dorl_trk_adm`` (CAM flops)
    * - ``dorl_trk_adm`` to ``dorl_trk_req``
      - admission clear
-     - ``dorl_trk_req`` (one gate into the tag output register valid, the fresh issue register and the credit use register)
+     - neither. The CAM compare in ``dorl_trk_adm`` meets the gate into the tag output register valid, the fresh issue register and the credit use register of ``dorl_trk_req``.
    * - ``dorl_trk_ent`` to ``dorl_trk_req``
      - tag, data op, memory read and no-allocate write requests with their fields
      - ``dorl_trk_ent`` (entry flops)
@@ -971,7 +971,7 @@ Op ports
      - ops
    * - hit
      - ``hop_valid_i``, ``hop_i``, ``hop_ready_o``
-     - the tag pipeline's output register at T3 (tied low in ``dorl_slice`` until the tag pipeline drives it)
+     - the tag pipeline's output register at T3
      - ``DoRdRsp``
    * - tracker
      - ``dop_valid_i``, ``dop_i``, ``dop_ready_o``
