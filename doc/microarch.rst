@@ -243,11 +243,14 @@ The ingress, the crossbars and each slice are laid out as separate blocks. On th
      - ``req_valid``, ``req``
      - the crossbar (per-slice register)
    * - slice to ``dorl_hash``
-     - ``acc_trk``, ``acc_rsp``, ``rsp_valid``, ``rsp``
-     - the slice (ready registers, response queue output register)
+     - ``acc_trk``, ``acc_rsp``
+     - the slice (ready registers)
+   * - slice to ``dorl_hash``
+     - ``rsp_valid``, ``rsp``
+     - neither. ``dorl_rspq`` selects them between its bypass register and the queue head, and they meet the crossbar's arbiter and select.
    * - ``dorl_hash`` to slice
      - ``rsp_ready``
-     - the slice, which must take it only into flops. The crossbar forms it through the arbiter from the ingress grant register and the slice's registered valid.
+     - neither. The crossbar forms it through its arbiter from the ingress grant register and the slice's valid, and it reaches the bypass take and the queue pop of ``dorl_rspq``.
 
 Front-end latency
 ~~~~~~~~~~~~~~~~~
