@@ -44,6 +44,9 @@ bind dorl_trk dorl_trk_check u_formal_check (
     .trk_port_i(port),
     .trk_reserved_i(u_retry.u_rsv.rsv_q),
     .trk_rsv_src_i(u_retry.u_rsv.rsv_src_q),
+    .rsv_grant_i(u_retry.u_rsv.grant_q),
+    .rsv_grant_trk_i(u_retry.u_rsv.grant_trk_q),
+    .rsv_grant_src_i(u_retry.u_rsv.grant_src_q),
     .free_count_i(u_retry.free_count),
     .port_count_i(u_retry.port_count)
 );

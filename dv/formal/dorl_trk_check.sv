@@ -28,6 +28,9 @@ module dorl_trk_check
     input logic [NumTrk-1:0][PortW-1:0] trk_port_i,
     input logic [NumTrk-1:0] trk_reserved_i,
     input logic [NumTrk-1:0][PortW+SrcW-1:0] trk_rsv_src_i,
+    input logic rsv_grant_i,
+    input trk_id_t rsv_grant_trk_i,
+    input logic [PortW+SrcW-1:0] rsv_grant_src_i,
     input logic [TrkW:0] free_count_i,
     input logic [NumPorts-1:0][TrkW:0] port_count_i
 );
@@ -228,14 +231,24 @@ module dorl_trk_check
   logic [TrkW:0] free_pop;
   logic [NumPorts-1:0][TrkW:0] port_pop;
 
+  // a grant is written into the reservation table a cycle after it is counted
+  logic [NumTrk-1:0] reserved;
+  logic [NumTrk-1:0][PortW+SrcW-1:0] rsv_src;
+
   always_comb begin
     free_pop = '0;
     port_pop = '0;
     for (int n = 0; n < NumTrk; n++) begin
-      free_pop = free_pop + (TrkW + 1)'(!trk_active_i[n] && !trk_reserved_i[n]);
+      reserved[n] = trk_reserved_i[n];
+      rsv_src[n] = trk_rsv_src_i[n];
+      if (rsv_grant_i && rsv_grant_trk_i == trk_id_t'(n)) begin
+        reserved[n] = 1'b1;
+        rsv_src[n] = rsv_grant_src_i;
+      end
+      free_pop = free_pop + (TrkW + 1)'(!trk_active_i[n] && !reserved[n]);
       for (int p = 0; p < NumPorts; p++) begin
         port_pop[p] = port_pop[p] + (TrkW + 1)'(trk_active_i[n] && trk_port_i[n] == PortW'(p)) +
-            (TrkW + 1)'(trk_reserved_i[n] && trk_rsv_src_i[n][PortW+SrcW-1-:PortW] == PortW'(p));
+            (TrkW + 1)'(reserved[n] && rsv_src[n][PortW+SrcW-1-:PortW] == PortW'(p));
       end
     end
   end

@@ -836,8 +836,20 @@ module dorl_trk_formal
 
   assign trk_active = u_dut.active;
   assign trk_port = u_dut.port;
-  assign trk_reserved = u_dut.u_retry.u_rsv.rsv_q;
-  assign trk_rsv_src = u_dut.u_retry.u_rsv.rsv_src_q;
+  logic [NumTrk-1:0] trk_late;
+
+  // a grant is written into the reservation table a cycle after it is counted
+  always_comb begin
+    trk_late = '0;
+    trk_reserved = u_dut.u_retry.u_rsv.rsv_q;
+    trk_rsv_src = u_dut.u_retry.u_rsv.rsv_src_q;
+    if (u_dut.u_retry.u_rsv.grant_q) begin
+      trk_late[u_dut.u_retry.u_rsv.grant_trk_q] = 1'b1;
+      trk_reserved[u_dut.u_retry.u_rsv.grant_trk_q] = 1'b1;
+      trk_rsv_src[u_dut.u_retry.u_rsv.grant_trk_q] = u_dut.u_retry.u_rsv.grant_src_q;
+    end
+  end
+
   assign trk_rsv_rank = u_dut.u_retry.u_rsv.rsv_rank_q;
   assign src_rsv_count = u_dut.u_retry.u_rsv.rsv_count_q;
   assign free_count = u_dut.u_retry.free_count;
@@ -867,9 +879,12 @@ module dorl_trk_formal
       for (int k = 0; k < NumSrc; k++) begin
         src_pop[k] = src_pop[k] + CntW'(trk_reserved[n] && trk_rsv_src[n] == SrcIdxW'(k));
       end
-      if (trk_reserved[n] && trk_rsv_rank[n] >= src_rsv_count[trk_rsv_src[n]]) rank_wrong = 1'b1;
+      if (trk_reserved[n] && !trk_late[n] && trk_rsv_rank[n] >= src_rsv_count[trk_rsv_src[n]]) begin
+        rank_wrong = 1'b1;
+      end
       for (int m = n + 1; m < NumTrk; m++) begin
-        if (trk_reserved[n] && trk_reserved[m] && trk_rsv_src[n] == trk_rsv_src[m] &&
+        if (trk_reserved[n] && trk_reserved[m] && !trk_late[n] && !trk_late[m] &&
+            trk_rsv_src[n] == trk_rsv_src[m] &&
             trk_rsv_rank[n] == trk_rsv_rank[m]) begin
           rank_wrong = 1'b1;
         end
