@@ -821,12 +821,12 @@ Fill status
      - line installed poisoned and dirty with the bytes merged
    * - ``FillErr``
      - nothing installed, way written invalid, poisoned data with status OK
-     - nothing installed, way written invalid, completion with SLVERR
+     - nothing installed, way written invalid, completion with the memory status
    * - ``FillMarked``
      - nothing installed, way written invalid, poisoned data with status OK
      - line installed poisoned and dirty with the bytes merged, completion OK
 
-``FillMarked`` is the status of a fill of a line held in the poison marker table, and of every fill while the table is in its overflow state. A way freed after ``FillErr`` or a read with ``FillMarked`` is written invalid by ``TpFill`` with state ``TagInvalid``, which the tag pipeline counts as a failed fill in the occupancy counters. A full-line write never fetches, so it never sees a fill status.
+``FillErr`` covers both error responses, and ``fill_evt_t.dec_err`` is set when either beat of the fill was answered DECERR. A partial write then completes with ``StsDecErr``, and otherwise with ``StsSlvErr``. ``FillMarked`` is the status of a fill of a line held in the poison marker table, and of every fill while the table is in its overflow state. A way freed after ``FillErr`` or a read with ``FillMarked`` is written invalid by ``TpFill`` with state ``TagInvalid``, which the tag pipeline counts as a failed fill in the occupancy counters. A full-line write never fetches, so it never sees a fill status.
 
 Slice ports
 -----------

@@ -425,6 +425,7 @@ package dorl_pkg;
   typedef struct packed {
     trk_id_t trk;
     fill_status_e status;
+    logic dec_err;
   } fill_evt_t;
 
   typedef struct packed {

@@ -83,16 +83,19 @@ module dorl_mem
   logic [NumTrk-1:0] beat_q;
   logic [NumTrk-1:0] beat_poison_q;
   logic [NumTrk-1:0] beat_err_q;
+  logic [NumTrk-1:0] beat_dec_err_q;
   trk_id_t r_trk;
   logic r_word;
   logic r_poison;
   logic r_err;
+  logic r_dec_err;
 
   logic r1_valid_q;
   trk_id_t r1_trk_q;
   logic r1_word_q;
   logic r1_last_q;
   fill_status_e r1_status_q;
+  logic r1_dec_err_q;
   logic [WordBits-1:0] r1_data_q;
   logic unused_rlast;
 
@@ -215,16 +218,19 @@ module dorl_mem
   assign r_word = beat_q[r_trk];
   assign r_poison = mem_ruser_i || beat_poison_q[r_trk];
   assign r_err = (mem_rresp_i == AxiSlvErr) || (mem_rresp_i == AxiDecErr) || beat_err_q[r_trk];
+  assign r_dec_err = (mem_rresp_i == AxiDecErr) || beat_dec_err_q[r_trk];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       beat_q <= '0;
       beat_poison_q <= '0;
       beat_err_q <= '0;
+      beat_dec_err_q <= '0;
     end else if (r_fire) begin
       beat_q[r_trk] <= !r_word;
       beat_poison_q[r_trk] <= r_poison && !r_word;
       beat_err_q[r_trk] <= r_err && !r_word;
+      beat_dec_err_q[r_trk] <= r_dec_err && !r_word;
     end
   end
 
@@ -241,8 +247,9 @@ module dorl_mem
 
   always_ff @(posedge clk_i) begin
     if (r_fire) begin
-      r1_trk_q  <= r_trk;
-      r1_word_q <= r_word;
+      r1_trk_q     <= r_trk;
+      r1_word_q    <= r_word;
+      r1_dec_err_q <= r_dec_err;
       if (r_err) begin
         r1_status_q <= FillErr;
       end else if (r_poison) begin
@@ -273,6 +280,7 @@ module dorl_mem
       fevt_d.valid = 1'b1;
       fevt_d.evt.trk = cand.trk;
       fevt_d.evt.status = FillMarked;
+      fevt_d.evt.dec_err = 1'b0;
     end
   end
 
@@ -286,6 +294,7 @@ module dorl_mem
       evt_q[0].valid <= r1_last_q;
       evt_q[0].evt.trk <= r1_trk_q;
       evt_q[0].evt.status <= r1_status_q;
+      evt_q[0].evt.dec_err <= r1_dec_err_q;
       for (int i = 1; i < FevtLag; i++) begin
         evt_q[i] <= evt_q[i-1];
       end

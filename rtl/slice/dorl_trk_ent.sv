@@ -211,6 +211,7 @@ module dorl_trk_ent
         .mreq_take_i(mreq_take_i[n]),
         .fevt_valid_i(fevt_sel[n]),
         .fevt_status_i(fevt_i.status),
+        .fevt_dec_err_i(fevt_i.dec_err),
         .nreq_want_o(nreq_want_o[n]),
         .nreq_poison_o(nreq_poison_o[n]),
         .nreq_take_i(nreq_take_i[n]),

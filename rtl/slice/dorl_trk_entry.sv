@@ -45,6 +45,7 @@ module dorl_trk_entry
     input logic mreq_take_i,
     input logic fevt_valid_i,
     input fill_status_e fevt_status_i,
+    input logic fevt_dec_err_i,
 
     output logic nreq_want_o,
     output logic nreq_poison_o,
@@ -196,6 +197,7 @@ module dorl_trk_entry
       .mreq_take_i(mreq_take_i),
       .fevt_valid_i(fevt_valid_i),
       .fevt_status_i(fevt_status_i),
+      .fevt_dec_err_i(fevt_dec_err_i),
       .nreq_take_i(nreq_take_i),
       .nevt_valid_i(nevt_valid_i),
       .nevt_status_i(nevt_status_i),

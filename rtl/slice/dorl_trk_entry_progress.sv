@@ -23,6 +23,7 @@ module dorl_trk_entry_progress
     input logic mreq_take_i,
     input logic fevt_valid_i,
     input fill_status_e fevt_status_i,
+    input logic fevt_dec_err_i,
     input logic nreq_take_i,
     input logic nevt_valid_i,
     input rsp_status_e nevt_status_i,
@@ -67,7 +68,7 @@ module dorl_trk_entry_progress
       if (fill_failed) begin
         d.route = RouteCtl;
         d.rsp_kind = is_read ? RspData : RspComp;
-        d.rsp_status = is_read ? StsOk : StsSlvErr;
+        d.rsp_status = is_read ? StsOk : (fevt_dec_err_i ? StsDecErr : StsSlvErr);
         d.rsp_poison = is_read;
         if (q.alloc) begin
           d.tpf_pend   = 1'b1;

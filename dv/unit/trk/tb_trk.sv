@@ -1364,7 +1364,8 @@ module tb_trk;
       fevt_valid = 1;
       fevt.trk = trk_id_t'(n);
       fevt.status = fill_status_e'(e.status);
-      fill_event(n, fill_status_e'(e.status));
+      fevt.dec_err = (e.status == int'(FillErr)) && chance(50);
+      fill_event(n, fill_status_e'(e.status), fevt.dec_err);
     end
     if (nwr_q.size() != 0 && nwr_q[0].due <= cycle) begin
       mev_t e;
@@ -1388,7 +1389,7 @@ module tb_trk;
   endtask
 
   // a marked line fails a read like an error response and installs a partial write poisoned
-  function automatic void fill_event(int n, fill_status_e st);
+  function automatic void fill_event(int n, fill_status_e st, bit dec_err);
     Req r;
     bit failed;
     r = reqs[t_req[n]];
@@ -1403,7 +1404,7 @@ module tb_trk;
       end
     end
     if (st == FillErr && r.op != OpRead) begin
-      r.expect_status = StsSlvErr;
+      r.expect_status = dec_err ? StsDecErr : StsSlvErr;
       r.wr_outcome = WrFail;
     end else if (r.op != OpRead) begin
       r.wr_outcome = WrOk;
