@@ -352,7 +352,7 @@ A tracker is allocated at admission and freed when its last response has been ha
 
 Data ops to one set and way are performed in the order ``dorl_data`` accepts them. A tracker sends a write into a reserved way only after the victim read of that way has been accepted. A read that has no response credit is sent with ``DoRdLbuf``, which puts the line in the tracker's line buffer, so the tracker can drop its way and line ordering and answer later from the line buffer.
 
-Memory reads issue in ``dorl_mem`` only when no older victim-buffer entry for the same line waits for its write response. A read miss of a line held in the poison marker table completes at once with ``FillMarked``, which installs nothing. Merged reads then return poison, and a merged partial write installs the line poisoned and dirty. Failed write-backs leave the victim buffer and go to the marker table. While the table is in its overflow state, every later read miss of the slice completes the same way until the last marker is released.
+Memory reads issue in ``dorl_mem`` only when no older victim-buffer entry for the same line waits for its write response. A read miss of a line held in the poison marker table completes at once with ``FillMarked``, which installs nothing. Merged reads then return poison, and a merged partial write installs the line poisoned and dirty. Failed write-backs leave the victim buffer and go to the marker table. While the table is in its overflow state, every later read miss of the slice completes the same way until the last marker is released. A clean whose write-back fails leaves its line cached, unpoisoned and marked, so a full-line write or stash that hits sends a marker release just as one that allocates does.
 
 Set-level operations
 ~~~~~~~~~~~~~~~~~~~~
@@ -477,7 +477,7 @@ Line and set order
 
 Admission compares the request's line address and set with every live tracker. A lookup may leave in the admission cycle only if no live tracker of the same line conflicts with it (any tracker for a write-class request, a write-class tracker for a read), no live tracker of the same set is undecided or has a victim read in flight, and no set-level step holds the set. Otherwise the tracker waits in ``StWait`` until ``dorl_trk_adm`` reports it clear.
 
-The waiting state is kept as chains rather than as older-than matrices. Each tracker records at admission the one older tracker it waits behind in its set (the youngest live tracker of the set, marked by a tail flag), the youngest older write-class tracker of its line (also marked by a tail flag), and, for a write-class request, every read of its line that is still waiting for a following write, each of which then names the new tracker as its following write. A tracker is blocked while its set link points to a tracker that is undecided or has a victim in flight, while its line link points to a tracker that still holds its line, or, if it is write-class, while a read that names it still holds its line.
+The waiting state is kept as chains rather than as older-than matrices. Each tracker records at admission the one older tracker it waits behind in its set (the youngest live tracker of the set, marked by a tail flag), the youngest older write-class tracker of its line (also marked by a tail flag), and, for a write-class request, every read of its line that is still waiting for a following write, each of which then names the new tracker as its following write. A tracker is blocked while its set link points to a tracker that is undecided or has a victim in flight, while its line link points to a tracker that still holds its line, or, if it is write-class, while a read that names it still holds its line. A tracker that sends a marker release holds its line until the release has been taken, so a read admitted after it cannot miss and check the marker table before the marker is gone.
 
 The chains are exact because a tracker decides only after every older tracker of its set has decided, and a write-class tracker leaves its line only after every older tracker of the line has left it. A tracker that has decided never closes its set again and one that has left its line never holds it again, so each link is dropped in the cycle after its tracker clears and never points to a tracker that has been freed and admitted again. A tail whose tracker is freed is not replaced, since every older tracker of its set or line is then clear. In simulation the older-than matrices are kept as a reference, and assertions compare the blocking of both forms every cycle.
 

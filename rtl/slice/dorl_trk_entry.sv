@@ -293,7 +293,9 @@ module dorl_trk_entry
   assign active_o = (q.state != StIdle);
   assign undecided_o = (q.state == StWait) || (q.state == StLookup) || (q.state == StPark);
   assign in_pipe_o = (q.state == StLookup);
-  assign hold_o = (q.state != StIdle) && !access_done;
+  // the line stays held until its marker release has left, because a read miss decided
+  // earlier could still find the marker
+  assign hold_o = (q.state != StIdle) && (!access_done || q.mrel_pend);
   assign write_class_o = !is_read;
   assign is_read_o = is_read;
   assign op_o = q.op;

@@ -74,8 +74,9 @@ module dorl_trk_entry_decide
             d.wr_poison = q.poison || (tp_rsp_i.line_poison && !q.full);
             d.wr_pend = 1'b1;
             d.notice_pend = is_stash;
-            // a cached line can still have a marker only while it is poisoned
-            d.mrel_pend = q.full && tp_rsp_i.line_poison;
+            // a clean whose write-back failed leaves the line cached and unpoisoned but marked,
+            // so any full-line write sends a release
+            d.mrel_pend = q.full;
           end else begin
             d.vic_pend   = (q.op != OpInv) && tp_rsp_i.line_dirty;
             d.vic_poison = tp_rsp_i.line_poison;

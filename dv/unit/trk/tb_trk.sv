@@ -1037,7 +1037,7 @@ module tb_trk;
           e_rsp[n] = RouteCtl;
           e_kind[n] = RspComp;
           e_notice[n] = (r.op == OpStash);
-          e_mrel[n] = &r.mask && rsp.line_poison;
+          e_mrel[n] = &r.mask;
           r.wr_outcome = WrOk;
         end else begin
           e_vic[n] = (r.op != OpInv) && rsp.line_dirty;
