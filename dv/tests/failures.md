@@ -4,6 +4,10 @@ Each entry gives the command that reproduces the failure, the first wrong respon
 
 ## Open
 
+## Fixed
+
+The failures below were found on earlier RTL, and their cases pass on the current RTL and stay in the list.
+
 ### A full-line write that hits a marked line leaves its marker
 
     ./build/ring/Vdorl_top --seed 83 --test marker_write_hit
@@ -11,15 +15,15 @@ Each entry gives the command that reproduces the failure, the first wrong respon
 
 Line 0x60001fd1 (byte address 0x18007f440, slice 7) is written in full by partition 20, whose way mask holds one way, and a clean of the line is sent with the memory answering its write-back with an error. The line stays in the cache and enters the poison marker table (SregMarkerCount of slice 7 goes from 0 to 1). A full-line write without poison then hits the line, and a read hit returns the new data without poison. The next line of partition 20 in the set evicts it, and its write-back of the new data is answered OKAY. Port 2 then reads the line with a partition that has no ways at cycle 1389, and the read returns poison at cycle 1408, with SregMarkerCount still 1. On the axi build the read is sent at cycle 1400 and returns RRESP SLVERR with RUSER set at cycle 1420. The specification (poison marker table) has a full-line write of a marked line release the marker, and the poison table clears the line's poison with a full-line write, so the read must return the data of the full write without poison and the marker count must be back at 0. All four rounds fail this way on both builds, whether the failed write-back came from a clean line request or from a set-and-way clean.
 
+A full-line write or stash that hits now sends the marker release that an allocating one sends, and the tracker holds the line until the release has left.
+
 ### A write whose fill is answered with DECERR gets BRESP SLVERR (axi)
 
     ./build/axi/Vdorl_top --seed 84 --test fill_decerr
 
 Port 0 sends a partial write of the missing line 0x60000d6b at cycle 1039, with a byte mask that is not all ones. The slice reads the line from memory, and memory answers the fill with RRESP DECERR. The write is answered at cycle 1133 with BRESP SLVERR. The specification (AXI responses) gives a line whose fill failed the memory status and returns the worst status of the burst's lines, so the one-line burst must be answered with BRESP DECERR. All eight rounds fail this way. No-allocate writes and dropped stashes answered with DECERR (case noalloc_decerr) get BRESP DECERR. On the ring build both memory errors give RingStsMemErr, so the case passes there, but the DECERR completion point on the line responses of dorl_core is hit by noalloc_decerr and never by fill_decerr on either build, so the line response of a write whose fill failed carries SLVERR.
 
-## Fixed
-
-The failures below were found on earlier RTL, and their cases pass on the current RTL and stay in the list.
+The fill event now carries whether memory answered DECERR, and a write whose fill failed completes with StsDecErr or StsSlvErr to match.
 
 ### A scrub step holds a full set far longer than 64 cycles
 
