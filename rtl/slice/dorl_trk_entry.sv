@@ -45,6 +45,7 @@ module dorl_trk_entry
     input logic mreq_take_i,
     input logic fevt_valid_i,
     input fill_status_e fevt_status_i,
+    input logic fevt_dec_err_i,
 
     output logic nreq_want_o,
     output logic nreq_poison_o,
@@ -196,6 +197,7 @@ module dorl_trk_entry
       .mreq_take_i(mreq_take_i),
       .fevt_valid_i(fevt_valid_i),
       .fevt_status_i(fevt_status_i),
+      .fevt_dec_err_i(fevt_dec_err_i),
       .nreq_take_i(nreq_take_i),
       .nevt_valid_i(nevt_valid_i),
       .nevt_status_i(nevt_status_i),
@@ -291,7 +293,9 @@ module dorl_trk_entry
   assign active_o = (q.state != StIdle);
   assign undecided_o = (q.state == StWait) || (q.state == StLookup) || (q.state == StPark);
   assign in_pipe_o = (q.state == StLookup);
-  assign hold_o = (q.state != StIdle) && !access_done;
+  // the line stays held until its marker release has left, because a read miss decided
+  // earlier could still find the marker
+  assign hold_o = (q.state != StIdle) && (!access_done || q.mrel_pend);
   assign write_class_o = !is_read;
   assign is_read_o = is_read;
   assign op_o = q.op;
