@@ -370,7 +370,9 @@ The figures below were measured by ``make synth-pnr`` (Yosys and ABC at the SS c
 
 OpenSTA on that netlist at the WC corner, without wire parasitics, fails 575 MHz in ``dorl_trk`` with a worst setup slack of -151.1 ps and 850 failing endpoints (a tracker entry's state into the retry unit's per-port count flags and into the control-response register). ``dorl_evict`` meets timing with 20.3 ps, below the 150 ps margin, on the path from ``dorl_mem``'s line-check address through the marker compare into the range-release mask. Every other unit has at least 150 ps (ingress 172.0 ps, ``dorl_cfg`` 179.2 ps, ``dorl_ras`` 184.5 ps, ``dorl_sop`` 394.8 ps, the rest more). Timed alone with ``bash syn/synth.sh pnr dorl_ingress_axi``, the axi ingress (56 macros) fails 575 MHz by 14.7 ps on 24 endpoints of port 0, in the reorder buffer's direct retire, and ports 1 to 3 have 8.8 ps.
 
-The table below was produced by ``make pnr BLOCK=NAME PNR_STAGE=finish`` through ``syn/pnr_report.py``, each block on the RTL of the commit in its row. ``dorl_mem`` ran with the constraints and flow settings of commit ae2d62d, ``dorl_notice_arb`` with those of commit d82b5f5 and the sign-off script of commit ae2d62d, and ``dorl_cfg`` with those of commit d890674. A block whose RTL changed after its commit has to be run again.
+The table below was produced by ``make pnr BLOCK=NAME PNR_STAGE=finish`` through ``syn/pnr_report.py``, each block on the RTL of the commit in its row. ``dorl_cfg`` ran with the constraints and flow settings of commit d890674, and the other four with those of commit fc0d8b5, which are the same. A block whose RTL changed after its commit has to be run again. Since fc0d8b5, ``dorl_mem`` carries the DECERR status of a failed fill (commit 7a8c2a2), so its row is for the earlier RTL, and the package gained tag pipeline fields that ``dorl_ras``, ``dorl_stash`` and ``dorl_notice_arb`` do not use.
+
+``dorl_stash`` fails hold at BC by 3.8 ps. Its notice input goes straight into the write data of the notice queue's register file macro, which needs 50 ps of hold, and the flow's hold repair left the worst pin 3.8 ps short (``notice_i[51]`` into ``wdata_in[5]``). The fix is a register in front of the queue write in the RTL, as in the ring ingress, and it is not built.
 
 .. list-table:: Layout results (``make pnr BLOCK=NAME PNR_STAGE=finish``)
    :header-rows: 1
@@ -387,27 +389,49 @@ The table below was produced by ``make pnr BLOCK=NAME PNR_STAGE=finish`` through
      - utilization
      - result
    * - ``dorl_mem``
-     - d82b5f5
-     - 3,790 of 3,790
+     - fc0d8b5
+     - 3,973 of 3,973
      - 0
-     - 81.6
+     - 52.6
      - 0.0
-     - 16.1
-     - 3,812
-     - 534
-     - 46.8 %
+     - 15.5
+     - 4,002
+     - 547
+     - 46.9 %
      - pass
    * - ``dorl_notice_arb``
-     - d82b5f5
-     - 630 of 630
+     - fc0d8b5
+     - 814 of 814
      - 0
-     - 726.0
+     - 86.0
      - 0.0
-     - 51.6
-     - 681
-     - 83
-     - 45.4 %
+     - 11.2
+     - 891
+     - 119
+     - 46.0 %
      - pass
+   * - ``dorl_ras``
+     - fc0d8b5
+     - 7,930 of 7,930
+     - 0
+     - 91.1
+     - 0.0
+     - 13.1
+     - 8,080
+     - 1,057
+     - 44.2 %
+     - pass
+   * - ``dorl_stash``
+     - fc0d8b5
+     - 1,135 of 1,135
+     - 0
+     - 53.3
+     - 0.0
+     - -3.8
+     - 1,248
+     - 332
+     - 46.0 %
+     - fail
    * - ``dorl_cfg``
      - d890674
      - 11,970 of 11,970
