@@ -444,7 +444,7 @@ The table below was produced by ``make pnr BLOCK=NAME PNR_STAGE=finish`` through
      - 44.2 %
      - pass
 
-The worst hold slack of ``dorl_mem`` at WC is 12.0 ps and its worst setup slack at BC is 176.5 ps. With the constraints and settings of commit d82b5f5, three blocks stopped before routing. ``dorl_mem`` stopped in clock tree synthesis because its hold repair reached the flow's buffer limit. Its 352 hold violations (worst -69 ps) were inputs that go straight into flops (``mem_rdata_i`` into the read data register), whose port delays were referred to the ideal clock edge while the flops saw the insertion delay. The fix is in the constraints (port delays referred to a flop's clock pin). ``dorl_ingress_ring`` (9,830 ports) and ``dorl_hash`` (8,012 ports) stopped in pin placement for want of positions on the die edge. The fix is in the floorplan settings of ``syn/config.mk`` (pins on every track and a lower utilization). No fix is needed in the RTL for these stops.
+In the run of commit fc0d8b5 the worst hold slack of ``dorl_mem`` at WC is 11.0 ps and its worst setup slack at BC is 162.2 ps. With the constraints and settings of commit d82b5f5, three blocks stopped before routing. ``dorl_mem`` stopped in clock tree synthesis because its hold repair reached the flow's buffer limit. Its 352 hold violations (worst -69 ps) were inputs that go straight into flops (``mem_rdata_i`` into the read data register), whose port delays were referred to the ideal clock edge while the flops saw the insertion delay. The fix is in the constraints (port delays referred to a flop's clock pin). ``dorl_ingress_ring`` (9,830 ports) and ``dorl_hash`` (8,012 ports) stopped in pin placement for want of positions on the die edge. The fix is in the floorplan settings of ``syn/config.mk`` (pins on every track and a lower utilization). No fix is needed in the RTL for these stops.
 
 With the constraints and settings of commit ae2d62d, ``dorl_ingress_ring`` passed pin placement and stopped in clock tree synthesis. Hold repair inserted 7,625 buffers for 2,427 endpoints, nearly all of them write data pins of the request FIFO macros that are fed straight from the flit inputs (worst -97.3 ps, as the macro needs 50 ps of hold), and detailed placement could not place 219 of those buffers. Setup repair left 1,746 endpoints failing on ``req_o`` (worst -124.5 ps), which is driven straight from the read data of the same macros with their 218 ps clock-to-output, more than the 250 ps flop-side budget leaves for wire and buffering. The fix for both is in the RTL, with a register between the flit inputs and the FIFO write and another between the FIFO read and ``req_o``. ``dorl_hash`` passed pin placement with these settings, and its global placement needed 38 routability iterations (21 minutes) to bring the routing congestion down. It has not finished.
 
