@@ -294,6 +294,87 @@ Results
 
 The figures below were measured by ``make synth-pnr`` (Yosys and ABC at the SS corner) on commit 4209de7, before the tracker blocks, the pipelined set step and the parallel marker release. The ring build had 224,224 cells and 235 macros at the pnr size. On the present RTL (commit f524cdd) the same target gives 235,182 cells and 234 macros, with the tracker units at 96,775 cells (``dorl_trk_adm`` 35,182, ``dorl_trk_ent`` 29,113, ``dorl_trk_retry`` 15,390, ``dorl_trk_rsp`` 10,226, ``dorl_trk_req`` 6,864), and a worst slack of -230.7 ps with 1,235 failing endpoints in the slice, from the tag pipeline's partition decode register through the tag result into tracker entry state. A group in the slice counts one slice. The axi ingress is synthesized by the same target from ``rtl/axi.f``.
 
+On commit 3fdb8c6, which registers the tag result, forms a read hit's data op in the tag pipeline, registers the tracker takes, the readies of the tag pipeline, data array, response queues, victim buffer, memory port, crossbar inputs and notice arbiter, and puts registers on both sides of the ring ingress FIFOs, ``make synth-pnr`` gives the ring build 280,769 cells and 234 macros (the trackers 104,250: ``dorl_trk_adm`` 35,238, ``dorl_trk_ent`` 33,860, ``dorl_trk_retry`` 16,915, ``dorl_trk_rsp`` 10,675, ``dorl_trk_req`` 7,562). The worst slack is -76.8 ps with 149 failing endpoints, all in the tracker, from an entry's state through its credit request into the credit arbiter of ``dorl_trk_rsp``. Every shared unit meets the clock with at least 265.2 ps, and the output ports of ``dorl_top`` have 108.9 ps. The axi ingress alone has 112,201 cells, 221.6 ps inside its ports and 105.3 ps at its outputs.
+
+The boundary check of the same netlist finds 51 output buses of layout blocks with logic at both ends, against 97 on commit d890674. They are listed below, and the design review rows 38 to 41 describe the larger ones. The axi build's netlist was not checked.
+
+.. list-table:: Ports with logic at both ends (``make boundary``, ring build, commit 3fdb8c6)
+   :header-rows: 1
+
+   * - block
+     - outputs (bits at fault)
+     - neighbour
+   * - ``dorl_data``
+     - ``drsp_valid_o`` (1), ``drsp_o`` (289)
+     - ``dorl_rspq``
+   * - ``dorl_data``
+     - ``lrd_valid_o`` (1), ``lwr_valid_o`` (1), ``lwr_trk_o`` (6)
+     - ``dorl_lbuf``
+   * - ``dorl_data``
+     - ``vwr_valid_o`` (1), ``vwr_o`` (325)
+     - ``dorl_evict``
+   * - ``dorl_lbuf``
+     - ``lrd_ready_o`` (1), ``lrd_data_o`` (275), ``lrd_mask_o`` (32)
+     - ``dorl_data``
+   * - ``dorl_lbuf``
+     - ``nrd_ready_o`` (1), ``nrd_data_o`` (550), ``nrd_mask_o`` (64)
+     - ``dorl_evict``
+   * - ``dorl_lbuf``
+     - ``lrsp_req_ready_o`` (1)
+     - ``dorl_trk_rsp``
+   * - ``dorl_lbuf``
+     - ``lrsp_valid_o`` (1)
+     - ``dorl_rspq``
+   * - ``dorl_ras``
+     - ``sreg_rdata_o`` (32)
+     - ``dorl_cfg``
+   * - ``dorl_rspq``
+     - ``rsp_valid_o`` (4)
+     - ``dorl_hash``
+   * - ``dorl_sop``
+     - ``step_ready_o`` (1)
+     - ``dorl_ras``
+   * - ``dorl_sop``
+     - ``sop_active_o`` (4)
+     - ``dorl_trk_adm``
+   * - ``dorl_tagpipe``
+     - ``sop_req_ready_o`` (1)
+     - ``dorl_sop``
+   * - ``dorl_tagpipe``
+     - ``occ_rd_data_o`` (13)
+     - ``dorl_ras``
+   * - ``dorl_trk_adm``
+     - ``adm_clear_o`` (1)
+     - ``dorl_trk_req``
+   * - ``dorl_trk_ent``
+     - ``tp_fill_want_o`` (48), ``tp_replay_want_o`` (48), ``tp_lookup_want_o`` (48), ``tp_kind_o`` (96), ``tp_state_o`` (144), ``tp_dirty_o`` (48), ``tp_poison_o`` (48), ``dop_want_o`` (48), ``dop_kind_o`` (96), ``dop_poison_o`` (48), ``mreq_want_o`` (48)
+     - ``dorl_trk_req``
+   * - ``dorl_trk_ent``
+     - ``cred_want_o`` (48), ``crsp_want_o`` (48), ``lrsp_want_o`` (48), ``notice_want_o`` (48)
+     - ``dorl_trk_rsp``
+   * - ``dorl_trk_ent``
+     - ``active_o`` (48), ``undecided_o`` (48), ``in_pipe_o`` (48), ``hold_o`` (48), ``write_class_o`` (48), ``free_o`` (48), ``vic_live_o`` (48)
+     - ``dorl_trk_adm``
+   * - ``dorl_trk_req``
+     - ``adm_wr_mask_o`` (64)
+     - ``dorl_lbuf``
+   * - ``dorl_trk_req``
+     - ``tp_req_o`` (59)
+     - ``dorl_tagpipe``
+   * - ``dorl_trk_req``
+     - ``dop_o`` (39)
+     - ``dorl_data``
+   * - ``dorl_trk_req``
+     - ``tp_take_o`` (48)
+     - ``dorl_trk_ent``
+   * - ``dorl_trk_retry``
+     - ``adm_valid_o`` (1), ``adm_trk_o`` (6)
+     - ``dorl_lbuf``
+   * - ``dorl_hash``
+     - ``slice_rsp_ready_o`` (4)
+     - ``dorl_rspq``
+
+
 .. list-table:: Cells per budget group at the pnr size
    :header-rows: 1
 
