@@ -1,7 +1,7 @@
 [tasks]
-cover_events covers depth14
+cover_events covers depth18
 cover_fill covers depth19
-cover_round covers depth16
+cover_round covers depth19
 order_line_write proofs depth15
 order_line_read proofs depth15
 order_set proofs depth15
@@ -24,7 +24,6 @@ depth15: depth 15
 depth18: depth 18
 depth19: depth 19
 depth25: depth 25
-depth16: depth 16
 depth40: depth 40
 timeout 420
 
