@@ -608,7 +608,7 @@ Formal proofs
 
 ``make formal`` runs the SymbiYosys tasks of ``dv/formal`` on the small configuration selected by ``DORL_FORMAL`` in ``dorl_pkg``, which has 2 slices, 4 sets, 2 ways, 4 trackers, 2 ports and 2 sources per port. Each harness instantiates one unit, drives its inputs from a model of the units around it and states one property per task as immediate assertions. The design's own assertions are not compiled (``DORL_ASSERT_ON`` is left undefined), because Yosys reads only immediate assertions.
 
-The tasks run in parallel, one per core (``FORMAL_JOBS`` overrides the count), and each is stopped after 420 s. ``dv/formal/run.sh`` prints one line per task with its result and run time: proved (k-induction), bounded at depth N (no failure in the first N cycles after reset), every cover reached within depth N, or FAILED with the solver status. The run fails on any failure, undecided result, error or time-out. A task listed in ``dv/formal/known_failures.txt`` with its reason prints KNOWN and does not fail the run, and a listed task that passes fails it, so the list stays current. The list is empty, because no property fails on this RTL.
+The tasks run in parallel, one per core (``FORMAL_JOBS`` overrides the count), and each is stopped after 420 s. ``dv/formal/run.sh`` prints one line per task with its result and run time: proved (k-induction), bounded at depth N (no failure in the first N cycles after reset), every cover reached within depth N, or FAILED with the solver status. The run fails on any failure, undecided result, error or time-out. A task listed in ``dv/formal/known_failures.txt`` with its reason prints KNOWN and does not fail the run, and a listed task that passes fails it, so the list stays current. The list holds ``trk_rsv_once`` and ``trk_answer_bound``, which fail on this RTL for the reasons given there.
 
 .. list-table:: Properties
    :header-rows: 1
@@ -667,26 +667,28 @@ The tasks run in parallel, one per core (``FORMAL_JOBS`` overrides the count), a
      - 266 s
    * - ``trk_answer_bound``
      - With every ready high, lookups never allocated, hit, parked or replayed, memory answering after two cycles and no new request after cycle 8, every admitted request is answered within 28 cycles.
-     - bounded at depth 40
-     - 265 s
+     - fails in cycle 33 (known)
+     - 54 s
    * - ``trk_grant_bound``
      - Under the same environment, a port with a pending grant, no tracker or reservation of its own and two trackers free receives its grant within 16 cycles.
      - bounded at depth 40
      - 259 s
    * - ``trk_cover_events``
-     - Two write-class requests of one line, a read behind a write, a step opened on a busy set, a request admitted behind an open step, a retry, a grant, a hit, a merge, a victim read and a read answered by the data array all occur within 14 cycles.
-     - every cover reached within depth 14
-     - 401 s
+     - Two write-class requests of one line, a read behind a write, a step opened on a busy set, a request admitted behind an open step, a retry, a grant, a hit, a merge, a victim read and a read answered by the data array all occur within 18 cycles.
+     - every cover reached within depth 18
+     - 77 s
    * - ``trk_cover_fill``
      - A line-buffer answer and a fill written valid occur within 19 cycles.
      - every cover reached within depth 19
      - 298 s
    * - ``trk_cover_round``
-     - A grant that follows a retry and the admission of the resend on it both occur within 16 cycles.
-     - every cover reached within depth 16
-     - 211 s
+     - A grant that follows a retry and the admission of the resend on it both occur within 19 cycles.
+     - every cover reached within depth 19
+     - 41 s
 
-The times above are from one ``make formal`` that passed on eight cores shared with other jobs at a load average between 20 and 38, which makes every task several times slower than in an unloaded run. The slowest tasks come within 20 s of their limit at that load.
+The times above are from one ``make formal`` on eight cores shared with other jobs at a load average between 20 and 38, which makes every task several times slower than in an unloaded run, except those of ``trk_answer_bound`` (the formal stage of a ``.ci/run``), ``trk_cover_events`` and ``trk_cover_round``, which were run alone on the RTL with the registered tag result and takes. With those cycles the events cover needs 18 cycles instead of 14 and the round cover 19 instead of 16, and ``trk_answer_bound`` fails its 28-cycle bound in cycle 33. That bound has not been derived again for the added cycles, so its trace is not yet told apart from a stall.
+
+The harness's tag pipeline model never sets the data-op flag of a result, so a hit that held a credit has its credit returned and its data op issued by the tracker itself. The read hit op that the tag pipeline forms at T3 is therefore not in the tracker proofs.
 
 Harness environments
 ~~~~~~~~~~~~~~~~~~~~
