@@ -19,9 +19,9 @@ Dorab-LLC is a sliced, 16-way, 8 MiB shared last-level cache in SystemVerilog: e
 ## Features
 
 - XOR slice hash over the line address, request-and-grant crossbar with a registered output, and per-port response queues, so a port that stops taking responses stalls only itself.
-- 48 trackers per slice with a line-address CAM, per-line ordering, per-set decision order, miss merging, a per-port tracker limit, and the ring retry and credit-grant handshake with release of refused resends and a reservation time-out. The tracker is built as five units (admission and ordering, retry and counters, entries, request channels, response channels) with a registered pick in every channel.
-- Four-stage tag pipeline over two single-port tag banks, 16-way compare with SECDED on every tag entry, a table of repaired entries so a stuck tag bit costs one replay, and partition-aware 2-bit SRRIP with way masks and capacity limits.
-- Banked data array that reads and writes one 275-bit codeword per cycle, with a shortened BCH code over GF(2^9) plus overall parity, one syndrome unit with a zero-syndrome bypass, one corrector that solves the locator quadratic in closed form and matches both roots against every bit position in four added cycles, corrected write-back, read-modify-write of partial words and poison for uncorrectable words. A line leaves the array only when both words' syndromes are known. Codewords are kept in every data buffer and checked where data leaves it.
+- 48 trackers per slice with a line-address CAM, per-line ordering, per-set decision order, miss merging, a per-port tracker limit, and the ring retry and credit-grant handshake with release of refused resends and a reservation time-out. The tracker is built as five units (admission and ordering, retry and counters, entries, request channels, response channels) with a registered pick in every channel, and every take and accept into the entries leaves a register.
+- Four-stage tag pipeline over two single-port tag banks, 16-way compare with SECDED on every tag entry, a table of repaired entries so a stuck tag bit costs one replay, and partition-aware 2-bit SRRIP with way masks and capacity limits. Requests enter through a skid buffer with a registered ready, and the tag result reaches the trackers from a register. A read hit that holds a response credit has its data op formed by the tag pipeline at T3, so the hit keeps its cycle.
+- Banked data array that reads and writes one 275-bit codeword per cycle, with a shortened BCH code over GF(2^9) plus overall parity, one syndrome unit with a zero-syndrome bypass, one corrector that solves the locator quadratic in closed form and matches both roots against every bit position in four added cycles, corrected write-back, read-modify-write of partial words and poison for uncorrectable words. A line leaves the array only when both words' syndromes are known. Read hit ops, tracker ops and set-level ops each enter through a two-entry skid buffer with a registered ready, which passes an op through when it is empty. Codewords are kept in every data buffer and checked where data leaves it.
 - Victim buffer with same-line write ordering, a poison marker table for failed write-backs whose release compares every marker at once, no-allocate writes held to their B response, and out-of-order fills with RUSER poison and SLVERR/DECERR handling.
 - Stashing into the named partition with notices, a drop policy and drop counters.
 - Patrol scrub of every tag entry and every valid line at a programmed interval, an eight-entry table of correctable-error locations per slice, and retirement of a location that reaches the programmed threshold.
@@ -49,6 +49,7 @@ The tools are Verilator 5.052, Yosys 0.69 with `read_slang`, slang, SymbiYosys w
 | `make model` | the rumur models of the retry handshake and the slice pipeline (outside CI) |
 | `make synth`, `make synth-pnr` | Yosys synthesis of the full or pnr size with cells per unit and OpenSTA timing (outside CI, `doc/implementation.rst`) |
 | `make pnr` | the OpenROAD flow on the pnr size block by block from `syn/config.mk` and `syn/dorl.sdc`, through synthesis and floorplan by default (`BLOCK=` picks one block, `PNR_STAGE=finish` runs to the end and tabulates the sign-off reports with `syn/pnr_report.py`; outside CI) |
+| `make gl_check` | the RAM mapping check and the gate-level check of the `make synth-pnr` netlist in Icarus: every control output known after reset from unknown state, then a write and a read-back on a ring port (outside CI) |
 | `make boundary` | every block port with logic at both ends in the pnr-size netlists of both builds, failing on any (run by `make synth-pnr`, outside CI) |
 
 The testbench binary runs a case directly, for example:
@@ -82,29 +83,32 @@ Measured on both builds with seed 1 by the measurement cases (`latency`, `bandwi
 
 The rows above come from the CI run of this RTL, except the `ecc_words` counts, which come from the RTL before the tracker blocks, the pipelined set step and the parallel marker release and were not rerun. Together the two builds injected 1,354, 1,416 and 1,426 words of weight 1, 2 and 3 in those runs.
 
-Synthesis of each unit alone at the pnr size (`bash syn/synth.sh pnr MODULE`, Yosys with OpenSTA at the WC corner, no wire parasitics), the layout blocks at 575 MHz:
+Synthesis of each unit alone (`bash syn/synth.sh SIZE MODULE`, Yosys with OpenSTA at the WC corner, no wire parasitics) at 575 MHz has no failing endpoint in any layout block. Cells are those of the unit in `make synth-pnr` (commit 3fdb8c6). The slack inside a unit is that of its paths between its own flops and macros, and the slack at its outputs that of its ports on the flop side of their boundary, which the constraint file gives 250 ps. `dorl_mem` and the tracker entries were timed before the fill status and marker release fixes.
 
-| unit | cells | worst slack |
-|---|---|---|
-| `dorl_trk_adm` | 35,005 | -27.0 ps |
-| `dorl_trk_ent` | 29,709 | -141.0 ps |
-| `dorl_trk_retry` with `dorl_trk_count` | 15,009 | -175.5 ps |
-| `dorl_trk_req` | 6,959 | 117.1 ps |
-| `dorl_trk_rsp` | 10,471 | 52.4 ps |
-| `dorl_ingress_axi_port` | 25,603 | 350.2 ps |
-| `dorl_tagpipe` with `dorl_part` | 19,969 | 333.5 ps |
-| `dorl_data` with the ECC units | 23,909 | 225.8 ps |
-| `dorl_evict` | 19,436 | 345.8 ps |
-| `dorl_lbuf` | 11,038 | 202.3 ps |
-| `dorl_rspq` | 5,923 | 424.2 ps |
-| `dorl_stash` | 356 | 671.4 ps |
-| `dorl_sop` | 6,850 | 472.8 ps |
-| `dorl_ras` | 5,701 | 184.5 ps |
-| `dorl_cfg` | 9,178 | 258.1 ps |
+| unit | cells (pnr) | slack inside, pnr / full | slack at outputs |
+|---|---|---|---|
+| `dorl_trk_adm` | 35,238 | 257.9 / 312.6 ps | 138.7 ps |
+| `dorl_trk_ent` | 33,860 | 667 ps | 102.3 ps |
+| `dorl_trk_retry` with `dorl_trk_count` | 16,915 | 201.0 / 201.0 ps | 133.4 ps |
+| `dorl_trk_rsp` | 10,675 | 149.9 ps | 32.0 ps |
+| `dorl_trk_req` | 7,562 | 128.2 ps | 32.0 ps |
+| `dorl_tagpipe` with `dorl_part` | 21,392 | 166.0 ps | 104.1 ps |
+| `dorl_data` with the ECC units | 27,493 | 166.4 / 214.8 ps | 123.5 / 122.4 ps |
+| `dorl_evict` | 20,166 | 229.6 ps | 120.7 ps |
+| `dorl_rspq` | 16,324 | 229.6 ps | 129.1 ps |
+| `dorl_lbuf` | 11,033 | 182.3 ps | 108.1 ps |
+| `dorl_sop` | 8,534 | 782.1 / 571.5 ps | 69.1 / 101.8 ps |
+| `dorl_ras` | 6,196 | 184.5 ps | 122.5 ps |
+| `dorl_mem` | 2,509 | 229.6 ps | 119.8 ps |
+| `dorl_stash` | 556 | 182.3 ps | 102.6 ps |
+| `dorl_notice_arb` | 667 | 1,221.3 / 885.6 ps | 122.7 ps |
+| `dorl_ingress_ring` | 36,209 | 271.3 / 260.7 ps | 108.9 ps |
+| `dorl_hash` | 16,317 | 229.6 / 505.2 ps | 136.8 ps |
+| `dorl_ingress_axi_port` | 28,064 | 253.9 ps (pnr) | 103.1 ps |
 
-The tracker units were timed inside `bash syn/synth.sh pnr dorl_trk` (936 failing endpoints, the worst from the request input through the reservation ranks into the grant), and `dorl_trk_req` and `dorl_trk_rsp` fail at the full size (`bash syn/synth.sh full dorl_trk`, worst -440.4 ps in the retry unit). The axi ingress as a whole has 102,730 cells and 370.0 ps at both sizes. `make synth-pnr` on this RTL gives the ring build 235,182 cells and 234 macros (the trackers 96,775) and fails 575 MHz inside the slice with a worst slack of -230.7 ps and 1,235 failing endpoints, the worst from the tag pipeline's partition decode register through the tag result into tracker entry state, and by 18.7 ps on one slice output. Every shared unit meets it with at least 265.2 ps. `make synth` was not run on this RTL. On the RTL before the tracker blocks `make synth` completed for the first time: 1,777,240 cells, 2,316 macros and a worst slack of -322.9 ps with 816 failing endpoints, 813 of them in `dorl_trk` (`doc/implementation.rst`, Results).
+`make synth-pnr` on commit 3fdb8c6 gives the ring build 280,769 cells and 234 macros (the trackers 104,250) and fails 575 MHz with a worst slack of -76.8 ps and 149 failing endpoints, all in the tracker, from an entry's state through its credit request into the credit arbiter of `dorl_trk_rsp` (before this revision -230.7 ps and 1,235 endpoints). Every shared unit meets it with at least 265.2 ps. The axi ingress as a whole has 112,201 cells and 221.6 ps. `make boundary` on that netlist lists 51 port buses with logic at both ends, against 97 before (`doc/implementation.rst`, Results). `make synth` was not run on this RTL.
 
-`make pnr BLOCK=NAME PNR_STAGE=finish` took `dorl_mem` and `dorl_notice_arb` (RTL before the tracker blocks, unchanged since) through the whole flow with every net routed, no router DRC violation and positive setup slack at WC and hold slack at BC (`doc/implementation.rst`, Layout).
+`make pnr BLOCK=NAME PNR_STAGE=finish` took `dorl_cfg`, `dorl_ras`, `dorl_notice_arb` and `dorl_mem` through the whole flow with every net routed, no router DRC violation and positive setup slack at WC and hold slack at BC. `dorl_stash` routed cleanly but fails hold at BC by 3.8 ps on its notice queue macro (`doc/implementation.rst`, Layout). `make gl_check` passed on the `make synth-pnr` netlist of commit d890674 (the reset check and the write and read-back).
 
 ## Continuous integration
 
@@ -121,18 +125,16 @@ The tracker units were timed inside `bash syn/synth.sh pnr dorl_trk` (936 failin
 
 ## Known issues
 
-- The trackers fail 575 MHz at both sizes after two attempts. The best figures are those of the unit before its split into blocks, -151.1 ps with 850 failing endpoints at the pnr size (`make synth-pnr`) and -323.0 ps at the full size (`bash syn/synth.sh full dorl_trk`). The split with a registered pick in every channel, registered credit grants, fill events, owner lookup and release counts gave -175.5 ps with 936 failing endpoints at the pnr size (request input through the reservation ranks into the grant) and -440.4 ps at the full size (request input into the count flags, and the tag result into entry state). The ready of the tag, data op and control response channels still reaches entry state through each channel's take, unregistered on both sides of the boundary between `dorl_trk_req` or `dorl_trk_rsp` and `dorl_trk_ent` (`doc/design_review.rst`, row 34). In the whole pnr-size design (`make synth-pnr`) the worst path runs from the tag pipeline through the tag result into tracker entry state, -230.7 ps with 1,235 failing endpoints.
-- On the RTL before the tracker blocks, the full size (`make synth`) also failed on two `dorl_evict` endpoints (-18.5 ps) and on `mem_wlast_o` of the slice (-18.7 ps). `dorl_evict` alone now has 345.8 ps at both sizes, but the full size has not been synthesized again.
-- Only `dorl_mem` and `dorl_notice_arb` have been laid out through the whole flow. `dorl_ingress_ring` stops in clock-tree synthesis: its request FIFO macros are written straight from the ports and need 50 ps of hold, which took 7,625 hold buffers of which 219 could not be placed, and `req_o` is driven straight from macro read data and fails setup by 124.5 ps. The fix is a register on each side of the FIFO in the RTL. `dorl_hash` stopped in placement and was not rerun. The other blocks have not been through the flow on this RTL, and the gate-level check (`make gl_check`) has not been run on this RTL.
-- Block boundaries with logic on both sides remain: the axi line request's ready from the crossbar, which meets about 780 ps of logic inside `dorl_ingress_axi_port`, the tracker channel takes above, and those that `make boundary` listed on an earlier tree (ingress to hash requests, the response ready chain into `dorl_rspq`, stash to notice arbiter, data array to line buffer, victim buffer and trackers, tag pipeline to trackers, line buffer to response queue, victim buffer and memory port, and `dorl_ras` to `dorl_cfg` and the tag pipeline). The constraint file treats a logic-side port as driven from a flop on the other side, which holds only where the boundary is registered. The refused-resend register of `dorl_core` (a few flops) and the reset synchronizer `dorl_rst_sync` lie outside every layout block.
-- The cell budgets of the area revision stay missed and are not worked on for their own sake (`doc/implementation.rst`): the trackers at about 97,000 cells against 40,000, the buffer group, the slice and the ring ingress. `make synth-pnr` counts 235,182 cells on this RTL.
-- The miss-stream memory bandwidth is below the 32 B/cycle per slice of the memory port (figures above). A fill or tag update reads the tag row before writing it, because the tag RAM has no per-way write enable, so a miss takes four tag-RAM slots instead of three. On the axi build the four 32-byte subordinate ports shared by eight slices bound the figure at 16 B/cycle per slice.
-- A maintenance set step sends one `TpSetWay` per way and waits for its result, about 7 cycles per way, so it is not held to the 64 cycles of a scrub step. Before the marker release became a parallel compare a 16-line partition flush held its set about 295 cycles. Releases now go every other cycle, and the step time with that change has not been measured.
-- The response queues, victim buffer and line buffer move one codeword per cycle inside, but the channels from `dorl_data` into them (`lrd`, `lwr`, `vwr`, `drsp`) still carry whole lines.
-- Mutants (`dv/mutants/mutants.tsv`, deliberate test bugs applied to copies only): rows 28 and 30 are waived with their reasons (`dv/mutants/waived.txt`). Row 28 (`dorl_ingress_axi_port`, `&&` to `||` on the line request handshake) differs from the design only when the crossbar raises ready without valid, which its own assertion rules out, so `axi_turn` answers every request in the same cycle with and without it. Row 4 is proved equivalent by eqy. Row 8, waived before, is caught by the tag pipeline testbench. Rows 35 and 40 left the table because their lines are gone (the slot state flag of `dorl_sop` and the empty check that moved into the library queue).
-- Formal proofs (`make formal`): the two ring credit properties are proved, and the tag, ordering, single-answer, allocation, count, reservation and progress properties are bounded at 14 to 40 cycles (`doc/implementation.rst`, Formal proofs). The tracker harness misses without allocating, so hits, merges, fills and victim reads are not in the tracker proofs, a full retry, grant, resend and fill round does not fit in their depth, and the tracker's internal counters are not compared with the populations they mirror.
-- Cover points that no case hits (`dv/cover/known_issues.txt`): clean and clean-invalidate by set and way, a maintenance write-back answered with an error, DECERR completions (both builds) and DECERR B responses (axi), and a corrected 2-bit error in the old line of a partial write (axi).
-- The retry model has the dropped and retried grant pick, a registered pending-grant count and a reservation released after its time-out, but no cycle count and no crossbar ready flags, so the retry ready withheld for a cycle at a tracker limit of 1 and the 1 to 48 cycles of the release are outside it (`doc/models.rst`). `retry` took 339 s on a loaded machine, past the five-minute aim. The pipeline model was not run on this RTL.
-- `dorl_trk_entry.sv` (881 lines), `dorl_data.sv` (762), `dorl_trk_retry.sv` (709) and `dorl_sop.sv` (644) are past the 600-line guideline for one file.
-- The `ecc_words` counts come from the RTL before the tracker blocks and the pipelined set step and were not rerun, because each ring case takes about 50 minutes. The other figures come from the cases that CI runs, and `make measure` itself was not run on this RTL.
-- `.ci/run` took 1,981 s on eight idle cores, past the 30-minute aim. The two-core time has not been measured.
+- Timing at 575 MHz is not closed. `make synth-pnr` (commit 3fdb8c6) gives -76.8 ps with 149 failing endpoints, all in the tracker, the worst from a tracker entry's state through its credit request into the credit arbiter of `dorl_trk_rsp`. Every shared unit meets the clock with at least 265.2 ps. Timed alone (`bash syn/synth.sh SIZE MODULE`), no unit has a failing endpoint, but the 150 ps margin is missed on the internal paths of `dorl_trk_req` (128.2 ps) and `dorl_trk_rsp` (149.9 ps), and on the output ports of every unit. A port driven straight from a flop gets the constraint file's flop-side share of 250 ps, of which the reset flop of the library and the port load take 100 to 127 ps, so 102 to 141 ps is the most such a port reaches, and the payload outputs of the tracker's request and response channels, read from flop RAMs through their read select, have 32.0 ps. `make synth` (full size) was not run on this RTL, so the full-size whole-design figure and the full-size tracker figures are not known.
+- `make boundary` on the pnr-size ring netlist of commit 3fdb8c6 lists 51 port buses with logic at both ends (97 before this revision): the tracker entries' request and state outputs into the request, response and admission units, admission valid, tracker number and admission clear, the tag request and data op payload of `dorl_trk_req`, the data array into the line buffer, victim buffer and response queues, the line buffer's readies and data, the response port between `dorl_rspq` and the crossbar in both directions, `step_ready` and `sop_active` of `dorl_sop`, `sop_req_ready` and the occupancy read of the tag pipeline, and `sreg_rdata` of `dorl_ras` into `dorl_cfg` (`doc/design_review.rst`, rows 38 to 41). The axi build's list was not taken.
+- Layout (`make pnr BLOCK=NAME PNR_STAGE=finish`) passed for `dorl_cfg`, `dorl_ras` and `dorl_mem`, and before this revision for `dorl_notice_arb`. `dorl_mem` was laid out before the fill status change, so its row is for an earlier RTL. The other blocks have not been through the flow on this RTL.
+- The whole-design cell count rose to 280,769 at the pnr size (`make synth-pnr`, commit 3fdb8c6) with the skid buffers, output registers and the ring ingress FIFO registers. The cell budgets of the area revision stay missed and are not worked on for their own sake (`doc/implementation.rst`).
+- `axi_turn` (axi) fails: a line write posted among a stream of read hits is answered up to 12 cycles after the case's bound, because `dorl_data` starts read hit ops ahead of tracker ops until a tracker op has waited 16 cycles. The order rule of the port itself holds (`dv/tests/known_issues.txt`).
+- A reservation's time-out starts when its grant leaves the control queue, not when it leaves the slice, so a grant held in the control response output can expire before delivery (formal task `trk_rsv_once`, listed in `dv/formal/known_failures.txt`, `doc/design_review.rst`, row 42).
+- Formal proofs (`make formal`): the ring credit properties and the tracker count invariants are proved. The tracker harness now hits, merges, allocates and answers data ops, but the ordering and nothing-lost tasks are bounded at 14 to 18 cycles, short of one full round of retry, grant, resend, fill and answer (more than 20 cycles in the harness), and none closed by induction. `trk_answer_bound` fails its 28-cycle bound in cycle 33 on the RTL with the registered tag result and takes, and is listed in `dv/formal/known_failures.txt` until the bound is derived again. The harness never has the tag pipeline form a hit's data op, so that path is not in the proofs (`doc/implementation.rst`, Formal proofs).
+- The rumur models `retry` and `retry_release_delay` still ran past five minutes after their cut, and `pipe_port_stall` and `pipe_port_stall_order_at_queue` did too, all on a machine loaded with other jobs (`doc/models.rst`).
+- The miss-stream memory bandwidth is below the 32 B/cycle per slice of the memory port. A fill or tag update reads the tag row before writing it, so a miss takes four tag-RAM slots instead of three, and the memory port now checks a read's line one cycle before it decides it. On the axi build the four 32-byte subordinate ports shared by eight slices bound the figure at 16 B/cycle per slice.
+- A maintenance set step sends one `TpSetWay` per way and waits for its result, about 7 cycles per way, so it is not held to the 64 cycles of a scrub step.
+- Mutants (`dv/mutants/mutants.tsv`, deliberate test bugs applied to copies only): rows 12 and 31 left the table because their lines are gone, rows 28 and 30 are waived with their reasons and row 4 is proved equivalent by eqy.
+- `dorl_tagpipe.sv` (705 lines) and `dorl_evict.sv` (626) are past the 600-line guideline for one file.
+- The `ecc_words` counts come from the RTL before the tracker blocks and were not rerun, because each ring case takes about 50 minutes. `make measure` itself was not run on this RTL.
