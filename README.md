@@ -108,7 +108,7 @@ Synthesis of each unit alone (`bash syn/synth.sh SIZE MODULE`, Yosys with OpenST
 
 `make synth-pnr` on commit 3fdb8c6 gives the ring build 280,769 cells and 234 macros (the trackers 104,250) and fails 575 MHz with a worst slack of -76.8 ps and 149 failing endpoints, all in the tracker, from an entry's state through its credit request into the credit arbiter of `dorl_trk_rsp` (before this revision -230.7 ps and 1,235 endpoints). Every shared unit meets it with at least 265.2 ps. The axi ingress as a whole has 112,201 cells and 221.6 ps. `make boundary` on that netlist lists 51 port buses with logic at both ends, against 97 before (`doc/implementation.rst`, Results). `make synth` was not run on this RTL.
 
-`make pnr BLOCK=NAME PNR_STAGE=finish` took `dorl_cfg`, `dorl_ras`, `dorl_notice_arb` and `dorl_mem` through the whole flow with every net routed, no router DRC violation and positive setup slack at WC and hold slack at BC. `dorl_stash` routed cleanly but fails hold at BC by 3.8 ps on its notice queue macro (`doc/implementation.rst`, Layout). `make gl_check` passed on the `make synth-pnr` netlist of commit d890674 (the reset check and the write and read-back).
+`make pnr BLOCK=NAME PNR_STAGE=finish` took `dorl_cfg`, `dorl_ras`, `dorl_notice_arb` and `dorl_mem` through the whole flow with every net routed, no router DRC violation and positive setup slack at WC and hold slack at BC. `dorl_stash` routed cleanly but fails hold at BC by 3.8 ps on its notice queue macro (`doc/implementation.rst`, Layout). The gate-level simulation of `make gl_check` passed on the `make synth-pnr` netlist of commit 3fdb8c6: every control output known after reset from unknown state, and a ring write answered with an ok completion and its read-back with the written data in 13 cycles. Its RAM mapping comparison was not rerun on this RTL.
 
 ## Continuous integration
 
