@@ -73,15 +73,15 @@ Measured on both builds with seed 1 by the measurement cases (`latency`, `bandwi
 |---|---|---|---|
 | unloaded read-hit latency | 14 cycles or less | 14 cycles | 14 cycles |
 | added latency of a corrected read | 4 cycles or less | 4 cycles | 4 cycles |
-| hit bandwidth per loaded slice, 25 % writes, 10 % malformed | 28.8 B/cycle | 30.1 B/cycle | 30.9 B/cycle |
+| hit bandwidth per loaded slice, 25 % writes, 10 % malformed | 28.8 B/cycle | 35.5 B/cycle | 30.8 B/cycle |
 | victim partition misses alone and with a thrashing neighbour | identical | 260 and 260 | 260 and 260 |
-| memory read bandwidth per slice on a miss stream, averaged over the eight slices | 32 B/cycle (0.5 misses per cycle) | 19.7 B/cycle | 7.5 B/cycle |
-| injected 1- and 2-bit data errors at 1e-3 per word over 12,000 cycles of random traffic (`correction_1bit`, `correction_2bit`) | all corrected | 27 and 17 words injected, 20 and 11 read and corrected, the others overwritten or not read, no wrong data | 19 and 10 words injected, 10 and 6 read and corrected, the others overwritten or not read, no wrong data |
-| injected 3-bit data errors at 1e-3 per word over 12,000 cycles (`correction_3bit`) | all detected | 25 words injected, 23 uncorrectable reads counted, none counted corrected or returned as good data | 22 words injected, 13 uncorrectable reads counted, none counted corrected or returned as good data |
+| memory read bandwidth per slice on a miss stream, averaged over the eight slices | 32 B/cycle (0.5 misses per cycle) | 17.8 B/cycle | 7.1 B/cycle |
+| injected 1- and 2-bit data errors at 1e-3 per word over 12,000 cycles of random traffic (`correction_1bit`, `correction_2bit`) | all corrected | 29 and 18 words injected, 18 and 16 read and corrected, the others overwritten or not read, no wrong data | 19 and 10 words injected, 9 and 5 read and corrected, the others overwritten or not read, no wrong data |
+| injected 3-bit data errors at 1e-3 per word over 12,000 cycles (`correction_3bit`) | all detected | 28 words injected, 26 uncorrectable reads counted, none counted corrected or returned as good data | 21 words injected, 11 uncorrectable reads counted, none counted corrected or returned as good data |
 | words injected at 1e-3 per word written over 600,000 (ring 1-bit), 700,000 (ring 2- and 3-bit) and 450,000 (axi) cycles of random traffic, then read back (`ecc_words_1bit`, `_2bit`, `_3bit`) | at least 1,000 of each weight across both builds, all 1- and 2-bit words corrected, all 3-bit words detected | 858, 950 and 960 words; none left uncorrected, no 3-bit word counted corrected, 1,267 uncorrectable words counted in 566 poisoned lines | 496, 466 and 466 words; none left uncorrected, no 3-bit word counted corrected, 609 uncorrectable words counted in 315 poisoned lines |
-| added wait of a read of a full 16-way set under patrol scrub (`hot_set_sweep`) | 64 cycles or less | 55 cycles (97 with scrub, 42 without) | 55 cycles (97 with scrub, 42 without) |
+| added wait of a read of a full 16-way set under patrol scrub (`hot_set_sweep`) | 64 cycles or less | 57 cycles (105 with scrub, 48 without) | 56 cycles (105 with scrub, 49 without) |
 
-The rows above come from the CI run of this RTL, except the `ecc_words` counts, which come from the RTL before the tracker blocks, the pipelined set step and the parallel marker release and were not rerun. Together the two builds injected 1,354, 1,416 and 1,426 words of weight 1, 2 and 3 in those runs.
+The rows above come from a `.ci/run` of commit 45487fa, except the `ecc_words` counts, which come from the RTL before the tracker blocks and were not rerun. Together the two builds injected 1,354, 1,416 and 1,426 words of weight 1, 2 and 3 in those runs.
 
 Synthesis of each unit alone (`bash syn/synth.sh SIZE MODULE`, Yosys with OpenSTA at the WC corner, no wire parasitics) at 575 MHz has no failing endpoint in any layout block. Cells are those of the unit in `make synth-pnr` (commit 3fdb8c6). The slack inside a unit is that of its paths between its own flops and macros, and the slack at its outputs that of its ports on the flop side of their boundary, which the constraint file gives 250 ps. `dorl_mem` and the tracker entries were timed before the fill status and marker release fixes.
 
