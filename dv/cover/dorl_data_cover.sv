@@ -6,6 +6,9 @@ module dorl_data_cover
     input logic dop_valid_i,
     input data_op_t dop_i,
     input logic dop_ready_o,
+    input logic hop_valid_i,
+    input data_op_t hop_i,
+    input logic hop_ready_o,
     input logic sop_dop_valid_i,
     input data_op_t sop_dop_i,
     input logic sop_dop_ready_o,
@@ -45,12 +48,16 @@ module dorl_data_cover
   logic [31:0] now_q;
   logic dop_take;
   logic sop_take;
+  logic hop_take;
+  logic [LineIdxW-1:0] hop_line;
   logic dop_keep;
   logic [LineIdxW-1:0] dop_line;
   logic [LineIdxW-1:0] sop_line;
 
   assign dop_take = dop_valid_i && dop_ready_o;
   assign sop_take = sop_dop_valid_i && sop_dop_ready_o;
+  assign hop_take = hop_valid_i && hop_ready_o;
+  assign hop_line = {hop_i.set, hop_i.way};
   assign dop_line = {dop_i.set, dop_i.way};
   assign sop_line = {sop_dop_i.set, sop_dop_i.way};
   assign dop_keep = dop_i.op == DoWrLbuf && kind_by_line_q[dop_line] != KindRmw &&
@@ -72,6 +79,12 @@ module dorl_data_cover
       kind_by_line_q[dop_line] <= kind_of(dop_i.op);
       evict_by_line_q[dop_line] <= dop_i.op == DoRdVictim && !dop_i.maint;
       time_by_line_q[dop_line] <= now_q;
+    end
+    if (hop_take) begin
+      kind_by_trk_q[hop_i.trk] <= KindDemand;
+      kind_by_line_q[hop_line] <= KindDemand;
+      evict_by_line_q[hop_line] <= 1'b0;
+      time_by_line_q[hop_line] <= now_q;
     end
     if (sop_take) begin
       kind_by_trk_q[sop_dop_i.trk] <= kind_of(sop_dop_i.op);
