@@ -112,16 +112,16 @@ Synthesis of each unit alone (`bash syn/synth.sh SIZE MODULE`, Yosys with OpenST
 
 ## Continuous integration
 
-`.ci/run` in a clean clone with an empty HOME, on eight otherwise idle cores, passed every stage in 1,981 s, past the 30-minute aim by 181 s (`doc/verification.rst`, Continuous integration).
+`.ci/run` of commit 45487fa in a clean clone with an empty HOME ran on eight cores while layout, synthesis and gate-level jobs shared the machine, so its times are not those of an idle machine. Its formal stage failed and its coverage stage missed four cover points; both were changed after that commit and were not run again through `.ci/run`. The two-core time has not been measured.
 
 | stage | result | time |
 |---|---|---|
-| lint and elab | both builds at both sizes clean | 498 s |
-| formal | 2 properties proved, 12 bounded at 14 to 40 cycles, covers reached | 108 s |
-| build | both simulation models with coverage | 454 s |
-| test | 123 top-level cases (63 ring, 60 axi) and the three unit testbenches pass | 1,157 s after the build |
-| coverage | 99.2 % of lines and 99.1 % of branches, 145 cover points hit or listed | 7 s after the tests |
-| mutants | 33 rows: 30 caught, row 4 proved equivalent, rows 28 and 30 waived | 1,595 s (unit testbench rows), 1,527 s after the build (top-level rows) |
+| lint and elab | both builds at both sizes clean | 537 s |
+| formal | failed on `trk_cover_events`, `trk_cover_round` and `trk_answer_bound`; the two covers were then run alone at depths 18 and 19 and reached every cover, and `trk_answer_bound` is listed as a known failure | 230 s |
+| build | both simulation models with coverage | 624 s |
+| test | 137 top-level cases (71 ring, 66 axi) and the three unit testbenches pass, and `axi_turn` fails as listed | 1,735 s after the build |
+| coverage | 99.4 % of lines and 99.4 % of branches; 141 cover points hit, and the demand-read correction points of `dorl_data` missed because their checker did not follow the new read hit op port, which it now does (checked to compile, not rerun) | 13 s after the tests |
+| mutants | unit testbench rows: 11 caught or proved (2,307 s); top-level rows 19 to 39: every finished row caught, or waived (rows 28 and 30) | see the note above |
 
 ## Known issues
 
