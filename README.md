@@ -121,7 +121,7 @@ Synthesis of each unit alone (`bash syn/synth.sh SIZE MODULE`, Yosys with OpenST
 | build | both simulation models with coverage | 624 s |
 | test | 137 top-level cases (71 ring, 66 axi) and the three unit testbenches pass, and `axi_turn` fails as listed | 1,735 s after the build |
 | coverage | 99.4 % of lines and 99.4 % of branches; 141 cover points hit, and the demand-read correction points of `dorl_data` missed because their checker did not follow the new read hit op port, which it now does (checked to compile, not rerun) | 13 s after the tests |
-| mutants | unit testbench rows: 11 caught or proved (2,307 s); top-level rows 19 to 39: every finished row caught, or waived (rows 28 and 30) | see the note above |
+| mutants | 14 unit testbench rows: 13 caught and row 4 proved equivalent; 16 of the 17 top-level rows finished when this was written, 14 caught and rows 28 and 30 survived as waived, row 38 still running | 2,307 s (unit testbench rows) |
 
 ## Known issues
 
