@@ -127,7 +127,7 @@ Synthesis of each unit alone (`bash syn/synth.sh SIZE MODULE`, Yosys with OpenST
 
 - Timing at 575 MHz is not closed. `make synth-pnr` (commit 3fdb8c6) gives -76.8 ps with 149 failing endpoints, all in the tracker, the worst from a tracker entry's state through its credit request into the credit arbiter of `dorl_trk_rsp`. Every shared unit meets the clock with at least 265.2 ps. Timed alone (`bash syn/synth.sh SIZE MODULE`), no unit has a failing endpoint, but the 150 ps margin is missed on the internal paths of `dorl_trk_req` (128.2 ps) and `dorl_trk_rsp` (149.9 ps), and on the output ports of every unit. A port driven straight from a flop gets the constraint file's flop-side share of 250 ps, of which the reset flop of the library and the port load take 100 to 127 ps, so 102 to 141 ps is the most such a port reaches, and the payload outputs of the tracker's request and response channels, read from flop RAMs through their read select, have 32.0 ps. `make synth` (full size) was not run on this RTL, so the full-size whole-design figure and the full-size tracker figures are not known.
 - `make boundary` on the pnr-size ring netlist of commit 3fdb8c6 lists 51 port buses with logic at both ends (97 before this revision): the tracker entries' request and state outputs into the request, response and admission units, admission valid, tracker number and admission clear, the tag request and data op payload of `dorl_trk_req`, the data array into the line buffer, victim buffer and response queues, the line buffer's readies and data, the response port between `dorl_rspq` and the crossbar in both directions, `step_ready` and `sop_active` of `dorl_sop`, `sop_req_ready` and the occupancy read of the tag pipeline, and `sreg_rdata` of `dorl_ras` into `dorl_cfg` (`doc/design_review.rst`, rows 38 to 41). The axi build's list was not taken.
-- Layout (`make pnr BLOCK=NAME PNR_STAGE=finish`) passed for `dorl_cfg`, `dorl_ras` and `dorl_mem`, and before this revision for `dorl_notice_arb`. `dorl_mem` was laid out before the fill status change, so its row is for an earlier RTL. The other blocks have not been through the flow on this RTL.
+- Layout (`make pnr BLOCK=NAME PNR_STAGE=finish`) passed for `dorl_cfg`, `dorl_ras`, `dorl_notice_arb` and `dorl_mem`. `dorl_mem` was laid out before the fill status change, so its row is for an earlier RTL. `dorl_stash` fails hold at BC by 3.8 ps, because its notice input goes straight into the write data of its queue macro, and needs a register in front of the queue write. The other blocks have not been through the flow on this RTL. `make synth` and the RAM mapping part of `make gl_check` were not run on this RTL.
 - The whole-design cell count rose to 280,769 at the pnr size (`make synth-pnr`, commit 3fdb8c6) with the skid buffers, output registers and the ring ingress FIFO registers. The cell budgets of the area revision stay missed and are not worked on for their own sake (`doc/implementation.rst`).
 - `axi_turn` (axi) fails: a line write posted among a stream of read hits is answered up to 12 cycles after the case's bound, because `dorl_data` starts read hit ops ahead of tracker ops until a tracker op has waited 16 cycles. The order rule of the port itself holds (`dv/tests/known_issues.txt`).
 - A reservation's time-out starts when its grant leaves the control queue, not when it leaves the slice, so a grant held in the control response output can expire before delivery (formal task `trk_rsv_once`, listed in `dv/formal/known_failures.txt`, `doc/design_review.rst`, row 42).
