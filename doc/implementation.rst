@@ -109,7 +109,7 @@ Constraints
 
 ``syn/dorl.sdc`` is the only constraint file. It names no design, so the same file serves the whole design in ``make synth`` and every block in ``make pnr``. The clock ``clk`` on ``clk_i`` has a period of 1739 ps.
 
-Every boundary between blocks is registered on at least one side, and the port delays follow from which side that is. When the file is read, each port bit is placed on the flop side or the logic side of its boundary. An input is on the flop side when it reaches only flops and macros through buffers and inverters, and an output is on the flop side when it is driven that way from a flop or a macro. A port that meets any other cell first, or that has a combinational path to another port, is on the logic side. The logic side of a boundary is driven from, or captured by, a flop in the neighbour, so it gets all of the cycle but the flop side's share (``flop_side``, 250 ps), which covers a clock-to-output and wire, or a wire and setup. The flop side may face logic in the neighbour, so it keeps only that share.
+Every boundary between blocks is registered on at least one side, and the port delays follow from which side that is. When the file is read, each port bit is placed on the flop side or the logic side of its boundary. An input is on the flop side when it reaches only flops and macros through buffers and inverters, and an output is on the flop side when it is driven that way from a flop or a macro. A port that meets any other cell first, or that has a combinational path to another port, is on the logic side. The logic side of a boundary is driven from, or captured by, a flop in the neighbour, so it gets all of the cycle but the flop side's share (``flop_side``, 300 ps), which covers a clock-to-output and wire, or a wire and setup. The flop side may face logic in the neighbour, so it keeps only that share. The share is 300 ps because the library's reset flop (``DFFASRHQNx1``) takes 95 to 98 ps from clock to output at the slow corner and its output buffer about 35 ps more into the port load, and the 150 ps margin must hold on that path as on every other.
 
 .. list-table:: Port delays
    :header-rows: 1
@@ -118,16 +118,16 @@ Every boundary between blocks is registered on at least one side, and the port d
      - maximum delay
      - minimum delay
    * - input on the flop side
-     - 1489 ps
+     - 1439 ps
      - 20 ps
    * - input on the logic side
-     - 250 ps
+     - 300 ps
      - 20 ps
    * - output on the flop side
-     - 1489 ps
+     - 1439 ps
      - -20 ps
    * - output on the logic side
-     - 250 ps
+     - 300 ps
      - -20 ps
 
 The minimum delays assume a neighbour flop with no logic at the port, so they do not depend on the side. The input minimum is a fast clock-to-output (``launch_min``), and the output minimum is the negative of a flop's hold time (``capture_hold``). Inputs are driven by ``BUFx2_ASAP7_75t_R``, and outputs carry 3.9 fF.
@@ -147,7 +147,7 @@ Synthesis
 
 The slang front end gives every instance its own copy of its module, so at the full size the eight slices would be eight separate netlists of the same logic, each mapped on its own in one Yosys process. ``make synth`` therefore synthesizes ``dorl_slice`` once (``build/syn/full-dorl_slice/``), times it alone under ``syn/dorl.sdc``, and writes its timing model with OpenSTA's ``write_timing_model`` (``dorl_slice.lib``). The whole design is then synthesized with the slice as a black box. Its cell report counts the slice netlist once per instance, and its timing run links the model for all eight slices, so every path through a slice port is timed with the shared units. ``syn/model_master.tcl`` gives the model the pin-only master that OpenROAD needs to link it. The parameters of the black box instances are constants of the slice and are removed from the netlist, because the OpenSTA netlist reader takes none.
 
-The worst slack of the full size is the lower of the two runs. The constraint file counts a timing model as logic, so a port of ``dorl_top`` that connects straight to a slice is on the logic side (250 ps) whatever lies behind it in the slice.
+The worst slack of the full size is the lower of the two runs. The constraint file counts a timing model as logic, so a port of ``dorl_top`` that connects straight to a slice is on the logic side (300 ps) whatever lies behind it in the slice.
 
 .. list-table:: Reports of ``make synth`` and ``make synth-pnr``
    :header-rows: 1

@@ -2,7 +2,7 @@ set clk_period 1739
 create_clock -name clk -period $clk_period [get_ports clk_i]
 
 # port budgets (ps)
-set flop_side 250
+set flop_side 300
 set launch_min 20
 set capture_hold 20
 
