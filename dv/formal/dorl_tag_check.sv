@@ -1,5 +1,6 @@
 module dorl_tag_check
   import dorl_pkg::*;
+  import dorl_formal_pkg::*;
 #(
     parameter int unsigned Width = 32,
     parameter int unsigned Kind  = 0
@@ -15,23 +16,6 @@ module dorl_tag_check
   localparam int unsigned TagKind = 2;
 
   if (Kind == TagKind && Width == NumWays * TagCodeW) begin : gen_tag
-    typedef tag_code_t [NumWays-1:0] tag_row_t;
-
-    function automatic logic tag_twice(tag_row_t row);
-      logic twice;
-      twice = 1'b0;
-      for (int a = 0; a < NumWays; a++) begin
-        for (int b = a + 1; b < NumWays; b++) begin
-          if (row[a].entry.state inside {TagValid, TagPending} &&
-              row[b].entry.state inside {TagValid, TagPending} &&
-              row[a].entry.tag == row[b].entry.tag) begin
-            twice = 1'b1;
-          end
-        end
-      end
-      return twice;
-    endfunction
-
     tag_once :
     assert property (@(posedge clk_i) disable iff (!rst_ni) !(req_i && we_i) || !tag_twice(
         tag_row_t'(wdata_i)

@@ -1,5 +1,6 @@
 module dorl_tagpipe_formal
   import dorl_pkg::*;
+  import dorl_formal_pkg::*;
 (
     input logic clk_i,
     input logic want_i,
@@ -12,8 +13,6 @@ module dorl_tagpipe_formal
 
   localparam int unsigned NumBanks = 2;
   localparam int unsigned RowAddrW = SetW - 1;
-
-  typedef tag_code_t [NumWays-1:0] tag_row_t;
 
   logic rst_ni;
   logic started_q = 1'b0;
@@ -159,22 +158,6 @@ module dorl_tagpipe_formal
       end
     end
   end
-
-  // every row written to the tag array holds each tag at most once among valid and pending ways
-  function automatic logic tag_twice(tag_row_t row);
-    logic twice;
-    twice = 1'b0;
-    for (int a = 0; a < NumWays; a++) begin
-      for (int b = a + 1; b < NumWays; b++) begin
-        if (row[a].entry.state inside {TagValid, TagPending} &&
-            row[b].entry.state inside {TagValid, TagPending} &&
-            row[a].entry.tag == row[b].entry.tag) begin
-          twice = 1'b1;
-        end
-      end
-    end
-    return twice;
-  endfunction
 
 `ifdef CHECK_TAG_ONCE
   always_comb begin
