@@ -610,7 +610,7 @@ Formal proofs
 
 ``make formal`` runs the SymbiYosys tasks of ``dv/formal`` on the small configuration selected by ``DORL_FORMAL`` in ``dorl_pkg``, which has 2 slices, 4 sets, 2 ways, 4 trackers, 2 ports and 2 sources per port. Each harness instantiates one unit, drives its inputs from a model of the units around it and states one property per task as immediate assertions. The design's own assertions are not compiled (``DORL_ASSERT_ON`` is left undefined), because Yosys reads only immediate assertions.
 
-The tasks run in parallel, one per core (``FORMAL_JOBS`` overrides the count), and each is stopped after 420 s. ``dv/formal/run.sh`` prints one line per task with its result and run time: proved (k-induction), bounded at depth N (no failure in the first N cycles after reset), every cover reached within depth N, or FAILED with the solver status. The run fails on any failure, undecided result, error or time-out. A task listed in ``dv/formal/known_failures.txt`` with its reason prints KNOWN and does not fail the run, and a listed task that passes fails it, so the list stays current. The list holds ``trk_rsv_once`` and ``trk_answer_bound``, which fail on this RTL for the reasons given there.
+The tasks run in parallel, one per core (``FORMAL_JOBS`` overrides the count), and each is stopped after 420 s. ``dv/formal/run.sh`` prints one line per task with its result and run time: proved (k-induction), bounded at depth N (no failure in the first N cycles after reset), every cover reached within depth N, or FAILED with the solver status. The run fails on any failure, undecided result, error or time-out. A task listed in ``dv/formal/known_failures.txt`` with its reason prints KNOWN and does not fail the run, and a listed task that passes fails it, so the list stays current. The list holds ``trk_rsv_once``, which fails on this RTL for the reason given there.
 
 .. list-table:: Properties
    :header-rows: 1
@@ -669,8 +669,8 @@ The tasks run in parallel, one per core (``FORMAL_JOBS`` overrides the count), a
      - 266 s
    * - ``trk_answer_bound``
      - With every ready high, lookups never allocated, hit, parked or replayed, memory answering after two cycles and no new request after cycle 8, every admitted request is answered within 28 cycles.
-     - fails in cycle 33 (known)
-     - 54 s
+     - bounded at depth 48
+     - 188 s
    * - ``trk_grant_bound``
      - Under the same environment, a port with a pending grant, no tracker or reservation of its own and two trackers free receives its grant within 16 cycles.
      - bounded at depth 40
@@ -688,9 +688,7 @@ The tasks run in parallel, one per core (``FORMAL_JOBS`` overrides the count), a
      - every cover reached within depth 19
      - 41 s
 
-The times above are from one ``make formal`` on eight cores shared with other jobs at a load average between 20 and 38, which makes every task several times slower than in an unloaded run, except those of ``trk_answer_bound`` (the formal stage of a ``.ci/run``), ``trk_cover_events`` and ``trk_cover_round``, which were run alone on the RTL with the registered tag result and takes. With those cycles the events cover needs 18 cycles instead of 14 and the round cover 19 instead of 16, and ``trk_answer_bound`` fails its 28-cycle bound in cycle 33. That bound has not been derived again for the added cycles, so its trace is not yet told apart from a stall.
-
-The harness's tag pipeline model never sets the data-op flag of a result, so a hit that held a credit has its credit returned and its data op issued by the tracker itself. The read hit op that the tag pipeline forms at T3 is therefore not in the tracker proofs.
+The times above are from one ``make formal`` on eight cores shared with other jobs at a load average between 20 and 38, which makes every task several times slower than in an unloaded run, except those of ``trk_answer_bound``, ``trk_cover_events`` and ``trk_cover_round``, which were run alone on the RTL with the registered tag result and takes. With those cycles the events cover needs 18 cycles instead of 14 and the round cover 19 instead of 16.
 
 Harness environments
 ~~~~~~~~~~~~~~~~~~~~
@@ -707,9 +705,42 @@ The tag pipeline model answers every accepted request three cycles later and hol
 * Any other miss is answered ``TpMissNoAlloc``, or ``TpDone`` for maintenance.
 * Any lookup can instead be parked or replayed at will.
 
-The data array takes an op whenever ``dop_ready_i`` is high and reports it with a clean status two cycles later. A ``DoRdRsp`` answers its request when it is taken and counts in its port's response queue. Memory reads and no-allocate writes are answered two cycles after acceptance, with an OK or error status chosen at will. A response queue returns a credit at most three cycles after it takes a response. Set-level steps open on a free slot and a set that no open slot holds, wait for ``sop_older_o`` to fall from the second cycle after the open, and close at will.
+Every result carries back the response credit flag and port of its request. A read lookup that hits and holds a credit has its data op formed by the model, which sets ``data_op`` in the result, unless a read hit op formed earlier is still waiting and is not taken in that cycle. The op is offered to the data array in the cycle of the result and waits in the model's op register while ``hop_ready_i`` is low. A read lookup whose result forms no op hands its credit back through the result, as in the tag pipeline.
 
-The ordering tasks admit with ``AdmitWait`` only and a ``trk_limit`` of 3. The other tasks also retry, grant and resend, with a ``trk_limit`` of 1 so that a second request of a port is retried at once, and ``rsv_timeout`` is 6 cycles. The two progress tasks hold every ready high, never allocate, hit, park or replay a lookup and send no request after cycle 8, so that every wait ends within the proof. Their bounds are close to the worst case. The tracker blocks add a cycle to every arbitrated transfer, and with the earlier bounds of 24 and 12 cycles both tasks fail, the answer task in its 29th cycle.
+
+The data array takes one op per cycle, a read hit op of the tag pipeline ahead of the tracker's op, so ``dop_ready_i`` is held low in a cycle in which a hit op is taken. Every op is reported with a clean status two cycles later. A read hit op or a ``DoRdRsp`` answers its request when it is taken and counts in its port's response queue. Memory reads and no-allocate writes are answered two cycles after acceptance, with an OK or error status chosen at will. A response queue returns a credit at most three cycles after it takes a response. Set-level steps open on a free slot and a set that no open slot holds, wait for ``sop_older_o`` to fall from the second cycle after the open, and close at will.
+
+The ordering tasks admit with ``AdmitWait`` only and a ``trk_limit`` of 3. The other tasks also retry, grant and resend, with a ``trk_limit`` of 1 so that a second request of a port is retried at once, and ``rsv_timeout`` is 6 cycles. The two progress tasks hold every ready high, never allocate, hit, park or replay a lookup and send no request after cycle 8, so that every wait ends within the proof. The grant bound of 16 cycles is close to the worst case, and with 12 cycles ``trk_grant_bound`` fails.
+
+The answer bound is counted from the registered stages that a request passes under this environment. A read miss and a no-allocate write take the same stages, through the memory read or the memory write channel.
+
+.. list-table:: Stages of a request in ``trk_answer_bound``
+   :header-rows: 1
+
+   * - cycle
+     - stage
+   * - 0
+     - admission (``adm_wr_valid_o``)
+   * - 1
+     - lookup leaves the pick register of the tag channel
+   * - 4
+     - result from the tag pipeline model
+   * - 5
+     - result registered in the entry
+   * - 7
+     - memory request leaves the pick and output registers of its channel
+   * - 9
+     - fill or write response from the memory model
+   * - 10
+     - response registered in the entry
+   * - 11
+     - response credit in the register of the credit arbiter
+   * - 12
+     - credit registered in the entry
+   * - 14
+     - answer leaves the pick and output registers of the control channel
+
+A request that waits for nothing is therefore answered in cycle 14. Each port holds at most one tracker or reservation and no request is sent after cycle 8, so a request waits for at most one older request of its line or set, admitted a cycle before it at the latest. That request is answered in cycle 13, the younger lookup leaves two cycles after that answer instead of in cycle 1, and the younger request is answered in cycle 28. The bound is 28 cycles. With 27 the task fails in cycle 32, in exactly this case. A tracker's age is checked only while it is live, because the age register is cleared in the cycle after the answer.
 
 ``trk_count`` reads the count registers of ``dorl_trk_retry`` and the entry fields they count by hierarchical name, all in one block of the harness. It is proved by k-induction at depth 3 with these supporting invariants, asserted in the same task: no tracker is both live and reserved, each source's reservation count equals its reservations, the ranks of one source's reservations are distinct and below that count, and the free and per-port flags agree with the counts. The port flags are compared from the second cycle on, because they take ``trk_limit`` a cycle after reset.
 

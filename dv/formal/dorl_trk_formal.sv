@@ -21,6 +21,7 @@ module dorl_trk_formal
     input logic [NumSets-1:0] arr_tag_i,
     input logic [NumSets-1:0][NumWays-1:0] arr_dirty_i,
     input logic dop_ready_i,
+    input logic hop_ready_i,
     input logic mreq_ready_i,
     input logic fevt_fail_i,
     input logic nreq_ready_i,
@@ -84,6 +85,7 @@ module dorl_trk_formal
   tp_rsp_t tp_rsp;
   logic dop_valid;
   data_op_t dop;
+  logic dop_ready;
   logic devt_valid;
   data_evt_t devt;
   busy_way_t [NumTrk-1:0] busy;
@@ -129,7 +131,7 @@ module dorl_trk_formal
       .busy_o(busy),
       .dop_valid_o(dop_valid),
       .dop_o(dop),
-      .dop_ready_i(dop_ready_i),
+      .dop_ready_i(dop_ready),
       .devt_valid_i(devt_valid),
       .devt_i(devt),
       .crsp_valid_o(crsp_valid),
@@ -271,6 +273,9 @@ module dorl_trk_formal
     logic [WayW-1:0] way;
     tag_state_e state;
     logic dirty;
+    logic credit;
+    logic [PortW-1:0] port;
+    logic [TxnSlotW-1:0] txn;
   } tp_slot_t;
 
   tp_slot_t [TpLatency-1:0] tp_slot_q;
@@ -291,6 +296,9 @@ module dorl_trk_formal
     tp_in.way = tp_req.way;
     tp_in.state = tp_req.state;
     tp_in.dirty = tp_req.dirty;
+    tp_in.credit = tp_req.credit;
+    tp_in.port = tp_req.port;
+    tp_in.txn = TxnSlotW'(tp_req.txn);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -347,11 +355,15 @@ module dorl_trk_formal
   assign lookup   = tp_rsp_valid && tp_out.kind == TpLookup;
   assign maint_op = tp_out.op inside {OpClean, OpCleanInv, OpInv};
 
+  logic hop_valid_q;
+
   // under PROGRESS no lookup allocates, hits, parks or replays
   always_comb begin
     tp_rsp = '0;
     tp_rsp.trk = tp_out.trk;
     tp_rsp.result = TpDone;
+    tp_rsp.credit = tp_out.credit;
+    tp_rsp.port = tp_out.port;
     if (tp_out.kind == TpLookup) begin
 `ifdef PROGRESS
       tp_rsp.result = maint_op ? TpDone : TpMissNoAlloc;
@@ -378,6 +390,8 @@ module dorl_trk_formal
         tp_rsp.result = tp_result_i;
       end
 `endif
+      tp_rsp.data_op = tp_rsp.result == TpHit && tp_out.op == OpRead && tp_out.credit &&
+          (!hop_valid_q || hop_ready_i);
     end
   end
 
@@ -418,13 +432,47 @@ module dorl_trk_formal
   assign decide = lookup && !(tp_rsp.result inside {TpPark, TpReplay});
   assign decide_trk = tp_rsp.trk;
 
-  // data array: every op is reported DataLatency cycles after it is taken
+  // Read hit op of the tag pipeline. It is offered in the cycle of its result, as the op
+  // register of the tag pipeline is loaded at T3, and one waiting op holds back the next.
+  logic hop_form;
+  logic hop_take;
+  trk_id_t hop_trk_q;
+  logic [PortW-1:0] hop_port_q;
+  logic [TxnSlotW-1:0] hop_txn_q;
+  trk_id_t hop_trk;
+  logic [PortW-1:0] hop_port;
+  logic [TxnSlotW-1:0] hop_slot;
+
+  assign hop_form = lookup && tp_rsp.data_op;
+  assign hop_take = hop_ready_i && (hop_valid_q || hop_form);
+  assign hop_trk  = hop_valid_q ? hop_trk_q : tp_out.trk;
+  assign hop_port = hop_valid_q ? hop_port_q : tp_out.port;
+  assign hop_slot = hop_valid_q ? hop_txn_q : tp_out.txn;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hop_valid_q <= 1'b0;
+      hop_trk_q <= '0;
+      hop_port_q <= '0;
+      hop_txn_q <= '0;
+    end else begin
+      hop_valid_q <= hop_valid_q ? (!hop_ready_i || hop_form) : (hop_form && !hop_ready_i);
+      if (hop_form) begin
+        hop_trk_q  <= tp_out.trk;
+        hop_port_q <= tp_out.port;
+        hop_txn_q  <= tp_out.txn;
+      end
+    end
+  end
+
+  // data array: one op a cycle, hit ops first, each reported DataLatency cycles after it is taken
   logic [DataLatency-1:0] data_valid_q;
   trk_id_t [DataLatency-1:0] data_trk_q;
   logic dop_take;
   logic data_answer;
 
-  assign dop_take = dop_valid && dop_ready_i;
+  assign dop_ready = dop_ready_i && !hop_take;
+  assign dop_take = dop_valid && dop_ready;
   assign data_answer = dop_take && dop.op == DoRdRsp;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -432,8 +480,8 @@ module dorl_trk_formal
       data_valid_q <= '0;
       data_trk_q   <= '0;
     end else begin
-      data_valid_q <= {data_valid_q[DataLatency-2:0], dop_take};
-      data_trk_q   <= {data_trk_q[DataLatency-2:0], dop.trk};
+      data_valid_q <= {data_valid_q[DataLatency-2:0], dop_take || hop_take};
+      data_trk_q   <= {data_trk_q[DataLatency-2:0], hop_take ? hop_trk : dop.trk};
     end
   end
 
@@ -514,7 +562,8 @@ module dorl_trk_formal
         rspq_q[p] <= rspq_q[p] - CountW'(rsp_free[p])
             + CountW'(crsp_take && crsp.port == PortW'(p))
             + CountW'(lrsp_take && lrsp.port == PortW'(p))
-            + CountW'(data_answer && dop.port == PortW'(p));
+            + CountW'(data_answer && dop.port == PortW'(p))
+            + CountW'(hop_take && hop_port == PortW'(p));
         rspq_age_q[p] <= (rspq_q[p] != '0 && !rsp_free[p]) ? rspq_age_q[p] + 1'b1 : '0;
       end
     end
@@ -602,6 +651,7 @@ module dorl_trk_formal
   logic [NumTrk-1:0] crsp_trk;
   logic [NumTrk-1:0] lrsp_trk;
   logic [NumTrk-1:0] data_trk;
+  logic [NumTrk-1:0] hop_answer_trk;
   logic adm_reserved;
   logic refused;
 
@@ -619,7 +669,8 @@ module dorl_trk_formal
       crsp_trk[n] = crsp_final && live_q[n] && (txn_q[n] == crsp_slot);
       lrsp_trk[n] = lrsp_take && live_q[n] && (txn_q[n] == lrsp_slot);
       data_trk[n] = data_answer && live_q[n] && (txn_q[n] == data_slot);
-      freed[n] = crsp_trk[n] || lrsp_trk[n] || data_trk[n];
+      hop_answer_trk[n] = hop_take && live_q[n] && (txn_q[n] == hop_slot);
+      freed[n] = crsp_trk[n] || lrsp_trk[n] || data_trk[n] || hop_answer_trk[n];
     end
   end
 
@@ -660,6 +711,7 @@ module dorl_trk_formal
       if (crsp_take && crsp.kind != RspGrant) wait_q[crsp_slot] <= 1'b0;
       if (lrsp_take) wait_q[lrsp_slot] <= 1'b0;
       if (data_answer) wait_q[data_slot] <= 1'b0;
+      if (hop_take) wait_q[hop_slot] <= 1'b0;
 
       if (adm_valid) begin
         live_q[adm_trk] <= 1'b1;
@@ -734,6 +786,7 @@ module dorl_trk_formal
       assume (mreq_ready_i);
       assume (nreq_ready_i);
       assume (dop_ready_i);
+      assume (hop_ready_i);
 `endif
     end
   end
@@ -764,6 +817,8 @@ module dorl_trk_formal
       cover (decide && tp_rsp.result == TpMerge);
       cover (dop_take && dop.op == DoRdVictim);
       cover (data_answer);
+      cover (hop_take);
+      cover (hop_take && hop_valid_q);
     end
   end
 `endif
@@ -947,6 +1002,8 @@ module dorl_trk_formal
       if (lrsp_take) assert (live_q[lrsp.trk] && txn_q[lrsp.trk] == lrsp_slot);
       if (data_answer) assert (wait_q[data_slot]);
       if (data_answer) assert (live_q[dop.trk] && txn_q[dop.trk] == data_slot);
+      if (hop_take) assert (wait_q[hop_slot]);
+      if (hop_take) assert (live_q[hop_trk] && txn_q[hop_trk] == hop_slot);
       if (crsp_final && !(refused_q[crsp_slot])) assert (crsp_trk != '0);
       if (decide) assert (live_q[decide_trk] && undecided_q[decide_trk]);
 `endif
@@ -971,7 +1028,7 @@ module dorl_trk_formal
       assert (!flags_wrong);
 `endif
 `ifdef CHECK_ANSWER_BOUND
-      for (int n = 0; n < NumTrk; n++) assert (age_q[n] < AgeW'(AnswerBound));
+      for (int n = 0; n < NumTrk; n++) assert (!live_q[n] || age_q[n] < AgeW'(AnswerBound));
 `endif
 `ifdef CHECK_GRANT_BOUND
       for (int p = 0; p < NumPorts; p++) assert (grant_wait_q[p] < AgeW'(GrantBound));

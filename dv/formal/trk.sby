@@ -11,7 +11,7 @@ alloc_once proofs depth18
 port_count proofs depth15
 count invariants
 rsv_once proofs depth25
-answer_bound proofs depth40
+answer_bound proofs depth48
 grant_bound proofs depth40
 
 [options]
@@ -25,6 +25,7 @@ depth18: depth 18
 depth19: depth 19
 depth25: depth 25
 depth40: depth 40
+depth48: depth 48
 timeout 420
 
 [engines]
