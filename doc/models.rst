@@ -19,7 +19,7 @@ not give its expected result. It runs outside CI. Each check is made by
 constants changed, generates the checker with rumur (two threads), compiles it
 with ``cc -O2 -mcx16 -pthread`` and runs it. A check expects either a pass or a
 counterexample whose report contains a given text. A check that runs for more
-than ten minutes fails, and the largest checks are cut to fewer states (see
+than five minutes fails, and the largest checks are cut to fewer states (see
 Left out and Results).
 
 Both models carry constants that switch one rule of the architecture off. A
@@ -58,6 +58,9 @@ completion. A reservation can time out at any time. Trackers complete in any
 order, and a tracker is freed when its response leaves the queue. One port may
 stop taking responses for good.
 
+The two request slots of a source are a scalarset, so states that differ only
+in the numbering of a source's requests are stored once.
+
 Three points of the trackers' cycle timing are each kept as an extra step
 that other rules can pass.
 
@@ -85,8 +88,8 @@ The architecture leaves these points open. The model decides them as follows.
 
 * A reserved tracker counts against its port's tracker limit. Without this a
   grant can take a port past its limit (check ``retry_no_skip``).
-* A grant is not tied to a request. The source resends one of its retried
-  requests.
+* A grant is not tied to a request. The source resends any one of its
+  retried requests.
 * The release enters the port's request path behind that port's earlier
   flits. On a path of its own the number of releases in flight has no bound,
   because a source can refuse and reuse its request slots faster than the
@@ -267,12 +270,17 @@ Left out
 ~~~~~~~~
 
 To finish within five minutes ``pipe`` and ``pipe_proposed`` admit at most
-five requests, the rule checks six and the two-port runs four. Scenarios
+five requests, the rule checks six and the two-port runs three. Scenarios
 that need more requests are not covered, and the passing runs do not reach
-the six-request cases that the rule checks use. The model has no way masks, capacity limits, occupancy counters,
-retired or lost entries, poison, uncorrectable errors, memory error
-responses, no-allocate writes, partial writes, stashes, second set or bank
-pair, response-queue parking or memory latency values. Ports and the
+the six-request cases that the rule checks use. Three requests are enough for
+the two stalls of the two-port runs, but a later request of the running port
+behind the stalled one is not in them, so ``pipe_port_stall_order_at_queue``
+shows only for three requests that the running port and the set ops finish.
+
+The model has no way masks, capacity limits, occupancy counters, retired or
+lost entries, poison, uncorrectable errors, memory error responses,
+no-allocate writes, partial writes, stashes, second set or bank pair,
+response-queue parking or memory latency values. Ports and the
 per-port tracker limit appear only in the two-port runs.
 
 Findings
@@ -491,31 +499,31 @@ state count of a check that ends in a counterexample depends on thread timing.
      - seconds
    * - ``retry``
      - architecture, grant pick and registered pending count, only source 0 stops
-     - 1,909,312
-     - 419
+     - 955,932
+     - 261
    * - ``retry_release_delay``
      - architecture, grant pick and release after the time-out, pending count not registered, only source 0 stops
-     - 1,650,480
-     - 486
+     - 826,664
+     - 150
    * - ``retry_event_grant``
      - no level grant
-     - 15,760
-     - 2
+     - 3,626
+     - 0
    * - ``retry_no_skip``
      - no skip at limit
-     - 150
+     - 234
      - 0
    * - ``retry_no_timeout``
      - no time-out
-     - 101,770
-     - 8
+     - 48,134
+     - 7
    * - ``retry_no_release``
      - no release
-     - 1,374,168
-     - 98
+     - 688,032
+     - 133
    * - ``retry_unordered_queue``
      - unordered response queue
-     - 2,801
+     - 1,205
      - 1
    * - ``pipe``
      - architecture, five requests
@@ -558,31 +566,34 @@ state count of a check that ends in a counterexample depends on thread timing.
      - 1,380
      - 1
    * - ``pipe_port_stall``
-     - two ports, port 0 stops, no set ops
-     - 911,206
-     - 509
+     - two ports, three requests, port 0 stops, no set ops
+     - 92,816
+     - 12
    * - ``pipe_port_stall_sweep``
-     - two ports, port 0 stops
-     - 1,027,703
-     - 183
+     - two ports, three requests, port 0 stops
+     - 102,216
+     - 13
    * - ``pipe_port_stall_order_at_queue``
-     - two ports, port 0 stops, order released at the response queue
-     - 1,358,832
-     - 343
+     - two ports, three requests, port 0 stops, order released at the response queue
+     - 115,460
+     - 13
 
-Every check gave its expected result. The table is from one run of the whole
-of ``make model``, which took about 53 minutes on a machine shared with other
-long jobs at a load average between 20 and 35 on eight cores. The times are
-therefore several times those of a lightly loaded machine. ``pipe_port_stall``,
-for example, took 46 seconds in an earlier run and 509 seconds here.
+Every check gave its expected result. The rows of the retry checks and of
+the two-port runs are from runs of each check alone after the cuts below, at a
+load average of about 30 on eight cores. The other rows are from one run of the
+whole of ``make model``, which took about 53 minutes at a load average between
+20 and 35. The times are therefore several times those of a lightly loaded
+machine.
 
-In a run of ``make model`` before the cuts, at the same load, ``retry`` took 430 seconds for 2,863,968
-states and ``retry_release_delay`` 478 seconds for 2,475,720 states, and
-``pipe`` with six requests ran into the ten-minute limit of ``run.sh``. The
-cuts remove a third of the states of the retry checks and three quarters of
-those of ``pipe``. Under this load ``retry`` and ``retry_release_delay`` still
-took more than five minutes, while ``pipe`` and ``pipe_proposed`` took about
-one.
+Before these cuts, at the same load, ``retry`` took 419 seconds for 1,909,312
+states, ``retry_release_delay`` 486 seconds for 1,650,480 states,
+``pipe_port_stall`` 509 seconds for 911,206 states and
+``pipe_port_stall_order_at_queue`` 343 seconds for 1,358,832 states, all with
+four requests in the two-port runs. The scalarset of request slots halves the
+states of the retry checks and leaves out no behaviour, and three requests
+instead of four take a tenth of the states of the two-port runs. ``pipe`` with
+six requests ran into the ten-minute limit of an earlier ``run.sh``, so
+``pipe`` and ``pipe_proposed`` admit five.
 
 ``retry_release_delay`` expects its cover point of a dropped grant pick to stay
 unreached. Without the registered pending count no request can be admitted

@@ -22,6 +22,6 @@ model:
 	$(RUMUR_PIPE) pipe_open_park "set decides out of admission order" PARK_CLOSES_SET=0
 	$(RUMUR_PIPE) pipe_fill_timing "misses three times" SCRIPTED=1
 	$(RUMUR_PIPE) pipe_fill_timing_chosen_way pass SCRIPTED=1 CHOSEN_WAY_WAIT=1
-	$(RUMUR_PIPE) pipe_port_stall "trackers drain" PORTS=2 PORT_LIMIT=2 PORT_STALL=1 REQUESTS=4 SET_OPERATIONS=0
-	$(RUMUR_PIPE) pipe_port_stall_sweep "trackers drain" PORTS=2 PORT_LIMIT=2 PORT_STALL=1 REQUESTS=4
-	$(RUMUR_PIPE) pipe_port_stall_order_at_queue pass PORTS=2 PORT_LIMIT=2 PORT_STALL=1 REQUESTS=4 ORDER_AT_QUEUE=1
+	$(RUMUR_PIPE) pipe_port_stall "trackers drain" PORTS=2 PORT_LIMIT=2 PORT_STALL=1 REQUESTS=3 SET_OPERATIONS=0
+	$(RUMUR_PIPE) pipe_port_stall_sweep "trackers drain" PORTS=2 PORT_LIMIT=2 PORT_STALL=1 REQUESTS=3
+	$(RUMUR_PIPE) pipe_port_stall_order_at_queue pass PORTS=2 PORT_LIMIT=2 PORT_STALL=1 REQUESTS=3 ORDER_AT_QUEUE=1

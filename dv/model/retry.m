@@ -21,7 +21,7 @@ const
 
 type
   source_t: 0 .. SOURCES - 1;
-  transaction_t: 0 .. TRANSACTIONS - 1;
+  transaction_t: scalarset(TRANSACTIONS);
   fifo_index_t: 0 .. FIFO_DEPTH - 1;
   tracker_t: 0 .. TRACKERS - 1;
   queue_index_t: 0 .. QUEUE_DEPTH - 1;
@@ -108,12 +108,17 @@ procedure push_response(s: source_t; kind: message_kind_t; t: transaction_t; k: 
 begin
   assert "response queue overflow" response_count[s] < QUEUE_DEPTH;
   response_queue[s][response_count[s]].kind := kind;
-  if kind != message_grant then
-    response_queue[s][response_count[s]].transaction := t;
-  end;
+  response_queue[s][response_count[s]].transaction := t;
   if kind = message_data then
     response_queue[s][response_count[s]].tracker := k;
   end;
+  response_count[s] := response_count[s] + 1;
+end;
+
+procedure push_grant(s: source_t);
+begin
+  assert "response queue overflow" response_count[s] < QUEUE_DEPTH;
+  response_queue[s][response_count[s]].kind := message_grant;
   response_count[s] := response_count[s] + 1;
 end;
 
@@ -193,7 +198,7 @@ begin
   port_trackers[chosen] := port_trackers[chosen] + 1;
   assert "port over its tracker limit" port_trackers[chosen] <= PORT_LIMIT;
   pending_grants[chosen] := pending_grants[chosen] - 1;
-  push_response(chosen, message_grant, 0, 0);
+  push_grant(chosen);
 end;
 
 procedure send_grant();
@@ -320,26 +325,18 @@ ruleset s: source_t do
       end;
     end;
 
-    ruleset outcome: resend_outcome_t do
+    -- any retried request of the source may be the one resent
+    ruleset outcome: resend_outcome_t; chosen: transaction_t do
       rule "port takes grant"
         !stopped[s]
         & deliverable(s, position)
         & response_queue[s][position].kind = message_grant
+        & (transaction[s][chosen] = request_retried
+           | !exists t: transaction_t do transaction[s][t] = request_retried end)
       ==>
-      var
-        found: boolean;
-        chosen: transaction_t;
       begin
         pop_response(s, position);
-
-        found := false;
-        for t: transaction_t do
-          if !found & transaction[s][t] = request_retried then
-            chosen := t;
-            found := true;
-          end;
-        end;
-        assert "grant with no retried request" found;
+        assert "grant with no retried request" transaction[s][chosen] = request_retried;
 
         switch outcome
         case resend_forwarded:
@@ -349,7 +346,7 @@ ruleset s: source_t do
           -- the ingress completes it with an error and releases the reservation
           transaction[s][chosen] := request_idle;
           if RESEND_RELEASE = 1 then
-            push_request(s, request_release, 0);
+            push_request(s, request_release, chosen);
           end;
         case resend_lost:
           -- bad header parity, so nothing reaches the slice

@@ -14,7 +14,7 @@ shift 3
 build=${RUMUR_BUILD:-build/model}
 deadlock=${RUMUR_DEADLOCK:-stuttering}
 symmetry=${RUMUR_SYMMETRY:-heuristic}
-limit=${RUMUR_TIME_LIMIT:-600}
+limit=${RUMUR_TIME_LIMIT:-300}
 mkdir -p "$build"
 
 if ! command -v rumur > /dev/null; then
