@@ -622,73 +622,73 @@ The tasks run in parallel, one per core (``FORMAL_JOBS`` overrides the count), a
    * - ``ring_credit_req_credits``
      - On each port, the request credits held by the sender, the flits in the request FIFO, the credits owed and the credit pulse on its way sum to ``RingFifoDepth``, and the sender never holds more.
      - proved
-     - 73 s
+     - 31 s
    * - ``ring_credit_rsp_credits``
      - On each port, the response credits held by the receiver, the flits it holds, the flit on the link and the credits held by the block sum to 8, and the block never holds more than 8.
      - proved
-     - 28 s
+     - 13 s
    * - ``tagpipe_tag_once``
      - No row written to the tag array holds one tag in two ways that are valid or pending. Rows change only through writes and initialization writes every row invalid, so no set holds a tag twice.
      - bounded at depth 28
-     - 391 s
+     - 383 s
    * - ``trk_order_line_write``
      - Write-class requests to one line are decided (a tag result other than ``TpPark`` or ``TpReplay``) in admission order.
-     - bounded at depth 15
-     - 233 s
+     - bounded at depth 19
+     - 146 s
    * - ``trk_order_line_read``
      - A read is never decided while an older write-class request to its line is undecided.
-     - bounded at depth 15
-     - 206 s
+     - bounded at depth 19
+     - 155 s
    * - ``trk_order_set``
      - Requests to one set are decided in admission order, and a request admitted while a set-level step holds its set is not decided until the step ends (Dorab-LLC microarchitecture, Line and set order).
-     - bounded at depth 15
-     - 236 s
+     - bounded at depth 17
+     - 108 s
    * - ``trk_sop_older``
      - ``sop_older_o`` of a step is low only when every tracker that was live in its set at the open event, the one admitted in that cycle included, has been answered.
-     - bounded at depth 15
-     - 264 s
+     - bounded at depth 18
+     - 117 s
    * - ``trk_one_response``
-     - Every answer on the control and line-buffer channels and every read answered by the data array belongs to a waiting request and ends it, a retry goes only to a request that allowed one, a completion goes to a live tracker unless the request was refused, and each decision is for a live undecided tracker.
-     - bounded at depth 14
-     - 244 s
+     - Every answer on the control and line-buffer channels, every read answered by the data array and every read hit op of the tag pipeline belongs to a waiting request and ends it, a retry goes only to a request that allowed one, a completion goes to a live tracker unless the request was refused, and each decision is for a live undecided tracker.
+     - bounded at depth 15
+     - 128 s
    * - ``trk_alloc_once``
      - A tracker is never allocated while its request is still unanswered.
      - bounded at depth 18
-     - 305 s
+     - 111 s
    * - ``trk_port_count``
      - A new request is admitted only while its port holds fewer trackers than ``trk_limit`` and at least one tracker of the slice is neither live nor reserved.
-     - bounded at depth 15
-     - 173 s
+     - bounded at depth 17
+     - 83 s
    * - ``trk_count``
      - The registered free count and per-port counts of ``dorl_trk_retry`` equal the population counts of the entries and reservations in every cycle.
      - proved
-     - 284 s
+     - 162 s
    * - ``trk_rsv_once``
      - Resends admitted on reservations and expiries never outnumber the grants handed out before them, so no reservation is used twice or both used and expired in one cycle.
      - fails in cycle 23 (known)
-     - 266 s
+     - 107 s
    * - ``trk_answer_bound``
      - With every ready high, lookups never allocated, hit, parked or replayed, memory answering after two cycles and no new request after cycle 8, every admitted request is answered within 28 cycles.
      - bounded at depth 48
-     - 188 s
+     - 181 s
    * - ``trk_grant_bound``
      - Under the same environment, a port with a pending grant, no tracker or reservation of its own and two trackers free receives its grant within 16 cycles.
      - bounded at depth 40
-     - 259 s
+     - 246 s
    * - ``trk_cover_events``
-     - Two write-class requests of one line, a read behind a write, a step opened on a busy set, a request admitted behind an open step, a retry, a grant, a hit, a merge, a victim read and a read answered by the data array all occur within 18 cycles.
+     - Two write-class requests of one line, a read behind a write, a step opened on a busy set, a request admitted behind an open step, a retry, a grant, a hit, a merge, a victim read, a read answered by the data array and a read hit op of the tag pipeline, taken at once and after a wait, all occur within 18 cycles.
      - every cover reached within depth 18
-     - 77 s
+     - 167 s
    * - ``trk_cover_fill``
      - A line-buffer answer and a fill written valid occur within 19 cycles.
      - every cover reached within depth 19
-     - 298 s
+     - 107 s
    * - ``trk_cover_round``
      - A grant that follows a retry and the admission of the resend on it both occur within 19 cycles.
      - every cover reached within depth 19
-     - 41 s
+     - 105 s
 
-The times above are from one ``make formal`` on eight cores shared with other jobs at a load average between 20 and 38, which makes every task several times slower than in an unloaded run, except those of ``trk_answer_bound``, ``trk_cover_events`` and ``trk_cover_round``, which were run alone on the RTL with the registered tag result and takes. With those cycles the events cover needs 18 cycles instead of 14 and the round cover 19 instead of 16.
+The times above are from one ``make formal`` with ``FORMAL_JOBS=2`` on eight cores shared with other jobs at a load average between 37 and 43, which makes every task several times slower than in an unloaded run. Reading and preparing the design takes one to two minutes of each time. Every cover of ``trk_cover_events`` is reached by cycle 14, the read hit op in cycle 7 and the one that waited in cycle 8.
 
 Harness environments
 ~~~~~~~~~~~~~~~~~~~~
@@ -710,7 +710,7 @@ Every result carries back the response credit flag and port of its request. A re
 
 The data array takes one op per cycle, a read hit op of the tag pipeline ahead of the tracker's op, so ``dop_ready_i`` is held low in a cycle in which a hit op is taken. Every op is reported with a clean status two cycles later. A read hit op or a ``DoRdRsp`` answers its request when it is taken and counts in its port's response queue. Memory reads and no-allocate writes are answered two cycles after acceptance, with an OK or error status chosen at will. A response queue returns a credit at most three cycles after it takes a response. Set-level steps open on a free slot and a set that no open slot holds, wait for ``sop_older_o`` to fall from the second cycle after the open, and close at will.
 
-The ordering tasks admit with ``AdmitWait`` only and a ``trk_limit`` of 3. The other tasks also retry, grant and resend, with a ``trk_limit`` of 1 so that a second request of a port is retried at once, and ``rsv_timeout`` is 6 cycles. The two progress tasks hold every ready high, never allocate, hit, park or replay a lookup and send no request after cycle 8, so that every wait ends within the proof. The grant bound of 16 cycles is close to the worst case, and with 12 cycles ``trk_grant_bound`` fails.
+The ordering tasks admit with ``AdmitWait`` only and a ``trk_limit`` of 3, and they send every request and every set-level step to set 0 (``ONE_SET``), so that the two lines of that set meet on every request. The other tasks also retry, grant and resend, with a ``trk_limit`` of 1 so that a second request of a port is retried at once, and ``rsv_timeout`` is 6 cycles. The two progress tasks hold every ready high, never allocate, hit, park or replay a lookup and send no request after cycle 8, so that every wait ends within the proof. The grant bound of 16 cycles is close to the worst case, and with 12 cycles ``trk_grant_bound`` fails.
 
 The answer bound is counted from the registered stages that a request passes under this environment. A read miss and a no-allocate write take the same stages, through the memory read or the memory write channel.
 
@@ -746,7 +746,7 @@ A request that waits for nothing is therefore answered in cycle 14. Each port ho
 
 ``trk_cover_round`` follows the steps of a round. A round begins with a retry and ends with the answer of a resend that was admitted after that retry, missed with allocation and received an OK fill.
 
-``dorl_tagpipe_formal`` drives ``dorl_tagpipe`` from four tracker models. A model sends a lookup (read or full-line write, two tags in two sets) only when no tracker of its set waits for a result, holds the way of a ``TpMissAlloc`` busy and later fills it valid with the same tag. Partition writes, set-level requests and victim-buffer releases are not driven.
+``dorl_tagpipe_formal`` drives ``dorl_tagpipe`` from four tracker models. A model sends a lookup (read or full-line write, two tags in two sets) only when no tracker of its set waits for a result, holds the way of a ``TpMissAlloc`` busy and later fills it valid with the same tag. Partition writes, set-level requests and victim-buffer releases are not driven. The row check is the function ``tag_twice`` of ``dorl_formal_pkg``, which the tag array checker ``dorl_tag_check`` also uses.
 
 Concurrent checkers
 ~~~~~~~~~~~~~~~~~~~
@@ -777,9 +777,11 @@ In simulation the receiver of the ring responses is not visible, so the response
 Limits
 ~~~~~~
 
-The tracker tasks other than ``trk_count`` are bounded. Their properties are not k-inductive without invariants that tie the harness's shadow of each tracker to the entry's state and payload, and ``abc pdr`` closed none of ``trk_alloc_once``, ``trk_rsv_once``, ``trk_one_response`` and ``trk_order_line_write`` within 420 s. The ordering tasks and ``trk_port_count`` are bounded at 15 cycles after reset, ``trk_one_response`` at 14, ``trk_alloc_once`` at 18 and ``trk_rsv_once`` at 25. Each further cycle more than doubles the solver time of the ordering tasks, which already take more than half of their limit on a loaded machine.
+The tracker tasks other than ``trk_count`` are bounded. Their properties are not k-inductive without invariants that tie the harness's shadow of each tracker to the entry's state and payload. ``abc pdr`` ran for 600 s on ``trk_order_line_write`` with one set and stopped in its frame 11 without closing the property. On the harness before the read hit op it closed none of ``trk_alloc_once``, ``trk_rsv_once``, ``trk_one_response`` and ``trk_order_line_write`` within 420 s.
 
-A round of retry, grant, resend, fill and answer is longer than these bounds. ``trk_cover_round`` reaches a grant that follows a retry in cycle 13 and the admission of the resend in cycle 15. With ``COVER_ROUND_END`` defined the task also covers the answer of a resend that missed with allocation and was filled, and a run of ten minutes did not reach that answer within 20 cycles. A round therefore takes more than 20 cycles, so the bounded tasks see the retry, the grant and the resend of one round but not its fill and answer, and two full rounds are far beyond the depth that fits in 420 s.
+Each bounded task therefore runs at the depth that its 420 s limit allows on a loaded machine, where every further cycle more than doubles the solver time and reading the design takes one to two minutes. With one set the line order tasks reach 19 cycles, ``trk_order_set`` 17 and ``trk_sop_older`` 18, against 15 with two sets. One set does not speed up ``trk_one_response``, which keeps two sets and reaches 15 cycles. ``trk_alloc_once`` stays at 18 cycles and ``trk_port_count`` is raised to 17.
+
+A round of retry, grant, resend, fill and answer is longer than these depths. ``trk_cover_round`` reaches a grant that follows a retry in cycle 14 and the admission of the resend on it in cycle 16. With ``COVER_ROUND_END`` defined the task also covers the answer of a resend that missed with allocation and was filled, and a run of 20 minutes found no such answer within 25 cycles. A round therefore takes more than 25 cycles and two rounds more than 50, well beyond the deepest bound of an ordering or nothing-lost task (19 cycles). The bounded tasks see the retry, the grant and the resend of one round but not its fill and answer. The ordering tasks admit with ``AdmitWait`` only, so they contain no retry.
 
 The progress tasks keep a tag pipeline without allocation or hits, so fills, merges and data-array ops are checked only within the bounds above. ``trk_port_count`` checks the counts only by their effect at admission, and ``trk_count`` checks the counts themselves. ``trk_sop_older`` and ``trk_grant_bound`` have no concurrent counterpart, because a tracker's release and the slice's free trackers are not visible at ``dorl_trk``'s ports in the full design.
 

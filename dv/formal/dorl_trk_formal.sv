@@ -46,6 +46,12 @@ module dorl_trk_formal
   localparam bit WaitOnly = 1'b0;
   localparam int unsigned TrkLimit = 1;
 `endif
+`ifdef ONE_SET
+  // every request and step goes to set 0, whose two lines then collide on every request
+  localparam bit OneSet = 1'b1;
+`else
+  localparam bit OneSet = 1'b0;
+`endif
   localparam int unsigned RsvTimeout = 6;
   localparam int unsigned TpLatency = 3;
   localparam int unsigned DataLatency = 2;
@@ -249,7 +255,7 @@ module dorl_trk_formal
         xreg_q.admit <= admit_i[pick_port];
         xreg_q.addr[LineAddrW-1] <= tag_bit_i[pick_port];
         // two sets of two lines each, so lines and sets collide often
-        xreg_q.addr[InterleaveW+:SetW] <= SetW'(set_i[pick_port][0]);
+        xreg_q.addr[InterleaveW+:SetW] <= OneSet ? '0 : SetW'(set_i[pick_port][0]);
         // a partial write takes byte 0 only, the data is not looked at
         xreg_q.mask <= full_i[pick_port] ? '1 : line_mask_t'(1);
         xreg_q.poison <= poison_i[pick_port];
@@ -779,6 +785,7 @@ module dorl_trk_formal
       for (int p = 0; p < NumPorts; p++) begin
         if (rspq_age_q[p] >= AgeW'(RspBound)) assume (rsp_leave_i[p]);
       end
+      if (OneSet) assume (sop_set_i == '0);
 `ifdef PROGRESS
       assume (tp_ready_i);
       assume (crsp_ready_i);

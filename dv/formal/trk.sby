@@ -2,13 +2,13 @@
 cover_events covers depth18
 cover_fill covers depth19
 cover_round covers depth19
-order_line_write proofs depth15
-order_line_read proofs depth15
-order_set proofs depth15
-sop_older proofs depth15
-one_response proofs depth14
+order_line_write proofs depth19
+order_line_read proofs depth19
+order_set proofs depth17
+sop_older proofs depth18
+one_response proofs depth15
 alloc_once proofs depth18
-port_count proofs depth15
+port_count proofs depth17
 count invariants
 rsv_once proofs depth25
 answer_bound proofs depth48
@@ -19,8 +19,8 @@ covers: mode cover
 proofs: mode bmc
 invariants: mode prove
 invariants: depth 3
-depth14: depth 14
 depth15: depth 15
+depth17: depth 17
 depth18: depth 18
 depth19: depth 19
 depth25: depth 25
@@ -37,10 +37,10 @@ invariants: smtbmc yices
 cover_events: read_slang -DDORL_FORMAL -DCOVER_EVENTS -DWITH_SOP -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
 cover_fill: read_slang -DDORL_FORMAL -DCOVER_FILL -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
 cover_round: read_slang -DDORL_FORMAL -DCOVER_ROUND -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
-order_line_write: read_slang -DDORL_FORMAL -DCHECK_ORDER_LINE_WRITE -DWAIT_ONLY -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
-order_line_read: read_slang -DDORL_FORMAL -DCHECK_ORDER_LINE_READ -DWAIT_ONLY -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
-order_set: read_slang -DDORL_FORMAL -DCHECK_ORDER_SET -DWAIT_ONLY -DWITH_SOP -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
-sop_older: read_slang -DDORL_FORMAL -DCHECK_SOP_OLDER -DWAIT_ONLY -DWITH_SOP -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
+order_line_write: read_slang -DDORL_FORMAL -DCHECK_ORDER_LINE_WRITE -DWAIT_ONLY -DONE_SET -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
+order_line_read: read_slang -DDORL_FORMAL -DCHECK_ORDER_LINE_READ -DWAIT_ONLY -DONE_SET -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
+order_set: read_slang -DDORL_FORMAL -DCHECK_ORDER_SET -DWAIT_ONLY -DONE_SET -DWITH_SOP -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
+sop_older: read_slang -DDORL_FORMAL -DCHECK_SOP_OLDER -DWAIT_ONLY -DONE_SET -DWITH_SOP -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
 one_response: read_slang -DDORL_FORMAL -DCHECK_ONE_RESPONSE -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
 alloc_once: read_slang -DDORL_FORMAL -DCHECK_ALLOC_ONCE -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
 port_count: read_slang -DDORL_FORMAL -DCHECK_PORT_COUNT -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
