@@ -458,9 +458,9 @@ module dorl_trk_formal
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hop_valid_q <= 1'b0;
-      hop_trk_q <= '0;
-      hop_port_q <= '0;
-      hop_txn_q <= '0;
+      hop_trk_q   <= '0;
+      hop_port_q  <= '0;
+      hop_txn_q   <= '0;
     end else begin
       hop_valid_q <= hop_valid_q ? (!hop_ready_i || hop_form) : (hop_form && !hop_ready_i);
       if (hop_form) begin
@@ -897,7 +897,7 @@ module dorl_trk_formal
   logic [NumPorts-1:0][3:0] port_lt;
 
   assign trk_active = u_dut.active;
-  assign trk_port = u_dut.port;
+  assign trk_port   = u_dut.port;
   logic [NumTrk-1:0] trk_late;
 
   // a grant is written into the reservation table a cycle after it is counted
