@@ -772,6 +772,12 @@ The boundaries of ``dorl_trk_adm`` and the retry block are registered on the sid
    * - ``dorl_trk_rsp`` to ``dorl_trk_retry``
      - control queue pop
      - neither. The pop is the pick register gated by the channel ready, and it moves the head pointer, count and head register.
+   * - ``dorl_trk_rsp`` to ``dorl_trk_retry``
+     - control response valid and kind
+     - ``dorl_trk_rsp`` (``crsp_valid_q``, ``crsp_q``)
+   * - ``dorl_rspq`` to ``dorl_trk_retry``
+     - control response ready
+     - ``dorl_rspq`` (registered ready)
    * - ``dorl_trk_retry`` to every other tracker block
      - admission valid and tracker number
      - neither. Both are formed from the request, and for a resend from the reservation match, and every receiving block decodes them.
@@ -803,7 +809,7 @@ A grant reserves the highest free unreserved tracker and gives it the rank of th
 
 The reservation table takes a grant in two steps, so the grant decision does not reach the enables of the 48 rows. The source is written into the tracker's row in the cycle of the decision. In the next cycle the valid flag, the armed flag and the rank are written, and the rank is ``rsv_count_q[s]`` less one and less the reservations of ``s`` cleared in that cycle. In between, the tracker is kept out of the free vector. The registered flag that tells admission whether a source holds a reservation counts only the reservations already in the table, so a resend is matched against the reservations written before its cycle.
 
-The reservation is armed when its grant leaves the control queue, and the arm time (a 17-bit cycle count) is written into a register file at the tracker number. One tracker per cycle is checked in turn. The age of the tracker read from the register file is compared in the next cycle, and a reserved, armed tracker whose age has reached ``rsv_timeout`` expires one cycle later and is counted in ``rsv_timeout_count_o``, so a reservation expires between ``rsv_timeout`` + 1 and ``rsv_timeout`` + 48 cycles after its grant left. The check is skipped when the tracker's arm time is written in the cycle it is read or in the cycle of the compare. A reservation that is used by its resend or released in the cycle in which it would expire is used or released and not expired, and the counters and the time-out count see exactly one clear. The used reservation is the rank 0 of the request's source, so that case is found from the request kind and the source and rank of the expiring row alone.
+The reservation is armed when its grant is taken from the control response output of the slice (``crsp_valid_o``, ``crsp_ready_i`` and ``RspGrant`` in ``crsp_o.kind``), not when it leaves the control queue, because ``dorl_rspq`` can hold the output register for many cycles. The output register holds one response at a time, so the tracker number of a grant popped from its queue waits in one register (``sent_trk_q`` in ``dorl_trk_ctrlq``) until the take, and a grant taken in the cycle of its pop is armed straight from the queue head. The arm time (a 17-bit cycle count) is written into a register file at the tracker number. One tracker per cycle is checked in turn. The age of the tracker read from the register file is compared in the next cycle, and a reserved, armed tracker whose age has reached ``rsv_timeout`` expires one cycle later and is counted in ``rsv_timeout_count_o``, so a reservation expires between ``rsv_timeout`` + 1 and ``rsv_timeout`` + 48 cycles after its grant left the slice. The check is skipped when the tracker's arm time is written in the cycle it is read or in the cycle of the compare. A reservation that is used by its resend or released in the cycle in which it would expire is used or released and not expired, and the counters and the time-out count see exactly one clear. The used reservation is the rank 0 of the request's source, so that case is found from the request kind and the source and rank of the expiring row alone.
 
 Each control queue holds four entries. The refusal of a cycle is written ahead of a grant of the same cycle. The head of each queue is kept in its own register, which is loaded from the entry behind the head or from the push of the cycle, so the control response channel reads flops only, apart from the slice number, which comes straight from ``slice_id_i``. As with the ready vectors, the channel is driven from inverted copies of these registers.
 

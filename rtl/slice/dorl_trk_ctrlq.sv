@@ -26,7 +26,11 @@ module dorl_trk_ctrlq
 
     output logic [NumPorts-1:0] ctrl_valid_o,
     output line_rsp_t [NumPorts-1:0] ctrl_o,
-    input logic [NumPorts-1:0] ctrl_pop_i
+    input logic [NumPorts-1:0] ctrl_pop_i,
+
+    input logic crsp_valid_i,
+    input rsp_kind_e crsp_kind_i,
+    input logic crsp_ready_i
 );
 
   localparam int unsigned CtrlPtrW = $clog2(CtrlDepth);
@@ -70,14 +74,40 @@ module dorl_trk_ctrlq
           trk: grant_trk_i
       };
 
-  // a grant arms its reservation as it leaves
+  // A grant arms its reservation only when the response output hands it on, because the
+  // output register can hold it for many cycles. The output holds one response at a time, so
+  // one register carries the number of a grant between the control queue and the take.
+  logic grant_pop;
+  trk_id_t grant_pop_trk;
+  logic grant_taken;
+  logic sent_q;
+  trk_id_t sent_trk_q;
+
   always_comb begin
-    arm_o = 1'b0;
-    arm_trk_o = '0;
+    grant_pop = 1'b0;
+    grant_pop_trk = '0;
     for (int p = 0; p < NumPorts; p++) begin
       if (ctrl_pop_i[p] && head_q[p].kind == RspGrant) begin
-        arm_o = 1'b1;
-        arm_trk_o = head_q[p].trk;
+        grant_pop = 1'b1;
+        grant_pop_trk = head_q[p].trk;
+      end
+    end
+  end
+
+  assign grant_taken = crsp_valid_i && crsp_ready_i && crsp_kind_i == RspGrant;
+  assign arm_o = grant_taken;
+  assign arm_trk_o = sent_q ? sent_trk_q : grant_pop_trk;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sent_q <= 1'b0;
+      sent_trk_q <= '0;
+    end else begin
+      if (grant_pop && (sent_q || !grant_taken)) begin
+        sent_q <= 1'b1;
+        sent_trk_q <= grant_pop_trk;
+      end else if (grant_taken) begin
+        sent_q <= 1'b0;
       end
     end
   end
@@ -167,5 +197,9 @@ module dorl_trk_ctrlq
     `DORL_ASSERT(ctrl_pop_valid, ctrl_pop_i[p] |-> ctrl_valid_o[p])
     `DORL_ASSERT(ctrl_head_matches, !head_valid_n_q[p] |-> head_q[p] == ctrl_q[p][ctrl_head_q[p]])
   end
+
+  `DORL_ASSERT(grant_pop_onehot, $onehot0(ctrl_pop_i))
+  `DORL_ASSERT(grant_taken_known, grant_taken |-> sent_q || grant_pop)
+  `DORL_ASSERT(one_grant_sent, grant_pop && sent_q |-> grant_taken)
 
 endmodule

@@ -29,6 +29,9 @@ module dorl_trk_retry
     output logic [NumPorts-1:0] ctrl_valid_o,
     output line_rsp_t [NumPorts-1:0] ctrl_o,
     input logic [NumPorts-1:0] ctrl_pop_i,
+    input logic crsp_valid_i,
+    input rsp_kind_e crsp_kind_i,
+    input logic crsp_ready_i,
 
     output logic [NumPorts-1:0] acc_trk_o,
     output logic [NumPorts-1:0] acc_rsp_o,
@@ -234,7 +237,10 @@ module dorl_trk_retry
       .arm_trk_o(arm_trk),
       .ctrl_valid_o(ctrl_valid_o),
       .ctrl_o(ctrl_o),
-      .ctrl_pop_i(ctrl_pop_i)
+      .ctrl_pop_i(ctrl_pop_i),
+      .crsp_valid_i(crsp_valid_i),
+      .crsp_kind_i(crsp_kind_i),
+      .crsp_ready_i(crsp_ready_i)
   );
 
   // reservations cleared per port, toward the counters

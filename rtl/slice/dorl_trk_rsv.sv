@@ -95,7 +95,8 @@ module dorl_trk_rsv
   end
 
   // Arm times sit in a register file and one tracker is checked per cycle, so a reservation
-  // is released between rsv_timeout + 1 and rsv_timeout + NumTrk cycles after its grant left.
+  // is released between rsv_timeout + 1 and rsv_timeout + NumTrk cycles after its grant left
+  // the slice.
   logic [StampW-1:0] now_q;
   trk_id_t sweep_q;
   trk_id_t check_q;
