@@ -605,6 +605,16 @@ package dorl_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // tracker number of a one-hot vector, an OR tree rather than a priority chain
+  function automatic trk_id_t index_of(logic [NumTrk-1:0] onehot);
+    trk_id_t index;
+    index = '0;
+    for (int k = 0; k < NumTrk; k++) begin
+      index = index | (onehot[k] ? trk_id_t'(k) : '0);
+    end
+    return index;
+  endfunction
+
   // rebuild a victim address from slice, set and tag
   function automatic line_addr_t line_addr_of(logic [SliceW-1:0] slice, logic [SetW-1:0] set,
                                               logic [TagW-1:0] tag);

@@ -88,15 +88,6 @@ module dorl_trk_adm
   logic [SopW-1:0] sop_slot;
   logic [SetW-1:0] adm_set;
 
-  function automatic trk_id_t index_of(logic [NumTrk-1:0] onehot);
-    trk_id_t index;
-    index = '0;
-    for (int k = 0; k < NumTrk; k++) begin
-      index = index | (onehot[k] ? trk_id_t'(k) : '0);
-    end
-    return index;
-  endfunction
-
   assign adm_write_class = (adm_op_i != OpRead);
 
   // line and set compare against every live tracker

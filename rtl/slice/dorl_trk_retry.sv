@@ -98,16 +98,6 @@ module dorl_trk_retry
   assign free_vec   = ~active_i & ~rsv;
   assign free_any   = free_ge_q[0];
 
-  // tracker number of a one-hot vector, an OR tree rather than a priority chain
-  function automatic trk_id_t index_of(logic [NumTrk-1:0] onehot);
-    trk_id_t index;
-    index = '0;
-    for (int k = 0; k < NumTrk; k++) begin
-      index = index | (onehot[k] ? trk_id_t'(k) : '0);
-    end
-    return index;
-  endfunction
-
   // lowest free tracker for admission, highest for a grant
   logic [NumTrk-1:0] free_below;
   logic [NumTrk-1:0] free_above;

@@ -64,15 +64,6 @@ module dorl_trk_rsv
   logic [SrcIdxW-1:0] expire_src;
   logic [CntW-1:0] expire_rank;
 
-  function automatic trk_id_t index_of(logic [NumTrk-1:0] onehot);
-    trk_id_t index;
-    index = '0;
-    for (int k = 0; k < NumTrk; k++) begin
-      index = index | (onehot[k] ? trk_id_t'(k) : '0);
-    end
-    return index;
-  endfunction
-
   // oldest reservation of the requesting source has rank zero
   always_comb begin
     for (int k = 0; k < NumTrk; k++) begin
