@@ -29,6 +29,9 @@ module dorl_trk_retry
     output logic [NumPorts-1:0] ctrl_valid_o,
     output line_rsp_t [NumPorts-1:0] ctrl_o,
     input logic [NumPorts-1:0] ctrl_pop_i,
+    input logic crsp_valid_i,
+    input rsp_kind_e crsp_kind_i,
+    input logic crsp_ready_i,
 
     output logic [NumPorts-1:0] acc_trk_o,
     output logic [NumPorts-1:0] acc_rsp_o,
@@ -94,16 +97,6 @@ module dorl_trk_retry
   assign req_source = {req_port_i, req_src_i};
   assign free_vec   = ~active_i & ~rsv;
   assign free_any   = free_ge_q[0];
-
-  // tracker number of a one-hot vector, an OR tree rather than a priority chain
-  function automatic trk_id_t index_of(logic [NumTrk-1:0] onehot);
-    trk_id_t index;
-    index = '0;
-    for (int k = 0; k < NumTrk; k++) begin
-      index = index | (onehot[k] ? trk_id_t'(k) : '0);
-    end
-    return index;
-  endfunction
 
   // lowest free tracker for admission, highest for a grant
   logic [NumTrk-1:0] free_below;
@@ -234,7 +227,10 @@ module dorl_trk_retry
       .arm_trk_o(arm_trk),
       .ctrl_valid_o(ctrl_valid_o),
       .ctrl_o(ctrl_o),
-      .ctrl_pop_i(ctrl_pop_i)
+      .ctrl_pop_i(ctrl_pop_i),
+      .crsp_valid_i(crsp_valid_i),
+      .crsp_kind_i(crsp_kind_i),
+      .crsp_ready_i(crsp_ready_i)
   );
 
   // reservations cleared per port, toward the counters
