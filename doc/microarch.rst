@@ -936,7 +936,7 @@ Cycles are counted from the cycle ``x`` in which ``dorl_data`` accepts a read op
 
 The slice has one syndrome unit and one corrector. Every word enters the corrector in the cycle after its syndrome is registered, at the read port's own rate of one word per cycle, so the corrector never stalls the pipeline. When both syndromes of a line are zero the line leaves at x+4 and its copy in the corrector is dropped. Otherwise the line leaves at x+8 with both words taken from the corrector. A dirty line holds off the read start in its decision cycle, because a line started then would reach the output in the same cycle as the corrected one. An unused word of a read-modify-write is treated as clean.
 
-A line leaves in one cycle with both words, as a data response (``DoRdRsp``), a line buffer write (``DoRdLbuf``), a victim write (``DoRdVictim``) or the old line of a read-modify-write. It never leaves before both syndromes are known, and its poison bit is the op's poison or an uncorrectable word in either half. A line whose second word is uncorrectable is therefore poisoned as a whole, and the AXI build sets ``RUSER`` on both beats. A data response goes straight to ``dorl_rspq``, which keeps the hit latency, and a line buffer write and a victim write go straight to their units in the same cycle.
+A line leaves in one cycle with both words, as a data response (``DoRdRsp``), a line buffer write (``DoRdLbuf``), a victim write (``DoRdVictim``) or the old line of a read-modify-write. It never leaves before both syndromes are known, and its poison bit is the op's poison or an uncorrectable word in either half. A line whose second word is uncorrectable is therefore poisoned as a whole, and the AXI build sets ``RUSER`` on both beats. The outputs toward ``dorl_rspq``, ``dorl_lbuf`` and ``dorl_evict`` are port registers that are loaded in the cycle before the line leaves, from the word-1 syndrome result or from the corrector stage that precedes its output. A line therefore leaves from flops in the same cycle as it is decided, and the hit latency is kept. Word 0 is taken from the word-0 hold register and word 1 from a port register of its own, with the op fields, the poison bit and one valid flop per destination.
 
 A demand read (``DoRdRsp`` or ``DoRdLbuf``) or a scrub read (``DoRdScrub``) whose line was dirty reserves the write port for x+7 and x+8 and writes back the words that the corrector fixed as they leave it. The data event of a read is queued when its line leaves, which for a corrected demand read is also the cycle of its last write-back. The read and write completion queues are served round robin (``dorl_data_evt``), and the chosen event leaves through the event register in the next cycle. Error events are taken from the corrector output one word per cycle, with the word index and syndrome, and are passed to ``dorl_ras`` in the next cycle.
 
@@ -1031,6 +1031,15 @@ The data array, the set-level unit and the response queues are separate layout b
    * - ``sop_req_valid_o``, ``sop_req_o``
      - ``dorl_sop`` to ``dorl_tagpipe``
      - ``dorl_sop`` (request register)
+   * - ``drsp_valid_o``, ``drsp_o``
+     - ``dorl_data`` to ``dorl_rspq``
+     - ``dorl_data`` (port registers)
+   * - ``lwr_valid_o``, ``lwr_trk_o``, ``lwr_data_o``
+     - ``dorl_data`` to ``dorl_lbuf``
+     - ``dorl_data`` (port registers)
+   * - ``vwr_valid_o``, ``vwr_o``
+     - ``dorl_data`` to ``dorl_evict``
+     - ``dorl_data`` (port registers)
    * - ``crsp_valid``, ``crsp``, ``lrsp_valid``, ``lrsp``
      - tracker and ``dorl_lbuf`` to ``dorl_rspq``
      - ``dorl_rspq`` (capture registers)
@@ -1041,7 +1050,7 @@ The data array, the set-level unit and the response queues are separate layout b
      - ``dorl_sop`` to ``dorl_trk``, ``dorl_ras`` and ``dorl_evict``
      - ``dorl_sop``
 
-These ports still have logic on both sides: the line buffer and victim writes (``lwr_*`` and ``vwr_*`` are selected between the syndrome register and the corrector, and both receivers decode the tracker or address before they store the line), the line buffer read (``lrd_valid_o`` and ``lrd_ready_i`` meet in the take of the write engine, and ``lrd_data_i`` passes the merge and encoder before the bank write data), the data response (``drsp_valid_o`` and ``drsp_o`` are selected between the syndrome register and the corrector, and ``dorl_rspq`` selects among its three sources before the bypass register), ``step_ready_o`` and ``sop_active_o`` of ``dorl_sop``, ``mrange_first_o`` and ``mrange_last_o``, which select between the held command and the release register, and the response ports of ``dorl_rspq``. There ``rsp_valid_o`` and ``rsp_o`` select between the bypass register and the queue heads, and ``rsp_ready_i`` reaches the bypass and queue pops, while the response crossbar forms that ready through its arbiter and takes the valid into it.
+These ports still have logic on both sides: the line buffer read (``lrd_valid_o`` and ``lrd_ready_i`` meet in the take of the write engine, and ``lrd_data_i`` passes the merge and encoder before the bank write data), ``step_ready_o`` and ``sop_active_o`` of ``dorl_sop``, ``mrange_first_o`` and ``mrange_last_o``, which select between the held command and the release register, and the response ports of ``dorl_rspq``. There ``rsp_valid_o`` and ``rsp_o`` select between the bypass register and the queue heads, and ``rsp_ready_i`` reaches the bypass and queue pops, while the response crossbar forms that ready through its arbiter and takes the valid into it.
 
 Hit latency
 ~~~~~~~~~~~

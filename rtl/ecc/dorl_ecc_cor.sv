@@ -14,7 +14,9 @@ module dorl_ecc_cor
     output logic                        valid_o,
     output logic        [ CodeBits-1:0] code_o,
     output ecc_status_e                 status_o,
-    output logic        [MetaWidth-1:0] meta_o
+    output logic        [MetaWidth-1:0] meta_o,
+    output logic        [ CodeBits-1:0] code_next_o,
+    output ecc_status_e                 status_next_o
 );
 
   localparam int unsigned GfBits = dorl_ecc_tbl_pkg::GfBits;
@@ -263,7 +265,11 @@ module dorl_ecc_cor
   end
 
   assign valid_o = valid_q[EccCorLatency-1];
-  assign meta_o  = meta_q[EccCorLatency-1];
+  assign meta_o = meta_q[EccCorLatency-1];
+
+  // next values of the output registers, for a user that keeps a copy of its own
+  assign code_next_o = code_q[2] ^ {flip_parity, hits_q & {BchBits{flip_bch}}};
+  assign status_next_o = status_d;
 
   // assertions
   `DORL_ASSERT_KNOWN(ValidInKnown, valid_i)

@@ -139,6 +139,21 @@ module dorl_data
   logic out_rmw;
   logic wback_now;
 
+  // port registers
+  logic cor_next;
+  logic clean_next;
+  data_op_t port_op;
+  code_word_t cor_code_next;
+  ecc_status_e cor_status_next;
+  logic port_valid;
+  logic port_poison;
+  logic drsp_valid_q;
+  logic lwr_valid_q;
+  logic vwr_valid_q;
+  data_op_t port_op_q;
+  code_word_t port_code1_q;
+  logic port_poison_q;
+
   // write side
   logic wq_full;
   logic wq_push;
@@ -357,7 +372,9 @@ module dorl_data
       .valid_o(cor_valid),
       .code_o(cor_code),
       .status_o(cor_status),
-      .meta_o(cor_syn)
+      .meta_o(cor_syn),
+      .code_next_o(cor_code_next),
+      .status_next_o(cor_status_next)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -383,29 +400,56 @@ module dorl_data
   assign out_poison = out_line.op.poison || (out_worst == EccUncorrectable);
   assign out_rmw = out_valid && (out_line.op.op == DoWrLbuf);
 
-  assign drsp_valid_o = out_valid && (out_line.op.op == DoRdRsp);
+  // Every port toward the response queue, the line buffer and the victim buffer leaves a flop.
+  // The flops load the line that reaches the output in the next cycle, so no latency is added.
+  assign cor_next = dirty_q[2];
+  assign clean_next = beat2_q.valid && beat2_q.word && syn_zero_q && (zero2 || !beat2_q.used);
+  assign port_valid = clean_next || cor_next;
+  assign port_op = cor_next ? line_d_q.op : line_b_q.op;
+  assign port_poison = port_op.poison || (cor_next && ((cor_status == EccUncorrectable) ||
+      (cor_status_next == EccUncorrectable)));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drsp_valid_q <= 1'b0;
+      lwr_valid_q  <= 1'b0;
+      vwr_valid_q  <= 1'b0;
+    end else begin
+      drsp_valid_q <= port_valid && (port_op.op == DoRdRsp);
+      lwr_valid_q  <= port_valid && (port_op.op == DoRdLbuf);
+      vwr_valid_q  <= port_valid && (port_op.op == DoRdVictim);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    port_op_q     <= port_op;
+    port_code1_q  <= cor_next ? cor_code_next : code2;
+    port_poison_q <= port_poison;
+  end
+
+  assign drsp_valid_o = drsp_valid_q;
   assign drsp_o = '{
           kind: RspData,
           status: StsOk,
-          poison: out_poison,
-          data: out_code,
-          port: out_line.op.port,
-          src: out_line.op.src,
-          txn: out_line.op.txn,
+          poison: port_poison_q,
+          data: {port_code1_q, hold0_code_q},
+          port: port_op_q.port,
+          src: port_op_q.src,
+          txn: port_op_q.txn,
           slice: slice_id_i
       };
 
-  assign lwr_valid_o = out_valid && (out_line.op.op == DoRdLbuf);
-  assign lwr_trk_o = out_line.op.trk;
-  assign lwr_data_o = out_code;
+  assign lwr_valid_o = lwr_valid_q;
+  assign lwr_trk_o = port_op_q.trk;
+  assign lwr_data_o = {port_code1_q, hold0_code_q};
 
-  assign vwr_valid_o = out_valid && (out_line.op.op == DoRdVictim);
+  assign vwr_valid_o = vwr_valid_q;
   assign vwr_o = '{
-          addr: out_line.op.addr,
-          part: out_line.op.part,
-          data: out_code,
-          poison: out_poison,
-          maint: out_line.op.maint
+          addr: port_op_q.addr,
+          part: port_op_q.part,
+          data: {port_code1_q, hold0_code_q},
+          poison: port_poison_q,
+          maint: port_op_q.maint
       };
 
   // the old line of a read-modify-write
@@ -553,6 +597,12 @@ module dorl_data
   assign unused_checks = ^{out_line.used};
 
   `DORL_ASSERT(one_output, !(clean_out && cor_out))
+  `DORL_ASSERT(drsp_registered, drsp_valid_q == (out_valid && (out_line.op.op == DoRdRsp)))
+  `DORL_ASSERT(lwr_registered, lwr_valid_q == (out_valid && (out_line.op.op == DoRdLbuf)))
+  `DORL_ASSERT(vwr_registered, vwr_valid_q == (out_valid && (out_line.op.op == DoRdVictim)))
+  `DORL_ASSERT(
+      port_data_registered,
+      out_valid |-> ({port_code1_q, hold0_code_q} == out_code) && (port_op_q == out_line.op) && (port_poison_q == out_poison))
   `DORL_ASSERT(decide_has_line, decide |-> line_b_valid_q)
   `DORL_ASSERT(dirty_spaced, dirty |-> !(|dirty_q[0]))
   `DORL_ASSERT(corrector_aligned, (|dirty_q[3:2]) |-> cor_valid)

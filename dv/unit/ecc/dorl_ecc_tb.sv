@@ -95,7 +95,9 @@ module dorl_ecc_tb
       .valid_o (valid_o),
       .code_o  (code_o),
       .status_o(status_o),
-      .meta_o  (meta_o)
+      .meta_o  (meta_o),
+      .code_next_o(),
+      .status_next_o()
   );
 
   // tag entry code
