@@ -899,7 +899,7 @@ Slice ports
 Data array
 ----------
 
-The data array of a slice has four single-port banks of 275-bit codewords behind ``dorl_ram_sp``, two bank pairs chosen by ``set[0]``, with word 0 of a line in bank 0 of its pair and word 1 in bank 1. The read port and the write port each move one codeword per cycle. A line op takes word 0 in its start cycle and word 1 in the next, so it holds its pair for two cycles and a read op or a write op can start at most every second cycle. Because the two words of a line sit in different banks and are taken one cycle apart, a read and a write collide only if they start on the same pair in the same cycle. The write port keeps a schedule of its next four cycles, and a read start is held while the schedule has a word-0 write on its pair in the start cycle or a word-1 write on its pair in the next.
+The data array of a slice has four single-port banks of 275-bit codewords behind ``dorl_ram_sp``, two bank pairs chosen by ``set[0]``, with word 0 of a line in bank 0 of its pair and word 1 in bank 1. The read port and the write port each move one codeword per cycle. A line op takes word 0 in its start cycle and word 1 in the next, so it holds its pair for two cycles and a read op or a write op can start at most every second cycle. Because the two words of a line sit in different banks and are taken one cycle apart, a read and a write collide only if they start on the same pair in the same cycle. The write port keeps a schedule of its next five cycles, and a read start is held while the schedule has a word-0 write on its pair in the start cycle or a word-1 write on its pair in the next.
 
 Read pipeline
 ~~~~~~~~~~~~~
@@ -943,7 +943,7 @@ A demand read (``DoRdRsp`` or ``DoRdLbuf``) or a scrub read (``DoRdScrub``) whos
 Write path
 ~~~~~~~~~~
 
-The write side (``dorl_data_wr``) holds the write queue, the write engine, the schedule of the write port and the merge of partial words. Accepted ``DoWrLbuf`` ops wait in a four-entry queue that holds the tracker, set, way and line address. The write engine takes them in order and first registers the word classes of the op's tracker from ``dorl_lbuf`` (a word is empty, whole, or partial when only some of its bytes are written). The op under the engine and the tracker number of the class lookup are kept in registers that load from the queue slot they will name in the next cycle, or from the op being pushed into that slot, so neither the read start nor the line buffer port sees the queue read. A line with no partial word is read from the line buffer in one request, which returns both codewords with their byte masks and a flag per word for a nonzero syndrome. Word 0 is written to the array in the cycle the line returns, ``LbufRdLatency`` cycles after the request, and word 1 in the next cycle. A whole word keeps the line buffer's codeword, so a bit flipped in the buffer is still found by the array's check when the line is read. An empty word is neither read nor written.
+The write side (``dorl_data_wr``) holds the write queue, the write engine, the schedule of the write port and the merge of partial words. Accepted ``DoWrLbuf`` ops wait in a four-entry queue that holds the tracker, set, way and line address. The write engine takes them in order and first registers the word classes of the op's tracker from ``dorl_lbuf`` (a word is empty, whole, or partial when only some of its bytes are written). The op under the engine and the tracker number of the class lookup are kept in registers that load from the queue slot they will name in the next cycle, or from the op being pushed into that slot, so neither the read start nor the line buffer port sees the queue read. A line with no partial word is read from the line buffer in one request, which returns both codewords with their byte masks and a flag per word for a nonzero syndrome. Word 0 is written to the array in the cycle the line returns, ``LbufRdLatency`` (3) cycles after the request, and word 1 in the next cycle. The request valid is a flop, set in the cycle before from the next engine state and the next write-port schedule. A corrected write-back decided in the take cycle or the cycle after would need the same slots. The first is known from the syndromes in the cycle before, and the second is not known yet, so the request is also withheld while word 1 of a demand or scrub read is in its second RAM cycle. In a stream of read hits this leaves the engine every second cycle, which is its own rate. A whole word keeps the line buffer's codeword, so a bit flipped in the buffer is still found by the array's check when the line is read. An empty word is neither read nor written.
 
 A line with a partial word is a read-modify-write. The engine waits until its older writes have landed, reads the line through the read pipeline ahead of new read ops, and keeps its data bits in a two-word register file (``dorl_ram_1r1w``) and an uncorrectable flag per word in flops. It then reads the line buffer as above, merges each partial word over the held word under its byte mask and encodes it with the write path's encoder. Each old word is written into the register file as it passes the syndrome register and again as it leaves the corrector when the line is dirty, and it is read in the cycle before its write slot. One read-modify-write is in progress at a time. The engine registers the word classes of the next op while it writes the current one, so lines without a partial word start every second cycle, which is the write port's rate.
 
@@ -957,7 +957,7 @@ Ops to one set and way are performed in the order ``dorl_data`` accepts them.
 * A read op is not accepted while a queued write op to the same set and way is unfinished, or while a demand or scrub read of that set and way has a corrected write-back pending.
 * The write engine starts no op while a demand or scrub read of the same set and way is in the read pipeline, so a corrected write-back never lands after a younger write.
 * A write accepted after a read of the same way reaches the array at least four cycles after the read's last word, which keeps a victim read ahead of every write into its way.
-* A fill merge in the line buffer takes precedence over the engine's line-buffer read, and the engine claims its write-port slots only when its read is taken.
+* A fill merge in the line buffer takes precedence over the engine's line-buffer read, because the line buffer lowers its registered ready for the cycle of the merge read. The engine claims its write-port slots only when its read is taken.
 * These rules apply to the ops of all three op ports alike. The set-level rules keep a set-level op and a tracker op apart by set, and assertions check that no set-level op is accepted while the write queue holds its set and that no tracker op is accepted while a set-level read of its set is in the read pipeline.
 
 Op ports
@@ -1040,6 +1040,12 @@ The data array, the set-level unit and the response queues are separate layout b
    * - ``vwr_valid_o``, ``vwr_o``
      - ``dorl_data`` to ``dorl_evict``
      - ``dorl_data`` (port registers)
+   * - ``lrd_valid_o``, ``lrd_trk_o``
+     - ``dorl_data`` to ``dorl_lbuf``
+     - ``dorl_data`` (request flop and the op register of the write engine)
+   * - ``lrd_ready_i``, ``lrd_data_i``, ``lrd_mask_i``, ``lrd_bad_i``
+     - ``dorl_lbuf`` to ``dorl_data``
+     - ``dorl_lbuf`` (ready flop and line register)
    * - ``crsp_valid``, ``crsp``, ``lrsp_valid``, ``lrsp``
      - tracker and ``dorl_lbuf`` to ``dorl_rspq``
      - ``dorl_rspq`` (capture registers)
@@ -1050,7 +1056,7 @@ The data array, the set-level unit and the response queues are separate layout b
      - ``dorl_sop`` to ``dorl_trk``, ``dorl_ras`` and ``dorl_evict``
      - ``dorl_sop``
 
-These ports still have logic on both sides: the line buffer read (``lrd_valid_o`` and ``lrd_ready_i`` meet in the take of the write engine, and ``lrd_data_i`` passes the merge and encoder before the bank write data), ``step_ready_o`` and ``sop_active_o`` of ``dorl_sop``, ``mrange_first_o`` and ``mrange_last_o``, which select between the held command and the release register, and the response ports of ``dorl_rspq``. There ``rsp_valid_o`` and ``rsp_o`` select between the bypass register and the queue heads, and ``rsp_ready_i`` reaches the bypass and queue pops, while the response crossbar forms that ready through its arbiter and takes the valid into it.
+These ports still have logic on both sides: ``step_ready_o`` and ``sop_active_o`` of ``dorl_sop``, ``mrange_first_o`` and ``mrange_last_o``, which select between the held command and the release register, and the response ports of ``dorl_rspq``. There ``rsp_valid_o`` and ``rsp_o`` select between the bypass register and the queue heads, and ``rsp_ready_i`` reaches the bypass and queue pops, while the response crossbar forms that ready through its arbiter and takes the valid into it.
 
 Hit latency
 ~~~~~~~~~~~
@@ -1096,7 +1102,7 @@ Slice datapath channels
    * - line buffer read
      - ``dorl_data`` to ``dorl_lbuf``
      - tracker in, ``code_line_t``, ``line_mask_t`` and a nonzero-syndrome flag per word out
-     - request taken when ready, data ``LbufRdLatency`` cycles after the request
+     - request taken when ready and read in the same cycle, data from the line register ``LbufRdLatency`` cycles after the request
    * - line buffer write
      - ``dorl_data`` to ``dorl_lbuf``
      - tracker, ``code_line_t``
@@ -1124,7 +1130,7 @@ Slice datapath channels
    * - no-allocate data
      - ``dorl_evict`` to ``dorl_lbuf``
      - tracker in, ``code_line_t`` and ``line_mask_t`` out
-     - valid and ready, ``LbufRdLatency``
+     - valid and ready, data from the line register in the cycle of ``nrd_done_o``, at least ``LbufRdLatency`` cycles after the request
    * - same-line check
      - ``dorl_mem`` to ``dorl_evict``
      - ``line_addr_t`` in, busy and marked out
@@ -1163,13 +1169,13 @@ The line buffer, victim buffer, response queues and stash queue keep lines and q
      - in flops
    * - ``dorl_lbuf``
      - per word and tracker: request data with byte mask, the line written by the data array, fill data. Line responses waiting for the response queue (4 entries).
-     - word source and empty and full flags per word, merge poison per tracker
+     - word source and empty and full flags per word, merge poison per tracker, the fill beat register, the input registers of the no-allocate and response readers, the line register
    * - ``dorl_evict``
      - entry data per word with byte mask, address and partition for AW, address, tracker and no-allocate flag for B
      - entry state, a ``MatchW``-bit fold of the line address, predecessor, poison, maintenance and no-allocate flags, the no-allocate input register, the W register, the marker table (``dorl_evict_mark``)
    * - ``dorl_rspq``
      - ``RspqDepth`` responses per port
-     - one bypass register for the slice, and a capture register and two-entry FIFO for each of the control and line buffer inputs
+     - one bypass register for the slice, and a capture register and three-entry FIFO for each of the control and line buffer inputs
    * - ``dorl_stash``
      - ``NoticeDepth`` notices
      - drop counters, the output register
@@ -1183,23 +1189,45 @@ The line buffer, victim buffer, response queues and stash queue keep lines and q
 Line buffer
 ~~~~~~~~~~~
 
-Each word of a tracker's line has three copies (request data, data array line, fill), and a two-bit source per word names the newest. One read per cycle is made from all copies at once, in the order merge read, data array read (``lrd``), no-allocate read (``nrd``) and response read, and the line leaves two cycles after its request with the checks of both words. A fill beat arrives as 256 data bits. Its word is merged under the request's byte mask when the request wrote only some of its bytes, encoded and written into the fill copy, where it can be read from the third cycle after the beat. A merged word whose stored half had a nonzero syndrome sets the tracker's merge poison.
+Each word of a tracker's line has three copies (request data, data array line, fill), and a two-bit source per word names the newest. One read per cycle is made from all copies at once, and the selected line is registered in the line register with the checks of both words, three cycles after its request (``LbufRdLatency``). The line register drives the data outputs toward ``dorl_data`` and ``dorl_evict``. A response line is taken from the cycle before the line register and goes to the response path.
 
-The tracker is released when the line buffer accepts its response request, and the line may be overwritten from the next cycle on. The line leaves the read pipeline two cycles after acceptance and is offered to ``dorl_rspq`` at once when no older response waits. A line that is not taken in that cycle, or that has an older one ahead of it, is written into the response RAM and sent from the RAM output. A request is accepted only while the RAM and the reads in flight leave room for it.
+A fill beat arrives as 256 data bits and is first held for one cycle in the fill beat register. Its word is merged under the request's byte mask when the request wrote only some of its bytes, encoded and written into the fill copy, where it can be read from the fourth cycle after the beat. A merged word whose stored half had a nonzero syndrome sets the tracker's merge poison.
+
+The read port is given, in this order, to the merge read of a fill beat, the data array (``lrd``), a response read and a no-allocate read (``nrd``). Each ready is a flop.
+
+.. list-table::
+   :header-rows: 1
+
+   * - reader
+     - ready
+     - input
+   * - ``dorl_data`` (``lrd``)
+     - low for the cycle of a merge read, which is known a cycle ahead from the fill beat register, and for a cycle in which a response read is held
+     - none, a taken request is read in its own cycle
+   * - tracker (``lrsp_req``)
+     - registered empty flag of the input register
+     - one entry
+   * - ``dorl_evict`` (``nrd``)
+     - registered empty flag of the input register
+     - one entry, and ``nrd_done_o`` marks the cycle in which the line register holds its line
+
+A request to the response or no-allocate reader that finds the port free is read in the cycle it is taken and is not stored. Otherwise it waits in its input register, and its ready stays low until it has been read, so each of these readers takes at most one request every second cycle while it is held up.
+
+The tracker is released when the line buffer accepts its response request, and its line can then be written by a new request. A held response read therefore goes ahead of the data array, whose ready is low in that cycle, and an assertion checks that no request is written over a line whose response read is held or in flight. The line leaves the read pipeline two cycles after its read and is offered to ``dorl_rspq`` at once when no older response waits. A line that is not taken in that cycle, or that has an older one ahead of it, is written into the response RAM and sent from the RAM output. A response read is made only while the RAM and the reads in flight leave room for it.
 
 Response queues
 ~~~~~~~~~~~~~~~
 
 The slice takes one response per cycle into its queues. A data response always takes the cycle, and control and line buffer responses alternate in the remaining cycles when both are offered.
 
-Control responses from the tracker and line responses from the line buffer enter through a capture register each (``dorl_rspq_in``), which loads in every cycle together with the ready shown in that cycle, so these channels meet only flops in ``dorl_rspq``. An accepted response moves into a two-entry FIFO and competes for the write slot from there, two cycles after it was presented. The ready of each channel is a flop, set while the FIFO and the capture register together leave room for one more response. The control FIFO holds no data. A response for a port whose queue and RAM output are empty goes into the slice's bypass register when that register is free or leaves in the same cycle, and is valid at the port in the next cycle. Any other response is written into its port's RAM and is valid at the port two cycles later. The bypass entry is always older than anything queued for its port.
+Control responses from the tracker and line responses from the line buffer enter through a capture register each (``dorl_rspq_in``), which loads in every cycle together with the ready shown in that cycle, so these channels meet only flops in ``dorl_rspq``. An accepted response moves into a three-entry FIFO and competes for the write slot from there, two cycles after it was presented. The ready of each channel is a flop. It counts a ready shown in the previous cycle as a response in the capture register, whether or not one was presented, so that the valid input reaches only its capture flop, and the third FIFO entry keeps one response per cycle. The control FIFO holds no data. A response for a port whose queue and RAM output are empty goes into the slice's bypass register when that register is free or leaves in the same cycle, and is valid at the port in the next cycle. Any other response is written into its port's RAM and is valid at the port two cycles later. The bypass entry is always older than anything queued for its port.
 
 Victim buffer
 ~~~~~~~~~~~~~
 
 Both words of an entry are read together and stay in the RAM outputs until the second beat has moved into the W register, which is also the cycle that reads the next entry. The W register loads whenever it is empty or its beat is taken, so a line leaves at one beat per cycle, and the first beat is valid at the port two cycles after the entry's RAM read. Two syndrome units check the RAM outputs, and ``WUSER`` of both beats is set when the entry is poisoned or either word has a nonzero syndrome. The AW payload is read from its meta RAM when the entry is issued and is copied into the AW register, so AW is valid two cycles after the issue and the first W beat one cycle later. The B response reads the entry's address and tracker from RAM, so the marker insertion follows the B handshake by one cycle. The write done event and ``wb_ue_valid_o`` are registered once more and follow it by two cycles. The no-allocate flag of each entry is kept in flops.
 
-A no-allocate write is taken into an input register while ``nreq_ready_o`` is high, and ``nreq_ready_o`` is the registered empty flag of that register. The write is allocated from the register in the first cycle without a victim write in which no other no-allocate data read is in flight, because a victim write arrives without notice and always takes its entry at once. A write waiting in the register answers the same-line check as an entry does.
+A no-allocate write is taken into an input register while ``nreq_ready_o`` is high, and ``nreq_ready_o`` is the registered empty flag of that register. The write is allocated from the register in the first cycle without a victim write in which no other no-allocate data read is in flight, because a victim write arrives without notice and always takes its entry at once. Its data is written into the entry in the cycle of ``nrd_done_i``, and it is read again from the line buffer if a victim write arrives in that cycle. A write waiting in the register answers the same-line check as an entry does.
 
 The same-line check is answered in the cycle after ``dorl_mem`` presents an address. The answer is busy when a valid entry or the waiting no-allocate write has the same fold of the line address (12 bits), when an entry with that fold is allocated in the cycle of the check, and whenever the marker table changes in that cycle or the next (insertion, single-line release, range release). ``dorl_mem`` presents the address from a register in the cycle before it decides that read, so the answer arrives in the cycle of the decision.
 
@@ -1239,8 +1267,8 @@ The victim buffer's boundaries are registered as follows. Where the table names 
      - ``nrd_valid``, ``nrd_trk``
      - ``dorl_evict`` (read request register)
    * - ``dorl_lbuf`` to ``dorl_evict``
-     - ``nrd_ready``, ``nrd_data``, ``nrd_mask``
-     - ``dorl_lbuf``
+     - ``nrd_ready``, ``nrd_done``, ``nrd_data``, ``nrd_mask``
+     - ``dorl_lbuf`` (ready flop, done flop and line register)
    * - ``dorl_evict`` to ``dorl_tagpipe``
      - ``vb_release``
      - ``dorl_evict``

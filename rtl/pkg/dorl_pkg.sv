@@ -456,7 +456,7 @@ package dorl_pkg;
     logic maint;
   } victim_t;
 
-  localparam int unsigned LbufRdLatency = 2;
+  localparam int unsigned LbufRdLatency = 3;
 
   // stash notices
   typedef struct packed {

@@ -138,6 +138,9 @@ module dorl_data
   logic out_poison;
   logic out_rmw;
   logic wback_now;
+  logic dirty_next;
+  logic wback_next;
+  logic wback_later;
 
   // port registers
   logic cor_next;
@@ -494,7 +497,10 @@ module dorl_data
   );
 
   // a dirty demand or scrub read writes its fixed words back as they leave the corrector
-  assign wback_now = dirty && writes_back(line_b_q.op.op);
+  assign wback_now   = dirty && writes_back(line_b_q.op.op);
+  assign dirty_next  = beat2_q.valid && beat2_q.word && !(syn_zero_q && (zero2 || !beat2_q.used));
+  assign wback_next  = dirty_next && writes_back(line_b_q.op.op);
+  assign wback_later = beat1_q.valid && beat1_q.word && writes_back(line_a_q.op.op);
 
   // write side
   dorl_data_wr #(
@@ -527,6 +533,8 @@ module dorl_data
       .hold_raddr_o (hold_raddr),
       .hold_data_i  (hold_data),
       .wback_i      (wback_now),
+      .wback_next_i (wback_next),
+      .wback_later_i(wback_later),
       .wback_set_i  (line_b_q.op.set),
       .wback_way_i  (line_b_q.op.way),
       .wback_trk_i  (line_b_q.op.trk),
@@ -597,6 +605,7 @@ module dorl_data
   assign unused_checks = ^{out_line.used};
 
   `DORL_ASSERT(one_output, !(clean_out && cor_out))
+  `DORL_ASSERT(wback_foreseen, wback_now == $past(wback_next))
   `DORL_ASSERT(drsp_registered, drsp_valid_q == (out_valid && (out_line.op.op == DoRdRsp)))
   `DORL_ASSERT(lwr_registered, lwr_valid_q == (out_valid && (out_line.op.op == DoRdLbuf)))
   `DORL_ASSERT(vwr_registered, vwr_valid_q == (out_valid && (out_line.op.op == DoRdVictim)))

@@ -35,6 +35,8 @@ module dorl_data_wr
     input logic [WordBits-1:0] hold_data_i,
 
     input logic wback_i,
+    input logic wback_next_i,
+    input logic wback_later_i,
     input logic [SetW-1:0] wback_set_i,
     input logic [WayW-1:0] wback_way_i,
     input trk_id_t wback_trk_i,
@@ -66,7 +68,7 @@ module dorl_data_wr
 );
 
   localparam int unsigned WqW = $clog2(WqDepth);
-  localparam int unsigned NumSlots = 4;
+  localparam int unsigned NumSlots = LbufRdLatency + 2;
   localparam int unsigned SlotAhead = LbufRdLatency;
   localparam int unsigned WbackAhead = EccCorLatency - 1;
 
@@ -136,6 +138,7 @@ module dorl_data_wr
   logic eng_slot_free;
   logic eng_plan;
   logic lrd_take;
+  logic lrd_valid_q;
 
   // write port
   wr_slot_t slot_q[NumSlots];
@@ -222,11 +225,14 @@ module dorl_data_wr
   assign eng_rmw_want = (eng_state_q == EngStart) && cls_fresh && !hazard_i && (|cls_part_q) &&
       !eng_writes_pending;
 
-  // a line takes two write slots, word 0 SlotAhead cycles after its read and word 1 next
+  // A line takes two write slots, word 0 SlotAhead cycles after its read and word 1 next. The
+  // request is registered a cycle ahead, so a write-back decided in the cycle after the take is
+  // not yet known. The request is withheld while a read that may write back is one cycle from
+  // its decision, and a take never has to be undone.
   assign eng_slot_free = !slot_q[SlotAhead].valid && !slot_q[SlotAhead+1].valid && !wback_i;
-  assign lrd_valid_o = (eng_state_q == EngWrite) && eng_slot_free;
+  assign lrd_valid_o = lrd_valid_q;
   assign lrd_trk_o = cur_op.trk;
-  assign lrd_take = lrd_valid_o && lrd_ready_i;
+  assign lrd_take = lrd_valid_q && lrd_ready_i;
   assign eng_plan = lrd_take;
 
   always_comb begin
@@ -342,10 +348,13 @@ module dorl_data_wr
       for (int k = 0; k < NumSlots; k++) begin
         slot_q[k] <= '0;
       end
+      lrd_valid_q <= 1'b0;
     end else begin
       for (int k = 0; k < NumSlots; k++) begin
         slot_q[k] <= slot_d[k];
       end
+      lrd_valid_q <= (eng_state_d == EngWrite) && !slot_d[SlotAhead].valid &&
+          !slot_d[SlotAhead+1].valid && !wback_next_i && !wback_later_i;
     end
   end
 
@@ -356,7 +365,7 @@ module dorl_data_wr
     if (!rst_ni) begin
       lrd_pipe_q <= '0;
     end else begin
-      lrd_pipe_q <= {lrd_pipe_q[LbufRdLatency-1:0], lrd_take};
+      lrd_pipe_q <= {lrd_pipe_q[LbufRdLatency-1:0], eng_plan};
     end
   end
 
@@ -465,7 +474,8 @@ module dorl_data_wr
   logic unused_checks;
   assign unused_checks = ^{lbuf_word_valid, cor_dirty_i};
 
-  `DORL_ASSERT(plan_slot_free, eng_plan |-> !slot_q[SlotAhead].valid && !wback_i)
+  `DORL_ASSERT(plan_slot_free, eng_plan |-> eng_slot_free)
+  `DORL_ASSERT(plan_before_wback, eng_plan |=> !wback_i)
   `DORL_ASSERT(wback_slots_free, wback_i |-> !slot_q[WbackAhead].valid)
   `DORL_ASSERT(engine_word_arrives,
                slot_now.valid && slot_now.write && !slot_now.wback |-> lbuf_word_valid)

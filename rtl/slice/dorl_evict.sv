@@ -19,6 +19,7 @@ module dorl_evict
     output logic nrd_valid_o,
     output trk_id_t nrd_trk_o,
     input logic nrd_ready_i,
+    input logic nrd_done_i,
     input code_line_t nrd_data_i,
     input line_mask_t nrd_mask_i,
 
@@ -99,11 +100,6 @@ module dorl_evict
     trk_id_t trk;
   } b_meta_t;
 
-  typedef struct packed {
-    logic valid;
-    vb_idx_t idx;
-  } land_t;
-
   // entry state
   logic [VbEntries-1:0] vb_valid_q;
   logic [VbEntries-1:0] vb_filled_q;
@@ -139,8 +135,7 @@ module dorl_evict
   logic nrd_req_valid_q;
   trk_id_t nrd_req_trk_q;
   vb_idx_t nrd_req_idx_q;
-  land_t land1_q;
-  land_t land2_q;
+  logic nrd_wait_q;
   logic land_we;
   logic land_lost;
   logic ram_we;
@@ -216,7 +211,7 @@ module dorl_evict
   // A no-allocate request is taken into a register on a registered ready and allocated from
   // there in a cycle without a victim, because a victim arrives without notice. The ready
   // register drives only the port, and the take uses the empty flag, which has the same value.
-  assign nrd_idle = !nrd_req_valid_q && !land1_q.valid && !land2_q.valid;
+  assign nrd_idle = !nrd_req_valid_q && !nrd_wait_q;
   assign nreq_ready_o = nreq_ready_q;
   assign nreq_fire = nreq_valid_i && !hold_valid_q;
   assign hold_alloc = hold_valid_q && nrd_idle && any_free && !vwr_valid_i;
@@ -280,7 +275,7 @@ module dorl_evict
         end
       end
       if (land_we) begin
-        vb_filled_q[land2_q.idx] <= 1'b1;
+        vb_filled_q[nrd_req_idx_q] <= 1'b1;
       end
       if (alloc) begin
         vb_valid_q[alloc_idx]  <= 1'b1;
@@ -333,24 +328,26 @@ module dorl_evict
       .rdata_o(b_meta)
   );
 
-  // no-allocate data from the line buffer, read again if it lands in the cycle of a victim
-  assign land_we   = land2_q.valid && !vwr_valid_i;
-  assign land_lost = land2_q.valid && vwr_valid_i;
+  // No-allocate data from the line buffer lands when the line buffer marks it done, which can be
+  // several cycles after the take. It is read again if it lands in the cycle of a victim.
+  assign land_we   = nrd_done_i && !vwr_valid_i;
+  assign land_lost = nrd_done_i && vwr_valid_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       nrd_req_valid_q <= 1'b0;
-      land1_q <= '0;
-      land2_q <= '0;
+      nrd_wait_q <= 1'b0;
     end else begin
       if (hold_alloc || land_lost) begin
         nrd_req_valid_q <= 1'b1;
       end else if (nrd_ready_i) begin
         nrd_req_valid_q <= 1'b0;
       end
-      land1_q.valid <= nrd_req_valid_q && nrd_ready_i;
-      land1_q.idx <= nrd_req_idx_q;
-      land2_q <= land1_q;
+      if (nrd_req_valid_q && nrd_ready_i) begin
+        nrd_wait_q <= 1'b1;
+      end else if (nrd_done_i) begin
+        nrd_wait_q <= 1'b0;
+      end
     end
   end
 
@@ -367,7 +364,7 @@ module dorl_evict
   assign ram_we = vwr_valid_i || land_we;
 
   // a victim and a landing never write together, so the data is an AND-OR of the two
-  assign ram_waddr = vwr_valid_i ? alloc_idx : land2_q.idx;
+  assign ram_waddr = vwr_valid_i ? alloc_idx : nrd_req_idx_q;
 
   always_comb begin
     for (int w = 0; w < WordsPerLine; w++) begin
@@ -617,7 +614,8 @@ module dorl_evict
                                                                        mem_awuser_o}))
   `DORL_ASSERT(bid_in_range, b_fire |-> (32'(mem_bid_i) < VbEntries))
   `DORL_ASSERT(b_for_issued, b_fire |-> vb_valid_q[b_idx] && vb_issued_q[b_idx])
-  `DORL_ASSERT(one_nrd_in_flight, $onehot0({nrd_req_valid_q, land1_q.valid, land2_q.valid}))
+  `DORL_ASSERT(one_nrd_in_flight, !(nrd_req_valid_q && nrd_wait_q))
+  `DORL_ASSERT(nrd_done_awaited, nrd_done_i |-> nrd_wait_q)
   `DORL_ASSERT(issue_not_waiting, issue_fire |-> !vb_wait_q[issue_idx])
   `DORL_ASSERT(one_tail_per_line, alloc |-> $onehot0(alloc_match))
   `DORL_ASSERT(maint_busy_after_write, vwr_valid_i && vwr_i.maint |=> maint_wr_busy_o)

@@ -37,6 +37,7 @@ module dorl_lbuf
     input logic nrd_valid_i,
     input trk_id_t nrd_trk_i,
     output logic nrd_ready_o,
+    output logic nrd_done_o,
     output code_line_t nrd_data_o,
     output line_mask_t nrd_mask_o,
 
@@ -91,19 +92,46 @@ module dorl_lbuf
   logic [WordsPerLine-1:0] mask_full_q[NumTrk];
   logic [NumTrk-1:0] poison_q;
 
+  // read requests
   logic merge_rd;
   logic rsp_room;
+  logic lrd_ready_q;
+  logic lrd_take;
+  logic nrd_ready_q;
+  logic nrd_take;
+  logic nrd_held_q;
+  trk_id_t nrd_held_trk_q;
+  logic nrd_want;
+  trk_id_t nrd_want_trk;
+  logic nrd_go;
+  logic nrd_held_d;
+  logic rsp_ready_q;
+  logic rsp_take;
+  logic rsp_held_q;
+  lbuf_rsp_req_t rsp_held_req_q;
+  logic rsp_want;
+  lbuf_rsp_req_t rsp_want_req;
+  logic rsp_go;
+  logic rsp_held_d;
+
+  // read pipeline
   rd_stage_t rd_d;
   rd_stage_t rd1_q;
   rd_stage_t rd2_q;
+  logic nrd_done_q;
+  code_line_t line_q;
+  line_mask_t line_mask_q;
+  logic [WordsPerLine-1:0] line_bad_q;
   logic [WordsPerLine-1:0] rd2_adm_q;
   logic [WordsPerLine-1:0] rd2_lwr_q;
   logic [WordsPerLine-1:0] rd2_fill_q;
   logic [WordsPerLine-1:0] rd2_merge_q;
 
   fill_stage_t fill_d;
+  fill_stage_t fill0_q;
   fill_stage_t fill1_q;
   fill_stage_t fill2_q;
+  logic [WordBits-1:0] fill0_data_q;
   logic [WordBits-1:0] fill1_data_q;
   logic [WordBits-1:0] fill2_data_q;
 
@@ -134,39 +162,82 @@ module dorl_lbuf
   logic [RspCountW-1:0] rsp_count;
 
   // the read pipeline below is built for this latency
-  if (LbufRdLatency != 2) begin : gen_latency_check
-    $error("dorl_lbuf supports LbufRdLatency 2 only");
+  if (LbufRdLatency != 3) begin : gen_latency_check
+    $error("dorl_lbuf supports LbufRdLatency 3 only");
   end
 
-  // one read per cycle, partial fill words ahead of the data array, evict and responses
-  assign merge_rd = fbeat_valid_i && !mask_empty_q[fbeat_trk_i][fbeat_word_i]
-      && !mask_full_q[fbeat_trk_i][fbeat_word_i];
+  // A fill beat waits one cycle in fill0_q, so the merge read that it needs is known a cycle
+  // ahead. The data array's ready is registered from that, and its read is never held.
+  assign merge_rd = fill0_q.merge;
   assign rsp_room = (32'(rsp_count) + 32'(rd1_q.valid && (rd1_q.kind == RdRsp))
       + 32'(rd2_q.valid && (rd2_q.kind == RdRsp))) < RspDepth;
-  assign lrd_ready_o = !merge_rd;
-  assign nrd_ready_o = !merge_rd && !lrd_valid_i;
-  assign lrsp_req_ready_o = !merge_rd && !lrd_valid_i && !nrd_valid_i && rsp_room;
+  assign lrd_take = lrd_valid_i && lrd_ready_q;
+
+  // The victim buffer and the tracker each go through a one-entry register whose registered empty
+  // flag is the ready. A request that finds the port free is read at once and not stored.
+  assign nrd_take = nrd_valid_i && nrd_ready_q;
+  assign nrd_want = nrd_held_q || nrd_take;
+  assign nrd_want_trk = nrd_held_q ? nrd_held_trk_q : nrd_trk_i;
+  assign rsp_take = lrsp_req_valid_i && rsp_ready_q;
+  assign rsp_want = rsp_held_q || rsp_take;
+  assign rsp_want_req = rsp_held_q ? rsp_held_req_q : lrsp_req_i;
+
+  // A held response request goes ahead of the data array, which is refused by its ready in the
+  // cycle before, because the tracker was released when the request was taken.
+  assign rsp_go = rsp_want && !merge_rd && !lrd_take && rsp_room;
+  assign nrd_go = nrd_want && !merge_rd && !lrd_take && !rsp_go;
+  assign rsp_held_d = rsp_want && !rsp_go;
+  assign nrd_held_d = nrd_want && !nrd_go;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lrd_ready_q <= 1'b0;
+      nrd_ready_q <= 1'b0;
+      nrd_held_q  <= 1'b0;
+      rsp_ready_q <= 1'b0;
+      rsp_held_q  <= 1'b0;
+    end else begin
+      lrd_ready_q <= !fill_d.merge && !rsp_held_d;
+      nrd_ready_q <= !nrd_held_d;
+      nrd_held_q  <= nrd_held_d;
+      rsp_ready_q <= !rsp_held_d;
+      rsp_held_q  <= rsp_held_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!nrd_held_q) begin
+      nrd_held_trk_q <= nrd_trk_i;
+    end
+    if (!rsp_held_q) begin
+      rsp_held_req_q <= lrsp_req_i;
+    end
+  end
+
+  assign lrd_ready_o = lrd_ready_q;
+  assign nrd_ready_o = nrd_ready_q;
+  assign lrsp_req_ready_o = rsp_ready_q;
 
   always_comb begin
     rd_d = '0;
-    rd_d.rsp = lrsp_req_i;
+    rd_d.rsp = rsp_want_req;
     if (merge_rd) begin
       rd_d.valid = 1'b1;
       rd_d.kind  = RdMerge;
-      rd_d.trk   = fbeat_trk_i;
-      rd_d.word  = fbeat_word_i;
-    end else if (lrd_valid_i) begin
+      rd_d.trk   = fill0_q.trk;
+      rd_d.word  = fill0_q.word;
+    end else if (lrd_take) begin
       rd_d.valid = 1'b1;
       rd_d.kind  = RdLrd;
       rd_d.trk   = lrd_trk_i;
-    end else if (nrd_valid_i) begin
-      rd_d.valid = 1'b1;
-      rd_d.kind  = RdNrd;
-      rd_d.trk   = nrd_trk_i;
-    end else if (lrsp_req_valid_i && rsp_room) begin
+    end else if (rsp_go) begin
       rd_d.valid = 1'b1;
       rd_d.kind  = RdRsp;
-      rd_d.trk   = lrsp_req_i.trk;
+      rd_d.trk   = rsp_want_req.trk;
+    end else if (nrd_go) begin
+      rd_d.valid = 1'b1;
+      rd_d.kind  = RdNrd;
+      rd_d.trk   = nrd_want_trk;
     end
   end
 
@@ -196,7 +267,8 @@ module dorl_lbuf
   always_comb begin
     fill_d = '0;
     fill_d.valid = fbeat_valid_i;
-    fill_d.merge = merge_rd;
+    fill_d.merge = fbeat_valid_i && !mask_empty_q[fbeat_trk_i][fbeat_word_i] &&
+        !mask_full_q[fbeat_trk_i][fbeat_word_i];
     fill_d.keep = mask_full_q[fbeat_trk_i][fbeat_word_i];
     fill_d.trk = fbeat_trk_i;
     fill_d.word = fbeat_word_i;
@@ -204,16 +276,19 @@ module dorl_lbuf
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      fill0_q <= '0;
       fill1_q <= '0;
       fill2_q <= '0;
     end else begin
-      fill1_q <= fill_d;
+      fill0_q <= fill_d;
+      fill1_q <= fill0_q;
       fill2_q <= fill1_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    fill1_data_q <= fbeat_data_i;
+    fill0_data_q <= fbeat_data_i;
+    fill1_data_q <= fill0_data_q;
     fill2_data_q <= fill1_data_q;
   end
 
@@ -282,12 +357,28 @@ module dorl_lbuf
     assign lcls_part_o[w] = from_adm && !mask_empty_q[lcls_trk_i][w] && !mask_full_q[lcls_trk_i][w];
   end
 
-  // readers, a line read for the data array carries the check of each word
-  assign lrd_data_o = line;
-  assign lrd_mask_o = line_mask;
-  assign lrd_bad_o  = ~line_clean;
-  assign nrd_data_o = line;
-  assign nrd_mask_o = line_mask;
+  // Lines toward the data array and the victim buffer leave a register, with the check of each
+  // word beside them.
+  always_ff @(posedge clk_i) begin
+    line_q      <= line;
+    line_mask_q <= line_mask;
+    line_bad_q  <= ~line_clean;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      nrd_done_q <= 1'b0;
+    end else begin
+      nrd_done_q <= rd2_q.valid && (rd2_q.kind == RdNrd);
+    end
+  end
+
+  assign lrd_data_o = line_q;
+  assign lrd_mask_o = line_mask_q;
+  assign lrd_bad_o  = line_bad_q;
+  assign nrd_done_o = nrd_done_q;
+  assign nrd_data_o = line_q;
+  assign nrd_mask_o = line_mask_q;
 
   // every fill word is encoded here, a partial one after the merge with the request bytes
   always_comb begin
@@ -410,6 +501,10 @@ module dorl_lbuf
   `DORL_ASSERT(rd_trk_in_range, rd_d.valid |-> (32'(rd_d.trk) < NumTrk))
   `DORL_ASSERT(lcls_trk_in_range, 32'(lcls_trk_i) < NumTrk)
   `DORL_ASSERT(nrd_held, nrd_valid_i && !nrd_ready_o |=> nrd_valid_i && $stable(nrd_trk_i))
+  `DORL_ASSERT(lrd_read_at_once, lrd_take |-> rd_d.valid && (rd_d.kind == RdLrd))
+  `DORL_ASSERT(
+      rsp_line_kept,
+      adm_wr_valid_i |-> !(rsp_held_q && (rsp_held_req_q.trk == adm_wr_trk_i)) && !(rd1_q.valid && (rd1_q.kind == RdRsp) && (rd1_q.trk == adm_wr_trk_i)))
   `DORL_ASSERT(lrsp_req_kept, lrsp_req_valid_i && !lrsp_req_ready_o |=> lrsp_req_valid_i)
   `DORL_ASSERT(lrsp_req_stable, lrsp_req_valid_i && !lrsp_req_ready_o |=> $stable(lrsp_req_i))
   `DORL_ASSERT(lrsp_head_held, rsp_head && !lrsp_ready_i |=> rsp_head && $stable(lrsp_o))

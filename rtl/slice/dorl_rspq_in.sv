@@ -17,7 +17,7 @@ module dorl_rspq_in
     input logic out_take_i
 );
 
-  localparam int unsigned Depth = 2;
+  localparam int unsigned Depth = 3;
   localparam int unsigned CountW = $clog2(Depth + 1);
 
   line_rsp_t in_q;
@@ -29,8 +29,8 @@ module dorl_rspq_in
   logic [CountW-1:0] count;
 
   // A response is captured in every cycle together with the ready that was shown, so the channel
-  // meets only flops here. An accepted one waits in a two-entry FIFO, and the ready also counts the
-  // response still in the capture register.
+  // meets only flops here. The ready counts a shown ready as a take, because the valid input
+  // reaches nothing but its capture flop, and the FIFO has a third entry to keep the rate.
   always_ff @(posedge clk_i) begin
     in_q <= in_i;
     if (!KeepData) begin
@@ -46,8 +46,7 @@ module dorl_rspq_in
     end else begin
       in_valid_q <= in_valid_i;
       in_ready_q <= ready_q;
-      ready_q <= (32'(count) + 32'(push) - 32'(out_valid_o && out_take_i) +
-                  32'(in_valid_i && ready_q)) < Depth;
+      ready_q <= (32'(count) + 32'(push) - 32'(out_valid_o && out_take_i) + 32'(ready_q)) < Depth;
     end
   end
 

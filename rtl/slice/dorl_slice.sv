@@ -141,6 +141,7 @@ module dorl_slice
   logic nrd_valid;
   trk_id_t nrd_trk;
   logic nrd_ready;
+  logic nrd_done;
   code_line_t nrd_data;
   line_mask_t nrd_mask;
   logic [NumTrk-1:0] lbuf_poison;
@@ -369,6 +370,7 @@ module dorl_slice
       .nrd_valid_i(nrd_valid),
       .nrd_trk_i(nrd_trk),
       .nrd_ready_o(nrd_ready),
+      .nrd_done_o(nrd_done),
       .nrd_data_o(nrd_data),
       .nrd_mask_o(nrd_mask),
       .lrsp_req_valid_i(lrsp_req_valid),
@@ -425,6 +427,7 @@ module dorl_slice
       .nrd_valid_o(nrd_valid),
       .nrd_trk_o(nrd_trk),
       .nrd_ready_i(nrd_ready),
+      .nrd_done_i(nrd_done),
       .nrd_data_i(nrd_data),
       .nrd_mask_i(nrd_mask),
       .vb_release_o(vb_release),
