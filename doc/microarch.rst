@@ -1225,7 +1225,7 @@ Control responses from the tracker and line responses from the line buffer enter
 Victim buffer
 ~~~~~~~~~~~~~
 
-Both words of an entry are read together and stay in the RAM outputs until the second beat has moved into the W register, which is also the cycle that reads the next entry. The W register loads whenever it is empty or its beat is taken, so a line leaves at one beat per cycle, and the first beat is valid at the port two cycles after the entry's RAM read. Two syndrome units check the RAM outputs, and ``WUSER`` of both beats is set when the entry is poisoned or either word has a nonzero syndrome. The AW payload is read from its meta RAM when the entry is issued and is copied into the AW register, so AW is valid two cycles after the issue and the first W beat one cycle later. The B response reads the entry's address and tracker from RAM, so the marker insertion follows the B handshake by one cycle. The write done event and ``wb_ue_valid_o`` are registered once more and follow it by two cycles. The no-allocate flag of each entry is kept in flops.
+Both words of an entry are read together and stay in the RAM outputs until the second beat has moved into the W register, which is also the cycle that reads the next entry. The W register loads whenever it is empty or its beat is taken, so a line leaves at one beat per cycle, and the first beat is valid at the port two cycles after the entry's RAM read. Two syndrome units check the RAM outputs, and ``WUSER`` of both beats is set when the entry is poisoned or either word has a nonzero syndrome. The AW payload is read from its meta RAM when the entry is issued and is copied into the AW register (both in ``dorl_evict_aw``, with the issue arbiter and the queue that orders the W beats), so AW is valid two cycles after the issue and the first W beat one cycle later. The B response reads the entry's address and tracker from RAM, so the marker insertion follows the B handshake by one cycle. The write done event and ``wb_ue_valid_o`` are registered once more and follow it by two cycles. The no-allocate flag of each entry is kept in flops.
 
 A no-allocate write is taken into an input register while ``nreq_ready_o`` is high, and ``nreq_ready_o`` is the registered empty flag of that register. The write is allocated from the register in the first cycle without a victim write in which no other no-allocate data read is in flight, because a victim write arrives without notice and always takes its entry at once. Its data is written into the entry in the cycle of ``nrd_done_i``, and it is read again from the line buffer if a victim write arrives in that cycle. A write waiting in the register answers the same-line check as an entry does.
 

@@ -50,6 +50,7 @@ rtl/slice/dorl_lbuf.sv
 rtl/slice/dorl_mem.sv
 rtl/slice/dorl_evict_mark.sv
 rtl/slice/dorl_evict_w.sv
+rtl/slice/dorl_evict_aw.sv
 rtl/slice/dorl_evict.sv
 rtl/slice/dorl_stash.sv
 rtl/slice/dorl_slice.sv

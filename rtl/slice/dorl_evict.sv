@@ -71,7 +71,6 @@ module dorl_evict
   localparam int unsigned MatchW = 12;
   localparam int unsigned FoldParts = (LineAddrW + MatchW - 1) / MatchW;
   localparam int unsigned IssueDepth = 4;
-  localparam int unsigned IssueCountW = $clog2(IssueDepth + 1);
 
   typedef logic [VbW-1:0] vb_idx_t;
   typedef logic [MatchW-1:0] match_t;
@@ -89,12 +88,7 @@ module dorl_evict
     return folded;
   endfunction
 
-  // entry fields read by the AW channel and by the B channel, each from its own RAM
-  typedef struct packed {
-    line_addr_t addr;
-    logic [PartW-1:0] part;
-  } aw_meta_t;
-
+  // entry fields read by the B channel, the AW channel keeps its own
   typedef struct packed {
     line_addr_t addr;
     trk_id_t trk;
@@ -128,7 +122,6 @@ module dorl_evict
   logic nrd_idle;
   logic [VbEntries-1:0] alloc_match;
   vb_idx_t alloc_pred;
-  aw_meta_t aw_wdata;
   b_meta_t b_wdata;
 
   // no-allocate data
@@ -146,21 +139,9 @@ module dorl_evict
   logic [VbEntries-1:0] ready_vec;
   logic [VbEntries-1:0] issue_gnt;
   vb_idx_t issue_idx;
-  logic issue_any;
-  logic meta_free;
   logic issue_fire;
-  logic meta_valid_q;
-  vb_idx_t meta_idx_q;
-  aw_meta_t aw_meta;
-  logic aw_load;
-  logic aw_valid_q;
-  logic aw_empty_q;
-  vb_idx_t aw_idx_q;
-  aw_meta_t aw_q;
 
   // write data
-  logic issue_ready;
-  logic [IssueCountW-1:0] unused_issue_count;
   logic wq_valid;
   vb_idx_t wq_idx;
   logic w_load;
@@ -297,22 +278,7 @@ module dorl_evict
     end
   end
 
-  assign aw_wdata = '{addr: alloc_addr, part: vwr_valid_i ? vwr_i.part : hold_q.part};
-  assign b_wdata  = '{addr: alloc_addr, trk: hold_q.trk};
-
-  dorl_ram_1r1w #(
-      .Depth(VbEntries),
-      .Width($bits(aw_meta_t))
-  ) u_aw_meta (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .we_i(alloc),
-      .waddr_i(alloc_idx),
-      .wdata_i(aw_wdata),
-      .re_i(issue_fire),
-      .raddr_i(issue_idx),
-      .rdata_o(aw_meta)
-  );
+  assign b_wdata = '{addr: alloc_addr, trk: hold_q.trk};
 
   dorl_ram_1r1w #(
       .Depth(VbEntries),
@@ -393,76 +359,34 @@ module dorl_evict
     );
   end
 
-  // pick an entry to send
+  // write address
+  dorl_evict_aw #(
+      .IssueDepth(IssueDepth)
+  ) u_aw (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .alloc_i(alloc),
+      .alloc_idx_i(alloc_idx),
+      .alloc_addr_i(alloc_addr),
+      .alloc_part_i(vwr_valid_i ? vwr_i.part : hold_q.part),
+      .ready_i(ready_vec),
+      .issue_fire_o(issue_fire),
+      .issue_gnt_o(issue_gnt),
+      .issue_idx_o(issue_idx),
+      .line_valid_o(wq_valid),
+      .line_idx_o(wq_idx),
+      .line_read_i(w_load),
+      .mem_awvalid_o(mem_awvalid_o),
+      .mem_awready_i(mem_awready_i),
+      .mem_awid_o(mem_awid_o),
+      .mem_awaddr_o(mem_awaddr_o),
+      .mem_awlen_o(mem_awlen_o),
+      .mem_awsize_o(mem_awsize_o),
+      .mem_awburst_o(mem_awburst_o),
+      .mem_awuser_o(mem_awuser_o)
+  );
+
   assign ready_vec = vb_valid_q & vb_filled_q & ~vb_issued_q & ~vb_wait_q;
-  assign aw_load = meta_valid_q && (aw_empty_q || mem_awready_i);
-  assign meta_free = !meta_valid_q || aw_load;
-  assign issue_fire = issue_any && meta_free && issue_ready;
-
-  dorl_rr_arb #(
-      .N(VbEntries)
-  ) u_issue_arb (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .req_i(ready_vec),
-      .advance_i(issue_fire),
-      .gnt_o(issue_gnt),
-      .idx_o(issue_idx),
-      .valid_o(issue_any)
-  );
-
-  // The meta RAM output holds while no entry is issued, and it is copied into the AW register,
-  // because a macro's clock to output leaves too little of the port budget. The AW valid flop
-  // drives only the port, and an inverted copy (which synthesis does not merge) the enables.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      meta_valid_q <= 1'b0;
-      aw_valid_q   <= 1'b0;
-      aw_empty_q   <= 1'b1;
-    end else begin
-      if (meta_free) begin
-        meta_valid_q <= issue_fire;
-      end
-      if (aw_empty_q || mem_awready_i) begin
-        aw_valid_q <= meta_valid_q;
-        aw_empty_q <= !meta_valid_q;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (issue_fire) begin
-      meta_idx_q <= issue_idx;
-    end
-    if (aw_load) begin
-      aw_idx_q <= meta_idx_q;
-      aw_q <= aw_meta;
-    end
-  end
-
-  assign mem_awvalid_o = aw_valid_q;
-  assign mem_awid_o = MemIdW'(aw_idx_q);
-  assign mem_awaddr_o = {aw_q.addr, {LineOffW{1'b0}}};
-  assign mem_awlen_o = 8'd1;
-  assign mem_awsize_o = 3'd5;
-  assign mem_awburst_o = BurstIncr;
-  assign mem_awuser_o = MemUserW'(aw_q.part);
-
-  // W beats follow the AW order
-  dorl_fifo #(
-      .Depth(IssueDepth),
-      .T(vb_idx_t)
-  ) u_issue_fifo (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .push_valid_i(issue_fire),
-      .push_ready_o(issue_ready),
-      .push_data_i(issue_idx),
-      .pop_valid_o(wq_valid),
-      .pop_ready_i(w_load),
-      .pop_data_o(wq_idx),
-      .count_o(unused_issue_count)
-  );
 
   // W beats, from a register of their own
   dorl_evict_w u_w (
@@ -601,17 +525,12 @@ module dorl_evict
   `DORL_ASSERT_KNOWN(vwr_valid_known, vwr_valid_i)
   `DORL_ASSERT_KNOWN(nreq_valid_known, nreq_valid_i)
   `DORL_ASSERT_KNOWN(bvalid_known, mem_bvalid_i)
-  `DORL_ASSERT_KNOWN(awready_known, mem_awready_i)
   `DORL_ASSERT_KNOWN(nrd_ready_known, nrd_ready_i)
   `DORL_ASSERT(vwr_has_entry, vwr_valid_i |-> any_free)
   `DORL_ASSERT(nreq_held, nreq_valid_i && !nreq_ready_o |=> nreq_valid_i && $stable(nreq_i))
   `DORL_ASSERT(nreq_ready_when_empty, nreq_ready_q == !hold_valid_q)
   `DORL_ASSERT(maint_busy_matches, maint_busy_q == |(vb_valid_q & vb_maint_q))
   `DORL_ASSERT(nrd_held, nrd_valid_o && !nrd_ready_i |=> nrd_valid_o && $stable(nrd_trk_o))
-  `DORL_ASSERT(aw_kept, mem_awvalid_o && !mem_awready_i |=> mem_awvalid_o)
-  `DORL_ASSERT(aw_empty_flag, aw_empty_q == !aw_valid_q)
-  `DORL_ASSERT(aw_stable, mem_awvalid_o && !mem_awready_i |=> $stable({mem_awid_o, mem_awaddr_o,
-                                                                       mem_awuser_o}))
   `DORL_ASSERT(bid_in_range, b_fire |-> (32'(mem_bid_i) < VbEntries))
   `DORL_ASSERT(b_for_issued, b_fire |-> vb_valid_q[b_idx] && vb_issued_q[b_idx])
   `DORL_ASSERT(one_nrd_in_flight, !(nrd_req_valid_q && nrd_wait_q))
