@@ -985,7 +985,7 @@ Op ports
      - the op register of ``dorl_sop``
      - ``DoRdVictim``, ``DoRdScrub``
 
-At most one op starts per cycle. The array read of a read-modify-write goes first, then the hit port, the set-level port and the tracker port. The set-level port is served ahead of the tracker port, so a step's reads start every second cycle, but once a tracker op has waited 16 cycles the set-level port is held off until that op starts. The hit port is not held off by that rule.
+At most one op starts per cycle. The array read of a read-modify-write goes first, then the hit port, the set-level port and the tracker port. A tracker op at the head of its buffer can be passed by at most two ops of the hit and set-level ports. After that, the hit and set-level ports are held off in every cycle in which the tracker op can start, until it starts. A tracker op that cannot start (a hazard, a full write queue, or an older hit op of its set and way) holds off nothing. In a stream of read hits, a waiting tracker op therefore starts within the next three read slots, while an unloaded hit still starts in the cycle it is presented.
 
 A hit op and a tracker op of one set and way start in the order their ports accepted them. Each stored entry of the hit and tracker buffers keeps one flag per entry of the other buffer that was accepted before it, and an op waits while an older op of the other buffer has its set and way. A tracker op accepted in the same cycle as a hit op counts as the older, because its tag decision came first.
 

@@ -56,8 +56,8 @@ module dorl_data_in
     output logic take_o
 );
 
-  localparam int unsigned TrkWaitLimit = 16;
-  localparam int unsigned TrkWaitW = $clog2(TrkWaitLimit + 1);
+  localparam int unsigned TrkPassLimit = 2;
+  localparam int unsigned TrkPassW = $clog2(TrkPassLimit + 1);
   localparam int unsigned OpPorts = 3;
   localparam int unsigned TrkPort = 0;
   localparam int unsigned SopPort = 1;
@@ -106,7 +106,8 @@ module dorl_data_in
   logic [OpPorts-1:0] is_rd;
   logic [OpPorts-1:0] hazard;
   logic [OpPorts-1:0] fits;
-  logic [TrkWaitW-1:0] trk_wait_q;
+  logic [TrkPassW-1:0] trk_passed_q;
+  logic trk_turn;
   logic trk_first;
   logic rd_slot;
   logic rmw_go;
@@ -311,22 +312,23 @@ module dorl_data_in
     end
   end
 
-  // The hit op goes first. The set-op port comes next, so that a step streams its reads back to
-  // back, but once a tracker op has waited TrkWaitLimit cycles the set-op port is held off.
+  // The hit op goes first and the set-op port next, so that a step streams its reads back to
+  // back. A tracker op at the head is passed by at most TrkPassLimit ops of the other two ports,
+  // then it takes the next start that it fits.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      trk_wait_q <= '0;
+      trk_passed_q <= '0;
     end else if (!head_valid[TrkPort] || go[TrkPort]) begin
-      trk_wait_q <= '0;
-    end else if (!trk_first) begin
-      trk_wait_q <= trk_wait_q + 1'b1;
+      trk_passed_q <= '0;
+    end else if (!trk_turn && (go[HitPort] || go[SopPort])) begin
+      trk_passed_q <= trk_passed_q + 1'b1;
     end
   end
 
-  assign trk_first = (trk_wait_q == TrkWaitW'(TrkWaitLimit));
-  assign go[HitPort] = head_valid[HitPort] && fits[HitPort] && !hop_blocked;
-  assign go[SopPort] = head_valid[SopPort] && fits[SopPort] && !go[HitPort] &&
-      !(trk_first && head_valid[TrkPort]);
+  assign trk_turn = (trk_passed_q == TrkPassW'(TrkPassLimit));
+  assign trk_first = trk_turn && head_valid[TrkPort] && fits[TrkPort] && !dop_blocked;
+  assign go[HitPort] = head_valid[HitPort] && fits[HitPort] && !hop_blocked && !trk_first;
+  assign go[SopPort] = head_valid[SopPort] && fits[SopPort] && !go[HitPort] && !trk_first;
   assign go[TrkPort] = head_valid[TrkPort] && fits[TrkPort] && !dop_blocked && !go[HitPort] &&
       !go[SopPort];
 
@@ -371,7 +373,7 @@ module dorl_data_in
                            line_d_i.source, line_d_i.maint};
 
   `DORL_ASSERT(one_take, $onehot0(go))
-  `DORL_ASSERT(trk_waits_no_longer, trk_first && head_valid[TrkPort] |-> !go[SopPort])
+  `DORL_ASSERT(trk_turn_has_op, trk_turn |-> head_valid[TrkPort])
   `DORL_ASSERT(no_read_past_write, go[TrkPort] && is_rd[TrkPort] |-> !hazard[TrkPort])
   `DORL_ASSERT(hop_no_read_past_write, go[HitPort] |-> !hazard[HitPort])
   `DORL_ASSERT(sop_no_read_past_write, go[SopPort] |-> !hazard[SopPort])
