@@ -220,5 +220,5 @@ The architecture was reviewed before design work by working concrete cases throu
    * - 42
      - A grant leaves the control queue for the control response output, whose ready stays low, and its reservation's time-out starts. The reservation expires before the grant has left the slice, against the time-out rule of the interface specification, so a resend sent in time can be refused.
      - wrong behaviour (a well-formed resend refused)
-     - Not fixed. The time-out must start when the grant is taken by the response queue.
-     - Formal task trk_rsv_once fails at step 23 (listed in ``dv/formal/known_failures.txt``)
+     - Fixed. A grant arms its reservation when it is taken from the control response output of the slice, and ``dorl_trk_ctrlq`` holds its tracker number until then.
+     - Formal task trk_rsv_once (bounded at depth 25, passes), top-level cases of the held grant

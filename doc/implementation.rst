@@ -610,7 +610,7 @@ Formal proofs
 
 ``make formal`` runs the SymbiYosys tasks of ``dv/formal`` on the small configuration selected by ``DORL_FORMAL`` in ``dorl_pkg``, which has 2 slices, 4 sets, 2 ways, 4 trackers, 2 ports and 2 sources per port. Each harness instantiates one unit, drives its inputs from a model of the units around it and states one property per task as immediate assertions. The design's own assertions are not compiled (``DORL_ASSERT_ON`` is left undefined), because Yosys reads only immediate assertions.
 
-The tasks run in parallel, one per core (``FORMAL_JOBS`` overrides the count), and each is stopped after 420 s. ``dv/formal/run.sh`` prints one line per task with its result and run time: proved (k-induction), bounded at depth N (no failure in the first N cycles after reset), every cover reached within depth N, or FAILED with the solver status. The run fails on any failure, undecided result, error or time-out. A task listed in ``dv/formal/known_failures.txt`` with its reason prints KNOWN and does not fail the run, and a listed task that passes fails it, so the list stays current. The list holds ``trk_rsv_once``, which fails on this RTL for the reason given there.
+The tasks run in parallel, one per core (``FORMAL_JOBS`` overrides the count), and each is stopped after 420 s. ``dv/formal/run.sh`` prints one line per task with its result and run time: proved (k-induction), bounded at depth N (no failure in the first N cycles after reset), every cover reached within depth N, or FAILED with the solver status. The run fails on any failure, undecided result, error or time-out. A task listed in ``dv/formal/known_failures.txt`` with its reason prints KNOWN and does not fail the run, and a listed task that passes fails it, so the list stays current. The list is empty.
 
 .. list-table:: Properties
    :header-rows: 1
@@ -665,8 +665,8 @@ The tasks run in parallel, one per core (``FORMAL_JOBS`` overrides the count), a
      - 162 s
    * - ``trk_rsv_once``
      - Resends admitted on reservations and expiries never outnumber the grants handed out before them, so no reservation is used twice or both used and expired in one cycle.
-     - fails in cycle 23 (known)
-     - 107 s
+     - bounded at depth 25
+     - 251 s
    * - ``trk_answer_bound``
      - With every ready high, lookups never allocated, hit, parked or replayed, memory answering after two cycles and no new request after cycle 8, every admitted request is answered within 28 cycles.
      - bounded at depth 48
