@@ -666,7 +666,7 @@ The tasks run in parallel, one per core (``FORMAL_JOBS`` overrides the count), a
    * - ``trk_rsv_once``
      - Resends admitted on reservations and expiries never outnumber the grants handed out before them, so no reservation is used twice or both used and expired in one cycle.
      - bounded at depth 25
-     - 251 s
+     - 47 s
    * - ``trk_answer_bound``
      - With every ready high, lookups never allocated, hit, parked or replayed, memory answering after two cycles and no new request after cycle 8, every admitted request is answered within 28 cycles.
      - bounded at depth 48
