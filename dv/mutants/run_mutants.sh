@@ -1,8 +1,9 @@
 #!/usr/bin/env bash
-# Apply each mutant of an enabled unit to a copy of the tree and run the test named in its row.
-# The test exits 1 when it catches the mutant, 3 when it did not build and 124 when it ran out
-# of wall-clock time. Only exit 1 is a kill. MUTANT_KIND=top or unit runs only the rows that
-# use a top-level case or only those that use a unit testbench.
+# Apply each mutant to a copy of the tree and run the test named in its row.
+# The test exits 1 when it catches the mutant, 3 when it did not build, 4 when a case crashed
+# and 124 when it ran out of wall-clock time. Only exit 1 without a crash in the log is a kill.
+# MUTANT_KIND=top or unit runs only the rows that use a top-level case or only those that use a
+# unit testbench, and MUTANT_UNITS or MUTANT_ROWS limits the run to the named units or row ids.
 set -uo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 table=$root/dv/mutants/mutants.tsv
@@ -10,16 +11,27 @@ enabled=$root/dv/mutants/enabled.txt
 waived=$root/dv/mutants/waived.txt
 equivalent=$root/dv/mutants/equivalent.txt
 want=${MUTANT_KIND:-all}
-work=$root/build/mutants${MUTANT_UNITS:+_run}
+work=$root/build/mutants
+[ -z "${MUTANT_UNITS:-}${MUTANT_ROWS:-}" ] || work=${work}_run
 [ "$want" = all ] || work=${work}_$want
 jobs=${MUTANT_JOBS:-4}
 
 [ -f "$table" ] || { echo "mutants: no table $table"; exit 1; }
 [ -f "$enabled" ] || { echo "mutants: no list $enabled"; exit 1; }
+# a missing tool fails the run instead of turning every row into a kill or a build failure
+missing=0
+for tool in python3 verilator make c++ tar timeout; do
+  command -v "$tool" >/dev/null || { echo "mutants: missing tool $tool"; missing=1; }
+done
+python3 -c 'import galois' 2>/dev/null || { echo "mutants: missing Python package galois"; missing=1; }
+[ ! -s "$equivalent" ] || command -v eqy >/dev/null || { echo "mutants: missing tool eqy"; missing=1; }
+[ "$missing" -eq 0 ] || exit 1
+
 rm -rf "$work"
 mkdir -p "$work"
 
-# Copies sit at one depth below the root, so ccache finds the objects of other builds.
+# ccache hashes paths under the root relative to the compile folder, so a copy hits the objects
+# of the main build
 export CCACHE_BASEDIR=${CCACHE_BASEDIR:-$root}
 
 run_one() {
@@ -32,8 +44,12 @@ run_one() {
     echo line-gone >"$work/$id.result"
     return
   fi
-  (cd "$copy" && timeout 1200 bash -c "$test" >"$work/$id.log" 2>&1)
+  (cd "$copy" && timeout "${MUTANT_TIMEOUT:-1200}" bash -c "$test" >"$work/$id.log" 2>&1)
   local code=$?
+  # a signal or a stopped simulator also ends a unit testbench with exit 1
+  if [ "$code" -eq 1 ] && grep -qE "$crash" "$work/$id.log"; then
+    code=4
+  fi
   # a survivor listed as equivalent is proved again on this tree
   if [ "$code" -eq 0 ] && grep -q "^$id " "$equivalent" 2>/dev/null; then
     bash "$root/dv/mutants/prove_equiv.sh" "$id" >"$work/$id.equiv.log" 2>&1 && code=10 || code=11
@@ -44,12 +60,17 @@ run_one() {
     11) echo proof-failed ;;
     1) echo killed ;;
     3) echo no-build ;;
+    4) echo crashed ;;
     124) echo timeout ;;
     *) echo "error, exit code $code" ;;
   esac >"$work/$id.result"
   echo "$((SECONDS - start))" >"$work/$id.seconds"
+  times >"$work/$id.times"
+  awk 'NR == 2 { gsub(/[ms]/, " "); printf "%.0f\n", $1 * 60 + $2 + $3 * 60 + $4 }' "$work/$id.times" >"$work/$id.cpu"
   rm -rf "$copy"
 }
+
+crash="Segmentation fault|Aborted|Bus error|Floating point exception|Illegal instruction|core dumped|terminate called|didn't converge|crashed with exit code"
 
 # top-level rows first, because they take longest
 rows=$(grep -v '^#' "$table" | tail -n +2 | awk -F'\t' '{ print ($8 ~ /top_case/ ? 0 : 1) "\t" $0 }' |
@@ -57,10 +78,13 @@ rows=$(grep -v '^#' "$table" | tail -n +2 | awk -F'\t' '{ print ($8 ~ /top_case/
 
 ids=()
 while IFS=$'\t' read -r id unit file line kind old new test; do
+  [ -z "${MUTANT_ROWS:-}" ] || [[ " $MUTANT_ROWS " == *" $id "* ]] || continue
   if [ -n "${MUTANT_UNITS:-}" ]; then
     [[ " $MUTANT_UNITS " == *" $unit "* ]] || continue
-  else
-    grep -qx "$unit" "$enabled" || continue
+  elif ! grep -qx "$unit" "$enabled"; then
+    echo "unit $unit not enabled" >"$work/$id.result"
+    ids+=("$id")
+    continue
   fi
   case $want in
     top) [[ $test == *top_case.sh* ]] || continue ;;
@@ -79,6 +103,8 @@ failed=0
 for id in $(printf '%s\n' "${ids[@]}" | sort -n); do
   verdict=$(cat "$work/$id.result" 2>/dev/null || echo missing)
   seconds=$(cat "$work/$id.seconds" 2>/dev/null || echo -)
+  cpu=$(cat "$work/$id.cpu" 2>/dev/null || echo -)
+  caught=$(grep -o '^caught by .*' "$work/$id.log" 2>/dev/null | tail -1)
   if [ "$verdict" = proved ]; then
     verdict="survived, proved equivalent: $(grep "^$id " "$equivalent" | cut -d' ' -f2-)"
     killed=$((killed + 1))
@@ -90,13 +116,14 @@ for id in $(printf '%s\n' "${ids[@]}" | sort -n); do
     killed=$((killed + 1))
   elif [ "$verdict" = killed ]; then
     killed=$((killed + 1))
+    [ -n "$caught" ] && verdict="killed, $caught"
   elif [ "$verdict" = line-gone ] || [ "$verdict" = no-build ]; then
     verdict="$verdict, row to be removed from the table"
     failed=$((failed + 1))
   else
     failed=$((failed + 1))
   fi
-  echo "mutant $id: $verdict (${seconds}s)"
+  echo "mutant $id: $verdict (${seconds} s, ${cpu} s CPU)"
 done
 echo "$killed passed, $failed failed"
 [ ${#ids[@]} -gt 0 ] || { echo "mutants: no enabled mutant ran"; exit 1; }
