@@ -79,9 +79,12 @@ MEASURE_CASES := latency bandwidth isolation miss_bandwidth correction_1bit corr
 
 measure: $(addprefix measure-,$(TEST_VARIANTS))
 
+# the figures are written out even when a case fails, and the target still fails
 measure-%: $(BUILD)/%/Vdorl_top
-	-bash dv/tests/run_tests.sh $* $(SEED) $(MEASURE_CASES)
-	@grep -H '^measure ' $(BUILD)/$*/logs/*.log | sed 's|.*/logs/||' | tee $(BUILD)/$*/measure.txt
+	@status=0; bash dv/tests/run_tests.sh $* $(SEED) $(MEASURE_CASES) || status=1; \
+	grep -H '^measure ' $(addprefix $(BUILD)/$*/logs/,$(addsuffix @$(SEED).log,$(MEASURE_CASES))) 2>/dev/null | \
+		sed 's|.*/logs/||' | tee $(BUILD)/$*/measure.txt; \
+	exit $$status
 
 mutants:
 	bash dv/mutants/run_mutants.sh
