@@ -46,9 +46,17 @@ run_one() {
   fi
   (cd "$copy" && timeout "${MUTANT_TIMEOUT:-1200}" bash -c "$test" >"$work/$id.log" 2>&1)
   local code=$?
-  # a signal or a stopped simulator also ends a unit testbench with exit 1
-  if [ "$code" -eq 1 ] && grep -qE "$crash" "$work/$id.log"; then
-    code=4
+  # A signal, a hang or a stopped simulator also ends a unit testbench with exit 1, so a kill
+  # also needs a verdict in every log that the row names.
+  if [ "$code" -eq 1 ]; then
+    grep -qE "$crash" "$work/$id.log" && code=4
+    for log in $(grep -oE '[^ ()]*build/[^ ()]*\.log' "$work/$id.log" | sort -u); do
+      [[ $log == /* ]] || log=$copy/$log
+      if [ -f "$log" ] && ! grep -qE 'FAIL|%Error|[Aa]ssert' "$log"; then
+        echo "no verdict in $log" >>"$work/$id.log"
+        code=4
+      fi
+    done
   fi
   # a survivor listed as equivalent is proved again on this tree
   if [ "$code" -eq 0 ] && grep -q "^$id " "$equivalent" 2>/dev/null; then
