@@ -4,6 +4,7 @@
 #   BUILD (default build) is where VARIANT/Vdorl_top is found, JOBS (default 2) how many cases run at once.
 #   CASE_TIMEOUT (default 600, and 10800 for a case marked measure) limits each case in seconds.
 #   A build with coverage writes the data of each case next to its log, as CASE@SEED.dat.
+#   CASE@SEED.log.status holds the exit code, the wall time and the CPU time in seconds.
 set -u
 cd "$(dirname "$0")/../.."
 
@@ -78,13 +79,18 @@ run_one() {
   local start=$SECONDS
   rm -f "$logs/${names[$index]}.dat"
   DORL_COVERAGE_FILE="$logs/${names[$index]}.dat" timeout "${limits[$index]}" bash -c "${commands[$index]}" >"$log" 2>&1
-  echo "$? $((SECONDS - start))" >"$log.status"
+  local code=$?
+  times >"$log.times"
+  local cpu
+  cpu=$(awk 'END { gsub(/[ms]/, " "); printf "%.0f", $1 * 60 + $2 + $3 * 60 + $4 }' "$log.times")
+  rm -f "$log.times"
+  echo "$code $((SECONDS - start)) $cpu" >"$log.status"
 }
 
 # longest cases of the previous run start first
 order=$(for index in "${!names[@]}"; do
   previous=0
-  [ -f "$logs/${names[$index]}.log.status" ] && read -r _ previous <"$logs/${names[$index]}.log.status"
+  [ -f "$logs/${names[$index]}.log.status" ] && read -r _ previous _ <"$logs/${names[$index]}.log.status"
   echo "${previous:-0} $index"
 done | sort -rn | cut -d' ' -f2)
 
@@ -105,22 +111,22 @@ for index in "${!names[@]}"; do
   entry=${names[$index]}
   name=${entry%@*}
   log="$logs/$entry.log"
-  read -r code seconds <"$log.status"
+  read -r code seconds cpu <"$log.status"
   summary=$(grep -E '^(PASS|FAIL) ' "$log" | tail -1)
   [ -z "$summary" ] && summary="no summary line, exit code $code"
   listed=${known[$name]:-${known[$name:$variant]:-}}
   if [ "$code" -eq 0 ] && [[ $summary == PASS* ]]; then
     passed=$((passed + 1))
     if [ -n "$listed" ]; then
-      echo "PASS   $entry ($variant, ${seconds}s) listed in known_issues.txt, remove it"
+      echo "PASS   $entry ($variant, ${seconds} s, ${cpu:-?} s CPU) listed in known_issues.txt, remove it"
     else
-      echo "PASS   $entry ($variant, ${seconds}s)"
+      echo "PASS   $entry ($variant, ${seconds} s, ${cpu:-?} s CPU)"
     fi
   elif [ -n "$listed" ]; then
-    echo "KNOWN  $entry ($variant, ${seconds}s) $summary"
+    echo "KNOWN  $entry ($variant, ${seconds} s, ${cpu:-?} s CPU) $summary"
   else
     failed=$((failed + 1))
-    echo "FAIL   $entry ($variant, ${seconds}s) $summary, log $log"
+    echo "FAIL   $entry ($variant, ${seconds} s, ${cpu:-?} s CPU) $summary, log $log"
   fi
 done
 echo "$passed passed, $failed failed"
