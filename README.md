@@ -33,7 +33,7 @@ The specification of everything visible at the ports and registers is `doc/inter
 
 ## Build and test
 
-The tools are Verilator 5.052, Yosys 0.69 with `read_slang`, slang, SymbiYosys with yices and ABC, eqy, rumur and Python 3 with `galois` (from PyPI). `.ci/run` installs the Debian and Python packages and runs the CI targets: lint and elab, formal, the unit-testbench mutant rows and the builds side by side, then the tests and coverage beside the top-level mutant rows, with job counts taken from `nproc`.
+The tools are Verilator 5.052, Yosys 0.69 with `read_slang`, slang, SymbiYosys with yices and ABC, eqy, rumur and Python 3 with `galois` (from PyPI). `.ci/run` installs the Debian and Python packages and runs the CI stages (Continuous integration below).
 
 | command | what it does |
 |---|---|
@@ -112,16 +112,59 @@ Synthesis of each unit alone (`bash syn/synth.sh SIZE MODULE`, Yosys with OpenST
 
 ## Continuous integration
 
-`.ci/run` of commit 45487fa in a clean clone with an empty HOME ran on eight cores while layout, synthesis and gate-level jobs shared the machine, so its times are not those of an idle machine. Its formal stage failed and its coverage stage missed four cover points; both were changed after that commit and were not run again through `.ci/run`. The two-core time has not been measured.
+`.ci/run` installs the Debian and Python packages, checks that the tools are present and runs four chains of stages side by side, with every job count derived from `nproc` (N in the table). Nothing is kept under HOME. ccache keeps its objects under `build`, so a mutant build takes from the cache every object that its fault did not change. A top-level mutant build of the slice compiled 2 of its 41 objects and took the others from the builds before it.
 
-| stage | result | time |
+| chain | stages in order | jobs |
+|---|---|---|
+| lint | `lint_elab` (`make lint elab`) | N/4 |
+| formal | `formal` (`make formal`) | N/4 tasks at a time |
+| unit | `unit` (`make unit`), then `mutants_unit` (`make mutants` with `MUTANT_KIND=unit`) | N/4 make jobs, then N/4 rows at a time |
+| simulation | `build` (`make build-all`), then `test` (`make top-ring top-axi`) beside `mutants_top` (`make mutants` with `MUTANT_KIND=top`) | N/4 compile jobs per build, then N/2 cases per build beside N/2 rows |
+
+`coverage` runs once every chain has ended, on the data that the unit testbenches and the top-level cases left. Each stage writes `build/ci_STAGE.log` and prints its wall time, its CPU time (user plus system, from the shell's `times`) and its exit code, and the run ends with the total of both. The time limits of a case (600 s), a mutant row (1,200 s) and a proof task (450 s) are set for eight cores and are stretched by 8/N on fewer cores, because the same stages then share each core.
+
+A top-level mutant build must use the job count of the main build, because Verilator groups its output files by that count and a build with other groups misses the cache.
+
+### Mutant rows
+
+Every row of `dv/mutants/mutants.tsv` runs in CI, and a row leaves the table only when its line is gone or it no longer builds. A top-level row runs its cases one at a time and stops at the first that fails. Where it was measured, the row names first the case that catches its fault at the least cost, and the other cases follow from the shortest to the longest. `run_mutants.sh` fails the run when a tool is missing or a row's unit is not enabled, and it fails a row whose line text is not found, that does not build, that survives without a waiver or an equivalence proof, or whose case crashes, hangs or runs out of time. A kill needs a case that ends with its own FAIL summary, or a unit testbench log with a verdict, so a crash or a hang is never counted as one.
+
+| row | unit | build | first case, measured to catch | CPU time of the row |
+|---|---|---|---|---|
+| 19 | ras | ring | `regs` (17 s) | 197 s |
+| 22 | evict | ring | `wb_error` (68 s) | 210 s |
+| 32 | data | ring | `random` | 259 s |
+
+These rows were run in a clean clone with `MUTANT_JOBS=2` and a build job count of 2 while the machine carried a load of 25 to 45. The other top-level rows name their cases from the shortest to the longest as timed in a `make test` on the same RTL, and which of their cases catches first was not measured.
+
+### Run time
+
+CPU times were measured on this machine while it carried a load of 20 to 45 on eight cores, so the wall times of these runs say nothing about an idle machine. The stages marked as not measured are given with their wall time and job count in the last full run below, which bounds their CPU time from above.
+
+| stage | CPU time | source |
+|---|---|---|
+| build | 1,136 s (ring 546 s, axi 590 s) | `make build JOBS=2` of each build in a clean clone with an empty cache, under `/usr/bin/time -v` |
+| mutants_top | about 220 s a row, so about 3,800 s for the 17 rows | three rows, 197 to 259 s each (table above) |
+| test | not measured, 4,183 s of wall time for the 138 single-threaded cases of one `make test` (ring 2,566 s, axi 1,617 s) | the status files of those cases |
+| lint_elab | not measured, at most 1,074 s | 537 s of wall time at two jobs |
+| formal | not measured | 230 s of wall time at eight tasks |
+| unit and mutants_unit | not measured | 2,307 s of wall time for the unit mutant rows at two rows at a time |
+| coverage | not measured | 13 s of wall time |
+
+The CPU time of one case under this load was about twice its wall time in the earlier `make test` (`first_access`, 15 s of CPU time against 8 s), so the figures above are high for an idle machine. Taking the wall time of each unmeasured stage times its job count as its CPU time gives about 16,700 s in all. At that figure the run would take about 2,100 s on eight idle cores and about 8,300 s on two, past both the 30-minute and the 120-minute limit. If the unmeasured stages use half of that bound, as the measured case did, the total is about 10,800 s, which gives about 1,350 s on eight cores and about 5,400 s on two. The simulation chain (build, then the 17 top-level mutant rows at four at a time) takes about 1,250 s of it on eight cores. Neither figure was measured, and the wall time on an idle machine was not measured either.
+
+### Last full run
+
+`.ci/run` of commit 45487fa, before the chains above, in a clean clone with an empty HOME, took 2,593 s on eight cores while layout, synthesis and gate-level jobs shared the machine. Its formal stage failed and its coverage stage missed four cover points, and both were changed after that commit.
+
+| stage | result | wall time |
 |---|---|---|
 | lint and elab | both builds at both sizes clean | 537 s |
-| formal | failed on `trk_cover_events`, `trk_cover_round` and `trk_answer_bound`; the two covers were then run alone at depths 18 and 19 and reached every cover, and `trk_answer_bound` is listed as a known failure | 230 s |
+| formal | failed on `trk_cover_events`, `trk_cover_round` and `trk_answer_bound`. The two covers were then run alone at depths 18 and 19 and reached every cover, and `trk_answer_bound` is listed as a known failure | 230 s |
 | build | both simulation models with coverage | 624 s |
 | test | 137 top-level cases (71 ring, 66 axi) and the three unit testbenches pass, and `axi_turn` fails as listed | 1,735 s after the build |
-| coverage | 99.4 % of lines and 99.4 % of branches; 141 cover points hit, and the demand-read correction points of `dorl_data` missed because their checker did not follow the new read hit op port, which it now does (checked to compile, not rerun) | 13 s after the tests |
-| mutants | 14 unit testbench rows: 13 caught and row 4 proved equivalent; 16 of the 17 top-level rows finished when this was written, 14 caught and rows 28 and 30 survived as waived, row 38 still running | 2,307 s (unit testbench rows) |
+| coverage | 99.4 % of lines and 99.4 % of branches. 141 cover points were hit, and the demand-read correction points of `dorl_data` were missed because their checker did not follow the new read hit op port, which it now does (checked to compile, not rerun) | 13 s after the tests |
+| mutants | 14 unit testbench rows: 13 caught and row 4 proved equivalent. 16 of the 17 top-level rows had finished when the stage was killed, 14 caught and rows 28 and 30 survived as waived, and row 38 was still running | 2,307 s (unit testbench rows) |
 
 ## Known issues
 
