@@ -46,8 +46,8 @@ run_one() {
   fi
   (cd "$copy" && timeout "${MUTANT_TIMEOUT:-1200}" bash -c "$test" >"$work/$id.log" 2>&1)
   local code=$?
-  # A signal, a hang or a stopped simulator also ends a unit testbench with exit 1, so a kill
-  # also needs a verdict in every log that the row names.
+  # a crash, a hang or a stopped simulator also ends a unit testbench with exit 1, so a kill
+  # needs a verdict in every log that the row names
   if [ "$code" -eq 1 ]; then
     grep -qE "$crash" "$work/$id.log" && code=4
     for log in $(grep -oE '[^ ()]*build/[^ ()]*\.log' "$work/$id.log" | sort -u); do
