@@ -135,6 +135,8 @@ Every row of `dv/mutants/mutants.tsv` runs in CI, and a row leaves the table onl
 | 22 | evict | ring | `wb_error` (68 s) | 210 s |
 | 32 | data | ring | `random` | 259 s |
 | 36 | ras | ring | `lost_entry_setway`, which runs 82,247 cycles before it ends (588 s of wall time under load, close to the 600 s limit) | 410 s |
+| 37 | ras | ring | `ce_retire` (562 s of wall time under load), after `lost_entry_setway` passed | 398 s |
+| 39 | front | ring | `link_errors` (36 s) | 102 s |
 
 These rows were run in a clean clone with `MUTANT_JOBS=2` and a build job count of 2 while the machine carried a load of 25 to 45. The other top-level rows name their cases from the shortest to the longest as timed in a `make test` on the same RTL, and which of their cases catches first was not measured.
 
@@ -145,14 +147,14 @@ CPU times were measured on this machine while it carried a load of 20 to 45 on e
 | stage | CPU time | source |
 |---|---|---|
 | build | 1,136 s (ring 546 s, axi 590 s) | `make build JOBS=2` of each build in a clean clone with an empty cache, under `/usr/bin/time -v` |
-| mutants_top | about 270 s a row, so about 4,600 s for the 17 rows | four rows, 197 to 410 s each (table above) |
+| mutants_top | about 260 s a row, so about 4,400 s for the 17 rows | six rows, 102 to 410 s each (table above) |
 | test | not measured, 4,183 s of wall time for the 138 single-threaded cases of one `make test` (ring 2,566 s, axi 1,617 s) | the status files of those cases |
 | lint_elab | not measured, at most 1,074 s | 537 s of wall time at two jobs |
 | formal | not measured | 230 s of wall time at eight tasks |
 | unit and mutants_unit | not measured | 2,307 s of wall time for the unit mutant rows at two rows at a time |
 | coverage | not measured | 13 s of wall time |
 
-The CPU time of one case under this load was about twice its wall time in the earlier `make test` (`first_access`, 15 s of CPU time against 8 s), so the figures above are high for an idle machine. Taking the wall time of each unmeasured stage times its job count as its CPU time gives about 17,500 s in all. At that figure the run would take about 2,200 s on eight idle cores and about 8,800 s on two, past both the 30-minute and the 120-minute limit. If the unmeasured stages use half of that bound, as the measured case did, the total is about 11,600 s, which gives about 1,450 s on eight cores and about 5,800 s on two. The simulation chain (build, then the 17 top-level mutant rows at four at a time) takes about 1,450 s of it on eight cores. Neither figure was measured, and the wall time on an idle machine was not measured either.
+The CPU time of one case under this load was about twice its wall time in the earlier `make test` (`first_access`, 15 s of CPU time against 8 s), so the figures above are high for an idle machine. Taking the wall time of each unmeasured stage times its job count as its CPU time gives about 17,300 s in all. At that figure the run would take about 2,200 s on eight idle cores and about 8,600 s on two, past both the 30-minute and the 120-minute limit. If the unmeasured stages use half of that bound, as the measured case did, the total is about 11,400 s, which gives about 1,400 s on eight cores and about 5,700 s on two. The simulation chain (build, then the 17 top-level mutant rows at four at a time) takes about 1,400 s of it on eight cores. Neither figure was measured, and the wall time on an idle machine was not measured either.
 
 ### Last full run
 
