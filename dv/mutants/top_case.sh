@@ -14,6 +14,9 @@ make -s build VARIANT="$variant" JOBS="${MUTANT_BUILD_JOBS:-2}" >build/mutant_bu
   exit 3
 }
 
+# a fault can keep a case running to its cycle watchdog, which takes far longer than a pass
+export CASE_TIMEOUT=$((2 * ${CASE_TIMEOUT:-600}))
+
 for name in "$@"; do
   start=$SECONDS
   if JOBS=1 bash dv/tests/run_tests.sh "$variant" 1 "$name" >build/mutant_case.log 2>&1; then

@@ -121,7 +121,7 @@ Synthesis of each unit alone (`bash syn/synth.sh SIZE MODULE`, Yosys with OpenST
 | unit | `unit` (`make unit`), then `mutants_unit` (`make mutants` with `MUTANT_KIND=unit`) | N/4 make jobs, then N/4 rows at a time |
 | simulation | `build` (`make build-all`), then `test` (`make top-ring top-axi`) beside `mutants_top` (`make mutants` with `MUTANT_KIND=top`) | N/4 compile jobs per build, then N/2 cases per build beside N/2 rows |
 
-`coverage` runs once every chain has ended, on the data that the unit testbenches and the top-level cases left. Each stage writes `build/ci_STAGE.log` and prints its wall time, its CPU time (user plus system, from the shell's `times`) and its exit code, and the run ends with the total of both. The time limits of a case (600 s), a mutant row (1,200 s) and a proof task (450 s) are set for eight cores and are stretched by 8/N on fewer cores, because the same stages then share each core.
+`coverage` runs once every chain has ended, on the data that the unit testbenches and the top-level cases left. Each stage writes `build/ci_STAGE.log` and prints its wall time, its CPU time (user plus system, from the shell's `times`) and its exit code, and the run ends with the total of both. The time limits of a case (600 s, and twice that in a mutant row, where a fault can keep a case running to its cycle watchdog), a mutant row (2,400 s) and a proof task (450 s) are set for eight cores and are stretched by 8/N on fewer cores, because the same stages then share each core.
 
 A top-level mutant build must use the job count of the main build, because Verilator groups its output files by that count and a build with other groups misses the cache.
 
