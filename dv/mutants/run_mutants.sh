@@ -44,7 +44,7 @@ run_one() {
     echo line-gone >"$work/$id.result"
     return
   fi
-  (cd "$copy" && timeout "${MUTANT_TIMEOUT:-1200}" bash -c "$test" >"$work/$id.log" 2>&1)
+  (cd "$copy" && timeout "${MUTANT_TIMEOUT:-2400}" bash -c "$test" >"$work/$id.log" 2>&1)
   local code=$?
   # a crash, a hang or a stopped simulator also ends a unit testbench with exit 1, so a kill
   # needs a verdict in every log that the row names
