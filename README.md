@@ -136,6 +136,7 @@ Every row of `dv/mutants/mutants.tsv` runs in CI, and a row leaves the table onl
 | 32 | data | ring | `random` | 259 s |
 | 36 | ras | ring | `lost_entry_setway`, which runs 82,247 cycles before it ends (588 s of wall time under load, close to the 600 s limit) | 410 s |
 | 37 | ras | ring | `ce_retire` (562 s of wall time under load), after `lost_entry_setway` passed | 398 s |
+| 38 | ras | ring | `scrub_ce_demand` (27 s), after the six shorter cases passed | 399 s, of which about 340 s of wall time went to the six passing cases |
 | 39 | front | ring | `link_errors` (36 s) | 102 s |
 
 These rows were run in a clean clone with `MUTANT_JOBS=2` and a build job count of 2 while the machine carried a load of 25 to 45. The other top-level rows name their cases from the shortest to the longest as timed in a `make test` on the same RTL, and which of their cases catches first was not measured.
@@ -147,7 +148,7 @@ CPU times were measured on this machine while it carried a load of 20 to 45 on e
 | stage | CPU time | source |
 |---|---|---|
 | build | 1,136 s (ring 546 s, axi 590 s) | `make build JOBS=2` of each build in a clean clone with an empty cache, under `/usr/bin/time -v` |
-| mutants_top | about 260 s a row, so about 4,400 s for the 17 rows | six rows, 102 to 410 s each (table above) |
+| mutants_top | about 260 s a row, so about 4,400 s for the 17 rows | seven rows, 102 to 410 s each (table above) |
 | test | not measured, 4,183 s of wall time for the 138 single-threaded cases of one `make test` (ring 2,566 s, axi 1,617 s) | the status files of those cases |
 | lint_elab | not measured, at most 1,074 s | 537 s of wall time at two jobs |
 | formal | not measured | 230 s of wall time at eight tasks |
