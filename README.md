@@ -129,22 +129,22 @@ A top-level mutant build must use the job count of the main build, because Veril
 
 Every row of `dv/mutants/mutants.tsv` runs in CI, and a row leaves the table only when its line is gone or it no longer builds. A top-level row runs its cases one at a time and stops at the first that fails. Where it was measured, the row names first the case that catches its fault at the least cost, and the other cases follow from the shortest to the longest. `run_mutants.sh` fails the run when a tool is missing or a row's unit is not enabled, and it fails a row whose line text is not found, that does not build, that survives without a waiver or an equivalence proof, or whose case crashes, hangs or runs out of time. A kill needs a case that ends with its own FAIL summary, or a unit testbench log with a verdict, so a crash or a hang is never counted as one.
 
-| row | unit | build | first case, measured to catch | CPU time of the row |
+| row | unit | build | first case, measured to catch (wall time) | CPU time of the row |
 |---|---|---|---|---|
 | 19 | ras | ring | `regs` (17 s) | 197 s |
 | 20 | lbuf | ring | `stuck_port` (15 s) | 156 s |
 | 22 | evict | ring | `wb_error` (68 s) | 210 s |
-| 32 | data | ring | `random` | 259 s |
+| 32 | data | ring | `random` (227 s) | 259 s |
 | 36 | ras | ring | `lost_entry_setway`, which runs 82,247 cycles before it ends (588 s of wall time under load, close to the 600 s limit) | 410 s |
 | 37 | ras | ring | `ce_retire` (562 s of wall time under load), after `lost_entry_setway` passed | 398 s |
 | 38 | ras | ring | `scrub_ce_demand` (27 s), after the six shorter cases passed | 399 s, of which about 340 s of wall time went to the six passing cases |
 | 39 | front | ring | `link_errors` (36 s) | 102 s |
 
-These rows were run in a clean clone with `MUTANT_JOBS=2` and a build job count of 2 while the machine carried a load of 25 to 45. The other top-level rows name their cases from the shortest to the longest as timed in a `make test` on the same RTL, and which of their cases catches first was not measured.
+These rows were run in a clean clone, one or two at a time with a build job count of 2, while the machine carried a load of 25 to 45. The other top-level rows name their cases from the shortest to the longest as timed in a `make test` on the same RTL, and which of their cases catches first was not measured.
 
 ### Run time
 
-CPU times were measured on this machine while it carried a load of 20 to 45 on eight cores, so the wall times of these runs say nothing about an idle machine. The stages marked as not measured are given with their wall time and job count in the last full run below, which bounds their CPU time from above.
+CPU times were measured on this machine while it carried a load of 20 to 45 on eight cores, so the wall times of these runs say nothing about an idle machine. The stages marked as not measured are given with their wall time and job count in the last full run below, which gives a rough bound of their CPU time.
 
 | stage | CPU time | source |
 |---|---|---|
