@@ -133,6 +133,7 @@ Every row of `dv/mutants/mutants.tsv` runs in CI, and a row leaves the table onl
 |---|---|---|---|---|
 | 19 | ras | ring | `regs` (17 s) | 197 s |
 | 20 | lbuf | ring | `stuck_port` (15 s) | 156 s |
+| 21 | mem | ring | `smoke` (6 s) | 179 s |
 | 22 | evict | ring | `wb_error` (68 s) | 210 s |
 | 32 | data | ring | `random` (227 s) | 259 s |
 | 36 | ras | ring | `lost_entry_setway`, which runs 82,247 cycles before it ends (588 s of wall time under load, close to the 600 s limit) | 410 s |
@@ -149,7 +150,7 @@ CPU times were measured on this machine while it carried a load of 20 to 45 on e
 | stage | CPU time | source |
 |---|---|---|
 | build | 1,136 s (ring 546 s, axi 590 s) | `make build JOBS=2` of each build in a clean clone with an empty cache, under `/usr/bin/time -v` |
-| mutants_top | about 260 s a row, so about 4,400 s for the 17 rows | eight rows, 102 to 410 s each (table above) |
+| mutants_top | about 260 s a row, so about 4,400 s for the 17 rows | nine rows, 102 to 410 s each (table above) |
 | test | not measured, 4,183 s of wall time for the 138 single-threaded cases of one `make test` (ring 2,566 s, axi 1,617 s) | the status files of those cases |
 | lint_elab | not measured in full. The four Verilator lints took 308 s (135 and 137 s at the full size, 17 and 19 s at the pnr size) | `make -j1 lint elab` in the clean clone, stopped during the Yosys elaboration, and 537 s of wall time at two jobs in the last full run |
 | formal | not measured | 230 s of wall time at eight tasks |
