@@ -152,12 +152,12 @@ CPU times were measured on this machine while it carried a load of 20 to 45 on e
 | build | 1,136 s (ring 546 s, axi 590 s) | `make build JOBS=2` of each build in a clean clone with an empty cache, under `/usr/bin/time -v` |
 | mutants_top | about 260 s a row, so about 4,400 s for the 17 rows | nine rows, 102 to 410 s each (table above) |
 | test | not measured, 4,183 s of wall time for the 138 single-threaded cases of one `make test` (ring 2,566 s, axi 1,617 s) | the status files of those cases |
-| lint_elab | not measured in full. The four Verilator lints took 308 s (135 and 137 s at the full size, 17 and 19 s at the pnr size) | `make -j1 lint elab` in the clean clone, stopped during the Yosys elaboration, and 537 s of wall time at two jobs in the last full run |
+| lint_elab | 920 s, of which 308 s for the four Verilator lints (135 and 137 s at the full size, 17 and 19 s at the pnr size) | `make -j1 lint elab` in the clean clone under `/usr/bin/time -v`, both builds at both sizes clean |
 | formal | not measured | 230 s of wall time at eight tasks |
 | unit and mutants_unit | not measured | 2,307 s of wall time for the unit mutant rows at two rows at a time |
 | coverage | not measured | 13 s of wall time |
 
-The CPU time of one case under this load was about twice its wall time in the earlier `make test` (`first_access`, 15 s of CPU time against 8 s), so the figures above are high for an idle machine. Taking the wall time of each unmeasured stage times its job count as its CPU time gives about 17,300 s in all. At that figure the run would take about 2,200 s on eight idle cores and about 8,600 s on two, past both the 30-minute and the 120-minute limit. If the unmeasured stages use half of that bound, as the measured case did, the total is about 11,400 s, which gives about 1,400 s on eight cores and about 5,700 s on two. The simulation chain (build, then the 17 top-level mutant rows at four at a time) takes about 1,400 s of it on eight cores. Neither figure was measured, and the wall time on an idle machine was not measured either.
+The CPU time of one case under this load was about twice its wall time in the earlier `make test` (`first_access`, 15 s of CPU time against 8 s), so the figures above are high for an idle machine. Taking the wall time of each unmeasured stage times its job count as its CPU time gives about 17,100 s in all. At that figure the run would take about 2,100 s on eight idle cores and about 8,600 s on two, past both the 30-minute and the 120-minute limit. If the unmeasured stages use half of that bound, as the measured case did, the total is about 11,800 s, which gives about 1,500 s on eight cores and about 5,900 s on two. The simulation chain (build, then the 17 top-level mutant rows at four at a time) takes about 1,400 s of it on eight cores. Neither figure was measured, and the wall time on an idle machine was not measured either.
 
 ### Last full run
 
