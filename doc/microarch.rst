@@ -606,6 +606,8 @@ Response credits go to trackers per port through an arbiter. The port's counter 
 
 The fill written and fill failed events of a merged read's owner are formed from registered rise flags in each entry, one cycle after the owner's flag changes. The fill owner lookup of ``dorl_trk_adm`` is registered, so the merged tracker loads its owner and the owner's flags two cycles after the ``TpMerge`` result. An event is seen by the merged tracker whenever the owner's flag was still clear at the load, because the event then arrives after it.
 
+Every output of ``dorl_trk_ent`` leaves a flop. Outputs that are plain state fields (op, port, way, credit, the response fields and the marker release, drop and no-allocate write requests) come from the state register. The other requests and flags are decoded from the next state of the entry by ``outputs_of`` in ``dorl_trk_entry_pkg`` and loaded into ``out_q`` at the same edge as the state, so they change in the same cycle as a decode of the state would. An assertion checks that ``out_q`` equals the decode of the present state. A lookup request needs the issue ok of ``dorl_trk_adm`` as well, which is not known a cycle ahead. The entry therefore gives only its waiting flag (``tp_wait_o``), and ``dorl_trk_req`` forms the lookup request from that flag and ``issue_ok``.
+
 Each boundary between the blocks is registered on at least one side. A registered signal leaves a flop, or enters one, with no more than a select or a few gates in front of it.
 
 .. list-table::
@@ -619,13 +621,16 @@ Each boundary between the blocks is registered on at least one side. A registere
      - neither. They are formed from the request in ``dorl_trk_retry``, and every receiving block decodes them in front of its entry, CAM, chain and payload RAM write registers.
    * - ``dorl_trk_ent`` to ``dorl_trk_adm``
      - active, free, hold, undecided, victim live, in pipe, write class, busy, fill owner, way
-     - neither for active, free, hold, undecided, victim live, in pipe and write class, which are decodes of entry state that meet the compare and chain logic of ``dorl_trk_adm``. ``dorl_trk_ent`` (entry flops) for the rest.
+     - ``dorl_trk_ent`` (``out_q`` of each entry for the decodes, entry flops for the rest)
    * - ``dorl_trk_ent`` to ``dorl_trk_retry``
      - active, free, port
-     - ``dorl_trk_ent`` (entry flops) for port. Neither for active and free, which are decodes of entry state (free is the release decision), and ``dorl_trk_count`` registers the release counts.
+     - ``dorl_trk_ent`` (``out_q`` of each entry, entry flops for port)
    * - ``dorl_trk_adm`` to ``dorl_trk_ent``
-     - issue ok, wake, merge load with owner number and owner flags
-     - ``dorl_trk_adm`` (``issue_ok_q``, wake register, merge result register)
+     - wake, merge load with owner number and owner flags
+     - ``dorl_trk_adm`` (wake register, merge result register)
+   * - ``dorl_trk_adm`` to ``dorl_trk_req``
+     - issue ok
+     - ``dorl_trk_adm`` (``issue_ok_n_q``)
    * - ``dorl_trk_adm`` to ``dorl_trk_ent``
      - line addresses (set of ``busy_o``)
      - ``dorl_trk_adm`` (CAM flops)
@@ -633,14 +638,14 @@ Each boundary between the blocks is registered on at least one side. A registere
      - admission clear
      - neither. The CAM compare in ``dorl_trk_adm`` meets the gate into the tag output register valid, the fresh issue register and the credit use register of ``dorl_trk_req``.
    * - ``dorl_trk_ent`` to ``dorl_trk_req``
-     - tag, data op, memory read and no-allocate write requests with their fields
-     - ``dorl_trk_ent`` (entry flops)
+     - tag, data op, memory read and no-allocate write requests with their fields, waiting for a lookup
+     - ``dorl_trk_ent`` (``out_q`` of each entry for the requests and tag fields, entry flops for the rest)
    * - ``dorl_trk_req`` to ``dorl_trk_ent``
      - takes with the data op credit flag, data op accepted
      - ``dorl_trk_req`` (``take_q`` of each pick, ``fresh_take_q``, ``dop_take_rsp_q``, ``dop_acc_q``)
    * - ``dorl_trk_ent`` to ``dorl_trk_rsp``
      - credit, control response, line-buffer response and event requests with their fields, port
-     - ``dorl_trk_ent`` (entry flops)
+     - ``dorl_trk_ent`` (``out_q`` of each entry for the credit, response and notice requests, entry flops for the rest)
    * - ``dorl_trk_rsp`` to ``dorl_trk_ent``
      - credit grants, takes with the kinds of event taken, response accepted
      - ``dorl_trk_rsp`` (``cred_give_q``, ``take_q`` of each pick, event output registers, ``rsp_acc_q``)
@@ -682,6 +687,9 @@ The timing changes add these cycles. Everything else keeps its timing.
    * - registered credit grant
      - credit arbiter into entry state
      - 1 before a credit can be used
+   * - entry outputs decoded from the next state
+     - entry state through the request decode into the pick arbiters, the credit arbiter and the ordering logic of ``dorl_trk_adm``
+     - none
    * - registered fill progress events
      - entry next state into ``written_evt_poison_q``
      - 1 for a merged read waiting on its owner

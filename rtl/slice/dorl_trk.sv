@@ -73,7 +73,7 @@ module dorl_trk
 
   logic [NumTrk-1:0] tp_fill_want;
   logic [NumTrk-1:0] tp_replay_want;
-  logic [NumTrk-1:0] tp_lookup_want;
+  logic [NumTrk-1:0] tp_wait;
   tp_kind_e [NumTrk-1:0] tp_kind;
   tag_state_e [NumTrk-1:0] tp_state;
   logic [NumTrk-1:0] tp_dirty;
@@ -207,7 +207,6 @@ module dorl_trk
       .adm_mask_i(req_i.mask),
       .adm_poison_i(req_i.poison),
       .adm_port_i(req_i.port),
-      .issue_ok_i(issue_ok),
       .wake_i(wake),
       .addr_i(addr),
       .merge_load_i(merge_load),
@@ -237,7 +236,7 @@ module dorl_trk
       .evt_take_drop_i(evt_take_drop),
       .tp_fill_want_o(tp_fill_want),
       .tp_replay_want_o(tp_replay_want),
-      .tp_lookup_want_o(tp_lookup_want),
+      .tp_wait_o(tp_wait),
       .tp_kind_o(tp_kind),
       .tp_state_o(tp_state),
       .tp_dirty_o(tp_dirty),
@@ -303,7 +302,8 @@ module dorl_trk
       .nreq_ready_i(nreq_ready_i),
       .tp_fill_want_i(tp_fill_want),
       .tp_replay_want_i(tp_replay_want),
-      .tp_lookup_want_i(tp_lookup_want),
+      .tp_wait_i(tp_wait),
+      .issue_ok_i(issue_ok),
       .tp_kind_i(tp_kind),
       .tp_state_i(tp_state),
       .tp_dirty_i(tp_dirty),

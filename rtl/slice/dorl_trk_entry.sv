@@ -13,12 +13,11 @@ module dorl_trk_entry
     input logic adm_poison_i,
     input logic [PortW-1:0] adm_port_i,
 
-    input logic issue_ok_i,
     input logic wake_i,
 
     output logic tp_fill_want_o,
     output logic tp_replay_want_o,
-    output logic tp_lookup_want_o,
+    output logic tp_wait_o,
     output tp_kind_e tp_kind_o,
     output tag_state_e tp_state_o,
     output logic tp_dirty_o,
@@ -106,15 +105,14 @@ module dorl_trk_entry
   entry_t decided;
   entry_t d;
   logic rd_tried_q;
+  logic rd_tried_d;
   logic rsp_slot_q;
-
-
-
+  logic rsp_slot_d;
+  entry_status_t status;
+  entry_out_t out_q;
 
   logic is_read;
   logic way_ops_done;
-  logic access_done;
-  logic effect_done;
   logic rsp_ready;
   logic release_now;
   logic tp_evt;
@@ -138,26 +136,10 @@ module dorl_trk_entry
   assign owner_poison = q.own_written ? q.own_poison : written_evt_poison_i;
 
   // progress of the array access
-  assign way_ops_done = !(q.vic_pend || q.mreq_pend || q.fill_wait || q.wr_pend || q.rd_pend ||
-                          q.rd_out || q.tpf_pend || q.tpu_pend || q.tp_out) && (q.dop_out == '0);
-  assign access_done = (q.state == StAccess) && way_ops_done && !q.nreq_pend && !q.nevt_wait;
-  assign effect_done = (q.state == StAccess) && !q.in_slot &&
-      !(q.vic_pend || q.mreq_pend || q.fill_wait || q.wr_pend || q.tpf_pend || q.tp_out ||
-        q.nreq_pend || q.nevt_wait);
-
-  always_comb begin
-    rsp_ready = 1'b0;
-    if (q.rsp_pend && q.state == StAccess) begin
-      unique case (q.route)
-        RouteLbuf: rsp_ready = !(q.fill_wait || q.mreq_pend || q.rd_pend || q.rd_out);
-        RouteCtl:  rsp_ready = (q.rsp_kind == RspComp) ? effect_done : 1'b1;
-        default:   rsp_ready = 1'b0;
-      endcase
-    end
-  end
-
-  assign release_now = access_done && !q.rsp_pend && !rsp_slot_q && !q.mrel_pend &&
-                       !q.notice_pend && !q.drop_pend && !q.credit;
+  assign status = status_of(q, rsp_slot_q);
+  assign way_ops_done = status.way_ops_done;
+  assign rsp_ready = status.rsp_ready;
+  assign release_now = status.release_now;
 
   // next state: the tag decision, then the progress of the issued ops and events
   dorl_trk_entry_decide u_decide (
@@ -229,58 +211,52 @@ module dorl_trk_entry
   end
 
   // a read op waits one cycle for a response credit before it falls back to the line buffer
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rd_tried_q <= 1'b0;
-      rsp_slot_q <= 1'b0;
-    end else begin
-      if (crsp_take_i || lrsp_take_i) begin
-        rsp_slot_q <= 1'b1;
-      end else if (rsp_acc_i) begin
-        rsp_slot_q <= 1'b0;
-      end
-      rd_tried_q <= q.rd_pend && !dop_take_i;
-    end
-  end
+  assign rd_tried_d = q.rd_pend && !dop_take_i;
+  assign rsp_slot_d = (crsp_take_i || lrsp_take_i) || (rsp_slot_q && !rsp_acc_i);
 
+  // The outputs are decoded from the next state and registered beside it, so every output
+  // leaves a flop and still changes in the same cycle as the state.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       q <= EntryReset;
+      rd_tried_q <= 1'b0;
+      rsp_slot_q <= 1'b0;
+      out_q <= outputs_of(EntryReset, 1'b0, 1'b0);
     end else begin
       q <= d;
+      rd_tried_q <= rd_tried_d;
+      rsp_slot_q <= rsp_slot_d;
+      out_q <= outputs_of(d, rd_tried_d, rsp_slot_d);
     end
   end
 
   // requests toward the shared channels
-  assign tp_lookup_want_o = (q.state == StWait) && issue_ok_i;
-  assign tp_replay_want_o = (q.state == StPark) && (q.backoff == '0);
-  assign tp_fill_want_o = (q.state == StAccess) && !q.tp_out && !q.in_slot &&
-      ((q.tpf_pend && !q.vic_pend && !q.wr_pend && !q.fill_wait &&
-        (!q.fill_acc || q.fill_written)) || (q.tpu_pend && !q.rd_out));
-  assign tp_kind_o = (q.state != StAccess) ? TpLookup : (q.tpf_pend ? TpFill : TpUpdate);
-  assign tp_state_o = q.tpf_pend ? q.fill_state : TagValid;
-  assign tp_dirty_o = q.tpf_pend ? q.fill_dirty : 1'b1;
-  assign tp_poison_o = (q.state != StAccess) ? q.poison : (q.tpf_pend ? q.wr_poison : 1'b1);
+  assign tp_wait_o = out_q.tp_wait;
+  assign tp_replay_want_o = out_q.tp_replay_want;
+  assign tp_fill_want_o = out_q.tp_fill_want;
+  assign tp_kind_o = out_q.tp_kind;
+  assign tp_state_o = out_q.tp_state;
+  assign tp_dirty_o = out_q.tp_dirty;
+  assign tp_poison_o = out_q.tp_poison;
 
-  assign dop_want_o = (q.state == StAccess) &&
-      (q.vic_pend || (q.wr_pend && !q.fill_wait) || (q.rd_pend && (q.credit || rd_tried_q)));
-  assign dop_kind_o = q.vic_pend ? DoRdVictim : (q.wr_pend ? DoWrLbuf : DoRdRsp);
-  assign dop_poison_o = q.vic_pend ? q.vic_poison : (q.wr_pend ? q.wr_poison : q.rd_poison);
+  assign dop_want_o = out_q.dop_want;
+  assign dop_kind_o = out_q.dop_kind;
+  assign dop_poison_o = out_q.dop_poison;
 
-  assign mreq_want_o = q.mreq_pend && !q.vic_pend && !q.in_slot;
+  assign mreq_want_o = out_q.mreq_want;
   assign nreq_want_o = q.nreq_pend;
   assign nreq_poison_o = q.wr_poison;
 
-  assign cred_want_o = !q.credit && (rsp_ready || q.rd_pend);
+  assign cred_want_o = out_q.cred_want;
   assign credit_o = q.credit;
-  assign crsp_want_o = q.credit && rsp_ready && (q.route == RouteCtl);
-  assign lrsp_want_o = q.credit && rsp_ready && (q.route == RouteLbuf);
+  assign crsp_want_o = out_q.crsp_want;
+  assign lrsp_want_o = out_q.lrsp_want;
   assign rsp_kind_o = q.rsp_kind;
   assign rsp_status_o = q.rsp_status;
   assign rsp_poison_o = q.rsp_poison;
 
   assign mrel_want_o = q.mrel_pend;
-  assign notice_want_o = q.notice_pend && effect_done;
+  assign notice_want_o = out_q.notice_want;
   assign drop_want_o = q.drop_pend;
 
   assign fill_owner_o = q.alloc;
@@ -290,20 +266,18 @@ module dorl_trk_entry
   assign fill_written_rise_o = written_rise_q;
   assign fill_err_rise_o = err_rise_q;
 
-  assign active_o = (q.state != StIdle);
-  assign undecided_o = (q.state == StWait) || (q.state == StLookup) || (q.state == StPark);
-  assign in_pipe_o = (q.state == StLookup);
-  // the line stays held until its marker release has left, because a read miss decided
-  // earlier could still find the marker
-  assign hold_o = (q.state != StIdle) && (!access_done || q.mrel_pend);
-  assign write_class_o = !is_read;
+  assign active_o = out_q.active;
+  assign undecided_o = out_q.undecided;
+  assign in_pipe_o = out_q.in_pipe;
+  assign hold_o = out_q.hold;
+  assign write_class_o = out_q.write_class;
   assign is_read_o = is_read;
   assign op_o = q.op;
   assign full_o = q.full;
   assign port_o = q.port;
-  assign free_o = release_now;
+  assign free_o = out_q.free;
   assign busy_o = q.busy;
-  assign vic_live_o = q.vic_pend || q.vic_out;
+  assign vic_live_o = out_q.vic_live;
   assign way_o = q.way;
 
   // checks
@@ -328,9 +302,11 @@ module dorl_trk_entry
   `DORL_ASSERT(rsp_take_ready, crsp_take_i || lrsp_take_i |-> $past(rsp_ready) && q.credit)
   `DORL_ASSERT(free_without_credit, release_now |-> !q.credit)
   `DORL_ASSERT(free_after_data_events, release_now |-> q.dop_out == '0 && !q.in_slot)
+  `DORL_ASSERT(outputs_follow_state, out_q == outputs_of(q, rd_tried_q, rsp_slot_q))
 
   logic unused_rsp_fields;
-  assign unused_rsp_fields = ^{tp_rsp_i.trk, tp_rsp_i.victim_tag, tp_rsp_i.victim_part, tp_rsp_i.ways,
+  assign unused_rsp_fields = ^{status.access_done, status.effect_done, tp_rsp_i.trk,
+                               tp_rsp_i.victim_tag, tp_rsp_i.victim_part, tp_rsp_i.ways,
                                tp_rsp_i.credit, tp_rsp_i.port};
 
 `ifdef DORL_ASSERT_ON

@@ -141,4 +141,102 @@ package dorl_trk_entry_pkg;
     return op == OpCleanInv || op == OpInv;
   endfunction
 
+  // progress of one entry, decoded from its state
+  typedef struct packed {
+    logic way_ops_done;
+    logic access_done;
+    logic effect_done;
+    logic rsp_ready;
+    logic release_now;
+  } entry_status_t;
+
+  // requests and state flags toward the other tracker units
+  typedef struct packed {
+    logic tp_fill_want;
+    logic tp_replay_want;
+    logic tp_wait;
+    tp_kind_e tp_kind;
+    tag_state_e tp_state;
+    logic tp_dirty;
+    logic tp_poison;
+    logic dop_want;
+    data_op_e dop_kind;
+    logic dop_poison;
+    logic mreq_want;
+    logic cred_want;
+    logic crsp_want;
+    logic lrsp_want;
+    logic notice_want;
+    logic active;
+    logic undecided;
+    logic in_pipe;
+    logic hold;
+    logic write_class;
+    logic free;
+    logic vic_live;
+  } entry_out_t;
+
+  function automatic entry_status_t status_of(entry_t s, logic rsp_slot);
+    entry_status_t st;
+    st.way_ops_done = !(s.vic_pend || s.mreq_pend || s.fill_wait || s.wr_pend || s.rd_pend ||
+                        s.rd_out || s.tpf_pend || s.tpu_pend || s.tp_out) && (s.dop_out == '0);
+    st.access_done = (s.state == StAccess) && st.way_ops_done && !s.nreq_pend && !s.nevt_wait;
+    st.effect_done = (s.state == StAccess) && !s.in_slot &&
+        !(s.vic_pend || s.mreq_pend || s.fill_wait || s.wr_pend || s.tpf_pend || s.tp_out ||
+          s.nreq_pend || s.nevt_wait);
+    st.rsp_ready = 1'b0;
+    if (s.rsp_pend && s.state == StAccess) begin
+      unique case (s.route)
+        RouteLbuf: st.rsp_ready = !(s.fill_wait || s.mreq_pend || s.rd_pend || s.rd_out);
+        RouteCtl:  st.rsp_ready = (s.rsp_kind == RspComp) ? st.effect_done : 1'b1;
+        default:   st.rsp_ready = 1'b0;
+      endcase
+    end
+    st.release_now = st.access_done && !s.rsp_pend && !rsp_slot && !s.mrel_pend &&
+                     !s.notice_pend && !s.drop_pend && !s.credit;
+    return st;
+  endfunction
+
+  function automatic entry_out_t outputs_of(entry_t s, logic rd_tried, logic rsp_slot);
+    entry_status_t st;
+    entry_out_t out;
+    st = status_of(s, rsp_slot);
+
+    // tag pipeline
+    out.tp_wait = s.state == StWait;
+    out.tp_replay_want = (s.state == StPark) && (s.backoff == '0);
+    out.tp_fill_want = (s.state == StAccess) && !s.tp_out && !s.in_slot &&
+        ((s.tpf_pend && !s.vic_pend && !s.wr_pend && !s.fill_wait &&
+          (!s.fill_acc || s.fill_written)) || (s.tpu_pend && !s.rd_out));
+    out.tp_kind = (s.state != StAccess) ? TpLookup : (s.tpf_pend ? TpFill : TpUpdate);
+    out.tp_state = s.tpf_pend ? s.fill_state : TagValid;
+    out.tp_dirty = s.tpf_pend ? s.fill_dirty : 1'b1;
+    out.tp_poison = (s.state != StAccess) ? s.poison : (s.tpf_pend ? s.wr_poison : 1'b1);
+
+    // data array and memory
+    out.dop_want = (s.state == StAccess) &&
+        (s.vic_pend || (s.wr_pend && !s.fill_wait) || (s.rd_pend && (s.credit || rd_tried)));
+    out.dop_kind = s.vic_pend ? DoRdVictim : (s.wr_pend ? DoWrLbuf : DoRdRsp);
+    out.dop_poison = s.vic_pend ? s.vic_poison : (s.wr_pend ? s.wr_poison : s.rd_poison);
+    out.mreq_want = s.mreq_pend && !s.vic_pend && !s.in_slot;
+
+    // responses and events
+    out.cred_want = !s.credit && (st.rsp_ready || s.rd_pend);
+    out.crsp_want = s.credit && st.rsp_ready && (s.route == RouteCtl);
+    out.lrsp_want = s.credit && st.rsp_ready && (s.route == RouteLbuf);
+    out.notice_want = s.notice_pend && st.effect_done;
+
+    // admission and ordering
+    out.active = s.state != StIdle;
+    out.undecided = (s.state == StWait) || (s.state == StLookup) || (s.state == StPark);
+    out.in_pipe = s.state == StLookup;
+    // the line stays held until its marker release has left, because a read miss decided
+    // earlier could still find the marker
+    out.hold = (s.state != StIdle) && (!st.access_done || s.mrel_pend);
+    out.write_class = !op_is_read(s.op);
+    out.free = st.release_now;
+    out.vic_live = s.vic_pend || s.vic_out;
+    return out;
+  endfunction
+
 endpackage

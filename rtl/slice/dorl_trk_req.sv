@@ -38,7 +38,8 @@ module dorl_trk_req
 
     input logic [NumTrk-1:0] tp_fill_want_i,
     input logic [NumTrk-1:0] tp_replay_want_i,
-    input logic [NumTrk-1:0] tp_lookup_want_i,
+    input logic [NumTrk-1:0] tp_wait_i,
+    input logic [NumTrk-1:0] issue_ok_i,
     input tp_kind_e [NumTrk-1:0] tp_kind_i,
     input tag_state_e [NumTrk-1:0] tp_state_i,
     input logic [NumTrk-1:0] tp_dirty_i,
@@ -107,12 +108,14 @@ module dorl_trk_req
   logic [NumTrk-1:0] tp_moved_unused;
   logic [NumTrk-1:0] fresh_take_q;
   logic [NumTrk-1:0] tp_want_open;
+  logic [NumTrk-1:0] tp_lookup_want;
 
   assign tp_load = !tp_valid_q || tp_req_ready_i;
-  assign tp_want = tp_fill_want_i | tp_replay_want_i | tp_lookup_want_i;
+  assign tp_lookup_want = tp_wait_i & issue_ok_i;
+  assign tp_want = tp_fill_want_i | tp_replay_want_i | tp_lookup_want;
   assign tp_want_open = tp_want & ~fresh_take_q;
   assign tp_cand = tp_want_open & ((|(tp_fill_want_i & ~fresh_take_q)) ? tp_fill_want_i :
-      ((|(tp_replay_want_i & ~fresh_take_q)) ? tp_replay_want_i : tp_lookup_want_i));
+      ((|(tp_replay_want_i & ~fresh_take_q)) ? tp_replay_want_i : tp_lookup_want));
 
   dorl_trk_pick #(
       .N(NumTrk)
