@@ -568,12 +568,14 @@ Only state that is compared or decided every cycle is held in flops. Request fie
      - register file
    * - ``trk_pay_t`` (line address, partition, source, transaction, stash target)
      - ``dorl_trk_req``, ``dorl_trk_rsp``
-     - payload RAMs for the tag request, data op, memory read and no-allocate write channels (``dorl_trk_req``) and for the control response, line-buffer response and event channels (``dorl_trk_rsp``)
+     - payload RAMs for the tag request, data op, memory read and no-allocate write channels (``dorl_trk_req``, which stores zero as the stash target) and for the control response, line-buffer response and event channels (``dorl_trk_rsp``)
    * - ``trk_victim_t`` (victim tag and owner)
      - ``dorl_trk_req``
      - victim RAM read by the data op channel
 
-Each channel puts the tracker in its pick register on its RAM read address with read enable equal to the move of the pick into the output register. The read data arrives one cycle later and forms the payload half of the output register, and it holds while read enable is low, so a stalled channel keeps a stable output. Control fields are taken from the entry flops into the output register. A lookup issued in its own admission cycle cannot read the RAM written in that cycle, so its set, tag and partition go through a bypass register selected by a registered flag. No other channel can take a tracker in its admission cycle, because every request of an idle entry is low, and assertions check that no payload read meets the write of the same tracker. A victim read (``DoRdVictim`` of a read, write or stash) takes its address from the slice number, its own set and the victim tag (``line_addr_of``) and its partition from the victim RAM.
+The tag request and data op channels read their RAMs when a tracker enters the pick register. The read address is the arbiter's choice and read enable is the load of the pick register, so the read data belongs to the tracker in the pick register and holds while it waits there. The move loads the payload into the output register together with the control fields, so ``tp_req_o`` and ``dop_o`` leave flops. The memory read and no-allocate write channels and the channels of ``dorl_trk_rsp`` read at the move instead. Their read data arrives one cycle later as the payload half of the output register and holds while read enable is low, so a stalled channel keeps a stable output. A lookup issued in its own admission cycle takes its set, tag, partition, source and transaction straight from the request into the output register.
+
+``dorl_trk_rsp`` writes its payload RAMs one cycle after the admission, from a capture register that loads every cycle. A tracker cannot request any channel in its admission cycle, because every request of an idle entry is low, and it cannot request a response or event channel in the next cycle, because those wait for its tag result. Assertions check that no payload read meets the write of the same tracker and that the payload and victim fields of a tracker in the tag request or data op pick register are not written while it waits. A victim read (``DoRdVictim`` of a read, write or stash) takes its address from the slice number, its own set and the victim tag (``line_addr_of``) and its partition from the victim RAM.
 
 Tracker blocks
 ~~~~~~~~~~~~~~
@@ -596,9 +598,9 @@ Tracker blocks
    * - ``dorl_trk_rsp``
      - response credits, control response, line-buffer response and event channels with their payload RAMs
 
-Every channel that chooses among trackers has a round-robin arbiter, a pick register and an output register, and ``dorl_trk_pick`` holds the arbiter and the pick register. The arbiter chooses among the trackers that request the channel, leaving out the one in the pick register. The pick register loads the choice when it is empty, when its tracker moves on in this cycle, or when its tracker no longer requests the channel. Its tracker moves into the output register in a cycle in which the output register can load. Its control fields are selected with the pick register's one-hot vector, and its payload RAM is read at the pick register's tracker number. A tracker whose request has fallen while it sat in the pick register is dropped without being taken, so the fields that reach the output register are always those of a requesting tracker. A channel still carries one transfer per cycle.
+Every channel that chooses among trackers has a round-robin arbiter, a pick register and an output register, and ``dorl_trk_pick`` holds the arbiter and the pick register. The arbiter chooses among the trackers that request the channel, leaving out the one in the pick register. The pick register loads the choice when it is empty, when its tracker moves on in this cycle, or when its tracker no longer requests the channel. Its tracker moves into the output register in a cycle in which the output register can load. Its control fields are selected with the pick register's one-hot vector. The tag request channel has three levels (fills and updates, then replays, then lookups), each with its own arbiter, and the pick register loads the choice of the first level that has a candidate. The level is chosen after the arbiters to keep the level test off their inputs, and the pointer of a level does not move while a level above it wins. A tracker whose request has fallen while it sat in the pick register is dropped without being taken, so the fields that reach the output register are always those of a requesting tracker. A channel still carries one transfer per cycle.
 
-The take reaches the tracker from a register (``take_q`` in ``dorl_trk_pick``) in the cycle after the move, and the tracker acts on it then. The tracker still requests the channel in that cycle, so the arbiter leaves it out. A take carries what the tracker cannot tell from its own state one cycle later. The data op take says whether the read went with a credit (``dop_take_rsp_o``), and the event take says which of the marker release, notice and drop left (``evt_take_mrel_o``, ``evt_take_notice_o``, ``evt_take_drop_o``). The data op and response accept vectors are registered in the same way.
+The take reaches the tracker from a register (``take_q`` in ``dorl_trk_pick``) in the cycle after the move, and the tracker acts on it then. The tag request channel merges the take of its pick and that of a lookup issued in its admission cycle into one register (``tp_take_q``), so ``tp_take_o`` leaves a flop as well. The tracker still requests the channel in that cycle, so the arbiter leaves it out. A take carries what the tracker cannot tell from its own state one cycle later. The data op take says whether the read went with a credit (``dop_take_rsp_o``), and the event take says which of the marker release, notice and drop left (``evt_take_mrel_o``, ``evt_take_notice_o``, ``evt_take_drop_o``). The data op and response accept vectors are registered in the same way.
 
 A lookup bypasses the arbiter and the pick register in its admission cycle when the tag channel's output register can load and the pick register does not move into it in that cycle. The pick register then moves in the next cycle. The tracker is admitted into ``StWait`` and learns of the issue from a register in the next cycle, like a take. The data op of a read hit that holds a credit is formed by the tag pipeline (Tag pipeline) and never passes the tracker, while every other data op, including that of a write hit, goes through the pick register.
 
@@ -642,7 +644,7 @@ Each boundary between the blocks is registered on at least one side. A registere
      - ``dorl_trk_ent`` (``out_q`` of each entry for the requests and tag fields, entry flops for the rest)
    * - ``dorl_trk_req`` to ``dorl_trk_ent``
      - takes with the data op credit flag, data op accepted
-     - ``dorl_trk_req`` (``take_q`` of each pick, ``fresh_take_q``, ``dop_take_rsp_q``, ``dop_acc_q``)
+     - ``dorl_trk_req`` (``tp_take_q``, ``take_q`` of the other picks, ``dop_take_rsp_q``, ``dop_acc_q``)
    * - ``dorl_trk_ent`` to ``dorl_trk_rsp``
      - credit, control response, line-buffer response and event requests with their fields, port
      - ``dorl_trk_ent`` (``out_q`` of each entry for the credit, response and notice requests, entry flops for the rest)

@@ -70,15 +70,17 @@ module dorl_trk_req
   trk_victim_t adm_victim;
   logic victim_we;
 
-  // Request and victim fields are written once into a RAM per output channel, and each channel
-  // reads its copy with the tracker in its pick register. The read data is the payload half of
-  // the channel's output register and holds while the channel is stalled.
+  // Request and victim fields are written once into a RAM per output channel. The tag request
+  // and data op channels read their copy when a tracker enters the pick register, so the payload
+  // is registered with the rest of the request when it moves on. The memory channels read theirs
+  // at the move, and the read data is the payload half of the output register. The stash target
+  // is not stored here, because only notices carry it.
   assign adm_pay = '{
           addr: req_i.addr,
           part: req_i.part,
           src: req_i.src,
           txn: req_i.txn,
-          stash_tgt: req_i.stash_tgt
+          stash_tgt: '0
       };
   assign adm_victim = '{tag: tp_rsp_i.victim_tag, part: tp_rsp_i.victim_part};
   assign victim_we = tp_rsp_valid_i && (32'(tp_rsp_i.trk) < NumTrk) &&
@@ -97,28 +99,29 @@ module dorl_trk_req
   logic tp_fresh;
   logic tp_fresh_try;
   logic [NumTrk-1:0] tp_want;
-  logic [NumTrk-1:0] tp_cand;
+  logic [2:0][NumTrk-1:0] tp_cand;
   logic tp_pick_valid;
   logic [NumTrk-1:0] tp_gnt;
   trk_id_t tp_idx;
   logic tp_pick_full;
   logic tp_move;
   tp_req_t tp_next;
-  logic [NumTrk-1:0] tp_pick_take;
-  logic [NumTrk-1:0] tp_moved_unused;
+  logic [NumTrk-1:0] tp_take_unused;
+  logic [NumTrk-1:0] tp_moved;
+  logic tp_pick_load;
+  trk_id_t tp_next_idx;
+  logic [NumTrk-1:0] tp_take_q;
   logic [NumTrk-1:0] fresh_take_q;
-  logic [NumTrk-1:0] tp_want_open;
   logic [NumTrk-1:0] tp_lookup_want;
 
   assign tp_load = !tp_valid_q || tp_req_ready_i;
   assign tp_lookup_want = tp_wait_i & issue_ok_i;
   assign tp_want = tp_fill_want_i | tp_replay_want_i | tp_lookup_want;
-  assign tp_want_open = tp_want & ~fresh_take_q;
-  assign tp_cand = tp_want_open & ((|(tp_fill_want_i & ~fresh_take_q)) ? tp_fill_want_i :
-      ((|(tp_replay_want_i & ~fresh_take_q)) ? tp_replay_want_i : tp_lookup_want));
+  assign tp_cand = {tp_lookup_want & ~fresh_take_q, tp_replay_want_i, tp_fill_want_i};
 
   dorl_trk_pick #(
-      .N(NumTrk)
+      .N(NumTrk),
+      .Levels(3)
   ) u_tp_pick (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -128,9 +131,11 @@ module dorl_trk_req
       .valid_o(tp_pick_valid),
       .gnt_o(tp_gnt),
       .idx_o(tp_idx),
-      .take_o(tp_pick_take),
-      .moved_o(tp_moved_unused),
-      .full_o(tp_pick_full)
+      .take_o(tp_take_unused),
+      .moved_o(tp_moved),
+      .full_o(tp_pick_full),
+      .load_o(tp_pick_load),
+      .next_idx_o(tp_next_idx)
   );
 
   // The output register loads the admitted request whenever the pick register does not move
@@ -140,28 +145,28 @@ module dorl_trk_req
   assign tp_fresh = tp_fresh_try && adm_clear_i;
   assign tp_move = tp_pick_valid && tp_load;
 
-  // a lookup issued in its admission cycle is reported to its tracker a cycle later, like a take
+  // A lookup issued in its admission cycle is reported to its tracker a cycle later, like a
+  // take. Both kinds of take leave one register toward the entries.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fresh_take_q <= '0;
+      tp_take_q <= '0;
     end else begin
       fresh_take_q <= '0;
       if (tp_fresh) begin
         fresh_take_q[adm_trk_i] <= 1'b1;
       end
+      tp_take_q <= tp_moved;
+      if (tp_fresh) begin
+        tp_take_q[adm_trk_i] <= 1'b1;
+      end
     end
   end
 
-  assign tp_take_o = tp_pick_take | fresh_take_q;
+  assign tp_take_o = tp_take_q;
 
   // a lookup issued in its admission cycle bypasses the payload RAM
-  logic tp_fresh_q;
   logic [NumPorts-1:0] look_free;
-  logic [SetW-1:0] tp_fresh_set_q;
-  logic [TagW-1:0] tp_fresh_tag_q;
-  logic [PartW-1:0] tp_fresh_part_q;
-  logic [SrcW-1:0] tp_fresh_src_q;
-  logic [TxnW-1:0] tp_fresh_txn_q;
   trk_pay_t tp_pay;
   tp_req_t tp_pick_fields;
 
@@ -192,9 +197,19 @@ module dorl_trk_req
       tp_next.poison = req_i.poison;
       tp_next.state = TagInvalid;
       tp_next.port = req_i.port;
+      tp_next.set = set_of(req_i.addr);
+      tp_next.tag = tag_of(req_i.addr);
+      tp_next.part = req_i.part;
+      tp_next.src = req_i.src;
+      tp_next.txn = req_i.txn;
     end else begin
       tp_next = tp_pick_fields;
       tp_next.trk = tp_idx;
+      tp_next.set = set_of(tp_pay.addr);
+      tp_next.tag = tag_of(tp_pay.addr);
+      tp_next.part = tp_pay.part;
+      tp_next.src = tp_pay.src;
+      tp_next.txn = tp_pay.txn;
     end
     tp_next.credit = tp_next.kind == TpLookup && tp_next.op == OpRead && look_free[tp_next.port];
   end
@@ -231,18 +246,16 @@ module dorl_trk_req
       .we_i(adm_valid_i),
       .waddr_i(adm_trk_i),
       .wdata_i(adm_pay),
-      .re_i(tp_move),
-      .raddr_i(tp_idx),
+      .re_i(tp_pick_load),
+      .raddr_i(tp_next_idx),
       .rdata_o(tp_pay)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tp_valid_q <= 1'b0;
-      tp_fresh_q <= 1'b0;
     end else if (tp_load) begin
       tp_valid_q <= tp_fresh || tp_move;
-      tp_fresh_q <= tp_fresh_try;
     end
   end
 
@@ -250,24 +263,9 @@ module dorl_trk_req
     if (tp_fresh_try || tp_move) begin
       tp_q <= tp_next;
     end
-    if (tp_fresh_try) begin
-      tp_fresh_set_q  <= set_of(req_i.addr);
-      tp_fresh_tag_q  <= tag_of(req_i.addr);
-      tp_fresh_part_q <= req_i.part;
-      tp_fresh_src_q  <= req_i.src;
-      tp_fresh_txn_q  <= req_i.txn;
-    end
   end
 
-  always_comb begin
-    tp_req_o = tp_q;
-    tp_req_o.set = tp_fresh_q ? tp_fresh_set_q : set_of(tp_pay.addr);
-    tp_req_o.tag = tp_fresh_q ? tp_fresh_tag_q : tag_of(tp_pay.addr);
-    tp_req_o.part = tp_fresh_q ? tp_fresh_part_q : tp_pay.part;
-    tp_req_o.src = tp_fresh_q ? tp_fresh_src_q : tp_pay.src;
-    tp_req_o.txn = tp_fresh_q ? tp_fresh_txn_q : tp_pay.txn;
-  end
-
+  assign tp_req_o = tp_q;
   assign tp_req_valid_o = tp_valid_q;
 
   // data ops
@@ -280,6 +278,8 @@ module dorl_trk_req
   logic dop_pick_full;
   logic dop_move;
   logic [NumTrk-1:0] dop_moved_unused;
+  logic dop_pick_load;
+  trk_id_t dop_next_idx;
   logic dop_take_rsp_q;
   logic [NumTrk-1:0] dop_acc_q;
   data_op_t dop_next;
@@ -299,7 +299,9 @@ module dorl_trk_req
       .idx_o(dop_idx),
       .take_o(dop_take_o),
       .moved_o(dop_moved_unused),
-      .full_o(dop_pick_full)
+      .full_o(dop_pick_full),
+      .load_o(dop_pick_load),
+      .next_idx_o(dop_next_idx)
   );
 
   assign dop_move = dop_pick_valid && dop_load;
@@ -327,7 +329,6 @@ module dorl_trk_req
   logic dop_pick_poison;
   logic [PortW-1:0] dop_pick_port;
   logic dop_pick_victim;
-  logic dop_victim_q;
   trk_pay_t dop_pay;
   trk_victim_t dop_vic;
 
@@ -359,6 +360,12 @@ module dorl_trk_req
     dop_next.way = dop_pick_way;
     dop_next.poison = dop_pick_poison;
     dop_next.port = dop_pick_port;
+    dop_next.set = set_of(dop_pay.addr);
+    dop_next.src = dop_pay.src;
+    dop_next.txn = dop_pay.txn;
+    dop_next.addr = dop_pick_victim ? line_addr_of(slice_id_i, set_of(dop_pay.addr), dop_vic.tag) :
+        dop_pay.addr;
+    dop_next.part = dop_pick_victim ? dop_vic.part : dop_pay.part;
   end
 
   dorl_ram_1r1w #(
@@ -370,8 +377,8 @@ module dorl_trk_req
       .we_i(adm_valid_i),
       .waddr_i(adm_trk_i),
       .wdata_i(adm_pay),
-      .re_i(dop_move),
-      .raddr_i(dop_idx),
+      .re_i(dop_pick_load),
+      .raddr_i(dop_next_idx),
       .rdata_o(dop_pay)
   );
 
@@ -384,18 +391,16 @@ module dorl_trk_req
       .we_i(victim_we),
       .waddr_i(tp_rsp_i.trk),
       .wdata_i(adm_victim),
-      .re_i(dop_move),
-      .raddr_i(dop_idx),
+      .re_i(dop_pick_load),
+      .raddr_i(dop_next_idx),
       .rdata_o(dop_vic)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      dop_valid_q  <= 1'b0;
-      dop_victim_q <= 1'b0;
+      dop_valid_q <= 1'b0;
     end else if (dop_load) begin
-      dop_valid_q  <= dop_move;
-      dop_victim_q <= dop_pick_victim;
+      dop_valid_q <= dop_move;
     end
   end
 
@@ -405,15 +410,7 @@ module dorl_trk_req
     end
   end
 
-  always_comb begin
-    dop_o = dop_q;
-    dop_o.set = set_of(dop_pay.addr);
-    dop_o.src = dop_pay.src;
-    dop_o.txn = dop_pay.txn;
-    dop_o.addr = dop_victim_q ? line_addr_of(slice_id_i, set_of(dop_pay.addr), dop_vic.tag) :
-        dop_pay.addr;
-    dop_o.part = dop_victim_q ? dop_vic.part : dop_pay.part;
-  end
+  assign dop_o = dop_q;
 
   assign dop_valid_o = dop_valid_q;
 
@@ -426,6 +423,8 @@ module dorl_trk_req
   trk_id_t mreq_idx;
   logic mreq_pick_full;
   logic [NumTrk-1:0] mreq_moved_unused;
+  logic mreq_load_unused;
+  trk_id_t mreq_next_idx_unused;
   trk_id_t mreq_trk_q;
   trk_pay_t mreq_pay;
 
@@ -444,7 +443,9 @@ module dorl_trk_req
       .idx_o(mreq_idx),
       .take_o(mreq_take_o),
       .moved_o(mreq_moved_unused),
-      .full_o(mreq_pick_full)
+      .full_o(mreq_pick_full),
+      .load_o(mreq_load_unused),
+      .next_idx_o(mreq_next_idx_unused)
   );
 
   assign mreq_move = mreq_pick_valid && mreq_load;
@@ -489,6 +490,8 @@ module dorl_trk_req
   trk_id_t nreq_idx;
   logic nreq_pick_full;
   logic [NumTrk-1:0] nreq_moved_unused;
+  logic nreq_load_unused;
+  trk_id_t nreq_next_idx_unused;
   trk_id_t nreq_trk_q;
   logic nreq_poison_q;
   trk_pay_t nreq_pay;
@@ -508,7 +511,9 @@ module dorl_trk_req
       .idx_o(nreq_idx),
       .take_o(nreq_take_o),
       .moved_o(nreq_moved_unused),
-      .full_o(nreq_pick_full)
+      .full_o(nreq_pick_full),
+      .load_o(nreq_load_unused),
+      .next_idx_o(nreq_next_idx_unused)
   );
 
   assign nreq_move = nreq_pick_valid && nreq_load;
@@ -553,8 +558,10 @@ module dorl_trk_req
   // each channel uses only some payload and request fields
   logic unused_fields;
   assign unused_fields = ^{tp_pay, dop_pay, mreq_pay, nreq_pay, tp_pick_full, dop_pick_full,
-                           mreq_pick_full, nreq_pick_full, mreq_gnt, req_i.admit,
-                           tp_moved_unused, dop_moved_unused, mreq_moved_unused, nreq_moved_unused,
+                           mreq_pick_full, nreq_pick_full, mreq_gnt, req_i.admit, req_i.stash_tgt,
+                           tp_take_unused, dop_moved_unused, mreq_moved_unused, nreq_moved_unused,
+                           mreq_load_unused, nreq_load_unused, mreq_next_idx_unused,
+                           nreq_next_idx_unused,
                            tp_rsp_i.line_dirty, tp_rsp_i.lost, tp_rsp_i.victim_valid,
                            tp_rsp_i.victim_dirty, tp_rsp_i.victim_poison, tp_rsp_i.ways,
                            tp_rsp_i.way, tp_rsp_i.line_poison, tp_rsp_i.data_op, tp_rsp_i.credit,
@@ -573,10 +580,14 @@ module dorl_trk_req
   `DORL_ASSERT(fresh_issue_or_pick, !(tp_fresh_try && tp_move))
   `DORL_ASSERT(look_credit_held, (tp_fresh || tp_move) && tp_next.credit |-> look_free[tp_next.port])
 
-  // no channel reads the payload of the tracker admitted in the same cycle
-  `DORL_ASSERT(tp_pay_not_written, tp_move && adm_valid_i |-> tp_idx != adm_trk_i)
-  `DORL_ASSERT(dop_pay_not_written, dop_move && adm_valid_i |-> dop_idx != adm_trk_i)
-  `DORL_ASSERT(dop_victim_not_written, dop_move && victim_we |-> dop_idx != tp_rsp_i.trk)
+  // no channel reads the payload of the tracker admitted in the same cycle, and the payload of a
+  // tracker in the tag request or data op pick register stays unwritten until it moves on
+  `DORL_ASSERT(tp_pay_not_written, adm_valid_i |-> !tp_want[adm_trk_i])
+  `DORL_ASSERT(tp_pay_held, tp_pick_valid && adm_valid_i |-> tp_idx != adm_trk_i)
+  `DORL_ASSERT(dop_pay_not_written, adm_valid_i |-> !dop_want_i[adm_trk_i])
+  `DORL_ASSERT(dop_pay_held, dop_pick_valid && adm_valid_i |-> dop_idx != adm_trk_i)
+  `DORL_ASSERT(dop_victim_not_written, victim_we |-> !dop_want_i[tp_rsp_i.trk])
+  `DORL_ASSERT(dop_victim_held, dop_pick_valid && victim_we |-> dop_idx != tp_rsp_i.trk)
   `DORL_ASSERT(mreq_pay_not_written, mreq_move && adm_valid_i |-> mreq_idx != adm_trk_i)
   `DORL_ASSERT(nreq_pay_not_written, nreq_move && adm_valid_i |-> nreq_idx != adm_trk_i)
 

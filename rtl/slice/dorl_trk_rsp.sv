@@ -62,6 +62,9 @@ module dorl_trk_rsp
 
   trk_pay_t adm_pay;
   logic trk_rsp_valid;
+  logic pay_we_q;
+  trk_id_t pay_trk_q;
+  trk_pay_t pay_q;
 
   assign adm_pay = '{
           addr: req_i.addr,
@@ -70,6 +73,21 @@ module dorl_trk_rsp
           txn: req_i.txn,
           stash_tgt: req_i.stash_tgt
       };
+
+  // The payload RAMs are written a cycle after the admission from a capture register, because
+  // no tracker answers or sends an event that soon.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pay_we_q <= 1'b0;
+    end else begin
+      pay_we_q <= adm_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    pay_trk_q <= adm_trk_i;
+    pay_q <= adm_pay;
+  end
   assign trk_rsp_valid = tp_rsp_valid_i && (32'(tp_rsp_i.trk) < NumTrk);
 
   // response credits, one counter per port
@@ -179,6 +197,8 @@ module dorl_trk_rsp
   logic [CrspN-1:0] crsp_moved;
   logic crsp_pick_valid;
   logic crsp_pick_full;
+  logic crsp_load_unused;
+  logic [CrspIdxW-1:0] crsp_next_idx_unused;
   logic crsp_from_trk;
   trk_id_t crsp_trk;
   line_rsp_t crsp_next;
@@ -201,7 +221,9 @@ module dorl_trk_rsp
       .idx_o(crsp_idx),
       .take_o(crsp_take),
       .moved_o(crsp_moved),
-      .full_o(crsp_pick_full)
+      .full_o(crsp_pick_full),
+      .load_o(crsp_load_unused),
+      .next_idx_o(crsp_next_idx_unused)
   );
 
   assign crsp_move = crsp_pick_valid && crsp_load;
@@ -244,9 +266,9 @@ module dorl_trk_rsp
   ) u_pay_crsp (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .we_i(adm_valid_i),
-      .waddr_i(adm_trk_i),
-      .wdata_i(adm_pay),
+      .we_i(pay_we_q),
+      .waddr_i(pay_trk_q),
+      .wdata_i(pay_q),
       .re_i(crsp_move && crsp_from_trk),
       .raddr_i(crsp_trk),
       .rdata_o(crsp_pay)
@@ -289,6 +311,8 @@ module dorl_trk_rsp
   logic [NumTrk-1:0] lrsp_gnt;
   trk_id_t lrsp_idx;
   logic lrsp_pick_full;
+  logic lrsp_load_unused;
+  trk_id_t lrsp_next_idx_unused;
   logic [NumTrk-1:0] lrsp_moved_unused;
   trk_pay_t lrsp_pay;
 
@@ -307,7 +331,9 @@ module dorl_trk_rsp
       .idx_o(lrsp_idx),
       .take_o(lrsp_take_o),
       .moved_o(lrsp_moved_unused),
-      .full_o(lrsp_pick_full)
+      .full_o(lrsp_pick_full),
+      .load_o(lrsp_load_unused),
+      .next_idx_o(lrsp_next_idx_unused)
   );
 
   assign lrsp_move = lrsp_pick_valid && lrsp_load;
@@ -326,9 +352,9 @@ module dorl_trk_rsp
   ) u_pay_lrsp (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .we_i(adm_valid_i),
-      .waddr_i(adm_trk_i),
-      .wdata_i(adm_pay),
+      .we_i(pay_we_q),
+      .waddr_i(pay_trk_q),
+      .wdata_i(pay_q),
       .re_i(lrsp_move),
       .raddr_i(lrsp_idx),
       .rdata_o(lrsp_pay)
@@ -390,6 +416,8 @@ module dorl_trk_rsp
   trk_id_t evt_idx;
   logic evt_pick_valid;
   logic evt_pick_full;
+  logic evt_load_unused;
+  trk_id_t evt_next_idx_unused;
   logic [NumTrk-1:0] evt_moved_unused;
   logic mrel_valid_q;
   logic notice_valid_q;
@@ -411,7 +439,9 @@ module dorl_trk_rsp
       .idx_o(evt_idx),
       .take_o(evt_take_o),
       .moved_o(evt_moved_unused),
-      .full_o(evt_pick_full)
+      .full_o(evt_pick_full),
+      .load_o(evt_load_unused),
+      .next_idx_o(evt_next_idx_unused)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -432,9 +462,9 @@ module dorl_trk_rsp
   ) u_pay_evt (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .we_i(adm_valid_i),
-      .waddr_i(adm_trk_i),
-      .wdata_i(adm_pay),
+      .we_i(pay_we_q),
+      .waddr_i(pay_trk_q),
+      .wdata_i(pay_q),
       .re_i(evt_pick_valid),
       .raddr_i(evt_idx),
       .rdata_o(evt_pay)
@@ -455,6 +485,8 @@ module dorl_trk_rsp
   logic unused_fields;
   assign unused_fields = ^{crsp_pay, lrsp_pay, evt_pay, crsp_pick_full, lrsp_pick_full,
                            evt_pick_full, lrsp_moved_unused, evt_moved_unused, crsp_moved,
+                           crsp_load_unused, lrsp_load_unused, evt_load_unused,
+                           crsp_next_idx_unused, lrsp_next_idx_unused, evt_next_idx_unused,
                            req_i.op, req_i.admit, req_i.mask, req_i.data, req_i.poison,
                            req_i.port, tp_rsp_i.result, tp_rsp_i.way, tp_rsp_i.line_dirty,
                            tp_rsp_i.line_poison, tp_rsp_i.lost, tp_rsp_i.victim_valid,
@@ -472,10 +504,12 @@ module dorl_trk_rsp
   `DORL_ASSERT(pop_has_credit, (ctrl_pop & ~head_credit_q) == '0)
   `DORL_ASSERT(data_op_had_credit, trk_rsp_valid && tp_rsp_i.data_op |-> tp_rsp_i.credit)
 
-  // no channel reads the payload of the tracker admitted in the same cycle
-  `DORL_ASSERT(crsp_pay_not_written,
-               crsp_move && crsp_from_trk && adm_valid_i |-> crsp_trk != adm_trk_i)
-  `DORL_ASSERT(lrsp_pay_not_written, lrsp_move && adm_valid_i |-> lrsp_idx != adm_trk_i)
-  `DORL_ASSERT(evt_pay_not_written, evt_pick_valid && adm_valid_i |-> evt_idx != adm_trk_i)
+  // no channel reads the payload of a tracker admitted in the same or the previous cycle
+  `DORL_ASSERT(crsp_pay_not_written, crsp_move && crsp_from_trk |->
+               !(pay_we_q && crsp_trk == pay_trk_q) && !(adm_valid_i && crsp_trk == adm_trk_i))
+  `DORL_ASSERT(lrsp_pay_not_written, lrsp_move |->
+               !(pay_we_q && lrsp_idx == pay_trk_q) && !(adm_valid_i && lrsp_idx == adm_trk_i))
+  `DORL_ASSERT(evt_pay_not_written, evt_pick_valid |->
+               !(pay_we_q && evt_idx == pay_trk_q) && !(adm_valid_i && evt_idx == adm_trk_i))
 
 endmodule
