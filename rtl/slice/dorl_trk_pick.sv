@@ -3,6 +3,7 @@
 module dorl_trk_pick #(
     parameter int unsigned N = 48,
     parameter int unsigned Levels = 1,
+    parameter bit OutValid = 1'b1,
     localparam int unsigned IdxW = (N > 1) ? $clog2(N) : 1
 ) (
     input logic clk_i,
@@ -10,9 +11,11 @@ module dorl_trk_pick #(
 
     input logic [N-1:0] want_i,
     input logic [Levels-1:0][N-1:0] cand_i,
-    input logic move_i,
+    input logic ready_i,
 
     output logic valid_o,
+    output logic move_o,
+    output logic out_valid_o,
     output logic [N-1:0] gnt_o,
     output logic [IdxW-1:0] idx_o,
     output logic [N-1:0] take_o,
@@ -27,6 +30,8 @@ module dorl_trk_pick #(
   logic [IdxW-1:0] idx_q;
   logic still;
   logic load;
+  logic out_load;
+  logic move;
   logic [Levels-1:0][N-1:0] arb_req;
   logic [Levels-1:0][N-1:0] arb_gnt;
   logic [Levels-1:0][IdxW-1:0] arb_idx;
@@ -42,7 +47,28 @@ module dorl_trk_pick #(
   // the held tracker must still want the channel when it moves on
   assign still = |(gnt_q & want_i);
   assign valid_o = held_q && still;
-  assign load = !held_q || !still || move_i;
+  assign move = valid_o && out_load;
+  assign load = !held_q || !still || out_load;
+
+  // output register valid, which the channel's own output register follows
+  if (OutValid) begin : g_out
+    logic out_valid_q;
+
+    assign out_load = !out_valid_q || ready_i;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        out_valid_q <= 1'b0;
+      end else if (out_load) begin
+        out_valid_q <= move;
+      end
+    end
+
+    assign out_valid_o = out_valid_q;
+  end else begin : g_no_out
+    assign out_load = ready_i;
+    assign out_valid_o = 1'b0;
+  end
 
   // A tracker hears of its take a cycle after the move and still wants the channel in that
   // cycle, so it is kept out of the choice until then.
@@ -96,7 +122,8 @@ module dorl_trk_pick #(
 
   assign gnt_o = gnt_q;
   assign idx_o = idx_q;
-  assign moved = (valid_o && move_i) ? gnt_q : '0;
+  assign move_o = move;
+  assign moved = move ? gnt_q : '0;
   assign moved_o = moved;
   assign full_o = held_q;
   assign load_o = load;

@@ -105,6 +105,7 @@ module dorl_trk_req
   trk_id_t tp_idx;
   logic tp_pick_full;
   logic tp_move;
+  logic tp_out_unused;
   tp_req_t tp_next;
   logic [NumTrk-1:0] tp_take_unused;
   logic [NumTrk-1:0] tp_moved;
@@ -121,14 +122,17 @@ module dorl_trk_req
 
   dorl_trk_pick #(
       .N(NumTrk),
-      .Levels(3)
+      .Levels(3),
+      .OutValid(1'b0)
   ) u_tp_pick (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .want_i(tp_want),
       .cand_i(tp_cand),
-      .move_i(tp_load),
+      .ready_i(tp_load),
       .valid_o(tp_pick_valid),
+      .move_o(tp_move),
+      .out_valid_o(tp_out_unused),
       .gnt_o(tp_gnt),
       .idx_o(tp_idx),
       .take_o(tp_take_unused),
@@ -143,7 +147,6 @@ module dorl_trk_req
   // loads in that cycle, so a waiting tracker goes next.
   assign tp_fresh_try = tp_load && adm_valid_i && !tp_pick_valid;
   assign tp_fresh = tp_fresh_try && adm_clear_i;
-  assign tp_move = tp_pick_valid && tp_load;
 
   // A lookup issued in its admission cycle is reported to its tracker a cycle later, like a
   // take. Both kinds of take leave one register toward the entries.
@@ -269,9 +272,7 @@ module dorl_trk_req
   assign tp_req_valid_o = tp_valid_q;
 
   // data ops
-  logic dop_valid_q;
   data_op_t dop_q;
-  logic dop_load;
   logic dop_pick_valid;
   logic [NumTrk-1:0] dop_gnt;
   trk_id_t dop_idx;
@@ -284,8 +285,6 @@ module dorl_trk_req
   logic [NumTrk-1:0] dop_acc_q;
   data_op_t dop_next;
 
-  assign dop_load = !dop_valid_q || dop_ready_i;
-
   dorl_trk_pick #(
       .N(NumTrk)
   ) u_dop_pick (
@@ -293,8 +292,10 @@ module dorl_trk_req
       .rst_ni(rst_ni),
       .want_i(dop_want_i),
       .cand_i(dop_want_i),
-      .move_i(dop_load),
+      .ready_i(dop_ready_i),
       .valid_o(dop_pick_valid),
+      .move_o(dop_move),
+      .out_valid_o(dop_valid_o),
       .gnt_o(dop_gnt),
       .idx_o(dop_idx),
       .take_o(dop_take_o),
@@ -304,8 +305,6 @@ module dorl_trk_req
       .next_idx_o(dop_next_idx)
   );
 
-  assign dop_move = dop_pick_valid && dop_load;
-
   // the take and the acceptance reach the trackers from registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -314,7 +313,7 @@ module dorl_trk_req
     end else begin
       dop_take_rsp_q <= dop_move && dop_next.op == DoRdRsp;
       dop_acc_q <= '0;
-      if (dop_valid_q && dop_ready_i) begin
+      if (dop_valid_o && dop_ready_i) begin
         dop_acc_q[dop_q.trk] <= 1'b1;
       end
     end
@@ -396,14 +395,6 @@ module dorl_trk_req
       .rdata_o(dop_vic)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      dop_valid_q <= 1'b0;
-    end else if (dop_load) begin
-      dop_valid_q <= dop_move;
-    end
-  end
-
   always_ff @(posedge clk_i) begin
     if (dop_move) begin
       dop_q <= dop_next;
@@ -412,11 +403,7 @@ module dorl_trk_req
 
   assign dop_o = dop_q;
 
-  assign dop_valid_o = dop_valid_q;
-
   // memory reads
-  logic mreq_valid_q;
-  logic mreq_load;
   logic mreq_pick_valid;
   logic mreq_move;
   logic [NumTrk-1:0] mreq_gnt;
@@ -428,8 +415,6 @@ module dorl_trk_req
   trk_id_t mreq_trk_q;
   trk_pay_t mreq_pay;
 
-  assign mreq_load = !mreq_valid_q || mreq_ready_i;
-
   dorl_trk_pick #(
       .N(NumTrk)
   ) u_mreq_pick (
@@ -437,8 +422,10 @@ module dorl_trk_req
       .rst_ni(rst_ni),
       .want_i(mreq_want_i),
       .cand_i(mreq_want_i),
-      .move_i(mreq_load),
+      .ready_i(mreq_ready_i),
       .valid_o(mreq_pick_valid),
+      .move_o(mreq_move),
+      .out_valid_o(mreq_valid_o),
       .gnt_o(mreq_gnt),
       .idx_o(mreq_idx),
       .take_o(mreq_take_o),
@@ -447,16 +434,6 @@ module dorl_trk_req
       .load_o(mreq_load_unused),
       .next_idx_o(mreq_next_idx_unused)
   );
-
-  assign mreq_move = mreq_pick_valid && mreq_load;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      mreq_valid_q <= 1'b0;
-    end else if (mreq_load) begin
-      mreq_valid_q <= mreq_move;
-    end
-  end
 
   dorl_ram_1r1w #(
       .Depth(NumTrk),
@@ -479,11 +456,8 @@ module dorl_trk_req
   end
 
   assign mreq_o = '{trk: mreq_trk_q, addr: mreq_pay.addr, part: mreq_pay.part};
-  assign mreq_valid_o = mreq_valid_q;
 
   // no-allocate writes
-  logic nreq_valid_q;
-  logic nreq_load;
   logic nreq_pick_valid;
   logic nreq_move;
   logic [NumTrk-1:0] nreq_gnt;
@@ -496,8 +470,6 @@ module dorl_trk_req
   logic nreq_poison_q;
   trk_pay_t nreq_pay;
 
-  assign nreq_load = !nreq_valid_q || nreq_ready_i;
-
   dorl_trk_pick #(
       .N(NumTrk)
   ) u_nreq_pick (
@@ -505,8 +477,10 @@ module dorl_trk_req
       .rst_ni(rst_ni),
       .want_i(nreq_want_i),
       .cand_i(nreq_want_i),
-      .move_i(nreq_load),
+      .ready_i(nreq_ready_i),
       .valid_o(nreq_pick_valid),
+      .move_o(nreq_move),
+      .out_valid_o(nreq_valid_o),
       .gnt_o(nreq_gnt),
       .idx_o(nreq_idx),
       .take_o(nreq_take_o),
@@ -515,16 +489,6 @@ module dorl_trk_req
       .load_o(nreq_load_unused),
       .next_idx_o(nreq_next_idx_unused)
   );
-
-  assign nreq_move = nreq_pick_valid && nreq_load;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      nreq_valid_q <= 1'b0;
-    end else if (nreq_load) begin
-      nreq_valid_q <= nreq_move;
-    end
-  end
 
   dorl_ram_1r1w #(
       .Depth(NumTrk),
@@ -553,7 +517,6 @@ module dorl_trk_req
           part: nreq_pay.part,
           poison: nreq_poison_q
       };
-  assign nreq_valid_o = nreq_valid_q;
 
   // each channel uses only some payload and request fields
   logic unused_fields;
@@ -561,6 +524,7 @@ module dorl_trk_req
                            mreq_pick_full, nreq_pick_full, mreq_gnt, req_i.admit, req_i.stash_tgt,
                            tp_take_unused, dop_moved_unused, mreq_moved_unused, nreq_moved_unused,
                            mreq_load_unused, nreq_load_unused, mreq_next_idx_unused,
+                           mreq_pick_valid, nreq_pick_valid, tp_out_unused,
                            nreq_next_idx_unused,
                            tp_rsp_i.line_dirty, tp_rsp_i.lost, tp_rsp_i.victim_valid,
                            tp_rsp_i.victim_dirty, tp_rsp_i.victim_poison, tp_rsp_i.ways,

@@ -184,11 +184,9 @@ module dorl_trk_rsp
   assign cred_give_o = cred_give_q;
 
   // control responses: queued refusals and grants per port, and tracker responses
-  logic crsp_valid_q;
   line_rsp_t crsp_q;
   logic crsp_from_trk_q;
   trk_id_t crsp_trk_q;
-  logic crsp_load;
   logic crsp_move;
   logic [CrspN-1:0] crsp_want;
   logic [CrspN-1:0] crsp_gnt;
@@ -205,7 +203,6 @@ module dorl_trk_rsp
   line_rsp_t crsp_ctrl;
   trk_pay_t crsp_pay;
 
-  assign crsp_load = !crsp_valid_q || crsp_ready_i;
   assign crsp_want = {ctrl_valid_i & head_credit_q, crsp_want_i};
 
   dorl_trk_pick #(
@@ -215,8 +212,10 @@ module dorl_trk_rsp
       .rst_ni(rst_ni),
       .want_i(crsp_want),
       .cand_i(crsp_want),
-      .move_i(crsp_load),
+      .ready_i(crsp_ready_i),
       .valid_o(crsp_pick_valid),
+      .move_o(crsp_move),
+      .out_valid_o(crsp_valid_o),
       .gnt_o(crsp_gnt),
       .idx_o(crsp_idx),
       .take_o(crsp_take),
@@ -226,7 +225,6 @@ module dorl_trk_rsp
       .next_idx_o(crsp_next_idx_unused)
   );
 
-  assign crsp_move = crsp_pick_valid && crsp_load;
   assign crsp_take_o = crsp_take[NumTrk-1:0];
   assign ctrl_pop = crsp_take[CrspN-1:NumTrk];
   assign ctrl_pop_o = ctrl_pop;
@@ -276,12 +274,10 @@ module dorl_trk_rsp
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      crsp_valid_q <= 1'b0;
       crsp_from_trk_q <= 1'b0;
       crsp_trk_q <= '0;
-    end else if (crsp_load) begin
-      crsp_valid_q <= crsp_move;
-      crsp_from_trk_q <= crsp_move && crsp_from_trk;
+    end else if (crsp_move) begin
+      crsp_from_trk_q <= crsp_from_trk;
       crsp_trk_q <= crsp_trk;
     end
   end
@@ -300,12 +296,8 @@ module dorl_trk_rsp
     end
   end
 
-  assign crsp_valid_o = crsp_valid_q;
-
   // responses from the line buffer
-  logic lrsp_valid_q;
   lbuf_rsp_req_t lrsp_q;
-  logic lrsp_load;
   logic lrsp_move;
   logic lrsp_pick_valid;
   logic [NumTrk-1:0] lrsp_gnt;
@@ -316,8 +308,6 @@ module dorl_trk_rsp
   logic [NumTrk-1:0] lrsp_moved_unused;
   trk_pay_t lrsp_pay;
 
-  assign lrsp_load = !lrsp_valid_q || lrsp_req_ready_i;
-
   dorl_trk_pick #(
       .N(NumTrk)
   ) u_lrsp_pick (
@@ -325,8 +315,10 @@ module dorl_trk_rsp
       .rst_ni(rst_ni),
       .want_i(lrsp_want_i),
       .cand_i(lrsp_want_i),
-      .move_i(lrsp_load),
+      .ready_i(lrsp_req_ready_i),
       .valid_o(lrsp_pick_valid),
+      .move_o(lrsp_move),
+      .out_valid_o(lrsp_req_valid_o),
       .gnt_o(lrsp_gnt),
       .idx_o(lrsp_idx),
       .take_o(lrsp_take_o),
@@ -335,16 +327,6 @@ module dorl_trk_rsp
       .load_o(lrsp_load_unused),
       .next_idx_o(lrsp_next_idx_unused)
   );
-
-  assign lrsp_move = lrsp_pick_valid && lrsp_load;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lrsp_valid_q <= 1'b0;
-    end else if (lrsp_load) begin
-      lrsp_valid_q <= lrsp_move;
-    end
-  end
 
   dorl_ram_1r1w #(
       .Depth(NumTrk),
@@ -389,8 +371,6 @@ module dorl_trk_rsp
     lrsp_req_o.txn = lrsp_pay.txn;
   end
 
-  assign lrsp_req_valid_o = lrsp_valid_q;
-
   // a tracker stays allocated until its response has left the output register
   logic [NumTrk-1:0] rsp_acc_q;
 
@@ -399,10 +379,10 @@ module dorl_trk_rsp
       rsp_acc_q <= '0;
     end else begin
       rsp_acc_q <= '0;
-      if (crsp_valid_q && crsp_ready_i && crsp_from_trk_q) begin
+      if (crsp_valid_o && crsp_ready_i && crsp_from_trk_q) begin
         rsp_acc_q[crsp_trk_q] <= 1'b1;
       end
-      if (lrsp_valid_q && lrsp_req_ready_i) begin
+      if (lrsp_req_valid_o && lrsp_req_ready_i) begin
         rsp_acc_q[lrsp_q.trk] <= 1'b1;
       end
     end
@@ -416,6 +396,8 @@ module dorl_trk_rsp
   trk_id_t evt_idx;
   logic evt_pick_valid;
   logic evt_pick_full;
+  logic evt_move_unused;
+  logic evt_out_unused;
   logic evt_load_unused;
   trk_id_t evt_next_idx_unused;
   logic [NumTrk-1:0] evt_moved_unused;
@@ -427,14 +409,17 @@ module dorl_trk_rsp
   assign evt_want = mrel_want_i | notice_want_i | drop_want_i;
 
   dorl_trk_pick #(
-      .N(NumTrk)
+      .N(NumTrk),
+      .OutValid(1'b0)
   ) u_evt_pick (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .want_i(evt_want),
       .cand_i(evt_want),
-      .move_i(1'b1),
+      .ready_i(1'b1),
       .valid_o(evt_pick_valid),
+      .move_o(evt_move_unused),
+      .out_valid_o(evt_out_unused),
       .gnt_o(evt_gnt),
       .idx_o(evt_idx),
       .take_o(evt_take_o),
@@ -486,6 +471,7 @@ module dorl_trk_rsp
   assign unused_fields = ^{crsp_pay, lrsp_pay, evt_pay, crsp_pick_full, lrsp_pick_full,
                            evt_pick_full, lrsp_moved_unused, evt_moved_unused, crsp_moved,
                            crsp_load_unused, lrsp_load_unused, evt_load_unused,
+                           crsp_pick_valid, lrsp_pick_valid, evt_move_unused, evt_out_unused,
                            crsp_next_idx_unused, lrsp_next_idx_unused, evt_next_idx_unused,
                            req_i.op, req_i.admit, req_i.mask, req_i.data, req_i.poison,
                            req_i.port, tp_rsp_i.result, tp_rsp_i.way, tp_rsp_i.line_dirty,
