@@ -600,7 +600,7 @@ Tracker blocks
 
 Every channel that chooses among trackers has a round-robin arbiter, a pick register and an output register, and ``dorl_trk_pick`` holds the arbiter, the pick register and the valid of the output register. The channel keeps the fields of its output register and loads them on the move (``move_o``). The tag request channel, whose output register also takes a lookup in its admission cycle, and the event channel, which has a valid per kind of event, keep their own valid (``OutValid`` = 0). The arbiter chooses among the trackers that request the channel, leaving out the one in the pick register. The pick register loads the choice when it is empty, when its tracker moves on in this cycle, or when its tracker no longer requests the channel. Its tracker moves into the output register in a cycle in which the output register can load. Its control fields are selected with the pick register's one-hot vector. The tag request channel has three levels (fills and updates, then replays, then lookups), each with its own arbiter, and the pick register loads the choice of the first level that has a candidate. The level is chosen after the arbiters to keep the level test off their inputs, and the pointer of a level does not move while a level above it wins. A tracker whose request has fallen while it sat in the pick register is dropped without being taken, so the fields that reach the output register are always those of a requesting tracker. A channel still carries one transfer per cycle.
 
-The take reaches the tracker from a register (``take_q`` in ``dorl_trk_pick``) in the cycle after the move, and the tracker acts on it then. The tag request channel merges the take of its pick and that of a lookup issued in its admission cycle into one register (``tp_take_q``), so ``tp_take_o`` leaves a flop as well. The tracker still requests the channel in that cycle, so the arbiter leaves it out. A take carries what the tracker cannot tell from its own state one cycle later. The data op take says whether the read went with a credit (``dop_take_rsp_o``), and the event take says which of the marker release, notice and drop left (``evt_take_mrel_o``, ``evt_take_notice_o``, ``evt_take_drop_o``). The data op and response accept vectors are registered in the same way.
+The take reaches the tracker from a register (``take_q`` in ``dorl_trk_pick``) in the cycle after the move, and the tracker acts on it then. The tracker still requests the channel in that cycle, so the arbiter leaves it out. A take carries what the tracker cannot tell from its own state one cycle later. The data op take says whether the read went with a credit (``dop_take_rsp_o``), and the event take says which of the marker release, notice and drop left (``evt_take_mrel_o``, ``evt_take_notice_o``, ``evt_take_drop_o``). The data op and response accept vectors are registered in the same way. The tag request channel merges the take of its pick and that of a lookup issued in its admission cycle into one register (``tp_take_q``), so ``tp_take_o`` leaves a flop as well.
 
 A lookup bypasses the arbiter and the pick register in its admission cycle when the tag channel's output register can load and the pick register does not move into it in that cycle. The pick register then moves in the next cycle. The tracker is admitted into ``StWait`` and learns of the issue from a register in the next cycle, like a take. The data op of a read hit that holds a credit is formed by the tag pipeline (Tag pipeline) and never passes the tracker, while every other data op, including that of a write hit, goes through the pick register.
 
