@@ -568,12 +568,14 @@ Only state that is compared or decided every cycle is held in flops. Request fie
      - register file
    * - ``trk_pay_t`` (line address, partition, source, transaction, stash target)
      - ``dorl_trk_req``, ``dorl_trk_rsp``
-     - payload RAMs for the tag request, data op, memory read and no-allocate write channels (``dorl_trk_req``) and for the control response, line-buffer response and event channels (``dorl_trk_rsp``)
+     - payload RAMs for the tag request, data op, memory read and no-allocate write channels (``dorl_trk_req``, which stores zero as the stash target) and for the control response, line-buffer response and event channels (``dorl_trk_rsp``)
    * - ``trk_victim_t`` (victim tag and owner)
      - ``dorl_trk_req``
      - victim RAM read by the data op channel
 
-Each channel puts the tracker in its pick register on its RAM read address with read enable equal to the move of the pick into the output register. The read data arrives one cycle later and forms the payload half of the output register, and it holds while read enable is low, so a stalled channel keeps a stable output. Control fields are taken from the entry flops into the output register. A lookup issued in its own admission cycle cannot read the RAM written in that cycle, so its set, tag and partition go through a bypass register selected by a registered flag. No other channel can take a tracker in its admission cycle, because every request of an idle entry is low, and assertions check that no payload read meets the write of the same tracker. A victim read (``DoRdVictim`` of a read, write or stash) takes its address from the slice number, its own set and the victim tag (``line_addr_of``) and its partition from the victim RAM.
+The tag request and data op channels read their RAMs when a tracker enters the pick register. The read address is the arbiter's choice and read enable is the load of the pick register, so the read data belongs to the tracker in the pick register and holds while it waits there. The move loads the payload into the output register together with the control fields, so ``tp_req_o`` and ``dop_o`` leave flops. The memory read and no-allocate write channels and the channels of ``dorl_trk_rsp`` read at the move instead. Their read data arrives one cycle later as the payload half of the output register and holds while read enable is low, so a stalled channel keeps a stable output. A lookup issued in its own admission cycle takes its set, tag, partition, source and transaction straight from the request into the output register.
+
+``dorl_trk_rsp`` writes its payload RAMs one cycle after the admission, from a capture register that loads every cycle. A tracker cannot request any channel in its admission cycle, because every request of an idle entry is low, and it cannot request a response or event channel in the next cycle, because those wait for its tag result. Assertions check that no payload read meets the write of the same tracker and that the payload and victim fields of a tracker in the tag request or data op pick register are not written while it waits. A victim read (``DoRdVictim`` of a read, write or stash) takes its address from the slice number, its own set and the victim tag (``line_addr_of``) and its partition from the victim RAM.
 
 Tracker blocks
 ~~~~~~~~~~~~~~
@@ -596,15 +598,17 @@ Tracker blocks
    * - ``dorl_trk_rsp``
      - response credits, control response, line-buffer response and event channels with their payload RAMs
 
-Every channel that chooses among trackers has a round-robin arbiter, a pick register and an output register, and ``dorl_trk_pick`` holds the arbiter and the pick register. The arbiter chooses among the trackers that request the channel, leaving out the one in the pick register. The pick register loads the choice when it is empty, when its tracker moves on in this cycle, or when its tracker no longer requests the channel. Its tracker moves into the output register in a cycle in which the output register can load. Its control fields are selected with the pick register's one-hot vector, and its payload RAM is read at the pick register's tracker number. A tracker whose request has fallen while it sat in the pick register is dropped without being taken, so the fields that reach the output register are always those of a requesting tracker. A channel still carries one transfer per cycle.
+Every channel that chooses among trackers has a round-robin arbiter, a pick register and an output register, and ``dorl_trk_pick`` holds the arbiter, the pick register and the valid of the output register. The channel keeps the fields of its output register and loads them on the move (``move_o``). The tag request channel, whose output register also takes a lookup in its admission cycle, and the event channel, which has a valid per kind of event, keep their own valid (``OutValid`` = 0). The arbiter chooses among the trackers that request the channel, leaving out the one in the pick register. The pick register loads the choice when it is empty, when its tracker moves on in this cycle, or when its tracker no longer requests the channel. Its tracker moves into the output register in a cycle in which the output register can load. Its control fields are selected with the pick register's one-hot vector. The tag request channel has three levels (fills and updates, then replays, then lookups), each with its own arbiter, and the pick register loads the choice of the first level that has a candidate. The level is chosen after the arbiters to keep the level test off their inputs, and the pointer of a level does not move while a level above it wins. A tracker whose request has fallen while it sat in the pick register is dropped without being taken, so the fields that reach the output register are always those of a requesting tracker. A channel still carries one transfer per cycle.
 
-The take reaches the tracker from a register (``take_q`` in ``dorl_trk_pick``) in the cycle after the move, and the tracker acts on it then. The tracker still requests the channel in that cycle, so the arbiter leaves it out. A take carries what the tracker cannot tell from its own state one cycle later. The data op take says whether the read went with a credit (``dop_take_rsp_o``), and the event take says which of the marker release, notice and drop left (``evt_take_mrel_o``, ``evt_take_notice_o``, ``evt_take_drop_o``). The data op and response accept vectors are registered in the same way.
+The take reaches the tracker from a register (``take_q`` in ``dorl_trk_pick``) in the cycle after the move, and the tracker acts on it then. The tracker still requests the channel in that cycle, so the arbiter leaves it out. A take carries what the tracker cannot tell from its own state one cycle later. The data op take says whether the read went with a credit (``dop_take_rsp_o``), and the event take says which of the marker release, notice and drop left (``evt_take_mrel_o``, ``evt_take_notice_o``, ``evt_take_drop_o``). The data op and response accept vectors are registered in the same way. The tag request channel merges the take of its pick and that of a lookup issued in its admission cycle into one register (``tp_take_q``), so ``tp_take_o`` leaves a flop as well.
 
 A lookup bypasses the arbiter and the pick register in its admission cycle when the tag channel's output register can load and the pick register does not move into it in that cycle. The pick register then moves in the next cycle. The tracker is admitted into ``StWait`` and learns of the issue from a register in the next cycle, like a take. The data op of a read hit that holds a credit is formed by the tag pipeline (Tag pipeline) and never passes the tracker, while every other data op, including that of a write hit, goes through the pick register.
 
 Response credits go to trackers per port through an arbiter. The port's counter is decremented at the arbiter's choice, and the grant reaches the tracker from a register in the next cycle. A tracker whose grant is in that register is left out of the arbiter. Each port also keeps up to two credits set aside for read lookups (``look_credit_o``, a register), refilled from the counter ahead of the arbiter. ``dorl_trk_req`` sets ``credit`` in a read lookup when it loads the lookup into the tag channel's output register and a set-aside credit of its port is free. It reports the use from a register in the next cycle (``look_take_o``), and does not offer that credit again until the response block has counted it off. A result that carries ``credit`` without ``data_op`` (a miss, merge, park, replay, or a hit whose op the tag pipeline could not form) hands the credit back to the counter. A read hit without a formed op is served as one without a credit, and the tracker sends its op through ``dorl_trk_req`` later. Assertions check that the counter stays between zero and ``RspqDepth``, that a used set-aside credit was there, and that every formed data op held a credit.
 
 The fill written and fill failed events of a merged read's owner are formed from registered rise flags in each entry, one cycle after the owner's flag changes. The fill owner lookup of ``dorl_trk_adm`` is registered, so the merged tracker loads its owner and the owner's flags two cycles after the ``TpMerge`` result. An event is seen by the merged tracker whenever the owner's flag was still clear at the load, because the event then arrives after it.
+
+Every output of ``dorl_trk_ent`` leaves a flop. Outputs that are plain state fields (op, port, way, credit, the response fields and the marker release, drop and no-allocate write requests) come from the state register. The other requests and flags are decoded from the next state of the entry by ``outputs_of`` in ``dorl_trk_entry_pkg`` and loaded into ``out_q`` at the same edge as the state, so they change in the same cycle as a decode of the state would. An assertion checks that ``out_q`` equals the decode of the present state. A lookup request needs the issue ok of ``dorl_trk_adm`` as well, which is not known a cycle ahead. The entry therefore gives only its waiting flag (``tp_wait_o``), and ``dorl_trk_req`` forms the lookup request from that flag and ``issue_ok``.
 
 Each boundary between the blocks is registered on at least one side. A registered signal leaves a flop, or enters one, with no more than a select or a few gates in front of it.
 
@@ -619,13 +623,16 @@ Each boundary between the blocks is registered on at least one side. A registere
      - neither. They are formed from the request in ``dorl_trk_retry``, and every receiving block decodes them in front of its entry, CAM, chain and payload RAM write registers.
    * - ``dorl_trk_ent`` to ``dorl_trk_adm``
      - active, free, hold, undecided, victim live, in pipe, write class, busy, fill owner, way
-     - neither for active, free, hold, undecided, victim live, in pipe and write class, which are decodes of entry state that meet the compare and chain logic of ``dorl_trk_adm``. ``dorl_trk_ent`` (entry flops) for the rest.
+     - ``dorl_trk_ent`` (``out_q`` of each entry for the decodes, entry flops for the rest)
    * - ``dorl_trk_ent`` to ``dorl_trk_retry``
      - active, free, port
-     - ``dorl_trk_ent`` (entry flops) for port. Neither for active and free, which are decodes of entry state (free is the release decision), and ``dorl_trk_count`` registers the release counts.
+     - ``dorl_trk_ent`` (``out_q`` of each entry, entry flops for port)
    * - ``dorl_trk_adm`` to ``dorl_trk_ent``
-     - issue ok, wake, merge load with owner number and owner flags
-     - ``dorl_trk_adm`` (``issue_ok_q``, wake register, merge result register)
+     - wake, merge load with owner number and owner flags
+     - ``dorl_trk_adm`` (wake register, merge result register)
+   * - ``dorl_trk_adm`` to ``dorl_trk_req``
+     - issue ok
+     - ``dorl_trk_adm`` (``issue_ok_n_q``)
    * - ``dorl_trk_adm`` to ``dorl_trk_ent``
      - line addresses (set of ``busy_o``)
      - ``dorl_trk_adm`` (CAM flops)
@@ -633,14 +640,14 @@ Each boundary between the blocks is registered on at least one side. A registere
      - admission clear
      - neither. The CAM compare in ``dorl_trk_adm`` meets the gate into the tag output register valid, the fresh issue register and the credit use register of ``dorl_trk_req``.
    * - ``dorl_trk_ent`` to ``dorl_trk_req``
-     - tag, data op, memory read and no-allocate write requests with their fields
-     - ``dorl_trk_ent`` (entry flops)
+     - tag, data op, memory read and no-allocate write requests with their fields, waiting for a lookup
+     - ``dorl_trk_ent`` (``out_q`` of each entry for the requests and tag fields, entry flops for the rest)
    * - ``dorl_trk_req`` to ``dorl_trk_ent``
      - takes with the data op credit flag, data op accepted
-     - ``dorl_trk_req`` (``take_q`` of each pick, ``fresh_take_q``, ``dop_take_rsp_q``, ``dop_acc_q``)
+     - ``dorl_trk_req`` (``tp_take_q``, ``take_q`` of the other picks, ``dop_take_rsp_q``, ``dop_acc_q``)
    * - ``dorl_trk_ent`` to ``dorl_trk_rsp``
      - credit, control response, line-buffer response and event requests with their fields, port
-     - ``dorl_trk_ent`` (entry flops)
+     - ``dorl_trk_ent`` (``out_q`` of each entry for the credit, response and notice requests, entry flops for the rest)
    * - ``dorl_trk_rsp`` to ``dorl_trk_ent``
      - credit grants, takes with the kinds of event taken, response accepted
      - ``dorl_trk_rsp`` (``cred_give_q``, ``take_q`` of each pick, event output registers, ``rsp_acc_q``)
@@ -682,6 +689,9 @@ The timing changes add these cycles. Everything else keeps its timing.
    * - registered credit grant
      - credit arbiter into entry state
      - 1 before a credit can be used
+   * - entry outputs decoded from the next state
+     - entry state through the request decode into the pick arbiters, the credit arbiter and the ordering logic of ``dorl_trk_adm``
+     - none
    * - registered fill progress events
      - entry next state into ``written_evt_poison_q``
      - 1 for a merged read waiting on its owner

@@ -62,6 +62,9 @@ module dorl_trk_rsp
 
   trk_pay_t adm_pay;
   logic trk_rsp_valid;
+  logic pay_we_q;
+  trk_id_t pay_trk_q;
+  trk_pay_t pay_q;
 
   assign adm_pay = '{
           addr: req_i.addr,
@@ -70,6 +73,21 @@ module dorl_trk_rsp
           txn: req_i.txn,
           stash_tgt: req_i.stash_tgt
       };
+
+  // The payload RAMs are written a cycle after the admission from a capture register, because
+  // no tracker answers or sends an event that soon.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pay_we_q <= 1'b0;
+    end else begin
+      pay_we_q <= adm_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    pay_trk_q <= adm_trk_i;
+    pay_q <= adm_pay;
+  end
   assign trk_rsp_valid = tp_rsp_valid_i && (32'(tp_rsp_i.trk) < NumTrk);
 
   // response credits, one counter per port
@@ -166,11 +184,9 @@ module dorl_trk_rsp
   assign cred_give_o = cred_give_q;
 
   // control responses: queued refusals and grants per port, and tracker responses
-  logic crsp_valid_q;
   line_rsp_t crsp_q;
   logic crsp_from_trk_q;
   trk_id_t crsp_trk_q;
-  logic crsp_load;
   logic crsp_move;
   logic [CrspN-1:0] crsp_want;
   logic [CrspN-1:0] crsp_gnt;
@@ -179,13 +195,14 @@ module dorl_trk_rsp
   logic [CrspN-1:0] crsp_moved;
   logic crsp_pick_valid;
   logic crsp_pick_full;
+  logic crsp_load_unused;
+  logic [CrspIdxW-1:0] crsp_next_idx_unused;
   logic crsp_from_trk;
   trk_id_t crsp_trk;
   line_rsp_t crsp_next;
   line_rsp_t crsp_ctrl;
   trk_pay_t crsp_pay;
 
-  assign crsp_load = !crsp_valid_q || crsp_ready_i;
   assign crsp_want = {ctrl_valid_i & head_credit_q, crsp_want_i};
 
   dorl_trk_pick #(
@@ -195,16 +212,19 @@ module dorl_trk_rsp
       .rst_ni(rst_ni),
       .want_i(crsp_want),
       .cand_i(crsp_want),
-      .move_i(crsp_load),
+      .ready_i(crsp_ready_i),
       .valid_o(crsp_pick_valid),
+      .move_o(crsp_move),
+      .out_valid_o(crsp_valid_o),
       .gnt_o(crsp_gnt),
       .idx_o(crsp_idx),
       .take_o(crsp_take),
       .moved_o(crsp_moved),
-      .full_o(crsp_pick_full)
+      .full_o(crsp_pick_full),
+      .load_o(crsp_load_unused),
+      .next_idx_o(crsp_next_idx_unused)
   );
 
-  assign crsp_move = crsp_pick_valid && crsp_load;
   assign crsp_take_o = crsp_take[NumTrk-1:0];
   assign ctrl_pop = crsp_take[CrspN-1:NumTrk];
   assign ctrl_pop_o = ctrl_pop;
@@ -244,9 +264,9 @@ module dorl_trk_rsp
   ) u_pay_crsp (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .we_i(adm_valid_i),
-      .waddr_i(adm_trk_i),
-      .wdata_i(adm_pay),
+      .we_i(pay_we_q),
+      .waddr_i(pay_trk_q),
+      .wdata_i(pay_q),
       .re_i(crsp_move && crsp_from_trk),
       .raddr_i(crsp_trk),
       .rdata_o(crsp_pay)
@@ -254,12 +274,10 @@ module dorl_trk_rsp
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      crsp_valid_q <= 1'b0;
       crsp_from_trk_q <= 1'b0;
       crsp_trk_q <= '0;
-    end else if (crsp_load) begin
-      crsp_valid_q <= crsp_move;
-      crsp_from_trk_q <= crsp_move && crsp_from_trk;
+    end else if (crsp_move) begin
+      crsp_from_trk_q <= crsp_from_trk;
       crsp_trk_q <= crsp_trk;
     end
   end
@@ -278,21 +296,17 @@ module dorl_trk_rsp
     end
   end
 
-  assign crsp_valid_o = crsp_valid_q;
-
   // responses from the line buffer
-  logic lrsp_valid_q;
   lbuf_rsp_req_t lrsp_q;
-  logic lrsp_load;
   logic lrsp_move;
   logic lrsp_pick_valid;
   logic [NumTrk-1:0] lrsp_gnt;
   trk_id_t lrsp_idx;
   logic lrsp_pick_full;
+  logic lrsp_load_unused;
+  trk_id_t lrsp_next_idx_unused;
   logic [NumTrk-1:0] lrsp_moved_unused;
   trk_pay_t lrsp_pay;
-
-  assign lrsp_load = !lrsp_valid_q || lrsp_req_ready_i;
 
   dorl_trk_pick #(
       .N(NumTrk)
@@ -301,24 +315,18 @@ module dorl_trk_rsp
       .rst_ni(rst_ni),
       .want_i(lrsp_want_i),
       .cand_i(lrsp_want_i),
-      .move_i(lrsp_load),
+      .ready_i(lrsp_req_ready_i),
       .valid_o(lrsp_pick_valid),
+      .move_o(lrsp_move),
+      .out_valid_o(lrsp_req_valid_o),
       .gnt_o(lrsp_gnt),
       .idx_o(lrsp_idx),
       .take_o(lrsp_take_o),
       .moved_o(lrsp_moved_unused),
-      .full_o(lrsp_pick_full)
+      .full_o(lrsp_pick_full),
+      .load_o(lrsp_load_unused),
+      .next_idx_o(lrsp_next_idx_unused)
   );
-
-  assign lrsp_move = lrsp_pick_valid && lrsp_load;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lrsp_valid_q <= 1'b0;
-    end else if (lrsp_load) begin
-      lrsp_valid_q <= lrsp_move;
-    end
-  end
 
   dorl_ram_1r1w #(
       .Depth(NumTrk),
@@ -326,9 +334,9 @@ module dorl_trk_rsp
   ) u_pay_lrsp (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .we_i(adm_valid_i),
-      .waddr_i(adm_trk_i),
-      .wdata_i(adm_pay),
+      .we_i(pay_we_q),
+      .waddr_i(pay_trk_q),
+      .wdata_i(pay_q),
       .re_i(lrsp_move),
       .raddr_i(lrsp_idx),
       .rdata_o(lrsp_pay)
@@ -363,8 +371,6 @@ module dorl_trk_rsp
     lrsp_req_o.txn = lrsp_pay.txn;
   end
 
-  assign lrsp_req_valid_o = lrsp_valid_q;
-
   // a tracker stays allocated until its response has left the output register
   logic [NumTrk-1:0] rsp_acc_q;
 
@@ -373,10 +379,10 @@ module dorl_trk_rsp
       rsp_acc_q <= '0;
     end else begin
       rsp_acc_q <= '0;
-      if (crsp_valid_q && crsp_ready_i && crsp_from_trk_q) begin
+      if (crsp_valid_o && crsp_ready_i && crsp_from_trk_q) begin
         rsp_acc_q[crsp_trk_q] <= 1'b1;
       end
-      if (lrsp_valid_q && lrsp_req_ready_i) begin
+      if (lrsp_req_valid_o && lrsp_req_ready_i) begin
         rsp_acc_q[lrsp_q.trk] <= 1'b1;
       end
     end
@@ -390,6 +396,10 @@ module dorl_trk_rsp
   trk_id_t evt_idx;
   logic evt_pick_valid;
   logic evt_pick_full;
+  logic evt_move_unused;
+  logic evt_out_unused;
+  logic evt_load_unused;
+  trk_id_t evt_next_idx_unused;
   logic [NumTrk-1:0] evt_moved_unused;
   logic mrel_valid_q;
   logic notice_valid_q;
@@ -399,19 +409,24 @@ module dorl_trk_rsp
   assign evt_want = mrel_want_i | notice_want_i | drop_want_i;
 
   dorl_trk_pick #(
-      .N(NumTrk)
+      .N(NumTrk),
+      .OutValid(1'b0)
   ) u_evt_pick (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .want_i(evt_want),
       .cand_i(evt_want),
-      .move_i(1'b1),
+      .ready_i(1'b1),
       .valid_o(evt_pick_valid),
+      .move_o(evt_move_unused),
+      .out_valid_o(evt_out_unused),
       .gnt_o(evt_gnt),
       .idx_o(evt_idx),
       .take_o(evt_take_o),
       .moved_o(evt_moved_unused),
-      .full_o(evt_pick_full)
+      .full_o(evt_pick_full),
+      .load_o(evt_load_unused),
+      .next_idx_o(evt_next_idx_unused)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -432,9 +447,9 @@ module dorl_trk_rsp
   ) u_pay_evt (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .we_i(adm_valid_i),
-      .waddr_i(adm_trk_i),
-      .wdata_i(adm_pay),
+      .we_i(pay_we_q),
+      .waddr_i(pay_trk_q),
+      .wdata_i(pay_q),
       .re_i(evt_pick_valid),
       .raddr_i(evt_idx),
       .rdata_o(evt_pay)
@@ -455,6 +470,9 @@ module dorl_trk_rsp
   logic unused_fields;
   assign unused_fields = ^{crsp_pay, lrsp_pay, evt_pay, crsp_pick_full, lrsp_pick_full,
                            evt_pick_full, lrsp_moved_unused, evt_moved_unused, crsp_moved,
+                           crsp_load_unused, lrsp_load_unused, evt_load_unused,
+                           crsp_pick_valid, lrsp_pick_valid, evt_move_unused, evt_out_unused,
+                           crsp_next_idx_unused, lrsp_next_idx_unused, evt_next_idx_unused,
                            req_i.op, req_i.admit, req_i.mask, req_i.data, req_i.poison,
                            req_i.port, tp_rsp_i.result, tp_rsp_i.way, tp_rsp_i.line_dirty,
                            tp_rsp_i.line_poison, tp_rsp_i.lost, tp_rsp_i.victim_valid,
@@ -472,10 +490,12 @@ module dorl_trk_rsp
   `DORL_ASSERT(pop_has_credit, (ctrl_pop & ~head_credit_q) == '0)
   `DORL_ASSERT(data_op_had_credit, trk_rsp_valid && tp_rsp_i.data_op |-> tp_rsp_i.credit)
 
-  // no channel reads the payload of the tracker admitted in the same cycle
-  `DORL_ASSERT(crsp_pay_not_written,
-               crsp_move && crsp_from_trk && adm_valid_i |-> crsp_trk != adm_trk_i)
-  `DORL_ASSERT(lrsp_pay_not_written, lrsp_move && adm_valid_i |-> lrsp_idx != adm_trk_i)
-  `DORL_ASSERT(evt_pay_not_written, evt_pick_valid && adm_valid_i |-> evt_idx != adm_trk_i)
+  // no channel reads the payload of a tracker admitted in the same or the previous cycle
+  `DORL_ASSERT(crsp_pay_not_written, crsp_move && crsp_from_trk |->
+               !(pay_we_q && crsp_trk == pay_trk_q) && !(adm_valid_i && crsp_trk == adm_trk_i))
+  `DORL_ASSERT(lrsp_pay_not_written, lrsp_move |->
+               !(pay_we_q && lrsp_idx == pay_trk_q) && !(adm_valid_i && lrsp_idx == adm_trk_i))
+  `DORL_ASSERT(evt_pay_not_written, evt_pick_valid |->
+               !(pay_we_q && evt_idx == pay_trk_q) && !(adm_valid_i && evt_idx == adm_trk_i))
 
 endmodule
