@@ -51,9 +51,11 @@ module dorl_cfg
   localparam int unsigned InitSliceLsb = 8;
   localparam logic [SregAddrW-1:0] SregTableEnd = 9'h060;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     ApbIdle,
     ApbSliceIssue,
+    ApbSliceRead,
+    ApbSliceHold,
     ApbSliceData,
     ApbBroadcast
   } apb_state_e;
@@ -278,7 +280,10 @@ module dorl_cfg
             end
           end
         end
-        ApbSliceIssue: state_q <= ApbSliceData;
+        // the slice read data leaves a register of dorl_ras three cycles after the request
+        ApbSliceIssue: state_q <= ApbSliceRead;
+        ApbSliceRead: state_q <= ApbSliceHold;
+        ApbSliceHold: state_q <= ApbSliceData;
         ApbSliceData: begin
           prdata_q <= sreg_q.write ? '0 : sreg_rdata_i[slice_q];
           pready_q <= 1'b1;

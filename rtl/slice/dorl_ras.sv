@@ -117,6 +117,8 @@ module dorl_ras
   logic [31:0] rdata_d;
   logic [31:0] rdata_q;
   logic occ_sel_q;
+  logic [CapW-1:0] occ_data_q;
+  logic [31:0] sreg_rdata_q;
   slice_irq_t irq_q;
   logic unused_inputs;
 
@@ -357,8 +359,8 @@ module dorl_ras
 
   // Register reads. The occupancy copy of the tag pipeline is read in every cycle at the partition
   // of the bus address, which comes from a register of dorl_cfg, so neither read pin has logic in
-  // this block. Its data arrives one cycle later and is selected onto the read data without a
-  // register, because dorl_cfg takes the read data in the cycle after the bus request.
+  // this block. Its data is captured without an enable and the read data leaves a register, so
+  // dorl_cfg takes it three cycles after the bus request.
   assign occ_rd = rd && (sreg_i.addr >= SregOccBase);
   assign occ_rd_valid_o = 1'b1;
   assign occ_rd_part_o = sreg_i.addr[2+:PartW];
@@ -409,19 +411,25 @@ module dorl_ras
     endcase
   end
 
+  always_ff @(posedge clk_i) begin
+    occ_data_q <= occ_rd_data_i;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rdata_q   <= '0;
+      rdata_q <= '0;
       occ_sel_q <= 1'b0;
+      sreg_rdata_q <= '0;
     end else begin
-      occ_sel_q <= occ_rd;
       if (rd) begin
-        rdata_q <= rdata_d;
+        rdata_q   <= rdata_d;
+        occ_sel_q <= occ_rd;
       end
+      sreg_rdata_q <= occ_sel_q ? 32'(occ_data_q) : rdata_q;
     end
   end
 
-  assign sreg_rdata_o = occ_sel_q ? 32'(occ_rd_data_i) : rdata_q;
+  assign sreg_rdata_o = sreg_rdata_q;
 
   // interrupt events
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -449,7 +457,7 @@ module dorl_ras
   `DORL_ASSERT(tag_err_class, tag_err_valid_q |-> tag_err_q.cls inside {ErrTagCe, ErrTagUe})
   `DORL_ASSERT(marker_count_range, 32'(marker_count_i) <= MarkerEntries)
   `DORL_ASSERT(log_valid_fields, !log_valid_q |-> log_q == '0 && !log_overflow_q)
-  `DORL_ASSERT(occ_one_cycle, occ_sel_q |-> !$isunknown(occ_rd_data_i))
+  `DORL_ASSERT(occ_one_cycle, rd && occ_rd |=> !$isunknown(occ_rd_data_i))
   `DORL_ASSERT_KNOWN(sreg_valid_known, sreg_valid_i)
   `DORL_ASSERT_KNOWN(data_err_valid_known, data_err_valid_i)
   `DORL_ASSERT_KNOWN(tag_err_valid_known, tag_err_valid_i)

@@ -153,6 +153,16 @@ module dorl_sop
   logic tp_load;
   tp_req_t req_next;
 
+  // step input register
+  logic in_valid_q;
+  sop_step_t in_step_q;
+  logic in_ready_q;
+  logic step_valid;
+  sop_step_t step;
+  logic open_free;
+  logic in_valid_d;
+  logic [NumSop-1:0] active_q;
+
   // results for the slots, registered off the tag compare and the event arbiter
   logic [NumSop-1:0] rsp_hit_q;
   tp_rsp_t rsp_q;
@@ -195,7 +205,7 @@ module dorl_sop
     for (int s = 0; s < NumSop; s++) begin
       idle[s] = phase_q[s] == SlotIdle;
       is_scrub[s] = kind_q[s] == StepScrub;
-      set_held[s] = !idle[s] && (set_q[s] == step_i.set);
+      set_held[s] = !idle[s] && (set_q[s] == step.set);
       tp_want[s] = req_q[s] == ReqWant;
       release_want[s] = (phase_q[s] == SlotStream) && release_pend_q[s];
       done_want[s] = phase_q[s] == SlotDone;
@@ -210,8 +220,29 @@ module dorl_sop
     end
   end
 
-  assign step_ready_o = (idle != '0) && (set_held == '0);
-  assign open_take = (step_valid_i && step_ready_o) ? first_slot(idle) : '0;
+  // A step that cannot open at once waits in the input register, so the ready toward the step
+  // register of dorl_ras is a flop. An empty register lets the step open in its arrival cycle.
+  assign step_valid = in_valid_q || (step_valid_i && in_ready_q);
+  assign step = in_valid_q ? in_step_q : step_i;
+  assign open_free = (idle != '0) && (set_held == '0);
+  assign open_take = (step_valid && open_free) ? first_slot(idle) : '0;
+  assign in_valid_d = step_valid && !open_free;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_valid_q <= 1'b0;
+      in_ready_q <= 1'b1;
+      in_step_q  <= '0;
+    end else begin
+      in_valid_q <= in_valid_d;
+      in_ready_q <= !in_valid_d;
+      if (!in_valid_q) begin
+        in_step_q <= step_i;
+      end
+    end
+  end
+
+  assign step_ready_o = in_ready_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -221,16 +252,24 @@ module dorl_sop
     end else begin
       sop_open_valid_o <= open_take != '0;
       if (open_take != '0) begin
-        sop_open_set_o  <= step_i.set;
+        sop_open_set_o  <= step.set;
         sop_open_slot_o <= slot_index(open_take);
       end
     end
   end
 
-  for (genvar s = 0; s < NumSop; s++) begin : gen_state
-    assign sop_active_o[s] = phase_q[s] != SlotIdle;
-    assign sop_set_o[s] = set_q[s];
+  // The active flags are decoded from the next phase, so that admission sees a step from the
+  // cycle it opens and the port leaves a flop.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= '0;
+    end else begin
+      active_q <= open_take | (active_q & ~done_pick);
+    end
   end
+
+  assign sop_active_o = active_q;
+  assign sop_set_o = set_q;
 
   // Slot tag requests. The request is registered whole, so that the tag pipeline sees a flop on
   // every bit, and a slot keeps its fields while it waits for the result.
@@ -419,10 +458,10 @@ module dorl_sop
           SlotIdle: begin
             if (open_take[s]) begin
               phase_q[s] <= SlotOpen;
-              kind_q[s] <= step_i.kind;
-              set_q[s] <= step_i.set;
-              step_way_q[s] <= step_i.way;
-              way_q[s] <= step_i.way;
+              kind_q[s] <= step.kind;
+              set_q[s] <= step.set;
+              step_way_q[s] <= step.way;
+              way_q[s] <= step.way;
               ways_q[s] <= '0;
             end
           end
@@ -578,6 +617,9 @@ module dorl_sop
   `DORL_ASSERT(open_active, sop_open_valid_o |-> sop_active_o[sop_open_slot_o])
   `DORL_ASSERT(step_count, 32'(steps_open_q) == $countones(sop_active_o))
   `DORL_ASSERT(done_quiet, (done_want & ~reads_none) == '0)
+  `DORL_ASSERT(active_phase, active_q == ~idle)
+  `DORL_ASSERT(in_ready_empty, in_ready_q == !in_valid_q)
+  `DORL_ASSERT(in_stable, in_valid_q && !open_free |=> in_valid_q && $stable(in_step_q))
   `DORL_ASSERT_KNOWN(req_valid_known, sop_req_valid_o)
   `DORL_ASSERT_KNOWN(done_valid_known, step_done_valid_o)
 `endif

@@ -143,18 +143,46 @@ module dorl_tagpipe
   logic t0_accept;
   tp_req_t t0_req;
 
+  // A slot request that is not taken at once waits in a one-entry register, so the slot ready
+  // leaves a flop. An empty register passes the request on in its own cycle.
+  logic sop_in_valid_q;
+  tp_req_t sop_in_q;
+  logic sop_in_ready_q;
+  logic sop_valid;
+  tp_req_t sop_req;
+  logic sop_in_valid_d;
+
+  assign sop_valid = sop_in_valid_q || (sop_req_valid_i && sop_in_ready_q);
+  assign sop_req = sop_in_valid_q ? sop_in_q : sop_req_i;
+  assign sop_in_valid_d = sop_valid && !sop_take;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sop_in_valid_q <= 1'b0;
+      sop_in_ready_q <= 1'b1;
+      sop_in_q <= '0;
+    end else begin
+      sop_in_valid_q <= sop_in_valid_d;
+      sop_in_ready_q <= !sop_in_valid_d;
+      if (!sop_in_valid_q) begin
+        sop_in_q <= sop_req_i;
+      end
+    end
+  end
+
+  assign sop_req_ready_o = sop_in_ready_q;
+
   assign trk_valid = (skid_count_q != '0) || tp_req_valid_i;
   assign trk_req = (skid_count_q != '0) ? skid_q[0] : tp_req_i;
 
   // the slot port goes after the trackers until it has waited SopWaitMax cycles
   assign trk_free = set_free(trk_req.set);
-  assign sop_free = set_free(sop_req_i.set);
+  assign sop_free = set_free(sop_req.set);
   assign sop_first = sop_wait_q == SopWaitW'(SopWaitMax);
-  assign sop_take = sop_req_valid_i && sop_free && (sop_first || !(trk_valid && trk_free));
-  assign trk_take = trk_valid && trk_free && !(sop_req_valid_i && sop_free && sop_first);
-  assign sop_req_ready_o = sop_free && (sop_first || !(trk_valid && trk_free));
+  assign sop_take = sop_valid && sop_free && (sop_first || !(trk_valid && trk_free));
+  assign trk_take = trk_valid && trk_free && !(sop_valid && sop_free && sop_first);
   assign t0_accept = trk_take || sop_take;
-  assign t0_req = sop_take ? sop_req_i : trk_req;
+  assign t0_req = sop_take ? sop_req : trk_req;
 
   assign tp_req_ready_o = skid_ready_q;
   assign skid_push = tp_req_valid_i && skid_ready_q && !(skid_count_q == '0 && trk_take);
@@ -180,7 +208,7 @@ module dorl_tagpipe
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sop_wait_q <= '0;
-    end else if (!sop_req_valid_i || sop_take) begin
+    end else if (!sop_valid || sop_take) begin
       sop_wait_q <= '0;
     end else if (!sop_first) begin
       sop_wait_q <= sop_wait_q + 1'b1;
@@ -676,14 +704,15 @@ module dorl_tagpipe
   `DORL_ASSERT(no_accept_in_init, t0_accept |-> init_done_q)
   `DORL_ASSERT(t4_write_own_bank, t4_we_q |-> !(t0_accept && t0_req.set[0] == t4_set_q[0]))
   `DORL_ASSERT(one_port_per_cycle, !(trk_take && sop_take))
-  `DORL_ASSERT(sop_wait_bound, sop_first && sop_req_valid_i && sop_free |-> sop_req_ready_o)
-  `DORL_ASSERT(sop_trk_number, sop_take |-> sop_req_i.trk >= trk_id_t'(SopTrkBase))
+  `DORL_ASSERT(sop_wait_bound, sop_first && sop_valid && sop_free |-> sop_take)
+  `DORL_ASSERT(sop_trk_number, sop_take |-> sop_req.trk >= trk_id_t'(SopTrkBase))
+  `DORL_ASSERT(sop_in_ready_empty, sop_in_ready_q == !sop_in_valid_q)
   `DORL_ASSERT(trk_number, trk_take |-> trk_req.trk < trk_id_t'(NumTrk))
   `DORL_ASSERT(skid_in_range, skid_count_q <= 2'd2)
   `DORL_ASSERT(skid_ready_room, skid_ready_q == (skid_count_q != 2'd2))
   `DORL_ASSERT(hop_has_credit, hop_form |-> t3_req_q.credit && t3_req_q.trk < trk_id_t'(NumTrk))
   `DORL_ASSERT(hop_held, hop_valid_o && !hop_ready_i |=> hop_valid_o && $stable(hop_o))
-  `DORL_ASSERT(sop_no_credit, sop_take |-> !sop_req_i.credit)
+  `DORL_ASSERT(sop_no_credit, sop_take |-> !sop_req.credit)
   `DORL_ASSERT(one_op_per_set, !set_clash)
   `DORL_ASSERT(busy_before_t2, !busy_late)
   `DORL_ASSERT(rrip_read_after_write, t4_rrip_we_q && t1_valid_q |-> t4_set_q != t1_req_q.set)

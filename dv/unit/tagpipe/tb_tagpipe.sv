@@ -758,8 +758,7 @@ module tb_tagpipe;
         if (port_taken && !(was_empty && u_dut.trk_take)) begin
           skid_model.push_back(req);
         end
-        if (port_taken && was_empty && !u_dut.trk_take && !trk_blocked &&
-            !(sop_valid && sop_ready)) begin
+        if (port_taken && was_empty && !u_dut.trk_take && !trk_blocked && !u_dut.sop_take) begin
           fail("request held in an empty skid buffer with its set free");
         end
       end
@@ -770,51 +769,51 @@ module tb_tagpipe;
         bit sop_taken;
         bit sop_blocked;
         trk_taken   = u_dut.trk_take;
-        sop_taken   = sop_valid && sop_ready;
+        sop_taken   = u_dut.sop_take;
         sop_blocked = !init_done;
         for (int i = 0; i < 3; i++) begin
-          sop_blocked |= recent_valid[i] && recent_set[i] == int'(sop_req.set);
+          sop_blocked |= recent_valid[i] && recent_set[i] == int'(u_dut.sop_req.set);
         end
-        sop_blocked |= recent_valid[3] && recent_set[3] % 2 == int'(sop_req.set) % 2;
+        sop_blocked |= recent_valid[3] && recent_set[3] % 2 == int'(u_dut.sop_req.set) % 2;
         if (trk_taken && sop_taken) begin
           fail("both request ports accepted in one cycle");
         end
-        if (sop_valid && !sop_blocked && !trk_taken && !sop_taken) begin
+        if (u_dut.sop_valid && !sop_blocked && !trk_taken && !sop_taken) begin
           fail("slot request refused with its set free and no tracker request taken");
         end
-        if (sop_valid && !sop_blocked && trk_taken && sop_wait >= 4) begin
+        if (u_dut.sop_valid && !sop_blocked && trk_taken && sop_wait >= 4) begin
           fail($sformatf(
                "tracker request taken ahead of a slot request that waited %0d cycles", sop_wait));
         end
         if (sop_taken && sop_wait >= 4) begin
           sop_first_count++;
         end
-        sop_wait = (sop_valid && !sop_taken) ? sop_wait + 1 : 0;
+        sop_wait = (u_dut.sop_valid && !sop_taken) ? sop_wait + 1 : 0;
         for (int i = 3; i > 0; i--) begin
           recent_valid[i] = recent_valid[i-1];
           recent_set[i]   = recent_set[i-1];
         end
         recent_valid[0] = trk_taken || sop_taken;
-        recent_set[0]   = sop_taken ? int'(sop_req.set) : int'(u_dut.trk_req.set);
+        recent_set[0]   = sop_taken ? int'(u_dut.sop_req.set) : int'(u_dut.trk_req.set);
       end
 
       if (req_valid && req_ready) begin
         acc_seen = 1'b1;
       end
 
-      if (u_dut.trk_take || (sop_valid && sop_ready)) begin
+      if (u_dut.trk_take || u_dut.sop_take) begin
         flight_t f;
         if (!init_done) begin
           fail("request accepted before initialization finished");
         end
-        f.req = (sop_valid && sop_ready) ? sop_req : u_dut.trk_req;
+        f.req = u_dut.sop_take ? u_dut.sop_req : u_dut.trk_req;
         f.mask = model_mask[f.req.part];
         f.limit = model_limit[f.req.part];
         f.busy = '0;
         f.accepted = cycle;
         f.cmd = maint_cmd;
         flight.push_back(f);
-        if (sop_valid && sop_ready) begin
+        if (u_dut.sop_take) begin
           sop_acc_seen = 1'b1;
           sop_accept_cycle = cycle;
         end else begin
