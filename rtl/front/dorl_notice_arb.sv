@@ -16,14 +16,17 @@ module dorl_notice_arb
 );
 
   localparam int unsigned SliceIdxW = (NumSlices > 1) ? $clog2(NumSlices) : 1;
-  localparam int unsigned SkidDepth = 2;
+  localparam int unsigned SkidDepth = 3;
   localparam int unsigned SkidCountW = $clog2(SkidDepth + 1);
+  localparam int unsigned RoomW = $clog2(SkidDepth + 4);
 
   logic [NumSlices-1:0] ready_q;
+  logic [NumSlices-1:0] ready_last_q;
+  logic [NumSlices-1:0][RoomW-1:0] promised;
+  logic [NumSlices-1:0] push_ready;
   logic [NumSlices-1:0] push;
   logic [NumSlices-1:0] pop;
   logic [NumSlices-1:0] held;
-  logic [NumSlices-1:0] unused_push_ready;
   notice_t [NumSlices-1:0] head;
   logic [NumSlices-1:0][SkidCountW-1:0] count;
 
@@ -35,9 +38,11 @@ module dorl_notice_arb
   logic out_empty_q;
   notice_t out_q;
 
-  // skid buffer per slice, whose ready is the registered not-full flag
+  // Buffer per slice. A slice registers the ready and sends two cycles after it, so the ready
+  // stays high only while the buffer has room for the notices that the last two readies allowed
+  // and one more, without counting on a later pop.
   for (genvar s = 0; s < NumSlices; s++) begin : gen_skid
-    assign push[s] = slice_notice_valid_i[s] && ready_q[s];
+    assign push[s] = slice_notice_valid_i[s];
 
     dorl_fifo #(
         .Depth(SkidDepth),
@@ -46,7 +51,7 @@ module dorl_notice_arb
         .clk_i(clk_i),
         .rst_ni(rst_ni),
         .push_valid_i(push[s]),
-        .push_ready_o(unused_push_ready[s]),
+        .push_ready_o(push_ready[s]),
         .push_data_i(slice_notice_i[s]),
         .pop_valid_o(held[s]),
         .pop_ready_i(pop[s]),
@@ -54,15 +59,20 @@ module dorl_notice_arb
         .count_o(count[s])
     );
 
+    assign promised[s] = RoomW'(count[s]) + RoomW'(push[s]) - RoomW'(pop[s]) + RoomW'(ready_q[s])
+        + RoomW'(ready_last_q[s]);
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         ready_q[s] <= 1'b1;
+        ready_last_q[s] <= 1'b0;
       end else begin
-        ready_q[s] <= (count[s] + SkidCountW'(push[s]) - SkidCountW'(pop[s])) < SkidCountW'(SkidDepth);
+        ready_q[s] <= promised[s] < RoomW'(SkidDepth);
+        ready_last_q[s] <= ready_q[s];
       end
     end
 
-    `DORL_ASSERT(ready_matches_room, ready_q[s] == unused_push_ready[s])
+    `DORL_ASSERT(push_room, push[s] |-> push_ready[s])
   end
 
   assign slice_notice_ready_o = ready_q;
