@@ -17,6 +17,9 @@ rtl/slice/dorl_part_count.sv
 rtl/slice/dorl_part.sv
 rtl/slice/dorl_tagpipe_cmp.sv
 rtl/slice/dorl_tagpipe_repair.sv
+rtl/slice/dorl_tagpipe_in.sv
+rtl/slice/dorl_tagpipe_scan.sv
+rtl/slice/dorl_tagpipe_out.sv
 rtl/slice/dorl_tagpipe.sv
 rtl/slice/dorl_trk_pick.sv
 rtl/slice/dorl_trk_adm.sv

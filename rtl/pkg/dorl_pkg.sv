@@ -623,4 +623,23 @@ package dorl_pkg;
     return addr;
   endfunction
 
+  // lowest set way, as a one-hot vector and as a number
+  function automatic logic [NumWays-1:0] first_way(logic [NumWays-1:0] ways);
+    logic [NumWays-1:0] below;
+    below = ways << 1;
+    for (int shift = 1; shift < NumWays; shift = shift * 2) begin
+      below |= below << shift;
+    end
+    return ways & ~below;
+  endfunction
+
+  function automatic logic [WayW-1:0] way_index(logic [NumWays-1:0] onehot);
+    logic [WayW-1:0] index;
+    index = '0;
+    for (int w = 0; w < NumWays; w++) begin
+      index |= onehot[w] ? WayW'(w) : '0;
+    end
+    return index;
+  endfunction
+
 endpackage

@@ -45,9 +45,6 @@ module dorl_tagpipe
   localparam int unsigned RowW = NumWays * TagCodeW;
   localparam int unsigned RripRowW = NumWays * RripW;
   localparam int unsigned VbCountW = VbW + 1;
-  localparam int unsigned SopWaitMax = 4;
-  localparam int unsigned SopWaitW = $clog2(SopWaitMax + 1);
-  localparam int unsigned LowW = SetW + InterleaveW;
 
   typedef tag_code_t [NumWays-1:0] tag_row_t;
   typedef logic [NumWays-1:0][RripW-1:0] rrip_row_t;
@@ -56,10 +53,6 @@ module dorl_tagpipe
   // the global configuration does not affect tag decisions
   cfg_glb_t unused_cfg;
   assign unused_cfg = cfg_i;
-
-  // a scan takes its op, scope and set from the request
-  logic [$bits(maint_op_e)+$bits(maint_scope_e)+SliceW+SetW-1:0] unused_cmd;
-  assign unused_cmd = {maint_cmd_i.op, maint_cmd_i.scope, maint_cmd_i.slice, maint_cmd_i.set};
 
   logic init_busy_q;
   logic [SetW-1:0] init_set_q;
@@ -93,10 +86,7 @@ module dorl_tagpipe
   logic [VbCountW-1:0] vb_free_q;
   logic vb_take_q;
 
-  logic [SopWaitW-1:0] sop_wait_q;
   logic [NumWays-1:0] t3_scan_ways_q;
-  logic t2_first_low_q;
-  logic t2_last_low_q;
   err_src_e t4_source_q;
 
   // initialization walk
@@ -116,104 +106,31 @@ module dorl_tagpipe
 
   assign init_done_o = init_done_q;
 
-  // T0 admission, held back by any op of the set still in flight
-  function automatic logic set_free(logic [SetW-1:0] set);
-    logic blocked;
-    blocked = (t1_valid_q && t1_req_q.set == set) || (t2_valid_q && t2_req_q.set == set)
-        || (t3_valid_q && t3_req_q.set == set) || (t4_we_q && t4_set_q[0] == set[0]);
-    return init_done_q && !blocked;
-  endfunction
-
-  // Tracker requests pass a two-entry skid buffer, so the ready leaves a flop. An empty buffer
-  // passes the request on in its own cycle, which keeps the hit latency.
-  logic [1:0] skid_count_q;
-  tp_req_t [1:0] skid_q;
-  logic skid_ready_q;
-  logic skid_push;
-  logic skid_pop;
-  logic [1:0] skid_count_d;
-
-  logic trk_valid;
-  tp_req_t trk_req;
-  logic trk_free;
-  logic trk_take;
-  logic sop_free;
-  logic sop_first;
-  logic sop_take;
+  // T0 admission
   logic t0_accept;
   tp_req_t t0_req;
 
-  // A slot request that is not taken at once waits in a one-entry register, so the slot ready
-  // leaves a flop. An empty register passes the request on in its own cycle.
-  logic sop_in_valid_q;
-  tp_req_t sop_in_q;
-  logic sop_in_ready_q;
-  logic sop_valid;
-  tp_req_t sop_req;
-  logic sop_in_valid_d;
-
-  assign sop_valid = sop_in_valid_q || (sop_req_valid_i && sop_in_ready_q);
-  assign sop_req = sop_in_valid_q ? sop_in_q : sop_req_i;
-  assign sop_in_valid_d = sop_valid && !sop_take;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sop_in_valid_q <= 1'b0;
-      sop_in_ready_q <= 1'b1;
-      sop_in_q <= '0;
-    end else begin
-      sop_in_valid_q <= sop_in_valid_d;
-      sop_in_ready_q <= !sop_in_valid_d;
-      if (!sop_in_valid_q) begin
-        sop_in_q <= sop_req_i;
-      end
-    end
-  end
-
-  assign sop_req_ready_o = sop_in_ready_q;
-
-  assign trk_valid = (skid_count_q != '0) || tp_req_valid_i;
-  assign trk_req = (skid_count_q != '0) ? skid_q[0] : tp_req_i;
-
-  // the slot port goes after the trackers until it has waited SopWaitMax cycles
-  assign trk_free = set_free(trk_req.set);
-  assign sop_free = set_free(sop_req.set);
-  assign sop_first = sop_wait_q == SopWaitW'(SopWaitMax);
-  assign sop_take = sop_valid && sop_free && (sop_first || !(trk_valid && trk_free));
-  assign trk_take = trk_valid && trk_free && !(sop_valid && sop_free && sop_first);
-  assign t0_accept = trk_take || sop_take;
-  assign t0_req = sop_take ? sop_req : trk_req;
-
-  assign tp_req_ready_o = skid_ready_q;
-  assign skid_push = tp_req_valid_i && skid_ready_q && !(skid_count_q == '0 && trk_take);
-  assign skid_pop = (skid_count_q != '0) && trk_take;
-  assign skid_count_d = skid_count_q + 2'(skid_push) - 2'(skid_pop);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      skid_count_q <= '0;
-      skid_ready_q <= 1'b1;
-      skid_q <= '0;
-    end else begin
-      skid_count_q <= skid_count_d;
-      skid_ready_q <= skid_count_d != 2'd2;
-      if (skid_pop) begin
-        skid_q[0] <= skid_push ? tp_req_i : skid_q[1];
-      end else if (skid_push) begin
-        skid_q[skid_count_q[0]] <= tp_req_i;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sop_wait_q <= '0;
-    end else if (!sop_valid || sop_take) begin
-      sop_wait_q <= '0;
-    end else if (!sop_first) begin
-      sop_wait_q <= sop_wait_q + 1'b1;
-    end
-  end
+  dorl_tagpipe_in u_in (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .init_done_i    (init_done_q),
+      .tp_req_valid_i (tp_req_valid_i),
+      .tp_req_i       (tp_req_i),
+      .tp_req_ready_o (tp_req_ready_o),
+      .sop_req_valid_i(sop_req_valid_i),
+      .sop_req_i      (sop_req_i),
+      .sop_req_ready_o(sop_req_ready_o),
+      .t1_valid_i     (t1_valid_q),
+      .t1_set_i       (t1_req_q.set),
+      .t2_valid_i     (t2_valid_q),
+      .t2_set_i       (t2_req_q.set),
+      .t3_valid_i     (t3_valid_q),
+      .t3_set_i       (t3_req_q.set),
+      .t4_we_i        (t4_we_q),
+      .t4_bank_i      (t4_set_q[0]),
+      .t0_accept_o    (t0_accept),
+      .t0_req_o       (t0_req)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -367,64 +284,20 @@ module dorl_tagpipe
     end
   end
 
-  // A line whose tag equals the tag of a range end has that end's interleave bits in this set,
-  // so the bits below the tag are compared once per end at T1.
-  logic [LowW-1:0] first_here;
-  logic [LowW-1:0] last_here;
-
-  assign first_here = LowW'(line_addr_of(slice_id_i, t1_req_q.set, tag_of(maint_cmd_i.first)));
-  assign last_here  = LowW'(line_addr_of(slice_id_i, t1_req_q.set, tag_of(maint_cmd_i.last)));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      t2_first_low_q <= 1'b0;
-      t2_last_low_q  <= 1'b0;
-    end else if (t1_valid_q) begin
-      t2_first_low_q <= first_here >= maint_cmd_i.first[LowW-1:0];
-      t2_last_low_q  <= last_here <= maint_cmd_i.last[LowW-1:0];
-    end
-  end
-
   // ways that a set scan hands back
-  logic [NumWays-1:0] t2_scan_ways;
-  logic scan_named;
-  logic scan_clears;
-
-  assign scan_named  = t2_req_q.op != OpRead && t2_req_q.scope == ScopeSetWay;
-  assign scan_clears = t2_req_q.op == OpCleanInv || t2_req_q.op == OpInv;
-
-  always_comb begin
-    for (int w = 0; w < NumWays; w++) begin
-      logic valid;
-      logic dead;
-      logic in_range;
-      valid = t2_entries[w].state == TagValid;
-      dead = t2_entries[w].state == TagRetired || t2_entries[w].state == TagLost;
-      in_range = ({t2_entries[w].tag, t2_first_low_q} >= {tag_of(maint_cmd_i.first), 1'b1}) &&
-          ({t2_entries[w].tag, 1'b1} <= {tag_of(maint_cmd_i.last), t2_last_low_q});
-      if (scan_named) begin
-        t2_scan_ways[w] = (maint_cmd_i.way == WayW'(w)) && (valid || (scan_clears && dead));
-      end else if (t2_req_q.op == OpRead) begin
-        t2_scan_ways[w] = valid;
-      end else if (t2_req_q.op != OpClean && !scan_clears) begin
-        t2_scan_ways[w] = 1'b0;
-      end else if (t2_req_q.scope == ScopeRange) begin
-        t2_scan_ways[w] = valid && in_range;
-      end else if (t2_req_q.scope == ScopePart) begin
-        t2_scan_ways[w] = valid && (t2_entries[w].owner == maint_cmd_i.part);
-      end else begin
-        t2_scan_ways[w] = 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      t3_scan_ways_q <= '0;
-    end else if (t2_valid_q) begin
-      t3_scan_ways_q <= t2_scan_ways;
-    end
-  end
+  dorl_tagpipe_scan u_scan (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .slice_id_i    (slice_id_i),
+      .maint_cmd_i   (maint_cmd_i),
+      .t1_valid_i    (t1_valid_q),
+      .t1_set_i      (t1_req_q.set),
+      .t2_valid_i    (t2_valid_q),
+      .t2_op_i       (t2_req_q.op),
+      .t2_scope_i    (t2_req_q.scope),
+      .t2_entries_i  (t2_entries),
+      .t3_scan_ways_o(t3_scan_ways_q)
+  );
 
   // the wide stage registers load every cycle and are read only behind a valid op
   always_ff @(posedge clk_i) begin
@@ -542,62 +415,20 @@ module dorl_tagpipe
     end
   end
 
-  // Results leave a register one cycle after T3. A read hit that holds a response credit is
-  // formed into a data op at T3 when the op register is free or being taken.
-  tp_rsp_t rsp_next;
-  logic rsp_valid_q;
-  tp_rsp_t rsp_q;
-  logic hop_valid_q;
-  data_op_t hop_q;
-  logic hop_form;
-
-  assign hop_form = t3_valid_q && cmp_rsp.result == TpHit && t3_req_q.kind == TpLookup &&
-      t3_req_q.op == OpRead && t3_req_q.credit && (!hop_valid_q || hop_ready_i);
-
-  always_comb begin
-    rsp_next = cmp_rsp;
-    rsp_next.data_op = hop_form;
-    rsp_next.credit = t3_req_q.credit;
-    rsp_next.port = t3_req_q.port;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rsp_valid_q <= 1'b0;
-      hop_valid_q <= 1'b0;
-    end else begin
-      rsp_valid_q <= t3_valid_q;
-      hop_valid_q <= hop_form || (hop_valid_q && !hop_ready_i);
-    end
-  end
-
-  // the payload flops have no reset, which keeps their clock to output short at the ports
-  always_ff @(posedge clk_i) begin
-    if (t3_valid_q) begin
-      rsp_q <= rsp_next;
-    end
-    if (hop_form) begin
-      hop_q <= '{
-          op: DoRdRsp,
-          trk: t3_req_q.trk,
-          set: t3_req_q.set,
-          way: cmp_rsp.way,
-          poison: cmp_rsp.line_poison,
-          port: t3_req_q.port,
-          src: t3_req_q.src,
-          txn: t3_req_q.txn,
-          addr: line_addr_of(slice_id_i, t3_req_q.set, t3_req_q.tag),
-          part: t3_req_q.part,
-          source: SrcRequest,
-          maint: 1'b0
-      };
-    end
-  end
-
-  assign tp_rsp_valid_o = rsp_valid_q;
-  assign tp_rsp_o = rsp_q;
-  assign hop_valid_o = hop_valid_q;
-  assign hop_o = hop_q;
+  // result and read hit op registers
+  dorl_tagpipe_out u_out (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .slice_id_i    (slice_id_i),
+      .t3_valid_i    (t3_valid_q),
+      .t3_req_i      (t3_req_q),
+      .cmp_rsp_i     (cmp_rsp),
+      .tp_rsp_valid_o(tp_rsp_valid_o),
+      .tp_rsp_o      (tp_rsp_o),
+      .hop_valid_o   (hop_valid_o),
+      .hop_o         (hop_o),
+      .hop_ready_i   (hop_ready_i)
+  );
 
   // victim-buffer credit
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -690,8 +521,8 @@ module dorl_tagpipe
 
   // A tracker exports the way of its hit or merge as busy one cycle after the registered result.
   // Victim choice reads busy ways at T2, which no op of the same set reaches before then.
-  assign busy_late = rsp_valid_q && (32'(rsp_q.trk) < NumTrk) &&
-      (rsp_q.result == TpHit || rsp_q.result == TpMerge) && t2_valid_q &&
+  assign busy_late = tp_rsp_valid_o && (32'(tp_rsp_o.trk) < NumTrk) &&
+      (tp_rsp_o.result == TpHit || tp_rsp_o.result == TpMerge) && t2_valid_q &&
       t2_req_q.set == t4_set_q;
 
   assign set_clash = (t1_valid_q && t2_valid_q && t1_req_q.set == t2_req_q.set)
@@ -703,16 +534,6 @@ module dorl_tagpipe
   `DORL_ASSERT(no_tag_twice, t4_we_q && !init_busy_q |-> !tag_twice(write_row))
   `DORL_ASSERT(no_accept_in_init, t0_accept |-> init_done_q)
   `DORL_ASSERT(t4_write_own_bank, t4_we_q |-> !(t0_accept && t0_req.set[0] == t4_set_q[0]))
-  `DORL_ASSERT(one_port_per_cycle, !(trk_take && sop_take))
-  `DORL_ASSERT(sop_wait_bound, sop_first && sop_valid && sop_free |-> sop_take)
-  `DORL_ASSERT(sop_trk_number, sop_take |-> sop_req.trk >= trk_id_t'(SopTrkBase))
-  `DORL_ASSERT(sop_in_ready_empty, sop_in_ready_q == !sop_in_valid_q)
-  `DORL_ASSERT(trk_number, trk_take |-> trk_req.trk < trk_id_t'(NumTrk))
-  `DORL_ASSERT(skid_in_range, skid_count_q <= 2'd2)
-  `DORL_ASSERT(skid_ready_room, skid_ready_q == (skid_count_q != 2'd2))
-  `DORL_ASSERT(hop_has_credit, hop_form |-> t3_req_q.credit && t3_req_q.trk < trk_id_t'(NumTrk))
-  `DORL_ASSERT(hop_held, hop_valid_o && !hop_ready_i |=> hop_valid_o && $stable(hop_o))
-  `DORL_ASSERT(sop_no_credit, sop_take |-> !sop_req.credit)
   `DORL_ASSERT(one_op_per_set, !set_clash)
   `DORL_ASSERT(busy_before_t2, !busy_late)
   `DORL_ASSERT(rrip_read_after_write, t4_rrip_we_q && t1_valid_q |-> t4_set_q != t1_req_q.set)
@@ -721,14 +542,6 @@ module dorl_tagpipe
   `DORL_ASSERT(repair_is_write, t4_repair_q |-> t4_we_q)
   `DORL_ASSERT(write_onehot, t4_we_q && !t4_repair_q |-> $onehot(t4_onehot_q))
   `DORL_ASSERT(repair_writes_row, t4_repair_q |-> t4_onehot_q == '0 && t4_repair_ways_q != '0)
-  `DORL_ASSERT_KNOWN(req_valid_known, tp_req_valid_i)
-  `DORL_ASSERT_KNOWN(req_known, tp_req_valid_i ? tp_req_i : '0)
-  `DORL_ASSERT_KNOWN(sop_valid_known, sop_req_valid_i)
-  `DORL_ASSERT_KNOWN(sop_req_known, sop_req_valid_i ? sop_req_i : '0)
-  `DORL_ASSERT_KNOWN(rsp_valid_known, tp_rsp_valid_o)
-  `DORL_ASSERT_KNOWN(rsp_known, tp_rsp_valid_o ? tp_rsp_o : '0)
-  `DORL_ASSERT_KNOWN(hop_valid_known, hop_valid_o)
-  `DORL_ASSERT_KNOWN(hop_known, hop_valid_o ? hop_o : '0)
   `DORL_ASSERT_KNOWN(release_known, vb_release_i)
 
 endmodule

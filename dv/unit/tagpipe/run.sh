@@ -20,6 +20,9 @@ sources=(
   rtl/slice/dorl_part.sv
   rtl/slice/dorl_tagpipe_cmp.sv
   rtl/slice/dorl_tagpipe_repair.sv
+  rtl/slice/dorl_tagpipe_in.sv
+  rtl/slice/dorl_tagpipe_scan.sv
+  rtl/slice/dorl_tagpipe_out.sv
   rtl/slice/dorl_tagpipe.sv
   dv/unit/tagpipe/tb_tagpipe.sv
   dv/unit/tagpipe/tb_fault.cpp

@@ -743,22 +743,22 @@ module tb_tagpipe;
           fail($sformatf("ready %0d with %0d requests in the skid buffer", req_ready,
                          skid_model.size()));
         end
-        if (u_dut.trk_take) begin
+        if (u_dut.u_in.trk_take) begin
           tp_req_t head;
           if (was_empty && !port_taken) begin
             fail("request entered T0 from an empty skid buffer");
           end else begin
             head = was_empty ? req : skid_model.pop_front();
-            if (u_dut.trk_req != head) begin
+            if (u_dut.u_in.trk_req != head) begin
               fail("request entered T0 out of order or changed");
             end
           end
           t0_seen = 1'b1;
         end
-        if (port_taken && !(was_empty && u_dut.trk_take)) begin
+        if (port_taken && !(was_empty && u_dut.u_in.trk_take)) begin
           skid_model.push_back(req);
         end
-        if (port_taken && was_empty && !u_dut.trk_take && !trk_blocked && !u_dut.sop_take) begin
+        if (port_taken && was_empty && !u_dut.u_in.trk_take && !trk_blocked && !u_dut.u_in.sop_take) begin
           fail("request held in an empty skid buffer with its set free");
         end
       end
@@ -768,52 +768,52 @@ module tb_tagpipe;
         bit trk_taken;
         bit sop_taken;
         bit sop_blocked;
-        trk_taken   = u_dut.trk_take;
-        sop_taken   = u_dut.sop_take;
+        trk_taken   = u_dut.u_in.trk_take;
+        sop_taken   = u_dut.u_in.sop_take;
         sop_blocked = !init_done;
         for (int i = 0; i < 3; i++) begin
-          sop_blocked |= recent_valid[i] && recent_set[i] == int'(u_dut.sop_req.set);
+          sop_blocked |= recent_valid[i] && recent_set[i] == int'(u_dut.u_in.sop_req.set);
         end
-        sop_blocked |= recent_valid[3] && recent_set[3] % 2 == int'(u_dut.sop_req.set) % 2;
+        sop_blocked |= recent_valid[3] && recent_set[3] % 2 == int'(u_dut.u_in.sop_req.set) % 2;
         if (trk_taken && sop_taken) begin
           fail("both request ports accepted in one cycle");
         end
-        if (u_dut.sop_valid && !sop_blocked && !trk_taken && !sop_taken) begin
+        if (u_dut.u_in.sop_valid && !sop_blocked && !trk_taken && !sop_taken) begin
           fail("slot request refused with its set free and no tracker request taken");
         end
-        if (u_dut.sop_valid && !sop_blocked && trk_taken && sop_wait >= 4) begin
+        if (u_dut.u_in.sop_valid && !sop_blocked && trk_taken && sop_wait >= 4) begin
           fail($sformatf(
                "tracker request taken ahead of a slot request that waited %0d cycles", sop_wait));
         end
         if (sop_taken && sop_wait >= 4) begin
           sop_first_count++;
         end
-        sop_wait = (u_dut.sop_valid && !sop_taken) ? sop_wait + 1 : 0;
+        sop_wait = (u_dut.u_in.sop_valid && !sop_taken) ? sop_wait + 1 : 0;
         for (int i = 3; i > 0; i--) begin
           recent_valid[i] = recent_valid[i-1];
           recent_set[i]   = recent_set[i-1];
         end
         recent_valid[0] = trk_taken || sop_taken;
-        recent_set[0]   = sop_taken ? int'(u_dut.sop_req.set) : int'(u_dut.trk_req.set);
+        recent_set[0]   = sop_taken ? int'(u_dut.u_in.sop_req.set) : int'(u_dut.u_in.trk_req.set);
       end
 
       if (req_valid && req_ready) begin
         acc_seen = 1'b1;
       end
 
-      if (u_dut.trk_take || u_dut.sop_take) begin
+      if (u_dut.u_in.trk_take || u_dut.u_in.sop_take) begin
         flight_t f;
         if (!init_done) begin
           fail("request accepted before initialization finished");
         end
-        f.req = u_dut.sop_take ? u_dut.sop_req : u_dut.trk_req;
+        f.req = u_dut.u_in.sop_take ? u_dut.u_in.sop_req : u_dut.u_in.trk_req;
         f.mask = model_mask[f.req.part];
         f.limit = model_limit[f.req.part];
         f.busy = '0;
         f.accepted = cycle;
         f.cmd = maint_cmd;
         flight.push_back(f);
-        if (u_dut.sop_take) begin
+        if (u_dut.u_in.sop_take) begin
           sop_acc_seen = 1'b1;
           sop_accept_cycle = cycle;
         end else begin
