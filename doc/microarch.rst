@@ -433,7 +433,7 @@ The tag stream of a slot has one request in flight. ``TpReplay`` resends the sam
    * - step
      - ``dorl_ras`` to ``dorl_sop``
      - kind, set, way
-     - valid and ready
+     - valid and ready, with the ready registered in ``dorl_sop``
    * - slot open
      - ``dorl_sop`` to ``dorl_trk``
      - ``sop_open_valid``, ``sop_open_slot``, ``sop_open_set``
@@ -441,7 +441,7 @@ The tag stream of a slot has one request in flight. ``TpReplay`` resends the sam
    * - slot state
      - ``dorl_sop`` to ``dorl_trk``
      - ``sop_active`` and ``sop_set`` per slot
-     - level, a slot is active from its open event until its last op is finished
+     - level from a register decoded from the next slot phase, so a slot is active from the cycle after its open until its last op is finished, in step with the open event
    * - older requests
      - ``dorl_trk`` to ``dorl_sop``
      - ``sop_older`` per slot
@@ -449,7 +449,7 @@ The tag stream of a slot has one request in flight. ``TpReplay`` resends the sam
    * - slot tag request
      - ``dorl_sop`` to ``dorl_tagpipe``
      - ``tp_req_t``
-     - valid and ready, second request port of the tag pipeline
+     - valid and ready, second request port of the tag pipeline, with the ready registered in ``dorl_tagpipe``
    * - slot data op
      - ``dorl_sop`` to ``dorl_data``
      - ``data_op_t``
@@ -495,7 +495,7 @@ Step sources and slots
 
 The correctable-error table is held in flops with an age matrix for the replacement order. A corrected word is registered and applied in the next cycle, so the two words of one line update the table in consecutive cycles. An entry that reaches the threshold is marked retired with a pending flag, and the lowest pending entry is offered to the step register. ``SregRetireCount`` counts when the retirement step reports finished.
 
-``dorl_sop`` accepts a step when a slot is free and no slot that is not idle holds the step's set, and takes the lowest free slot. Tag results and data events are registered together with the slot they belong to before a slot acts on them. The tag request, data op, marker release and finish report are each given to the lowest slot that wants them. Every slot forms its tag request and its data op from its own fields in parallel, and the pick selects one of each into a register that holds the whole ``tp_req_t`` or ``data_op_t``. A slot keeps its fields while it waits for its tag result, and the way and tag of a slot move on as soon as its read has been taken. The data op register is split into ``dorl_sop_dop`` together with the kept scan row, and the marker releases into ``dorl_sop_rel``. The scrub walker has at most one step outstanding, so one kept row serves every scrub step, which an assertion checks.
+``dorl_sop`` opens a step when a slot is free and no slot that is not idle holds the step's set, and takes the lowest free slot. Steps enter through a one-entry input register whose ready (``in_ready_q``) is a flop, high while the register is empty. A step that arrives at an empty register and can open does so in its arrival cycle. Otherwise it is kept and opens from the register, and the ready stays low until then. The active flags (``sop_active_o``) are registered from the open and finish decisions, which is the decode of the next phase, so they rise with the open event and cost no cycle. Tag results and data events are registered together with the slot they belong to before a slot acts on them. The tag request, data op, marker release and finish report are each given to the lowest slot that wants them. Every slot forms its tag request and its data op from its own fields in parallel, and the pick selects one of each into a register that holds the whole ``tp_req_t`` or ``data_op_t``. A slot keeps its fields while it waits for its tag result, and the way and tag of a slot move on as soon as its read has been taken. The data op register is split into ``dorl_sop_dop`` together with the kept scan row, and the marker releases into ``dorl_sop_rel``. The scrub walker has at most one step outstanding, so one kept row serves every scrub step, which an assertion checks.
 
 .. list-table:: Slot phases
    :header-rows: 1
@@ -878,7 +878,7 @@ Slice ports
    * - ``sreg_valid_i``, ``sreg_i``, ``sreg_rdata_o``
      - in, in, out
      - 1, ``sreg_req_t``, 32
-     - slice register access, read data valid in the next cycle
+     - slice register access, read data valid three cycles after the request
    * - ``irq_o``
      - out
      - ``slice_irq_t``
@@ -1277,9 +1277,11 @@ Memory port
 Stash notices
 ~~~~~~~~~~~~~
 
-``dorl_stash`` queues the notices of its slice and sends them from an output register. A notice that finds ``NoticeDepth`` − 1 notices held in the queue and the output register is dropped. ``dorl_notice_arb`` collects the notices of all slices for the notice port. It holds a two-entry skid buffer per slice, and its ready to each slice is that buffer's not-full flag, registered from the buffer's count in the next cycle, so a slice can send a notice in every cycle. A round-robin arbiter over the slices with a held notice loads the output register whenever it is empty or its notice is taken. A notice in the output register of ``dorl_stash`` is valid at the port two cycles later when nothing else waits.
+``dorl_stash`` queues the notices of its slice and sends them from an output register. Every input of the block is captured in a register without an enable (``in_valid_q``, ``in_q``, ``stash_drop_q``, ``ready_q``), and the queue macro is written from ``in_q``, so no input pin reaches the macro or any logic. A notice that finds ``NoticeDepth`` − 2 notices in the queue is dropped, even if the head leaves in the same cycle.
 
-While ``notice_ready_i`` is low a slice holds ``NoticeDepth`` − 1 notices in ``dorl_stash`` and two in its skid buffer, and the output register of ``dorl_notice_arb`` may hold one more of them, so the slice keeps five or six notices. That is why ``dorl_stash`` stops one short of its queue depth.
+``dorl_notice_arb`` collects the notices of all slices for the notice port into a three-entry buffer per slice. Its ready to a slice is a promise of room two cycles later, because ``dorl_stash`` registers the ready and then loads its output register, and a notice is sent as a one-cycle valid that the arbiter always takes. The ready is registered high only while the buffer, counted after this cycle's push and pop, has room for the notices that the two previous readies may still bring and one more. A slice can therefore send three notices in every four cycles. A round-robin arbiter over the slices with a held notice loads the output register whenever it is empty or its notice is taken.
+
+While ``notice_ready_i`` is low a slice holds ``NoticeDepth`` − 2 notices in ``dorl_stash`` and three in its buffer, and the output register of ``dorl_notice_arb`` may hold one more of them, so the slice keeps five or six notices.
 
 .. list-table::
    :header-rows: 1
@@ -1289,13 +1291,13 @@ While ``notice_ready_i`` is low a slice holds ``NoticeDepth`` − 1 notices in `
      - registered in
    * - ``dorl_trk`` to ``dorl_stash``
      - ``notice_valid``, ``notice``, ``stash_drop``
-     - ``dorl_trk`` (response unit registers)
+     - both (response unit registers, and the input registers of ``dorl_stash``)
    * - ``dorl_stash`` to ``dorl_notice_arb``
      - ``notice_valid``, ``notice``
      - ``dorl_stash`` (output register)
    * - ``dorl_notice_arb`` to ``dorl_stash``
      - ``notice_ready``
-     - ``dorl_notice_arb`` (not-full register of the slice's skid buffer)
+     - both (ready register of the slice's buffer, and ``ready_q`` of ``dorl_stash``)
    * - ``dorl_notice_arb`` to the notice port
      - ``notice_valid_o``, ``notice_o``
      - ``dorl_notice_arb`` (output register)
@@ -1308,7 +1310,7 @@ Error counters and slice registers
 
 ``dorl_ras`` counts and logs the error events of the slice, keeps the correctable-error table, issues the set-level steps and answers the slice register bus. The error events of ``dorl_data``, ``dorl_tagpipe`` and ``dorl_evict`` and the marker count are taken into registers at the ports with nothing in front of them, and the counters, logs, interrupts and table act on them one cycle later. Every event takes that cycle, so data and tag events keep their order in the log.
 
-``dorl_cfg`` raises ``sreg_valid`` for one cycle and takes ``sreg_rdata`` in the next, so a read must be answered in the cycle after the request. ``dorl_ras`` loads its read data register in the request cycle. The occupancy copy of ``dorl_tagpipe`` is read in every cycle (``occ_rd_valid_o`` is tied high) at the partition given by the bus address, which reaches the RAM address of ``dorl_tagpipe`` from the bus register of ``dorl_cfg`` through wires only. For a ``SregOcc`` read the occupancy, formed in ``dorl_tagpipe`` from the RAM output, is selected onto ``sreg_rdata_o`` in the cycle after the request. That path is the only one of the unit with logic on both sides of its boundaries. It can be registered only if ``dorl_cfg`` waits two more cycles for a ``SregOcc`` read.
+``dorl_cfg`` raises ``sreg_valid`` for one cycle and takes ``sreg_rdata`` three cycles later. ``dorl_ras`` loads its read data register in the request cycle. The occupancy copy of ``dorl_tagpipe`` is read in every cycle (``occ_rd_valid_o`` is tied high) at the partition given by the bus address, which reaches the RAM address of ``dorl_tagpipe`` from the bus register of ``dorl_cfg`` through wires only. The occupancy arrives in the cycle after the request and is captured in ``occ_data_q``, which loads in every cycle. In the next cycle either that register or the read data register is selected into ``sreg_rdata_q``, which drives ``sreg_rdata_o``. Every slice register read therefore completes with five wait states on the APB port, within the eight that the interface allows.
 
 .. list-table::
    :header-rows: 1
@@ -1321,7 +1323,7 @@ Error counters and slice registers
      - ``dorl_cfg`` (bus, configuration and command registers)
    * - ``dorl_ras`` to ``dorl_cfg``
      - ``sreg_rdata``
-     - ``dorl_ras`` (read data register), except for a ``SregOcc`` read, which is registered on neither side
+     - ``dorl_ras`` (``sreg_rdata_q``)
    * - ``dorl_ras`` to ``dorl_cfg``
      - ``irq``, ``maint_done``, ``maint_err``
      - ``dorl_ras``
@@ -1330,7 +1332,7 @@ Error counters and slice registers
      - ``dorl_tagpipe`` (tied high, and the bus address into the RAM address)
    * - ``dorl_tagpipe`` to ``dorl_ras``
      - ``occ_rd_data``
-     - neither
+     - ``dorl_ras`` (``occ_data_q``, loaded in every cycle)
    * - ``dorl_tagpipe`` to ``dorl_ras``
      - ``tag_err_valid``, ``tag_err``
      - ``dorl_ras`` (input registers)
@@ -1348,7 +1350,16 @@ Error counters and slice registers
      - ``dorl_ras`` (step register)
    * - ``dorl_sop`` to ``dorl_ras``
      - ``step_ready``
-     - neither (formed from the slot state in ``dorl_sop`` and used in the step register load)
+     - ``dorl_sop`` (ready flop of the step input register)
+   * - ``dorl_sop`` to ``dorl_trk``
+     - ``sop_open_valid``, ``sop_open_slot``, ``sop_open_set``, ``sop_active``, ``sop_set``
+     - ``dorl_sop`` (open event register, active flags decoded from the next phase, slot registers)
+   * - ``dorl_sop`` to ``dorl_tagpipe``
+     - ``sop_req_valid``, ``sop_req``
+     - ``dorl_sop`` (tag request register)
+   * - ``dorl_tagpipe`` to ``dorl_sop``
+     - ``sop_req_ready``
+     - ``dorl_tagpipe`` (ready flop of the slot request register)
    * - ``dorl_sop`` to ``dorl_ras``
      - ``step_done_valid``, ``step_done``
      - ``dorl_sop`` (finish report register)
@@ -1364,7 +1375,7 @@ Tag pipeline
    * - stage
      - work
    * - T0
-     - One of the two request ports is chosen, the tracker port from the head of its skid buffer or straight from the port. The request is accepted if initialization is done, no operation of its set is in T1 to T3, and the T4 write is not in its bank. The bank of the set is read.
+     - One of the two request ports is chosen, the tracker port from the head of its skid buffer or straight from the port, and the slot port from its request register or straight from the port. The request is accepted if initialization is done, no operation of its set is in T1 to T3, and the T4 write is not in its bank. The bank of the set is read.
    * - T1
      - First RAM cycle. The RRIP row, the partition's mask, limit and counts are read, and the set is matched against the repair table.
    * - T2
@@ -1374,9 +1385,11 @@ Tag pipeline
    * - T4
      - Result register, data op register, tag row write, RRIP write, repair table update and the tag error event (``tag_err_valid_o``).
 
+The stages are split into modules. ``dorl_tagpipe_in`` holds the two request ports and the T0 choice, ``dorl_tagpipe_repair`` the repair table and the T2 row, ``dorl_tagpipe_scan`` the ways that a set scan selects, ``dorl_tagpipe_cmp`` the T3 decision and ``dorl_tagpipe_out`` the result and read hit op registers. ``dorl_tagpipe`` keeps the banks, the stage registers and the T4 write.
+
 A bank serves the initialization walk first, then the T4 write, then the T0 read. Because a set is never in T1 to T3 twice, the RRIP row read at T1 already holds the last write of its set, and no RRIP forwarding path is needed.
 
-The tracker port goes first at T0. A slot request that has waited 4 cycles (``SopWaitMax``) goes ahead of the tracker port in the next cycle in which its own set is free, and its wait count restarts when it is accepted or withdrawn. A port whose set is blocked never holds back the other port. Results of both ports leave on ``tp_rsp_o`` in acceptance order.
+The slot port has a one-entry request register, so ``sop_req_ready_o`` is a flop, high while the register is empty. A slot request that finds the register empty is offered to T0 in the cycle it arrives and is kept only when T0 does not take it. The tracker port goes first at T0. A slot request that has waited 4 cycles (``SopWaitMax``) goes ahead of the tracker port in the next cycle in which its own set is free, and its wait count restarts when it is accepted or withdrawn. A port whose set is blocked never holds back the other port. Results of both ports leave on ``tp_rsp_o`` in acceptance order.
 
 Tracker port and read hits
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1462,7 +1475,7 @@ A pending entry is never changed by ``TpSetWay``, because the step that sends it
    * - ``sop_req_valid_i``, ``sop_req_i``, ``sop_req_ready_o``
      - in, in, out
      - 1, ``tp_req_t``, 1
-     - set-level slot request (``trk`` is ``SopTrkBase`` + slot), accepted at T0 when valid and ready
+     - set-level slot request (``trk`` is ``SopTrkBase`` + slot), taken into the request register or T0 when valid and ready, ready from a flop
    * - ``maint_cmd_i``
      - in
      - ``maint_cmd_t``
