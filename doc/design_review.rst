@@ -215,8 +215,8 @@ The architecture was reviewed before design work by working concrete cases throu
    * - 41
      - The step register of ``dorl_ras`` meets the set compare in ``dorl_sop``, whose ``step_ready`` returns into the step register load in the same cycle. The occupancy read of ``SregOcc`` runs from the RAM through logic in ``dorl_tagpipe`` and ``dorl_ras`` into ``dorl_cfg``.
      - missed target (timing)
-     - Not fixed. A one-entry step input register in ``dorl_sop`` with a registered ready, and two more wait cycles in ``dorl_cfg`` for a slice register read (within the eight wait states of the APB port), would register both.
-     - ``make boundary`` lists the pins
+     - Fixed. ``dorl_sop`` takes steps through a one-entry input register with a registered ready, registers its active flags from the next slot phase, and ``dorl_tagpipe`` takes slot requests through a one-entry register with a registered ready. ``dorl_ras`` captures the occupancy and drives the read data from a register, and ``dorl_cfg`` waits two more cycles for a slice register read, which then has five wait states.
+     - ``make boundary``, not rerun since the fix
    * - 42
      - A grant leaves the control queue for the control response output, whose ready stays low, and its reservation's time-out starts. The reservation expires before the grant has left the slice, against the time-out rule of the interface specification, so a resend sent in time can be refused.
      - wrong behaviour (a well-formed resend refused)
