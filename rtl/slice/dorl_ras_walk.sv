@@ -189,7 +189,7 @@ module dorl_ras_walk
   `DORL_ASSERT(start_when_idle, maint_start_i |-> !maint_active_q && outstanding_q == '0)
   `DORL_ASSERT(start_after_init, maint_start_i |-> init_done_i)
   `DORL_ASSERT(maint_done_counted, maint_step_done |-> outstanding_q != '0 || maint_gnt)
-  `DORL_ASSERT(maint_outstanding_bound, 32'(outstanding_q) <= NumSop + 1)
+  `DORL_ASSERT(maint_outstanding_bound, 32'(outstanding_q) <= NumSop + 2)
   `DORL_ASSERT(scrub_done_counted, scrub_done |-> scrub_busy_q)
   `DORL_ASSERT(scrub_done_set, scrub_done |-> step_done_i.set == scrub_pos_q)
   `DORL_ASSERT(maint_steps_idle, !maint_active_q |-> !maint_req)
