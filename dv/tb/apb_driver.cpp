@@ -60,14 +60,22 @@ void ApbDriver::process() {
   if (phase_ == 1) {
     phase_ = 2;
     waits_ = 0;
+    t_start_ = g_now;
     return;
   }
   if (phase_ != 2) return;
   if (!fire_) {
     if (++waits_ == kMaxWaits + 1) {
-      fail("APB access to %04x takes more than %d wait states", queue_.front().addr, kMaxWaits);
+      const Access& access = queue_.front();
+      fail("APB %s of %04x started at cycle %llu has no pready after %d wait states", access.write ? "write" : "read",
+           access.addr, (unsigned long long)t_start_, kMaxWaits);
     }
     return;
+  }
+  accesses_++;
+  longest_ = std::max(longest_, waits_);
+  if (waits_ > kMaxWaits) {
+    note("APB access to %04x completed after %d wait states", queue_.front().addr, waits_);
   }
   Access access = std::move(queue_.front());
   queue_.pop_front();

@@ -4,6 +4,7 @@
 #include "verilated_cov.h"
 #endif
 
+#include "apb_driver.h"
 #include "env.h"
 #include "tests.h"
 
@@ -134,6 +135,8 @@ int main(int argc, char** argv) {
                (unsigned long long)faults.count(tb::kFaultData, 3), (unsigned long long)faults.count(tb::kFaultTag, 1),
                (unsigned long long)faults.count(tb::kFaultTag, 2), (unsigned long long)faults.count(tb::kFaultBuffer, 1));
     }
+    tb::note("APB: %llu accesses, longest %d wait states", (unsigned long long)env.apb->accesses(),
+             env.apb->longest_waits());
     if (env.model.deferred_judged()) {
       tb::note("reads answered before an older write of their port: %llu, %llu of them with that write retried or "
                "refused, %llu returning data that the write would have replaced",
