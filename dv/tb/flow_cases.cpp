@@ -423,6 +423,134 @@ void test_rsv_expiry(Env& env) {
   wait_idle(env);
 }
 
+namespace {
+
+constexpr uint64_t kHeldTimeout = 128;
+constexpr uint64_t kHeldCycles = 4 * kHeldTimeout;
+
+struct HeldRound {
+  int port;
+  int slice;
+  int delay;
+  bool write;
+};
+
+// The port's response credits are used up first, so the retry and the grant of a request at a tracker limit of 1
+// stay in the block for several time-outs. The time-out counts from the grant leaving the slice, so the resend is
+// judged against the cycle in which the grant reached the port.
+void held_grant_round(Env& env, const HeldRound& round, bool late) {
+  RingPort& port = ring(env, round.port);
+  const bool exact = env.counters_exact;
+  port.stall_responses = true;
+
+  // use up the response credits
+  for (int k = 0; port.response_credits() > 0 && !g_stop; k++) {
+    const int other = (round.slice + 1 + k % (kSlices - 1)) % kSlices;
+    env.request(round.port, read_req(fresh_line(other, int(env.rng.below(kSets)))));
+  }
+
+  const uint64_t retries = port.retries;
+  const uint32_t timeouts = env.slice_reg(round.slice, kSregRsvTimeoutCount);
+  const uint32_t links = env.apb_read(kRegLinkErrCount);
+  port.resend_delay = uint64_t(round.delay);
+  const uint64_t target = fresh_line(round.slice, int(env.rng.below(kSets)));
+  Req holder = read_req(fresh_line(round.slice, int(env.rng.below(kSets))));
+  holder.src = 1;
+  Req retried = round.write ? write_req(env.rng, target) : read_req(target);
+  retried.src = 2;
+  int done = 0;
+  Status status = Status::Ok;
+  uint64_t sent = 0;
+  const uint64_t offered = g_now;
+  env.offer(round.port, holder, [&](const Done&) { done++; });
+  env.offer(round.port, retried, [&](const Done& answer) {
+    done++;
+    status = answer.status;
+    sent = answer.t_issue;
+  });
+
+  env.run(kHeldCycles);
+  const uint64_t released = g_now;
+  if (done) fail("port %d answered %d requests while it held no response credit", round.port, done);
+  port.stall_responses = false;
+  env.wait_until([&] { return done == 2; }, 5000);
+  port.resend_delay = 0;
+  if (done != 2) {
+    fail("port %d: %d of 2 requests to slice %d answered after the response credits came back", round.port, done,
+         round.slice);
+    return;
+  }
+  if (port.retries != retries + 1) {
+    fail("port %d: the second request to slice %d at a tracker limit of 1 was retried %llu times", round.port,
+         round.slice, (unsigned long long)(port.retries - retries));
+    return;
+  }
+
+  const uint64_t arrived = port.last_grant;
+  if (arrived < released) {
+    fail("port %d: grant from slice %d arrived at cycle %llu, before the response credits came back at %llu",
+         round.port, round.slice, (unsigned long long)arrived, (unsigned long long)released);
+  }
+  if (sent != arrived + uint64_t(round.delay)) {
+    fail("port %d: resend left %lld cycles after its grant, %d were planned", round.port, (long long)(sent - arrived),
+         round.delay);
+  }
+
+  // any expiry of the reservation is counted by now
+  if (arrived + kHeldTimeout + 64 > g_now) env.run(arrived + kHeldTimeout + 64 - g_now);
+  const uint32_t counted = env.slice_reg(round.slice, kSregRsvTimeoutCount) - timeouts;
+  const uint32_t logged = env.apb_read(kRegLinkErrCount) - links;
+  const bool refused = status == Status::Err;
+  note("port %d slice %d: requests offered at cycle %llu, grant arrived at %llu, %s resend sent at %llu and %s, "
+       "time-out count %u, link error count %u",
+       round.port, round.slice, (unsigned long long)offered, (unsigned long long)arrived,
+       round.write ? "write" : "read", (unsigned long long)sent, refused ? "refused" : "admitted", counted, logged);
+  const uint32_t expected = late ? 1 : 0;
+  if (refused != late) {
+    fail("port %d: %s resend to slice %d sent %d cycles after its grant reached the port was %s, expected %s with "
+         "RegRsvTimeout %llu", round.port, round.write ? "write" : "read", round.slice, round.delay,
+         refused ? "refused" : "admitted", late ? "a refusal" : "admission", (unsigned long long)kHeldTimeout);
+  }
+  if (counted != expected || logged != 2 * expected) {
+    fail("port %d: slice %d counted %u reservation time-outs and %u link errors, expected %u and %u", round.port,
+         round.slice, counted, logged, expected, 2 * expected);
+  }
+  env.timeouts_expected += counted;
+  env.timeouts_by_slice[round.slice] += counted;
+  env.link_errors_expected += logged;
+  env.counters_exact = exact;
+
+  // the line reads back as the model left it
+  env.request((round.port + 1) % kPorts, read_req(target));
+  wait_idle(env);
+}
+
+void held_grant_case(Env& env, bool late) {
+  const uint64_t timeout = kHeldTimeout;
+  const int early = int(timeout) - 64;
+  const int after = int(timeout) + 48;
+  const HeldRound admitted[] = {{0, 1, early, false}, {1, 4, early, true}, {2, 7, 1, true}, {3, 2, int(timeout) / 4, false}};
+  const HeldRound refused[] = {{0, 3, after, true}, {1, 6, after, false}, {2, 1, after + 16, false}, {3, 5, after + 16, true}};
+  env.apb_write(kRegRsvTimeout, uint32_t(timeout));
+  env.rsv_timeout = timeout;
+  env.apb_write(kRegTrkLimit, 1);
+  env.trk_limit = 1;
+  for (const HeldRound& round : late ? refused : admitted) {
+    if (g_stop) break;
+    held_grant_round(env, round, late);
+  }
+  env.apb_write(kRegTrkLimit, DORL_TRK_LIMIT_RESET);
+  env.trk_limit = DORL_TRK_LIMIT_RESET;
+}
+
+}  // namespace
+
+// grants held behind withheld response credits, then resends within RegRsvTimeout - 64 of their arrival
+void test_rsv_grant_held(Env& env) { held_grant_case(env, false); }
+
+// the same, with resends RegRsvTimeout + 48 and + 64 cycles after the grants arrive
+void test_rsv_grant_late(Env& env) { held_grant_case(env, true); }
+
 #endif
 
 }  // namespace tb

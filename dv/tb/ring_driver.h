@@ -45,6 +45,7 @@ class RingPort : public PortDriver {
   // one response credit more than the block may hold
   void extra_response_credit() { extra_credit_ = true; }
   int credits() const { return credits_; }
+  int response_credits() const { return block_credits_; }
   uint64_t retries = 0;
   uint64_t grants = 0;
   uint64_t resends = 0;

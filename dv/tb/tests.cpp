@@ -267,6 +267,8 @@ const Case kCases[] = {
     {"rsv_expiry", test_rsv_expiry, false},
     {"retry_overtake", test_retry_overtake, true},
     {"resend_read", test_resend_read, false},
+    {"rsv_grant_held", test_rsv_grant_held, false},
+    {"rsv_grant_late", test_rsv_grant_late, false},
 #endif
     {"fill_decerr", test_fill_decerr, false},
     {"noalloc_decerr", test_noalloc_decerr, false},

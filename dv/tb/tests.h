@@ -95,6 +95,8 @@ void test_axi_turn(Env& env);
 #endif
 #ifdef DORL_VARIANT_RING
 void test_rsv_expiry(Env& env);
+void test_rsv_grant_held(Env& env);
+void test_rsv_grant_late(Env& env);
 #endif
 void test_fill_decerr(Env& env);
 void test_noalloc_decerr(Env& env);
