@@ -220,5 +220,5 @@ The architecture was reviewed before design work by working concrete cases throu
    * - 42
      - A grant leaves the control queue for the control response output, whose ready stays low, and its reservation's time-out starts. The reservation expires before the grant has left the slice, against the time-out rule of the interface specification, so a resend sent in time can be refused.
      - wrong behaviour (a well-formed resend refused)
-     - Fixed. A grant arms its reservation when it is taken from the control response output of the slice, and ``dorl_trk_ctrlq`` holds its tracker number until then.
-     - Formal task trk_rsv_once (bounded at depth 25, passes), top-level cases of the held grant
+     - Partly fixed. A grant arms its reservation when the response queue takes it from the tracker's control response output, and ``dorl_trk_ctrlq`` holds its tracker number until then. The grant can still wait in ``dorl_rspq`` behind withheld response credits, which is inside the slice, so the time-out can still run out before the grant leaves the slice. Arming the reservation when the response queue sends the grant to the crossbar would close it, and is not built.
+     - Formal task trk_rsv_once passes (bounded at depth 25, tracker alone). Top-level case rsv_grant_held fails and is listed in ``dv/tests/known_issues.txt``, rsv_grant_late passes.
