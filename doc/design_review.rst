@@ -200,8 +200,8 @@ The architecture was reviewed before design work by working concrete cases throu
    * - 38
      - A hit response sits in the response queue's bypass register and the port's ingress grant is set. ``rsp_valid`` and ``rsp`` are selected between the bypass register and the queue head in ``dorl_rspq``, the crossbar forms ``rsp_ready`` through its arbiter over eight slices, and that ready returns into the bypass take and the queue pop in the same cycle, so one path crosses the boundary twice with logic on both sides.
      - missed target (timing)
-     - Not fixed. A per-port output register in ``dorl_rspq`` and a registered pop from the crossbar's choice would register both directions, at the cost of one cycle between back-to-back responses of one slice to one port.
-     - ``make boundary`` lists the pins
+     - ``dorl_rspq`` drives each port from its own output register, loaded straight from the data response when the port's queue is empty. The crossbar loads the winner from that register and takes it from the slice in the next cycle through a take register, leaving the slice out of that cycle's arbitration, so one slice sends one port at most one response every two cycles.
+     - Top-level cases latency and bandwidth (both builds), take and stability assertions of ``dorl_xbar_rsp`` and ``dorl_rspq`` in every test
    * - 39
      - The engine's write slot of ``dorl_data`` frees, ``lrd_valid`` leaves through logic, and ``dorl_lbuf`` forms ``nrd_ready`` and ``lrsp_req_ready`` from it by its read priority, which drive the request register of ``dorl_evict`` and the output move of ``dorl_trk_rsp``. One cycle then runs through three blocks.
      - missed target (timing)

@@ -197,14 +197,14 @@ Crossbars
 
 Each port enters the request crossbar through a one-entry skid register. ``req_ready_o`` toward the port is a register that is asserted while the skid register is empty, and a request offered while it is asserted is taken in that cycle. The arbiters see the skid register, or the port's request itself while the skid register is empty, so an unloaded request reaches the register toward its slice in the cycle in which it is offered. A request that is not granted in that cycle waits in the skid register, and the port's next request waits in the ingress. One entry is enough to keep a port's rate, because a port's requests leave the skid register in order and the next one is offered in the cycle after a grant. The slice of a request is hashed as it enters and kept with the entry. The skid registers leave the count of the ready vectors correct, because every slice arbiter still picks at most one request per cycle.
 
-The response crossbar has one register per port. It loads the head chosen by the port's round-robin arbiter over the slices in every cycle, and its valid bit is set only when that port's ingress granted the cycle. A slice's head leaves its response queue in the same cycle. Both crossbars move one whole line per transfer.
+The response crossbar has one register per port. It loads the head chosen by the port's round-robin arbiter over the slices in every cycle, and its valid bit is set only when that port's ingress granted the cycle. Both crossbars move one whole line per transfer.
 
-The ready toward a slice's response queue is formed through the arbiter from the ingress grant register and the slice's registered valid, and it is not registered. The response of an unloaded hit becomes valid at the queue in the cycle in which it must be taken to keep the 14-cycle latency, and a registered ready would need a buffer for every slice and port in the crossbar. The response queue must therefore take this ready only into flops.
+A slice holds a valid response unchanged until it is taken, so the crossbar loads the winner straight from the slice's output register and takes it from the slice one cycle later. The take is the ready toward the slice (``slice_rsp_ready_o``), a register loaded with the arbiter's grant in a cycle granted by the ingress. In the cycle of the take the slice still shows the response that was loaded, and the arbiter leaves that slice out for that port. A port therefore takes at most one response every two cycles from one slice, while it can take one per cycle from different slices. The unloaded hit loses no cycle, because the response is loaded into the crossbar register in the cycle in which it first appears at the slice's output.
 
 Block boundaries
 ~~~~~~~~~~~~~~~~
 
-The ingress, the crossbars and each slice are laid out as separate blocks. On the axi build the ingress block is ``dorl_ingress_axi_port``, laid out once and placed four times, and ``dorl_ingress_axi`` is wiring. Every signal between blocks is driven from a flop or a macro output register through buffers only, or reaches only flops and macros through buffers on the receiving side. Every ready between blocks comes from a flop, except the ready toward the slices' response queues (Crossbars above).
+The ingress, the crossbars and each slice are laid out as separate blocks. On the axi build the ingress block is ``dorl_ingress_axi_port``, laid out once and placed four times, and ``dorl_ingress_axi`` is wiring. Every signal between blocks is driven from a flop or a macro output register through buffers only, or reaches only flops and macros through buffers on the receiving side. Every ready between blocks comes from a flop.
 
 .. list-table::
    :header-rows: 1
@@ -247,10 +247,10 @@ The ingress, the crossbars and each slice are laid out as separate blocks. On th
      - the slice (ready registers)
    * - slice to ``dorl_hash``
      - ``rsp_valid``, ``rsp``
-     - neither. ``dorl_rspq`` selects them between its bypass register and the queue head, and they meet the crossbar's arbiter and select.
+     - the slice (output register of each port in ``dorl_rspq``)
    * - ``dorl_hash`` to slice
      - ``rsp_ready``
-     - neither. The crossbar forms it through its arbiter from the ingress grant register and the slice's valid, and it reaches the bypass take and the queue pop of ``dorl_rspq``.
+     - the crossbar (take register of each slice and port)
 
 Front-end latency
 ~~~~~~~~~~~~~~~~~
@@ -1041,7 +1041,7 @@ The data array, the set-level unit and the response queues are separate layout b
      - ``dorl_sop`` to ``dorl_trk``, ``dorl_ras`` and ``dorl_evict``
      - ``dorl_sop``
 
-These ports still have logic on both sides: the line buffer and victim writes (``lwr_*`` and ``vwr_*`` are selected between the syndrome register and the corrector, and both receivers decode the tracker or address before they store the line), the line buffer read (``lrd_valid_o`` and ``lrd_ready_i`` meet in the take of the write engine, and ``lrd_data_i`` passes the merge and encoder before the bank write data), the data response (``drsp_valid_o`` and ``drsp_o`` are selected between the syndrome register and the corrector, and ``dorl_rspq`` selects among its three sources before the bypass register), ``step_ready_o`` and ``sop_active_o`` of ``dorl_sop``, ``mrange_first_o`` and ``mrange_last_o``, which select between the held command and the release register, and the response ports of ``dorl_rspq``. There ``rsp_valid_o`` and ``rsp_o`` select between the bypass register and the queue heads, and ``rsp_ready_i`` reaches the bypass and queue pops, while the response crossbar forms that ready through its arbiter and takes the valid into it.
+These ports still have logic on both sides: the line buffer and victim writes (``lwr_*`` and ``vwr_*`` are selected between the syndrome register and the corrector, and both receivers decode the tracker or address before they store the line), the line buffer read (``lrd_valid_o`` and ``lrd_ready_i`` meet in the take of the write engine, and ``lrd_data_i`` passes the merge and encoder before the bank write data), the data response (``drsp_valid_o`` and ``drsp_o`` are selected between the syndrome register and the corrector, and ``dorl_rspq`` selects among its three sources before the bypass register), ``step_ready_o`` and ``sop_active_o`` of ``dorl_sop``, and ``mrange_first_o`` and ``mrange_last_o``, which select between the held command and the release register.
 
 Hit latency
 ~~~~~~~~~~~
@@ -1059,7 +1059,7 @@ The unloaded read hit takes 14 cycles from the request handshake at a port to re
      - 3
    * - syndrome register of word 1 and line decision
      - 1
-   * - response queue bypass register (used when the port's queue is empty)
+   * - response queue output register, loaded straight from the data response when the port's queue is empty
      - 1
    * - response crossbar register
      - 1
@@ -1144,7 +1144,7 @@ The line buffer, victim buffer, response queues and stash queue keep lines and q
      - a notice that finds the held count and the output register together at ``NoticeDepth`` − 1 is dropped and counted
    * - ``dorl_rspq``
      - ``RspqDepth`` per port
-     - the RAM has a free entry, so a port holds up to ``RspqDepth`` + 1 responses with the head
+     - the RAM has a free entry, so a port holds up to ``RspqDepth`` + 2 responses with the head and the output register
 
 .. list-table:: Buffer storage
    :header-rows: 1
@@ -1160,7 +1160,7 @@ The line buffer, victim buffer, response queues and stash queue keep lines and q
      - entry state, a ``MatchW``-bit fold of the line address, predecessor, poison, maintenance and no-allocate flags, the no-allocate input register, the W register, the marker table (``dorl_evict_mark``)
    * - ``dorl_rspq``
      - ``RspqDepth`` responses per port
-     - one bypass register for the slice, and a capture register and two-entry FIFO for each of the control and line buffer inputs
+     - an output register for each port, and a capture register and two-entry FIFO for each of the control and line buffer inputs
    * - ``dorl_stash``
      - ``NoticeDepth`` notices
      - drop counters, the output register
@@ -1183,7 +1183,25 @@ Response queues
 
 The slice takes one response per cycle into its queues. A data response always takes the cycle, and control and line buffer responses alternate in the remaining cycles when both are offered.
 
-Control responses from the tracker and line responses from the line buffer enter through a capture register each (``dorl_rspq_in``), which loads in every cycle together with the ready shown in that cycle, so these channels meet only flops in ``dorl_rspq``. An accepted response moves into a two-entry FIFO and competes for the write slot from there, two cycles after it was presented. The ready of each channel is a flop, set while the FIFO and the capture register together leave room for one more response. The control FIFO holds no data. A response for a port whose queue and RAM output are empty goes into the slice's bypass register when that register is free or leaves in the same cycle, and is valid at the port in the next cycle. Any other response is written into its port's RAM and is valid at the port two cycles later. The bypass entry is always older than anything queued for its port.
+Control responses from the tracker and line responses from the line buffer enter through a capture register each (``dorl_rspq_in``), which loads in every cycle together with the ready shown in that cycle, so these channels meet only flops in ``dorl_rspq``. An accepted response moves into a two-entry FIFO and competes for the write slot from there, two cycles after it was presented. The ready of each channel is a flop, set while the FIFO and the capture register together leave room for one more response. The control FIFO holds no data. The responses leave through one output register per port, which drives ``rsp_valid_o`` and ``rsp_o`` directly. A response for a port whose queue is empty (RAM and RAM output) goes straight into that port's output register when the register is free or is taken in the same cycle, and is valid toward the crossbar in the next cycle. Any other response is written into its port's RAM, and the RAM output moves into the output register whenever the register is free or taken. Such a response is valid toward the crossbar three cycles after its RAM write at the earliest. The output register always holds the oldest response of its port.
+
+``rsp_ready_i`` is the crossbar's take register. It is asserted only in the cycle after the crossbar loaded the response shown, which the output register holds until then, and it pops the output register. ``rsp_free_o`` returns the response credit of every take to the tracker one cycle later.
+
+.. list-table:: Response port boundary
+   :header-rows: 1
+
+   * - port
+     - direction
+     - registered in
+   * - ``rsp_valid_o``, ``rsp_o``
+     - to ``dorl_hash``
+     - ``dorl_rspq`` (output register of each port)
+   * - ``rsp_ready_i``
+     - from ``dorl_hash``
+     - ``dorl_hash`` (take register of each slice and port)
+   * - ``rsp_free_o``
+     - to the tracker
+     - ``dorl_rspq`` (free register)
 
 Victim buffer
 ~~~~~~~~~~~~~

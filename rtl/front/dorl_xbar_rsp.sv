@@ -20,14 +20,29 @@ module dorl_xbar_rsp
   for (genvar p = 0; p < NumPorts; p++) begin : gen_port
     logic [NumSlices-1:0] head_valid;
     logic [NumSlices-1:0] grant;
-    logic [SliceIdxW-1:0] winner;
-    logic any_valid;
+    logic [NumSlices-1:0] take_q;
     logic out_valid_q;
     line_rsp_t out_q;
+    logic [SliceIdxW-1:0] winner;
+    logic any_valid;
 
+    // A slice holds a valid response unchanged until it is taken, so the winner is loaded into the
+    // output register at once and taken from the slice in the next cycle by a register. The slice
+    // still shows it in that cycle, so it is kept out of the arbitration.
     for (genvar s = 0; s < NumSlices; s++) begin : gen_slice
-      assign head_valid[s] = slice_rsp_valid_i[s][p];
-      assign slice_rsp_ready_o[s][p] = grant[s] && rsp_ready_i[p];
+      assign head_valid[s] = slice_rsp_valid_i[s][p] && !take_q[s];
+      assign slice_rsp_ready_o[s][p] = take_q[s];
+
+      `DORL_ASSERT(take_matches_loaded,
+                   take_q[s] |-> slice_rsp_valid_i[s][p] && (slice_rsp_i[s][p] == out_q))
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        take_q <= '0;
+      end else begin
+        take_q <= rsp_ready_i[p] ? grant : '0;
+      end
     end
 
     // The ingress grants a cycle ahead and takes every response it granted,
@@ -63,6 +78,8 @@ module dorl_xbar_rsp
     `DORL_ASSERT(out_port_matches, out_valid_q |-> (32'(out_q.port) == p))
     `DORL_ASSERT(out_kind_known, out_valid_q |-> !$isunknown({out_q.kind, out_q.status, out_q.src}))
     `DORL_ASSERT(winner_matches, any_valid |-> grant[winner])
+    `DORL_ASSERT(take_one, $onehot0(take_q))
+    `DORL_ASSERT(take_of_loaded, take_q != '0 |-> out_valid_q)
   end
 
   // sampled-value history is shared between generate iterations in Verilator,

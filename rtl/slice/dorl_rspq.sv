@@ -22,7 +22,6 @@ module dorl_rspq
 );
 
   localparam int unsigned CountW = $clog2(RspqDepth + 2);
-  localparam int unsigned RspW = $bits(line_rsp_t);
 
   // inputs of the tracker and the line buffer
   logic crsp_valid;
@@ -40,15 +39,10 @@ module dorl_rspq
   logic push;
   line_rsp_t push_data;
 
-  // bypass register
-  logic byp_valid_q;
-  line_rsp_t byp_q;
-  logic byp_take;
-  logic byp_pop;
-  logic [NumPorts-1:0] byp_sel;
-  logic [NumPorts-1:0] byp_sel_d;
-  logic [NumPorts-1:0] byp_sel_q;
-  logic [NumPorts-1:0] ram_sel_q;
+  // output registers
+  logic [NumPorts-1:0] out_valid_q;
+  line_rsp_t [NumPorts-1:0] out_q;
+  logic [NumPorts-1:0] out_free;
 
   // per-port queues
   logic [NumPorts-1:0] push_hit;
@@ -112,63 +106,22 @@ module dorl_rspq
         ({$bits(code_line_t) {lrsp_take}} & lrsp.data);
   end
 
-  // A response for an idle port skips its queue RAM through the one shared bypass register, to
-  // keep the write-to-read cycle of the RAM off the hit latency.
-  assign byp_sel  = byp_sel_q;
-
-  assign byp_pop  = |(byp_sel & rsp_ready_i);
-  assign byp_take = push && queue_empty[push_data.port] && (!byp_valid_q || byp_pop);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      byp_valid_q <= 1'b0;
-    end else if (byp_take) begin
-      byp_valid_q <= 1'b1;
-    end else if (byp_pop) begin
-      byp_valid_q <= 1'b0;
-    end
-  end
-
-  // The port selects are kept as two registered one-hot sets, so that each output bit is one
-  // AND-OR of the bypass and RAM data.
-  always_comb begin
-    byp_sel_d = byp_sel_q;
-    if (byp_take) begin
-      byp_sel_d = '0;
-      byp_sel_d[push_data.port] = 1'b1;
-    end else if (byp_pop) begin
-      byp_sel_d = '0;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      byp_sel_q <= '0;
-      ram_sel_q <= '1;
-    end else begin
-      byp_sel_q <= byp_sel_d;
-      ram_sel_q <= ~byp_sel_d;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (byp_take) begin
-      byp_q <= push_data;
-    end
-  end
-
   for (genvar p = 0; p < NumPorts; p++) begin : g_port
     logic [CountW-1:0] count;
     logic head_valid;
-    logic head_ready;
     logic queue_we;
+    logic direct;
     line_rsp_t head_data;
 
+    // A response for a port whose queue is empty goes straight into the output register when that
+    // register is free or leaves in the same cycle, to keep the RAM write-to-read cycles off the
+    // hit latency.
     assign push_hit[p] = push && (push_data.port == PortW'(p));
     assign queue_empty[p] = (count == '0);
-    assign pop[p] = rsp_valid_o[p] && rsp_ready_i[p];
-    assign head_ready = rsp_ready_i[p] && !byp_sel[p];
-    assign queue_we = push_hit[p] && !byp_take;
+    assign pop[p] = out_valid_q[p] && rsp_ready_i[p];
+    assign out_free[p] = !out_valid_q[p] || rsp_ready_i[p];
+    assign direct = push_hit[p] && queue_empty[p] && out_free[p];
+    assign queue_we = push_hit[p] && !direct;
 
     dorl_ram_queue #(
         .Depth(RspqDepth),
@@ -181,14 +134,25 @@ module dorl_rspq
         .push_ready_o(room[p]),
         .push_data_i(push_data),
         .pop_valid_o(head_valid),
-        .pop_ready_i(head_ready),
+        .pop_ready_i(out_free[p]),
         .pop_data_o(head_data),
         .count_o(count)
     );
 
-    // the bypass entry is always older than anything queued for its port
-    assign rsp_valid_o[p] = byp_sel[p] || head_valid;
-    assign rsp_o[p] = line_rsp_t'(({RspW{byp_sel_q[p]}} & byp_q) | ({RspW{ram_sel_q[p]}} & head_data));
+    // output register
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        out_valid_q[p] <= 1'b0;
+      end else if (out_free[p]) begin
+        out_valid_q[p] <= head_valid || direct;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (out_free[p]) begin
+        out_q[p] <= head_valid ? head_data : push_data;
+      end
+    end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -203,18 +167,17 @@ module dorl_rspq
     `DORL_ASSERT(rsp_held, rsp_valid_o[p] && !rsp_ready_i[p] |=> rsp_valid_o[p])
     `DORL_ASSERT(rsp_stable, rsp_valid_o[p] && !rsp_ready_i[p] |=> $stable(rsp_o[p]))
     `DORL_ASSERT(rsp_on_own_port, rsp_valid_o[p] |-> rsp_o[p].port == PortW'(p))
+    `DORL_ASSERT(take_needs_valid, rsp_ready_i[p] |-> rsp_valid_o[p])
     `DORL_ASSERT(count_range, 32'(count) <= RspqDepth + 1)
-    `DORL_ASSERT(bypass_only_when_idle, byp_take && push_hit[p] |-> queue_empty[p])
+    `DORL_ASSERT(direct_only_when_idle, direct |-> !head_valid)
     `DORL_ASSERT_KNOWN(rsp_valid_known, rsp_valid_o[p])
   end
 
+  assign rsp_valid_o = out_valid_q;
+  assign rsp_o = out_q;
   assign rsp_free_o = free_q;
 
-  `DORL_ASSERT(byp_one_port, $onehot0(byp_sel))
-  `DORL_ASSERT(byp_sel_matches, byp_sel == ({NumPorts{byp_valid_q}} & (NumPorts'(1) << byp_q.port)))
-  `DORL_ASSERT(sel_complement, ram_sel_q == ~byp_sel_q)
   `DORL_ASSERT(one_push, $onehot0(push_hit))
-  `DORL_ASSERT(byp_free_on_take, byp_take |-> !byp_valid_q || byp_pop)
   `DORL_ASSERT_KNOWN(crsp_ready_known, crsp_ready_o)
   `DORL_ASSERT_KNOWN(lrsp_ready_known, lrsp_ready_o)
 
