@@ -251,6 +251,12 @@ The ingress, the crossbars and each slice are laid out as separate blocks. On th
    * - ``dorl_hash`` to slice
      - ``rsp_ready``
      - the crossbar (take register of each slice and port)
+   * - ``dorl_cfg`` to ingress
+     - ``part_count``
+     - ``dorl_cfg`` (partition count register)
+   * - ``dorl_cfg`` to ingress
+     - ``init_done``
+     - the ingress (a capture register that loads in every cycle), because ``dorl_cfg`` forms the flag from the slices' flags
 
 Front-end latency
 ~~~~~~~~~~~~~~~~~

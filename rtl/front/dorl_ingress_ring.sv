@@ -44,6 +44,17 @@ module dorl_ingress_ring
   logic [NumPorts-1:0] enc_grant;
   logic [NumPorts-1:0][LineBits-1:0] enc_line;
   logic [NumPairs-1:0][CheckBits-1:0] enc_check;
+  logic init_done_q;
+
+  // The configuration block forms the done flag from the slices' flags, so it is registered here
+  // before it reaches any logic.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_done_q <= 1'b0;
+    end else begin
+      init_done_q <= init_done_i;
+    end
+  end
 
   // one encoder per pair of ports
   for (genvar pair = 0; pair < NumPairs; pair++) begin : gen_pair
@@ -89,7 +100,7 @@ module dorl_ingress_ring
         .link_hdr_parity_o(link_err_o[p][CauseHdrParity]),
         .link_data_parity_o(link_err_o[p][CauseDataParity]),
         .part_count_i(part_count_i),
-        .init_done_i(init_done_i)
+        .init_done_i(init_done_q)
     );
 
     dorl_ingress_ring_rsp u_rsp (
