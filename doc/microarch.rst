@@ -201,6 +201,8 @@ The response crossbar has one register per port. It loads the head chosen by the
 
 A slice holds a valid response unchanged until it is taken, so the crossbar loads the winner straight from the slice's output register and takes it from the slice one cycle later. The take is the ready toward the slice (``slice_rsp_ready_o``), a register loaded with the arbiter's grant in a cycle granted by the ingress. In the cycle of the take the slice still shows the response that was loaded, and the arbiter leaves that slice out for that port. A port therefore takes at most one response every two cycles from one slice, while it can take one per cycle from different slices. The unloaded hit loses no cycle, because the response is loaded into the crossbar register in the cycle in which it first appears at the slice's output.
 
+``dorl_hash`` also holds the refusal register. A completion with status ``StsRefused`` in a port's crossbar register is a link error of the slice that sent it, and the register passes the port and slice to ``dorl_cfg`` in the next cycle. The ingress takes every response the crossbar presents, so the error is logged once per refused resend.
+
 Block boundaries
 ~~~~~~~~~~~~~~~~
 
@@ -251,6 +253,9 @@ The ingress, the crossbars and each slice are laid out as separate blocks. On th
    * - ``dorl_hash`` to slice
      - ``rsp_ready``
      - the crossbar (take register of each slice and port)
+   * - ``dorl_hash`` to ``dorl_cfg``
+     - ``refused``, ``refused_slice``
+     - the crossbar (refusal register)
    * - ``dorl_cfg`` to ingress
      - ``part_count``
      - ``dorl_cfg`` (partition count register)

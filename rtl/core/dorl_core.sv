@@ -92,8 +92,8 @@ module dorl_core
   cfg_glb_t cfg;
   logic part_wr_valid;
   part_wr_t part_wr;
-  logic [NumPorts-1:0] refused_q;
-  logic [NumPorts-1:0][SliceW-1:0] refused_slice_q;
+  logic [NumPorts-1:0] refused;
+  logic [NumPorts-1:0][SliceW-1:0] refused_slice;
 
   dorl_hash u_hash (
       .clk_i(clk_i),
@@ -110,7 +110,9 @@ module dorl_core
       .slice_acc_rsp_i(slice_acc_rsp),
       .slice_rsp_valid_i(slice_rsp_valid),
       .slice_rsp_i(slice_rsp),
-      .slice_rsp_ready_o(slice_rsp_ready)
+      .slice_rsp_ready_o(slice_rsp_ready),
+      .refused_o(refused),
+      .refused_slice_o(refused_slice)
   );
 
   // maintenance command and completion
@@ -182,22 +184,6 @@ module dorl_core
     );
   end
 
-  // A slice refuses only a resend that finds no reservation. It is a link
-  // error of that slice, logged as the ingress takes the completion, which
-  // it does in every cycle that the response crossbar presents one.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      refused_q <= '0;
-      refused_slice_q <= '0;
-    end else begin
-      for (int p = 0; p < NumPorts; p++) begin
-        refused_q[p] <= rsp_valid_o[p] && (rsp_o[p].kind == RspComp) &&
-            (rsp_o[p].status == StsRefused);
-        refused_slice_q[p] <= rsp_o[p].slice;
-      end
-    end
-  end
-
   dorl_cfg #(
       .NumLinkCauses(NumLinkCauses)
   ) u_cfg (
@@ -220,8 +206,8 @@ module dorl_core
       .slice_irq_i(slice_irq),
       .slice_init_done_i(slice_init_done),
       .link_err_i(link_err_i),
-      .refused_i(refused_q),
-      .refused_slice_i(refused_slice_q),
+      .refused_i(refused),
+      .refused_slice_i(refused_slice),
       .init_done_o(init_done_o),
       .irq_ce_o(irq_ce_o),
       .irq_ue_o(irq_ue_o),
@@ -247,10 +233,5 @@ module dorl_core
   );
 
   `DORL_ASSERT(no_request_before_init, !init_done_o |-> !(|slice_req_valid))
-
-  for (genvar p = 0; p < NumPorts; p++) begin : gen_port
-    `DORL_ASSERT(refusal_is_completion,
-                 rsp_valid_o[p] && rsp_o[p].status == StsRefused |-> rsp_o[p].kind == RspComp)
-  end
 
 endmodule
