@@ -453,9 +453,9 @@ The boundary check of the same netlist finds 51 output buses of layout blocks wi
 
 OpenSTA on that netlist at the WC corner, without wire parasitics, fails 575 MHz in ``dorl_trk`` with a worst setup slack of -151.1 ps and 850 failing endpoints (a tracker entry's state into the retry unit's per-port count flags and into the control-response register). ``dorl_evict`` meets timing with 20.3 ps, below the 150 ps margin, on the path from ``dorl_mem``'s line-check address through the marker compare into the range-release mask. Every other unit has at least 150 ps (ingress 172.0 ps, ``dorl_cfg`` 179.2 ps, ``dorl_ras`` 184.5 ps, ``dorl_sop`` 394.8 ps, the rest more). Timed alone with ``bash syn/synth.sh pnr dorl_ingress_axi``, the axi ingress (56 macros) fails 575 MHz by 14.7 ps on 24 endpoints of port 0, in the reorder buffer's direct retire, and ports 1 to 3 have 8.8 ps.
 
-The table below was produced by ``make pnr BLOCK=NAME PNR_STAGE=finish`` through ``syn/pnr_report.py``, each block on the RTL of the commit in its row. ``dorl_cfg`` ran with the constraints and flow settings of commit d890674, ``dorl_ras`` and ``dorl_stash`` with those of commit fc0d8b5, which are the same, and ``dorl_mem`` and ``dorl_notice_arb`` with those of commits be82518 and e1426a5, whose flop side of a port is 300 ps instead of 250 ps. A block whose RTL changed after its commit has to be run again. Since fc0d8b5 the package gained tag pipeline fields that ``dorl_ras`` and ``dorl_stash`` do not use.
+The table below was produced by ``make pnr BLOCK=NAME PNR_STAGE=finish`` through ``syn/pnr_report.py``, each block on the RTL of the commit in its row. ``dorl_cfg`` ran with the constraints and flow settings of commit d890674, ``dorl_ras`` with those of commit fc0d8b5, which are the same, and ``dorl_mem``, ``dorl_notice_arb`` and ``dorl_stash`` with those of commits be82518, e1426a5 and 1e005f6, whose flop side of a port is 300 ps instead of 250 ps. A block whose RTL changed after its commit has to be run again. Since fc0d8b5 the package gained tag pipeline fields that ``dorl_ras`` and ``dorl_stash`` do not use.
 
-``dorl_stash`` fails hold at BC by 3.8 ps. Its notice input goes straight into the write data of the notice queue's register file macro, which needs 50 ps of hold, and the flow's hold repair left the worst pin 3.8 ps short (``notice_i[51]`` into ``wdata_in[5]``). The fix is a register in front of the queue write in the RTL, as in the ring ingress, and it is not built.
+On commit fc0d8b5 ``dorl_stash`` failed hold at BC by 3.8 ps, because its notice input went straight into the write data of the notice queue's register file macro, which needs 50 ps of hold (``notice_i[51]`` into ``wdata_in[5]``). Every input of ``dorl_stash`` now enters a flop that loads in every cycle, and the queue is written from that register, so the block passes on commit 1e005f6.
 
 .. list-table:: Layout results (``make pnr BLOCK=NAME PNR_STAGE=finish``)
    :header-rows: 1
@@ -505,16 +505,16 @@ The table below was produced by ``make pnr BLOCK=NAME PNR_STAGE=finish`` through
      - 44.2 %
      - pass
    * - ``dorl_stash``
-     - fc0d8b5
-     - 1,135 of 1,135
+     - 1e005f6
+     - 1,189 of 1,189
      - 0
-     - 53.3
+     - 81.3
      - 0.0
-     - -3.8
-     - 1,248
-     - 332
-     - 46.0 %
-     - fail
+     - 5.4
+     - 1,313
+     - 353
+     - 45.5 %
+     - pass
    * - ``dorl_cfg``
      - d890674
      - 11,970 of 11,970
