@@ -298,84 +298,28 @@ The figures below were measured by ``make synth-pnr`` (Yosys and ABC at the SS c
 
 On commit 3fdb8c6, which registers the tag result, forms a read hit's data op in the tag pipeline, registers the tracker takes, the readies of the tag pipeline, data array, response queues, victim buffer, memory port, crossbar inputs and notice arbiter, and puts registers on both sides of the ring ingress FIFOs, ``make synth-pnr`` gives the ring build 280,769 cells and 234 macros (the trackers 104,250: ``dorl_trk_adm`` 35,238, ``dorl_trk_ent`` 33,860, ``dorl_trk_retry`` 16,915, ``dorl_trk_rsp`` 10,675, ``dorl_trk_req`` 7,562). The worst slack is -76.8 ps with 149 failing endpoints, all in the tracker, from an entry's state through its credit request into the credit arbiter of ``dorl_trk_rsp``. Every shared unit meets the clock with at least 265.2 ps, and the output ports of ``dorl_top`` have 108.9 ps. The axi ingress alone has 112,201 cells, 221.6 ps inside its ports and 105.3 ps at its outputs.
 
-The boundary check of the same netlist finds 51 output buses of layout blocks with logic at both ends, against 97 on commit d890674. They are listed below, and the design review rows 38 to 41 describe the larger ones. The axi build's netlist was not checked.
+On commit 1e005f6, which drives every output of the tracker entries from a register decoded from the next state, takes the tracker's channel payloads and takes from registers, drives the data array's outputs and the line buffer's readies from flops, gives each slice port an output register with a registered take in the response crossbar, and registers the set-level step input, the slot request, the slice register read and the stash inputs, ``make synth-pnr`` under a flop side of 300 ps (250 ps in the runs before) gives the ring build 298,598 cells and 234 macros (the trackers 110,177: ``dorl_trk_ent`` 37,992, ``dorl_trk_adm`` 35,571, ``dorl_trk_retry`` 17,075, ``dorl_trk_rsp`` 10,513, ``dorl_trk_req`` 9,026). No endpoint fails. The worst slack is 131.6 ps, inside the slice, from a tracker entry's state register through the credit candidates into the mask register of a credit arbiter in ``dorl_trk_rsp``, so the 150 ps margin is missed by 18.4 ps. The output ports of ``dorl_top`` have 158.9 ps, ``dorl_cfg`` 265.2 ps, the ring ingress 419.6 ps and ``dorl_hash`` 659.9 ps. The axi ingress alone has 112,430 cells, 221.6 ps inside its ports and 155.3 ps at its outputs. The synthesis of the axi build's whole design stopped without an error message in this run, so its netlist and its boundary check are missing.
 
-.. list-table:: Ports with logic at both ends (``make boundary``, ring build, commit 3fdb8c6)
+The boundary check of the ring netlist of commit 1e005f6 finds 4 output buses with logic at both ends, against 51 on commit 3fdb8c6 and 97 on commit d890674. All four belong to the admission of a new request (design review row 40).
+
+.. list-table:: Ports with logic at both ends (``make boundary``, ring build, commit 1e005f6)
    :header-rows: 1
 
    * - block
      - outputs (bits at fault)
      - neighbour
-   * - ``dorl_data``
-     - ``drsp_valid_o`` (1), ``drsp_o`` (289)
-     - ``dorl_rspq``
-   * - ``dorl_data``
-     - ``lrd_valid_o`` (1), ``lwr_valid_o`` (1), ``lwr_trk_o`` (6)
-     - ``dorl_lbuf``
-   * - ``dorl_data``
-     - ``vwr_valid_o`` (1), ``vwr_o`` (325)
-     - ``dorl_evict``
-   * - ``dorl_lbuf``
-     - ``lrd_ready_o`` (1), ``lrd_data_o`` (275), ``lrd_mask_o`` (32)
-     - ``dorl_data``
-   * - ``dorl_lbuf``
-     - ``nrd_ready_o`` (1), ``nrd_data_o`` (550), ``nrd_mask_o`` (64)
-     - ``dorl_evict``
-   * - ``dorl_lbuf``
-     - ``lrsp_req_ready_o`` (1)
-     - ``dorl_trk_rsp``
-   * - ``dorl_lbuf``
-     - ``lrsp_valid_o`` (1)
-     - ``dorl_rspq``
-   * - ``dorl_ras``
-     - ``sreg_rdata_o`` (32)
-     - ``dorl_cfg``
-   * - ``dorl_rspq``
-     - ``rsp_valid_o`` (4)
-     - ``dorl_hash``
-   * - ``dorl_sop``
-     - ``step_ready_o`` (1)
-     - ``dorl_ras``
-   * - ``dorl_sop``
-     - ``sop_active_o`` (4)
-     - ``dorl_trk_adm``
-   * - ``dorl_tagpipe``
-     - ``sop_req_ready_o`` (1)
-     - ``dorl_sop``
-   * - ``dorl_tagpipe``
-     - ``occ_rd_data_o`` (13)
-     - ``dorl_ras``
    * - ``dorl_trk_adm``
      - ``adm_clear_o`` (1)
      - ``dorl_trk_req``
-   * - ``dorl_trk_ent``
-     - ``tp_fill_want_o`` (48), ``tp_replay_want_o`` (48), ``tp_lookup_want_o`` (48), ``tp_kind_o`` (96), ``tp_state_o`` (144), ``tp_dirty_o`` (48), ``tp_poison_o`` (48), ``dop_want_o`` (48), ``dop_kind_o`` (96), ``dop_poison_o`` (48), ``mreq_want_o`` (48)
-     - ``dorl_trk_req``
-   * - ``dorl_trk_ent``
-     - ``cred_want_o`` (48), ``crsp_want_o`` (48), ``lrsp_want_o`` (48), ``notice_want_o`` (48)
-     - ``dorl_trk_rsp``
-   * - ``dorl_trk_ent``
-     - ``active_o`` (48), ``undecided_o`` (48), ``in_pipe_o`` (48), ``hold_o`` (48), ``write_class_o`` (48), ``free_o`` (48), ``vic_live_o`` (48)
-     - ``dorl_trk_adm``
    * - ``dorl_trk_req``
      - ``adm_wr_mask_o`` (64)
      - ``dorl_lbuf``
-   * - ``dorl_trk_req``
-     - ``tp_req_o`` (59)
-     - ``dorl_tagpipe``
-   * - ``dorl_trk_req``
-     - ``dop_o`` (39)
-     - ``dorl_data``
-   * - ``dorl_trk_req``
-     - ``tp_take_o`` (48)
-     - ``dorl_trk_ent``
    * - ``dorl_trk_retry``
-     - ``adm_valid_o`` (1), ``adm_trk_o`` (6)
+     - ``adm_valid_o`` (1)
+     - ``dorl_trk_adm``
+   * - ``dorl_trk_retry``
+     - ``adm_trk_o`` (6)
      - ``dorl_lbuf``
-   * - ``dorl_hash``
-     - ``slice_rsp_ready_o`` (4)
-     - ``dorl_rspq``
-
 
 .. list-table:: Cells per budget group at the pnr size
    :header-rows: 1
@@ -533,9 +477,9 @@ With the constraints and settings of commit ae2d62d, ``dorl_ingress_ring`` passe
 
 The pnr-size figures above were measured with the earlier constraints, which gave every port 25 % of the cycle, so they are not directly comparable with the timing of the full size below.
 
-``make synth`` on the RTL of commit d82b5f5 gives the full size 1,777,240 cells and 2,316 macros. The run took 45 minutes on a machine shared with simulation and layout jobs, most of it in the slice synthesis and the slice timing. Its last step, the timing of the whole design, stopped on an error in ``syn/model_master.tcl``. That step (``build/syn/full/sta.tcl``) was run again after the correction and gave the figures for the shared units below, and ``make synth`` has not been run end to end since. A slice has 208,761 cells and 282 macros, and the slice units below count all eight slices.
+``make synth`` on commit be82518, whose RTL is that of commit a61f6ba, completed end to end in about 45 minutes on a machine shared with layout and simulation jobs. It gives the full size 2,135,578 cells and 2,308 macros. A slice has 250,324 cells and 281 macros, and the slice units below count all eight slices. The RTL changed after this run (the tracker entries, channels and admission, the data array outputs, the line buffer, the response port, the set-level step input and the stash inputs), and ``make synth`` was not run again.
 
-.. list-table:: Cells of the full size (``make synth``)
+.. list-table:: Cells of the full size (``make synth``, commit be82518)
    :header-rows: 1
 
    * - unit
@@ -544,66 +488,66 @@ The pnr-size figures above were measured with the earlier constraints, which gav
      - macros
    * - ``dorl_trk``
      - 8
-     - 781,136
+     - 850,048
      - 72
    * - ``dorl_tagpipe``
      - 8
-     - 293,528
+     - 307,432
      - 184
    * - ``dorl_data``
      - 8
-     - 241,080
+     - 274,536
      - 1,072
    * - ``dorl_evict``
      - 8
-     - 116,144
-     - 152
-   * - ``dorl_lbuf``
-     - 8
-     - 93,136
-     - 344
-   * - ``dorl_hash``
-     - 1
-     - 67,644
-     - 0
-   * - ``dorl_ras``
-     - 8
-     - 47,104
-     - 0
+     - 161,272
+     - 144
    * - ``dorl_rspq``
      - 8
-     - 46,032
+     - 131,040
      - 416
    * - ``dorl_sop``
      - 8
-     - 29,880
+     - 113,768
+     - 0
+   * - ``dorl_lbuf``
+     - 8
+     - 88,624
+     - 344
+   * - ``dorl_hash``
+     - 1
+     - 78,545
+     - 0
+   * - ``dorl_ras``
+     - 8
+     - 49,880
      - 0
    * - ``dorl_ingress_ring``
      - 1
-     - 26,351
+     - 36,473
      - 60
    * - ``dorl_mem``
      - 8
-     - 19,376
+     - 21,544
      - 0
    * - ``dorl_cfg``
      - 1
-     - 11,882
+     - 13,177
+     - 0
+   * - ``dorl_notice_arb``
+     - 1
+     - 4,743
      - 0
    * - ``dorl_stash``
      - 8
-     - 2,672
+     - 4,448
      - 16
-   * - ``dorl_notice_arb``
-     - 1
-     - 1,227
-     - 0
    * - ``dorl_core``, ``dorl_top`` and ``dorl_rst_sync``
      - 1
      - 48
      - 0
 
-At the WC corner without wire parasitics the full size fails 575 MHz inside the slice, with a worst setup slack of -322.9 ps and 816 failing endpoints. Of these, 813 are in ``dorl_trk`` (a tracker entry's state into the written-event registers, the tag-pipeline request register and the tag-pipeline arbiter's mask). ``dorl_evict`` fails by 18.5 ps on 2 endpoints, and the slice output ``mem_wlast_o``, which is driven from a flop and so must arrive within 250 ps, fails by 18.7 ps. The other slice units have at least 182.3 ps. The shared units and every path through the ports of the eight slices meet timing, the worst being 30.5 ps from the request crossbar's output register into a slice's ``req_i``. ``dorl_ingress_ring`` has 331.2 ps, ``dorl_cfg`` 393.1 ps and ``dorl_hash`` 676.8 ps.
+At the WC corner without wire parasitics the slice alone fails 575 MHz with a worst setup slack of -108.0 ps, a total of -2,270.4 ps and 39 failing endpoints, all in ``dorl_trk``, from a tracker entry's state into the mask register of the tag request arbiter in ``dorl_trk_req``. The other slice units have at least 184.7 ps (``dorl_ras`` 184.7 ps, ``dorl_lbuf`` 188.3 ps, ``dorl_tagpipe`` 232.3 ps), and the slice's output ports 156.3 ps. The timing of the whole design with the slice model has no failing endpoint. Its worst slack is 122.5 ps, from the request crossbar's output register into ``req_i`` of each slice, which meets logic inside the slice, so the 150 ps margin is missed there. ``dorl_ingress_ring`` has 210.7 ps, ``dorl_cfg`` 216.2 ps and ``dorl_hash`` 602.5 ps.
 
 Formal proofs
 -------------

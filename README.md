@@ -18,10 +18,10 @@ Dorab-LLC is a sliced, 16-way, 8 MiB shared last-level cache in SystemVerilog: e
 
 ## Features
 
-- XOR slice hash over the line address, request-and-grant crossbar with a registered output, and per-port response queues, so a port that stops taking responses stalls only itself.
-- 48 trackers per slice with a line-address CAM, per-line ordering, per-set decision order, miss merging, a per-port tracker limit, and the ring retry and credit-grant handshake with release of refused resends and a reservation time-out. The tracker is built as five units (admission and ordering, retry and counters, entries, request channels, response channels) with a registered pick in every channel, and every take and accept into the entries leaves a register.
+- XOR slice hash over the line address, request-and-grant crossbar with a registered output, and per-port response queues, so a port that stops taking responses stalls only itself. Each slice drives each port from an output register, and the response crossbar takes a response with a registered ready one cycle after it loaded it.
+- 48 trackers per slice with a line-address CAM, per-line ordering, per-set decision order, miss merging, a per-port tracker limit, and the ring retry and credit-grant handshake with release of refused resends and a reservation time-out. The tracker is built as five units (admission and ordering, retry and counters, entries, request channels, response channels) with a registered pick in every channel. Every output of the entries is a register decoded from their next state, and the channel takes and the tag request and data op payloads leave registers.
 - Four-stage tag pipeline over two single-port tag banks, 16-way compare with SECDED on every tag entry, a table of repaired entries so a stuck tag bit costs one replay, and partition-aware 2-bit SRRIP with way masks and capacity limits. Requests enter through a skid buffer with a registered ready, and the tag result reaches the trackers from a register. A read hit that holds a response credit has its data op formed by the tag pipeline at T3, so the hit keeps its cycle.
-- Banked data array that reads and writes one 275-bit codeword per cycle, with a shortened BCH code over GF(2^9) plus overall parity, one syndrome unit with a zero-syndrome bypass, one corrector that solves the locator quadratic in closed form and matches both roots against every bit position in four added cycles, corrected write-back, read-modify-write of partial words and poison for uncorrectable words. A line leaves the array only when both words' syndromes are known. Read hit ops, tracker ops and set-level ops each enter through a two-entry skid buffer with a registered ready, which passes an op through when it is empty. Codewords are kept in every data buffer and checked where data leaves it.
+- Banked data array that reads and writes one 275-bit codeword per cycle, with a shortened BCH code over GF(2^9) plus overall parity, one syndrome unit with a zero-syndrome bypass, one corrector that solves the locator quadratic in closed form and matches both roots against every bit position in four added cycles, corrected write-back, read-modify-write of partial words and poison for uncorrectable words. A line leaves the array only when both words' syndromes are known. Read hit ops, tracker ops and set-level ops each enter through a two-entry skid buffer with a registered ready, which passes an op through when it is empty, and a waiting tracker op is passed by at most two other ops. The line leaves toward the response queues, the line buffer and the victim buffer from port registers. Codewords are kept in every data buffer and checked where data leaves it.
 - Victim buffer with same-line write ordering, a poison marker table for failed write-backs whose release compares every marker at once, no-allocate writes held to their B response, and out-of-order fills with RUSER poison and SLVERR/DECERR handling.
 - Stashing into the named partition with notices, a drop policy and drop counters.
 - Patrol scrub of every tag entry and every valid line at a programmed interval, an eight-entry table of correctable-error locations per slice, and retirement of a location that reaches the programmed threshold.
