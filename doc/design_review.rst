@@ -205,18 +205,18 @@ The architecture was reviewed before design work by working concrete cases throu
    * - 39
      - The engine's write slot of ``dorl_data`` frees, ``lrd_valid`` leaves through logic, and ``dorl_lbuf`` forms ``nrd_ready`` and ``lrsp_req_ready`` from it by its read priority, which drive the request register of ``dorl_evict`` and the output move of ``dorl_trk_rsp``. One cycle then runs through three blocks.
      - missed target (timing)
-     - Not fixed. A one-entry input register per line buffer read requester, with the ready taken from its registered empty flag, would register the readies off the hit path.
-     - ``make boundary`` lists the pins
+     - Fixed. The tracker and victim buffer readers of ``dorl_lbuf`` each have a one-entry input register whose ready is its registered empty flag, the read line leaves a line register (``LbufRdLatency`` is 3), and ``lrd_valid`` of ``dorl_data`` is a flop set a cycle ahead.
+     - ``make boundary`` on commit 1e005f6 lists none of these pins, top-level cases merge, partial_write, dirty_evict, miss_stream and random
    * - 40
      - A new request is admitted. ``active`` and ``free`` are decoded from entry state in ``dorl_trk_ent``, the lowest free tracker is searched in ``dorl_trk_retry``, and its number is decoded into the entry, CAM and payload registers of four blocks, so admission crosses three layout blocks in one cycle. The manual's tracker boundary table called these boundaries registered.
      - missed target (timing), wrong statement
-     - Not fixed in the RTL. A registered free vector in ``dorl_trk_ent`` and an admission decision repeated in each receiving block from registered inputs would register these boundaries. The manual's tables now agree with the RTL.
-     - ``make boundary`` lists the pins
+     - Partly fixed. ``active``, ``free`` and the other entry outputs now leave registers in ``dorl_trk_ent``. The admission valid, tracker number and clear (``adm_valid_o``, ``adm_trk_o``, ``adm_clear_o``) and the line buffer write mask of an admitted write (``adm_wr_mask_o``) still leave logic and meet logic in their receivers. A registered next-free choice cost ``dorl_trk_retry`` about 100 ps of slack and still left a resend's number behind the reservation match, so it was not kept. Deciding admission in each receiving block from registered flags of ``dorl_trk_retry``, and writing the line buffer from a capture register one cycle later, would close it.
+     - ``make boundary`` on commit 1e005f6 lists these four buses
    * - 41
      - The step register of ``dorl_ras`` meets the set compare in ``dorl_sop``, whose ``step_ready`` returns into the step register load in the same cycle. The occupancy read of ``SregOcc`` runs from the RAM through logic in ``dorl_tagpipe`` and ``dorl_ras`` into ``dorl_cfg``.
      - missed target (timing)
      - Fixed. ``dorl_sop`` takes steps through a one-entry input register with a registered ready, registers its active flags from the next slot phase, and ``dorl_tagpipe`` takes slot requests through a one-entry register with a registered ready. ``dorl_ras`` captures the occupancy and drives the read data from a register, and ``dorl_cfg`` waits two more cycles for a slice register read, which then has five wait states.
-     - ``make boundary``, not rerun since the fix
+     - ``make boundary`` on commit 1e005f6 lists none of these pins, top-level cases regs, hot_set_sweep and the maintenance cases
    * - 42
      - A grant leaves the control queue for the control response output, whose ready stays low, and its reservation's time-out starts. The reservation expires before the grant has left the slice, against the time-out rule of the interface specification, so a resend sent in time can be refused.
      - wrong behaviour (a well-formed resend refused)
