@@ -289,7 +289,7 @@ Gate-level check
 
 ``syn/gl_check.sh`` first compares each wrapper size used by the design, with and without ``DORL_MACROS``, over 20,000 cycles of random requests in Icarus. The two read-data traces must be identical cycle by cycle. It then simulates the whole-design netlist of ``make synth-pnr`` (``build/syn/pnr/dorl_top.v``, synthesized first if it is missing) with the ASAP7 RVT cell models and the macro models. Every flop and macro starts unknown, reset is asserted for 8 cycles with the inputs idle, and the testbench ``syn/dorl_gl_tb.sv`` checks for 1200 cycles after the release that every control output is known (``ring_req_crd_o``, ``ring_rsp_valid_o``, the AXI valid and ready outputs, ``apb_pready_o``, ``apb_pslverr_o``, ``notice_valid_o`` and the three interrupts) and that each ring port returns exactly ``RingFifoDepth`` credits after initialization. It then gives port 0 eight response credits, sends a full-line write unique of a line pattern, which allocates without memory traffic, and a read of the same line, and checks that the write is answered with an ok completion and the read with the written data, no poison and an ok status, each within 200 cycles. The run prints ``gate-level reset check`` and ``gate-level transaction check`` lines with their error counts, and both must be zero.
 
-The gate-level simulation passed on the ``make synth-pnr`` netlist of commit 3fdb8c6 (the write answered after 38 cycles, the read-back with the written data after 13 cycles, no unknown control output), run with the same Icarus commands as ``syn/gl_check.sh``. The RAM mapping comparison was last run before that commit.
+``make gl_check`` passed on the ``make synth-pnr`` netlist of commit 1e005f6: every one of the eleven wrapper sizes gave the same read data with and without the macros, no control output was unknown after reset, the write was answered after 39 cycles and the read-back with the written data after 13 cycles.
 
 Results
 -------
@@ -298,7 +298,7 @@ The figures below were measured by ``make synth-pnr`` (Yosys and ABC at the SS c
 
 On commit 3fdb8c6, which registers the tag result, forms a read hit's data op in the tag pipeline, registers the tracker takes, the readies of the tag pipeline, data array, response queues, victim buffer, memory port, crossbar inputs and notice arbiter, and puts registers on both sides of the ring ingress FIFOs, ``make synth-pnr`` gives the ring build 280,769 cells and 234 macros (the trackers 104,250: ``dorl_trk_adm`` 35,238, ``dorl_trk_ent`` 33,860, ``dorl_trk_retry`` 16,915, ``dorl_trk_rsp`` 10,675, ``dorl_trk_req`` 7,562). The worst slack is -76.8 ps with 149 failing endpoints, all in the tracker, from an entry's state through its credit request into the credit arbiter of ``dorl_trk_rsp``. Every shared unit meets the clock with at least 265.2 ps, and the output ports of ``dorl_top`` have 108.9 ps. The axi ingress alone has 112,201 cells, 221.6 ps inside its ports and 105.3 ps at its outputs.
 
-On commit 1e005f6, which drives every output of the tracker entries from a register decoded from the next state, takes the tracker's channel payloads and takes from registers, drives the data array's outputs and the line buffer's readies from flops, gives each slice port an output register with a registered take in the response crossbar, and registers the set-level step input, the slot request, the slice register read and the stash inputs, ``make synth-pnr`` under a flop side of 300 ps (250 ps in the runs before) gives the ring build 298,598 cells and 234 macros (the trackers 110,177: ``dorl_trk_ent`` 37,992, ``dorl_trk_adm`` 35,571, ``dorl_trk_retry`` 17,075, ``dorl_trk_rsp`` 10,513, ``dorl_trk_req`` 9,026). No endpoint fails. The worst slack is 131.6 ps, inside the slice, from a tracker entry's state register through the credit candidates into the mask register of a credit arbiter in ``dorl_trk_rsp``, so the 150 ps margin is missed by 18.4 ps. The output ports of ``dorl_top`` have 158.9 ps, ``dorl_cfg`` 265.2 ps, the ring ingress 419.6 ps and ``dorl_hash`` 659.9 ps. The axi ingress alone has 112,430 cells, 221.6 ps inside its ports and 155.3 ps at its outputs. The synthesis of the axi build's whole design stopped without an error message in this run, so its netlist and its boundary check are missing.
+On commit 1e005f6, which drives every output of the tracker entries from a register decoded from the next state, takes the tracker's channel payloads and takes from registers, drives the data array's outputs and the line buffer's readies from flops, gives each slice port an output register with a registered take in the response crossbar, and registers the set-level step input, the slot request, the slice register read and the stash inputs, ``make synth-pnr`` under a flop side of 300 ps (250 ps in the runs before) gives the ring build 298,598 cells and 234 macros (the trackers 110,177: ``dorl_trk_ent`` 37,992, ``dorl_trk_adm`` 35,571, ``dorl_trk_retry`` 17,075, ``dorl_trk_rsp`` 10,513, ``dorl_trk_req`` 9,026). No endpoint fails. The worst slack is 131.6 ps, inside the slice, from a tracker entry's state register through the credit candidates into the mask register of a credit arbiter in ``dorl_trk_rsp``, so the 150 ps margin is missed by 18.4 ps. The output ports of ``dorl_top`` have 158.9 ps, ``dorl_cfg`` 265.2 ps, the ring ingress 419.6 ps and ``dorl_hash`` 659.9 ps. The axi ingress alone has 112,430 cells, 221.6 ps inside its ports and 155.3 ps at its outputs. The axi build's whole design (``bash syn/synth.sh pnr dorl_top axi``) was stopped before it finished, to leave the machine to a CI run, so the axi netlist of this commit and its boundary check are missing.
 
 The boundary check of the ring netlist of commit 1e005f6 finds 4 output buses with logic at both ends, against 51 on commit 3fdb8c6 and 97 on commit d890674. All four belong to the admission of a new request (design review row 40).
 
@@ -397,9 +397,11 @@ The boundary check of the ring netlist of commit 1e005f6 finds 4 output buses wi
 
 OpenSTA on that netlist at the WC corner, without wire parasitics, fails 575 MHz in ``dorl_trk`` with a worst setup slack of -151.1 ps and 850 failing endpoints (a tracker entry's state into the retry unit's per-port count flags and into the control-response register). ``dorl_evict`` meets timing with 20.3 ps, below the 150 ps margin, on the path from ``dorl_mem``'s line-check address through the marker compare into the range-release mask. Every other unit has at least 150 ps (ingress 172.0 ps, ``dorl_cfg`` 179.2 ps, ``dorl_ras`` 184.5 ps, ``dorl_sop`` 394.8 ps, the rest more). Timed alone with ``bash syn/synth.sh pnr dorl_ingress_axi``, the axi ingress (56 macros) fails 575 MHz by 14.7 ps on 24 endpoints of port 0, in the reorder buffer's direct retire, and ports 1 to 3 have 8.8 ps.
 
-The table below was produced by ``make pnr BLOCK=NAME PNR_STAGE=finish`` through ``syn/pnr_report.py``, each block on the RTL of the commit in its row. ``dorl_cfg`` ran with the constraints and flow settings of commit d890674, ``dorl_ras`` with those of commit fc0d8b5, which are the same, and ``dorl_mem``, ``dorl_notice_arb`` and ``dorl_stash`` with those of commits be82518, e1426a5 and 1e005f6, whose flop side of a port is 300 ps instead of 250 ps. A block whose RTL changed after its commit has to be run again. Since fc0d8b5 the package gained tag pipeline fields that ``dorl_ras`` and ``dorl_stash`` do not use.
+The table below was produced by ``make pnr BLOCK=NAME PNR_STAGE=finish`` through ``syn/pnr_report.py``, each block on the RTL and with the constraints of the commit in its row. ``dorl_cfg`` ran with a flop side of 250 ps (commit d890674) and the others with 300 ps. A block whose RTL changed after its commit has to be run again: ``dorl_cfg`` (two more wait states of a slice register read) and ``dorl_notice_arb`` (three entries per slice) changed after their runs. ``dorl_mem`` did not change between commits be82518 and 1e005f6.
 
 On commit fc0d8b5 ``dorl_stash`` failed hold at BC by 3.8 ps, because its notice input went straight into the write data of the notice queue's register file macro, which needs 50 ps of hold (``notice_i[51]`` into ``wdata_in[5]``). Every input of ``dorl_stash`` now enters a flop that loads in every cycle, and the queue is written from that register, so the block passes on commit 1e005f6.
+
+``dorl_ingress_ring`` on commit be82518, with registers on both sides of its FIFO macros, passed clock tree synthesis and was stopped in global routing to leave the machine to other runs. Its clock tree has an insertion delay of about 520 ps on the pin-bound die, hold repair still found 3,182 endpoints short, nearly all write data pins of the request FIFO macros (worst -128.8 ps before repair), and inserted 10,010 hold buffers, and the worst setup slack after clock tree synthesis was -22.6 ps. Its RTL changed after that commit (the initialization flag is registered at its input). The other blocks were not run on the present RTL.
 
 .. list-table:: Layout results (``make pnr BLOCK=NAME PNR_STAGE=finish``)
    :header-rows: 1
@@ -438,15 +440,15 @@ On commit fc0d8b5 ``dorl_stash`` failed hold at BC by 3.8 ps, because its notice
      - 45.7 %
      - pass
    * - ``dorl_ras``
-     - fc0d8b5
-     - 7,930 of 7,930
+     - 1e005f6
+     - 7,883 of 7,883
      - 0
-     - 91.1
+     - 112.1
      - 0.0
-     - 13.1
-     - 8,080
-     - 1,057
-     - 44.2 %
+     - 12.0
+     - 8,039
+     - 1,063
+     - 44.4 %
      - pass
    * - ``dorl_stash``
      - 1e005f6

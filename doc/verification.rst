@@ -536,66 +536,4 @@ The run above was made with an earlier revision of the checkers, in which the pa
 Continuous integration
 ----------------------
 
-``.ci/run`` installs its packages, checks that the simulation, synthesis and proof tools are present and then runs the stages below. Every job count is derived from ``nproc``, and nothing is kept under ``HOME``, which may be empty (ccache and numba keep their files under ``build``). Each stage writes its log to ``build/ci_STAGE.log``, and its time and exit code are printed as it ends. Stages that share no files run side by side, so their times add up to more than the total.
-
-.. list-table:: CI stages
-   :header-rows: 1
-
-   * - stage
-     - make target
-     - starts
-     - jobs
-   * - lint_elab
-     - ``lint elab``
-     - at once
-     - ``nproc`` / 4
-   * - formal
-     - ``formal``
-     - at once
-     - as ``dv/formal`` sets them
-   * - mutants_unit
-     - ``mutants`` with ``MUTANT_KIND=unit``
-     - at once
-     - ``nproc`` / 4 rows at a time
-   * - build
-     - ``build-all``
-     - at once
-     - two builds, each with ``nproc`` / 4 compile jobs
-   * - test
-     - ``test``
-     - after build
-     - ``nproc`` / 2 make jobs, and as many cases at a time per build
-   * - coverage
-     - ``coverage``
-     - after test
-     - one
-   * - mutants_top
-     - ``mutants`` with ``MUTANT_KIND=top``
-     - after build
-     - ``nproc`` / 4 rows at a time
-
-The unit mutant rows need only their unit testbench, so they start at once. The top-level rows start once the two simulation builds are in the object cache, so a mutant build compiles only the code that its fault changed. ``make formal`` comes from ``dv/formal/formal.mk``, and the stage fails when that file or its target is missing.
-
-.. list-table:: Stage times of one ``.ci/run`` in a clean clone with an empty ``HOME``, on eight otherwise idle cores
-   :header-rows: 1
-
-   * - stage
-     - wall time
-   * - formal
-     - 108 s
-   * - build
-     - 454 s
-   * - lint_elab
-     - 498 s
-   * - mutants_unit
-     - 1,595 s
-   * - test (after build)
-     - 1,157 s
-   * - coverage (after test)
-     - 7 s
-   * - mutants_top (after build)
-     - 1,527 s
-   * - total
-     - 1,981 s
-
-The total is past the 30-minute aim by 181 s. The path through the build and the top-level mutant rows sets it, and the slowest unit-testbench rows (rows 10 and 11 of the tracker, 598 s and 398 s) keep the unit mutant stage close behind.
+``.ci/run`` installs its packages, checks that the simulation, synthesis and proof tools are present and then runs four chains side by side: lint and elaboration, formal, the unit testbenches followed by their mutant rows, and the two simulation builds followed by the top-level cases beside the top-level mutant rows. Coverage runs once every chain has ended. Every job count is derived from ``nproc``, and nothing is kept under ``HOME``, which may be empty (ccache and numba keep their files under ``build``). Each stage writes its log to ``build/ci_STAGE.log`` and prints its wall time, its CPU time and its exit code. The chains, job counts, time limits and the measured stage times are given in the README (Continuous integration). ``make formal`` comes from ``dv/formal/formal.mk``, and the stage fails when that file or its target is missing.

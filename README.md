@@ -83,32 +83,37 @@ Measured on both builds with seed 1 by the measurement cases (`latency`, `bandwi
 
 The rows above come from a `.ci/run` of commit 45487fa, except the `ecc_words` counts, which come from the RTL before the tracker blocks and were not rerun. Together the two builds injected 1,354, 1,416 and 1,426 words of weight 1, 2 and 3 in those runs.
 
-Synthesis of each unit alone (`bash syn/synth.sh SIZE MODULE`, Yosys with OpenSTA at the WC corner, no wire parasitics) at 575 MHz has no failing endpoint in any layout block. Cells are those of the unit in `make synth-pnr` (commit 3fdb8c6). The slack inside a unit is that of its paths between its own flops and macros, and the slack at its outputs that of its ports on the flop side of their boundary, which the constraint file gives 250 ps. `dorl_mem` and the tracker entries were timed before the fill status and marker release fixes.
+Synthesis of each unit alone (`bash syn/synth.sh SIZE MODULE`, Yosys with OpenSTA at the WC corner, no wire parasitics) at 575 MHz has no failing endpoint in any layout block. Cells are those of the unit in `make synth-pnr` on commit 1e005f6. The slack inside a unit is that of its paths between its own flops and macros, measured on each unit's change before it was merged into that commit (`dorl_mem` on commit be82518, whose RTL it shares). Only `dorl_trk_req` at the full size misses the 150 ps margin inside, on the path from the request input into the write data of its payload RAMs. The full size of `dorl_ingress_ring`, `dorl_hash` and `dorl_ingress_axi_port` was not run on this RTL.
 
-| unit | cells (pnr) | slack inside, pnr / full | slack at outputs |
-|---|---|---|---|
-| `dorl_trk_adm` | 35,238 | 257.9 / 312.6 ps | 138.7 ps |
-| `dorl_trk_ent` | 33,860 | 667 ps | 102.3 ps |
-| `dorl_trk_retry` with `dorl_trk_count` | 16,915 | 201.0 / 201.0 ps | 133.4 ps |
-| `dorl_trk_rsp` | 10,675 | 149.9 ps | 32.0 ps |
-| `dorl_trk_req` | 7,562 | 128.2 ps | 32.0 ps |
-| `dorl_tagpipe` with `dorl_part` | 21,392 | 166.0 ps | 104.1 ps |
-| `dorl_data` with the ECC units | 27,493 | 166.4 / 214.8 ps | 123.5 / 122.4 ps |
-| `dorl_evict` | 20,166 | 229.6 ps | 120.7 ps |
-| `dorl_rspq` | 16,324 | 229.6 ps | 129.1 ps |
-| `dorl_lbuf` | 11,033 | 182.3 ps | 108.1 ps |
-| `dorl_sop` | 8,534 | 782.1 / 571.5 ps | 69.1 / 101.8 ps |
-| `dorl_ras` | 6,196 | 184.5 ps | 122.5 ps |
-| `dorl_mem` | 2,509 | 229.6 ps | 119.8 ps |
-| `dorl_stash` | 556 | 182.3 ps | 102.6 ps |
-| `dorl_notice_arb` | 667 | 1,221.3 / 885.6 ps | 122.7 ps |
-| `dorl_ingress_ring` | 36,209 | 271.3 / 260.7 ps | 108.9 ps |
-| `dorl_hash` | 16,317 | 229.6 / 505.2 ps | 136.8 ps |
-| `dorl_ingress_axi_port` | 28,064 | 253.9 ps (pnr) | 103.1 ps |
+| unit | cells (pnr) | slack inside, pnr / full |
+|---|---|---|
+| `dorl_trk_ent` | 37,992 | 391.0 / 443.0 ps |
+| `dorl_trk_adm` | 35,571 | 257.9 / 312.6 ps |
+| `dorl_trk_retry` with `dorl_trk_count` | 17,075 | 195.4 / 195.4 ps |
+| `dorl_trk_rsp` | 10,513 | 199.8 / 178.0 ps |
+| `dorl_trk_req` | 9,026 | 182.3 / 133.8 ps |
+| `dorl_tagpipe` with `dorl_part` | 21,646 | 166.0 / 166.0 ps |
+| `dorl_data` with the ECC units | 28,912 | 183.3 / 214.8 ps |
+| `dorl_rspq` | 25,100 | 229.6 / 229.6 ps |
+| `dorl_evict` | 20,094 | 229.6 / 229.6 ps |
+| `dorl_lbuf` | 12,025 | 182.3 / 182.3 ps |
+| `dorl_sop` | 8,625 | 834.2 / 541.6 ps |
+| `dorl_ras` | 6,399 | 184.5 / 184.7 ps |
+| `dorl_mem` | 2,684 | 279.6 / 279.6 ps |
+| `dorl_stash` | 584 | 214.8 / 214.8 ps |
+| `dorl_notice_arb` | 802 | 1,161.3 / 882.8 ps |
+| `dorl_cfg` | 8,977 | 214.8 / 214.8 ps |
+| `dorl_ingress_ring` | 36,212 | 214.8 ps (pnr) |
+| `dorl_hash` | 16,354 | 229.6 ps (pnr) |
+| `dorl_ingress_axi_port` | 28,108 (a quarter of `dorl_ingress_axi`) | 214.8 ps (pnr) |
 
-`make synth-pnr` on commit 3fdb8c6 gives the ring build 280,769 cells and 234 macros (the trackers 104,250) and fails 575 MHz with a worst slack of -76.8 ps and 149 failing endpoints, all in the tracker, from an entry's state through its credit request into the credit arbiter of `dorl_trk_rsp` (before this revision -230.7 ps and 1,235 endpoints). Every shared unit meets it with at least 265.2 ps. The axi ingress as a whole has 112,201 cells and 221.6 ps. `make boundary` on that netlist lists 51 port buses with logic at both ends, against 97 before (`doc/implementation.rst`, Results). `make synth` was not run on this RTL.
+The output ports of a unit are on the flop side of their boundary, which the constraint file gives 300 ps. A port driven from the library's reset flop through its output buffer has about 150 to 170 ps there, and a port driven straight from the read data of a register file macro, whose clock-to-output is 218 ps, about 80 ps. Those unit figures are set by the port budget, not by a path, and the whole-design run below times every such path with its neighbour.
 
-`make pnr BLOCK=NAME PNR_STAGE=finish` took `dorl_cfg`, `dorl_ras`, `dorl_notice_arb` and `dorl_mem` through the whole flow with every net routed, no router DRC violation and positive setup slack at WC and hold slack at BC. `dorl_stash` routed cleanly but fails hold at BC by 3.8 ps on its notice queue macro (`doc/implementation.rst`, Layout). The gate-level simulation of `make gl_check` passed on the `make synth-pnr` netlist of commit 3fdb8c6: every control output known after reset from unknown state, and a ring write answered with an ok completion and its read-back with the written data in 13 cycles. Its RAM mapping comparison was not rerun on this RTL.
+`make synth-pnr` on commit 1e005f6 gives the ring build 298,598 cells and 234 macros (the trackers 110,177). No endpoint fails, and the worst slack is 131.6 ps, from a tracker entry's state register into the mask register of a credit arbiter in `dorl_trk_rsp`, which misses the 150 ps margin by 18.4 ps. The output ports of `dorl_top` have 158.9 ps and every shared unit at least 265.2 ps. The axi ingress as a whole has 112,430 cells and 221.6 ps inside its ports. `make boundary` on the ring netlist lists 4 port buses with logic at both ends (51 on commit 3fdb8c6, 97 before), all of them the admission of a new request (`doc/implementation.rst`, Results).
+
+`make synth` on commit be82518 (the RTL before the entry, channel, data array, line buffer, response port and step changes) gives the full size 2,135,578 cells and 2,308 macros. The slice alone fails 575 MHz by 108.0 ps on 39 endpoints, all in the tracker, from an entry's state into the tag request arbiter of `dorl_trk_req`. The whole design with the slice timing model has no failing endpoint and a worst slack of 122.5 ps, from the request crossbar's output register into `req_i` of each slice. `make synth` was not run on the present RTL.
+
+`make pnr BLOCK=NAME PNR_STAGE=finish` took `dorl_stash` and `dorl_ras` (commit 1e005f6) and `dorl_mem` (commit be82518, the same RTL) through the whole flow with every net routed, no router DRC violation and positive setup slack at WC and hold slack at BC (`doc/implementation.rst`, Layout). `dorl_notice_arb` and `dorl_cfg` passed on RTL that has changed since. `dorl_ingress_ring` passed clock tree synthesis on commit be82518 with 10,010 hold buffers at its FIFO macros and -22.6 ps of setup slack, and was stopped in global routing. The other blocks were not run on this RTL. `make gl_check` passed on the `make synth-pnr` netlist of commit 1e005f6: the RAM mapping comparison of all eleven wrapper sizes, every control output known after reset from unknown state, and a ring write answered with an ok completion after 39 cycles and its read-back with the written data after 13 cycles.
 
 ## Continuous integration
 
@@ -174,16 +179,17 @@ The CPU time of one case under this load was about twice its wall time in the ea
 
 ## Known issues
 
-- Timing at 575 MHz is not closed. `make synth-pnr` (commit 3fdb8c6) gives -76.8 ps with 149 failing endpoints, all in the tracker, the worst from a tracker entry's state through its credit request into the credit arbiter of `dorl_trk_rsp`. Every shared unit meets the clock with at least 265.2 ps. Timed alone (`bash syn/synth.sh SIZE MODULE`), no unit has a failing endpoint, but the 150 ps margin is missed on the internal paths of `dorl_trk_req` (128.2 ps) and `dorl_trk_rsp` (149.9 ps), and on the output ports of every unit. A port driven straight from a flop gets the constraint file's flop-side share of 250 ps, of which the reset flop of the library and the port load take 100 to 127 ps, so 102 to 141 ps is the most such a port reaches, and the payload outputs of the tracker's request and response channels, read from flop RAMs through their read select, have 32.0 ps. `make synth` (full size) was not run on this RTL, so the full-size whole-design figure and the full-size tracker figures are not known.
-- `make boundary` on the pnr-size ring netlist of commit 3fdb8c6 lists 51 port buses with logic at both ends (97 before this revision): the tracker entries' request and state outputs into the request, response and admission units, admission valid, tracker number and admission clear, the tag request and data op payload of `dorl_trk_req`, the data array into the line buffer, victim buffer and response queues, the line buffer's readies and data, the response port between `dorl_rspq` and the crossbar in both directions, `step_ready` and `sop_active` of `dorl_sop`, `sop_req_ready` and the occupancy read of the tag pipeline, and `sreg_rdata` of `dorl_ras` into `dorl_cfg` (`doc/design_review.rst`, rows 38 to 41). The axi build's list was not taken.
-- Layout (`make pnr BLOCK=NAME PNR_STAGE=finish`) passed for `dorl_cfg`, `dorl_ras`, `dorl_notice_arb` and `dorl_mem`. `dorl_mem` was laid out before the fill status change, so its row is for an earlier RTL. `dorl_stash` fails hold at BC by 3.8 ps, because its notice input goes straight into the write data of its queue macro, and needs a register in front of the queue write. The other blocks have not been through the flow on this RTL. `make synth` and the RAM mapping part of `make gl_check` were not run on this RTL.
-- The whole-design cell count rose to 280,769 at the pnr size (`make synth-pnr`, commit 3fdb8c6) with the skid buffers, output registers and the ring ingress FIFO registers. The cell budgets of the area revision stay missed and are not worked on for their own sake (`doc/implementation.rst`).
-- `axi_turn` (axi) fails: a line write posted among a stream of read hits is answered up to 12 cycles after the case's bound, because `dorl_data` starts read hit ops ahead of tracker ops until a tracker op has waited 16 cycles. The order rule of the port itself holds (`dv/tests/known_issues.txt`).
-- A reservation's time-out starts when its grant leaves the control queue, not when it leaves the slice, so a grant held in the control response output can expire before delivery (formal task `trk_rsv_once`, listed in `dv/formal/known_failures.txt`, `doc/design_review.rst`, row 42).
-- Formal proofs (`make formal`): the ring credit properties and the tracker count invariants are proved. The tracker harness now hits, merges, allocates and answers data ops, but the ordering and nothing-lost tasks are bounded at 14 to 18 cycles, short of one full round of retry, grant, resend, fill and answer (more than 20 cycles in the harness), and none closed by induction. `trk_answer_bound` fails its 28-cycle bound in cycle 33 on the RTL with the registered tag result and takes, and is listed in `dv/formal/known_failures.txt` until the bound is derived again. The harness never has the tag pipeline form a hit's data op, so that path is not in the proofs (`doc/implementation.rst`, Formal proofs).
-- The rumur models `retry` and `retry_release_delay` still ran past five minutes after their cut, and `pipe_port_stall` and `pipe_port_stall_order_at_queue` did too, all on a machine loaded with other jobs (`doc/models.rst`).
-- The miss-stream memory bandwidth is below the 32 B/cycle per slice of the memory port. A fill or tag update reads the tag row before writing it, so a miss takes four tag-RAM slots instead of three, and the memory port now checks a read's line one cycle before it decides it. On the axi build the four 32-byte subordinate ports shared by eight slices bound the figure at 16 B/cycle per slice.
+- Timing at 575 MHz meets the clock but not its 150 ps margin. `make synth-pnr` (commit 1e005f6) has no failing endpoint and a worst slack of 131.6 ps, inside the tracker (an entry's state into a credit arbiter of `dorl_trk_rsp`). `dorl_trk_req` alone at the full size has 133.8 ps, from the request input into its payload RAMs. `make synth` was last run on commit be82518, before the changes that removed the pnr-size failures, and there the slice fails by 108.0 ps in the tracker and the whole design has 122.5 ps at the slices' `req_i`. Both are the second attempt at the registered-boundary structure.
+- `make boundary` (ring build, commit 1e005f6) lists 4 port buses with logic at both ends, all in the admission of a new request: `adm_valid_o` and `adm_trk_o` of `dorl_trk_retry`, `adm_clear_o` of `dorl_trk_adm` and `adm_wr_mask_o` of `dorl_trk_req` (`doc/design_review.rst`, row 40). The axi build's whole-design synthesis was stopped before it finished on this commit, so its boundary list was not taken.
+- The output ports of a unit timed alone miss the 150 ps margin where they are driven straight from a register file macro (about 80 ps against the 300 ps flop-side budget), because the macro's clock-to-output is 218 ps.
+- Layout passed for `dorl_stash`, `dorl_ras` and `dorl_mem` on the present RTL. `dorl_notice_arb` and `dorl_cfg` passed on earlier RTL and must be run again, `dorl_ingress_ring` still needs 10,010 hold buffers at its FIFO macros and was stopped in global routing, and the other twelve blocks have not been through the flow on this RTL. `make synth` was not run on this RTL.
+- The whole-design cell count rose to 298,598 at the pnr size (`make synth-pnr`, commit 1e005f6) with the output registers, skid buffers and capture registers of the registered boundaries. The cell budgets of the area revision stay missed and are not worked on for their own sake (`doc/implementation.rst`).
+- `axi_turn` (axi) fails: a line write posted among a stream of read hits is answered up to 11 cycles after the case's bound, and a line read posted among line writes up to 7 cycles after it, although `dorl_data` now lets at most two hit or set-level ops pass a waiting tracker op (`dv/tests/known_issues.txt`).
+- `rsv_grant_held` (ring) fails: a reservation's time-out now starts when the response queue takes the grant from the tracker, but a grant can then wait in the response queue behind withheld response credits, inside the slice, so a resend sent within the time-out after the grant reached the port is refused (`doc/design_review.rst`, row 42). The formal task `trk_rsv_once`, which sees the tracker alone, passes.
+- Formal proofs (`make formal`): the ring credit properties and the tracker count invariants are proved. The tracker ordering and nothing-lost tasks, with the tag pipeline's read hit op now in the harness, are bounded at 15 to 19 cycles, and a cover found no full round of retry, grant, resend, fill and answer within 25 cycles, so the depths do not cover two rounds. `abc pdr` did not close `trk_order_line_write` in 600 s (`doc/implementation.rst`, Formal proofs).
+- The rumur models finish within five minutes only after cuts: the two-port pipeline checks run with three requests, which leaves out a later request of the running port behind the stalled one (`doc/models.rst`).
+- The miss-stream memory bandwidth is below the 32 B/cycle per slice of the memory port. A fill or tag update reads the tag row before writing it, so a miss takes four tag-RAM slots instead of three, and the memory port checks a read's line one cycle before it decides it. On the axi build the four 32-byte subordinate ports shared by eight slices bound the figure at 16 B/cycle per slice.
 - A maintenance set step sends one `TpSetWay` per way and waits for its result, about 7 cycles per way, so it is not held to the 64 cycles of a scrub step.
-- Mutants (`dv/mutants/mutants.tsv`, deliberate test bugs applied to copies only): rows 12 and 31 left the table because their lines are gone, rows 28 and 30 are waived with their reasons and row 4 is proved equivalent by eqy.
-- `dorl_tagpipe.sv` (705 lines) and `dorl_evict.sv` (626) are past the 600-line guideline for one file.
+- Mutants (`dv/mutants/mutants.tsv`, deliberate test bugs applied to copies only): rows 23 and 34 left the table because their lines are gone, rows 28 and 30 are waived with their reasons and row 4 is proved equivalent by eqy.
+- The CI time of 30 minutes on eight cores and 120 minutes on two was not shown, because no run was made on an idle machine (Continuous integration).
 - The `ecc_words` counts come from the RTL before the tracker blocks and were not rerun, because each ring case takes about 50 minutes. `make measure` itself was not run on this RTL.
