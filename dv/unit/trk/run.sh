@@ -8,6 +8,7 @@ out=build/trk
 tests="order reads wide evict victim wait limit resend stop errors latency limit_one wait_one sop"
 seeds="1 2"
 sizes="full pnr"
+jobs=${UNIT_JOBS:-2}
 [ "${DORL_SIM_ONLY:-0}" = 1 ] && sizes="full"
 passed=0
 failed=0
@@ -40,22 +41,39 @@ for size in $sizes; do
     no_build=1
     continue
   fi
+  # runs go side by side in groups of $jobs, and a mutant run stops after the group of its first failure
+  runs=()
   for t in $tests; do
     for s in $seeds; do
+      runs+=("$t $s")
+    done
+  done
+  mkdir -p build/cover/trk
+  for ((first = 0; first < ${#runs[@]}; first += jobs)); do
+    for ((index = first; index < first + jobs && index < ${#runs[@]}; index++)); do
+      read -r t s <<<"${runs[$index]}"
+      {
+        "$out/$size/tb_trk" +test="$t" +seed="$s" +verilator+seed+"$s" \
+          +verilator+coverage+file+"build/cover/trk/${size}_${t}_$s.dat" >"$out/$size/$t.$s.log" 2>&1
+        echo $? >"$out/$size/$t.$s.rc"
+      } &
+    done
+    wait
+    group_failed=0
+    for ((index = first; index < first + jobs && index < ${#runs[@]}; index++)); do
+      read -r t s <<<"${runs[$index]}"
       log="$out/$size/$t.$s.log"
-      mkdir -p build/cover/trk
-      "$out/$size/tb_trk" +test="$t" +seed="$s" +verilator+seed+"$s" \
-        +verilator+coverage+file+"build/cover/trk/${size}_${t}_$s.dat" >"$log" 2>&1
-      if [ $? -eq 0 ] && grep -q "^PASS" "$log" && ! grep -q "%Error\|assertion" "$log"; then
+      if [ "$(cat "$out/$size/$t.$s.rc")" = 0 ] && grep -q "^PASS" "$log" && ! grep -q "%Error\|assertion" "$log"; then
         passed=$((passed + 1))
         echo "pass $size $t $s"
       else
         failed=$((failed + 1))
+        group_failed=1
         echo "FAIL $size $t $s ($log)"
-        # a mutant run needs only its first failing run
-        [ "${DORL_SIM_ONLY:-0}" = 1 ] && exit 1
       fi
     done
+    # a mutant run needs only its first failing run
+    [ "${DORL_SIM_ONLY:-0}" = 1 ] && [ "$group_failed" -eq 1 ] && exit 1
   done
 done
 

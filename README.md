@@ -73,15 +73,15 @@ Measured on both builds with seed 1 by the measurement cases (`latency`, `bandwi
 |---|---|---|---|
 | unloaded read-hit latency | 14 cycles or less | 14 cycles | 14 cycles |
 | added latency of a corrected read | 4 cycles or less | 4 cycles | 4 cycles |
-| hit bandwidth per loaded slice, 25 % writes, 10 % malformed | 28.8 B/cycle | 35.5 B/cycle | 30.8 B/cycle |
+| hit bandwidth per loaded slice, 25 % writes, 10 % malformed | 28.8 B/cycle | 35.4 B/cycle | 30.9 B/cycle |
 | victim partition misses alone and with a thrashing neighbour | identical | 260 and 260 | 260 and 260 |
-| memory read bandwidth per slice on a miss stream, averaged over the eight slices | 32 B/cycle (0.5 misses per cycle) | 17.8 B/cycle | 7.1 B/cycle |
-| injected 1- and 2-bit data errors at 1e-3 per word over 12,000 cycles of random traffic (`correction_1bit`, `correction_2bit`) | all corrected | 29 and 18 words injected, 18 and 16 read and corrected, the others overwritten or not read, no wrong data | 19 and 10 words injected, 9 and 5 read and corrected, the others overwritten or not read, no wrong data |
-| injected 3-bit data errors at 1e-3 per word over 12,000 cycles (`correction_3bit`) | all detected | 28 words injected, 26 uncorrectable reads counted, none counted corrected or returned as good data | 21 words injected, 11 uncorrectable reads counted, none counted corrected or returned as good data |
+| memory read bandwidth per slice on a miss stream, averaged over the eight slices | 32 B/cycle (0.5 misses per cycle) | 20.9 B/cycle | 7.1 B/cycle |
+| injected 1- and 2-bit data errors at 1e-3 per word over 12,000 cycles of random traffic (`correction_1bit`, `correction_2bit`) | all corrected | 29 and 18 words injected, 17 and 10 read and corrected, the others overwritten or not read, no wrong data | 19 and 10 words injected, 9 and 5 read and corrected, the others overwritten or not read, no wrong data |
+| injected 3-bit data errors at 1e-3 per word over 12,000 cycles (`correction_3bit`) | all detected | 28 words injected, 31 uncorrectable reads counted, none counted corrected or returned as good data | 22 words injected, 9 uncorrectable reads counted, none counted corrected or returned as good data |
 | words injected at 1e-3 per word written over 600,000 (ring 1-bit), 700,000 (ring 2- and 3-bit) and 450,000 (axi) cycles of random traffic, then read back (`ecc_words_1bit`, `_2bit`, `_3bit`) | at least 1,000 of each weight across both builds, all 1- and 2-bit words corrected, all 3-bit words detected | 858, 950 and 960 words; none left uncorrected, no 3-bit word counted corrected, 1,267 uncorrectable words counted in 566 poisoned lines | 496, 466 and 466 words; none left uncorrected, no 3-bit word counted corrected, 609 uncorrectable words counted in 315 poisoned lines |
 | added wait of a read of a full 16-way set under patrol scrub (`hot_set_sweep`) | 64 cycles or less | 57 cycles (105 with scrub, 48 without) | 56 cycles (105 with scrub, 49 without) |
 
-The rows above come from a `.ci/run` of commit 45487fa, except the `ecc_words` counts, which come from the RTL before the tracker blocks and were not rerun. Together the two builds injected 1,354, 1,416 and 1,426 words of weight 1, 2 and 3 in those runs.
+The rows above come from a `.ci/run` of commit 1e005f6, except the `ecc_words` counts, which come from the RTL before the tracker blocks and were not rerun. Together the two builds injected 1,354, 1,416 and 1,426 words of weight 1, 2 and 3 in those runs.
 
 Synthesis of each unit alone (`bash syn/synth.sh SIZE MODULE`, Yosys with OpenSTA at the WC corner, no wire parasitics) at 575 MHz has no failing endpoint in any layout block. Cells are those of the unit in `make synth-pnr` on commit 1e005f6. The slack inside a unit is that of its paths between its own flops and macros, measured on each unit's change before it was merged into that commit (`dorl_mem` on commit be82518, whose RTL it shares). Only `dorl_trk_req` at the full size misses the 150 ps margin inside, on the path from the request input into the write data of its payload RAMs. The full size of `dorl_ingress_ring`, `dorl_hash` and `dorl_ingress_axi_port` was not run on this RTL.
 
@@ -123,10 +123,10 @@ The output ports of a unit are on the flop side of their boundary, which the con
 |---|---|---|
 | lint | `lint_elab` (`make lint elab`) | N/4 |
 | formal | `formal` (`make formal`) | N/4 tasks at a time |
-| unit | `unit` (`make unit`), then `mutants_unit` (`make mutants` with `MUTANT_KIND=unit`) | N/4 make jobs, then N/4 rows at a time |
+| unit | `unit` (`make unit`), then `mutants_unit` (`make mutants` with `MUTANT_KIND=unit`) | N/4 make jobs, then N/4 rows at a time, and the tracker testbench runs two of its runs at a time (`UNIT_JOBS`) |
 | simulation | `build` (`make build-all`), then `test` (`make top-ring top-axi`) beside `mutants_top` (`make mutants` with `MUTANT_KIND=top`) | N/4 compile jobs per build, then N/2 cases per build beside N/2 rows |
 
-`coverage` runs once every chain has ended, on the data that the unit testbenches and the top-level cases left. Each stage writes `build/ci_STAGE.log` and prints its wall time, its CPU time (user plus system, from the shell's `times`) and its exit code, and the run ends with the total of both. The time limits of a case (600 s, and twice that in a mutant row, where a fault can keep a case running to its cycle watchdog), a mutant row (2,400 s) and a proof task (450 s) are set for eight cores and are stretched by 8/N on fewer cores, because the same stages then share each core.
+`coverage` runs once every chain has ended, on the data that the unit testbenches and the top-level cases left. Each stage writes `build/ci_STAGE.log` and prints its wall time, its CPU time (user plus system, from the shell's `times`) and its exit code, and the run ends with the total of both. The time limits of a case (1,200 s, because a case shares its core with the mutant rows beside it, and twice that in a mutant row, where a fault can keep a case running to its cycle watchdog), a mutant row (2,400 s) and a proof task (450 s) are set for eight cores and are stretched by 8/N on fewer cores, because the same stages then share each core.
 
 A top-level mutant build must use the job count of the main build, because Verilator groups its output files by that count and a build with other groups misses the cache.
 
@@ -141,7 +141,7 @@ Every row of `dv/mutants/mutants.tsv` runs in CI, and a row leaves the table onl
 | 21 | mem | ring | `smoke` (6 s) | 179 s |
 | 22 | evict | ring | `wb_error` (68 s) | 210 s |
 | 32 | data | ring | `random` (227 s) | 259 s |
-| 36 | ras | ring | `lost_entry_setway`, which runs 82,247 cycles before it ends (588 s of wall time under load, close to the 600 s limit) | 410 s |
+| 36 | ras | ring | `lost_entry_setway`, which runs 82,247 cycles before it ends (588 s of wall time under load) | 410 s |
 | 37 | ras | ring | `ce_retire` (562 s of wall time under load), after `lost_entry_setway` passed | 398 s |
 | 38 | ras | ring | `scrub_ce_demand` (27 s), after the six shorter cases passed | 399 s, of which about 340 s of wall time went to the six passing cases |
 | 39 | front | ring | `link_errors` (36 s) | 102 s |
