@@ -97,15 +97,6 @@ module dorl_trk_ent
   logic [NumTrk-1:0][1:0] err_rise;
   logic adm_full;
 
-  function automatic trk_id_t index_of(logic [NumTrk-1:0] onehot);
-    trk_id_t index;
-    index = '0;
-    for (int k = 0; k < NumTrk; k++) begin
-      index = index | (onehot[k] ? trk_id_t'(k) : '0);
-    end
-    return index;
-  endfunction
-
   // results and data events of set-level steps carry numbers from SopTrkBase up
   assign trk_rsp_valid = tp_rsp_valid_i && (32'(tp_rsp_i.trk) < NumTrk);
   assign adm_full = &adm_mask_i;
