@@ -166,16 +166,20 @@ The CPU time of one case under this load was about twice its wall time in the ea
 
 ### Last full run
 
-`.ci/run` of commit 45487fa, before the chains above, in a clean clone with an empty HOME, took 2,593 s on eight cores while layout, synthesis and gate-level jobs shared the machine. Its formal stage failed and its coverage stage missed four cover points, and both were changed after that commit.
+`.ci/run` of commit 1e005f6 in a clean clone with an empty HOME took 4,588 s on eight cores and 15,675 s of CPU time, while layout, synthesis and gate-level jobs shared the machine at a load of 15 to 20. Its case time limit was then 600 s, and both `rsp_last_credit` cases ran out of it after 229 and 221 s of CPU time. Run alone on the same commit, the ring case passes in 229 s, so the limit is now 1,200 s. The tracker testbench then ran one run at a time.
 
-| stage | result | wall time |
-|---|---|---|
-| lint and elab | both builds at both sizes clean | 537 s |
-| formal | failed on `trk_cover_events`, `trk_cover_round` and `trk_answer_bound`. The two covers were then run alone at depths 18 and 19 and reached every cover, and `trk_answer_bound` is listed as a known failure | 230 s |
-| build | both simulation models with coverage | 624 s |
-| test | 137 top-level cases (71 ring, 66 axi) and the three unit testbenches pass, and `axi_turn` fails as listed | 1,735 s after the build |
-| coverage | 99.4 % of lines and 99.4 % of branches. 141 cover points were hit, and the demand-read correction points of `dorl_data` were missed because their checker did not follow the new read hit op port, which it now does (checked to compile, not rerun) | 13 s after the tests |
-| mutants | 14 unit testbench rows: 13 caught and row 4 proved equivalent. 16 of the 17 top-level rows had finished when the stage was killed, 14 caught and rows 28 and 30 survived as waived, and row 38 was still running | 2,307 s (unit testbench rows) |
+| stage | result | wall time | CPU time |
+|---|---|---|---|
+| lint_elab | both builds at both sizes clean | 1,189 s | 899 s |
+| formal | every task as listed in `doc/implementation.rst` (Formal proofs), none failed | 1,185 s | 816 s |
+| build | both simulation models with coverage | 1,347 s | 1,094 s |
+| test | 136 top-level cases pass (71 ring, 65 axi), `rsv_grant_held` and `axi_turn` fail as listed, and `rsp_last_credit` ran out of time on both builds | 1,744 s after the build | 4,495 s |
+| unit | the unit testbenches of `dorl_ecc` (48 runs), `dorl_tagpipe` (39) and `dorl_trk` (56) pass | 3,411 s | 2,367 s |
+| mutants_unit | 14 unit testbench rows: 13 caught and row 4 proved equivalent | 1,167 s after unit | 2,855 s |
+| mutants_top | 15 top-level rows: 13 caught, rows 28 and 30 waived | 1,855 s after the build | 3,138 s |
+| coverage | 99.3 % of lines and 99.3 % of branches, 145 cover points hit and none missed | 10 s | 11 s |
+
+At 15,675 s of CPU time the run would take at least 1,960 s on eight idle cores and 7,840 s on two, past both the 30-minute and the 120-minute limit, if CPU time under load is the same as on an idle machine. The CPU time of one case under load was about twice its time on a quieter machine (`first_access`, 15 s against 8 s), so these figures are upper bounds, and the wall time on an idle machine was not measured.
 
 ## Known issues
 
@@ -191,5 +195,5 @@ The CPU time of one case under this load was about twice its wall time in the ea
 - The miss-stream memory bandwidth is below the 32 B/cycle per slice of the memory port. A fill or tag update reads the tag row before writing it, so a miss takes four tag-RAM slots instead of three, and the memory port checks a read's line one cycle before it decides it. On the axi build the four 32-byte subordinate ports shared by eight slices bound the figure at 16 B/cycle per slice.
 - A maintenance set step sends one `TpSetWay` per way and waits for its result, about 7 cycles per way, so it is not held to the 64 cycles of a scrub step.
 - Mutants (`dv/mutants/mutants.tsv`, deliberate test bugs applied to copies only): rows 23 and 34 left the table because their lines are gone, rows 28 and 30 are waived with their reasons and row 4 is proved equivalent by eqy.
-- The CI time of 30 minutes on eight cores and 120 minutes on two was not shown, because no run was made on an idle machine (Continuous integration).
+- The CI time of 30 minutes on eight cores and 120 minutes on two was not shown. The last run took 4,588 s and 15,675 s of CPU time on a shared machine, which bounds the idle run at about 1,960 s on eight cores and 7,840 s on two, and no run was made on an idle machine (Continuous integration).
 - The `ecc_words` counts come from the RTL before the tracker blocks and were not rerun, because each ring case takes about 50 minutes. `make measure` itself was not run on this RTL.
