@@ -397,7 +397,7 @@ The boundary check of the ring netlist of commit 1e005f6 finds 4 output buses wi
 
 OpenSTA on that netlist at the WC corner, without wire parasitics, fails 575 MHz in ``dorl_trk`` with a worst setup slack of -151.1 ps and 850 failing endpoints (a tracker entry's state into the retry unit's per-port count flags and into the control-response register). ``dorl_evict`` meets timing with 20.3 ps, below the 150 ps margin, on the path from ``dorl_mem``'s line-check address through the marker compare into the range-release mask. Every other unit has at least 150 ps (ingress 172.0 ps, ``dorl_cfg`` 179.2 ps, ``dorl_ras`` 184.5 ps, ``dorl_sop`` 394.8 ps, the rest more). Timed alone with ``bash syn/synth.sh pnr dorl_ingress_axi``, the axi ingress (56 macros) fails 575 MHz by 14.7 ps on 24 endpoints of port 0, in the reorder buffer's direct retire, and ports 1 to 3 have 8.8 ps.
 
-The table below was produced by ``make pnr BLOCK=NAME PNR_STAGE=finish`` through ``syn/pnr_report.py``, each block on the RTL and with the constraints of the commit in its row. ``dorl_cfg`` ran with a flop side of 250 ps (commit d890674) and the others with 300 ps. A block whose RTL changed after its commit has to be run again: ``dorl_cfg`` (two more wait states of a slice register read) and ``dorl_notice_arb`` (three entries per slice) changed after their runs. ``dorl_mem`` did not change between commits be82518 and 1e005f6.
+The table below was produced by ``make pnr BLOCK=NAME PNR_STAGE=finish`` through ``syn/pnr_report.py``, each block on the RTL and with the constraints of the commit in its row. ``dorl_cfg`` ran with a flop side of 250 ps (commit d890674) and the others with 300 ps. A block whose RTL changed after its commit has to be run again: ``dorl_cfg`` (two more wait states of a slice register read) changed after its run. ``dorl_mem`` did not change between commits be82518 and 1e005f6.
 
 On commit fc0d8b5 ``dorl_stash`` failed hold at BC by 3.8 ps, because its notice input went straight into the write data of the notice queue's register file macro, which needs 50 ps of hold (``notice_i[51]`` into ``wdata_in[5]``). Every input of ``dorl_stash`` now enters a flop that loads in every cycle, and the queue is written from that register, so the block passes on commit 1e005f6.
 
@@ -429,15 +429,15 @@ On commit fc0d8b5 ``dorl_stash`` failed hold at BC by 3.8 ps, because its notice
      - 46.5 %
      - pass
    * - ``dorl_notice_arb``
-     - e1426a5
-     - 814 of 814
+     - bba67d4
+     - 1,053 of 1,053
      - 0
-     - 136.3
+     - 115.7
      - 0.0
-     - 12.4
-     - 891
-     - 118
-     - 45.7 %
+     - 16.7
+     - 1,157
+     - 156
+     - 44.6 %
      - pass
    * - ``dorl_ras``
      - 1e005f6

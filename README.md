@@ -113,7 +113,7 @@ The output ports of a unit are on the flop side of their boundary, which the con
 
 `make synth` on commit be82518 (the RTL before the entry, channel, data array, line buffer, response port and step changes) gives the full size 2,135,578 cells and 2,308 macros. The slice alone fails 575 MHz by 108.0 ps on 39 endpoints, all in the tracker, from an entry's state into the tag request arbiter of `dorl_trk_req`. The whole design with the slice timing model has no failing endpoint and a worst slack of 122.5 ps, from the request crossbar's output register into `req_i` of each slice. `make synth` was not run on the present RTL.
 
-`make pnr BLOCK=NAME PNR_STAGE=finish` took `dorl_stash` and `dorl_ras` (commit 1e005f6) and `dorl_mem` (commit be82518, the same RTL) through the whole flow with every net routed, no router DRC violation and positive setup slack at WC and hold slack at BC (`doc/implementation.rst`, Layout). `dorl_notice_arb` and `dorl_cfg` passed on RTL that has changed since. `dorl_ingress_ring` passed clock tree synthesis on commit be82518 with 10,010 hold buffers at its FIFO macros and -22.6 ps of setup slack, and was stopped in global routing. The other blocks were not run on this RTL. `make gl_check` passed on the `make synth-pnr` netlist of commit 1e005f6: the RAM mapping comparison of all eleven wrapper sizes, every control output known after reset from unknown state, and a ring write answered with an ok completion after 39 cycles and its read-back with the written data after 13 cycles.
+`make pnr BLOCK=NAME PNR_STAGE=finish` took `dorl_stash` and `dorl_ras` (commit 1e005f6), `dorl_notice_arb` (commit bba67d4) and `dorl_mem` (commit be82518), all on the present RTL, through the whole flow with every net routed, no router DRC violation and positive setup slack at WC and hold slack at BC (`doc/implementation.rst`, Layout). `dorl_cfg` passed on RTL that has changed since. `dorl_ingress_ring` passed clock tree synthesis on commit be82518 with 10,010 hold buffers at its FIFO macros and -22.6 ps of setup slack, and was stopped in global routing. The other blocks were not run on this RTL. `make gl_check` passed on the `make synth-pnr` netlist of commit 1e005f6: the RAM mapping comparison of all eleven wrapper sizes, every control output known after reset from unknown state, and a ring write answered with an ok completion after 39 cycles and its read-back with the written data after 13 cycles.
 
 ## Continuous integration
 
@@ -186,7 +186,7 @@ At 15,675 s of CPU time the run would take at least 1,960 s on eight idle cores 
 - Timing at 575 MHz meets the clock but not its 150 ps margin. `make synth-pnr` (commit 1e005f6) has no failing endpoint and a worst slack of 131.6 ps, inside the tracker (an entry's state into a credit arbiter of `dorl_trk_rsp`). `dorl_trk_req` alone at the full size has 133.8 ps, from the request input into its payload RAMs. `make synth` was last run on commit be82518, before the changes that removed the pnr-size failures, and there the slice fails by 108.0 ps in the tracker and the whole design has 122.5 ps at the slices' `req_i`. Both are the second attempt at the registered-boundary structure.
 - `make boundary` (ring build, commit 1e005f6) lists 4 port buses with logic at both ends, all in the admission of a new request: `adm_valid_o` and `adm_trk_o` of `dorl_trk_retry`, `adm_clear_o` of `dorl_trk_adm` and `adm_wr_mask_o` of `dorl_trk_req` (`doc/design_review.rst`, row 40). The axi build's whole-design synthesis was stopped before it finished on this commit, so its boundary list was not taken.
 - The output ports of a unit timed alone miss the 150 ps margin where they are driven straight from a register file macro (about 80 ps against the 300 ps flop-side budget), because the macro's clock-to-output is 218 ps.
-- Layout passed for `dorl_stash`, `dorl_ras` and `dorl_mem` on the present RTL. `dorl_notice_arb` and `dorl_cfg` passed on earlier RTL and must be run again, `dorl_ingress_ring` still needs 10,010 hold buffers at its FIFO macros and was stopped in global routing, and the other twelve blocks have not been through the flow on this RTL. `make synth` was not run on this RTL.
+- Layout passed for `dorl_stash`, `dorl_ras`, `dorl_notice_arb` and `dorl_mem` on the present RTL. `dorl_cfg` passed on earlier RTL and must be run again, `dorl_ingress_ring` still needs 10,010 hold buffers at its FIFO macros and was stopped in global routing, and the other twelve blocks have not been through the flow on this RTL. `make synth` was not run on this RTL.
 - The whole-design cell count rose to 298,598 at the pnr size (`make synth-pnr`, commit 1e005f6) with the output registers, skid buffers and capture registers of the registered boundaries. The cell budgets of the area revision stay missed and are not worked on for their own sake (`doc/implementation.rst`).
 - `axi_turn` (axi) fails: a line write posted among a stream of read hits is answered up to 11 cycles after the case's bound, and a line read posted among line writes up to 7 cycles after it, although `dorl_data` now lets at most two hit or set-level ops pass a waiting tracker op (`dv/tests/known_issues.txt`).
 - `rsv_grant_held` (ring) fails: a reservation's time-out now starts when the response queue takes the grant from the tracker, but a grant can then wait in the response queue behind withheld response credits, inside the slice, so a resend sent within the time-out after the grant reached the port is refused (`doc/design_review.rst`, row 42). The formal task `trk_rsv_once`, which sees the tracker alone, passes.
