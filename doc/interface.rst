@@ -575,7 +575,7 @@ Read and write turns
 
 Each port sends at most one line request per cycle toward the slices, either its next line read in AR order or its next line write in AW order. A line read is ready to be sent once its AR has been accepted, the lines before it in AR order have been sent and a reorder-buffer slot is free. A line write is ready once every beat of its line has been accepted and both of its words have been encoded. With the encoder idle, that is the third cycle after the beat that completes the line.
 
-When a line read and a line write are both ready, the port sends the kind that was not sent last. After reset a line read goes first. A line request that has been offered to the slices stays offered until it is taken, and the choice is made again only after that. A ready line write is therefore passed by at most one line read and a ready line read by at most one line write, so neither can be held off by a stream of the other.
+When a line read and a line write are both ready, the port sends the kind that was not sent last. After reset a line read goes first. The choice is made again in every cycle until a line request is taken, from the lines that are ready in that cycle, also while the slices cannot take a request from the port. A ready line write is therefore passed by at most one line read and a ready line read by at most one line write, so neither can be held off by a stream of the other.
 
 Memory ports
 ------------

@@ -180,7 +180,7 @@ AXI ingress
 
 Each subordinate port is one ``dorl_ingress_axi_port`` with its burst splitters (``dorl_ingress_axi_burst``), read path (``dorl_ingress_axi_rd``), write path (``dorl_ingress_axi_wr``) and write response unit (``dorl_ingress_axi_b``). The four instances are the same module with no parameter, so the port is laid out once as a block. ``dorl_ingress_axi`` holds only the four instances and fills in the port number of each line request, which the port leaves at zero.
 
-Reads and writes of a port take turns on the line request. The read request comes from the burst register and the next reorder-buffer slot, and the write request from the oldest full write slot. When both are valid the kind that was not taken last is offered. An offered request is held until the crossbar takes it, because the crossbar requires a waiting request to stay stable. The offer register holds the whole request with its valid and write flags. It is loaded a cycle ahead from the read and write requests of the next cycle, which the burst splitter, the read path and the write path compute from their own next-state terms: the next line and partition of the burst, the next reorder-buffer slot, and the check bits of word 1 while they are still at the encoder output. The request therefore leaves the port straight from flops. Assertions check that the offer equals the request it was loaded for and that it is valid exactly when a read or a write is.
+Reads and writes of a port take turns on the line request. The read request comes from the burst register and the next reorder-buffer slot, and the write request from the oldest full write slot. When both are valid the kind that was not taken last is offered. The choice is made again in every cycle until the crossbar takes the request, also while the crossbar's skid register is full. The crossbar does not look at the port's request in those cycles, so a waiting read can be replaced by a write that has become ready, and the other way round. Without this, a line that became ready behind a full skid register would wait for the request in the skid register and then for the request already chosen, which adds the service time of one more line of the other kind. The offer register holds the whole request with its valid and write flags. It is loaded a cycle ahead from the read and write requests of the next cycle, which the burst splitter, the read path and the write path compute from their own next-state terms: the next line and partition of the burst, the next reorder-buffer slot, and the check bits of word 1 while they are still at the encoder output. The request therefore leaves the port straight from flops. Assertions check that the offer equals the request it was loaded for, that it is valid exactly when a read or a write is, and that its kind follows the turn rule in every cycle.
 
 The write path gathers beats into two line slots. Full slots leave in the order in which they were completed, and one encoder takes the oldest full slot a word per cycle through the slot select that the line request already uses. The slot is offered as a line request once both of its words are encoded, so a line write takes at least three cycles, while the other slot keeps gathering beats. The read path checks lines with the same ``dorl_egress_chk`` as the ring, after the reorder buffer or on the direct path to the R register.
 
@@ -195,7 +195,7 @@ Crossbars
 
 ``dorl_hash`` holds for every slice a round-robin arbiter over the four ports' head requests that hash to that slice and that the slice can accept, and the registered output toward the slice. A slice exports two ready vectors per port, registered and conservative: ``acc_trk_o[p]`` (a request that must wait for a tracker, ``AdmitWait``, can be taken) and ``acc_rsp_o[p]`` (a request that can be refused, ``AdmitRetry`` or ``AdmitReserved``, can be taken because the port's response path has room for a retry or an error completion). The register toward the slice holds one request, which the slice admits in the next cycle without back-pressure. It loads the winner in every cycle, and its contents count only while its valid bit is set. The ready vectors count the request in that register and the one the crossbar may pick in the same cycle, so a port at its tracker limit never parks a second waiting request there.
 
-Each port enters the request crossbar through a one-entry skid register. ``req_ready_o`` toward the port is a register that is asserted while the skid register is empty, and a request offered while it is asserted is taken in that cycle. The arbiters see the skid register, or the port's request itself while the skid register is empty, so an unloaded request reaches the register toward its slice in the cycle in which it is offered. A request that is not granted in that cycle waits in the skid register, and the port's next request waits in the ingress. One entry is enough to keep a port's rate, because a port's requests leave the skid register in order and the next one is offered in the cycle after a grant. The slice of a request is hashed as it enters and kept with the entry. The skid registers leave the count of the ready vectors correct, because every slice arbiter still picks at most one request per cycle.
+Each port enters the request crossbar through a one-entry skid register. ``req_ready_o`` toward the port is a register that is asserted while the skid register is empty, and a request offered while it is asserted is taken in that cycle. The arbiters see the skid register, or the port's request itself while the skid register is empty, so an unloaded request reaches the register toward its slice in the cycle in which it is offered. A request that is not granted in that cycle waits in the skid register, and the port's next request waits in the ingress. The crossbar ignores the port's request while the skid register is full, which lets an axi port change its choice in those cycles. One entry is enough to keep a port's rate, because a port's requests leave the skid register in order and the next one is offered in the cycle after a grant. The slice of a request is hashed as it enters and kept with the entry. The skid registers leave the count of the ready vectors correct, because every slice arbiter still picks at most one request per cycle.
 
 The response crossbar has one register per port. It loads the head chosen by the port's round-robin arbiter over the slices in every cycle, and its valid bit is set only when that port's ingress granted the cycle. Both crossbars move one whole line per transfer.
 

@@ -81,19 +81,5 @@ module dorl_hash
     `DORL_ASSERT_KNOWN(rsp_ready_known, rsp_ready_i[p])
   end
 
-  function automatic logic held_stable(logic [NumPorts-1:0] held,
-                                       line_req_t [NumPorts-1:0] previous,
-                                       line_req_t [NumPorts-1:0] current);
-    for (int p = 0; p < NumPorts; p++) begin
-      if (held[p] && current[p] != previous[p]) begin
-        return 1'b0;
-      end
-    end
-    return 1'b1;
-  endfunction
-
-  // sampled-value history is shared between generate iterations in Verilator,
-  // so this check is written once over all ports.
-  `DORL_ASSERT(req_stable, held_stable($past(req_valid_i & ~req_ready_o), $past(req_i), req_i))
 
 endmodule

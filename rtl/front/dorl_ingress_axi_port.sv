@@ -350,10 +350,12 @@ module dorl_ingress_axi_port
       .bresp_o(bresp_o)
   );
 
-  // Reads and writes take turns on the line request, and a request that
-  // was not taken keeps its place until it is. The offer register is loaded
-  // a cycle ahead from the read and write requests of the next cycle, so the
-  // request leaves the port straight from flops.
+  // Reads and writes take turns on the line request. The offer register is
+  // loaded a cycle ahead from the read and write requests of the next cycle,
+  // so the request leaves the port straight from flops. The choice is made
+  // again in every cycle, also while the crossbar's skid register is full,
+  // because the crossbar ignores the offer then and a line that became ready
+  // meanwhile must still get its turn.
   assign pick_write = offer_write_q;
   assign req_valid_o = offer_valid_q;
   assign req_o = offer_q;
@@ -368,10 +370,8 @@ module dorl_ingress_axi_port
       offer_write_q  <= 1'b0;
       prefer_write_q <= 1'b0;
     end else begin
-      if (!req_valid_o || req_ready_i) begin
-        offer_valid_q <= rreq_valid_next || wreq_valid_next;
-        offer_write_q <= offer_write_d;
-      end
+      offer_valid_q <= rreq_valid_next || wreq_valid_next;
+      offer_write_q <= offer_write_d;
       if (req_valid_o && req_ready_i) begin
         prefer_write_q <= !pick_write;
       end
@@ -379,9 +379,7 @@ module dorl_ingress_axi_port
   end
 
   always_ff @(posedge clk_i) begin
-    if (!req_valid_o || req_ready_i) begin
-      offer_q <= offer_write_d ? wreq_next : rreq_next;
-    end
+    offer_q <= offer_write_d ? wreq_next : rreq_next;
   end
 
   // responses are never held, because each read line owns a buffer slot
@@ -421,7 +419,9 @@ module dorl_ingress_axi_port
                          aw_item_wrap, rsp_i.txn[TxnW-2:RobSlotW], rsp_i.kind, rsp_i.port,
                          rsp_i.src, rsp_i.slice};
 
-  `DORL_ASSERT(req_held, req_valid_o && !req_ready_i |=> req_valid_o && $stable(req_o))
+  `DORL_ASSERT(req_kept, req_valid_o && !req_ready_i |=> req_valid_o)
+  `DORL_ASSERT(offer_turn,
+               req_valid_o |-> pick_write == (wreq_valid && (!rreq_valid || prefer_write_q)))
   `DORL_ASSERT(offer_matches, req_valid_o == (pick_write ? wreq_valid : rreq_valid))
   `DORL_ASSERT(offer_content, req_valid_o |-> req_o == (pick_write ? wreq : rreq))
   `DORL_ASSERT(offer_when_any, req_valid_o == (rreq_valid || wreq_valid))
