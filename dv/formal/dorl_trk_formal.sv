@@ -100,6 +100,8 @@ module dorl_trk_formal
   logic lrsp_valid;
   lbuf_rsp_req_t lrsp;
   logic [NumPorts-1:0] rsp_free;
+  logic [NumPorts-1:0] grant_sent;
+  trk_id_t [NumPorts-1:0] grant_sent_trk;
   logic mreq_valid;
   mem_req_t mreq;
   logic fevt_valid;
@@ -147,6 +149,8 @@ module dorl_trk_formal
       .lrsp_req_o(lrsp),
       .lrsp_req_ready_i(lrsp_ready_i),
       .rsp_free_i(rsp_free),
+      .grant_sent_i(grant_sent),
+      .grant_sent_trk_i(grant_sent_trk),
       .mreq_valid_o(mreq_valid),
       .mreq_o(mreq),
       .mreq_ready_i(mreq_ready_i),
@@ -736,6 +740,63 @@ module dorl_trk_formal
     end
   end
 
+  // Grants wait in the response queues in order, each with the count of responses ahead of it.
+  // A grant leaves with the response that leaves when none is ahead, and the tracker is told in
+  // the cycle of the credit, as dorl_rspq does. Other responses pushed in the cycle of a grant
+  // are taken to be behind it.
+  localparam int unsigned GrantSlots = 2;
+
+  logic [NumPorts-1:0][GrantSlots-1:0] gq_valid_q;
+  trk_id_t [NumPorts-1:0][GrantSlots-1:0] gq_trk_q;
+  logic [NumPorts-1:0][GrantSlots-1:0][CountW-1:0] gq_ahead_q;
+
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      grant_sent[p] = rsp_free[p] && gq_valid_q[p][0] && gq_ahead_q[p][0] == '0;
+      grant_sent_trk[p] = gq_trk_q[p][0];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gq_valid_q <= '0;
+      gq_trk_q <= '0;
+      gq_ahead_q <= '0;
+    end else begin
+      for (int p = 0; p < NumPorts; p++) begin
+        logic [GrantSlots-1:0] valid;
+        trk_id_t [GrantSlots-1:0] trk;
+        logic [GrantSlots-1:0][CountW-1:0] ahead;
+        valid = gq_valid_q[p];
+        trk = gq_trk_q[p];
+        ahead = gq_ahead_q[p];
+        if (grant_sent[p]) begin
+          for (int g = 0; g + 1 < GrantSlots; g++) begin
+            valid[g] = valid[g+1];
+            trk[g] = trk[g+1];
+            ahead[g] = ahead[g+1];
+          end
+          valid[GrantSlots-1] = 1'b0;
+        end
+        for (int g = 0; g < GrantSlots; g++) begin
+          if (rsp_free[p] && valid[g] && ahead[g] != '0) ahead[g] = ahead[g] - 1'b1;
+        end
+        if (crsp_grant && crsp.port == PortW'(p)) begin
+          for (int g = GrantSlots - 1; g >= 0; g--) begin
+            if (!valid[g] && (g == 0 || valid[g-1])) begin
+              valid[g] = 1'b1;
+              trk[g] = trk_id_t'(crsp.txn);
+              ahead[g] = rspq_q[p] - CountW'(rsp_free[p]);
+            end
+          end
+        end
+        gq_valid_q[p] <= valid;
+        gq_trk_q[p] <= trk;
+        gq_ahead_q[p] <= ahead;
+      end
+    end
+  end
+
   // reservations and pending grants of each port
   always_comb begin
     rsv_total = '0;
@@ -767,7 +828,7 @@ module dorl_trk_formal
       for (int p = 0; p < NumPorts; p++) begin
         pending_q[p] <= pending_q[p] + CountW'(crsp_retry && crsp.port == PortW'(p))
             - CountW'(crsp_grant && crsp.port == PortW'(p));
-        rsv_q[p] <= rsv_q[p] + CountW'(crsp_grant && crsp.port == PortW'(p))
+        rsv_q[p] <= rsv_q[p] + CountW'(grant_sent[p])
             - CountW'(adm_reserved && req.port == PortW'(p));
         grant_wait_q[p] <= (pending_q[p] != '0 && port_room[p]) ? grant_wait_q[p] + 1'b1 : '0;
       end
@@ -1026,6 +1087,9 @@ module dorl_trk_formal
 `ifdef CHECK_RSV_ONCE
       assert (32'(adm_reserved) + 32'(rsv_timeout) <= 32'(rsv_total));
 `endif
+      for (int p = 0; p < NumPorts; p++) begin
+        if (crsp_grant && crsp.port == PortW'(p) && !grant_sent[p]) assert (!gq_valid_q[p][GrantSlots-1]);
+      end
 `ifdef CHECK_COUNT
       assert (free_count == free_pop);
       assert (port_count == port_pop);

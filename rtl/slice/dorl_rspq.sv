@@ -18,7 +18,10 @@ module dorl_rspq
     output logic [NumPorts-1:0] rsp_valid_o,
     output line_rsp_t [NumPorts-1:0] rsp_o,
     input logic [NumPorts-1:0] rsp_ready_i,
-    output logic [NumPorts-1:0] rsp_free_o
+    output logic [NumPorts-1:0] rsp_free_o,
+
+    output logic [NumPorts-1:0] grant_sent_o,
+    output trk_id_t [NumPorts-1:0] grant_sent_trk_o
 );
 
   localparam int unsigned CountW = $clog2(RspqDepth + 2);
@@ -42,7 +45,10 @@ module dorl_rspq
   // output registers
   logic [NumPorts-1:0] out_valid_q;
   line_rsp_t [NumPorts-1:0] out_q;
+  trk_id_t [NumPorts-1:0] out_trk_q;
   logic [NumPorts-1:0] out_free;
+  logic [NumPorts-1:0] sent_q;
+  trk_id_t [NumPorts-1:0] sent_trk_q;
 
   // per-port queues
   logic [NumPorts-1:0] push_hit;
@@ -112,6 +118,7 @@ module dorl_rspq
     logic queue_we;
     logic direct;
     line_rsp_t head_data;
+    line_rsp_t out_d;
 
     // A response for a port whose queue is empty goes straight into the output register when that
     // register is free or leaves in the same cycle, to keep the RAM write-to-read cycles off the
@@ -148,9 +155,30 @@ module dorl_rspq
       end
     end
 
+    // A grant carries its tracker number in the txn field up to here. The number is kept beside
+    // the output register and the field leaves as zero.
+    always_comb begin
+      out_d = head_valid ? head_data : push_data;
+      if (out_d.kind == RspGrant) begin
+        out_d.txn = '0;
+      end
+    end
+
     always_ff @(posedge clk_i) begin
       if (out_free[p]) begin
-        out_q[p] <= head_valid ? head_data : push_data;
+        out_q[p] <= out_d;
+        out_trk_q[p] <= head_valid ? trk_id_t'(head_data.txn) : trk_id_t'(push_data.txn);
+      end
+    end
+
+    // grant sent, toward the reservation time-out
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        sent_q[p] <= 1'b0;
+        sent_trk_q[p] <= '0;
+      end else begin
+        sent_q[p] <= pop[p] && out_q[p].kind == RspGrant;
+        sent_trk_q[p] <= out_trk_q[p];
       end
     end
 
@@ -176,9 +204,17 @@ module dorl_rspq
   assign rsp_valid_o = out_valid_q;
   assign rsp_o = out_q;
   assign rsp_free_o = free_q;
+  assign grant_sent_o = sent_q;
+  assign grant_sent_trk_o = sent_trk_q;
+
+  // a grant's txn field holds a tracker number inside the slice
+  if (TxnW < TrkW) begin : gen_txn_check
+    $error("TxnW must hold a tracker number");
+  end
 
   `DORL_ASSERT(one_push, $onehot0(push_hit))
   `DORL_ASSERT_KNOWN(crsp_ready_known, crsp_ready_o)
   `DORL_ASSERT_KNOWN(lrsp_ready_known, lrsp_ready_o)
+  `DORL_ASSERT_KNOWN(grant_sent_known, grant_sent_o)
 
 endmodule

@@ -128,6 +128,8 @@ module dorl_slice
   lbuf_rsp_req_t lrsp_req;
   logic lrsp_req_ready;
   logic [NumPorts-1:0] rsp_free;
+  logic [NumPorts-1:0] grant_sent;
+  trk_id_t [NumPorts-1:0] grant_sent_trk;
 
   // line buffer
   logic adm_wr_valid;
@@ -233,6 +235,8 @@ module dorl_slice
       .lrsp_req_o(lrsp_req),
       .lrsp_req_ready_i(lrsp_req_ready),
       .rsp_free_i(rsp_free),
+      .grant_sent_i(grant_sent),
+      .grant_sent_trk_i(grant_sent_trk),
       .mreq_valid_o(mreq_valid),
       .mreq_o(mreq),
       .mreq_ready_i(mreq_ready),
@@ -340,7 +344,9 @@ module dorl_slice
       .rsp_valid_o(rsp_valid_o),
       .rsp_o(rsp_o),
       .rsp_ready_i(rsp_ready_i),
-      .rsp_free_o(rsp_free)
+      .rsp_free_o(rsp_free),
+      .grant_sent_o(grant_sent),
+      .grant_sent_trk_o(grant_sent_trk)
   );
 
   dorl_lbuf u_lbuf (

@@ -29,9 +29,8 @@ module dorl_trk_retry
     output logic [NumPorts-1:0] ctrl_valid_o,
     output line_rsp_t [NumPorts-1:0] ctrl_o,
     input logic [NumPorts-1:0] ctrl_pop_i,
-    input logic crsp_valid_i,
-    input rsp_kind_e crsp_kind_i,
-    input logic crsp_ready_i,
+    input logic [NumPorts-1:0] grant_sent_i,
+    input trk_id_t [NumPorts-1:0] grant_sent_trk_i,
 
     output logic [NumPorts-1:0] acc_trk_o,
     output logic [NumPorts-1:0] acc_rsp_o,
@@ -79,8 +78,6 @@ module dorl_trk_retry
   logic grant_go;
   logic [SrcIdxW-1:0] grant_src;
   logic [NumPorts-1:0] grant_push;
-  logic arm_any;
-  trk_id_t arm_trk;
 
 `ifdef DORL_ASSERT_ON
   logic [TrkW:0] trk_limit_q;
@@ -197,8 +194,8 @@ module dorl_trk_retry
       .grant_i(grant_go),
       .grant_src_i(grant_src),
       .grant_trk_i(free_high),
-      .arm_i(arm_any),
-      .arm_trk_i(arm_trk),
+      .arm_i(grant_sent_i),
+      .arm_trk_i(grant_sent_trk_i),
       .rsv_o(rsv),
       .rsv_src_o(rsv_src),
       .has_rsv_o(has_rsv),
@@ -223,14 +220,9 @@ module dorl_trk_retry
       .grant_src_i(grant_src[SrcW-1:0]),
       .grant_trk_i(free_high),
       .room_o(ctrl_room),
-      .arm_o(arm_any),
-      .arm_trk_o(arm_trk),
       .ctrl_valid_o(ctrl_valid_o),
       .ctrl_o(ctrl_o),
-      .ctrl_pop_i(ctrl_pop_i),
-      .crsp_valid_i(crsp_valid_i),
-      .crsp_kind_i(crsp_kind_i),
-      .crsp_ready_i(crsp_ready_i)
+      .ctrl_pop_i(ctrl_pop_i)
   );
 
   // reservations cleared per port, toward the counters

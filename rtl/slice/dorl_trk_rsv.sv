@@ -18,8 +18,8 @@ module dorl_trk_rsv
     input logic [SrcIdxW-1:0] grant_src_i,
     input trk_id_t grant_trk_i,
 
-    input logic arm_i,
-    input trk_id_t arm_trk_i,
+    input logic [NumPorts-1:0] arm_i,
+    input trk_id_t [NumPorts-1:0] arm_trk_i,
 
     output logic [NumTrk-1:0] rsv_o,
     output logic [NumTrk-1:0][SrcIdxW-1:0] rsv_src_o,
@@ -34,10 +34,13 @@ module dorl_trk_rsv
 
   localparam int unsigned StampW = 17;
   localparam int unsigned SweepLast = NumTrk - 1;
+  localparam int unsigned SentW = $clog2(NumTrk + 2);
 
   logic [NumTrk-1:0] rsv_q;
   logic [NumTrk-1:0][SrcIdxW-1:0] rsv_src_q;
   logic [NumTrk-1:0] rsv_armed_q;
+  logic [NumTrk-1:0] rsv_sent_q;
+  logic [NumTrk-1:0][SentW-1:0] sent_time_q;
   logic [NumTrk-1:0][CntW-1:0] rsv_rank_q;
   logic [NumSrc-1:0][CntW-1:0] rsv_count_q;
   logic [NumSrc-1:0] has_rsv_q;
@@ -91,9 +94,31 @@ module dorl_trk_rsv
   logic [StampW-1:0] now_q;
   trk_id_t sweep_q;
   trk_id_t check_q;
-  logic check_stale_q;
+  trk_id_t due_trk_q;
   logic [StampW-1:0] arm_stamp;
   logic [StampW-1:0] check_age;
+
+  // Grants can leave on every port in one cycle, and the register file has one write port. A
+  // sent grant only marks its row with the low bits of the cycle it left, and the row's arm time
+  // is written when the check passes it, within NumTrk + 1 cycles, so the low bits recover the
+  // full time exactly.
+  logic [NumTrk-1:0] arm_hit;
+  logic stamp_we;
+  logic [SentW-1:0] stamp_lag;
+  logic [StampW-1:0] stamp_time;
+  logic [SentW-1:0] sent_time;
+
+  always_comb begin
+    arm_hit = '0;
+    for (int p = 0; p < NumPorts; p++) begin
+      if (arm_i[p]) begin
+        arm_hit[arm_trk_i[p]] = 1'b1;
+      end
+    end
+  end
+
+  // the event arrives a cycle after the grant left
+  assign sent_time = SentW'(now_q) - 1'b1;
 
   dorl_ram_1r1w #(
       .Depth(NumTrk),
@@ -101,28 +126,29 @@ module dorl_trk_rsv
   ) u_stamp (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .we_i(arm_i),
-      .waddr_i(arm_trk_i),
-      .wdata_i(now_q),
+      .we_i(stamp_we),
+      .waddr_i(due_trk_q),
+      .wdata_i(stamp_time),
       .re_i(1'b1),
       .raddr_i(sweep_q),
       .rdata_o(arm_stamp)
   );
 
-  // The age is compared in the cycle after the read and the expiry acts one cycle later, with
-  // the check skipped when the arm time was written during either cycle.
+  // The age is compared in the cycle after the read and the expiry acts one cycle later. A row
+  // is written in its expiry cycle, after its read, so no check sees a write in flight.
   logic aged_q;
-  trk_id_t due_trk_q;
-  logic due_stale_q;
   logic expire_due;
   logic due_used;
 
   assign check_age = now_q - arm_stamp;
+  assign stamp_we = rsv_q[due_trk_q] && rsv_sent_q[due_trk_q] && !rsv_armed_q[due_trk_q];
+  assign stamp_lag = SentW'(now_q) - sent_time_q[due_trk_q];
+  assign stamp_time = now_q - StampW'(stamp_lag);
 
   // A reservation used or released in the cycle it falls due is used, not expired. The used
   // reservation is the rank 0 of the request's source, so one compare against the due row does,
   // and the request kind stands in for use_i, whose fanout is too slow for the counters.
-  assign expire_due = aged_q && rsv_q[due_trk_q] && rsv_armed_q[due_trk_q] && !due_stale_q;
+  assign expire_due = aged_q && rsv_q[due_trk_q] && rsv_armed_q[due_trk_q];
   assign due_used = use_kind_i && rsv_rank_q[due_trk_q] == '0 && rsv_src_q[due_trk_q] == req_source_i;
   assign expire = expire_due && !due_used;
   assign expire_src = rsv_src_q[due_trk_q];
@@ -133,18 +159,14 @@ module dorl_trk_rsv
       now_q <= '0;
       sweep_q <= '0;
       check_q <= '0;
-      check_stale_q <= 1'b1;
       aged_q <= 1'b0;
       due_trk_q <= '0;
-      due_stale_q <= 1'b1;
     end else begin
       now_q <= now_q + 1'b1;
       sweep_q <= (sweep_q == trk_id_t'(SweepLast)) ? '0 : sweep_q + 1'b1;
       check_q <= sweep_q;
-      check_stale_q <= arm_i && (arm_trk_i == sweep_q);
       aged_q <= check_age >= StampW'(timeout_limit_q);
       due_trk_q <= check_q;
-      due_stale_q <= check_stale_q || (arm_i && arm_trk_i == check_q);
     end
   end
 
@@ -196,6 +218,8 @@ module dorl_trk_rsv
       rsv_q <= '0;
       rsv_src_q <= '0;
       rsv_armed_q <= '0;
+      rsv_sent_q <= '0;
+      sent_time_q <= '0;
       rsv_rank_q <= '0;
       rsv_count_q <= '0;
       has_rsv_q <= '0;
@@ -211,8 +235,9 @@ module dorl_trk_rsv
         timeout_count_n_q <= ~timeout_count_next;
       end
       for (int k = 0; k < NumTrk; k++) begin
-        if (arm_i && arm_trk_i == trk_id_t'(k) && rsv_q[k]) begin
-          rsv_armed_q[k] <= 1'b1;
+        if (arm_hit[k] && rsv_q[k]) begin
+          rsv_sent_q[k]  <= 1'b1;
+          sent_time_q[k] <= sent_time;
         end
         rsv_rank_q[k] <= rsv_rank_q[k] -
             CntW'(use_i && rsv_match[k] && rsv_rank_q[k] != '0) -
@@ -224,6 +249,9 @@ module dorl_trk_rsv
         has_rsv_q[s] <= (rsv_count_q[s] - CntW'(src_used[s]) - CntW'(src_expired[s])) != '0;
       end
       rsv_q <= rsv_q & ~rsv_clear;
+      if (stamp_we) begin
+        rsv_armed_q[due_trk_q] <= 1'b1;
+      end
 
       // The source is written with the decision, into a tracker that is free and unreserved, so
       // the row's other fields do not depend on it.
@@ -232,7 +260,8 @@ module dorl_trk_rsv
       end
       if (grant_q) begin
         rsv_q[grant_trk_q] <= 1'b1;
-        rsv_armed_q[grant_trk_q] <= arm_i && arm_trk_i == grant_trk_q;
+        rsv_armed_q[grant_trk_q] <= 1'b0;
+        rsv_sent_q[grant_trk_q] <= 1'b0;
         rsv_rank_q[grant_trk_q] <= grant_rank;
       end
     end
@@ -282,19 +311,31 @@ module dorl_trk_rsv
     end
   end
 
-  // a reservation is armed after its grant, so the oldest rank is armed first
+  // the grants of one source leave in grant order, so the oldest rank is sent first
   always_comb begin
     rank_arm_order = 1'b1;
     for (int k = 0; k < NumTrk; k++) begin
       for (int m = 0; m < NumTrk; m++) begin
         if (rsv_q[k] && rsv_q[m] && rsv_src_q[k] == rsv_src_q[m] &&
-            rsv_rank_q[k] < rsv_rank_q[m] && rsv_armed_q[m] && !rsv_armed_q[k]) begin
+            rsv_rank_q[k] < rsv_rank_q[m] && rsv_sent_q[m] && !rsv_sent_q[k]) begin
           rank_arm_order = 1'b0;
         end
       end
     end
   end
 
+  // full send times, to check the arm time rebuilt from its low bits
+  logic [NumTrk-1:0][StampW-1:0] sent_full_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int k = 0; k < NumTrk; k++) begin
+      if (arm_hit[k] && rsv_q[k]) begin
+        sent_full_q[k] <= now_q - 1'b1;
+      end
+    end
+  end
+
+  `DORL_ASSERT(stamp_is_send_time, stamp_we |-> stamp_time == sent_full_q[due_trk_q])
   `DORL_ASSERT(rsv_count_exact, rsv_count_q == src_pop)
   `DORL_ASSERT(rank_distinct, !rank_clash)
   `DORL_ASSERT(rank_follows_arm_order, rank_arm_order)

@@ -92,6 +92,8 @@ module tb_trk;
   lbuf_rsp_req_t lrsp_req;
   logic lrsp_req_ready;
   logic [NumPorts-1:0] rsp_free;
+  logic [NumPorts-1:0] grant_sent;
+  trk_id_t [NumPorts-1:0] grant_sent_trk;
   logic mreq_valid;
   mem_req_t mreq;
   logic mreq_ready;
@@ -149,6 +151,8 @@ module tb_trk;
       .lrsp_req_o(lrsp_req),
       .lrsp_req_ready_i(lrsp_req_ready),
       .rsp_free_i(rsp_free),
+      .grant_sent_i(grant_sent),
+      .grant_sent_trk_i(grant_sent_trk),
       .mreq_valid_o(mreq_valid),
       .mreq_o(mreq),
       .mreq_ready_i(mreq_ready),
@@ -1615,6 +1619,8 @@ module tb_trk;
       push_rsp(int'(e.r.port), e.r, e.data, -1);
     end
     rsp_free = '0;
+    grant_sent = '0;
+    grant_sent_trk = '0;
     for (int p = 0; p < NumPorts; p++) begin
       bit stopped;
       stopped = (p == stop_port) && cycle >= stop_from && cycle < stop_until;
@@ -1622,6 +1628,11 @@ module tb_trk;
         pq_t e;
         e = rsp_q[p].pop_front();
         rsp_free[p] = 1;
+        // the response queue reports a grant that leaves, by the tracker number in its txn field
+        if (e.r.kind == RspGrant) begin
+          grant_sent[p] = 1;
+          grant_sent_trk[p] = trk_id_t'(e.r.txn);
+        end
         deliver(p, e.r, e.data);
         if (stop_port >= 0 && cycle >= stop_from && cycle < stop_until) begin
           stop_served[p]++;
@@ -2127,6 +2138,8 @@ module tb_trk;
     crsp_ready = 0;
     lrsp_req_ready = 0;
     rsp_free = '0;
+    grant_sent = '0;
+    grant_sent_trk = '0;
     mreq_ready = 0;
     fevt_valid = 0;
     fevt = '0;
