@@ -220,5 +220,5 @@ The architecture was reviewed before design work by working concrete cases throu
    * - 42
      - A grant leaves the control queue for the control response output, whose ready stays low, and its reservation's time-out starts. The reservation expires before the grant has left the slice, against the time-out rule of the interface specification, so a resend sent in time can be refused.
      - wrong behaviour (a well-formed resend refused)
-     - Partly fixed. A grant arms its reservation when the response queue takes it from the tracker's control response output, and ``dorl_trk_ctrlq`` holds its tracker number until then. The grant can still wait in ``dorl_rspq`` behind withheld response credits, which is inside the slice, so the time-out can still run out before the grant leaves the slice. Arming the reservation when the response queue sends the grant to the crossbar would close it, and is not built.
-     - Formal task trk_rsv_once passes (bounded at depth 25, tracker alone). Top-level case rsv_grant_held fails and is listed in ``dv/tests/known_issues.txt``, rsv_grant_late passes.
+     - Fixed. A grant carries its tracker number through the response queue, which reports it from a register when the response crossbar takes the grant from the slice. The reservation's time-out counts from that take, so the cycles in which a grant waits in ``dorl_rspq`` behind withheld response credits do not count.
+     - Top-level cases rsv_grant_held and rsv_grant_late (ring). Formal task trk_rsv_once (bounded at depth 25), whose harness lets a source resend only after its grant has left the modelled response queue.

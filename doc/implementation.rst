@@ -610,9 +610,9 @@ The tasks run in parallel, one per core (``FORMAL_JOBS`` overrides the count), a
      - proved
      - 162 s
    * - ``trk_rsv_once``
-     - Resends admitted on reservations and expiries never outnumber the grants handed out before them, so no reservation is used twice or both used and expired in one cycle.
+     - Resends admitted on reservations and expiries never outnumber the grants that have left the response queues before them, so no reservation is used twice, both used and expired in one cycle, or expired before its grant has left.
      - bounded at depth 25
-     - 47 s
+     - 48 s
    * - ``trk_answer_bound``
      - With every ready high, lookups never allocated, hit, parked or replayed, memory answering after two cycles and no new request after cycle 8, every admitted request is answered within 28 cycles.
      - bounded at depth 48
@@ -734,4 +734,4 @@ The progress tasks keep a tag pipeline without allocation or hits, so fills, mer
 Known failures
 ~~~~~~~~~~~~~~
 
-``trk_rsv_once`` fails in cycle 23. Port 0 holds its one tracker, and its next request is retried. A grant is pushed and leaves the control queue for the control response output in cycle 15, which arms its time-out. ``crsp_ready_i`` is low from cycle 16, so the grant stays on ``crsp_o``. The reservation expires in cycle 22, and ``rsv_timeout_o`` rises in cycle 23 although no grant has reached the port. The time-out is counted from the grant leaving the control queue rather than from the grant leaving ``dorl_trk``, so a port that holds back its responses for ``rsv_timeout`` cycles loses a reservation that it has never been told of.
+No task fails. ``trk_rsv_once`` failed while a reservation was armed when its grant left the control queue, because ``crsp_ready_i`` could hold the grant in ``dorl_trk`` until the reservation expired. The harness now models the response queues with the grants in them, reports a grant to ``dorl_trk`` and to its source only when the grant leaves its queue, and lets the source resend only after that. The task passes on the present RTL, and a copy of ``dorl_trk_rsv`` that arms the reservation at the grant fails it at step 19.

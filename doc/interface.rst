@@ -495,7 +495,7 @@ A source that receives a grant from slice ``s`` resends one request that it was 
 A reservation is released without a tracker being used in two cases.
 
 * The ingress refuses a resend whose header parity is good (bad data parity or a failed field check). The source gets an error completion, and the ingress sends a release for that source to the home slice of the address, which frees the oldest reservation of that source there. A release for a source with no reservation does nothing.
-* A reservation is not used within ``RegRsvTimeout`` cycles after its grant left the slice. It is released between ``RegRsvTimeout`` and ``RegRsvTimeout`` + 47 cycles after the grant left, counted in ``SregRsvTimeoutCount`` and logged as a link error. This covers a resend dropped for bad header parity and a source that does not resend.
+* A reservation is not used within ``RegRsvTimeout`` cycles after its grant left the slice. The grant leaves the slice in the cycle in which the response crossbar takes it from the slice's output register, however long it waited in the slice for response credits. The reservation is released between ``RegRsvTimeout`` + 1 and ``RegRsvTimeout`` + 48 cycles after that cycle, counted in ``SregRsvTimeoutCount`` and logged as a link error. This covers a resend dropped for bad header parity and a source that does not resend.
 
 A resend that enters the port no later than ``RegRsvTimeout`` − 64 cycles after the grant appeared on the response link is admitted on its reservation, as long as the port keeps returning response credits. A resend that arrives after its reservation was released is answered with an error completion. This also holds when the reservation times out while the grant or the resend is still on its way, so a well-formed resend can be refused, and a release that arrives after the time-out finds no reservation and is dropped. A reservation counts toward its port's tracker limit from the grant on.
 

@@ -326,6 +326,10 @@ The slice (``dorl_slice``) instantiates the units below. Arrows name the channel
      - ``dorl_trk`` to ``dorl_rspq``
      - ``line_rsp_t``
      - valid and ready (completion, retry, grant, error)
+   * - grant sent
+     - ``dorl_rspq`` to ``dorl_trk``
+     - tracker number per port
+     - event one cycle after a grant leaves the slice
    * - line buffer response
      - ``dorl_trk`` to ``dorl_lbuf``
      - ``lbuf_rsp_req_t``
@@ -571,7 +575,7 @@ Only state that is compared or decided every cycle is held in flops. Request fie
    * - state machine, op, port, full, poison, way, fill owner and progress flags
      - ``dorl_trk_entry``
      - flops
-   * - reservation valid, source, armed flag and rank
+   * - reservation valid, source, sent and armed flags, low bits of the send time, and rank
      - ``dorl_trk_retry``
      - flops
    * - reservation arm time (17 bits)
@@ -793,12 +797,9 @@ The boundaries of ``dorl_trk_adm`` and the retry block are registered on the sid
    * - ``dorl_trk_rsp`` to ``dorl_trk_retry``
      - control queue pop
      - neither. The pop is the pick register gated by the channel ready, and it moves the head pointer, count and head register.
-   * - ``dorl_trk_rsp`` to ``dorl_trk_retry``
-     - control response valid and kind
-     - ``dorl_trk_rsp`` (``crsp_valid_q``, ``crsp_q``)
    * - ``dorl_rspq`` to ``dorl_trk_retry``
-     - control response ready
-     - ``dorl_rspq`` (registered ready)
+     - grant sent and its tracker number
+     - ``dorl_rspq`` (sent registers)
    * - ``dorl_trk_retry`` to every other tracker block
      - admission valid and tracker number
      - neither. Both are formed from the request, and for a resend from the reservation match, and every receiving block decodes them.
@@ -826,13 +827,15 @@ The wake of parked misses compares every tracker's set with the set of the relea
 Reservations
 ~~~~~~~~~~~~
 
-A grant reserves the highest free unreserved tracker and gives it the rank of the next reservation of its source. When a reservation of a source is cleared, every reservation of that source with a higher rank drops by one for each clear below it, so rank 0 is always the oldest. Grants of one source leave through one control queue in order, so rank order is also arm order.
+A grant reserves the highest free unreserved tracker and gives it the rank of the next reservation of its source. When a reservation of a source is cleared, every reservation of that source with a higher rank drops by one for each clear below it, so rank 0 is always the oldest. Grants of one source pass through one control queue and one response queue in order, so rank order is also the order in which they leave the slice.
 
-The reservation table takes a grant in two steps, so the grant decision does not reach the enables of the 48 rows. The source is written into the tracker's row in the cycle of the decision. In the next cycle the valid flag, the armed flag and the rank are written, and the rank is ``rsv_count_q[s]`` less one and less the reservations of ``s`` cleared in that cycle. In between, the tracker is kept out of the free vector. The registered flag that tells admission whether a source holds a reservation counts only the reservations already in the table, so a resend is matched against the reservations written before its cycle.
+The reservation table takes a grant in two steps, so the grant decision does not reach the enables of the 48 rows. The source is written into the tracker's row in the cycle of the decision. In the next cycle the valid flag and the rank are written and the sent and armed flags are cleared, and the rank is ``rsv_count_q[s]`` less one and less the reservations of ``s`` cleared in that cycle. In between, the tracker is kept out of the free vector. The registered flag that tells admission whether a source holds a reservation counts only the reservations already in the table, so a resend is matched against the reservations written before its cycle.
 
-The reservation is armed when its grant is taken from the control response output of the slice (``crsp_valid_o``, ``crsp_ready_i`` and ``RspGrant`` in ``crsp_o.kind``), not when it leaves the control queue, because ``dorl_rspq`` can hold the output register for many cycles. The output register holds one response at a time, so the tracker number of a grant popped from its queue waits in one register (``sent_trk_q`` in ``dorl_trk_ctrlq``) until the take, and a grant taken in the cycle of its pop is armed straight from the queue head. The arm time (a 17-bit cycle count) is written into a register file at the tracker number. One tracker per cycle is checked in turn. The age of the tracker read from the register file is compared in the next cycle, and a reserved, armed tracker whose age has reached ``rsv_timeout`` expires one cycle later and is counted in ``rsv_timeout_count_o``, so a reservation expires between ``rsv_timeout`` + 1 and ``rsv_timeout`` + 48 cycles after its grant left the slice. The check is skipped when the tracker's arm time is written in the cycle it is read or in the cycle of the compare. A reservation that is used by its resend or released in the cycle in which it would expire is used or released and not expired, and the counters and the time-out count see exactly one clear. The used reservation is the rank 0 of the request's source, so that case is found from the request kind and the source and rank of the expiring row alone.
+A grant carries its tracker number in the ``txn`` field of the control response, and ``dorl_rspq`` reports the number from a register in the cycle after the crossbar takes the grant from the slice's output register (``grant_sent_o`` and ``grant_sent_trk_o``, one pair per port). The reservation's time-out counts from the cycle of that take. Grants can leave on every port in one cycle, while the arm times sit in a register file with one write port. The event therefore sets the row's sent flag and keeps the low ``$clog2(NumTrk + 2)`` bits of the send cycle in flops, and the arm time (a 17-bit cycle count) is written when the time-out check next reaches the row, which also sets the armed flag. That write comes at most ``NumTrk`` + 1 cycles after the grant left, so the full send cycle is rebuilt from the low bits, and an assertion compares it with the full value kept in simulation.
 
-Each control queue holds four entries. The refusal of a cycle is written ahead of a grant of the same cycle. The head of each queue is kept in its own register, which is loaded from the entry behind the head or from the push of the cycle, so the control response channel reads flops only, apart from the slice number, which comes straight from ``slice_id_i``. As with the ready vectors, the channel is driven from inverted copies of these registers.
+One tracker per cycle is checked in turn. The age of the tracker read from the register file is compared in the next cycle, and a reserved, armed tracker whose age has reached ``rsv_timeout`` expires one cycle later and is counted in ``rsv_timeout_count_o``, so a reservation expires between ``rsv_timeout`` + 1 and ``rsv_timeout`` + 48 cycles after its grant left the slice. A row's arm time is written in the cycle in which that row is due, after its read, so no check sees a write in flight. The sent flag is set only while the row is reserved, and a grant into the row clears both flags. A reservation that is used by its resend or released in the cycle in which it would expire is used or released and not expired, and the counters and the time-out count see exactly one clear. The used reservation is the rank 0 of the request's source, so that case is found from the request kind and the source and rank of the expiring row alone.
+
+Each control queue holds four entries. The refusal of a cycle is written ahead of a grant of the same cycle. The head of each queue is kept in its own register, which is loaded from the entry behind the head or from the push of the cycle, so the control response channel reads flops only, apart from the slice number, which comes straight from ``slice_id_i``. As with the ready vectors, these registers hold the inverted value.
 
 Fill status
 ~~~~~~~~~~~
@@ -1079,6 +1082,9 @@ The data array, the set-level unit and the response queues are separate layout b
    * - ``crsp_ready``, ``lrsp_ready``
      - ``dorl_rspq`` to the tracker and ``dorl_lbuf``
      - ``dorl_rspq`` (ready flops)
+   * - ``grant_sent``, ``grant_sent_trk``
+     - ``dorl_rspq`` to the tracker
+     - ``dorl_rspq`` (sent registers)
    * - ``sop_open_*``, ``step_done_*``, ``sop_set_o``, ``mrange_valid_o``
      - ``dorl_sop`` to ``dorl_trk``, ``dorl_ras`` and ``dorl_evict``
      - ``dorl_sop``
@@ -1251,6 +1257,8 @@ Control responses from the tracker and line responses from the line buffer enter
 
 ``rsp_ready_i`` is the crossbar's take register. It is asserted only in the cycle after the crossbar loaded the response shown, which the output register holds until then, and it pops the output register. ``rsp_free_o`` returns the response credit of every take to the tracker one cycle later.
 
+A grant reaches ``dorl_rspq`` with its tracker number in ``txn`` and keeps it through the FIFO and the RAM. The output register is loaded with ``txn`` cleared for a grant, and the number goes into a register of its own beside it. In the cycle after the take, ``grant_sent_o`` of that port is asserted for one cycle with ``grant_sent_trk_o``, together with the credit on ``rsp_free_o``.
+
 .. list-table:: Response port boundary
    :header-rows: 1
 
@@ -1266,6 +1274,9 @@ Control responses from the tracker and line responses from the line buffer enter
    * - ``rsp_free_o``
      - to the tracker
      - ``dorl_rspq`` (free register)
+   * - ``grant_sent_o``, ``grant_sent_trk_o``
+     - to the tracker
+     - ``dorl_rspq`` (sent registers)
 
 Victim buffer
 ~~~~~~~~~~~~~

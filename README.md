@@ -189,7 +189,6 @@ At 15,675 s of CPU time the run would take at least 1,960 s on eight idle cores 
 - Layout passed for `dorl_stash`, `dorl_ras`, `dorl_notice_arb` and `dorl_mem` on the present RTL. `dorl_cfg` passed on earlier RTL and must be run again, `dorl_ingress_ring` still needs 10,010 hold buffers at its FIFO macros and was stopped in global routing, and the other twelve blocks have not been through the flow on this RTL. `make synth` was not run on this RTL.
 - The whole-design cell count rose to 298,598 at the pnr size (`make synth-pnr`, commit 1e005f6) with the output registers, skid buffers and capture registers of the registered boundaries. The cell budgets of the area revision stay missed and are not worked on for their own sake (`doc/implementation.rst`).
 - `axi_turn` (axi) fails: a line write posted among a stream of read hits is answered up to 11 cycles after the case's bound, and a line read posted among line writes up to 7 cycles after it, although `dorl_data` now lets at most two hit or set-level ops pass a waiting tracker op (`dv/tests/known_issues.txt`).
-- `rsv_grant_held` (ring) fails: a reservation's time-out now starts when the response queue takes the grant from the tracker, but a grant can then wait in the response queue behind withheld response credits, inside the slice, so a resend sent within the time-out after the grant reached the port is refused (`doc/design_review.rst`, row 42). The formal task `trk_rsv_once`, which sees the tracker alone, passes.
 - Formal proofs (`make formal`): the ring credit properties and the tracker count invariants are proved. The tracker ordering and nothing-lost tasks, with the tag pipeline's read hit op now in the harness, are bounded at 15 to 19 cycles, and a cover found no full round of retry, grant, resend, fill and answer within 25 cycles, so the depths do not cover two rounds. `abc pdr` did not close `trk_order_line_write` in 600 s (`doc/implementation.rst`, Formal proofs).
 - The rumur models finish within five minutes only after cuts: the two-port pipeline checks run with three requests, which leaves out a later request of the running port behind the stalled one (`doc/models.rst`).
 - The miss-stream memory bandwidth is below the 32 B/cycle per slice of the memory port. A fill or tag update reads the tag row before writing it, so a miss takes four tag-RAM slots instead of three, and the memory port checks a read's line one cycle before it decides it. On the axi build the four 32-byte subordinate ports shared by eight slices bound the figure at 16 B/cycle per slice.

@@ -4,15 +4,19 @@ Each entry gives the command that reproduces the failure, the first wrong respon
 
 ## Open
 
-### A resend sent in time after a grant held in the slice is refused
-
-    ./build/ring/Vdorl_top --seed 89 --test rsv_grant_held
-
-RegRsvTimeout is 128 and RegTrkLimit 1. Port 0 uses up its eight response credits and returns no more. At cycle 1681 it sends a read of a missing line of slice 1 from source 2 behind a read of another line of slice 1 from source 1, and the second read is retried. The retry and the grant wait in the block until the credits come back at cycle 2193, and the grant reaches the port at cycle 2199. The resend (byte address 0x18003f0580) is sent at cycle 2263, 64 cycles after the grant, and is answered at cycle 2275 with RingRspComp and RingStsErr, and SregRsvTimeoutCount of slice 1 rises by one and RegLinkErrCount by two. The specification (Retry and credit grant) starts the time-out when the grant leaves the slice and admits a resend that enters the port no later than RegRsvTimeout − 64 cycles after the grant appeared on the response link, so the resend must be admitted and answered with the line's data, and neither count may move. All four rounds fail this way, including the one whose resend is sent one cycle after its grant arrives. The design review (row 42) gives the cause, a time-out that starts when the grant leaves the control queue.
+No entry is open.
 
 ## Fixed
 
 The failures below were found on earlier RTL, and their cases pass on the current RTL and stay in the list.
+
+### A resend sent in time after a grant held in the slice is refused
+
+    ./build/ring/Vdorl_top --seed 89 --test rsv_grant_held
+
+RegRsvTimeout is 128 and RegTrkLimit 1. Port 0 uses up its eight response credits and returns no more. At cycle 1681 it sends a read of a missing line of slice 1 from source 2 behind a read of another line of slice 1 from source 1, and the second read is retried. The retry and the grant wait in the block until the credits come back at cycle 2193, and the grant reaches the port at cycle 2199. The resend (byte address 0x18003f0580) is sent at cycle 2263, 64 cycles after the grant, and is answered at cycle 2275 with RingRspComp and RingStsErr, and SregRsvTimeoutCount of slice 1 rises by one and RegLinkErrCount by two. The specification (Retry and credit grant) starts the time-out when the grant leaves the slice and admits a resend that enters the port no later than RegRsvTimeout − 64 cycles after the grant appeared on the response link, so the resend must be admitted and answered with the line's data, and neither count may move. All four rounds fail this way, including the one whose resend is sent one cycle after its grant arrives.
+
+A grant now carries its tracker number through the response queue, and its reservation's time-out starts when the response crossbar takes it from the slice (design review, row 42).
 
 ### A full-line write that hits a marked line leaves its marker
 
