@@ -727,7 +727,7 @@ The tracker tasks other than ``trk_count`` are bounded. Their properties are not
 
 Each bounded task therefore runs at the depth that its 420 s limit allows on a loaded machine, where every further cycle more than doubles the solver time and reading the design takes one to two minutes. With one set the line order tasks reach 19 cycles, ``trk_order_set`` 17 and ``trk_sop_older`` 18, against 15 with two sets. One set does not speed up ``trk_one_response``, which keeps two sets and reaches 15 cycles. ``trk_alloc_once`` stays at 18 cycles and ``trk_port_count`` is raised to 17.
 
-A round of retry, grant, resend, fill and answer is longer than these depths. ``trk_cover_round`` reaches a grant that follows a retry in cycle 14 and the admission of the resend on it in cycle 16. With ``COVER_ROUND_END`` defined the task also covers the answer of a resend that missed with allocation and was filled, and a run of 20 minutes found no such answer within 25 cycles. A round therefore takes more than 25 cycles and two rounds more than 50, well beyond the deepest bound of an ordering or nothing-lost task (19 cycles). The bounded tasks see the retry, the grant and the resend of one round but not its fill and answer. The ordering tasks admit with ``AdmitWait`` only, so they contain no retry.
+A round of retry, grant, resend, fill and answer is longer than these depths. ``trk_cover_round`` reaches a grant that follows a retry in cycle 14 and the admission of the resend on it in cycle 17. With ``COVER_ROUND_END`` defined the task also covers the answer of a resend that missed with allocation and was filled, and a run of 20 minutes found no such answer within 25 cycles. A round therefore takes more than 25 cycles and two rounds more than 50, well beyond the deepest bound of an ordering or nothing-lost task (19 cycles). The bounded tasks see the retry, the grant and the resend of one round but not its fill and answer. The ordering tasks admit with ``AdmitWait`` only, so they contain no retry.
 
 The progress tasks keep a tag pipeline without allocation or hits, so fills, merges and data-array ops are checked only within the bounds above. ``trk_port_count`` checks the counts only by their effect at admission, and ``trk_count`` checks the counts themselves. ``trk_sop_older`` and ``trk_grant_bound`` have no concurrent counterpart, because a tracker's release and the slice's free trackers are not visible at ``dorl_trk``'s ports in the full design.
 
