@@ -610,9 +610,9 @@ The tasks run in parallel, one per core (``FORMAL_JOBS`` overrides the count), a
      - proved
      - 162 s
    * - ``trk_rsv_once``
-     - Resends admitted on reservations and expiries never outnumber the grants handed out before them, so no reservation is used twice or both used and expired in one cycle.
+     - Resends admitted on reservations and expiries never outnumber the grants that have left the response queues before them, so no reservation is used twice, both used and expired in one cycle, or expired before its grant has left.
      - bounded at depth 25
-     - 47 s
+     - 48 s
    * - ``trk_answer_bound``
      - With every ready high, lookups never allocated, hit, parked or replayed, memory answering after two cycles and no new request after cycle 8, every admitted request is answered within 28 cycles.
      - bounded at depth 48
@@ -727,11 +727,11 @@ The tracker tasks other than ``trk_count`` are bounded. Their properties are not
 
 Each bounded task therefore runs at the depth that its 420 s limit allows on a loaded machine, where every further cycle more than doubles the solver time and reading the design takes one to two minutes. With one set the line order tasks reach 19 cycles, ``trk_order_set`` 17 and ``trk_sop_older`` 18, against 15 with two sets. One set does not speed up ``trk_one_response``, which keeps two sets and reaches 15 cycles. ``trk_alloc_once`` stays at 18 cycles and ``trk_port_count`` is raised to 17.
 
-A round of retry, grant, resend, fill and answer is longer than these depths. ``trk_cover_round`` reaches a grant that follows a retry in cycle 14 and the admission of the resend on it in cycle 16. With ``COVER_ROUND_END`` defined the task also covers the answer of a resend that missed with allocation and was filled, and a run of 20 minutes found no such answer within 25 cycles. A round therefore takes more than 25 cycles and two rounds more than 50, well beyond the deepest bound of an ordering or nothing-lost task (19 cycles). The bounded tasks see the retry, the grant and the resend of one round but not its fill and answer. The ordering tasks admit with ``AdmitWait`` only, so they contain no retry.
+A round of retry, grant, resend, fill and answer is longer than these depths. ``trk_cover_round`` reaches a grant that follows a retry in cycle 14 and the admission of the resend on it in cycle 17. With ``COVER_ROUND_END`` defined the task also covers the answer of a resend that missed with allocation and was filled, and a run of 20 minutes found no such answer within 25 cycles. A round therefore takes more than 25 cycles and two rounds more than 50, well beyond the deepest bound of an ordering or nothing-lost task (19 cycles). The bounded tasks see the retry, the grant and the resend of one round but not its fill and answer. The ordering tasks admit with ``AdmitWait`` only, so they contain no retry.
 
 The progress tasks keep a tag pipeline without allocation or hits, so fills, merges and data-array ops are checked only within the bounds above. ``trk_port_count`` checks the counts only by their effect at admission, and ``trk_count`` checks the counts themselves. ``trk_sop_older`` and ``trk_grant_bound`` have no concurrent counterpart, because a tracker's release and the slice's free trackers are not visible at ``dorl_trk``'s ports in the full design.
 
 Known failures
 ~~~~~~~~~~~~~~
 
-``trk_rsv_once`` fails in cycle 23. Port 0 holds its one tracker, and its next request is retried. A grant is pushed and leaves the control queue for the control response output in cycle 15, which arms its time-out. ``crsp_ready_i`` is low from cycle 16, so the grant stays on ``crsp_o``. The reservation expires in cycle 22, and ``rsv_timeout_o`` rises in cycle 23 although no grant has reached the port. The time-out is counted from the grant leaving the control queue rather than from the grant leaving ``dorl_trk``, so a port that holds back its responses for ``rsv_timeout`` cycles loses a reservation that it has never been told of.
+No task fails. ``trk_rsv_once`` failed while a reservation was armed when its grant left the control queue, because ``crsp_ready_i`` could hold the grant in ``dorl_trk`` until the reservation expired. The harness now models the response queues with the grants in them, reports a grant to ``dorl_trk`` and to its source only when the grant leaves its queue, and lets the source resend only after that. The task passes on the present RTL, and a copy of ``dorl_trk_rsv`` that arms the reservation at the grant fails it at step 19.
