@@ -410,21 +410,47 @@ The error events of the reads go to ``dorl_ras`` as for a demand read, so a corr
 Maintenance and retirement stream
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-Every way of a maintenance step changes its tag entry and occupancy, so the tag stream sends a ``TpSetWay`` with the command's op for each returned way, and a retirement step sends one for its way without a scan. The result returns the entry as it was (tag, owner, dirty and poison), and a dirty line that must be written takes a victim-buffer entry in the same pass. The slot then hands the line's marker release to the release register when the line was removed, and its ``DoRdVictim`` with ``data_op_t.maint`` set (clear for retirement) to the op register. The read goes through the syndrome unit and the corrector like a scrub read and writes the victim buffer with the corrected line, or with poison for an uncorrectable word. The next ``TpSetWay`` is sent once the release and the read of the previous way have been taken, so a victim read overlaps the next tag op. Each ``TpSetWay`` waits for the result of the previous one, about 7 cycles from request to result, and a removed line waits for its marker release. Releases go at most every other cycle, because ``dorl_evict`` compares every marker at once and finishes a release in two cycles. The dependent ``TpSetWay`` loop, not the data array, sets the rate of a maintenance step. Set-and-way clean-invalidate and invalidate of a retired or lost entry write it invalid in the ``TpSetWay``.
+Every way of a maintenance step changes its tag entry and occupancy, so the tag stream sends a ``TpSetWay`` with the command's op for each returned way, and a retirement step sends one for its way without a scan. The result returns the entry as it was (tag, owner, dirty and poison), and a dirty line that must be written takes a victim-buffer entry in the same pass. A removed line then sends its marker release, and a line to be written sends its ``DoRdVictim`` with ``data_op_t.maint`` set (clear for retirement). The read goes through the syndrome unit and the corrector like a scrub read and writes the victim buffer with the corrected line, or with poison for an uncorrectable word. Set-and-way clean-invalidate and invalidate of a retired or lost entry write it invalid in the ``TpSetWay``.
 
-A step is finished when its tag stream is idle, no returned way is left, its release and read have been taken and every read has its data event. Every op of a step carries ``source`` (``SrcScrub`` or ``SrcMaint``), which reaches the error log through ``err_evt_t``. The tag pipeline serves the slot channel after fill completions, replays and tracker requests, and lets a slot request wait at most 4 cycles.
+The ``TpSetWay`` ops of a step are pipelined. The slot sends them lowest way first, one each time the tag request register takes a request, without waiting for the results, as long as the way queue has room. The tag pipeline accepts the ops of one set every second cycle as a chain (Tag pipeline, Chained set-way ops), so a stream of 16 ways enters T0 in 32 cycles. Each op is written to the way queue (``dorl_sop_queue``) when it is picked, and its result fills the queue entry when it arrives.
+
+.. list-table:: Way queue entry
+   :header-rows: 1
+
+   * - field
+     - meaning
+   * - ``slot``
+     - slot that sent the op
+   * - ``way``
+     - way of the op
+   * - ``done``
+     - result received
+   * - ``tag``, ``part``, ``poison``
+     - entry as it was, from the victim fields of the result
+   * - ``release``
+     - a marker release is still to be sent
+   * - ``read``
+     - a ``DoRdVictim`` is still to be sent
+
+The queue holds ``QueueDepth`` (8) entries and is shared by all slots. Slot tag requests pass one register in ``dorl_sop`` and one in ``dorl_tagpipe_in`` and come back in acceptance order, so the next ``TpSetWay`` result of any slot always belongs to the oldest entry without ``done``. ``TpDone`` sets ``release`` when the line was removed (not for clean, nor for a range op, whose start released the markers of the range) and ``read`` when the line was dirty and is not invalidated. ``TpReplay`` and ``TpPark`` return the way to the slot's remaining ways and leave the entry with nothing to do.
+
+The oldest entry drives both the release register and the op register. Its release is offered first and its read from the next cycle on, and the entry leaves the queue in the cycle in which its last action is taken, or at once if it has none. The release of a line is therefore always taken before its victim read, and a marker that a failed write of the line enters later is never released by its own step. Releases go at most every other cycle, because ``dorl_evict`` compares every marker at once and finishes a release in two cycles, and set-level reads of one set start every second cycle. One entry thus leaves every two cycles, which matches the rate of the chain.
+
+A step is finished when its tag stream is idle, no returned way is left, no queue entry belongs to it and every read has its data event. Every op of a step carries ``source`` (``SrcScrub`` or ``SrcMaint``), which reaches the error log through ``err_evt_t``. The tag pipeline serves the slot channel after fill completions, replays and tracker requests, and lets a slot request wait at most 4 cycles.
 
 Meeting other operations
 ^^^^^^^^^^^^^^^^^^^^^^^^
 
-Demand requests and fills never meet a running step in its own set. The step runs only once every tracker active in the set at its open has been freed, and a tracker holds its way until its fill, its corrected write-back and its data ops have finished, so no pending entry, busy way or queued write of the set remains. Requests admitted later wait in their trackers until the slot is idle. A retirement step raised by a correctable word that a scrub read found waits in the step register until the scrub slot has closed the set, because two open slots never hold one set, and it then runs as a step of its own.
+Demand requests and fills never meet a running step in its own set. The step runs only once every tracker active in the set at its open has been freed, and a tracker holds its way until its fill, its corrected write-back and its data ops have finished, so no pending entry, busy way or queued write of the set remains. Requests admitted later wait in their trackers until the slot is idle. A retirement step raised by a correctable word that a scrub read or a victim read of the step found waits in the step register until the slot has closed the set, because two open slots never hold one set, and it then runs as a step of its own.
 
-Other sets go on. The data array serves set-level ops first, so the reads of a stream start every second cycle, and a tracker op that has waited 16 cycles goes ahead of them. ``dorl_data`` keeps set-level reads and tracker ops apart by set (Data array, Ordering). A corrected write-back of a scrub read uses the write port at its reserved cycles, so fills and writes of other sets meet it as they meet the write-back of a demand read. Victim-buffer entries are credited by the tag pipeline, and a ``TpSetWay`` that finds none parks like a miss.
+Other sets go on. The data array serves set-level ops first, so the reads of a stream start every second cycle, and a tracker op that has waited 16 cycles goes ahead of them. ``dorl_data`` keeps set-level reads and tracker ops apart by set (Data array, Ordering). A corrected write-back of a scrub read uses the write port at its reserved cycles, so fills and writes of other sets meet it as they meet the write-back of a demand read. A victim read writes nothing back, so a line that its own ``TpSetWay`` already removed is never written in the array by the stream. A tracker request that takes T0 between two ops of a chain breaks it, and the next ``TpSetWay`` then waits until its set is free and reads the bank as an ordinary op.
+
+Victim-buffer entries are credited by the tag pipeline, and a ``TpSetWay`` that finds none parks like a miss. The ops behind a parked one are already in flight and are decided as usual, so a clean line among them completes while each dirty one parks as well. The slot sends no further ``TpSetWay`` for 8 cycles after a park, which gives the victim buffer time to free an entry.
 
 Replay and park
 ^^^^^^^^^^^^^^^
 
-The tag stream of a slot has one request in flight. ``TpReplay`` resends the same request at once. ``TpPark`` waits 8 cycles and then resends it, which gives the victim buffer time to free an entry. Scan, ``TpSetWay`` and ``TpUpdate`` are handled alike, and the slot keeps which request is in flight.
+The scan and the ``TpUpdate`` ops of a scrub step have one request in flight. ``TpReplay`` resends the same request at once. ``TpPark`` waits 8 cycles and then resends it. The ``TpSetWay`` ops of a maintenance or retirement step are many in flight, and a replayed or parked way returns to the slot's remaining ways and is sent again in way order, after the 8 cycles for a park.
 
 .. list-table:: Set-level channels
    :header-rows: 1
@@ -506,7 +532,7 @@ Step sources and slots
 
 The correctable-error table is held in flops with an age matrix for the replacement order. A corrected word is registered and applied in the next cycle, so the two words of one line update the table in consecutive cycles. An entry that reaches the threshold is marked retired with a pending flag, and the lowest pending entry is offered to the step register. ``SregRetireCount`` counts when the retirement step reports finished.
 
-``dorl_sop`` opens a step when a slot is free and no slot that is not idle holds the step's set, and takes the lowest free slot. Steps enter through a one-entry input register whose ready (``in_ready_q``) is a flop, high while the register is empty. A step that arrives at an empty register and can open does so in its arrival cycle. Otherwise it is kept and opens from the register, and the ready stays low until then. The active flags (``sop_active_o``) are registered from the open and finish decisions, which is the decode of the next phase, so they rise with the open event and cost no cycle. Tag results and data events are registered together with the slot they belong to before a slot acts on them. The tag request, data op, marker release and finish report are each given to the lowest slot that wants them. Every slot forms its tag request and its data op from its own fields in parallel, and the pick selects one of each into a register that holds the whole ``tp_req_t`` or ``data_op_t``. A slot keeps its fields while it waits for its tag result, and the way and tag of a slot move on as soon as its read has been taken. The data op register is split into ``dorl_sop_dop`` together with the kept scan row, and the marker releases into ``dorl_sop_rel``. The scrub walker has at most one step outstanding, so one kept row serves every scrub step, which an assertion checks.
+``dorl_sop`` opens a step when a slot is free and no slot that is not idle holds the step's set, and takes the lowest free slot. Steps enter through a one-entry input register whose ready (``in_ready_q``) is a flop, high while the register is empty. A step that arrives at an empty register and can open does so in its arrival cycle. Otherwise it is kept and opens from the register, and the ready stays low until then. The active flags (``sop_active_o``) are registered from the open and finish decisions, which is the decode of the next phase, so they rise with the open event and cost no cycle. Tag results and data events are registered together with the slot they belong to before a slot acts on them. The tag request, data op, marker release and finish report are each given to the lowest slot that wants them. Every slot forms its tag request and its data op from its own fields in parallel, and the pick selects one of each into a register that holds the whole ``tp_req_t`` or ``data_op_t``. A scrub slot keeps its fields while it waits for its tag result. The victim read and the marker release of a maintenance or retirement slot are formed from the oldest entry of the way queue. The data op register is split into ``dorl_sop_dop`` together with the kept scan row, and the marker releases into ``dorl_sop_rel``. The scrub walker has at most one step outstanding, so one kept row serves every scrub step, which an assertion checks.
 
 .. list-table:: Slot phases
    :header-rows: 1
@@ -542,11 +568,13 @@ The correctable-error table is held in flops with an age matrix for the replacem
    * - ``TagWait``
      - waits for the result, ``TpReplay`` returns to ``TagWant`` and ``TpPark`` to ``TagPark``
    * - ``TagPark``
-     - waits 8 cycles, then ``TagWant``
+     - waits 8 cycles, then ``TagWant``, or ``TagIdle`` in a maintenance or retirement stream
+
+In ``SlotStream`` of a maintenance or retirement step the tag stream stays in ``TagIdle`` or ``TagPark``, and the slot offers a ``TpSetWay`` for its lowest remaining way whenever the way queue has a free entry and the slot is not parked.
 
 A range clean-invalidate or invalidate releases the markers of its whole range at the start pulse and sends no release per line. Marker releases are spaced by two cycles, the time ``dorl_evict`` takes to finish one. A retirement step carries ``SrcMaint`` and its victim read is sent without ``data_op_t.maint``, so a failed write of a retired line does not set ``maint_err_o``.
 
-A scrub step of a set with no error found holds its slot for a fixed part (open, wait for older trackers, scan, the first read start and the last read's event) plus 2 cycles per valid line when the read port is free. The bounds that verification uses are given in the interface specification (Patrol scrub). A sweep step whose scan returns no way holds its slot for about 10 cycles, so a sweep without covered lines runs at about 2.8 cycles per set with four slots. Each covered line of a maintenance step adds about 7 cycles for its ``TpSetWay``, and each removed line the spacing of marker releases.
+A scrub step of a set with no error found holds its slot for a fixed part (open, wait for older trackers, scan, the first read start and the last read's event) plus 2 cycles per valid line when the read port is free. The bounds that verification uses are given in the interface specification (Patrol scrub). A sweep step whose scan returns no way holds its slot for about 10 cycles, so a sweep without covered lines runs at about 2.8 cycles per set with four slots. A maintenance or retirement step adds 2 cycles per covered line when the tag pipeline, the release register and the read port are free, since its ``TpSetWay`` ops, releases and reads each go every second cycle and overlap. A full 16-way set with every line dirty and no error found is expected to be held for about 58 cycles, against a limit of 64. The bounds that verification uses are given in the interface specification (Maintenance operations).
 
 Tracker storage
 ~~~~~~~~~~~~~~~
@@ -1457,7 +1485,7 @@ Tag pipeline
    * - stage
      - work
    * - T0
-     - One of the two request ports is chosen, the tracker port from the head of its skid buffer or straight from the port, and the slot port from its request register or straight from the port. The request is accepted if initialization is done, no operation of its set is in T1 to T3, and the T4 write is not in its bank. The bank of the set is read.
+     - One of the two request ports is chosen, the tracker port from the head of its skid buffer or straight from the port, and the slot port from its request register or straight from the port. The request is accepted if initialization is done, no operation of its set is in T1 to T3, and the T4 write is not in its bank. A chained ``TpSetWay`` is accepted under its own rule and reads no bank. Otherwise the bank of the set is read.
    * - T1
      - First RAM cycle. The RRIP row, the partition's mask, limit and counts are read, and the set is matched against the repair table.
    * - T2
@@ -1469,7 +1497,7 @@ Tag pipeline
 
 The stages are split into modules. ``dorl_tagpipe_in`` holds the two request ports and the T0 choice, ``dorl_tagpipe_repair`` the repair table and the T2 row, ``dorl_tagpipe_scan`` the ways that a set scan selects, ``dorl_tagpipe_cmp`` the T3 decision and ``dorl_tagpipe_out`` the result and read hit op registers. ``dorl_tagpipe`` keeps the banks, the stage registers and the T4 write.
 
-A bank serves the initialization walk first, then the T4 write, then the T0 read. Because a set is never in T1 to T3 twice, the RRIP row read at T1 already holds the last write of its set, and no RRIP forwarding path is needed.
+A bank serves the initialization walk first, then the T4 write, then the T0 read. A set is in T1 to T3 twice only for a chain of ``TpSetWay`` ops, which neither use nor write the RRIP row, so the RRIP row read at T1 already holds the last write of its set, and no RRIP forwarding path is needed.
 
 The slot port has a one-entry request register, so ``sop_req_ready_o`` is a flop, high while the register is empty. A slot request that finds the register empty is offered to T0 in the cycle it arrives and is kept only when T0 does not take it. The tracker port goes first at T0. A slot request that has waited 4 cycles (``SopWaitMax``) goes ahead of the tracker port in the next cycle in which its own set is free, and its wait count restarts when it is accepted or withdrawn. A port whose set is blocked never holds back the other port. Results of both ports leave on ``tp_rsp_o`` in acceptance order.
 
@@ -1606,6 +1634,21 @@ A pending entry is never changed by ``TpSetWay``, because the step that sends it
      - in
      - ``cfg_glb_t``
      - not used by tag decisions
+
+Chained set-way ops
+~~~~~~~~~~~~~~~~~~~
+
+A slot ``TpSetWay`` is chained when its set is not at T1, and the op of its set at T2 or T3 is a ``TpSetWay`` of the same slot. A chained op reads no bank, so the T4 write in its bank does not hold it back. It takes instead the row that its predecessor leaves at T4, which is the row written there, or the row as read when the predecessor writes nothing (a park or a clean of a clean line). When the predecessor was at T2 at the chained op's T0, it is at T4 in the chained op's T2 cycle, and the row comes from the T4 registers. When it was at T3, its T4 row was captured one cycle earlier in the forward register (``fwd_row_q``, loaded every cycle). The row is loaded into ``t3_row_q`` in place of the T2 row, with ``t3_syn_q`` and the hit flags cleared, and everything else about the op is as for an ordinary ``TpSetWay``.
+
+Consecutive ``TpSetWay`` ops of one set thus enter T0 every second cycle, with each bank taking one write per op and no read after the first. The rules that keep a chain correct are these.
+
+* The predecessor's T4 row is the whole row of the set with every earlier write applied, because the predecessor itself was either read after all of them or chained. The chained op writes that row back with only its own way changed.
+* A tag error is found and repaired by the first op that reads the row. Its repaired row is forwarded to the ops behind it, which see no error, so one bad entry raises one error event and is entered in the repair table once.
+* Every op of a chain decides its victim-buffer credit at T3 from the counter less the take of the op at T4, as ops of different sets do. An op that parks writes nothing and forwards its row unchanged.
+* The occupancy update of each op is decided at T3 and written as for any other op, and the at-limit flags do not depend on the set, so ops of one set are counted like ops of different sets.
+* ``TpSetWay`` neither reads the RRIP row for its decision nor writes it, and it neither uses nor exports busy ways.
+
+The assertion ``one_op_per_set`` allows two ops of one set in T1 to T3 only as a chain at T1 and T3, and ``t4_write_own_bank`` exempts chained ops.
 
 Tag errors
 ~~~~~~~~~~
