@@ -410,7 +410,7 @@ The error events of the reads go to ``dorl_ras`` as for a demand read, so a corr
 Maintenance and retirement stream
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-Every way of a maintenance step changes its tag entry and occupancy, so the tag stream sends a ``TpSetWay`` with the command's op for each returned way, and a retirement step sends one for its way without a scan. The result returns the entry as it was (tag, owner, dirty and poison), and a dirty line that must be written takes a victim-buffer entry in the same pass. A removed line then sends its marker release, and a line to be written sends its ``DoRdVictim`` with ``data_op_t.maint`` set (clear for retirement). The read goes through the syndrome unit and the corrector like a scrub read and writes the victim buffer with the corrected line, or with poison for an uncorrectable word. Set-and-way clean-invalidate and invalidate of a retired or lost entry write it invalid in the ``TpSetWay``.
+Every way of a maintenance step changes its tag entry and occupancy, so the tag stream sends a ``TpSetWay`` with the command's op for each returned way, and a retirement step sends one for its way without a scan. The result returns the entry as it was (tag, owner, dirty and poison), and a dirty line that must be written takes a victim-buffer entry in the same pass. A removed line then sends its marker release, and a line to be written sends its ``DoRdVictim`` with ``data_op_t.maint`` set (clear for retirement). The read goes through the syndrome unit and the corrector and writes the victim buffer with the corrected line, or with poison for an uncorrectable word. Unlike a scrub read it writes no corrected word back into the array. For a clean, whose line stays valid, a corrected word therefore stays in the array and is found and counted again by the next read, and an uncorrectable word leaves the kept line without poison. Set-and-way clean-invalidate and invalidate of a retired or lost entry write it invalid in the ``TpSetWay``.
 
 The ``TpSetWay`` ops of a step are pipelined. The slot sends them lowest way first, one each time the tag request register takes a request, without waiting for the results, as long as the way queue has room. The tag pipeline accepts the ops of one set every second cycle as a chain (Tag pipeline, Chained set-way ops), so a stream of 16 ways enters T0 in 32 cycles. Each op is written to the way queue (``dorl_sop_queue``) when it is picked, and its result fills the queue entry when it arrives.
 
@@ -427,14 +427,14 @@ The ``TpSetWay`` ops of a step are pipelined. The slot sends them lowest way fir
      - result received
    * - ``tag``, ``part``, ``poison``
      - entry as it was, from the victim fields of the result
-   * - ``release``
+   * - ``marker``
      - a marker release is still to be sent
    * - ``read``
      - a ``DoRdVictim`` is still to be sent
 
-The queue holds ``QueueDepth`` (8) entries and is shared by all slots. Slot tag requests pass one register in ``dorl_sop`` and one in ``dorl_tagpipe_in`` and come back in acceptance order, so the next ``TpSetWay`` result of any slot always belongs to the oldest entry without ``done``. ``TpDone`` sets ``release`` when the line was removed (not for clean, nor for a range op, whose start released the markers of the range) and ``read`` when the line was dirty and is not invalidated. ``TpReplay`` and ``TpPark`` return the way to the slot's remaining ways and leave the entry with nothing to do.
+The queue holds ``QueueDepth`` (8) entries and is shared by all slots. Slot tag requests pass one register in ``dorl_sop`` and one in ``dorl_tagpipe_in`` and come back in acceptance order, so the next ``TpSetWay`` result of any slot always belongs to the oldest entry without ``done``. ``TpDone`` sets ``marker`` when the line was removed (not for clean, nor for a range op, whose start released the markers of the range) and ``read`` when the line was dirty and is not invalidated. ``TpReplay`` and ``TpPark`` return the way to the slot's remaining ways and leave the entry with nothing to do.
 
-The oldest entry drives both the release register and the op register. Its release is offered first and its read from the next cycle on, and the entry leaves the queue in the cycle in which its last action is taken, or at once if it has none. The release of a line is therefore always taken before its victim read, and a marker that a failed write of the line enters later is never released by its own step. Releases go at most every other cycle, because ``dorl_evict`` compares every marker at once and finishes a release in two cycles, and set-level reads of one set start every second cycle. One entry thus leaves every two cycles, which matches the rate of the chain.
+The oldest entry drives both the release register and the op register. Its release is offered first and its read from the next cycle on, and the entry leaves the queue in the cycle in which its last action is taken, or at once if it has none. The release of a line is therefore always taken before its victim read, and a marker that a failed write of the line enters later is never released by its own step. Releases go at most every other cycle, because ``dorl_evict`` compares every marker at once and finishes a release in two cycles, and set-level reads of one set start every second cycle. One entry thus leaves every two cycles, which matches the rate of the chain. The queue is shared, so steps that stream at the same time share this rate, and a step waits for the entries of other slots ahead of its own.
 
 A step is finished when its tag stream is idle, no returned way is left, no queue entry belongs to it and every read has its data event. Every op of a step carries ``source`` (``SrcScrub`` or ``SrcMaint``), which reaches the error log through ``err_evt_t``. The tag pipeline serves the slot channel after fill completions, replays and tracker requests, and lets a slot request wait at most 4 cycles.
 
@@ -574,7 +574,7 @@ In ``SlotStream`` of a maintenance or retirement step the tag stream stays in ``
 
 A range clean-invalidate or invalidate releases the markers of its whole range at the start pulse and sends no release per line. Marker releases are spaced by two cycles, the time ``dorl_evict`` takes to finish one. A retirement step carries ``SrcMaint`` and its victim read is sent without ``data_op_t.maint``, so a failed write of a retired line does not set ``maint_err_o``.
 
-A scrub step of a set with no error found holds its slot for a fixed part (open, wait for older trackers, scan, the first read start and the last read's event) plus 2 cycles per valid line when the read port is free. The bounds that verification uses are given in the interface specification (Patrol scrub). A sweep step whose scan returns no way holds its slot for about 10 cycles, so a sweep without covered lines runs at about 2.8 cycles per set with four slots. A maintenance or retirement step adds 2 cycles per covered line when the tag pipeline, the release register and the read port are free, since its ``TpSetWay`` ops, releases and reads each go every second cycle and overlap. A full 16-way set with every line dirty and no error found is expected to be held for about 58 cycles, against a limit of 64. The bounds that verification uses are given in the interface specification (Maintenance operations).
+A scrub step of a set with no error found holds its slot for a fixed part (open, wait for older trackers, scan, the first read start and the last read's event) plus 2 cycles per valid line when the read port is free. The bounds that verification uses are given in the interface specification (Patrol scrub). A sweep step whose scan returns no way holds its slot for about 10 cycles, so a sweep without covered lines runs at about 2.8 cycles per set with four slots. A maintenance or retirement step adds 2 cycles per covered line when the tag pipeline, the release register and the read port are free, since its ``TpSetWay`` ops, releases and reads each go every second cycle and overlap. Its fixed part is longer than that of a step without covered lines because the last result is followed by a release, a victim read and its data event, about 28 cycles in all from the open to the finish report for dirty lines. The bounds that verification uses are given in the interface specification (Maintenance operations).
 
 Tracker storage
 ~~~~~~~~~~~~~~~
