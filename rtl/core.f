@@ -47,6 +47,7 @@ rtl/slice/dorl_ras_ce.sv
 rtl/slice/dorl_ras_walk.sv
 rtl/slice/dorl_ras.sv
 rtl/slice/dorl_sop_rel.sv
+rtl/slice/dorl_sop_queue.sv
 rtl/slice/dorl_sop_dop.sv
 rtl/slice/dorl_sop.sv
 rtl/slice/dorl_lbuf.sv

@@ -53,7 +53,7 @@ module dorl_sop
     SlotDone
   } slot_phase_e;
 
-  // tag stream of a slot, one request in flight
+  // tag stream of a scan or update, one request in flight
   typedef enum logic [1:0] {
     ReqIdle,
     ReqWant,
@@ -107,10 +107,6 @@ module dorl_sop
   logic [NumSop-1:0][NumWays-1:0] ways_q;
   logic [NumWays-1:0] update_ways_q[NumSop];
   logic [NumSop-1:0][TagW-1:0] tag_q;
-  logic [NumSop-1:0][PartW-1:0] part_q;
-  logic [NumSop-1:0] poison_q;
-  logic [NumSop-1:0] read_pend_q;
-  logic [NumSop-1:0] release_pend_q;
   logic [ReadsW-1:0] reads_q[NumSop];
   logic [ParkW-1:0] park_q[NumSop];
 
@@ -132,8 +128,35 @@ module dorl_sop
   logic [NumSop-1:0] done_want;
   logic [NumSop-1:0] done_pick;
   logic [NumSop-1:0] finished;
+  logic [NumSop-1:0] stream_want;
+  logic [NumSop-1:0] tp_wait;
   logic tp_load;
   tp_req_t req_next;
+
+  // way queue of the maintenance and retirement streams
+  logic queue_alloc;
+  logic [SopW-1:0] alloc_slot;
+  logic [WayW-1:0] alloc_way;
+  logic queue_room;
+  logic queue_rsp;
+  logic queue_release;
+  logic queue_read;
+  logic rsp_maint;
+  logic [SopW-1:0] queue_rsp_slot;
+  logic [WayW-1:0] queue_rsp_way;
+  logic head_valid;
+  logic [SopW-1:0] head_slot;
+  logic [WayW-1:0] head_way;
+  logic [TagW-1:0] head_tag;
+  logic [PartW-1:0] head_part;
+  logic head_poison;
+  logic head_release;
+  logic head_read;
+  logic [NumSop-1:0] queue_busy;
+  logic [NumSop-1:0][WayW-1:0] out_way;
+  logic [NumSop-1:0][TagW-1:0] out_tag;
+  logic [NumSop-1:0][PartW-1:0] out_part;
+  logic [NumSop-1:0] out_poison;
 
   // step input register
   logic in_valid_q;
@@ -188,17 +211,23 @@ module dorl_sop
       idle[s] = phase_q[s] == SlotIdle;
       is_scrub[s] = kind_q[s] == StepScrub;
       set_held[s] = !idle[s] && (set_q[s] == step.set);
-      tp_want[s] = req_q[s] == ReqWant;
-      release_want[s] = (phase_q[s] == SlotStream) && release_pend_q[s];
+      tp_wait[s] = req_q[s] == ReqWait;
+      stream_want[s] = (phase_q[s] == SlotStream) && !is_scrub[s] && (req_q[s] == ReqIdle)
+          && (ways_q[s] != '0) && queue_room;
+      tp_want[s] = (req_q[s] == ReqWant) || stream_want[s];
+      release_want[s] = head_valid && (head_slot == SopW'(s)) && head_release;
       done_want[s] = phase_q[s] == SlotDone;
       if (is_scrub[s]) begin
         dop_want[s] = (phase_q[s] == SlotStream) && (ways_q[s] != '0);
       end else begin
-        dop_want[s] = (phase_q[s] == SlotStream) && read_pend_q[s] && !release_pend_q[s];
+        dop_want[s] = head_valid && (head_slot == SopW'(s)) && head_read && !head_release;
       end
       finished[s] = (phase_q[s] == SlotStream) && (req_q[s] == ReqIdle) && (ways_q[s] == '0)
-          && (update_ways_q[s] == '0) && !read_pend_q[s] && !release_pend_q[s]
-          && (reads_q[s] == '0);
+          && (update_ways_q[s] == '0) && !queue_busy[s] && (reads_q[s] == '0);
+      out_way[s] = head_way;
+      out_tag[s] = head_tag;
+      out_part[s] = head_part;
+      out_poison[s] = head_poison;
     end
   end
 
@@ -268,7 +297,6 @@ module dorl_sop
       req.set = set_q[slot];
       req.way = way_q[slot];
       req.tag = tag_q[slot];
-      req.part = part_q[slot];
       req.source = is_scrub[slot] ? SrcScrub : SrcMaint;
       req.scope = (kind_q[slot] == StepMaint) ? maint_cmd_i.scope : ScopeSetWay;
       unique case (kind_q[slot])
@@ -280,6 +308,7 @@ module dorl_sop
         ReqScan: req.kind = TpSetScan;
         ReqWay: begin
           req.kind  = TpSetWay;
+          req.way   = way_index(first_way(ways_q[slot]));
           req.state = (kind_q[slot] == StepRetire) ? TagRetired : TagInvalid;
         end
         default: begin
@@ -302,6 +331,54 @@ module dorl_sop
     end
   end
 
+  // A stream op takes its queue entry when it is picked. Slot requests keep their order through
+  // both request registers, so each stream result belongs to the oldest entry still waiting.
+  assign queue_alloc = (tp_pick & stream_want) != '0;
+  assign alloc_slot  = slot_index(tp_pick);
+  assign alloc_way   = way_index(first_way(ways_q[alloc_slot]));
+  assign queue_rsp   = (rsp_hit_q & ~tp_wait) != '0;
+
+  always_comb begin
+    rsp_maint = 1'b0;
+    for (int s = 0; s < NumSop; s++) begin
+      rsp_maint |= rsp_hit_q[s] && (kind_q[s] == StepMaint);
+    end
+  end
+
+  // a removed line releases its marker, except in a range operation, whose start released the range
+  assign queue_release = rsp_q.victim_valid
+      && !(rsp_maint && (maint_cmd_i.op == MaintClean || maint_cmd_i.scope == ScopeRange));
+  assign queue_read = rsp_q.victim_dirty && !(rsp_maint && maint_cmd_i.op == MaintInv);
+
+  dorl_sop_queue u_queue (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .alloc_i(queue_alloc),
+      .alloc_slot_i(alloc_slot),
+      .alloc_way_i(alloc_way),
+      .room_o(queue_room),
+      .rsp_valid_i(queue_rsp),
+      .rsp_done_i(!(rsp_q.result inside {TpReplay, TpPark})),
+      .rsp_release_i(queue_release),
+      .rsp_read_i(queue_read),
+      .rsp_tag_i(rsp_q.victim_tag),
+      .rsp_part_i(rsp_q.victim_part),
+      .rsp_poison_i(rsp_q.victim_poison),
+      .rsp_slot_o(queue_rsp_slot),
+      .rsp_way_o(queue_rsp_way),
+      .head_valid_o(head_valid),
+      .head_slot_o(head_slot),
+      .head_way_o(head_way),
+      .head_tag_o(head_tag),
+      .head_part_o(head_part),
+      .head_poison_o(head_poison),
+      .head_release_o(head_release),
+      .head_read_o(head_read),
+      .release_take_i(release_pick != '0),
+      .read_take_i((dop_pick & ~is_scrub) != '0),
+      .slot_busy_o(queue_busy)
+  );
+
   dorl_sop_dop u_dop (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -314,11 +391,11 @@ module dorl_sop
       .scrub_i(is_scrub),
       .kind_i(kind_q),
       .set_i(set_q),
-      .way_i(way_q),
+      .way_i(out_way),
       .ways_i(ways_q),
-      .tag_i(tag_q),
-      .part_i(part_q),
-      .poison_i(poison_q),
+      .tag_i(out_tag),
+      .part_i(out_part),
+      .poison_i(out_poison),
       .pick_o(dop_pick),
       .sop_dop_valid_o(sop_dop_valid_o),
       .sop_dop_o(sop_dop_o),
@@ -333,7 +410,7 @@ module dorl_sop
       .maint_cmd_i(maint_cmd_i),
       .want_i(release_want),
       .set_i(set_q),
-      .tag_i(tag_q),
+      .tag_i(out_tag),
       .pick_o(release_pick),
       .mrange_valid_o(mrange_valid_o),
       .mrange_first_o(mrange_first_o),
@@ -360,9 +437,6 @@ module dorl_sop
   // slot sequence
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      poison_q <= '0;
-      read_pend_q <= '0;
-      release_pend_q <= '0;
       for (int s = 0; s < NumSop; s++) begin
         phase_q[s] <= SlotIdle;
         req_q[s] <= ReqIdle;
@@ -374,7 +448,6 @@ module dorl_sop
         ways_q[s] <= '0;
         update_ways_q[s] <= '0;
         tag_q[s] <= '0;
-        part_q[s] <= '0;
         reads_q[s] <= '0;
         park_q[s] <= '0;
       end
@@ -384,6 +457,14 @@ module dorl_sop
         logic [NumWays-1:0] next_way;
         logic [NumWays-1:0] next_update;
         logic [NumWays-1:0] updates;
+        logic [NumWays-1:0] returned;
+        logic stream_rsp;
+
+        stream_rsp = rsp_hit_q[s] && (req_q[s] != ReqWait);
+        returned   = '0;
+        if (stream_rsp && (rsp_q.result inside {TpReplay, TpPark})) begin
+          returned = NumWays'(1) << queue_rsp_way;
+        end
 
         req_done = rsp_hit_q[s] && (req_q[s] == ReqWait) && !(rsp_q.result inside {TpReplay, TpPark});
         next_way = first_way(ways_q[s]);
@@ -412,21 +493,21 @@ module dorl_sop
           ReqPark: begin
             park_q[s] <= park_q[s] - 1'b1;
             if (park_q[s] == '0) begin
-              req_q[s] <= ReqWant;
+              req_q[s] <= is_scrub[s] ? ReqWant : ReqIdle;
             end
           end
           default: ;
         endcase
 
-        // read stream
-        if (dop_pick[s]) begin
-          read_pend_q[s] <= 1'b0;
-          if (is_scrub[s]) begin
-            ways_q[s] <= ways_q[s] & ~next_way;
-          end
+        // a parked stream op holds back the slot's next ops as well
+        if (stream_rsp && rsp_q.result == TpPark) begin
+          req_q[s]  <= ReqPark;
+          park_q[s] <= '1;
         end
-        if (release_pick[s]) begin
-          release_pend_q[s] <= 1'b0;
+
+        // read stream
+        if (dop_pick[s] && is_scrub[s]) begin
+          ways_q[s] <= ways_q[s] & ~next_way;
         end
         reads_q[s] <= reads_q[s] + ReadsW'(dop_pick[s]) - ReadsW'(devt_hit_q[s]);
 
@@ -455,7 +536,8 @@ module dorl_sop
             if (!sop_older_i[s]) begin
               if (kind_q[s] == StepRetire) begin
                 phase_q[s] <= SlotStream;
-                ways_q[s]  <= NumWays'(1) << step_way_q[s];
+                ways_q[s] <= NumWays'(1) << step_way_q[s];
+                req_kind_q[s] <= ReqWay;
               end else begin
                 phase_q[s] <= SlotScan;
                 req_q[s] <= ReqWant;
@@ -466,8 +548,9 @@ module dorl_sop
 
           SlotScan: begin
             if (req_done) begin
-              ways_q[s]  <= rsp_q.ways;
+              ways_q[s] <= rsp_q.ways;
               phase_q[s] <= (rsp_q.ways == '0) ? SlotDone : SlotStream;
+              req_kind_q[s] <= ReqWay;
             end
           end
 
@@ -482,22 +565,9 @@ module dorl_sop
                 tag_q[s] <= row_tag_q[way_index(next_update)];
                 updates = updates & ~next_update;
               end
-            end else if (req_done) begin
-              // The entry as it was before the op. A removed line releases its marker, except in
-              // a range operation, whose start released every marker of the range.
-              tag_q[s] <= rsp_q.victim_tag;
-              part_q[s] <= rsp_q.victim_part;
-              poison_q[s] <= rsp_q.victim_poison;
-              read_pend_q[s] <= rsp_q.victim_dirty
-                  && !(kind_q[s] == StepMaint && maint_cmd_i.op == MaintInv);
-              release_pend_q[s] <= rsp_q.victim_valid && !(kind_q[s] == StepMaint
-                  && (maint_cmd_i.op == MaintClean || maint_cmd_i.scope == ScopeRange));
-            end else if (req_q[s] == ReqIdle && ways_q[s] != '0 && !read_pend_q[s]
-                         && !release_pend_q[s]) begin
-              req_q[s] <= ReqWant;
-              req_kind_q[s] <= ReqWay;
-              way_q[s] <= way_index(next_way);
-              ways_q[s] <= ways_q[s] & ~next_way;
+            end else begin
+              ways_q[s] <= (ways_q[s] & ~((tp_pick[s] && stream_want[s]) ? next_way : '0))
+                  | returned;
             end
           end
 
@@ -537,12 +607,10 @@ module dorl_sop
 
   // checks
 `ifdef DORL_ASSERT_ON
-  logic [NumSop-1:0] tp_wait;
   logic [NumSop-1:0] scrub_active;
 
   always_comb begin
     for (int s = 0; s < NumSop; s++) begin
-      tp_wait[s] = req_q[s] == ReqWait;
       scrub_active[s] = !idle[s] && is_scrub[s];
     end
   end
@@ -585,13 +653,16 @@ module dorl_sop
   `DORL_ASSERT(one_scrub_row, $onehot0(scrub_active))
   `DORL_ASSERT(open_one, $onehot0(open_take))
   `DORL_ASSERT(open_into_idle, (open_take & ~idle) == '0)
-  `DORL_ASSERT(rsp_expected, (rsp_hit_q & ~tp_wait) == '0)
+  `DORL_ASSERT(rsp_expected, queue_rsp |-> rsp_hit_q[queue_rsp_slot] && !is_scrub[queue_rsp_slot])
+  `DORL_ASSERT(stream_way, queue_rsp && rsp_q.result == TpDone |-> rsp_q.way == queue_rsp_way)
+  `DORL_ASSERT(stream_idle, queue_alloc |-> req_q[alloc_slot] == ReqIdle)
   `DORL_ASSERT(devt_expected, (devt_hit_q & reads_none) == '0)
   `DORL_ASSERT(reads_bounded, (dop_pick & reads_full) == '0)
   `DORL_ASSERT(rsp_one_slot, $onehot0(rsp_hit_q))
   `DORL_ASSERT(devt_one_slot, $onehot0(devt_hit_q))
-  `DORL_ASSERT(req_slot_waits,
-               sop_req_valid_o |-> tp_wait[SopW'(sop_req_o.trk-trk_id_t'(SopTrkBase))])
+  `DORL_ASSERT(
+      req_slot_waits,
+      sop_req_valid_o |-> tp_wait[SopW'(sop_req_o.trk-trk_id_t'(SopTrkBase))] || sop_req_o.kind == TpSetWay)
   `DORL_ASSERT(dop_slot_reads,
                sop_dop_valid_o |-> !reads_none[SopW'(sop_dop_o.trk-trk_id_t'(SopTrkBase))])
   `DORL_ASSERT(req_stable, sop_req_valid_o && !sop_req_ready_i |=> sop_req_valid_o && $stable

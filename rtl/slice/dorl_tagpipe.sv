@@ -64,6 +64,10 @@ module dorl_tagpipe
   tp_req_t t2_req_q;
   logic t3_valid_q;
   tp_req_t t3_req_q;
+  logic t1_chain_q;
+  logic t1_near_q;
+  logic t2_chain_q;
+  logic t2_near_q;
   tag_row_t t3_row_q;
   syn_row_t t3_syn_q;
   logic [NumWays-1:0] t3_hit_valid_q;
@@ -109,6 +113,8 @@ module dorl_tagpipe
   // T0 admission
   logic t0_accept;
   tp_req_t t0_req;
+  logic t0_chain;
+  logic t0_near;
 
   dorl_tagpipe_in u_in (
       .clk_i          (clk_i),
@@ -124,12 +130,18 @@ module dorl_tagpipe
       .t1_set_i       (t1_req_q.set),
       .t2_valid_i     (t2_valid_q),
       .t2_set_i       (t2_req_q.set),
+      .t2_kind_i      (t2_req_q.kind),
+      .t2_trk_i       (t2_req_q.trk),
       .t3_valid_i     (t3_valid_q),
       .t3_set_i       (t3_req_q.set),
+      .t3_kind_i      (t3_req_q.kind),
+      .t3_trk_i       (t3_req_q.trk),
       .t4_we_i        (t4_we_q),
       .t4_bank_i      (t4_set_q[0]),
       .t0_accept_o    (t0_accept),
-      .t0_req_o       (t0_req)
+      .t0_req_o       (t0_req),
+      .t0_chain_o     (t0_chain),
+      .t0_near_o      (t0_near)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -140,10 +152,18 @@ module dorl_tagpipe
       t2_req_q   <= '0;
       t3_valid_q <= 1'b0;
       t3_req_q   <= '0;
+      t1_chain_q <= 1'b0;
+      t1_near_q  <= 1'b0;
+      t2_chain_q <= 1'b0;
+      t2_near_q  <= 1'b0;
     end else begin
       t1_valid_q <= t0_accept;
       t2_valid_q <= t1_valid_q;
       t3_valid_q <= t2_valid_q;
+      t1_chain_q <= t0_chain;
+      t1_near_q  <= t0_near;
+      t2_chain_q <= t1_chain_q;
+      t2_near_q  <= t1_near_q;
       if (t0_accept) begin
         t1_req_q <= t0_req;
       end
@@ -174,7 +194,7 @@ module dorl_tagpipe
         we   = 1'b1;
         addr = t4_set_q[SetW-1:1];
       end else begin
-        req  = t0_accept && t0_req.set[0] == 1'(b);
+        req  = t0_accept && !t0_chain && t0_req.set[0] == 1'(b);
         we   = 1'b0;
         addr = t0_req.set[SetW-1:1];
       end
@@ -279,8 +299,8 @@ module dorl_tagpipe
       t3_hit_valid_q   <= '0;
       t3_hit_pending_q <= '0;
     end else if (t2_valid_q) begin
-      t3_hit_valid_q   <= t2_hit_valid;
-      t3_hit_pending_q <= t2_hit_pending;
+      t3_hit_valid_q   <= t2_chain_q ? '0 : t2_hit_valid;
+      t3_hit_pending_q <= t2_chain_q ? '0 : t2_hit_pending;
     end
   end
 
@@ -299,11 +319,20 @@ module dorl_tagpipe
       .t3_scan_ways_o(t3_scan_ways_q)
   );
 
+  // A chained op replaces its unread row with the row its predecessor leaves at T4. That is the
+  // T4 row now when the predecessor was at T2 at its T0, and the row kept a cycle ago otherwise.
+  tag_row_t fwd_row;
+  tag_row_t fwd_row_q;
+  tag_row_t chain_row;
+
+  assign chain_row = t2_near_q ? fwd_row : fwd_row_q;
+
   // the wide stage registers load every cycle and are read only behind a valid op
   always_ff @(posedge clk_i) begin
-    t3_row_q  <= t2_row;
-    t3_syn_q  <= t2_syn;
+    t3_row_q  <= t2_chain_q ? chain_row : t2_row;
+    t3_syn_q  <= t2_chain_q ? '0 : t2_syn;
     t3_rrip_q <= t2_rrip;
+    fwd_row_q <= fwd_row;
   end
 
   // partitions and victim choice
@@ -497,6 +526,7 @@ module dorl_tagpipe
   always_comb begin
     for (int w = 0; w < NumWays; w++) begin
       write_row[w] = (init_busy_q || t4_onehot_q[w]) ? new_code : t4_row_q[w];
+      fwd_row[w]   = (t4_we_q && t4_onehot_q[w]) ? new_code : t4_row_q[w];
     end
   end
 
@@ -526,14 +556,35 @@ module dorl_tagpipe
       t2_req_q.set == t4_set_q;
 
   assign set_clash = (t1_valid_q && t2_valid_q && t1_req_q.set == t2_req_q.set)
-      || (t1_valid_q && t3_valid_q && t1_req_q.set == t3_req_q.set)
+      || (t1_valid_q && t3_valid_q && t1_req_q.set == t3_req_q.set && !t1_chain_q)
       || (t2_valid_q && t3_valid_q && t2_req_q.set == t3_req_q.set);
+
+  // the predecessor of a chained op is at T4 in its T2 cycle, or was in its T1 cycle
+  logic t4_valid_q;
+  logic [SetW-1:0] t4_set_past_q;
+  logic chain_lost;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      t4_valid_q <= 1'b0;
+      t4_set_past_q <= '0;
+    end else begin
+      t4_valid_q <= t3_valid_q;
+      t4_set_past_q <= t4_set_q;
+    end
+  end
+
+  assign chain_lost = t2_valid_q && t2_chain_q && (t2_near_q ? !(t4_valid_q && t4_set_q == t2_req_q.set)
+      : (t4_set_past_q != t2_req_q.set));
 
 `endif
 
   `DORL_ASSERT(no_tag_twice, t4_we_q && !init_busy_q |-> !tag_twice(write_row))
   `DORL_ASSERT(no_accept_in_init, t0_accept |-> init_done_q)
-  `DORL_ASSERT(t4_write_own_bank, t4_we_q |-> !(t0_accept && t0_req.set[0] == t4_set_q[0]))
+  `DORL_ASSERT(t4_write_own_bank,
+               t4_we_q |-> !(t0_accept && !t0_chain && t0_req.set[0] == t4_set_q[0]))
+  `DORL_ASSERT(chain_set_way, t1_chain_q |-> t1_valid_q && t1_req_q.kind == TpSetWay)
+  `DORL_ASSERT(chain_follows, !chain_lost)
   `DORL_ASSERT(one_op_per_set, !set_clash)
   `DORL_ASSERT(busy_before_t2, !busy_late)
   `DORL_ASSERT(rrip_read_after_write, t4_rrip_we_q && t1_valid_q |-> t4_set_q != t1_req_q.set)

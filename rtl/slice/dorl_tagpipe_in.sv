@@ -18,13 +18,19 @@ module dorl_tagpipe_in
     input logic [SetW-1:0] t1_set_i,
     input logic t2_valid_i,
     input logic [SetW-1:0] t2_set_i,
+    input tp_kind_e t2_kind_i,
+    input trk_id_t t2_trk_i,
     input logic t3_valid_i,
     input logic [SetW-1:0] t3_set_i,
+    input tp_kind_e t3_kind_i,
+    input trk_id_t t3_trk_i,
     input logic t4_we_i,
     input logic t4_bank_i,
 
     output logic t0_accept_o,
-    output tp_req_t t0_req_o
+    output tp_req_t t0_req_o,
+    output logic t0_chain_o,
+    output logic t0_near_o
 );
 
   localparam int unsigned SopWaitMax = 4;
@@ -43,6 +49,21 @@ module dorl_tagpipe_in
         || (t3_valid_i && t3_set_i == set) || (t4_we_i && t4_bank_i == set[0]);
     return init_done_i && !blocked;
   endfunction
+
+  // A slot TpSetWay may follow one of its own slot at T2 or T3 in the same set. It reads no bank
+  // and takes the row its predecessor leaves at T4, so the bank write does not hold it back.
+  logic sop_t1_same;
+  logic sop_t2_same;
+  logic sop_t3_same;
+  logic sop_chain;
+
+  assign sop_t1_same = t1_valid_i && t1_set_i == sop_req.set;
+  assign sop_t2_same = t2_valid_i && t2_set_i == sop_req.set;
+  assign sop_t3_same = t3_valid_i && t3_set_i == sop_req.set;
+  assign sop_chain = init_done_i && sop_req.kind == TpSetWay && !sop_t1_same
+      && (sop_t2_same || sop_t3_same)
+      && !(sop_t2_same && !(t2_kind_i == TpSetWay && t2_trk_i == sop_req.trk))
+      && !(sop_t3_same && !(t3_kind_i == TpSetWay && t3_trk_i == sop_req.trk));
 
   // Tracker requests pass a two-entry skid buffer, so the ready leaves a flop. An empty buffer
   // passes the request on in its own cycle, which keeps the hit latency.
@@ -91,12 +112,14 @@ module dorl_tagpipe_in
 
   // the slot port goes after the trackers until it has waited SopWaitMax cycles
   assign trk_free = set_free(trk_req.set);
-  assign sop_free = set_free(sop_req.set);
+  assign sop_free = set_free(sop_req.set) || sop_chain;
   assign sop_first = sop_wait_q == SopWaitW'(SopWaitMax);
   assign sop_take = sop_valid && sop_free && (sop_first || !(trk_valid && trk_free));
   assign trk_take = trk_valid && trk_free && !(sop_valid && sop_free && sop_first);
   assign t0_accept_o = trk_take || sop_take;
   assign t0_req_o = sop_take ? sop_req : trk_req;
+  assign t0_chain_o = sop_take && sop_chain;
+  assign t0_near_o = sop_t2_same;
 
   assign tp_req_ready_o = skid_ready_q;
   assign skid_push = tp_req_valid_i && skid_ready_q && !(skid_count_q == '0 && trk_take);
@@ -130,6 +153,7 @@ module dorl_tagpipe_in
   end
 
 
+  `DORL_ASSERT(chain_not_free, sop_chain |-> !set_free(sop_req.set))
   `DORL_ASSERT(one_port_per_cycle, !(trk_take && sop_take))
   `DORL_ASSERT(sop_wait_bound, sop_first && sop_valid && sop_free |-> sop_take)
   `DORL_ASSERT(sop_trk_number, sop_take |-> sop_req.trk >= trk_id_t'(SopTrkBase))
