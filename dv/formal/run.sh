@@ -1,4 +1,5 @@
 #!/usr/bin/env bash
+# usage: run.sh [--list | --report | TASK...], where a task is named as in build/formal (trk_order_set)
 set -uo pipefail
 cd "$(dirname "$0")"
 out=../../build/formal
@@ -15,6 +16,14 @@ run_one() {
 }
 export -f run_one
 
+mode=run
+case ${1:-} in
+  --list | --report)
+    mode=${1#--}
+    shift
+    ;;
+esac
+
 tasks=()
 for sby in *.sby; do
   for task in $(sby --dumptasks "$sby"); do
@@ -22,15 +31,45 @@ for sby in *.sby; do
   done
 done
 
-printf '%s\n' "${tasks[@]}" |
-  xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1" "'"$out"'/${0%.sby}_$1" '"$limit"
+# named tasks
+if [ $# -gt 0 ]; then
+  chosen=()
+  for wanted in "$@"; do
+    found=0
+    for entry in "${tasks[@]}"; do
+      read -r sby task <<<"$entry"
+      [ "${sby%.sby}_$task" = "$wanted" ] && chosen+=("$entry") && found=1
+    done
+    [ $found -eq 1 ] || { echo "formal: no task $wanted"; exit 1; }
+  done
+  tasks=("${chosen[@]}")
+fi
+
+if [ "$mode" = list ]; then
+  for entry in "${tasks[@]}"; do
+    read -r sby task <<<"$entry"
+    echo "${sby%.sby}_$task"
+  done
+  exit 0
+fi
+
+if [ "$mode" = run ]; then
+  for entry in "${tasks[@]}"; do
+    read -r sby task <<<"$entry"
+    rm -f "$out/${sby%.sby}_$task.time"
+  done
+  printf '%s\n' "${tasks[@]}" |
+    xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1" "'"$out"'/${0%.sby}_$1" '"$limit"
+fi
 
 failed=0
 for entry in "${tasks[@]}"; do
   read -r sby task <<<"$entry"
   name=${sby%.sby}_$task
   dir=$out/$name
-  status=$(cat "$dir/status" 2>/dev/null | awk '{print $1}')
+  status=""
+  # a task without its time file did not run here, whatever an older status file says
+  [ -f "$dir.time" ] && status=$(awk '{print $1}' "$dir/status" 2>/dev/null)
   seconds=$(cat "$dir.time" 2>/dev/null || echo "?")
   mode=$(awk '$1 == "mode" {print $2}' "$dir/config.sby" 2>/dev/null)
   depth=$(awk '$1 == "depth" {print $2}' "$dir/config.sby" 2>/dev/null)

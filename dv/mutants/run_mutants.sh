@@ -4,6 +4,8 @@
 # and 124 when it ran out of wall-clock time. Only exit 1 without a crash in the log is a kill.
 # MUTANT_KIND=top or unit runs only the rows that use a top-level case or only those that use a
 # unit testbench, and MUTANT_UNITS or MUTANT_ROWS limits the run to the named units or row ids.
+# With --row ID the one row runs into build/mutants, and --report then gives the verdicts of every
+# row from what those runs left there, failing a row that left none.
 set -uo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 table=$root/dv/mutants/mutants.tsv
@@ -15,6 +17,23 @@ work=$root/build/mutants
 [ -z "${MUTANT_UNITS:-}${MUTANT_ROWS:-}" ] || work=${work}_run
 [ "$want" = all ] || work=${work}_$want
 jobs=${MUTANT_JOBS:-4}
+mode=all
+case ${1:-} in
+  --row)
+    mode=row
+    row=${2:?usage: run_mutants.sh [--row ID | --report]}
+    work=$root/build/mutants
+    ;;
+  --report)
+    mode=report
+    work=$root/build/mutants
+    ;;
+  "") ;;
+  *)
+    echo "usage: run_mutants.sh [--row ID | --report]"
+    exit 1
+    ;;
+esac
 
 [ -f "$table" ] || { echo "mutants: no table $table"; exit 1; }
 [ -f "$enabled" ] || { echo "mutants: no list $enabled"; exit 1; }
@@ -27,7 +46,8 @@ python3 -c 'import galois' 2>/dev/null || { echo "mutants: missing Python packag
 [ ! -s "$equivalent" ] || command -v eqy >/dev/null || { echo "mutants: missing tool eqy"; missing=1; }
 [ "$missing" -eq 0 ] || exit 1
 
-rm -rf "$work"
+[ "$mode" = all ] && rm -rf "$work"
+[ "$mode" = row ] && rm -rf "$work/m$row" "$work/$row".*
 mkdir -p "$work"
 
 # ccache hashes paths under the root relative to the compile folder, so a copy hits the objects
@@ -87,6 +107,7 @@ rows=$(grep -v '^#' "$table" | tail -n +2 | awk -F'\t' '{ print ($8 ~ /top_case/
 ids=()
 while IFS=$'\t' read -r id unit file line kind old new test; do
   [ -z "${MUTANT_ROWS:-}" ] || [[ " $MUTANT_ROWS " == *" $id "* ]] || continue
+  [ "$mode" != row ] || [ "$id" = "$row" ] || continue
   if [ -n "${MUTANT_UNITS:-}" ]; then
     [[ " $MUTANT_UNITS " == *" $unit "* ]] || continue
   elif ! grep -qx "$unit" "$enabled"; then
@@ -99,6 +120,11 @@ while IFS=$'\t' read -r id unit file line kind old new test; do
     unit) [[ $test != *top_case.sh* ]] || continue ;;
   esac
   ids+=("$id")
+  [ "$mode" = report ] && continue
+  if [ "$mode" = row ]; then
+    run_one "$id" "$file" "$line" "$old" "$new" "$test"
+    continue
+  fi
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
     wait -n
   done

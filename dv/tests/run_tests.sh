@@ -5,6 +5,9 @@
 #   CASE_TIMEOUT (default 600, and 10800 for a case marked measure) limits each case in seconds.
 #   A build with coverage writes the data of each case next to its log, as CASE@SEED.dat.
 #   CASE@SEED.log.status holds the exit code, the wall time and the CPU time in seconds.
+#   CASE_LIST=1 prints the names of the cases that would run.
+#   With CASE_REPORT=1 nothing runs, and the summary is read from the status files that single-case
+#   runs left. A case without a status file fails.
 set -u
 cd "$(dirname "$0")/../.."
 
@@ -19,7 +22,9 @@ known_file=dv/tests/known_issues.txt
 logs=$build/$variant/logs
 binary=$build/$variant/Vdorl_top
 
-if [ ! -x "$binary" ]; then
+report_only=${CASE_REPORT:-0}
+
+if [ "$report_only" != 1 ] && [ "${CASE_LIST:-0}" != 1 ] && [ ! -x "$binary" ]; then
   echo "missing $binary"
   echo "0 passed, 1 failed"
   exit 1
@@ -73,6 +78,11 @@ while read -r name variants command; do
   done
 done <"$list"
 
+if [ "${CASE_LIST:-0}" = 1 ]; then
+  printf '%s\n' "${names[@]}"
+  exit 0
+fi
+
 run_one() {
   local index=$1
   local log="$logs/${names[$index]}.log"
@@ -94,6 +104,8 @@ order=$(for index in "${!names[@]}"; do
   echo "${previous:-0} $index"
 done | sort -rn | cut -d' ' -f2)
 
+[ "$report_only" = 1 ] && order=""
+
 running=0
 for index in $order; do
   run_one "$index" &
@@ -111,18 +123,20 @@ for index in "${!names[@]}"; do
   entry=${names[$index]}
   name=${entry%@*}
   log="$logs/$entry.log"
-  read -r code seconds cpu <"$log.status"
-  summary=$(grep -E '^(PASS|FAIL) ' "$log" | tail -1)
+  code=missing seconds=- cpu=-
+  [ -f "$log.status" ] && read -r code seconds cpu <"$log.status"
+  summary=$(grep -E '^(PASS|FAIL) ' "$log" 2>/dev/null | tail -1)
   [ -z "$summary" ] && summary="no summary line, exit code $code"
+  [ "$code" = missing ] && summary="did not run"
   listed=${known[$name]:-${known[$name:$variant]:-}}
-  if [ "$code" -eq 0 ] && [[ $summary == PASS* ]]; then
+  if [ "$code" = 0 ] && [[ $summary == PASS* ]]; then
     passed=$((passed + 1))
     if [ -n "$listed" ]; then
       echo "PASS   $entry ($variant, ${seconds} s, ${cpu:-?} s CPU) listed in known_issues.txt, remove it"
     else
       echo "PASS   $entry ($variant, ${seconds} s, ${cpu:-?} s CPU)"
     fi
-  elif [ -n "$listed" ]; then
+  elif [ -n "$listed" ] && [ "$code" != missing ]; then
     echo "KNOWN  $entry ($variant, ${seconds} s, ${cpu:-?} s CPU) $summary"
   else
     failed=$((failed + 1))

@@ -1,6 +1,8 @@
 #!/usr/bin/env bash
 # usage: dv/unit/ecc/run.sh [seed]
 # With DORL_SIM_ONLY=1 (mutant runs) only the simulation runs, and a build failure exits 3.
+# A mutant run takes the galois results from DORL_ECC_VECTORS when they were written by the same
+# ecc_ref.py with the same arguments, because they do not depend on the RTL.
 set -u
 
 root=$(cd "$(dirname "$0")/../../.." && pwd)
@@ -83,8 +85,15 @@ else
 fi
 
 # reference results from galois
-if python3 "$here/ecc_ref.py" --seed "$seed" --jobs 2 --tag-bits 40 --out "$build/vectors" \
+vectors=$build/vectors
+stamp="--seed $seed --tag-bits 40 $(sha256sum <"$here/ecc_ref.py" | cut -d' ' -f1)"
+if [ "$sim_only" = 1 ] && [ -n "${DORL_ECC_VECTORS:-}" ] &&
+  [ "$(cat "$DORL_ECC_VECTORS/stamp" 2>/dev/null)" = "$stamp" ]; then
+  vectors=$DORL_ECC_VECTORS
+  echo "PASS galois reference taken from $vectors"
+elif rm -rf "$vectors" && python3 "$here/ecc_ref.py" --seed "$seed" --jobs 2 --tag-bits 40 --out "$vectors" \
   >"$build/ref.log" 2>&1; then
+  echo "$stamp" >"$vectors/stamp"
   result 0 "galois reference" "$build/ref.log"
 else
   result 1 "galois reference" "$build/ref.log"
@@ -104,7 +113,7 @@ else
   exit 3
 fi
 
-"$build/obj/Vdorl_ecc_tb" --vectors "$build/vectors" --seed "$seed" +verilator+rand+reset+2 \
+"$build/obj/Vdorl_ecc_tb" --vectors "$vectors" --seed "$seed" +verilator+rand+reset+2 \
   >"$build/sim.log" 2>&1
 status=$?
 grep -E '^(PASS|FAIL) ' "$build/sim.log"

@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
 # With DORL_SIM_ONLY=1 (mutant runs) only the full size runs, a build failure exits 3 and the first failing run exits 1.
+# UNIT_SIZES picks the sizes (full, pnr or both).
 set -u
 
 root=$(cd "$(dirname "${BASH_SOURCE[0]}")/../../.." && pwd)
@@ -79,8 +80,16 @@ run_size() {
 if [ "${DORL_SIM_ONLY:-0}" = 1 ]; then
   run_size full "1 2"
 else
-  run_size full "1 2 3"
-  run_size pnr "1 2"
+  for size in ${UNIT_SIZES:-full pnr}; do
+    case $size in
+      full) run_size full "1 2 3" ;;
+      pnr) run_size pnr "1 2" ;;
+      *)
+        echo "unknown size $size"
+        failed=$((failed + 1))
+        ;;
+    esac
+  done
 fi
 
 echo "$passed passed, $failed failed"

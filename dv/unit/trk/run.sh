@@ -2,12 +2,13 @@
 # usage: dv/unit/trk/run.sh
 # Exits 0 when every run passes, 1 on a failed run and 3 when a build fails.
 # With DORL_SIM_ONLY=1 (mutant runs) only the full size is built and run, and the first failing run exits 1.
+# UNIT_SIZES picks the sizes (full, pnr or both) and UNIT_JOBS how many runs go side by side.
 set -u
 cd "$(dirname "$0")/../../.." || exit 2
 out=build/trk
 tests="order reads wide evict victim wait limit resend stop errors latency limit_one wait_one sop"
 seeds="1 2"
-sizes="full pnr"
+sizes=${UNIT_SIZES:-full pnr}
 jobs=${UNIT_JOBS:-2}
 [ "${DORL_SIM_ONLY:-0}" = 1 ] && sizes="full"
 passed=0
@@ -31,6 +32,11 @@ build() {
 }
 
 for size in $sizes; do
+  if [ "$size" != full ] && [ "$size" != pnr ]; then
+    echo "unknown size $size"
+    no_build=1
+    continue
+  fi
   if [ "$size" = pnr ]; then
     build "$size" +define+DORL_PNR
   else
