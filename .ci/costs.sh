@@ -2,7 +2,7 @@
 # usage: .ci/costs.sh [BUILD]
 # Writes .ci/costs.txt from the CPU times that a run left in BUILD (default build). The pool item
 # status files of .ci/run are read first. Where a run has none, the case status files, the mutant
-# .cpu files and the SymbiYosys logs are read instead.
+# .cpu files and the proof time files of dv/formal/run.sh are read instead.
 set -euo pipefail
 cd "$(dirname "$0")/.."
 build=${1:-build}
@@ -29,15 +29,15 @@ out=.ci/costs.txt
     echo "mutant-$(basename "$file" .cpu) $(cat "$file")"
   done
 
-  for file in "$build"/formal/*/logfile.txt; do
+  # SymbiYosys counts no solver that was stopped at its time-out, so the wall time stands in
+  for file in "$build"/formal/*.time; do
     [ -f "$file" ] || continue
-    cpu=$(sed -n 's/.*Elapsed process time.*(\([0-9]*\)).*/\1/p' "$file" | tail -1)
-    [ -n "$cpu" ] && echo "formal-$(basename "$(dirname "$file")") $cpu"
+    echo "formal-$(basename "$file" .time) $(cat "$file")"
   done
 } | awk '!seen[$1]++' | sort >"$out.new"
 
 {
-  echo "# CPU seconds of each CI item, written by .ci/costs.sh from a run and used only to order the pool"
+  echo "# seconds of each CI item (CPU time, or wall time for a proof), written by .ci/costs.sh from a run and used only to order the pool"
   cat "$out.new"
 } >"$out"
 rm -f "$out.new"

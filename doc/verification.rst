@@ -536,4 +536,4 @@ The run above was made with an earlier revision of the checkers, in which the pa
 Continuous integration
 ----------------------
 
-``.ci/run`` installs its packages, checks that the simulation, synthesis and proof tools are present and then runs four chains side by side: lint and elaboration, formal, the unit testbenches followed by their mutant rows, and the two simulation builds followed by the top-level cases beside the top-level mutant rows. Coverage runs once every chain has ended. Every job count is derived from ``nproc``, and nothing is kept under ``HOME``, which may be empty (ccache and numba keep their files under ``build``). Each stage writes its log to ``build/ci_STAGE.log`` and prints its wall time, its CPU time and its exit code. The chains, job counts, time limits and the measured stage times are given in the README (Continuous integration). ``make formal`` comes from ``dv/formal/formal.mk``, and the stage fails when that file or its target is missing.
+``.ci/run`` installs its packages, checks that the simulation, synthesis and proof tools are present and then runs one pool of items with as many at a time as ``nproc`` gives cores: each build, lint, elaboration, proof task, unit testbench size, top-level case and mutant row is one item, and a case or a mutant row starts once the build it needs has passed. The verdicts are collected when the pool is empty, and coverage runs last on the data of the same builds. Nothing is kept under ``HOME``, which may be empty (ccache and numba keep their files under ``build``). Each item writes ``build/ci/ITEM.log`` and its exit code, wall time and CPU time. The items, their order, the time limits and the measured times are given in the README (Continuous integration). The proof tasks are listed by ``dv/formal/run.sh --list``, and the run fails when that script is missing or lists nothing.
