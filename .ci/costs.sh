@@ -1,14 +1,18 @@
 #!/usr/bin/env bash
-# usage: .ci/costs.sh [BUILD]
-# Writes .ci/costs.txt from the CPU times that a run left in BUILD (default build). The pool item
-# status files of .ci/run are read first. Where a run has none, the case status files, the mutant
-# .cpu files and the proof time files of dv/formal/run.sh are read instead.
+# usage: .ci/costs.sh [BUILD...]
+# Writes .ci/costs.txt from the CPU times that runs left in the BUILD folders (default build), the
+# first folder winning where two give an item. The pool item status files of .ci/run are read first.
+# Where a run has none, the case status files, the mutant .cpu files and the proof time files of
+# dv/formal/run.sh are read instead.
 set -euo pipefail
+folders=("${@:-build}")
+for index in "${!folders[@]}"; do
+  folders[$index]=$(cd "${folders[$index]}" && pwd)
+done
 cd "$(dirname "$0")/.."
-build=${1:-build}
 out=.ci/costs.txt
 
-{
+for build in "${folders[@]}"; do
   for file in "$build"/ci/*.status; do
     [ -f "$file" ] || continue
     read -r _ _ cpu <"$file"
@@ -34,7 +38,7 @@ out=.ci/costs.txt
     [ -f "$file" ] || continue
     echo "formal-$(basename "$file" .time) $(cat "$file")"
   done
-} | awk '!seen[$1]++' | sort >"$out.new"
+done | awk '!seen[$1]++' | sort >"$out.new"
 
 {
   echo "# seconds of each CI item (CPU time, or wall time for a proof), written by .ci/costs.sh from a run and used only to order the pool"
