@@ -117,22 +117,35 @@ The output ports of a unit are on the flop side of their boundary, which the con
 
 ## Continuous integration
 
-`.ci/run` installs the Debian and Python packages, checks that the tools are present and runs four chains of stages side by side, with every job count derived from `nproc` (N in the table). Nothing is kept under HOME. ccache keeps its objects under `build`, so a mutant build takes from the cache every object that its fault did not change. A top-level mutant build of the slice compiled 2 of its 41 objects and took the others from the builds before it.
+`.ci/run` installs the Debian and Python packages, checks that the tools are present and runs every check as one pool of items, with as many items at a time as `nproc` gives cores. Nothing is kept under HOME. ccache keeps its objects under `build`, so a mutant build takes from the cache every object that its fault did not change.
 
-| chain | stages in order | jobs |
+| item | command | waits for |
 |---|---|---|
-| lint | `lint_elab` (`make lint elab`) | N/4 |
-| formal | `formal` (`make formal`) | N/4 tasks at a time |
-| unit | `unit` (`make unit`), then `mutants_unit` (`make mutants` with `MUTANT_KIND=unit`) | N/4 make jobs, then N/4 rows at a time, and the tracker testbench runs two of its runs at a time (`UNIT_JOBS`) |
-| simulation | `build` (`make build-all`), then `test` (`make top-ring top-axi`) beside `mutants_top` (`make mutants` with `MUTANT_KIND=top`) | N/4 compile jobs per build, then N/2 cases per build beside N/2 rows |
+| `build-VARIANT` | `make build VARIANT=VARIANT`, with half as many compile jobs as cores and at most 4 | |
+| `lint-VARIANT`, `lint-VARIANT-pnr`, `slang-VARIANT` | the Verilator and slang lint of one build and size | |
+| `elab-VARIANT`, `elab-VARIANT-pnr` | `syn/elab.sh` of one build and size | |
+| `case-VARIANT-CASE` | `dv/tests/run_tests.sh VARIANT 1 CASE`, one case of `dv/tests/tests.txt` | `build-VARIANT` |
+| `formal-TASK` | `dv/formal/run.sh TASK`, one SymbiYosys task | |
+| `unit-ecc`, `unit-tagpipe-SIZE`, `unit-trk-SIZE` | one unit testbench at one size (full or pnr) | |
+| `mutant-ID` | `dv/mutants/run_mutants.sh --row ID`, one row of `dv/mutants/mutants.tsv` | the build or unit testbench that the row runs |
 
-`coverage` runs once every chain has ended, on the data that the unit testbenches and the top-level cases left. Each stage writes `build/ci_STAGE.log` and prints its wall time, its CPU time (user plus system, from the shell's `times`) and its exit code, and the run ends with the total of both. The time limits of a case (1,200 s, because a case shares its core with the mutant rows beside it, and twice that in a mutant row, where a fault can keep a case running to its cycle watchdog), a mutant row (2,400 s) and a proof task (450 s) are set for eight cores and are stretched by 8/N on fewer cores, because the same stages then share each core.
+An item starts once the item it waits for has passed, and an item whose prerequisite failed does not run and fails. Items start in order of their cost plus the cost of the longest item that waits for them, so the builds and the unit testbenches lead and the pool ends on short items. The costs come from `.ci/costs.txt`, which `.ci/costs.sh` writes from the status files of a run and which is used for nothing but this order. They are CPU seconds, except for a proof, which is given its wall time because SymbiYosys does not count a solver that was stopped at its time-out. An item without a listed cost is ranked by a rough figure for its kind (600 s for a build or a unit testbench, 300 s for a mutant row, 150 s for a full-size lint or elaboration and 30 s at the pnr size, 100 s for a proof and 60 s for anything else).
 
-A top-level mutant build must use the job count of the main build, because Verilator groups its output files by that count and a build with other groups misses the cache.
+Every item writes `build/ci/ITEM.log` and `build/ci/ITEM.status` (exit code, wall time and CPU time in seconds). Once the pool is empty, the case, mutant and proof verdicts are collected from what the items left (`run_tests.sh` with `CASE_REPORT=1`, `run_mutants.sh --report` and `dv/formal/run.sh --report`), and a case, row or task that left no result fails. Every item must have passed. `coverage` then runs on the data that the same builds and unit runs wrote, and the run ends with the CPU time of each kind of item and the total.
+
+| limit | value |
+|---|---|
+| top-level case | 1,200 s, and 2,400 s in a mutant row, where a fault can keep a case running to its cycle watchdog |
+| mutant row | 2,400 s |
+| proof task | 450 s, around the 420 s of its `.sby` file |
+
+The limits do not depend on the core count, because every item has a core to itself. A build uses more than one core for its compile jobs, so the pool is overcommitted while the two builds run. The tracker testbench runs one run at a time (`UNIT_JOBS=1`), and a tracker mutant row stops right after its first failing run.
+
+A top-level mutant build must use the job count of the main build (`MUTANT_BUILD_JOBS`), because Verilator groups its output files by that count and a build with other groups misses the cache. The tracker testbench is built with `--output-groups 0`, so a mutant build recompiles only the files that its fault changed. For row 10 that made no difference (106 s of CPU time without groups, 21 of 61 objects compiled, and 104 s with two groups, against 614 s for the full build), because its fault fell outside the group that holds the large testbench coroutines. A fault inside that group would recompile all of it. A mutant row of the ECC testbench takes the galois reference results from the `unit-ecc` item (`DORL_ECC_VECTORS`) when they were written by the same `ecc_ref.py` with the same seed, because they do not depend on the RTL.
 
 ### Mutant rows
 
-Every row of `dv/mutants/mutants.tsv` runs in CI, and a row leaves the table only when its line is gone or it no longer builds. A top-level row runs its cases one at a time and stops at the first that fails. Where it was measured, the row names first the case that catches its fault at the least cost, and the other cases follow from the shortest to the longest. `run_mutants.sh` fails the run when a tool is missing or a row's unit is not enabled, and it fails a row whose line text is not found, that does not build, that survives without a waiver or an equivalence proof, or whose case crashes, hangs or runs out of time. A kill needs a case that ends with its own FAIL summary, or a unit testbench log with a verdict, so a crash or a hang is never counted as one.
+Every row of `dv/mutants/mutants.tsv` runs in CI as its own item, and a row leaves the table only when its line is gone or it no longer builds. A top-level row runs its cases one at a time and stops at the first that fails. Where it was measured, the row names first the case that catches its fault at the least cost, and the other cases follow from the shortest to the longest. `run_mutants.sh` fails the run when a tool is missing or a row's unit is not enabled, and it fails a row whose line text is not found, that does not build, that survives without a waiver or an equivalence proof, or whose case crashes, hangs or runs out of time. A kill needs a case that ends with its own FAIL summary, or a unit testbench log with a verdict, so a crash or a hang is never counted as one.
 
 | row | unit | build | first case, measured to catch (wall time) | CPU time of the row |
 |---|---|---|---|---|
@@ -150,23 +163,40 @@ These rows were run in a clean clone, one or two at a time with a build job coun
 
 ### Run time
 
-CPU times were measured on this machine while it carried a load of 20 to 45 on eight cores, so the wall times of these runs say nothing about an idle machine. The stages marked as not measured are given with their wall time and job count in the last full run below, which gives a rough bound of their CPU time.
+The pool as a whole has not been run. The figures below are the CPU times (user plus system) of pieces run one or two at a time in this worktree while the machine carried a load of 30 to 40 on eight cores, and of the last full run of the earlier four-chain schedule (below), at a load of 15 to 20. CPU time under load runs high, as one case took 15 s of CPU time under load against 8 s on a quieter machine.
 
-| stage | CPU time | source |
-|---|---|---|
-| build | 1,136 s (ring 546 s, axi 590 s) | `make build JOBS=2` of each build in a clean clone with an empty cache, under `/usr/bin/time -v` |
-| mutants_top | about 260 s a row, so about 4,400 s for the 17 rows | nine rows, 102 to 410 s each (table above) |
-| test | not measured, 4,183 s of wall time for the 138 single-threaded cases of one `make test` (ring 2,566 s, axi 1,617 s) | the status files of those cases |
-| lint_elab | 920 s, of which 308 s for the four Verilator lints (135 and 137 s at the full size, 17 and 19 s at the pnr size) | `make -j1 lint elab` in the clean clone under `/usr/bin/time -v`, both builds at both sizes clean |
-| formal | not measured | 230 s of wall time at eight tasks |
-| unit and mutants_unit | not measured | 2,307 s of wall time for the unit mutant rows at two rows at a time |
-| coverage | not measured | 13 s of wall time |
+| piece | CPU time |
+|---|---|
+| tracker testbench build, full size, empty cache | 614 s |
+| tracker mutant build of row 10 from that cache | 106 s (21 of 61 objects compiled), and 104 s with two output groups |
+| tracker runs `order` and `reads`, full size | 20 s and 8 s each |
+| galois reference of the ECC testbench (`ecc_ref.py`, seed 1, one process) | 288 s |
+| `trk_cover_events` with `smtbmc yices` | 97 s |
+| `trk_cover_events` with `smtbmc bitwuzla` | stopped after about 100 s, before the last cover was reached |
+| `tagpipe_tag_once` with `abc bmc3` (the earlier run) and with `smtbmc yices` | 143 s, and stopped at step 23 of 28 after about 150 s |
+| `trk_order_set` with `abc bmc3` (the earlier run) and with `smtbmc yices` | 39 s, and stopped at step 16 of 17 after more than 53 s |
+| `formal-ring_credit_req_credits` and `formal-ring_credit_rsp_credits` items | 9 s and 7 s |
+| `lint-ring-pnr`, `slang-ring` and `slang-axi` items | 21 s, 2 s and 2 s |
+| Yosys in `elab-ring-pnr` (the earlier run, from its log) | 29 s |
 
-The CPU time of one case under this load was about twice its wall time in the earlier `make test` (`first_access`, 15 s of CPU time against 8 s), so the figures above are high for an idle machine. Taking the wall time of each unmeasured stage times its job count as its CPU time gives about 17,100 s in all. At that figure the run would take about 2,100 s on eight idle cores and about 8,600 s on two, past both the 30-minute and the 120-minute limit. If the unmeasured stages use half of that bound, as the measured case did, the total is about 11,800 s, which gives about 1,500 s on eight cores and about 5,900 s on two. The simulation chain (build, then the 17 top-level mutant rows at four at a time) takes about 1,400 s of it on eight cores. Neither figure was measured, and the wall time on an idle machine was not measured either.
+Every proof keeps its engine and depth, because each alternative that was tried was slower than the present engine.
+
+| kind | items | CPU time in the last full run | change |
+|---|---|---|---|
+| build | 2 | 1,094 s | none |
+| case | 140 | 4,495 s for 136 cases | none |
+| mutant, top-level rows | 15 | 3,138 s | none |
+| mutant, unit rows | 14 | 2,855 s | four ECC rows no longer run the galois reference, and a tracker row stops after its first failing run |
+| unit | 5 | 2,367 s | none |
+| lint, slang and elab | 10 | 899 s | none |
+| formal | 17 | 816 s | none |
+| coverage | 1 | 11 s | none |
+
+The earlier run's 15,675 s of CPU time, less the galois reference in the four ECC mutant rows (4 × 288 s), leaves about 14,500 s. Spread evenly, that is about 1,810 s on eight cores and 7,260 s on two, just past the 1,800 s and 7,200 s limits at the loaded figures. The run meets both limits only if CPU time on an idle machine is lower than under load, as the one case timed both ways suggests (15 s against 8 s). The longest chains of the pool are a build followed by the longest top-level mutant row (about 550 s and 410 s of CPU time under load) and the full-size tracker testbench followed by a tracker mutant row (about 1,030 s and 200 s), both shorter than the even spread on eight cores. Neither estimate was checked by a run of the pool.
 
 ### Last full run
 
-`.ci/run` of commit 1e005f6 in a clean clone with an empty HOME took 4,588 s on eight cores and 15,675 s of CPU time, while layout, synthesis and gate-level jobs shared the machine at a load of 15 to 20. Its case time limit was then 600 s, and both `rsp_last_credit` cases ran out of it after 229 and 221 s of CPU time. Run alone on the same commit, the ring case passes in 229 s, so the limit is now 1,200 s. The tracker testbench then ran one run at a time.
+`.ci/run` of commit 1e005f6, which then ran four chains of stages side by side, in a clean clone with an empty HOME took 4,588 s on eight cores and 15,675 s of CPU time, while layout, synthesis and gate-level jobs shared the machine at a load of 15 to 20. Its case time limit was then 600 s, and both `rsp_last_credit` cases ran out of it after 229 and 221 s of CPU time. Run alone on the same commit, the ring case passes in 229 s, so the limit is now 1,200 s.
 
 | stage | result | wall time | CPU time |
 |---|---|---|---|
