@@ -171,6 +171,8 @@ The pool as a whole has not been run. The figures below are the CPU times (user 
 | tracker mutant build of row 10 from that cache | 106 s (21 of 61 objects compiled), and 104 s with two output groups |
 | tracker runs `order` and `reads`, full size | 20 s and 8 s each |
 | galois reference of the ECC testbench (`ecc_ref.py`, seed 1, one process) | 288 s |
+| `unit-ecc` item, 48 checks passed, with the reference at two processes | 420 s |
+| `mutant-1` item after it, killed, with the reference taken from `unit-ecc` | 51 s |
 | `trk_cover_events` with `smtbmc yices` | 97 s |
 | `trk_cover_events` with `smtbmc bitwuzla` | stopped after about 100 s, before the last cover was reached |
 | `tagpipe_tag_once` with `abc bmc3` (the earlier run) and with `smtbmc yices` | 143 s, and stopped at step 23 of 28 after about 150 s |
