@@ -179,7 +179,8 @@ The pool as a whole has not been run. The figures below are the CPU times (user 
 | `trk_order_set` with `abc bmc3` (the earlier run) and with `smtbmc yices` | 39 s, and stopped at step 16 of 17 after more than 53 s |
 | `formal-ring_credit_req_credits` and `formal-ring_credit_rsp_credits` items | 9 s and 7 s |
 | `lint-ring-pnr`, `slang-ring` and `slang-axi` items | 21 s, 2 s and 2 s |
-| Yosys in `elab-ring-pnr` (the earlier run, from its log) | 29 s |
+| Yosys in `elab-ring-pnr` (the earlier run, from its log) and the `elab-axi-pnr` item | 29 s and 66 s |
+| `unit-tagpipe-pnr` item, 18 runs passed, most of it the `--timing` build | 289 s |
 
 Every proof keeps its engine and depth, because each alternative that was tried was slower than the present engine.
 
