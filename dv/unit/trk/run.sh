@@ -2,24 +2,27 @@
 # usage: dv/unit/trk/run.sh
 # Exits 0 when every run passes, 1 on a failed run and 3 when a build fails.
 # With DORL_SIM_ONLY=1 (mutant runs) only the full size is built and run, and the first failing run exits 1.
+# UNIT_SIZES picks the sizes (full, pnr or both) and UNIT_JOBS how many runs go side by side.
 set -u
 cd "$(dirname "$0")/../../.." || exit 2
 out=build/trk
 tests="order reads wide evict victim wait limit resend stop errors latency limit_one wait_one sop"
 seeds="1 2"
-sizes="full pnr"
+sizes=${UNIT_SIZES:-full pnr}
 jobs=${UNIT_JOBS:-2}
 [ "${DORL_SIM_ONLY:-0}" = 1 ] && sizes="full"
 passed=0
 failed=0
 no_build=0
 
+# Output groups are off, so a mutant build recompiles only the files that its fault changed and
+# takes the rest, among them the large testbench coroutines, from the cache.
 build() {
   local name=$1
   shift
   mkdir -p "$out/$name"
   verilator --binary --timing --timescale 1ns/1ps --assert -Wno-fatal -Wno-lint -Wno-style -O2 --coverage-line \
-    -CFLAGS "-O1" --build-jobs 2 -Irtl/lib +define+DORL_ASSERT_ON "$@" \
+    -CFLAGS "-O1" --build-jobs 2 --output-groups 0 -Irtl/lib +define+DORL_ASSERT_ON "$@" \
     -Mdir "$out/$name/obj" --top-module tb_trk -o ../tb_trk \
     rtl/pkg/dorl_pkg.sv rtl/lib/dorl_rr_arb.sv rtl/lib/dorl_ram_1r1w.sv rtl/slice/dorl_trk_pick.sv \
     rtl/slice/dorl_trk_entry_pkg.sv rtl/slice/dorl_trk_entry_decide.sv \
@@ -31,6 +34,11 @@ build() {
 }
 
 for size in $sizes; do
+  if [ "$size" != full ] && [ "$size" != pnr ]; then
+    echo "unknown size $size"
+    no_build=1
+    continue
+  fi
   if [ "$size" = pnr ]; then
     build "$size" +define+DORL_PNR
   else

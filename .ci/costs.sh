@@ -1,0 +1,48 @@
+#!/usr/bin/env bash
+# usage: .ci/costs.sh [BUILD...]
+# Writes .ci/costs.txt from the CPU times that runs left in the BUILD folders (default build), the
+# first folder winning where two give an item. The pool item status files of .ci/run are read first.
+# Where a run has none, the case status files, the mutant .cpu files and the proof time files of
+# dv/formal/run.sh are read instead.
+set -euo pipefail
+folders=("${@:-build}")
+for index in "${!folders[@]}"; do
+  folders[$index]=$(cd "${folders[$index]}" && pwd)
+done
+cd "$(dirname "$0")/.."
+out=.ci/costs.txt
+
+for build in "${folders[@]}"; do
+  for file in "$build"/ci/*.status; do
+    [ -f "$file" ] || continue
+    read -r _ _ cpu <"$file"
+    echo "$(basename "$file" .status) $cpu"
+  done
+
+  for variant in ring axi; do
+    for file in "$build/$variant"/logs/*@1.log.status; do
+      [ -f "$file" ] || continue
+      name=$(basename "$file" @1.log.status)
+      read -r _ _ cpu <"$file"
+      echo "case-$variant-$name $cpu"
+    done
+  done
+
+  for file in "$build"/mutants*/*.cpu; do
+    [ -f "$file" ] || continue
+    echo "mutant-$(basename "$file" .cpu) $(cat "$file")"
+  done
+
+  # SymbiYosys counts no solver that was stopped at its time-out, so the wall time stands in
+  for file in "$build"/formal/*.time; do
+    [ -f "$file" ] || continue
+    echo "formal-$(basename "$file" .time) $(cat "$file")"
+  done
+done | awk '!seen[$1]++' | sort >"$out.new"
+
+{
+  echo "# seconds of each CI item (CPU time, or wall time for a proof), written by .ci/costs.sh from a run and used only to order the pool"
+  cat "$out.new"
+} >"$out"
+rm -f "$out.new"
+echo "$(($(wc -l <"$out") - 1)) items written to $out"
