@@ -83,7 +83,7 @@ Measured on both builds with seed 1 by the measurement cases (`latency`, `bandwi
 
 The rows above come from a `.ci/run` of commit 1e005f6, except the `ecc_words` counts, which come from the RTL before the tracker blocks and were not rerun. Together the two builds injected 1,354, 1,416 and 1,426 words of weight 1, 2 and 3 in those runs.
 
-Synthesis of each unit alone (`bash syn/synth.sh SIZE MODULE`, Yosys with OpenSTA at the WC corner, no wire parasitics) at 575 MHz has no failing endpoint in any layout block. Cells are those of the unit in `make synth-pnr` on commit 1e005f6. The slack inside a unit is that of its paths between its own flops and macros, measured on each unit's change before it was merged into that commit (`dorl_mem` on commit be82518, whose RTL it shares). Only `dorl_trk_req` at the full size misses the 150 ps margin inside, on the path from the request input into the write data of its payload RAMs. The full size of `dorl_ingress_ring`, `dorl_hash` and `dorl_ingress_axi_port` was not run on this RTL.
+Synthesis of each unit alone (`bash syn/synth.sh SIZE MODULE`, Yosys with OpenSTA at the WC corner, no wire parasitics) at 575 MHz has no failing endpoint in any layout block. Cells are those of the unit in `make synth-pnr` on commit 1e005f6. The slack inside a unit is that of its paths between its own flops and macros, measured on each unit's change before it was merged into that commit (`dorl_mem` on commit be82518, whose RTL it shares, and `dorl_trk_req` on commit fbad85c). Every unit keeps the 150 ps margin inside. The worst path of `dorl_trk_req` at the full size runs from the request input, on the flop side of its boundary, straight into the write data of its payload RAMs. The full size of `dorl_ingress_ring`, `dorl_hash` and `dorl_ingress_axi_port` was not run on this RTL.
 
 | unit | cells (pnr) | slack inside, pnr / full |
 |---|---|---|
@@ -91,7 +91,7 @@ Synthesis of each unit alone (`bash syn/synth.sh SIZE MODULE`, Yosys with OpenST
 | `dorl_trk_adm` | 35,571 | 257.9 / 312.6 ps |
 | `dorl_trk_retry` with `dorl_trk_count` | 17,075 | 195.4 / 195.4 ps |
 | `dorl_trk_rsp` | 10,513 | 199.8 / 178.0 ps |
-| `dorl_trk_req` | 9,026 | 182.3 / 133.8 ps |
+| `dorl_trk_req` | 9,026 | 232.3 / 183.8 ps |
 | `dorl_tagpipe` with `dorl_part` | 21,646 | 166.0 / 166.0 ps |
 | `dorl_data` with the ECC units | 28,912 | 183.3 / 214.8 ps |
 | `dorl_rspq` | 25,100 | 229.6 / 229.6 ps |
@@ -216,7 +216,7 @@ At 15,675 s of CPU time the run would take at least 1,960 s on eight idle cores 
 
 ## Known issues
 
-- Timing at 575 MHz meets the clock but not its 150 ps margin. `make synth-pnr` (commit 1e005f6) has no failing endpoint and a worst slack of 131.6 ps, inside the tracker (an entry's state into a credit arbiter of `dorl_trk_rsp`). `dorl_trk_req` alone at the full size has 133.8 ps, from the request input into its payload RAMs. `make synth` was last run on commit be82518, before the changes that removed the pnr-size failures, and there the slice fails by 108.0 ps in the tracker and the whole design has 122.5 ps at the slices' `req_i`. Both are the second attempt at the registered-boundary structure.
+- Timing at 575 MHz meets the clock but not its 150 ps margin. `make synth-pnr` (commit 1e005f6) has no failing endpoint and a worst slack of 131.6 ps, inside the tracker (an entry's state into a credit arbiter of `dorl_trk_rsp`). `make synth` was last run on commit be82518, before the changes that removed the pnr-size failures, and there the slice fails by 108.0 ps in the tracker and the whole design has 122.5 ps at the slices' `req_i`. Both are the second attempt at the registered-boundary structure.
 - `make boundary` (ring build, commit 1e005f6) lists 4 port buses with logic at both ends, all in the admission of a new request: `adm_valid_o` and `adm_trk_o` of `dorl_trk_retry`, `adm_clear_o` of `dorl_trk_adm` and `adm_wr_mask_o` of `dorl_trk_req` (`doc/design_review.rst`, row 40). The axi build's whole-design synthesis was stopped before it finished on this commit, so its boundary list was not taken.
 - The output ports of a unit timed alone miss the 150 ps margin where they are driven straight from a register file macro (about 80 ps against the 300 ps flop-side budget), because the macro's clock-to-output is 218 ps.
 - Layout passed for `dorl_stash`, `dorl_ras`, `dorl_notice_arb` and `dorl_mem` on the present RTL. `dorl_cfg` passed on earlier RTL and must be run again, `dorl_ingress_ring` still needs 10,010 hold buffers at its FIFO macros and was stopped in global routing, and the other twelve blocks have not been through the flow on this RTL. `make synth` was not run on this RTL.
