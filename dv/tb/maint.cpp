@@ -20,6 +20,9 @@ constexpr uint64_t kEmptySweepLimit = 4 * uint64_t(kSets) + kPollSlack;
 constexpr uint64_t kCoveredLineCycles = 24;
 constexpr uint64_t kSetStepHoldLimit = 64;
 
+// a sweep step is allowed the time of a one-line set-and-way step and 24 cycles for every further covered line
+constexpr uint64_t kSweepStepHoldLimit = 64 + kCoveredLineCycles * (kWays - 1);
+
 uint16_t slice_addr(int slice, uint16_t offset) { return uint16_t(kRegSliceBase + kRegSliceStride * slice + offset); }
 
 uint16_t occ_addr(int slice, int part) { return slice_addr(slice, uint16_t(kSregOccBase + 4 * part)); }
@@ -620,6 +623,150 @@ void test_hot_set_sweep(Env& env) {
     fail("scrub adds %llu cycles to a read of its full set (read sent at cycle %llu), above the %llu cycles a set "
          "step without errors may hold it", (unsigned long long)added, (unsigned long long)scrubbed.sent_at,
          (unsigned long long)kSetStepHoldLimit);
+  }
+}
+
+namespace {
+
+// ports 0 and 1 read the set with few reads outstanding, while partition cleans run one after another or, with no
+// cleans, for a fixed time
+HotWait sweep_waits(Env& env, const std::vector<uint64_t>& lines, int part, int cleans, uint64_t cycles) {
+  constexpr size_t kOutstanding = 3;
+  auto wait = std::make_shared<HotWait>();
+  MaintCmd cmd;
+  cmd.op = DORL_MAINT_CLEAN;
+  cmd.part = part;
+  const uint64_t start = g_now;
+  uint64_t polled = g_now;
+  uint64_t model_id = 0;
+  int started = 0;
+  bool running = false;
+  while (!g_stop) {
+    if (cleans > 0 && !running) {
+      if (started == cleans || !maint_start(env, cmd)) break;
+      model_id = env.model.maint_begin(Op::Clean, lines, {});
+      running = true;
+      started++;
+    }
+
+    for (int port = 0; port < 2; port++) {
+      if (env.ports[port]->pending() >= kOutstanding || !env.rng.chance(0.5)) continue;
+      const uint64_t offered = g_now;
+      env.offer(port, read_req(lines[env.rng.below(uint32_t(lines.size()))], part), [wait, offered](const Done& answer) {
+        wait->reads++;
+        if (answer.t_done - offered > wait->longest) {
+          wait->longest = answer.t_done - offered;
+          wait->sent_at = offered;
+        }
+      });
+    }
+    env.step();
+
+    if (cleans == 0) {
+      if (g_now - start >= cycles) break;
+    } else if (g_now - polled >= 64) {
+      polled = g_now;
+      if (!maint_busy(env)) {
+        if (maint_wait(env, kSweepLimit) < 0) break;
+        env.model.maint_end(model_id);
+        running = false;
+      } else if (g_now - start > uint64_t(cleans) * kSweepLimit) {
+        fail("%d partition cleans under reads of a full set not done in %llu cycles", cleans,
+             (unsigned long long)(g_now - start));
+        break;
+      }
+    }
+  }
+  if (running) env.model.maint_end(model_id);
+  wait_idle(env);
+  return *wait;
+}
+
+}  // namespace
+
+// partition sweeps over four neighbouring full sets of clean lines, timed alone against sweeps that cover nothing,
+// and the longest wait of reads of those sets during cleans against the same reads without them
+void test_maint_step_hold(Env& env) {
+  constexpr int kFullSets = 4;
+  Rng& rng = env.rng;
+  const int part = 12;
+  const int empty = 13;
+  const int slice = int(rng.below(kSlices));
+  const int first_set = int(rng.below(kSets - kFullSets + 1));
+  const uint32_t full = uint32_t(kFullSets * kWays);
+  no_ways_partition(env);
+  env.set_mask(part, (1u << kWays) - 1);
+  env.apb_write(kRegIrqEnable, DORL_IRQ_MAINT);
+
+  // read misses fill the sets with clean lines, so the slots of the sweep stream them at once
+  std::vector<uint64_t> lines;
+  auto fill_sets = [&] {
+    lines.clear();
+    for (int set = first_set; set < first_set + kFullSets; set++) {
+      for (int way = 0; way < kWays; way++) {
+        lines.push_back(fresh_line(slice, set));
+        env.request(way & 3, read_req(lines.back(), part));
+      }
+    }
+    wait_idle(env);
+    const uint32_t filled = occupancy(env, slice, part);
+    if (filled != full) {
+      fail("sets %d to %d of slice %d hold %u lines of partition %d after %u read misses, so no step is timed on a "
+           "full set", first_set, first_set + kFullSets - 1, slice, filled, part, full);
+    }
+    return filled == full;
+  };
+  if (!fill_sets()) return;
+
+  // sweeps alone, each over nothing and then over the full sets
+  const uint64_t sweep_bound = kEmptySweepLimit + kCoveredLineCycles * full;
+  uint64_t longest_added = 0;
+  for (uint32_t op : {DORL_MAINT_CLEAN, DORL_MAINT_CLEAN, DORL_MAINT_CLEAN_INV}) {
+    MaintCmd cmd;
+    cmd.op = op;
+    cmd.part = empty;
+    const int64_t bare = maint_run(env, cmd, {}, {});
+    cmd.part = part;
+    const int64_t covered = maint_run(env, cmd, lines, {});
+    if (bare < 0 || covered < 0) return;
+    const uint64_t added = covered > bare ? uint64_t(covered - bare) : 0;
+    std::printf("partition %s: %lld cycles over no line, %lld over %u clean lines in %d full sets, %llu added\n",
+                op == DORL_MAINT_CLEAN ? "clean" : "clean-invalidate", (long long)bare, (long long)covered, full,
+                kFullSets, (unsigned long long)added);
+    if (uint64_t(covered) > sweep_bound) {
+      fail("partition sweep over %u clean lines took %lld cycles, at most %llu allowed", full, (long long)covered,
+           (unsigned long long)sweep_bound);
+    }
+    longest_added = std::max(longest_added, added);
+    if (op == DORL_MAINT_CLEAN_INV) {
+      wait_idle(env);
+      const uint32_t left = occupancy(env, slice, part);
+      if (left != 0) fail("slice %d holds %u lines of partition %d after its clean-invalidate", slice, left, part);
+      if (!fill_sets()) return;
+    }
+  }
+  if (longest_added > kCoveredLineCycles * full + kPollSlack) {
+    fail("%u covered lines add %llu cycles to a partition sweep, above %llu", full, (unsigned long long)longest_added,
+         (unsigned long long)(kCoveredLineCycles * full));
+  }
+
+  // reads of the sets with and without cleans
+  const uint64_t start = g_now;
+  const HotWait swept = sweep_waits(env, lines, part, 3, 0);
+  const HotWait quiet = sweep_waits(env, lines, part, 0, g_now - start);
+  const uint64_t added = swept.longest > quiet.longest ? swept.longest - quiet.longest : 0;
+  std::printf("full set reads: longest wait %llu cycles during partition cleans (%llu reads), %llu without (%llu "
+              "reads), %llu added by a step\n",
+              (unsigned long long)swept.longest, (unsigned long long)swept.reads, (unsigned long long)quiet.longest,
+              (unsigned long long)quiet.reads, (unsigned long long)added);
+  if (swept.reads == 0 || quiet.reads == 0) fail("no read of the full sets completed, so no wait was measured");
+  if (added > kSweepStepHoldLimit) {
+    fail("a partition clean adds %llu cycles to a read of a full set (read sent at cycle %llu), above the %llu "
+         "cycles its step may hold the set", (unsigned long long)added, (unsigned long long)swept.sent_at,
+         (unsigned long long)kSweepStepHoldLimit);
+  }
+  for (uint64_t line : lines) {
+    if (!held(env, int(line & 3), line)) fail("line %012llx lost in the partition cleans", (unsigned long long)line);
   }
 }
 
@@ -1539,6 +1686,7 @@ const RasCase kRasCases[] = {
     {"reset_outputs", test_reset_outputs, true},
     {"partition_flush_stash", test_partition_flush_stash, true},
     {"hot_set_sweep", test_hot_set_sweep, true},
+    {"maint_step_hold", test_maint_step_hold, true},
     {"scrub_ce_demand", test_scrub_ce_demand, false},
     {"ce_retire", test_ce_retire, false},
     {"lost_entry_setway", test_lost_entry_setway, false},
