@@ -59,7 +59,7 @@ The testbench binary runs a case directly, for example:
 ./build/axi/Vdorl_top --seed 4 --traffic malformed:0.1 --partitions 8
 ```
 
-The first command prints its injected and corrected words. At seed 11 it injected 11 two-bit words, of which one was read and corrected, eight were overwritten before they were read and two were still in the array at the end, with no wrong data and no uncorrectable word.
+The first command prints its injected and corrected words. On commit fbad85c it injected 14 two-bit words at seed 11, of which five were read and corrected, five were gone from the array before they were read and four were still in the array at the end, with no wrong data and no uncorrectable word.
 
 Sizes are package parameters. The default build is the full size. `+define+DORL_PNR` selects the pnr size (one slice of 512 sets and 8 ways, 256 KiB).
 
@@ -81,7 +81,7 @@ Measured on both builds with seed 1 by the measurement cases (`latency`, `bandwi
 | words injected at 1e-3 per word written over 600,000 (ring 1-bit), 700,000 (ring 2- and 3-bit) and 450,000 (axi) cycles of random traffic, then read back (`ecc_words_1bit`, `_2bit`, `_3bit`) | at least 1,000 of each weight across both builds, all 1- and 2-bit words corrected, all 3-bit words detected | 858, 950 and 960 words; none left uncorrected, no 3-bit word counted corrected, 1,267 uncorrectable words counted in 566 poisoned lines | 496, 466 and 466 words; none left uncorrected, no 3-bit word counted corrected, 609 uncorrectable words counted in 315 poisoned lines |
 | added wait of a read of a full 16-way set under patrol scrub (`hot_set_sweep`) | 64 cycles or less | 57 cycles (105 with scrub, 48 without) | 56 cycles (105 with scrub, 49 without) |
 
-The rows above come from a `.ci/run` of commit 1e005f6, except the `ecc_words` counts, which come from the RTL before the tracker blocks and were not rerun. Together the two builds injected 1,354, 1,416 and 1,426 words of weight 1, 2 and 3 in those runs.
+The rows above come from a `.ci/run` of commit 1e005f6, except the `ecc_words` counts, which come from the RTL before the tracker blocks. The `correction_1bit`, `correction_2bit` and `correction_3bit` cases were run again on commit fbad85c and gave the same counts on both builds. The `ecc_words` cases were started on that commit and stopped before they finished, so their counts are still those of the earlier RTL. Together the two builds injected 1,354, 1,416 and 1,426 words of weight 1, 2 and 3 in those earlier runs.
 
 Synthesis of each unit alone (`bash syn/synth.sh SIZE MODULE`, Yosys with OpenSTA at the WC corner, no wire parasitics) at 575 MHz has no failing endpoint in any layout block. Cells are those of the unit in `make synth-pnr` on commit 1e005f6. The slack inside a unit is that of its paths between its own flops and macros, measured on each unit's change before it was merged into that commit (`dorl_mem` on commit be82518, whose RTL it shares). Only `dorl_trk_req` at the full size misses the 150 ps margin inside, on the path from the request input into the write data of its payload RAMs. The full size of `dorl_ingress_ring`, `dorl_hash` and `dorl_ingress_axi_port` was not run on this RTL.
 
