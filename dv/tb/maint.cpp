@@ -20,8 +20,11 @@ constexpr uint64_t kEmptySweepLimit = 4 * uint64_t(kSets) + kPollSlack;
 constexpr uint64_t kCoveredLineCycles = 24;
 constexpr uint64_t kSetStepHoldLimit = 64;
 
-// a sweep step is allowed the time of a one-line set-and-way step and 24 cycles for every further covered line
-constexpr uint64_t kSweepStepHoldLimit = 64 + kCoveredLineCycles * (kWays - 1);
+// open steps of a slice share one marker release and one line read every two cycles
+constexpr uint64_t kStepFixedCycles = 32;
+constexpr uint64_t kStreamLineCycles = 2;
+// requests to other sets delay each covered line at the tag pipeline
+constexpr uint64_t kOtherTrafficLineCycles = 4;
 
 uint16_t slice_addr(int slice, uint16_t offset) { return uint16_t(kRegSliceBase + kRegSliceStride * slice + offset); }
 
@@ -718,8 +721,9 @@ void test_maint_step_hold(Env& env) {
   };
   if (!fill_sets()) return;
 
-  // sweeps alone, each over nothing and then over the full sets
-  const uint64_t sweep_bound = kEmptySweepLimit + kCoveredLineCycles * full;
+  // sweeps alone, each over nothing and then over the full sets, whose four steps are open together
+  const uint64_t stream_hold = kStepFixedCycles + kStreamLineCycles * full;
+  const uint64_t sweep_bound = kEmptySweepLimit + stream_hold;
   uint64_t longest_added = 0;
   for (uint32_t op : {DORL_MAINT_CLEAN, DORL_MAINT_CLEAN, DORL_MAINT_CLEAN_INV}) {
     MaintCmd cmd;
@@ -745,9 +749,9 @@ void test_maint_step_hold(Env& env) {
       if (!fill_sets()) return;
     }
   }
-  if (longest_added > kCoveredLineCycles * full + kPollSlack) {
+  if (longest_added > stream_hold + kPollSlack) {
     fail("%u covered lines add %llu cycles to a partition sweep, above %llu", full, (unsigned long long)longest_added,
-         (unsigned long long)(kCoveredLineCycles * full));
+         (unsigned long long)stream_hold);
   }
 
   // reads of the sets with and without cleans
@@ -760,10 +764,12 @@ void test_maint_step_hold(Env& env) {
               (unsigned long long)swept.longest, (unsigned long long)swept.reads, (unsigned long long)quiet.longest,
               (unsigned long long)quiet.reads, (unsigned long long)added);
   if (swept.reads == 0 || quiet.reads == 0) fail("no read of the full sets completed, so no wait was measured");
-  if (added > kSweepStepHoldLimit) {
+  // the reads of the four sets are other traffic for the steps of the other three
+  const uint64_t read_bound = stream_hold + kOtherTrafficLineCycles * full;
+  if (added > read_bound) {
     fail("a partition clean adds %llu cycles to a read of a full set (read sent at cycle %llu), above the %llu "
          "cycles its step may hold the set", (unsigned long long)added, (unsigned long long)swept.sent_at,
-         (unsigned long long)kSweepStepHoldLimit);
+         (unsigned long long)read_bound);
   }
   for (uint64_t line : lines) {
     if (!held(env, int(line & 3), line)) fail("line %012llx lost in the partition cleans", (unsigned long long)line);
