@@ -615,7 +615,7 @@ The take reaches the tracker from a register (``take_q`` in ``dorl_trk_pick``) i
 
 A lookup bypasses the arbiter and the pick register in its admission cycle when the tag channel's output register can load and the pick register does not move into it in that cycle. The pick register then moves in the next cycle. The tracker is admitted into ``StWait`` and learns of the issue from a register in the next cycle, like a take. The data op of a read hit that holds a credit is formed by the tag pipeline (Tag pipeline) and never passes the tracker, while every other data op, including that of a write hit, goes through the pick register.
 
-Response credits go to trackers per port through an arbiter. The port's counter is decremented at the arbiter's choice, and the grant reaches the tracker from a register in the next cycle. A tracker whose grant is in that register is left out of the arbiter. Each port also keeps up to two credits set aside for read lookups (``look_credit_o``, a register), refilled from the counter ahead of the arbiter. ``dorl_trk_req`` sets ``credit`` in a read lookup when it loads the lookup into the tag channel's output register and a set-aside credit of its port is free. It reports the use from a register in the next cycle (``look_take_o``), and does not offer that credit again until the response block has counted it off. A result that carries ``credit`` without ``data_op`` (a miss, merge, park, replay, or a hit whose op the tag pipeline could not form) hands the credit back to the counter. A read hit without a formed op is served as one without a credit, and the tracker sends its op through ``dorl_trk_req`` later. Assertions check that the counter stays between zero and ``RspqDepth``, that a used set-aside credit was there, and that every formed data op held a credit.
+Response credits go to trackers per port through an arbiter. The port's counter is decremented at the arbiter's choice, and the grant reaches the tracker from a register in the next cycle. A tracker whose grant is in that register is left out of the arbiter. Each entry gives its credit request as one bit per port, of which only the bit of its own port can be set, decoded from the next state into ``out_q``. A candidate of the arbiter is therefore that flop gated with the grant register, with no port compare in ``dorl_trk_rsp``. Each port also keeps up to two credits set aside for read lookups (``look_credit_o``, a register), refilled from the counter ahead of the arbiter. The arbiter is told to advance whenever the counter still holds a credit after that refill. It moves its pointer only when it has a candidate, so the OR over the candidates reaches the pointer enable inside the arbiter alone and not through the counter logic. ``dorl_trk_req`` sets ``credit`` in a read lookup when it loads the lookup into the tag channel's output register and a set-aside credit of its port is free. It reports the use from a register in the next cycle (``look_take_o``), and does not offer that credit again until the response block has counted it off. A result that carries ``credit`` without ``data_op`` (a miss, merge, park, replay, or a hit whose op the tag pipeline could not form) hands the credit back to the counter. A read hit without a formed op is served as one without a credit, and the tracker sends its op through ``dorl_trk_req`` later. Assertions check that the counter stays between zero and ``RspqDepth``, that a used set-aside credit was there, and that every formed data op held a credit.
 
 The fill written and fill failed events of a merged read's owner are formed from registered rise flags in each entry, one cycle after the owner's flag changes. The fill owner lookup of ``dorl_trk_adm`` is registered, so the merged tracker loads its owner and the owner's flags two cycles after the ``TpMerge`` result. An event is seen by the merged tracker whenever the owner's flag was still clear at the load, because the event then arrives after it.
 

@@ -84,7 +84,7 @@ module dorl_trk
   logic [NumTrk-1:0] mreq_want;
   logic [NumTrk-1:0] nreq_want;
   logic [NumTrk-1:0] nreq_poison;
-  logic [NumTrk-1:0] cred_want;
+  logic [NumPorts-1:0][NumTrk-1:0] cred_want;
   logic [NumTrk-1:0] credit;
   logic [NumTrk-1:0] crsp_want;
   logic [NumTrk-1:0] lrsp_want;

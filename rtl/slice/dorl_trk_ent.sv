@@ -56,7 +56,7 @@ module dorl_trk_ent
     output logic [NumTrk-1:0] mreq_want_o,
     output logic [NumTrk-1:0] nreq_want_o,
     output logic [NumTrk-1:0] nreq_poison_o,
-    output logic [NumTrk-1:0] cred_want_o,
+    output logic [NumPorts-1:0][NumTrk-1:0] cred_want_o,
     output logic [NumTrk-1:0] credit_o,
     output logic [NumTrk-1:0] crsp_want_o,
     output logic [NumTrk-1:0] lrsp_want_o,
@@ -95,6 +95,7 @@ module dorl_trk_ent
   logic [NumTrk-1:0] fill_poison;
   logic [NumTrk-1:0] written_rise;
   logic [NumTrk-1:0][1:0] err_rise;
+  logic [NumTrk-1:0][NumPorts-1:0] cred_want;
   logic adm_full;
 
   // results and data events of set-level steps carry numbers from SopTrkBase up
@@ -206,7 +207,7 @@ module dorl_trk_ent
         .nreq_take_i(nreq_take_i[n]),
         .nevt_valid_i(nevt_sel[n]),
         .nevt_status_i(nevt_i.status),
-        .cred_want_o(cred_want_o[n]),
+        .cred_want_o(cred_want[n]),
         .cred_give_i(cred_give_i[n]),
         .credit_o(credit_o[n]),
         .crsp_want_o(crsp_want_o[n]),
@@ -249,6 +250,15 @@ module dorl_trk_ent
         .vic_live_o(vic_live_o[n]),
         .way_o(way_o[n])
     );
+  end
+
+  // credit requests grouped by port
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int n = 0; n < NumTrk; n++) begin
+        cred_want_o[p][n] = cred_want[n][p];
+      end
+    end
   end
 
   // busy ways toward the tag pipeline

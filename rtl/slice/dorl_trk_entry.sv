@@ -52,7 +52,7 @@ module dorl_trk_entry
     input logic nevt_valid_i,
     input rsp_status_e nevt_status_i,
 
-    output logic cred_want_o,
+    output logic [NumPorts-1:0] cred_want_o,
     input logic cred_give_i,
     output logic credit_o,
     output logic crsp_want_o,

@@ -163,7 +163,7 @@ package dorl_trk_entry_pkg;
     data_op_e dop_kind;
     logic dop_poison;
     logic mreq_want;
-    logic cred_want;
+    logic [NumPorts-1:0] cred_want;
     logic crsp_want;
     logic lrsp_want;
     logic notice_want;
@@ -221,7 +221,10 @@ package dorl_trk_entry_pkg;
     out.mreq_want = s.mreq_pend && !s.vic_pend && !s.in_slot;
 
     // responses and events
-    out.cred_want = !s.credit && (st.rsp_ready || s.rd_pend);
+    // The credit request is split by port here, so the credit arbiter of each port takes it
+    // straight from a flop.
+    out.cred_want = '0;
+    out.cred_want[s.port] = !s.credit && (st.rsp_ready || s.rd_pend);
     out.crsp_want = s.credit && st.rsp_ready && (s.route == RouteCtl);
     out.lrsp_want = s.credit && st.rsp_ready && (s.route == RouteLbuf);
     out.notice_want = s.notice_pend && st.effect_done;

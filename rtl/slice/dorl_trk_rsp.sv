@@ -31,7 +31,7 @@ module dorl_trk_rsp
     input line_rsp_t [NumPorts-1:0] ctrl_i,
     output logic [NumPorts-1:0] ctrl_pop_o,
 
-    input logic [NumTrk-1:0] cred_want_i,
+    input logic [NumPorts-1:0][NumTrk-1:0] cred_want_i,
     input logic [NumTrk-1:0] crsp_want_i,
     input logic [NumTrk-1:0] lrsp_want_i,
     input rsp_kind_e [NumTrk-1:0] rsp_kind_i,
@@ -98,6 +98,7 @@ module dorl_trk_rsp
   logic [NumPorts-1:0][1:0] look_q;
   logic [NumPorts-1:0] look_fill;
   logic [NumPorts-1:0] look_back;
+  logic [NumPorts-1:0] cred_left;
   logic [NumPorts-1:0] cred_go;
   logic [NumPorts-1:0] head_give;
   logic [NumPorts-1:0][NumTrk:0] cred_cand;
@@ -109,12 +110,7 @@ module dorl_trk_rsp
     logic [$clog2(NumTrk+1)-1:0] unused_idx;
 
     // a tracker whose grant is still in the register is not offered again
-    always_comb begin
-      for (int n = 0; n < NumTrk; n++) begin
-        cred_cand[p][n] = cred_want_i[n] && !cred_give_q[n] && (port_i[n] == PortW'(p));
-      end
-      cred_cand[p][NumTrk] = ctrl_valid_i[p] && !head_credit_q[p];
-    end
+    assign cred_cand[p] = {ctrl_valid_i[p] && !head_credit_q[p], cred_want_i[p] & ~cred_give_q};
 
     dorl_rr_arb #(
         .N(NumTrk + 1)
@@ -122,7 +118,7 @@ module dorl_trk_rsp
         .clk_i(clk_i),
         .rst_ni(rst_ni),
         .req_i(cred_cand[p]),
-        .advance_i(cred_go[p]),
+        .advance_i(cred_left[p]),
         .gnt_o(cred_gnt[p]),
         .idx_o(unused_idx),
         .valid_o(cred_any[p])
@@ -134,7 +130,11 @@ module dorl_trk_rsp
         (credit_q[p] != '0);
     assign look_back[p] = trk_rsp_valid && tp_rsp_i.credit && !tp_rsp_i.data_op &&
         (tp_rsp_i.port == PortW'(p));
-    assign cred_go[p] = cred_any[p] && (credit_q[p] > CredW'(look_fill[p]));
+
+    // The arbiter gates its pointer with its own valid, so it advances on the counter test alone
+    // and the OR over its candidates stays off the enable of its mask register.
+    assign cred_left[p] = credit_q[p] > CredW'(look_fill[p]);
+    assign cred_go[p] = cred_any[p] && cred_left[p];
     assign head_give[p] = cred_go[p] && cred_gnt[p][NumTrk];
     assign look_credit_o[p] = look_q[p];
 
@@ -167,7 +167,7 @@ module dorl_trk_rsp
   always_comb begin
     cred_give_d = '0;
     for (int p = 0; p < NumPorts; p++) begin
-      if (cred_go[p]) begin
+      if (cred_left[p]) begin
         cred_give_d = cred_give_d | cred_gnt[p][NumTrk-1:0];
       end
     end
@@ -485,7 +485,6 @@ module dorl_trk_rsp
   `DORL_ASSERT(crsp_held, crsp_valid_o && !crsp_ready_i |=> crsp_valid_o && $stable(crsp_o))
   `DORL_ASSERT(lrsp_req_held, lrsp_req_valid_o && !lrsp_req_ready_i |=> lrsp_req_valid_o && $stable
                               (lrsp_req_o))
-  `DORL_ASSERT(give_is_wanted, (cred_give_d & ~cred_want_i) == '0)
   `DORL_ASSERT(give_not_repeated, (cred_give_d & cred_give_q) == '0)
   `DORL_ASSERT(pop_has_credit, (ctrl_pop & ~head_credit_q) == '0)
   `DORL_ASSERT(data_op_had_credit, trk_rsp_valid && tp_rsp_i.data_op |-> tp_rsp_i.credit)
@@ -497,5 +496,26 @@ module dorl_trk_rsp
                !(pay_we_q && lrsp_idx == pay_trk_q) && !(adm_valid_i && lrsp_idx == adm_trk_i))
   `DORL_ASSERT(evt_pay_not_written, evt_pick_valid |->
                !(pay_we_q && evt_idx == pay_trk_q) && !(adm_valid_i && evt_idx == adm_trk_i))
+
+`ifdef DORL_ASSERT_ON
+  logic [NumTrk-1:0] cred_want_any;
+  logic [NumTrk-1:0] cred_want_other_port;
+
+  always_comb begin
+    cred_want_any = '0;
+    cred_want_other_port = '0;
+    for (int p = 0; p < NumPorts; p++) begin
+      cred_want_any = cred_want_any | cred_want_i[p];
+      for (int n = 0; n < NumTrk; n++) begin
+        if (cred_want_i[p][n] && port_i[n] != PortW'(p)) begin
+          cred_want_other_port[n] = 1'b1;
+        end
+      end
+    end
+  end
+
+  `DORL_ASSERT(give_is_wanted, (cred_give_d & ~cred_want_any) == '0)
+  `DORL_ASSERT(cred_want_own_port, cred_want_other_port == '0)
+`endif
 
 endmodule
