@@ -1,7 +1,7 @@
 Dorab-LLC design review
 =======================
 
-The architecture was reviewed before design work by working concrete cases through it step by step: requests that meet on the same state, full queues, errors and resets in mid-operation, and a recount of its budgets. Each row below is a fault shown with a failing case, together with the fix that the design now carries and the test or run that covers it. Rows 14 to 19 came from a second pass over the revised plan. Tests are the named cases of ``dv/tests/tests.txt``, run by ``make test``, and the models run by ``make model``. Row 20 was found by the slice pipeline model. Rows 21 to 25 came from the review of the area, timing and layout revision, rows 26 to 30 from the review of the revised tracker and datapath structure written before it was built, rows 31 and 32 from the review of the pipelined set step, rows 35 to 37 from the review of the registered-boundary revision before it was built, rows 38 to 41 from a review of the boundaries as built, and row 42 from the tracker proofs.
+The architecture was reviewed before design work by working concrete cases through it step by step: requests that meet on the same state, full queues, errors and resets in mid-operation, and a recount of its budgets. Each row below is a fault shown with a failing case, together with the fix that the design now carries and the test or run that covers it. Rows 14 to 19 came from a second pass over the revised plan. Tests are the named cases of ``dv/tests/tests.txt``, run by ``make test``, and the models run by ``make model``. Row 20 was found by the slice pipeline model. Rows 21 to 25 came from the review of the area, timing and layout revision, rows 26 to 30 from the review of the revised tracker and datapath structure written before it was built, rows 31 and 32 from the review of the pipelined set step, rows 35 to 37 from the review of the registered-boundary revision before it was built, rows 38 to 41 from a review of the boundaries as built, row 42 from the tracker proofs, and rows 43 to 46 from the review of the pipelined maintenance step written before it was built.
 
 .. list-table::
    :header-rows: 1
@@ -222,3 +222,23 @@ The architecture was reviewed before design work by working concrete cases throu
      - wrong behaviour (a well-formed resend refused)
      - Fixed. A grant carries its tracker number through the response queue, which reports it from a register when the response crossbar takes the grant from the slice. The reservation's time-out counts from that take, so the cycles in which a grant waits in ``dorl_rspq`` behind withheld response credits do not count.
      - Top-level cases rsv_grant_held and rsv_grant_late (ring). Formal task trk_rsv_once (bounded at depth 25), whose harness lets a source resend only after its grant has left the modelled response queue.
+   * - 43
+     - A partition clean covers four neighbouring sets of one slice, each with 16 clean lines. The sweep opens all four steps at once, and their 64 set-way ops share one marker release and one line read every two cycles, so each full set is held for about 130 to 154 cycles, against the 58 cycles that the plan gave for a step.
+     - missed target (stated hold time)
+     - The interface specification states the hold for steps that stream together, 32 + 2 × M cycles with M the covered lines of every open step of the slice (160 cycles for four full sets), and 32 + 2 × N for a step alone.
+     - Top-level case maint_step_hold (both builds)
+   * - 44
+     - With a retirement threshold of 2, a dirty line with a 1-bit error in one word is cleaned by set and way. The victim read corrects the word and counts it, but nothing is written back, so the line stays valid and clean with the error. A later read counts it again and the way is retired.
+     - wrong behaviour (a way retired after one error)
+     - Not fixed. A kept line would need its corrected words written back by ``dorl_data`` before the step ends, as a scrub read does. Listed in the README's known issues.
+     - none
+   * - 45
+     - A dirty line with a 3-bit error in one word is cleaned by set and way. Memory gets the line with poison, but the line that stays cached is left clean and not poisoned, so a later read counts a second uncorrectable word.
+     - wrong behaviour (an error counted twice)
+     - Not fixed. The step would need a ``TpUpdate`` with poison and dirty for the way, as the scrub stream sends. Listed in the README's known issues.
+     - none
+   * - 46
+     - Read hits to other sets of the slice arrive at about one per cycle while a full set is cleaned. A chained set-way op can follow its predecessor only while that one is at T2 or T3, and tracker requests go first at T0, so up to 15 links of the chain break and each costs about 3 cycles.
+     - missed target (stated hold time)
+     - The interface specification gives requests to other sets an allowance of at most 4 cycles for each covered line.
+     - Top-level case maint_step_hold, whose reads of the four sets are other traffic for the steps of the other three
