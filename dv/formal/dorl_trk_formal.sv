@@ -798,9 +798,16 @@ module dorl_trk_formal
   end
 
   // reservations and pending grants of each port
+  // a grant still in a response queue holds its tracker toward the limits as well
+  logic [CountW-1:0] held_total;
   always_comb begin
     rsv_total = '0;
-    for (int p = 0; p < NumPorts; p++) rsv_total = rsv_total + rsv_q[p];
+    held_total = '0;
+    for (int p = 0; p < NumPorts; p++) begin
+      rsv_total = rsv_total + rsv_q[p];
+      for (int g = 0; g < GrantSlots; g++) held_total = held_total + CountW'(gq_valid_q[p][g]);
+    end
+    held_total = held_total + rsv_total;
   end
 
   logic [NumPorts-1:0] port_room;
@@ -814,7 +821,7 @@ module dorl_trk_formal
       port_live[port_q[n]] = port_live[port_q[n]] + CountW'(live_q[n]);
     end
     for (int p = 0; p < NumPorts; p++) begin
-      port_room[p] = (port_live[p] == '0) && (rsv_total == '0)
+      port_room[p] = (port_live[p] == '0) && (held_total == '0)
           && (live_total + CountW'(2) <= CountW'(NumTrk));
     end
   end
@@ -1081,7 +1088,7 @@ module dorl_trk_formal
 `ifdef CHECK_PORT_COUNT
       if (adm_valid && req.admit != AdmitReserved) begin
         assert (port_live[req.port] < CountW'(TrkLimit));
-        assert (live_total + rsv_total < CountW'(NumTrk));
+        assert (live_total + held_total < CountW'(NumTrk));
       end
 `endif
 `ifdef CHECK_RSV_ONCE

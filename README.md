@@ -226,6 +226,6 @@ At 15,675 s of CPU time the run would take at least 1,960 s on eight idle cores 
 - The miss-stream memory bandwidth is below the 32 B/cycle per slice of the memory port. A fill or tag update reads the tag row before writing it, so a miss takes four tag-RAM slots instead of three, and the memory port checks a read's line one cycle before it decides it. On the axi build the four 32-byte subordinate ports shared by eight slices bound the figure at 16 B/cycle per slice.
 - A maintenance set step with N covered lines holds its set for at most 32 + 2 × N cycles (64 for a full set) only while it is the only step of its slice with covered lines. Steps that stream together share one marker release and one line read every two cycles, so four full sets swept together are held for up to 160 cycles (`doc/interface.rst`, Maintenance operations). No test case times a set step, so these bounds are stated from the design.
 - A victim read of a clean does not write its corrected words back into the array, and an uncorrectable word it finds does not poison the line that stays cached, so the next read of the line finds and counts the same error again.
-- Mutants (`dv/mutants/mutants.tsv`, deliberate test bugs applied to copies only): rows 23 and 34 left the table because their lines are gone, rows 28 and 30 are waived with their reasons and row 4 is proved equivalent by eqy.
+- Mutants (`dv/mutants/mutants.tsv`, deliberate test bugs applied to copies only): rows 23 and 34 left the table because their lines are gone, row 30 is waived with its reason, row 4 is proved equivalent by eqy, and row 28 is caught by `axi_turn`.
 - The CI time of 30 minutes on eight cores and 120 minutes on two was not shown. The last run took 4,588 s and 15,675 s of CPU time on a shared machine, which bounds the idle run at about 1,960 s on eight cores and 7,840 s on two, and no run was made on an idle machine (Continuous integration).
 - The `ecc_words` counts come from the RTL before the tracker blocks and were not rerun, because each ring case takes about 50 minutes. `make measure` itself was not run on this RTL.
