@@ -397,7 +397,7 @@ The boundary check of the ring netlist of commit 1e005f6 finds 4 output buses wi
 
 OpenSTA on that netlist at the WC corner, without wire parasitics, fails 575 MHz in ``dorl_trk`` with a worst setup slack of -151.1 ps and 850 failing endpoints (a tracker entry's state into the retry unit's per-port count flags and into the control-response register). ``dorl_evict`` meets timing with 20.3 ps, below the 150 ps margin, on the path from ``dorl_mem``'s line-check address through the marker compare into the range-release mask. Every other unit has at least 150 ps (ingress 172.0 ps, ``dorl_cfg`` 179.2 ps, ``dorl_ras`` 184.5 ps, ``dorl_sop`` 394.8 ps, the rest more). Timed alone with ``bash syn/synth.sh pnr dorl_ingress_axi``, the axi ingress (56 macros) fails 575 MHz by 14.7 ps on 24 endpoints of port 0, in the reorder buffer's direct retire, and ports 1 to 3 have 8.8 ps.
 
-The table below was produced by ``make pnr BLOCK=NAME PNR_STAGE=finish`` through ``syn/pnr_report.py``, each block on the RTL and with the constraints of the commit in its row. ``dorl_cfg`` ran with a flop side of 250 ps (commit d890674) and the others with 300 ps. A block whose RTL changed after its commit has to be run again: ``dorl_cfg`` (two more wait states of a slice register read) changed after its run. ``dorl_mem`` did not change between commits be82518 and 1e005f6.
+The table below was produced by ``make pnr BLOCK=NAME PNR_STAGE=finish`` through ``syn/pnr_report.py``, each block on the RTL and with the constraints of the commit in its row, with a flop side of 300 ps. A block whose RTL changes after its commit has to be run again. The RTL of these five blocks is the same on the present commit, and ``dorl_mem`` did not change between commits be82518 and 1e005f6. At BC the worst setup slack of ``dorl_cfg`` is 217.0 ps.
 
 On commit fc0d8b5 ``dorl_stash`` failed hold at BC by 3.8 ps, because its notice input went straight into the write data of the notice queue's register file macro, which needs 50 ps of hold (``notice_i[51]`` into ``wdata_in[5]``). Every input of ``dorl_stash`` now enters a flop that loads in every cycle, and the queue is written from that register, so the block passes on commit 1e005f6.
 
@@ -462,15 +462,15 @@ On commit fc0d8b5 ``dorl_stash`` failed hold at BC by 3.8 ps, because its notice
      - 45.5 %
      - pass
    * - ``dorl_cfg``
-     - d890674
-     - 11,970 of 11,970
+     - fbad85c
+     - 11,918 of 11,918
      - 0
-     - 63.3
+     - 113.5
      - 0.0
-     - 11.7
-     - 12,607
-     - 1,575
-     - 44.2 %
+     - 10.1
+     - 12,560
+     - 1,571
+     - 44.4 %
      - pass
 
 In the run of commit fc0d8b5 the worst hold slack of ``dorl_mem`` at WC is 11.0 ps and its worst setup slack at BC is 162.2 ps. With the constraints and settings of commit d82b5f5, three blocks stopped before routing. ``dorl_mem`` stopped in clock tree synthesis because its hold repair reached the flow's buffer limit. Its 352 hold violations (worst -69 ps) were inputs that go straight into flops (``mem_rdata_i`` into the read data register), whose port delays were referred to the ideal clock edge while the flops saw the insertion delay. The fix is in the constraints (port delays referred to a flop's clock pin). ``dorl_ingress_ring`` (9,830 ports) and ``dorl_hash`` (8,012 ports) stopped in pin placement for want of positions on the die edge. The fix is in the floorplan settings of ``syn/config.mk`` (pins on every track and a lower utilization). No fix is needed in the RTL for these stops.
