@@ -556,7 +556,7 @@ Formal proofs
 
 ``make formal`` runs the SymbiYosys tasks of ``dv/formal`` on the small configuration selected by ``DORL_FORMAL`` in ``dorl_pkg``, which has 2 slices, 4 sets, 2 ways, 4 trackers, 2 ports and 2 sources per port. Each harness instantiates one unit, drives its inputs from a model of the units around it and states one property per task as immediate assertions. The design's own assertions are not compiled (``DORL_ASSERT_ON`` is left undefined), because Yosys reads only immediate assertions.
 
-The tasks run in parallel, one per core (``FORMAL_JOBS`` overrides the count), and each is stopped after 420 s. ``dv/formal/run.sh`` prints one line per task with its result and run time: proved (k-induction), bounded at depth N (no failure in the first N cycles after reset), every cover reached within depth N, or FAILED with the solver status. The run fails on any failure, undecided result, error or time-out. A task listed in ``dv/formal/known_failures.txt`` with its reason prints KNOWN and does not fail the run, and a listed task that passes fails it, so the list stays current. The list is empty.
+The tasks run in parallel, one per core (``FORMAL_JOBS`` overrides the count), and each is stopped after 1,200 s. ``dv/formal/run.sh`` prints one line per task with its result and run time: proved (k-induction), bounded at depth N (no failure in the first N cycles after reset), every cover reached within depth N, or FAILED with the solver status. The run fails on any failure, undecided result, error or time-out. A task listed in ``dv/formal/known_failures.txt`` with its reason prints KNOWN and does not fail the run, and a listed task that passes fails it, so the list stays current. The list is empty.
 
 .. list-table:: Properties
    :header-rows: 1
@@ -725,7 +725,7 @@ Limits
 
 The tracker tasks other than ``trk_count`` are bounded. Their properties are not k-inductive without invariants that tie the harness's shadow of each tracker to the entry's state and payload. ``abc pdr`` ran for 600 s on ``trk_order_line_write`` with one set and stopped in its frame 11 without closing the property. On the harness before the read hit op it closed none of ``trk_alloc_once``, ``trk_rsv_once``, ``trk_one_response`` and ``trk_order_line_write`` within 420 s.
 
-Each bounded task therefore runs at the depth that its 420 s limit allows on a loaded machine, where every further cycle more than doubles the solver time and reading the design takes one to two minutes. With one set the line order tasks reach 19 cycles, ``trk_order_set`` 17 and ``trk_sop_older`` 18, against 15 with two sets. One set does not speed up ``trk_one_response``, which keeps two sets and reaches 15 cycles. ``trk_alloc_once`` stays at 18 cycles and ``trk_port_count`` is raised to 17.
+Each bounded task therefore runs at the depth that a limit of 420 s allowed on a loaded machine, before the reservation arming at the grant's take added state to the tracker and its harness. ``trk_answer_bound`` then took 568 s at depth 48 on a loaded machine, so the limit is now 1,200 s. Each further cycle more than doubles the solver time and reading the design takes one to two minutes. With one set the line order tasks reach 19 cycles, ``trk_order_set`` 17 and ``trk_sop_older`` 18, against 15 with two sets. One set does not speed up ``trk_one_response``, which keeps two sets and reaches 15 cycles. ``trk_alloc_once`` stays at 18 cycles and ``trk_port_count`` is raised to 17.
 
 A round of retry, grant, resend, fill and answer is longer than these depths. ``trk_cover_round`` reaches a grant that follows a retry in cycle 14 and the admission of the resend on it in cycle 17. With ``COVER_ROUND_END`` defined the task also covers the answer of a resend that missed with allocation and was filled, and a run of 20 minutes found no such answer within 25 cycles. A round therefore takes more than 25 cycles and two rounds more than 50, well beyond the deepest bound of an ordering or nothing-lost task (19 cycles). The bounded tasks see the retry, the grant and the resend of one round but not its fill and answer. The ordering tasks admit with ``AdmitWait`` only, so they contain no retry.
 

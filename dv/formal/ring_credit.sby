@@ -5,7 +5,7 @@ rsp_credits
 [options]
 mode prove
 depth 12
-timeout 420
+timeout 1200
 req_credits: append 0
 rsp_credits: append 0
 

@@ -4,7 +4,7 @@ set -uo pipefail
 cd "$(dirname "$0")"
 out=../../build/formal
 jobs=${FORMAL_JOBS:-$(nproc)}
-limit=${FORMAL_TIMEOUT:-450}
+limit=${FORMAL_TIMEOUT:-1260}
 mkdir -p "$out"
 
 run_one() {

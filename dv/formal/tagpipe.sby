@@ -4,7 +4,7 @@ tag_once
 [options]
 mode bmc
 depth 28
-timeout 420
+timeout 1200
 
 [engines]
 abc bmc3

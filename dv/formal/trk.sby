@@ -26,7 +26,7 @@ depth19: depth 19
 depth25: depth 25
 depth40: depth 40
 depth48: depth 48
-timeout 420
+timeout 1200
 
 [engines]
 covers: smtbmc yices

@@ -137,7 +137,7 @@ Every item writes `build/ci/ITEM.log` and `build/ci/ITEM.status` (exit code, wal
 |---|---|
 | top-level case | 1,200 s, and 2,400 s in a mutant row, where a fault can keep a case running to its cycle watchdog |
 | mutant row | 2,400 s |
-| proof task | 450 s, around the 420 s of its `.sby` file |
+| proof task | 1,260 s, around the 1,200 s of its `.sby` file |
 
 The limits do not depend on the core count, because every item has a core to itself. A build uses more than one core for its compile jobs, so the pool is overcommitted while the two builds run. The tracker testbench runs one run at a time (`UNIT_JOBS=1`), and a tracker mutant row stops right after its first failing run.
 
