@@ -80,6 +80,8 @@ Measured on both builds with seed 1 by the measurement cases (`latency`, `bandwi
 | injected 3-bit data errors at 1e-3 per word over 12,000 cycles (`correction_3bit`) | all detected | 28 words injected, 31 uncorrectable reads counted, none counted corrected or returned as good data | 22 words injected, 9 uncorrectable reads counted, none counted corrected or returned as good data |
 | words injected at 1e-3 per word written over 600,000 (ring 1-bit), 700,000 (ring 2- and 3-bit) and 450,000 (axi) cycles of random traffic, then read back (`ecc_words_1bit`, `_2bit`, `_3bit`) | at least 1,000 of each weight across both builds, all 1- and 2-bit words corrected, all 3-bit words detected | 858, 950 and 960 words; none left uncorrected, no 3-bit word counted corrected, 1,267 uncorrectable words counted in 566 poisoned lines | 496, 466 and 466 words; none left uncorrected, no 3-bit word counted corrected, 609 uncorrectable words counted in 315 poisoned lines |
 | added wait of a read of a full 16-way set under patrol scrub (`hot_set_sweep`) | 64 cycles or less | 57 cycles (105 with scrub, 48 without) | 56 cycles (105 with scrub, 49 without) |
+| cycles added to a partition clean by four neighbouring full 16-way sets of one slice (`maint_step_hold`) | 160 cycles or less (32 + 2 × 64) | 90 cycles | 90 cycles |
+| added wait of a read of those sets during the cleans (`maint_step_hold`) | 416 cycles or less (160 and 4 for each covered line) | 132 cycles (175 with cleans, 43 without) | 132 cycles (175 with cleans, 43 without) |
 
 The rows above come from a `.ci/run` of commit 1e005f6, except the `ecc_words` counts, which come from the RTL before the tracker blocks. The `correction_1bit`, `correction_2bit` and `correction_3bit` cases were run again on commit fbad85c and gave the same counts on both builds. The `ecc_words` cases were started on that commit and stopped before they finished, so their counts are still those of the earlier RTL. Together the two builds injected 1,354, 1,416 and 1,426 words of weight 1, 2 and 3 in those earlier runs.
 
@@ -216,16 +218,17 @@ At 15,675 s of CPU time the run would take at least 1,960 s on eight idle cores 
 
 ## Known issues
 
-- Timing at 575 MHz meets the clock but not its 150 ps margin. `make synth-pnr` (commit 1e005f6) has no failing endpoint and a worst slack of 131.6 ps, inside the tracker (an entry's state into a credit arbiter of `dorl_trk_rsp`). `make synth` was last run on commit be82518, before the changes that removed the pnr-size failures, and there the slice fails by 108.0 ps in the tracker and the whole design has 122.5 ps at the slices' `req_i`. Both are the second attempt at the registered-boundary structure.
+- Timing at 575 MHz meets the clock but not its 150 ps margin. `make synth-pnr` (commit 1e005f6) has no failing endpoint and a worst slack of 131.6 ps, inside the tracker (an entry's state into a credit arbiter of `dorl_trk_rsp`). Each entry now gives its credit request as one flop per port, and the whole tracker alone (`bash syn/synth.sh pnr dorl_trk`) has 539.7 ps on that path, but `make synth-pnr` was not run on the present RTL. The tracker alone fails by 51.8 ps from its `req_i` input through admission into the entry registers, under the flop-side port budget (`doc/design_review.rst`, row 40), `dorl_trk_retry` alone has 129.4 ps from `req_src_i` into the reservation rank register, and the outputs of `dorl_sop` alone have 119.1 ps (`mrange_valid_o`) and 136.9 ps (`sop_set_o`). `make synth` was last run on commit be82518, before the changes that removed the pnr-size failures, and there the slice fails by 108.0 ps in the tracker and the whole design has 122.5 ps at the slices' `req_i`. Both are the second attempt at the registered-boundary structure.
 - `make boundary` (ring build, commit 1e005f6) lists 4 port buses with logic at both ends, all in the admission of a new request: `adm_valid_o` and `adm_trk_o` of `dorl_trk_retry`, `adm_clear_o` of `dorl_trk_adm` and `adm_wr_mask_o` of `dorl_trk_req` (`doc/design_review.rst`, row 40). The axi build's whole-design synthesis was stopped before it finished on this commit, so its boundary list was not taken.
 - The output ports of a unit timed alone miss the 150 ps margin where they are driven straight from a register file macro (about 80 ps against the 300 ps flop-side budget), because the macro's clock-to-output is 218 ps.
-- Layout passed for `dorl_stash`, `dorl_ras`, `dorl_notice_arb` and `dorl_mem` on the present RTL. `dorl_cfg` passed on earlier RTL and must be run again, `dorl_ingress_ring` still needs 10,010 hold buffers at its FIFO macros and was stopped in global routing, and the other twelve blocks have not been through the flow on this RTL. `make synth` was not run on this RTL.
+- Layout passed for `dorl_stash`, `dorl_ras`, `dorl_notice_arb`, `dorl_mem` and `dorl_cfg` on the present RTL. `dorl_ingress_ring` needed 10,010 hold buffers at its FIFO macros on earlier RTL and has not finished the flow, and the other thirteen blocks have not been through the flow on this RTL. `make synth` was not run on this RTL.
 - The whole-design cell count rose to 298,598 at the pnr size (`make synth-pnr`, commit 1e005f6) with the output registers, skid buffers and capture registers of the registered boundaries. The cell budgets of the area revision stay missed and are not worked on for their own sake (`doc/implementation.rst`).
 - Formal proofs (`make formal`): the ring credit properties and the tracker count invariants are proved. The tracker ordering and nothing-lost tasks, with the tag pipeline's read hit op now in the harness, are bounded at 15 to 19 cycles, and a cover found no full round of retry, grant, resend, fill and answer within 25 cycles, so the depths do not cover two rounds. `abc pdr` did not close `trk_order_line_write` in 600 s (`doc/implementation.rst`, Formal proofs).
 - The rumur models finish within five minutes only after cuts: the two-port pipeline checks run with three requests, which leaves out a later request of the running port behind the stalled one (`doc/models.rst`).
 - The miss-stream memory bandwidth is below the 32 B/cycle per slice of the memory port. A fill or tag update reads the tag row before writing it, so a miss takes four tag-RAM slots instead of three, and the memory port checks a read's line one cycle before it decides it. On the axi build the four 32-byte subordinate ports shared by eight slices bound the figure at 16 B/cycle per slice.
-- A maintenance set step with N covered lines holds its set for at most 32 + 2 × N cycles (64 for a full set) only while it is the only step of its slice with covered lines. Steps that stream together share one marker release and one line read every two cycles, so four full sets swept together are held for up to 160 cycles (`doc/interface.rst`, Maintenance operations). No test case times a set step, so these bounds are stated from the design.
-- A victim read of a clean does not write its corrected words back into the array, and an uncorrectable word it finds does not poison the line that stays cached, so the next read of the line finds and counts the same error again.
+- A maintenance set step with N covered lines holds its set for at most 32 + 2 × N cycles (64 for a full set) only while it is the only step of its slice with covered lines. Steps that stream together share one marker release and one line read every two cycles, so four full sets swept together are held for up to 160 cycles (`doc/interface.rst`, Maintenance operations). `maint_step_hold` times four full sets swept together, but no case times a step alone against its 64 cycles.
+- A victim read of a clean does not write its corrected words back into the array, and an uncorrectable word it finds does not poison the line that stays cached, so the next read of the line finds and counts the same error again, and a way can be retired after one correctable error (`doc/design_review.rst`, rows 44 and 45).
+- A resend can take a later reservation of its source whose grant has not yet left the slice, when the source's earlier reservation expired while the resend was on its way. If that tracker is granted again before the first grant leaves, the new reservation is armed early. A generation bit in a spare `txn` bit of the grant would close it.
 - Mutants (`dv/mutants/mutants.tsv`, deliberate test bugs applied to copies only): rows 23 and 34 left the table because their lines are gone, row 30 is waived with its reason, row 4 is proved equivalent by eqy, and row 28 is caught by `axi_turn`.
 - The CI time of 30 minutes on eight cores and 120 minutes on two was not shown. The last run took 4,588 s and 15,675 s of CPU time on a shared machine, which bounds the idle run at about 1,960 s on eight cores and 7,840 s on two, and no run was made on an idle machine (Continuous integration).
 - The `ecc_words` counts come from the RTL before the tracker blocks and were not rerun, because each ring case takes about 50 minutes. `make measure` itself was not run on this RTL.
