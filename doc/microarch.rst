@@ -334,6 +334,10 @@ The slice (``dorl_slice``) instantiates the units below. Arrows name the channel
      - ``dorl_trk`` to ``dorl_lbuf``
      - ``lbuf_rsp_req_t``
      - valid and ready, the buffer sends the line as a data response to ``dorl_rspq``
+   * - line buffer read report
+     - ``dorl_lbuf`` to ``dorl_trk``
+     - tracker number
+     - event from a flop in the cycle of the response line's RAM read
    * - memory read
      - ``dorl_trk`` to ``dorl_mem``
      - ``mem_req_t``
@@ -366,7 +370,7 @@ The slice (``dorl_slice``) instantiates the units below. Arrows name the channel
 Tracker operation
 -----------------
 
-A tracker is allocated at admission and freed when its last response has been handed to the response queue or line buffer and every op it issued is finished. The tag pipeline decides at T3 and, for a lookup, performs the tag write that goes with its decision in the same pass: a miss with allocation writes the victim entry pending with the new tag and owner, a write or stash hit sets dirty and updates poison, clean clears dirty, and clean-invalidate and invalidate write the entry invalid. A fill (``TpFill``) writes the reserved way valid, or invalid after a failed fill. An update (``TpUpdate``) sets poison and dirty after an uncorrectable data word. The tracker holds the set and way busy (``busy_way_t``) from a hit or allocation until its last data op on that way is finished.
+A tracker is allocated at admission and freed when every op it issued is finished and its last response has been handed to the response queue or, for a line response, read from the line buffer. The tag pipeline decides at T3 and, for a lookup, performs the tag write that goes with its decision in the same pass: a miss with allocation writes the victim entry pending with the new tag and owner, a write or stash hit sets dirty and updates poison, clean clears dirty, and clean-invalidate and invalidate write the entry invalid. A fill (``TpFill``) writes the reserved way valid, or invalid after a failed fill. An update (``TpUpdate``) sets poison and dirty after an uncorrectable data word. The tracker holds the set and way busy (``busy_way_t``) from a hit or allocation until its last data op on that way is finished.
 
 Data ops to one set and way are performed in the order ``dorl_data`` accepts them. A tracker sends a write into a reserved way only after the victim read of that way has been accepted. A read that has no response credit is sent with ``DoRdLbuf``, which puts the line in the tracker's line buffer, so the tracker can drop its way and line ordering and answer later from the line buffer.
 
@@ -1274,7 +1278,7 @@ The read port is given, in this order, to the merge read of a fill beat, the dat
 
 A request to the response or no-allocate reader that finds the port free is read in the cycle it is taken and is not stored. Otherwise it waits in its input register, and its ready stays low until it has been read, so each of these readers takes at most one request every second cycle while it is held up.
 
-The tracker is released when the line buffer accepts its response request, and its line can then be written by a new request. A held response read therefore goes ahead of the data array, whose ready is low in that cycle, and an assertion checks that no request is written over a line whose response read is held or in flight. The line leaves the read pipeline two cycles after its read and is offered to ``dorl_rspq`` at once when no older response waits. A line that is not taken in that cycle, or that has an older one ahead of it, is written into the response RAM and sent from the RAM output. A response read is made only while the RAM and the reads in flight leave room for it.
+A tracker with a line response stays allocated until its line has been read. The line buffer reports each response read with its tracker number from flops (``lrsp_read_o``, ``lrsp_read_trk_o``) in the cycle of the RAM read, and ``dorl_trk_rsp`` releases the tracker from that report. The next admission write to the tracker therefore lands after the read, and an assertion (``rsp_line_kept``) checks that no request is written over a line whose response read is held or in the RAM read stage. A held response read goes ahead of the data array, whose ready is low in that cycle, because its tracker cannot be reused until the read is made. The line leaves the read pipeline two cycles after its read and is offered to ``dorl_rspq`` at once when no older response waits. A line that is not taken in that cycle, or that has an older one ahead of it, is written into the response RAM and sent from the RAM output. A response read is made only while the RAM and the reads in flight leave room for it.
 
 Response queues
 ~~~~~~~~~~~~~~~

@@ -28,6 +28,8 @@ module dorl_trk_formal
     input logic nevt_fail_i,
     input logic crsp_ready_i,
     input logic lrsp_ready_i,
+    input logic lrsp_read_i,
+    input trk_id_t lrsp_read_trk_i,
     input logic [NumPorts-1:0] rsp_leave_i,
     input logic sop_open_i,
     input logic [SopW-1:0] sop_slot_i,
@@ -99,6 +101,7 @@ module dorl_trk_formal
   line_rsp_t crsp;
   logic lrsp_valid;
   lbuf_rsp_req_t lrsp;
+  logic lrsp_read;
   logic [NumPorts-1:0] rsp_free;
   logic [NumPorts-1:0] grant_sent;
   trk_id_t [NumPorts-1:0] grant_sent_trk;
@@ -148,6 +151,8 @@ module dorl_trk_formal
       .lrsp_req_valid_o(lrsp_valid),
       .lrsp_req_o(lrsp),
       .lrsp_req_ready_i(lrsp_ready_i),
+      .lrsp_read_i(lrsp_read),
+      .lrsp_read_trk_i(lrsp_read_trk_i),
       .rsp_free_i(rsp_free),
       .grant_sent_i(grant_sent),
       .grant_sent_trk_i(grant_sent_trk),
@@ -585,6 +590,19 @@ module dorl_trk_formal
     end
   end
 
+  // Line reads come at any later cycle, once for each taken line response and in any order.
+  logic [NumTrk-1:0] line_unread_q;
+  assign lrsp_read = lrsp_read_i && line_unread_q[lrsp_read_trk_i];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_unread_q <= '0;
+    end else begin
+      if (lrsp_read) line_unread_q[lrsp_read_trk_i] <= 1'b0;
+      if (lrsp_take) line_unread_q[lrsp.trk] <= 1'b1;
+    end
+  end
+
   // set-level step slots
   typedef enum logic [1:0] {
     SlotIdle,
@@ -858,6 +876,7 @@ module dorl_trk_formal
       assume (tp_ready_i);
       assume (crsp_ready_i);
       assume (lrsp_ready_i);
+      assume (line_unread_q == '0 || lrsp_read);
       assume (mreq_ready_i);
       assume (nreq_ready_i);
       assume (dop_ready_i);
@@ -1075,6 +1094,7 @@ module dorl_trk_formal
       if (crsp_retry) assert (may_retry_q[crsp_slot]);
       if (lrsp_take) assert (wait_q[lrsp_slot]);
       if (lrsp_take) assert (live_q[lrsp.trk] && txn_q[lrsp.trk] == lrsp_slot);
+      if (lrsp_take) assert (!line_unread_q[lrsp.trk]);
       if (data_answer) assert (wait_q[data_slot]);
       if (data_answer) assert (live_q[dop.trk] && txn_q[dop.trk] == data_slot);
       if (hop_take) assert (wait_q[hop_slot]);

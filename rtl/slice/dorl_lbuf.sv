@@ -44,6 +44,8 @@ module dorl_lbuf
     input logic lrsp_req_valid_i,
     input lbuf_rsp_req_t lrsp_req_i,
     output logic lrsp_req_ready_o,
+    output logic lrsp_read_o,
+    output trk_id_t lrsp_read_trk_o,
 
     output logic lrsp_valid_o,
     output line_rsp_t lrsp_o,
@@ -113,6 +115,8 @@ module dorl_lbuf
   lbuf_rsp_req_t rsp_want_req;
   logic rsp_go;
   logic rsp_held_d;
+  logic rsp_read_q;
+  trk_id_t rsp_read_trk_q;
 
   // read pipeline
   rd_stage_t rd_d;
@@ -183,7 +187,7 @@ module dorl_lbuf
   assign rsp_want_req = rsp_held_q ? rsp_held_req_q : lrsp_req_i;
 
   // A held response request goes ahead of the data array, which is refused by its ready in the
-  // cycle before, because the tracker was released when the request was taken.
+  // cycle before, because its tracker stays allocated until the line has been read.
   assign rsp_go = rsp_want && !merge_rd && !lrd_take && rsp_room;
   assign nrd_go = nrd_want && !merge_rd && !lrd_take && !rsp_go;
   assign rsp_held_d = rsp_want && !rsp_go;
@@ -196,12 +200,14 @@ module dorl_lbuf
       nrd_held_q  <= 1'b0;
       rsp_ready_q <= 1'b0;
       rsp_held_q  <= 1'b0;
+      rsp_read_q  <= 1'b0;
     end else begin
       lrd_ready_q <= !fill_d.merge && !rsp_held_d;
       nrd_ready_q <= !nrd_held_d;
       nrd_held_q  <= nrd_held_d;
       rsp_ready_q <= !rsp_held_d;
       rsp_held_q  <= rsp_held_d;
+      rsp_read_q  <= rsp_go;
     end
   end
 
@@ -212,11 +218,17 @@ module dorl_lbuf
     if (!rsp_held_q) begin
       rsp_held_req_q <= lrsp_req_i;
     end
+    rsp_read_trk_q <= rsp_want_req.trk;
   end
 
   assign lrd_ready_o = lrd_ready_q;
   assign nrd_ready_o = nrd_ready_q;
   assign lrsp_req_ready_o = rsp_ready_q;
+
+  // The tracker is released from this report, which comes in the cycle of the RAM read, so its
+  // next admission write lands after the read.
+  assign lrsp_read_o = rsp_read_q;
+  assign lrsp_read_trk_o = rsp_read_trk_q;
 
   always_comb begin
     rd_d = '0;
@@ -449,8 +461,8 @@ module dorl_lbuf
   assign line_poison_o = poison_q;
 
   // A response line that the response queue does not take at once waits in a RAM queue,
-  // because the tracker is released when its response request is accepted and its line may be
-  // overwritten before the response queue takes it.
+  // because the tracker is released once its line has been read and the line may be overwritten
+  // before the response queue takes it.
   always_comb begin
     rsp_out = '0;
     rsp_out.kind = RspData;
@@ -505,6 +517,8 @@ module dorl_lbuf
   `DORL_ASSERT(
       rsp_line_kept,
       adm_wr_valid_i |-> !(rsp_held_q && (rsp_held_req_q.trk == adm_wr_trk_i)) && !(rd1_q.valid && (rd1_q.kind == RdRsp) && (rd1_q.trk == adm_wr_trk_i)))
+  `DORL_ASSERT(lrsp_read_with_rd1,
+               rsp_read_q |-> rd1_q.valid && (rd1_q.kind == RdRsp) && (rd1_q.trk == rsp_read_trk_q))
   `DORL_ASSERT(lrsp_req_kept, lrsp_req_valid_i && !lrsp_req_ready_o |=> lrsp_req_valid_i)
   `DORL_ASSERT(lrsp_req_stable, lrsp_req_valid_i && !lrsp_req_ready_o |=> $stable(lrsp_req_i))
   `DORL_ASSERT(lrsp_head_held, rsp_head && !lrsp_ready_i |=> rsp_head && $stable(lrsp_o))

@@ -127,6 +127,8 @@ module dorl_slice
   logic lrsp_req_valid;
   lbuf_rsp_req_t lrsp_req;
   logic lrsp_req_ready;
+  logic lrsp_read;
+  trk_id_t lrsp_read_trk;
   logic [NumPorts-1:0] rsp_free;
   logic [NumPorts-1:0] grant_sent;
   trk_id_t [NumPorts-1:0] grant_sent_trk;
@@ -234,6 +236,8 @@ module dorl_slice
       .lrsp_req_valid_o(lrsp_req_valid),
       .lrsp_req_o(lrsp_req),
       .lrsp_req_ready_i(lrsp_req_ready),
+      .lrsp_read_i(lrsp_read),
+      .lrsp_read_trk_i(lrsp_read_trk),
       .rsp_free_i(rsp_free),
       .grant_sent_i(grant_sent),
       .grant_sent_trk_i(grant_sent_trk),
@@ -382,6 +386,8 @@ module dorl_slice
       .lrsp_req_valid_i(lrsp_req_valid),
       .lrsp_req_i(lrsp_req),
       .lrsp_req_ready_o(lrsp_req_ready),
+      .lrsp_read_o(lrsp_read),
+      .lrsp_read_trk_o(lrsp_read_trk),
       .lrsp_valid_o(lrsp_valid),
       .lrsp_o(lrsp),
       .lrsp_ready_i(lrsp_ready),

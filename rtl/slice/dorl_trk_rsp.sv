@@ -19,6 +19,8 @@ module dorl_trk_rsp
     output logic lrsp_req_valid_o,
     output lbuf_rsp_req_t lrsp_req_o,
     input logic lrsp_req_ready_i,
+    input logic lrsp_read_i,
+    input trk_id_t lrsp_read_trk_i,
     input logic [NumPorts-1:0] rsp_free_i,
 
     output logic mrel_valid_o,
@@ -371,7 +373,8 @@ module dorl_trk_rsp
     lrsp_req_o.txn = lrsp_pay.txn;
   end
 
-  // a tracker stays allocated until its response has left the output register
+  // A tracker with a line response stays allocated until the line buffer has read the line,
+  // because the next admission to the tracker rewrites it.
   logic [NumTrk-1:0] rsp_acc_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -382,8 +385,8 @@ module dorl_trk_rsp
       if (crsp_valid_o && crsp_ready_i && crsp_from_trk_q) begin
         rsp_acc_q[crsp_trk_q] <= 1'b1;
       end
-      if (lrsp_req_valid_o && lrsp_req_ready_i) begin
-        rsp_acc_q[lrsp_q.trk] <= 1'b1;
+      if (lrsp_read_i) begin
+        rsp_acc_q[lrsp_read_trk_i] <= 1'b1;
       end
     end
   end
@@ -482,6 +485,8 @@ module dorl_trk_rsp
   // checks
   `DORL_ASSERT_KNOWN(crsp_valid_known, crsp_valid_o)
   `DORL_ASSERT_KNOWN(lrsp_req_valid_known, lrsp_req_valid_o)
+  `DORL_ASSERT_KNOWN(lrsp_read_known, lrsp_read_i)
+  `DORL_ASSERT(lrsp_read_trk_in_range, lrsp_read_i |-> (32'(lrsp_read_trk_i) < NumTrk))
   `DORL_ASSERT(crsp_held, crsp_valid_o && !crsp_ready_i |=> crsp_valid_o && $stable(crsp_o))
   `DORL_ASSERT(lrsp_req_held, lrsp_req_valid_o && !lrsp_req_ready_i |=> lrsp_req_valid_o && $stable
                               (lrsp_req_o))

@@ -34,6 +34,7 @@ module tb_trk;
   int pct_mem_ready;
   int pct_crsp_ready;
   int pct_lrsp_ready;
+  int pct_lrsp_late;
   int pct_pop;
   int pct_issue;
   int mem_lat_min;
@@ -91,6 +92,8 @@ module tb_trk;
   logic lrsp_req_valid;
   lbuf_rsp_req_t lrsp_req;
   logic lrsp_req_ready;
+  logic lrsp_read;
+  trk_id_t lrsp_read_trk;
   logic [NumPorts-1:0] rsp_free;
   logic [NumPorts-1:0] grant_sent;
   trk_id_t [NumPorts-1:0] grant_sent_trk;
@@ -150,6 +153,8 @@ module tb_trk;
       .lrsp_req_valid_o(lrsp_req_valid),
       .lrsp_req_o(lrsp_req),
       .lrsp_req_ready_i(lrsp_req_ready),
+      .lrsp_read_i(lrsp_read),
+      .lrsp_read_trk_i(lrsp_read_trk),
       .rsp_free_i(rsp_free),
       .grant_sent_i(grant_sent),
       .grant_sent_trk_i(grant_sent_trk),
@@ -275,6 +280,7 @@ module tb_trk;
   bit t_line_poison[NumTrk];
   bit t_ue[NumTrk];
   bit t_rd_lbuf[NumTrk];
+  bit t_line_unread[NumTrk];
   int t_done_cycle[NumTrk];
   int t_decide_cycle[NumTrk];
 
@@ -344,6 +350,7 @@ module tb_trk;
     logic [511:0] data;
     int trk;
   } rq_t;
+  rq_t lbuf_read_q[$];
   rq_t lbuf_out_q[$];
 
   typedef struct {
@@ -516,9 +523,8 @@ module tb_trk;
   endfunction
 
   function automatic void trk_try_finish(int n);
-    if (t_req[n] >= 0 && trk_access_done(
-            n
-        ) && e_rsp[n] == RouteNone && !e_mrel[n] && !e_notice[n] && !e_drop[n]) begin
+    if (t_req[n] >= 0 && trk_access_done(n) && e_rsp[n] == RouteNone && !t_line_unread[n] &&
+        !e_mrel[n] && !e_notice[n] && !e_drop[n]) begin
       t_req[n] = -1;
       t_done_cycle[n] = cycle;
     end
@@ -550,6 +556,7 @@ module tb_trk;
     t_fill_poison[n] = 0;
     t_ue[n] = 0;
     t_rd_lbuf[n] = 0;
+    t_line_unread[n] = 0;
     t_vic_fly[n] = 0;
     t_inpipe[n] = 0;
     t_decided[n] = 0;
@@ -1602,10 +1609,11 @@ module tb_trk;
         rr.src = lrsp_req.src;
         rr.txn = lrsp_req.txn;
         rr.slice = SliceW'(SliceId);
-        lbuf_out_q.push_back('{due: cycle + int'(LbufRdLatency), r: rr, data: lb_data[n], trk: n
-                             });
+        // The line buffer may hold a taken request for a few cycles before it reads the line.
+        lbuf_read_q.push_back('{due: cycle + 1 + (chance(pct_lrsp_late) ? $urandom_range(1, 6) : 0),
+                                r: rr, data: '0, trk: n});
         e_rsp[n] = RouteNone;
-        trk_try_finish(n);
+        t_line_unread[n] = 1;
       end
     end
   endfunction
@@ -1613,6 +1621,22 @@ module tb_trk;
   task automatic drive_rsp();
     crsp_ready = chance(pct_crsp_ready);
     lrsp_req_ready = chance(pct_lrsp_ready);
+
+    // line reads, one a cycle in order of the take
+    lrsp_read = 0;
+    lrsp_read_trk = '0;
+    if (lbuf_read_q.size() != 0 && lbuf_read_q[0].due <= cycle) begin
+      rq_t e;
+      e = lbuf_read_q.pop_front();
+      lrsp_read = 1;
+      lrsp_read_trk = trk_id_t'(e.trk);
+      e.data = lb_data[e.trk];
+      e.due = cycle + int'(LbufRdLatency) - 1;
+      lbuf_out_q.push_back(e);
+      t_line_unread[e.trk] = 0;
+      trk_try_finish(e.trk);
+    end
+
     while (lbuf_out_q.size() != 0 && lbuf_out_q[0].due <= cycle) begin
       rq_t e;
       e = lbuf_out_q.pop_front();
@@ -1946,6 +1970,7 @@ module tb_trk;
     pct_mem_ready = 80;
     pct_crsp_ready = 90;
     pct_lrsp_ready = 80;
+    pct_lrsp_late = 25;
     pct_pop = 70;
     pct_issue = 60;
     mem_lat_min = 4;
@@ -2086,6 +2111,7 @@ module tb_trk;
         pct_dop_ready = 100;
         pct_crsp_ready = 100;
         pct_lrsp_ready = 100;
+        pct_lrsp_late = 0;
         pct_pop = 100;
         pct_replay = 0;
         pct_park = 0;
@@ -2137,6 +2163,8 @@ module tb_trk;
     devt = '0;
     crsp_ready = 0;
     lrsp_req_ready = 0;
+    lrsp_read = 0;
+    lrsp_read_trk = '0;
     rsp_free = '0;
     grant_sent = '0;
     grant_sent_trk = '0;
