@@ -10,6 +10,15 @@ No entry is open.
 
 The failures below were found on earlier RTL, and their cases pass on the current RTL and stay in the list.
 
+### A line buffer response held behind other reads can be overwritten (axi)
+
+    ./build/axi/Vdorl_top --seed 12 --traffic stash_mix --cycles 5000 --bp 0.1
+    ./build/axi/Vdorl_top --seed 14 --traffic stash_mix --cycles 5000 --bp 0.1
+
+On commit fbad85c both runs stop on the `dorl_lbuf` assertion `rsp_line_kept`, in slice 2 at cycle 2263 and in slice 4 at cycle 4904, with no wrong response seen before it. A tracker was released when the line buffer took its response request, the request then waited in the line buffer behind a merge read, a data array line read or a full response queue, and a new request admitted to the same tracker wrote the line before the held response had read it. The specification requires every returned line to carry the data of its own request, so the admission write must wait until the line has been read. The two seeds pass on later RTL for reasons of timing alone, so they do not show the fix, and are not listed cases.
+
+A tracker with a line response is now released when the line buffer reports the read of its line, from a register in the cycle of the RAM read.
+
 ### A resend sent in time after a grant held in the slice is refused
 
     ./build/ring/Vdorl_top --seed 89 --test rsv_grant_held
