@@ -221,7 +221,7 @@ At 15,675 s of CPU time the run would take at least 1,960 s on eight idle cores 
 - Timing at 575 MHz meets the clock but not its 150 ps margin. `make synth-pnr` (commit 1e005f6) has no failing endpoint and a worst slack of 131.6 ps, inside the tracker (an entry's state into a credit arbiter of `dorl_trk_rsp`). Each entry now gives its credit request as one flop per port, and the whole tracker alone (`bash syn/synth.sh pnr dorl_trk`) has 539.7 ps on that path, but `make synth-pnr` was not run on the present RTL. The tracker alone fails by 51.8 ps from its `req_i` input through admission into the entry registers, under the flop-side port budget (`doc/design_review.rst`, row 40), `dorl_trk_retry` alone has 129.4 ps from `req_src_i` into the reservation rank register, and the outputs of `dorl_sop` alone have 119.1 ps (`mrange_valid_o`) and 136.9 ps (`sop_set_o`). `make synth` was last run on commit be82518, before the changes that removed the pnr-size failures, and there the slice fails by 108.0 ps in the tracker and the whole design has 122.5 ps at the slices' `req_i`. Both are the second attempt at the registered-boundary structure.
 - `make boundary` (ring build, commit 1e005f6) lists 4 port buses with logic at both ends, all in the admission of a new request: `adm_valid_o` and `adm_trk_o` of `dorl_trk_retry`, `adm_clear_o` of `dorl_trk_adm` and `adm_wr_mask_o` of `dorl_trk_req` (`doc/design_review.rst`, row 40). The axi build's whole-design synthesis was stopped before it finished on this commit, so its boundary list was not taken.
 - The output ports of a unit timed alone miss the 150 ps margin where they are driven straight from a register file macro (about 80 ps against the 300 ps flop-side budget), because the macro's clock-to-output is 218 ps.
-- Layout passed for `dorl_stash`, `dorl_ras`, `dorl_notice_arb`, `dorl_mem` and `dorl_cfg` on the present RTL. `dorl_ingress_ring` needed 10,010 hold buffers at its FIFO macros on earlier RTL and has not finished the flow, and the other thirteen blocks have not been through the flow on this RTL. `make synth` was not run on this RTL.
+- Layout passed for `dorl_stash`, `dorl_ras`, `dorl_notice_arb`, `dorl_mem` and `dorl_cfg` on the present RTL. `dorl_ingress_ring` misses after two attempts: on commit fbad85c it stopped in clock tree synthesis, where 7,632 hold buffers for 2,199 endpoints at its FIFO macro write data (worst -152.5 ps) could not be placed and -63.3 ps of setup slack was left, and its best run (commit be82518, earlier RTL) passed clock tree synthesis with 10,010 hold buffers and -22.6 ps of setup slack (`doc/implementation.rst`, Layout). The other thirteen blocks have not been through the flow on this RTL. `make synth` was not run on this RTL.
 - The whole-design cell count rose to 298,598 at the pnr size (`make synth-pnr`, commit 1e005f6) with the output registers, skid buffers and capture registers of the registered boundaries. The cell budgets of the area revision stay missed and are not worked on for their own sake (`doc/implementation.rst`).
 - Formal proofs (`make formal`): the ring credit properties and the tracker count invariants are proved. The tracker ordering and nothing-lost tasks, with the tag pipeline's read hit op now in the harness, are bounded at 15 to 19 cycles, and a cover found no full round of retry, grant, resend, fill and answer within 25 cycles, so the depths do not cover two rounds. `abc pdr` did not close `trk_order_line_write` in 600 s (`doc/implementation.rst`, Formal proofs).
 - The rumur models finish within five minutes only after cuts: the two-port pipeline checks run with three requests, which leaves out a later request of the running port behind the stalled one (`doc/models.rst`).
