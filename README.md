@@ -115,7 +115,7 @@ The output ports of a unit are on the flop side of their boundary, which the con
 
 `make synth` on commit be82518 (the RTL before the entry, channel, data array, line buffer, response port and step changes) gives the full size 2,135,578 cells and 2,308 macros. The slice alone fails 575 MHz by 108.0 ps on 39 endpoints, all in the tracker, from an entry's state into the tag request arbiter of `dorl_trk_req`. The whole design with the slice timing model has no failing endpoint and a worst slack of 122.5 ps, from the request crossbar's output register into `req_i` of each slice. `make synth` was not run on the present RTL.
 
-`make pnr BLOCK=NAME PNR_STAGE=finish` took `dorl_stash` and `dorl_ras` (commit 1e005f6), `dorl_notice_arb` (commit bba67d4) and `dorl_mem` (commit be82518), all on the present RTL, through the whole flow with every net routed, no router DRC violation and positive setup slack at WC and hold slack at BC (`doc/implementation.rst`, Layout). `dorl_cfg` passed on RTL that has changed since. `dorl_ingress_ring` passed clock tree synthesis on commit be82518 with 10,010 hold buffers at its FIFO macros and -22.6 ps of setup slack, and was stopped in global routing. The other blocks were not run on this RTL. `make gl_check` passed on the `make synth-pnr` netlist of commit 1e005f6: the RAM mapping comparison of all eleven wrapper sizes, every control output known after reset from unknown state, and a ring write answered with an ok completion after 39 cycles and its read-back with the written data after 13 cycles.
+`make pnr BLOCK=NAME PNR_STAGE=finish` took `dorl_stash` and `dorl_ras` (commit 1e005f6), `dorl_notice_arb` (commit bba67d4), `dorl_mem` (commit be82518) and `dorl_cfg` (commit fbad85c), all on the present RTL, through the whole flow with every net routed, no router DRC violation and positive setup slack at WC and hold slack at BC (`doc/implementation.rst`, Layout). `dorl_ingress_ring` stopped in clock tree synthesis on its hold buffers at the FIFO macros (Known issues). The other blocks were not run on this RTL. `make gl_check` passed on the `make synth-pnr` netlist of commit 1e005f6: the RAM mapping comparison of all eleven wrapper sizes, every control output known after reset from unknown state, and a ring write answered with an ok completion after 39 cycles and its read-back with the written data after 13 cycles.
 
 ## Continuous integration
 
