@@ -73,7 +73,7 @@ Measured on both builds with seed 1 by the measurement cases (`latency`, `bandwi
 |---|---|---|---|
 | unloaded read-hit latency | 14 cycles or less | 14 cycles | 14 cycles |
 | added latency of a corrected read | 4 cycles or less | 4 cycles | 4 cycles |
-| hit bandwidth per loaded slice, 25 % writes, 10 % malformed | 28.8 B/cycle | 35.4 B/cycle | 30.9 B/cycle |
+| hit bandwidth per loaded slice, 25 % writes, 10 % malformed | 28.8 B/cycle | 35.2 B/cycle | 30.8 B/cycle |
 | victim partition misses alone and with a thrashing neighbour | identical | 260 and 260 | 260 and 260 |
 | memory read bandwidth per slice on a miss stream, averaged over the eight slices | 32 B/cycle (0.5 misses per cycle) | 20.9 B/cycle | 7.1 B/cycle |
 | injected 1- and 2-bit data errors at 1e-3 per word over 12,000 cycles of random traffic (`correction_1bit`, `correction_2bit`) | all corrected | 29 and 18 words injected, 17 and 10 read and corrected, the others overwritten or not read, no wrong data | 19 and 10 words injected, 9 and 5 read and corrected, the others overwritten or not read, no wrong data |
@@ -83,7 +83,7 @@ Measured on both builds with seed 1 by the measurement cases (`latency`, `bandwi
 | cycles added to a partition clean by four neighbouring full 16-way sets of one slice (`maint_step_hold`) | 160 cycles or less (32 + 2 × 64) | 90 cycles | 90 cycles |
 | added wait of a read of those sets during the cleans (`maint_step_hold`) | 416 cycles or less (160 and 4 for each covered line) | 132 cycles (175 with cleans, 43 without) | 132 cycles (175 with cleans, 43 without) |
 
-The rows above come from a `.ci/run` of commit 1e005f6, except the `ecc_words` counts, which come from the RTL before the tracker blocks. The `correction_1bit`, `correction_2bit` and `correction_3bit` cases were run again on commit fbad85c and gave the same counts on both builds. The `ecc_words` cases were started on that commit and stopped before they finished, so their counts are still those of the earlier RTL. Together the two builds injected 1,354, 1,416 and 1,426 words of weight 1, 2 and 3 in those earlier runs.
+The rows above come from the `.ci/run` of commit a392f44, except the `ecc_words` counts, which come from the RTL before the tracker blocks. The `correction_1bit`, `correction_2bit` and `correction_3bit` cases were run again on commit fbad85c and gave the same counts on both builds. The `ecc_words` cases were started on that commit and stopped before they finished, so their counts are still those of the earlier RTL. Together the two builds injected 1,354, 1,416 and 1,426 words of weight 1, 2 and 3 in those earlier runs.
 
 Synthesis of each unit alone (`bash syn/synth.sh SIZE MODULE`, Yosys with OpenSTA at the WC corner, no wire parasitics) at 575 MHz has no failing endpoint in any layout block. Cells are those of the unit in `make synth-pnr` on commit 1e005f6. The slack inside a unit is that of its paths between its own flops and macros, measured on each unit's change before it was merged into that commit (`dorl_mem` on commit be82518, whose RTL it shares, and `dorl_trk_req` on commit fbad85c). Every unit keeps the 150 ps margin inside. The worst path of `dorl_trk_req` at the full size runs from the request input, on the flop side of its boundary, straight into the write data of its payload RAMs. The full size of `dorl_ingress_ring`, `dorl_hash` and `dorl_ingress_axi_port` was not run on this RTL.
 
@@ -119,7 +119,7 @@ The output ports of a unit are on the flop side of their boundary, which the con
 
 ## Continuous integration
 
-`.ci/run` installs the Debian and Python packages, checks that the tools are present and runs every check as one pool of items, with as many items at a time as `nproc` gives cores. Nothing is kept under HOME. ccache keeps its objects under `build`, so a mutant build takes from the cache every object that its fault did not change.
+`.ci/run` installs the Debian and Python packages, checks that the tools are present and hands every check to `.ci/pool` as one pool of items, with as many items at a time as `nproc` gives cores. Nothing is kept under HOME, and ccache keeps its objects under `build`, so a mutant build compiles only what its fault changed.
 
 | item | command | waits for |
 |---|---|---|
@@ -128,93 +128,23 @@ The output ports of a unit are on the flop side of their boundary, which the con
 | `elab-VARIANT`, `elab-VARIANT-pnr` | `syn/elab.sh` of one build and size | |
 | `case-VARIANT-CASE` | `dv/tests/run_tests.sh VARIANT 1 CASE`, one case of `dv/tests/tests.txt` | `build-VARIANT` |
 | `formal-TASK` | `dv/formal/run.sh TASK`, one SymbiYosys task | |
-| `unit-ecc`, `unit-tagpipe-SIZE`, `unit-trk-SIZE` | one unit testbench at one size (full or pnr) | |
+| `unit-ecc`, `unit-tagpipe-SIZE`, `unit-trk-SIZE` | one unit testbench at one size | |
 | `mutant-ID` | `dv/mutants/run_mutants.sh --row ID`, one row of `dv/mutants/mutants.tsv` | the build or unit testbench that the row runs |
 
-An item starts once the item it waits for has passed, and an item whose prerequisite failed does not run and fails. Items start in order of their cost plus the cost of the longest item that waits for them, so the builds and the unit testbenches lead and the pool ends on short items. The costs come from `.ci/costs.txt`, which `.ci/costs.sh` writes from the status files of a run and which is used for nothing but this order. They are CPU seconds, except for a proof, which is given its wall time because SymbiYosys does not count a solver that was stopped at its time-out. An item without a listed cost is ranked by a rough figure for its kind (600 s for a build or a unit testbench, 300 s for a mutant row, 150 s for a full-size lint or elaboration and 30 s at the pnr size, 100 s for a proof and 60 s for anything else).
+Items start in order of their own cost plus that of the longest item that waits for them, so the builds and the unit testbenches lead. The costs are read from `.ci/costs.txt`, which `.ci/costs.sh` generates from the status files of a run and which is used for nothing but this order. Every item writes `build/ci/ITEM.log` and `build/ci/ITEM.status` (exit code, wall time and CPU time). After the pool the case, mutant and proof verdicts are collected, a case, row or task that left no result fails, and `coverage` reads the data of the same builds and unit runs. A top-level case may run 1,200 s (2,400 s inside a mutant row), a mutant row 2,400 s and a proof task 450 s. A mutant row stops at the first case that fails, and a kill needs that case's own FAIL summary.
 
-Every item writes `build/ci/ITEM.log` and `build/ci/ITEM.status` (exit code, wall time and CPU time in seconds). Once the pool is empty, the case, mutant and proof verdicts are collected from what the items left (`run_tests.sh` with `CASE_REPORT=1`, `run_mutants.sh --report` and `dv/formal/run.sh --report`), and a case, row or task that left no result fails. Every item must have passed. `coverage` then runs on the data that the same builds and unit runs wrote, and the run ends with the CPU time of each kind of item and the total.
+`.ci/run` of commit a392f44 in a clean clone with an empty HOME, on an otherwise idle machine with eight cores, passed in 2,154 s with 16,691 s of CPU time. Every item passed: 142 top-level cases (74 ring, 68 axi), every proof task as listed in `doc/implementation.rst` (Formal proofs), the five unit testbench items, and the 29 mutant rows (27 caught, row 4 proved equivalent and row 30 waived). `coverage` found 99.3 % of lines and 99.2 % of branches and 145 cover points hit, none missed.
 
-| limit | value |
-|---|---|
-| top-level case | 1,200 s, and 2,400 s in a mutant row, where a fault can keep a case running to its cycle watchdog |
-| mutant row | 2,400 s |
-| proof task | 1,260 s, around the 1,200 s of its `.sby` file |
+| kind | items | CPU time |
+|---|---|---|
+| build | 2 | 943 s |
+| case | 142 | 5,243 s |
+| mutant | 29 | 4,963 s |
+| unit | 5 | 2,807 s |
+| formal | 17 | 1,742 s |
+| lint, slang and elab | 10 | 969 s |
 
-The limits do not depend on the core count, because every item has a core to itself. A build uses more than one core for its compile jobs, so the pool is overcommitted while the two builds run. The tracker testbench runs one run at a time (`UNIT_JOBS=1`), and a tracker mutant row stops right after its first failing run.
-
-A top-level mutant build must use the job count of the main build (`MUTANT_BUILD_JOBS`), because Verilator groups its output files by that count and a build with other groups misses the cache. The tracker testbench is built with `--output-groups 0`, so a mutant build recompiles only the files that its fault changed. For row 10 that made no difference (106 s of CPU time without groups, 21 of 61 objects compiled, and 104 s with two groups, against 614 s for the full build), because its fault fell outside the group that holds the large testbench coroutines. A fault inside that group would recompile all of it. A mutant row of the ECC testbench takes the galois reference results from the `unit-ecc` item (`DORL_ECC_VECTORS`) when they were written by the same `ecc_ref.py` with the same seed, because they do not depend on the RTL.
-
-### Mutant rows
-
-Every row of `dv/mutants/mutants.tsv` runs in CI as its own item, and a row leaves the table only when its line is gone or it no longer builds. A top-level row runs its cases one at a time and stops at the first that fails. Where it was measured, the row names first the case that catches its fault at the least cost, and the other cases follow from the shortest to the longest. `run_mutants.sh` fails the run when a tool is missing or a row's unit is not enabled, and it fails a row whose line text is not found, that does not build, that survives without a waiver or an equivalence proof, or whose case crashes, hangs or runs out of time. A kill needs a case that ends with its own FAIL summary, or a unit testbench log with a verdict, so a crash or a hang is never counted as one.
-
-| row | unit | build | first case, measured to catch (wall time) | CPU time of the row |
-|---|---|---|---|---|
-| 19 | ras | ring | `regs` (17 s) | 197 s |
-| 20 | lbuf | ring | `stuck_port` (15 s) | 156 s |
-| 21 | mem | ring | `smoke` (6 s) | 179 s |
-| 22 | evict | ring | `wb_error` (68 s) | 210 s |
-| 32 | data | ring | `random` (227 s) | 259 s |
-| 36 | ras | ring | `lost_entry_setway`, which runs 82,247 cycles before it ends (588 s of wall time under load) | 410 s |
-| 37 | ras | ring | `ce_retire` (562 s of wall time under load), after `lost_entry_setway` passed | 398 s |
-| 38 | ras | ring | `scrub_ce_demand` (27 s), after the six shorter cases passed | 399 s, of which about 340 s of wall time went to the six passing cases |
-| 39 | front | ring | `link_errors` (36 s) | 102 s |
-
-These rows were run in a clean clone, one or two at a time with a build job count of 2, while the machine carried a load of 25 to 45. The other top-level rows name their cases from the shortest to the longest as timed in a `make test` on the same RTL, and which of their cases catches first was not measured.
-
-### Run time
-
-The pool as a whole has not been run. The figures below are the CPU times (user plus system) of pieces run one or two at a time in this worktree while the machine carried a load of 30 to 40 on eight cores, and of the last full run of the earlier four-chain schedule (below), at a load of 15 to 20. CPU time under load runs high, as one case took 15 s of CPU time under load against 8 s on a quieter machine.
-
-| piece | CPU time |
-|---|---|
-| tracker testbench build, full size, empty cache | 614 s |
-| tracker mutant build of row 10 from that cache | 106 s (21 of 61 objects compiled), and 104 s with two output groups |
-| tracker runs `order` and `reads`, full size | 20 s and 8 s each |
-| galois reference of the ECC testbench (`ecc_ref.py`, seed 1, one process) | 288 s |
-| `unit-ecc` item, 48 checks passed, with the reference at two processes | 420 s |
-| `mutant-1` item after it, killed, with the reference taken from `unit-ecc` | 51 s |
-| `trk_cover_events` with `smtbmc yices` | 97 s |
-| `trk_cover_events` with `smtbmc bitwuzla` | stopped after about 100 s, before the last cover was reached |
-| `tagpipe_tag_once` with `abc bmc3` (the earlier run) and with `smtbmc yices` | 143 s, and stopped at step 23 of 28 after about 150 s |
-| `trk_order_set` with `abc bmc3` (the earlier run) and with `smtbmc yices` | 39 s, and stopped at step 16 of 17 after more than 53 s |
-| `formal-ring_credit_req_credits` and `formal-ring_credit_rsp_credits` items | 9 s and 7 s |
-| `lint-ring-pnr`, `slang-ring` and `slang-axi` items | 21 s, 2 s and 2 s |
-| Yosys in `elab-ring-pnr` (the earlier run, from its log) and the `elab-axi-pnr` item | 29 s and 66 s |
-| `unit-tagpipe-pnr` item, 18 runs passed, most of it the `--timing` build | 289 s |
-
-Every proof keeps its engine and depth, because each alternative that was tried was slower than the present engine.
-
-| kind | items | CPU time in the last full run | change |
-|---|---|---|---|
-| build | 2 | 1,094 s | none |
-| case | 140 | 4,495 s for 136 cases | none |
-| mutant, top-level rows | 15 | 3,138 s | none |
-| mutant, unit rows | 14 | 2,855 s | four ECC rows no longer run the galois reference, and a tracker row stops after its first failing run |
-| unit | 5 | 2,367 s | none |
-| lint, slang and elab | 10 | 899 s | none |
-| formal | 17 | 816 s | none |
-| coverage | 1 | 11 s | none |
-
-The earlier run's 15,675 s of CPU time, less the galois reference in the four ECC mutant rows (4 × 288 s), leaves about 14,500 s. Spread evenly, that is about 1,810 s on eight cores and 7,260 s on two, just past the 1,800 s and 7,200 s limits at the loaded figures. The run meets both limits only if CPU time on an idle machine is lower than under load, as the one case timed both ways suggests (15 s against 8 s). The longest chains of the pool are a build followed by the longest top-level mutant row (about 550 s and 410 s of CPU time under load) and the full-size tracker testbench followed by a tracker mutant row (about 1,030 s and 200 s), both shorter than the even spread on eight cores. Neither estimate was checked by a run of the pool.
-
-### Last full run
-
-`.ci/run` of commit 1e005f6, which then ran four chains of stages side by side, in a clean clone with an empty HOME took 4,588 s on eight cores and 15,675 s of CPU time, while layout, synthesis and gate-level jobs shared the machine at a load of 15 to 20. Its case time limit was then 600 s, and both `rsp_last_credit` cases ran out of it after 229 and 221 s of CPU time. Run alone on the same commit, the ring case passes in 229 s, so the limit is now 1,200 s.
-
-| stage | result | wall time | CPU time |
-|---|---|---|---|
-| lint_elab | both builds at both sizes clean | 1,189 s | 899 s |
-| formal | every task as listed in `doc/implementation.rst` (Formal proofs), none failed | 1,185 s | 816 s |
-| build | both simulation models with coverage | 1,347 s | 1,094 s |
-| test | 136 top-level cases pass (71 ring, 65 axi), `rsv_grant_held` and `axi_turn` fail as listed, and `rsp_last_credit` ran out of time on both builds | 1,744 s after the build | 4,495 s |
-| unit | the unit testbenches of `dorl_ecc` (48 runs), `dorl_tagpipe` (39) and `dorl_trk` (56) pass | 3,411 s | 2,367 s |
-| mutants_unit | 14 unit testbench rows: 13 caught and row 4 proved equivalent | 1,167 s after unit | 2,855 s |
-| mutants_top | 15 top-level rows: 13 caught, rows 28 and 30 waived | 1,855 s after the build | 3,138 s |
-| coverage | 99.3 % of lines and 99.3 % of branches, 145 cover points hit and none missed | 10 s | 11 s |
-
-At 15,675 s of CPU time the run would take at least 1,960 s on eight idle cores and 7,840 s on two, past both the 30-minute and the 120-minute limit, if CPU time under load is the same as on an idle machine. The CPU time of one case under load was about twice its time on a quieter machine (`first_access`, 15 s against 8 s), so these figures are upper bounds, and the wall time on an idle machine was not measured.
+The longest items were `unit-trk-full` and `unit-trk-pnr` (838 s of CPU time each, most of it the `--timing` build), `formal-trk_answer_bound` (853 s) and `formal-trk_grant_bound` (505 s). `.ci/costs.txt` now holds the costs of this run. The run misses the 30 minutes on eight cores, and at its CPU time it would take at least 8,350 s on two cores, past the 120 minutes (Known issues).
 
 ## Known issues
 
@@ -230,5 +160,5 @@ At 15,675 s of CPU time the run would take at least 1,960 s on eight idle cores 
 - A victim read of a clean does not write its corrected words back into the array, and an uncorrectable word it finds does not poison the line that stays cached, so the next read of the line finds and counts the same error again, and a way can be retired after one correctable error (`doc/design_review.rst`, rows 44 and 45).
 - A resend can take a later reservation of its source whose grant has not yet left the slice, when the source's earlier reservation expired while the resend was on its way. If that tracker is granted again before the first grant leaves, the new reservation is armed early. A generation bit in a spare `txn` bit of the grant would close it.
 - Mutants (`dv/mutants/mutants.tsv`, deliberate test bugs applied to copies only): rows 23 and 34 left the table because their lines are gone, row 30 is waived with its reason, row 4 is proved equivalent by eqy, and row 28 is caught by `axi_turn`.
-- The CI time of 30 minutes on eight cores and 120 minutes on two was not shown. The last run took 4,588 s and 15,675 s of CPU time on a shared machine, which bounds the idle run at about 1,960 s on eight cores and 7,840 s on two, and no run was made on an idle machine (Continuous integration).
+- `.ci/run` misses its time limits. On an idle eight-core machine it took 2,154 s and 16,691 s of CPU time (Continuous integration), so it would take at least 8,350 s on two cores, past 120 minutes. The tracker testbench builds with `--timing` (838 s of CPU time per size) and the mutant rows (4,963 s) are the largest parts after the cases.
 - The `ecc_words` counts come from the RTL before the tracker blocks and were not rerun, because each ring case takes about 50 minutes. `make measure` itself was not run on this RTL.
