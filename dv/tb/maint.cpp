@@ -492,10 +492,26 @@ struct HotWait {
   uint64_t reads = 0;
 };
 
+constexpr size_t kTimedReadsOutstanding = 3;
+
+// each of ports 0 and 1 offers a read of one of the lines on half of the cycles, and its wait is kept
+void offer_timed_reads(Env& env, const std::vector<uint64_t>& lines, int part, const std::shared_ptr<HotWait>& wait) {
+  for (int port = 0; port < 2; port++) {
+    if (env.ports[port]->pending() >= kTimedReadsOutstanding || !env.rng.chance(0.5)) continue;
+    const uint64_t offered = g_now;
+    env.offer(port, read_req(lines[env.rng.below(uint32_t(lines.size()))], part), [wait, offered](const Done& answer) {
+      wait->reads++;
+      if (answer.t_done - offered > wait->longest) {
+        wait->longest = answer.t_done - offered;
+        wait->sent_at = offered;
+      }
+    });
+  }
+}
+
 // Ports 0 and 1 read the hot lines with few reads outstanding, so a read waits in the slice and not in the
 // driver. With scrub on the run lasts one pass, which steps through the hot set once.
 HotWait hot_set_waits(Env& env, const std::vector<uint64_t>& lines, int part, bool scrub, uint64_t cycles) {
-  constexpr size_t kOutstanding = 3;
   auto wait = std::make_shared<HotWait>();
   bool done = false;
   uint64_t before = 0;
@@ -509,17 +525,7 @@ HotWait hot_set_waits(Env& env, const std::vector<uint64_t>& lines, int part, bo
   }
   uint64_t polled = g_now;
   while (!done && !g_stop) {
-    for (int port = 0; port < 2; port++) {
-      if (env.ports[port]->pending() >= kOutstanding || !env.rng.chance(0.5)) continue;
-      const uint64_t offered = g_now;
-      env.offer(port, read_req(lines[env.rng.below(uint32_t(lines.size()))], part), [wait, offered](const Done& answer) {
-        wait->reads++;
-        if (answer.t_done - offered > wait->longest) {
-          wait->longest = answer.t_done - offered;
-          wait->sent_at = offered;
-        }
-      });
-    }
+    offer_timed_reads(env, lines, part, wait);
     env.step();
     if (!scrub) {
       done = g_now - start >= cycles;
@@ -634,7 +640,6 @@ namespace {
 // ports 0 and 1 read the set with few reads outstanding, while partition cleans run one after another or, with no
 // cleans, for a fixed time
 HotWait sweep_waits(Env& env, const std::vector<uint64_t>& lines, int part, int cleans, uint64_t cycles) {
-  constexpr size_t kOutstanding = 3;
   auto wait = std::make_shared<HotWait>();
   MaintCmd cmd;
   cmd.op = DORL_MAINT_CLEAN;
@@ -652,17 +657,7 @@ HotWait sweep_waits(Env& env, const std::vector<uint64_t>& lines, int part, int 
       started++;
     }
 
-    for (int port = 0; port < 2; port++) {
-      if (env.ports[port]->pending() >= kOutstanding || !env.rng.chance(0.5)) continue;
-      const uint64_t offered = g_now;
-      env.offer(port, read_req(lines[env.rng.below(uint32_t(lines.size()))], part), [wait, offered](const Done& answer) {
-        wait->reads++;
-        if (answer.t_done - offered > wait->longest) {
-          wait->longest = answer.t_done - offered;
-          wait->sent_at = offered;
-        }
-      });
-    }
+    offer_timed_reads(env, lines, part, wait);
     env.step();
 
     if (cleans == 0) {
