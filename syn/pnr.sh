@@ -7,7 +7,7 @@ export FLOW_HOME=${FLOW_HOME:-/opt/orfs/flow}
 export TMPDIR=/tmp
 work=$PWD/build/pnr
 block=${1:-all}
-stage=${2:-floorplan}
+stage=${2:-finish}
 cell_limit=60000
 mkdir -p "$work"
 
@@ -28,6 +28,10 @@ status=0
 for name in $blocks; do
   nickname=$(sed -n "s/^block\.$name := \([a-z_]*\).*/\1/p" syn/config.mk)
   log=$work/$name.log
+  signoff=$work/logs/asap7/$nickname/base/signoff.log
+
+  # a sign-off log left by an earlier run must not stand for this one
+  rm -f "$signoff"
   echo "$name: $stage (log $log)"
   if ! flow "$name" "$stage" >"$log" 2>&1; then
     echo "$name: flow stopped with an error"
@@ -36,27 +40,19 @@ for name in $blocks; do
     continue
   fi
 
-  # cell count of the flow's own synthesis
-  stat=$work/reports/asap7/$nickname/base/synth_stat.txt
-  cells=$(awk '/^ +[0-9]+ +[0-9.Ee+-]+ +cells$/ { print $1; exit } /Number of cells:/ { print $NF; exit }' "$stat")
-  if [ -z "$cells" ]; then
-    echo "$name: no cell count in $stat"
-    status=1
-  elif [ "$cells" -gt "$cell_limit" ]; then
-    echo "$name: $cells cells, over the $cell_limit-cell limit"
-    status=1
-  else
-    echo "$name: $cells cells"
-  fi
-
   if [ "$stage" = finish ]; then
     # the flow's run target pipes through tee, so its exit status is not the script's
     flow "$name" run RUN_SCRIPT="$PWD/syn/signoff.tcl" RUN_LOG_NAME_STEM=signoff >>"$log" 2>&1 || true
-    python3 syn/pnr_report.py "$work" "$name" | tee "$work/$name.report" || status=1
+    python3 syn/pnr_report.py --cell-limit $cell_limit "$work" "$name" | tee "$work/$name.report" || status=1
+  else
+    python3 syn/pnr_report.py --cell-limit $cell_limit --cells-only "$work" "$name" || status=1
   fi
 done
 
+# sign-off table of every block, then the gate-level check of the whole design
 if [ "$stage" = finish ] && [ "$block" = all ]; then
+  echo
+  python3 syn/pnr_report.py --cell-limit $cell_limit "$work" $blocks | tee "$work/signoff.txt" || status=1
   bash syn/gl_check.sh || status=1
 fi
 exit $status
