@@ -30,15 +30,18 @@ esac
 # The front end gives every slice instance its own copy of the slice modules, so at the full size
 # eight copies were mapped one after the other. The slice is synthesized and timed once instead.
 # The whole design takes its netlist as a black box for the cell count and its timing model for
-# the paths that cross the slice ports.
+# the paths that cross the slice ports. Both builds share the slice, so the second build reuses
+# the run when no source is newer than its model.
 slice_args=""
 slice_stat=""
 slice_model=""
-if [ "$size" = full ] && [ "$top" = dorl_top ] && [ "$build" = ring ]; then
-  bash syn/synth.sh full dorl_slice
-  slice_args="--blackboxed-module dorl_slice"
+if [ "$size" = full ] && [ "$top" = dorl_top ]; then
   slice_stat=build/syn/full-dorl_slice/stat.json
   slice_model=build/syn/full-dorl_slice/dorl_slice.lib
+  if [ ! -f "$slice_model" ] || [ -n "$(find rtl syn -newer "$slice_model" -print -quit)" ]; then
+    bash syn/synth.sh full dorl_slice
+  fi
+  slice_args="--blackboxed-module dorl_slice"
 fi
 
 std_libs="$lib/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz
@@ -52,6 +55,7 @@ dont_use="-dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_use 
 liberty_args=$(printf -- '-liberty %s ' $libs)
 
 mkdir -p "$out"
+rm -f "$out"/timing.txt "$out"/paths.txt "$out"/endpoints.txt "$out"/unit_slack.txt
 printf 'set_driving_cell BUFx2_ASAP7_75t_R\nset_load 3.898\n' >"$out/abc.constr"
 
 # synthesis with the hierarchy kept for the per-unit report
