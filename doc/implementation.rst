@@ -11,17 +11,17 @@ The design is synthesized with Yosys and laid out with the stock OpenROAD flow s
      - output
      - what it does
    * - ``make synth``
-     - ``syn/synth.sh full``
-     - ``build/syn/full/``
-     - Yosys synthesis of the full-size ring build with the hierarchy kept, cells per unit, and OpenSTA timing at the WC corner
+     - ``syn/synth.sh full``, ``syn/timing_report.py``
+     - ``build/syn/full*/``
+     - Yosys synthesis of the full size of both builds with the hierarchy kept and the slice synthesized once, cells per unit, OpenSTA timing at the WC corner, the ingress blocks of ``syn/config.mk`` and ``dorl_hash`` timed alone, and the slack table of every run
    * - ``make synth-pnr``
-     - ``syn/synth.sh pnr``
-     - ``build/syn/pnr/``
-     - the same at the pnr size, plus the axi ingress from ``rtl/axi.f``, the cells per budget group (``budget.txt``), the axi build's ``dorl_top`` (``build/syn/pnr-axi/``) and the boundary check of both builds
+     - ``syn/synth.sh pnr``, ``syn/timing_report.py``
+     - ``build/syn/pnr*/``
+     - the same at the pnr size for both builds and the axi ingress alone, with the cells per budget group (``budget.txt``), the slack table and the boundary check of both builds
    * - ``make pnr``
-     - ``syn/pnr.sh``
+     - ``syn/pnr.sh``, ``syn/pnr_report.py``
      - ``build/pnr/``
-     - OpenROAD flow of every block, or of ``BLOCK``, from ``syn/config.mk`` and ``syn/dorl.sdc`` up to ``PNR_STAGE`` (default ``floorplan``)
+     - the sign-off run: every block of ``syn/config.mk`` through the whole OpenROAD flow, the table of sign-off values and the gate-level check, or one block (``BLOCK``) or the flow up to one stage (``PNR_STAGE``)
    * - ``make boundary``
      - ``syn/boundary.sh``
      - ``build/syn/boundary.txt``
@@ -147,7 +147,11 @@ Synthesis
 
 The slang front end gives every instance its own copy of its module, so at the full size the eight slices would be eight separate netlists of the same logic, each mapped on its own in one Yosys process. ``make synth`` therefore synthesizes ``dorl_slice`` once (``build/syn/full-dorl_slice/``), times it alone under ``syn/dorl.sdc``, and writes its timing model with OpenSTA's ``write_timing_model`` (``dorl_slice.lib``). The whole design is then synthesized with the slice as a black box. Its cell report counts the slice netlist once per instance, and its timing run links the model for all eight slices, so every path through a slice port is timed with the shared units. ``syn/model_master.tcl`` gives the model the pin-only master that OpenROAD needs to link it. The parameters of the black box instances are constants of the slice and are removed from the netlist, because the OpenSTA netlist reader takes none.
 
-The worst slack of the full size is the lower of the two runs. The constraint file counts a timing model as logic, so a port of ``dorl_top`` that connects straight to a slice is on the logic side (300 ps) whatever lies behind it in the slice.
+The worst slack of the full size is the lower of the two runs. The constraint file counts a timing model as logic, so a port of ``dorl_top`` that connects straight to a slice is on the logic side (300 ps) whatever lies behind it in the slice. The axi build has the same slice as the ring build and links the same model. Its run synthesizes the slice again only when a file under ``rtl`` or ``syn`` is newer than the model.
+
+``make synth`` also times the ingress blocks of ``syn/config.mk`` and ``dorl_hash`` alone at the full size (``build/syn/full-MODULE/``), where the slice and port fields are widest. Every run of either target then goes into one slack table (``slack.txt`` in ``build/syn/full/`` or ``build/syn/pnr/``), written by ``syn/timing_report.py`` from the run's ``endpoints.txt`` and ``timing.txt``. A run passes when none of its endpoints fails and its worst setup slack is at least 150 ps. The target fails on any run that does not pass, and on any run whose reports are missing, hold a line that the script cannot read, or disagree between the endpoint list and the reported WNS. ``syn/synth.sh`` removes a run's old reports before it starts, so a timing run that stops early leaves nothing behind that could pass. ``make synth-pnr`` runs the boundary check after the slack table even when the table fails, and fails if either does.
+
+Yosys maps each module with ABC on its own against the whole clock period, so a path that crosses several modules of one unit is not seen whole by the mapper, and a module can map to a different netlist in the whole design than in a run of its unit. A port timed alone (``dorl_ingress_axi_port`` or ``dorl_ingress_axi``) and the same port in the whole design can therefore differ by more than 100 ps on such a path. Only the whole-design run decides the figure.
 
 .. list-table:: Reports of ``make synth`` and ``make synth-pnr``
    :header-rows: 1
@@ -166,6 +170,8 @@ The worst slack of the full size is the lower of the two runs. The constraint fi
      - the same ten paths stage by stage
    * - ``unit_slack.txt``
      - worst setup slack and failing endpoints per unit
+   * - ``slack.txt``
+     - worst setup slack, failing endpoints and result of every run of the target, in ``build/syn/full/`` or ``build/syn/pnr/``
    * - ``dorl_slice.lib``
      - timing model of the slice (``make synth``, in ``build/syn/full-dorl_slice/``)
 
@@ -174,7 +180,7 @@ The budget groups of ``syn/cell_report.py --budget`` count a slice unit's submod
 Layout
 ------
 
-The pnr size is laid out unit by unit, because the whole design at that size is far past the 40,000 cells that the flow routes here. ``make pnr`` runs each block through the flow on its own. A block is one module at the pnr size, read with the defines ``DORL_PNR`` and ``DORL_MACROS`` from the file list of its build, and every unit of the pnr-size design falls in exactly one block. The refused-resend register of ``dorl_core`` (a few flops that log a refused resend as a link error) and the reset synchronizer ``dorl_rst_sync`` of ``dorl_top`` are the logic outside every block. ``make pnr BLOCK=dorl_mem`` runs one block, and ``PNR_STAGE`` names the last flow stage (``synth``, ``floorplan``, ``place``, ``cts``, ``route`` or ``finish``). Every boundary between blocks must be registered on at least one side, so that the port delays of the constraint file hold for the neighbour, and no block may exceed 60,000 cells. ``syn/pnr.sh`` reads the cell count of the flow's own synthesis and fails for a block over that limit.
+The pnr size is laid out unit by unit, because the whole design at that size is far past the 40,000 cells that the flow routes here. ``make pnr`` runs each block through the flow on its own. A block is one module at the pnr size, read with the defines ``DORL_PNR`` and ``DORL_MACROS`` from the file list of its build, and every unit of the pnr-size design falls in exactly one block. The refused-resend register of ``dorl_core`` (a few flops that log a refused resend as a link error) and the reset synchronizer ``dorl_rst_sync`` of ``dorl_top`` are the logic outside every block. ``make pnr`` with no arguments is the sign-off run. It takes every block through the whole flow, tabulates the sign-off values of all blocks and then runs the gate-level check. ``make pnr BLOCK=dorl_mem`` runs one block, and ``PNR_STAGE`` names the last flow stage (``synth``, ``floorplan``, ``place``, ``cts``, ``route`` or ``finish``, the default) for a partial run. Every boundary between blocks must be registered on at least one side, so that the port delays of the constraint file hold for the neighbour, and no block may exceed 60,000 cells. ``syn/pnr_report.py`` reads the cell count of the flow's own synthesis after every stage and fails a block over that limit.
 
 Each block is one line of ``syn/config.mk`` that gives the module, its flow nickname, its build and the macros it contains, for example ``block.dorl_stash := stash ring fakeregfile_32x46``. A block that is bound by its pins rather than its cells adds a line such as ``utilization.dorl_hash := 10``. The tracker is laid out as its five units, and the axi ingress as one subordinate port, laid out once for the four. ``dorl_trk`` and ``dorl_ingress_axi`` hold only instances and wiring.
 
@@ -264,13 +270,15 @@ The flow's slang front end is used with ``SYNTH_ARGS = -noabc`` so that the only
 
 ``dorl_ingress_ring`` (9,830 ports) and ``dorl_hash`` (8,012 ports) have far more pins than their cells need perimeter. At two tracks between pins and 40 % utilization the flow's pin placement stops for want of positions, so both blocks place pins on every track and have a lower utilization.
 
-With ``PNR_STAGE=finish``, ``syn/signoff.tcl`` is run on each block's final database, and ``syn/pnr_report.py`` then reads the block's reports and fails the block if any value is missing or cannot be parsed, if any net with two or more pins has no routed wire, if the detailed router reports a DRC violation, or if the worst setup or hold slack at WC or BC is negative. ``make gl_check`` follows the last block.
+At the ``finish`` stage, ``syn/signoff.tcl`` is run on each block's final database, and ``syn/pnr_report.py`` then reads the block's reports and fails the block if any value is missing or cannot be parsed, if the block has more than 60,000 synthesized cells, if any net with two or more pins has no routed wire, if the detailed router reports a DRC violation, or if the worst setup or hold slack at WC or BC is negative. The sign-off log of a block is removed before its run, so a block whose flow stops with an error has no result in the table and fails. After the last block the table of all blocks is written to ``build/pnr/signoff.txt``, and ``make gl_check`` follows. The target fails if any block fails or the gate-level check fails.
 
 .. list-table:: Sign-off values
    :header-rows: 1
 
    * - value
      - source
+   * - synthesized cells
+     - the last cell count of ``synth_stat.txt``, the flow's synthesis report
    * - routed nets
      - ``signoff.log``, nets of two or more pins with routed wire
    * - router DRC violations
@@ -280,7 +288,7 @@ With ``PNR_STAGE=finish``, ``syn/signoff.tcl`` is run on each block's final data
    * - cells, macros, area and utilization
      - ``finish__design__instance__*`` in ``6_report.json``, standard cells without fill
 
-The logs are in ``build/pnr/logs/asap7/NICKNAME/base/``, and the table of each block is written to ``build/pnr/BLOCK.report``. ``python3 syn/pnr_report.py build/pnr BLOCK...`` prints the table for several finished blocks.
+The logs are in ``build/pnr/logs/asap7/NICKNAME/base/``, and the table of each block is written to ``build/pnr/BLOCK.report``. ``python3 syn/pnr_report.py --cell-limit 60000 build/pnr BLOCK...`` prints the table for several finished blocks.
 
 ``make boundary`` reads the whole pnr-size netlist of each build (``build/syn/pnr/dorl_top.v`` and ``build/syn/pnr-axi/dorl_top.v``, synthesized first if missing) with OpenSTA, finds every instance of a layout block in it, and follows each output pin of a block through buffers and inverters in both directions. A pin whose first cell other than a buffer, inverter, tie cell, flop or macro lies on both sides has logic at both ends and is listed with the number of such bits in its bus and the neighbour block where the logic lies (``build/syn/boundary.txt``). An input pin whose first such cell lies outside every block is listed too, because that logic belongs to no layout. The check fails on any listed pin, so ``make synth-pnr``, which runs it last, fails as well. The per-block sides that the constraint file assigns are a separate matter: they only set each port's budget, and they hold for the neighbour only where this check finds nothing.
 
