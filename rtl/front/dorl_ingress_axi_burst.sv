@@ -89,6 +89,7 @@ module dorl_ingress_axi_burst
   ax_t skid_q;
   logic valid_q;
   logic first_q;
+  logic last_q;
   burst_t cur_q;
 
   ax_t port_ax;
@@ -108,6 +109,7 @@ module dorl_ingress_axi_burst
   logic [LineOffW-1:0] off_step;
   line_addr_t line_step;
   logic line_end;
+  logic last_d;
   logic stepping;
   logic [2:0] line_low_next;
 
@@ -186,6 +188,16 @@ module dorl_ingress_axi_burst
     return b;
   endfunction
 
+  // whether the burst's remaining beats fit in the line from this offset on
+  function automatic logic ends_in_line(logic [LineOffW-1:0] off, logic [2:0] size,
+                                        logic [BeatW-1:0] rem);
+    logic [LineOffW-1:0] step;
+    logic [  LineOffW:0] room;
+    step = LineOffW'(1) << size;
+    room = (7'(LineBytes) - {1'b0, off & ~(step - 1'b1)}) >> size;
+    return BeatW'(room) >= rem;
+  endfunction
+
   // skid register and current burst
   assign handshake = ax_valid_i && ready_q;
   assign free = !valid_q || burst_end;
@@ -202,6 +214,7 @@ module dorl_ingress_axi_burst
       skid_q <= '0;
       valid_q <= 1'b0;
       first_q <= 1'b0;
+      last_q <= 1'b0;
       cur_q <= '0;
     end else begin
       ready_q <= init_done_i && !skid_valid_d && room_i;
@@ -211,6 +224,7 @@ module dorl_ingress_axi_burst
       end
 
       valid_q <= valid_d;
+      last_q  <= last_d;
       if (load) begin
         cur_q   <= load_burst;
         first_q <= 1'b1;
@@ -245,8 +259,26 @@ module dorl_ingress_axi_burst
     end
   end
 
-  assign line_end = (beats == BeatW'(1));
-  assign burst_end = (item_done_i && (beats == cur_q.rem)) || (beat_done_i && (cur_q.rem == BeatW'(1)));
+  assign line_end  = (beats == BeatW'(1));
+  assign burst_end = (item_done_i && last_q) || (beat_done_i && (cur_q.rem == BeatW'(1)));
+
+  // The last-item flag is formed for the next state of the burst and kept in a register. The
+  // end of a read burst then waits only for the take of its line, not for the beat count of
+  // the line, because that path continues through the read unit into the port's offer register.
+  always_comb begin
+    if (load) begin
+      last_d = load_burst.refused || load_burst.narrow_wrap ||
+          ends_in_line(load_burst.off, load_burst.size, load_burst.rem);
+    end else if (item_done_i) begin
+      last_d = cur_q.refused || cur_q.narrow_wrap ||
+          ends_in_line('0, cur_q.size, cur_q.rem - beats);
+    end else if (beat_done_i) begin
+      last_d = cur_q.refused || cur_q.narrow_wrap ||
+          ends_in_line(off_step, cur_q.size, cur_q.rem - 1'b1);
+    end else begin
+      last_d = last_q;
+    end
+  end
 
   // next beat and next line
   assign off_step = (cur_q.off & ~cur_q.wrap) | ((off_aligned + unit) & cur_q.wrap);
@@ -284,7 +316,7 @@ module dorl_ingress_axi_burst
   assign item_size_o = cur_q.size;
   assign item_wrap_o = cur_q.wrap;
   assign item_beats_o = beats;
-  assign item_last_o = (beats == cur_q.rem);
+  assign item_last_o = last_q;
   assign item_refused_o = cur_q.refused;
   assign item_held_o = cur_q.held && first_q;
   assign item_revisit_o = cur_q.held && !first_q && (cur_q.line[2:0] == cur_q.start);
@@ -302,6 +334,7 @@ module dorl_ingress_axi_burst
       stays_in_page,
       valid_q && !cur_q.refused && (item_done_i || (beat_done_i && line_end)) && !burst_end |-> line_step[LineAddrW-1:LineOffW] == cur_q.line[LineAddrW-1:LineOffW])
   `DORL_ASSERT(wrap_within_line, valid_q && cur_q.narrow_wrap |-> item_last_o)
+  `DORL_ASSERT(last_exact, valid_q |-> last_q == (beats == cur_q.rem))
   `DORL_ASSERT(refused_next_exact, valid_d |=> item_refused_o == $past(refused_next_o))
   `DORL_ASSERT(revisit_next_exact, valid_d |=> item_revisit_o == $past(revisit_next_o))
   `DORL_ASSERT(line_next_exact, valid_d |=> item_line_o == $past(line_next_o))
