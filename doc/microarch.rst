@@ -180,7 +180,7 @@ AXI ingress
 
 Each subordinate port is one ``dorl_ingress_axi_port`` with its burst splitters (``dorl_ingress_axi_burst``), read path (``dorl_ingress_axi_rd``), write path (``dorl_ingress_axi_wr``) and write response unit (``dorl_ingress_axi_b``). The four instances are the same module with no parameter, so the port is laid out once as a block. ``dorl_ingress_axi`` holds only the four instances and fills in the port number of each line request, which the port leaves at zero.
 
-Reads and writes of a port take turns on the line request. The read request comes from the burst register and the next reorder-buffer slot, and the write request from the oldest full write slot. When both are valid the kind that was not taken last is offered. The choice is made again in every cycle until the crossbar takes the request, also while the crossbar's skid register is full. The crossbar does not look at the port's request in those cycles, so a waiting read can be replaced by a write that has become ready, and the other way round. Without this, a line that became ready behind a full skid register would wait for the request in the skid register and then for the request already chosen, which adds the service time of one more line of the other kind. The offer register holds the whole request with its valid and write flags. It is loaded a cycle ahead from the read and write requests of the next cycle, which the burst splitter, the read path and the write path compute from their own next-state terms: the next line and partition of the burst, the next reorder-buffer slot, and the check bits of word 1 while they are still at the encoder output. The request therefore leaves the port straight from flops. Assertions check that the offer equals the request it was loaded for, that it is valid exactly when a read or a write is, and that its kind follows the turn rule in every cycle.
+Reads and writes of a port take turns on the line request. The read request comes from the burst register and the next reorder-buffer slot, and the write request from the oldest full write slot. When both are valid the kind that was not taken last is offered. The choice is made again in every cycle until the crossbar takes the request, also while the crossbar's skid register is full. The crossbar does not look at the port's request in those cycles, so a waiting read can be replaced by a write that has become ready, and the other way round. Without this, a line that became ready behind a full skid register would wait for the request in the skid register and then for the request already chosen, which adds the service time of one more line of the other kind. The offer register holds the whole request with its valid and write flags. It is loaded a cycle ahead from the read and write requests of the next cycle, which the burst splitter, the read path and the write path compute from their own next-state terms: the next line and partition of the burst, the next reorder-buffer slot, and the check bits of word 1 while they are still at the encoder output. The request therefore leaves the port straight from flops. The burst splitter keeps the last-item flag of its burst in a register formed from the next state, so the end of a read burst, and with it the next line of the offer, waits only for the take of the current line and not for its beat count. The data field is loaded from the write side in every cycle, whatever the kind, because the slices read it only for a write or a stash. The choice between read and write then drives the other fields of the request but not the 550 data bits. Assertions check that the offer equals the request it was loaded for (apart from the data field of a read), that it is valid exactly when a read or a write is, and that its kind follows the turn rule in every cycle.
 
 The write path gathers beats into two line slots. Full slots leave in the order in which they were completed, and one encoder takes the oldest full slot a word per cycle through the slot select that the line request already uses. The slot is offered as a line request once both of its words are encoded, so a line write takes at least three cycles, while the other slot keeps gathering beats. The read path checks lines with the same ``dorl_egress_chk`` as the ring, after the reorder buffer or on the direct path to the R register.
 

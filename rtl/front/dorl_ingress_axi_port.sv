@@ -141,7 +141,9 @@ module dorl_ingress_axi_port
   logic offer_valid_q;
   logic offer_write_q;
   logic offer_write_d;
+  line_req_t offer_d;
   line_req_t offer_q;
+  line_req_t offer_read;
   logic prefer_write_q;
   logic prefer_write;
   logic pick_write;
@@ -378,8 +380,16 @@ module dorl_ingress_axi_port
     end
   end
 
+  // The slices read the data field of a write or stash only, as on the ring build, so the field
+  // follows the write side in every cycle. This keeps the 550 data bits off the late choice
+  // between read and write, which would otherwise fan out to the whole request.
+  always_comb begin
+    offer_d = offer_write_d ? wreq_next : rreq_next;
+    offer_d.data = wreq_next.data;
+  end
+
   always_ff @(posedge clk_i) begin
-    offer_q <= offer_write_d ? wreq_next : rreq_next;
+    offer_q <= offer_d;
   end
 
   // responses are never held, because each read line owns a buffer slot
@@ -414,6 +424,11 @@ module dorl_ingress_axi_port
     end
   end
 
+  always_comb begin
+    offer_read = req_o;
+    offer_read.data = '0;
+  end
+
   assign unused_bits = ^{ar_item_tag, ar_item_op, ar_item_stash, ar_item_stash_tgt, ar_accept,
                          aw_refused_next, aw_revisit_next, aw_line_next, aw_part_next, aw_item_id,
                          aw_item_wrap, rsp_i.txn[TxnW-2:RobSlotW], rsp_i.kind, rsp_i.port,
@@ -423,7 +438,8 @@ module dorl_ingress_axi_port
   `DORL_ASSERT(offer_turn,
                req_valid_o |-> pick_write == (wreq_valid && (!rreq_valid || prefer_write_q)))
   `DORL_ASSERT(offer_matches, req_valid_o == (pick_write ? wreq_valid : rreq_valid))
-  `DORL_ASSERT(offer_content, req_valid_o |-> req_o == (pick_write ? wreq : rreq))
+  `DORL_ASSERT(offer_write_content, req_valid_o && pick_write |-> req_o == wreq)
+  `DORL_ASSERT(offer_read_content, req_valid_o && !pick_write |-> offer_read == rreq)
   `DORL_ASSERT(offer_when_any, req_valid_o == (rreq_valid || wreq_valid))
 
   // a waiting line is passed by at most one line of the other kind
