@@ -130,7 +130,6 @@ module dorl_ingress_axi_burst
     logic [BeatW-1:0] count;
     logic [SpanW-1:0] span;
     logic [PageOffW-1:0] low_mask;
-    logic [PageOffW-1:0] aligned;
     logic [SpanW-1:0] end_off;
     logic crosses;
     logic is_incr;
@@ -146,8 +145,10 @@ module dorl_ingress_axi_burst
     count = BeatW'(ax.len) + 1'b1;
     span = SpanW'(count) << size;
     low_mask = (PageOffW'(1) << size) - 1'b1;
-    aligned = ax.addr[PageOffW-1:0] & ~low_mask;
-    end_off = SpanW'(aligned) + span - 1'b1;
+
+    // The offset of the last byte is the aligned start plus the span less one. It is formed with a
+    // single add, because the page check feeds the refusal and from there the port's offer.
+    end_off = SpanW'(ax.addr[PageOffW-1:0] | low_mask) + (SpanW'(ax.len) << size);
     crosses = (end_off >> PageOffW) != '0;
 
     is_incr = (ax.burst == BurstIncr);
