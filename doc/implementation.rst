@@ -308,6 +308,27 @@ On commit 3fdb8c6, which registers the tag result, forms a read hit's data op in
 
 On commit 1e005f6, which drives every output of the tracker entries from a register decoded from the next state, takes the tracker's channel payloads and takes from registers, drives the data array's outputs and the line buffer's readies from flops, gives each slice port an output register with a registered take in the response crossbar, and registers the set-level step input, the slot request, the slice register read and the stash inputs, ``make synth-pnr`` under a flop side of 300 ps (250 ps in the runs before) gives the ring build 298,598 cells and 234 macros (the trackers 110,177: ``dorl_trk_ent`` 37,992, ``dorl_trk_adm`` 35,571, ``dorl_trk_retry`` 17,075, ``dorl_trk_rsp`` 10,513, ``dorl_trk_req`` 9,026). No endpoint fails. The worst slack is 131.6 ps, inside the slice, from a tracker entry's state register through the credit candidates into the mask register of a credit arbiter in ``dorl_trk_rsp``, so the 150 ps margin is missed by 18.4 ps. The output ports of ``dorl_top`` have 158.9 ps, ``dorl_cfg`` 265.2 ps, the ring ingress 419.6 ps and ``dorl_hash`` 659.9 ps. The axi ingress alone has 112,430 cells, 221.6 ps inside its ports and 155.3 ps at its outputs. The axi build's whole design (``bash syn/synth.sh pnr dorl_top axi``) was stopped before it finished, to leave the machine to a CI run, so the axi netlist of this commit and its boundary check are missing.
 
+The axi build's whole design at the pnr size (``bash syn/synth.sh pnr dorl_top axi``) was synthesized on commit 9f89746 and again on commit 3fe47db. On commit 9f89746 its worst path inside the ingress had 120.0 ps, from the burst register of each port's read splitter (``u_ar/cur_q``) into the port's offer register, while ``bash syn/synth.sh pnr dorl_ingress_axi`` gave 262.1 ps on the same path. Both netlists of the port were mapped from the same RTL, but the read splitter had 1,272 cells in the whole design and 1,283 alone, and the path ran through 32 cells of the splitter (the beat count of the line, the end of the burst and the load of the next one) before it reached the read path, the read/write choice and the buffer tree that spread that choice over all 700 bits of the offer register. The splitter's share of the path was 142 ps longer in the whole design. Three RTL changes take the path off the mapping of any one module: the last-item flag of a burst is a register formed from the next state, the data field of the offer follows the write side in every cycle so that the choice drives only the other fields, and the page-crossing check is one add. On commit 3fe47db the whole axi design has 370,773 cells and 230 macros and no failing endpoint. The path from ``u_ar/cur_q`` into the offer register has 630.6 ps, the worst path from any register into the offer register 408.8 ps (from the splitter's skid flag), and the worst into the offer register 248.9 ps, from the ``sub_arsize_i`` inputs through the burst checks. The design's worst slack is 156.8 ps, at the ``sub_rvalid_o`` outputs, driven from the R register of each port through its output buffer. The slice has 184.6 ps, ``dorl_cfg`` 265.2 ps and ``dorl_hash`` 653.1 ps.
+
+.. list-table:: Worst setup slack of the axi build's whole design at the pnr size (ps)
+   :header-rows: 1
+
+   * - path
+     - commit 9f89746
+     - commit 3fe47db
+   * - ``u_ar/cur_q`` to the offer register, whole design
+     - 120.0
+     - 630.6
+   * - ``u_ar/cur_q`` to the offer register, ingress alone
+     - 262.1
+     - 597.5 (commit 1404f4e)
+   * - worst into the offer register, whole design
+     - 120.0
+     - 248.9
+   * - worst endpoint of the whole design
+     - 120.0
+     - 156.8
+
 The boundary check of the ring netlist of commit 1e005f6 finds 4 output buses with logic at both ends, against 51 on commit 3fdb8c6 and 97 on commit d890674. All four belong to the admission of a new request (design review row 40).
 
 .. list-table:: Ports with logic at both ends (``make boundary``, ring build, commit 1e005f6)

@@ -115,6 +115,8 @@ The output ports of a unit are on the flop side of their boundary, which the con
 
 `make synth-pnr` on commit 1e005f6 gives the ring build 298,598 cells and 234 macros (the trackers 110,177). No endpoint fails, and the worst slack is 131.6 ps, from a tracker entry's state register into the mask register of a credit arbiter in `dorl_trk_rsp`, which misses the 150 ps margin by 18.4 ps. The output ports of `dorl_top` have 158.9 ps and every shared unit at least 265.2 ps. The axi ingress as a whole has 112,430 cells and 221.6 ps inside its ports. `make boundary` on the ring netlist lists 4 port buses with logic at both ends (51 on commit 3fdb8c6, 97 before), all of them the admission of a new request (`doc/implementation.rst`, Results).
 
+The axi build's whole design at the pnr size (`bash syn/synth.sh pnr dorl_top axi`, commit 3fe47db) has 370,773 cells and 230 macros, the axi ingress 102,070 of them. No endpoint fails, and the worst slack is 156.8 ps, at the `sub_rvalid_o` outputs. The ingress has 248.9 ps, from the `sub_arsize_i` inputs into the offer register of each port, the slice 184.6 ps and every other shared unit at least 265.2 ps. On commit 9f89746 the same run left 120.0 ps from the read splitter's burst register into the offer register, against 262.1 ps with the ingress alone, because each module is mapped on its own and that path crossed three of them. The path has 630.6 ps on commit 3fe47db (`doc/implementation.rst`, Results).
+
 `make synth` on commit be82518 (the RTL before the entry, channel, data array, line buffer, response port and step changes) gives the full size 2,135,578 cells and 2,308 macros. The slice alone fails 575 MHz by 108.0 ps on 39 endpoints, all in the tracker, from an entry's state into the tag request arbiter of `dorl_trk_req`. The whole design with the slice timing model has no failing endpoint and a worst slack of 122.5 ps, from the request crossbar's output register into `req_i` of each slice. `make synth` was not run on the present RTL.
 
 `make pnr BLOCK=NAME PNR_STAGE=finish` took `dorl_stash` and `dorl_ras` (commit 1e005f6), `dorl_notice_arb` (commit bba67d4), `dorl_mem` (commit be82518) and `dorl_cfg` (commit fbad85c), all on the present RTL, through the whole flow with every net routed, no router DRC violation and positive setup slack at WC and hold slack at BC (`doc/implementation.rst`, Layout). `dorl_ingress_ring` stopped in clock tree synthesis on its hold buffers at the FIFO macros (Known issues). The other blocks were not run on this RTL. `make gl_check` passed on the `make synth-pnr` netlist of commit 1e005f6: the RAM mapping comparison of all eleven wrapper sizes, every control output known after reset from unknown state, and a ring write answered with an ok completion after 39 cycles and its read-back with the written data after 13 cycles.
