@@ -87,7 +87,7 @@ Measured on both builds with seed 1 by the measurement cases (`latency`, `bandwi
 
 The rows above come from the `.ci/run` of commit a392f44, except the `ecc_words` counts, which come from the RTL before the tracker blocks. The `correction_1bit`, `correction_2bit` and `correction_3bit` cases were run again on commit fbad85c and gave the same counts on both builds. The `ecc_words` cases were started on that commit and stopped before they finished, so their counts are still those of the earlier RTL. Together the two builds injected 1,354, 1,416 and 1,426 words of weight 1, 2 and 3 in those earlier runs.
 
-Synthesis of each unit alone (`bash syn/synth.sh SIZE MODULE`, Yosys with OpenSTA at the WC corner, no wire parasitics) at 575 MHz has no failing endpoint in any layout block. Cells are those of the unit in `make synth-pnr` on commit 1e005f6. The slack inside a unit is that of its paths between its own flops and macros, measured on each unit's change before it was merged into that commit (`dorl_mem` on commit be82518, whose RTL it shares, and `dorl_trk_req` on commit fbad85c). Every unit keeps the 150 ps margin inside. The worst path of `dorl_trk_req` at the full size runs from the request input, on the flop side of its boundary, straight into the write data of its payload RAMs. The full size of `dorl_ingress_ring`, `dorl_hash` and `dorl_ingress_axi_port` was not run on this RTL.
+Synthesis of each unit alone (`bash syn/synth.sh SIZE MODULE`, Yosys with OpenSTA at the WC corner, no wire parasitics) at 575 MHz has no failing endpoint in any layout block. Cells are those of the unit in `make synth-pnr` on commit 1e005f6. The slack inside a unit is that of its paths between its own flops and macros, measured on each unit's change before it was merged into that commit (`dorl_mem` on commit be82518, whose RTL it shares, and `dorl_trk_req` on commit fbad85c). Every unit keeps the 150 ps margin inside. The worst path of `dorl_trk_req` at the full size runs from the request input, on the flop side of its boundary, straight into the write data of its payload RAMs. `dorl_hash` and `dorl_ingress_axi_port` were timed alone at the full size on commit 3fe47db. Their worst slack is at output ports driven from a flop (173.7 ps at `slice_rsp_ready_o` and 157.3 ps at `rvalid_o`), and inside they keep 455.2 ps (the request crossbar's slice register) and 264.8 ps (the initialization flag from its input). At the full size `dorl_hash` has 78,683 cells and `dorl_ingress_axi_port` 25,475 cells and 14 macros. The full size of `dorl_ingress_ring` was not run on this RTL.
 
 | unit | cells (pnr) | slack inside, pnr / full |
 |---|---|---|
@@ -108,8 +108,8 @@ Synthesis of each unit alone (`bash syn/synth.sh SIZE MODULE`, Yosys with OpenST
 | `dorl_notice_arb` | 802 | 1,161.3 / 882.8 ps |
 | `dorl_cfg` | 8,977 | 214.8 / 214.8 ps |
 | `dorl_ingress_ring` | 36,212 | 214.8 ps (pnr) |
-| `dorl_hash` | 16,354 | 229.6 ps (pnr) |
-| `dorl_ingress_axi_port` | 28,108 (a quarter of `dorl_ingress_axi`) | 214.8 ps (pnr) |
+| `dorl_hash` | 16,354 | 229.6 / 455.2 ps |
+| `dorl_ingress_axi_port` | 25,518 (a quarter of `dorl_ingress_axi`, commit 3fe47db) | 255.8 / 264.8 ps (commit 3fe47db) |
 
 The output ports of a unit are on the flop side of their boundary, which the constraint file gives 300 ps. A port driven from the library's reset flop through its output buffer has about 150 to 170 ps there, and a port driven straight from the read data of a register file macro, whose clock-to-output is 218 ps, about 80 ps. Those unit figures are set by the port budget, not by a path, and the whole-design run below times every such path with its neighbour.
 
@@ -154,6 +154,7 @@ The longest items were `unit-trk-full` and `unit-trk-pnr` (838 s of CPU time eac
 
 - Timing at 575 MHz meets the clock but not its 150 ps margin. `make synth-pnr` (commit 1e005f6) has no failing endpoint and a worst slack of 131.6 ps, inside the tracker (an entry's state into a credit arbiter of `dorl_trk_rsp`). Each entry now gives its credit request as one flop per port, and the whole tracker alone (`bash syn/synth.sh pnr dorl_trk`) has 539.7 ps on that path, but `make synth-pnr` was not run on the present RTL. The tracker alone fails by 51.8 ps from its `req_i` input through admission into the entry registers, under the flop-side port budget (`doc/design_review.rst`, row 40), `dorl_trk_retry` alone has 129.4 ps from `req_src_i` into the reservation rank register, and the outputs of `dorl_sop` alone have 119.1 ps (`mrange_valid_o`) and 136.9 ps (`sop_set_o`). `make synth` was last run on commit be82518, before the changes that removed the pnr-size failures, and there the slice fails by 108.0 ps in the tracker and the whole design has 122.5 ps at the slices' `req_i`. Both are the second attempt at the registered-boundary structure.
 - `make boundary` (ring build, commit 1e005f6) lists 4 port buses with logic at both ends, all in the admission of a new request: `adm_valid_o` and `adm_trk_o` of `dorl_trk_retry`, `adm_clear_o` of `dorl_trk_adm` and `adm_wr_mask_o` of `dorl_trk_req` (`doc/design_review.rst`, row 40). The axi build's whole-design synthesis was stopped before it finished on this commit, so its boundary list was not taken.
+- Yosys maps each module with ABC on its own, so a path that crosses several modules of a unit can come out more than 100 ps apart in a run of the unit and in the whole design (142 ps on the axi port's offer path on commit 9f89746). A unit's own figure is therefore only a guide, and the whole-design runs of `make synth` and `make synth-pnr` decide.
 - The output ports of a unit timed alone miss the 150 ps margin where they are driven straight from a register file macro (about 80 ps against the 300 ps flop-side budget), because the macro's clock-to-output is 218 ps.
 - Layout passed for `dorl_stash`, `dorl_ras`, `dorl_notice_arb`, `dorl_mem` and `dorl_cfg` on the present RTL. `dorl_ingress_ring` misses after two attempts: on commit fbad85c it stopped in clock tree synthesis, where 7,632 hold buffers for 2,199 endpoints at its FIFO macro write data (worst -152.5 ps) could not be placed and -63.3 ps of setup slack was left, and its best run (commit be82518, earlier RTL) passed clock tree synthesis with 10,010 hold buffers and -22.6 ps of setup slack (`doc/implementation.rst`, Layout). The other thirteen blocks have not been through the flow on this RTL. `make synth` was not run on this RTL.
 - The whole-design cell count rose to 298,598 at the pnr size (`make synth-pnr`, commit 1e005f6) with the output registers, skid buffers and capture registers of the registered boundaries. The cell budgets of the area revision stay missed and are not worked on for their own sake (`doc/implementation.rst`).
