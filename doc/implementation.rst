@@ -329,7 +329,7 @@ The axi build's whole design at the pnr size (``bash syn/synth.sh pnr dorl_top a
      - 120.0
      - 156.8
 
-Timed alone at the full size on commit 3fe47db, ``dorl_ingress_axi_port`` (25,475 cells, 14 macros) has a worst slack of 157.3 ps at ``rvalid_o`` and ``dorl_hash`` (78,683 cells) 173.7 ps at ``slice_rsp_ready_o``, both outputs driven from a flop. No endpoint of either fails. The timing run of ``dorl_hash`` at that size takes about 22 minutes, most of it in the side assignment of its 18,000 port bits by the constraint file.
+Timed alone at the full size on commit 3fe47db, ``dorl_ingress_axi_port`` (25,475 cells, 14 macros) has a worst slack of 157.3 ps at ``rvalid_o`` and ``dorl_hash`` (78,683 cells) 173.7 ps at ``slice_rsp_ready_o``, both outputs driven from a flop. No endpoint of either fails. The timing run of ``dorl_hash`` at that size took about 22 minutes on a shared machine.
 
 The boundary check of the ring netlist of commit 1e005f6 finds 4 output buses with logic at both ends, against 51 on commit 3fdb8c6 and 97 on commit d890674. All four belong to the admission of a new request (design review row 40).
 
