@@ -125,10 +125,14 @@ module dorl_sop_queue
 
   assign room_o = room_q;
 
+  // each slot compares every entry at once, to keep the entries out of a chain
   always_comb begin
-    slot_busy_o = '0;
-    for (int e = 0; e < QueueDepth; e++) begin
-      slot_busy_o[entry_q[e].slot] |= used_q[e];
+    for (int s = 0; s < NumSop; s++) begin
+      logic [QueueDepth-1:0] held;
+      for (int e = 0; e < QueueDepth; e++) begin
+        held[e] = used_q[e] && (entry_q[e].slot == SopW'(s));
+      end
+      slot_busy_o[s] = held != '0;
     end
   end
 

@@ -39,6 +39,7 @@ module dorl_sop_rel
   logic range_pend_q;
   logic release_open;
   logic [ReleaseGapW-1:0] release_gap_q;
+  logic release_idle_q;
   logic release_range_q;
   line_addr_t release_line_q;
 
@@ -51,16 +52,18 @@ module dorl_sop_rel
   assign range_release = release_open && (range_pend_q || range_start);
   assign pick_o = (release_open && !range_release) ? first_slot(want_i) : '0;
 
+  // The valid leaves the block from a copy held inverted, which synthesis does not merge with the
+  // gap counter, so that the port flop drives only the port.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       range_pend_q <= 1'b0;
       release_gap_q <= '0;
-      mrange_valid_o <= 1'b0;
+      release_idle_q <= 1'b1;
       release_range_q <= 1'b0;
       release_line_q <= '0;
     end else begin
       range_pend_q <= (range_pend_q || range_start) && !range_release;
-      mrange_valid_o <= range_release || (pick_o != '0);
+      release_idle_q <= !(range_release || (pick_o != '0));
       release_range_q <= range_release;
       if (range_release || (pick_o != '0)) begin
         release_gap_q <= ReleaseGapW'(ReleaseGap);
@@ -75,6 +78,8 @@ module dorl_sop_rel
       end
     end
   end
+
+  assign mrange_valid_o = !release_idle_q;
 
   // the command is held until the operation is done
   assign mrange_first_o = release_range_q ? maint_cmd_i.first : release_line_q;
