@@ -27,7 +27,7 @@ module dorl_data_cover
 
   function automatic read_kind_e kind_of(data_op_e op);
     unique case (op)
-      DoRdVictim: return KindVictim;
+      DoRdVictim, DoRdKeep: return KindVictim;
       DoRdScrub: return KindScrub;
       DoWrLbuf: return KindRmw;
       default: return KindDemand;

@@ -385,7 +385,8 @@ package dorl_pkg;
     DoRdLbuf = 3'd1,
     DoRdVictim = 3'd2,
     DoWrLbuf = 3'd3,
-    DoRdScrub = 3'd4
+    DoRdScrub = 3'd4,
+    DoRdKeep = 3'd5
   } data_op_e;
 
   typedef struct packed {

@@ -83,7 +83,11 @@ module dorl_data
 
   // reads whose corrected words are written back
   function automatic logic writes_back(data_op_e op);
-    return (op == DoRdRsp) || (op == DoRdLbuf) || (op == DoRdScrub);
+    return (op == DoRdRsp) || (op == DoRdLbuf) || (op == DoRdScrub) || (op == DoRdKeep);
+  endfunction
+
+  function automatic logic to_victim(data_op_e op);
+    return (op == DoRdVictim) || (op == DoRdKeep);
   endfunction
 
   // op intake
@@ -191,7 +195,7 @@ module dorl_data
   // events
   logic rd_done;
   logic wr_done;
-  logic err_poisoned_scrub;
+  logic err_poisoned;
   logic err_now;
   logic unused_checks;
 
@@ -420,7 +424,7 @@ module dorl_data
     end else begin
       drsp_valid_q <= port_valid && (port_op.op == DoRdRsp);
       lwr_valid_q  <= port_valid && (port_op.op == DoRdLbuf);
-      vwr_valid_q  <= port_valid && (port_op.op == DoRdVictim);
+      vwr_valid_q  <= port_valid && to_victim(port_op.op);
     end
   end
 
@@ -561,11 +565,11 @@ module dorl_data
       .lrd_bad_i    (lrd_bad_i)
   );
 
-  // A scrub of a line that is already poisoned logs no uncorrectable word, because the line was
+  // A read of a line that is already poisoned logs no uncorrectable word, because the line was
   // counted when it was poisoned. Its data event still carries the class.
-  assign err_poisoned_scrub = (line_d_q.op.op == DoRdScrub) && line_d_q.op.poison &&
+  assign err_poisoned = (line_d_q.op.op != DoWrLbuf) && line_d_q.op.poison &&
       (cor_status == EccUncorrectable);
-  assign err_now = (|dirty_q[3:2]) && (cor_status != EccClean) && !err_poisoned_scrub;
+  assign err_now = (|dirty_q[3:2]) && (cor_status != EccClean) && !err_poisoned;
   assign rd_done = out_valid && !out_rmw;
 
   dorl_data_evt #(
@@ -608,7 +612,7 @@ module dorl_data
   `DORL_ASSERT(wback_foreseen, wback_now == $past(wback_next))
   `DORL_ASSERT(drsp_registered, drsp_valid_q == (out_valid && (out_line.op.op == DoRdRsp)))
   `DORL_ASSERT(lwr_registered, lwr_valid_q == (out_valid && (out_line.op.op == DoRdLbuf)))
-  `DORL_ASSERT(vwr_registered, vwr_valid_q == (out_valid && (out_line.op.op == DoRdVictim)))
+  `DORL_ASSERT(vwr_registered, vwr_valid_q == (out_valid && to_victim(out_line.op.op)))
   `DORL_ASSERT(
       port_data_registered,
       out_valid |-> ({port_code1_q, hold0_code_q} == out_code) && (port_op_q == out_line.op) && (port_poison_q == out_poison))

@@ -65,7 +65,7 @@ module dorl_data_in
 
   // reads whose corrected words are written back
   function automatic logic writes_back(data_op_e op);
-    return (op == DoRdRsp) || (op == DoRdLbuf) || (op == DoRdScrub);
+    return (op == DoRdRsp) || (op == DoRdLbuf) || (op == DoRdScrub) || (op == DoRdKeep);
   endfunction
 
   function automatic logic same_way(data_op_e op, logic [SetW-1:0] op_set, logic [WayW-1:0] op_way,
@@ -386,9 +386,10 @@ module dorl_data_in
   `DORL_ASSERT(hop_reads_only, hop_valid_i |-> (hop_i.op == DoRdRsp))
   `DORL_ASSERT(hop_trk_numbered, hop_valid_i |-> !from_sop(hop_i.trk))
   `DORL_ASSERT(dop_trk_numbered, dop_valid_i |-> !from_sop(dop_i.trk))
+  `DORL_ASSERT(dop_keeps_none, dop_valid_i |-> dop_i.op != DoRdKeep)
   `DORL_ASSERT(sop_trk_numbered, sop_dop_valid_i |-> from_sop(sop_dop_i.trk))
   `DORL_ASSERT(sop_reads_only,
-               sop_dop_valid_i |-> (sop_dop_i.op == DoRdVictim) || (sop_dop_i.op == DoRdScrub))
+               sop_dop_valid_i |-> sop_dop_i.op inside {DoRdVictim, DoRdKeep, DoRdScrub})
   `DORL_ASSERT(dop_held, dop_valid_i && !dop_ready_o |=> dop_valid_i && $stable(dop_i))
   `DORL_ASSERT(sop_dop_held, sop_dop_valid_i && !sop_dop_ready_o |=> sop_dop_valid_i && $stable
                              (sop_dop_i))

@@ -117,6 +117,8 @@ module dorl_sop
 
   logic [NumSop-1:0] idle;
   logic [NumSop-1:0] is_scrub;
+  logic [NumSop-1:0] keeps;
+  logic [NumSop-1:0][NumWays-1:0] watch_q;
   logic [NumSop-1:0] set_held;
   logic [NumSop-1:0] open_take;
   logic [NumSop-1:0] tp_want;
@@ -130,6 +132,7 @@ module dorl_sop
   logic [NumSop-1:0] finished;
   logic [NumSop-1:0] stream_want;
   logic [NumSop-1:0] tp_wait;
+  logic req_empty_q;
   logic tp_load;
   tp_req_t req_next;
 
@@ -167,6 +170,7 @@ module dorl_sop
   logic open_free;
   logic in_valid_d;
   logic [NumSop-1:0] active_q;
+  logic [NumSop-1:0][SetW-1:0] set_n_q;
 
   // results for the slots, registered off the tag compare and the event arbiter
   logic [NumSop-1:0] rsp_hit_q;
@@ -210,6 +214,7 @@ module dorl_sop
     for (int s = 0; s < NumSop; s++) begin
       idle[s] = phase_q[s] == SlotIdle;
       is_scrub[s] = kind_q[s] == StepScrub;
+      keeps[s] = (kind_q[s] == StepMaint) && (maint_cmd_i.op == MaintClean);
       set_held[s] = !idle[s] && (set_q[s] == step.set);
       tp_wait[s] = req_q[s] == ReqWait;
       stream_want[s] = (phase_q[s] == SlotStream) && !is_scrub[s] && (req_q[s] == ReqIdle)
@@ -233,7 +238,7 @@ module dorl_sop
 
   // A step that cannot open at once waits in the input register, so the ready toward the step
   // register of dorl_ras is a flop. An empty register lets the step open in its arrival cycle.
-  assign step_valid = in_valid_q || (step_valid_i && in_ready_q);
+  assign step_valid = in_valid_q || (step_valid_i && !in_valid_q);
   assign step = in_valid_q ? in_step_q : step_i;
   assign open_free = (idle != '0) && (set_held == '0);
   assign open_take = (step_valid && open_free) ? first_slot(idle) : '0;
@@ -280,12 +285,27 @@ module dorl_sop
   end
 
   assign sop_active_o = active_q;
-  assign sop_set_o = set_q;
+
+  // The sets leave the block from a copy held inverted, so each flop drives only its port and
+  // synthesis does not merge it with set_q.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      set_n_q <= '1;
+    end else begin
+      for (int s = 0; s < NumSop; s++) begin
+        if (open_take[s]) begin
+          set_n_q[s] <= ~step.set;
+        end
+      end
+    end
+  end
+
+  assign sop_set_o = ~set_n_q;
 
   // Slot tag requests. The request is registered whole, so that the tag pipeline sees a flop on
   // every bit, and a slot keeps its fields while it waits for the result.
-  assign tp_load = !sop_req_valid_o || sop_req_ready_i;
-  assign tp_pick = tp_load ? first_slot(tp_want) : '0;
+  assign tp_load   = req_empty_q || sop_req_ready_i;
+  assign tp_pick   = tp_load ? first_slot(tp_want) : '0;
 
   always_comb begin
     req_next = '0;
@@ -321,12 +341,15 @@ module dorl_sop
     end
   end
 
+  // the load uses an inverted copy of the valid, so that the port flop drives only the port
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sop_req_valid_o <= 1'b0;
+      req_empty_q <= 1'b1;
       sop_req_o <= '0;
     end else if (tp_load) begin
       sop_req_valid_o <= tp_want != '0;
+      req_empty_q <= tp_want == '0;
       sop_req_o <= req_next;
     end
   end
@@ -389,6 +412,7 @@ module dorl_sop
       .row_poison_o(row_poison_q),
       .want_i(dop_want),
       .scrub_i(is_scrub),
+      .keep_i(keeps),
       .kind_i(kind_q),
       .set_i(set_q),
       .way_i(out_way),
@@ -446,6 +470,7 @@ module dorl_sop
         step_way_q[s] <= '0;
         way_q[s] <= '0;
         ways_q[s] <= '0;
+        watch_q[s] <= '0;
         update_ways_q[s] <= '0;
         tag_q[s] <= '0;
         reads_q[s] <= '0;
@@ -511,9 +536,14 @@ module dorl_sop
         end
         reads_q[s] <= reads_q[s] + ReadsW'(dop_pick[s]) - ReadsW'(devt_hit_q[s]);
 
+        // a kept line that a clean reads is watched if it was not poisoned yet
+        if (dop_pick[s] && !is_scrub[s]) begin
+          watch_q[s][head_way] <= keeps[s] && !head_poison;
+        end
+
         // an uncorrectable word poisons a line that was not poisoned yet
-        if (devt_hit_q[s] && is_scrub[s] && (devt_status_q == EccUncorrectable)
-            && !row_poison_q[devt_way_q]) begin
+        if (devt_hit_q[s] && (devt_status_q == EccUncorrectable)
+            && (is_scrub[s] ? !row_poison_q[devt_way_q] : watch_q[s][devt_way_q])) begin
           updates[devt_way_q] = 1'b1;
         end
 
@@ -526,6 +556,7 @@ module dorl_sop
               step_way_q[s] <= step.way;
               way_q[s] <= step.way;
               ways_q[s] <= '0;
+              watch_q[s] <= '0;
             end
           end
 
@@ -568,6 +599,15 @@ module dorl_sop
             end else begin
               ways_q[s] <= (ways_q[s] & ~((tp_pick[s] && stream_want[s]) ? next_way : '0))
                   | returned;
+              // A poison update waits until no result of the slot's stream is due, because
+              // the result of a waiting request is taken as its own.
+              if (req_q[s] == ReqIdle && update_ways_q[s] != '0 && ways_q[s] == '0
+                  && !queue_busy[s]) begin
+                req_q[s] <= ReqWant;
+                req_kind_q[s] <= ReqUpdate;
+                way_q[s] <= way_index(next_update);
+                updates = updates & ~next_update;
+              end
             end
           end
 
@@ -641,11 +681,13 @@ module dorl_sop
 
   logic [NumSop-1:0] reads_none;
   logic [NumSop-1:0] reads_full;
+  logic [NumSop-1:0] update_early;
 
   always_comb begin
     for (int s = 0; s < NumSop; s++) begin
-      reads_none[s] = reads_q[s] == '0;
-      reads_full[s] = reads_q[s] == ReadsW'(NumWays + 1);
+      reads_none[s]   = reads_q[s] == '0;
+      reads_full[s]   = reads_q[s] == ReadsW'(NumWays + 1);
+      update_early[s] = (req_q[s] == ReqWant) && (req_kind_q[s] == ReqUpdate) && queue_busy[s];
     end
   end
 
@@ -672,6 +714,9 @@ module dorl_sop
   `DORL_ASSERT(done_quiet, (done_want & ~reads_none) == '0)
   `DORL_ASSERT(active_phase, active_q == ~idle)
   `DORL_ASSERT(in_ready_empty, in_ready_q == !in_valid_q)
+  `DORL_ASSERT(req_empty_copy, req_empty_q == !sop_req_valid_o)
+  `DORL_ASSERT(set_copy, sop_set_o == set_q)
+  `DORL_ASSERT(update_after_stream, (update_early & tp_pick) == '0)
   `DORL_ASSERT(in_stable, in_valid_q && !open_free |=> in_valid_q && $stable(in_step_q))
   `DORL_ASSERT_KNOWN(req_valid_known, sop_req_valid_o)
   `DORL_ASSERT_KNOWN(done_valid_known, step_done_valid_o)

@@ -14,6 +14,7 @@ module dorl_sop_dop
 
     input logic [NumSop-1:0] want_i,
     input logic [NumSop-1:0] scrub_i,
+    input logic [NumSop-1:0] keep_i,
     input step_kind_e [NumSop-1:0] kind_i,
     input logic [NumSop-1:0][SetW-1:0] set_i,
     input logic [NumSop-1:0][WayW-1:0] way_i,
@@ -43,6 +44,7 @@ module dorl_sop_dop
   logic [NumWays-1:0][TagW-1:0] row_tag_q;
   logic [NumWays-1:0] row_poison_q;
   logic load;
+  logic dop_empty_q;
   data_op_t dop_next;
 
   // tags and poison bits of the scrub step's set, from its scan result
@@ -62,8 +64,9 @@ module dorl_sop_dop
   assign row_poison_o = row_poison_q;
 
   // The op is registered whole, because a scrub slot moves on to its next way as soon as a read
-  // is picked. A victim read of maintenance is marked so that evict reports its write.
-  assign load = !sop_dop_valid_o || sop_dop_ready_i;
+  // is picked. A victim read of maintenance is marked so that evict reports its write, and the
+  // read of a line that a clean keeps writes its corrected words back.
+  assign load = dop_empty_q || sop_dop_ready_i;
   assign pick_o = load ? first_slot(want_i) : '0;
 
   // Every slot forms its op in parallel and the pick selects one, to keep the way search of a
@@ -87,7 +90,7 @@ module dorl_sop_dop
         op.poison = |(row_poison_q & scrub_way);
         op.addr = line_addr_of(slice_id_i, set_i[slot], row_tag_q[way_index(scrub_way)]);
       end else begin
-        op.op = DoRdVictim;
+        op.op = keep_i[slot] ? DoRdKeep : DoRdVictim;
         op.way = way_i[slot];
         op.poison = poison_i[slot];
         op.addr = line_addr_of(slice_id_i, set_i[slot], tag_i[slot]);
@@ -96,12 +99,15 @@ module dorl_sop_dop
     end
   end
 
+  // the load uses an inverted copy of the valid, so that the port flop drives only the port
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sop_dop_valid_o <= 1'b0;
+      dop_empty_q <= 1'b1;
       sop_dop_o <= '0;
     end else if (load) begin
       sop_dop_valid_o <= want_i != '0;
+      dop_empty_q <= want_i == '0;
       if (want_i != '0) begin
         sop_dop_o <= dop_next;
       end
@@ -115,6 +121,7 @@ module dorl_sop_dop
   `DORL_ASSERT(pick_wanted, (pick_o & ~want_i) == '0)
   `DORL_ASSERT(dop_stable, sop_dop_valid_o && !sop_dop_ready_i |=> sop_dop_valid_o && $stable
                            (sop_dop_o))
+  `DORL_ASSERT(dop_empty_copy, dop_empty_q == !sop_dop_valid_o)
   `DORL_ASSERT_KNOWN(dop_valid_known, sop_dop_valid_o)
 
 endmodule

@@ -43,11 +43,9 @@ module dorl_tagpipe_cmp
 
   localparam int unsigned InsertLevel = 2;
 
-  // set, scope, source and the requester are used by the stages around this one
-  logic [SetW+$bits(maint_scope_e)+$bits(err_src_e)+PortW+SrcW+TxnW:0] unused_req;
-  assign unused_req = {
-    req_i.set, req_i.scope, req_i.source, req_i.port, req_i.src, req_i.txn, req_i.credit
-  };
+  // set, scope and the requester are used by the stages around this one
+  logic [SetW+$bits(maint_scope_e)+PortW+SrcW+TxnW:0] unused_req;
+  assign unused_req = {req_i.set, req_i.scope, req_i.port, req_i.src, req_i.txn, req_i.credit};
 
   localparam tag_entry_t LostEntry = '{
       tag: '0,
@@ -301,9 +299,11 @@ module dorl_tagpipe_cmp
           end
         end
 
+        // A maintenance step keeps no tags of its lines and names the way alone. Its set is
+        // held, so the entry is still the line that its read found.
         TpUpdate: begin
           rsp.way = req_i.way;
-          if (old.state == TagValid && old.tag == req_i.tag) begin
+          if (old.state == TagValid && (old.tag == req_i.tag || req_i.source == SrcMaint)) begin
             wr = !(old.dirty && old.poison);
             wr_entry.dirty = 1'b1;
             wr_entry.poison = 1'b1;

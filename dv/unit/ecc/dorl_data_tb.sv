@@ -5,7 +5,7 @@ module dorl_data_tb;
 
   localparam int unsigned Timeout = 200;
   localparam int unsigned SopWaitLimit = 0;
-  localparam int unsigned NumChecks = 13;
+  localparam int unsigned NumChecks = 15;
 
   typedef logic [WordBits-1:0] word_t;
 
@@ -27,7 +27,9 @@ module dorl_data_tb;
     ChkSopWait,
     ChkTrkEvents,
     ChkPartialWrite,
-    ChkHitPort
+    ChkHitPort,
+    ChkSopKeep,
+    ChkPoisonedRead
   } check_e;
 
   string check_names[NumChecks] = '{
@@ -43,7 +45,9 @@ module dorl_data_tb;
       "set-op wait bound",
       "tracker events under set-op traffic",
       "partial write over a corrected old line",
-      "read through the hit op port"
+      "read through the hit op port",
+      "kept victim read writes the corrected word back",
+      "poisoned line read logs no uncorrectable word"
   };
 
   tally_t tally[NumChecks];
@@ -459,6 +463,51 @@ module dorl_data_tb;
       check(ChkSopSource, (err_seen.size() == 1) && (err_seen[0].source == SrcMaint) &&
             (err_seen[0].cls == ErrDataCe) && err_seen[0].word, "maintenance error event");
     end
+
+    // the read of a line that a clean keeps goes to the victim buffer and writes its fix back
+    line = clean_a;
+    line[0] = flip(clean_a[0], 1, 77);
+    write_line(9, 5, 2, line);
+    vwr_seen.delete();
+    err_seen.delete();
+    begin
+      data_op_t op;
+      op = make_op(DoRdKeep, SopTrkBase + 1, 5, 2, 1'b0, SrcMaint, 1'b1);
+      send_sop(op, waited);
+      wait_event(SopTrkBase + 1, found, ok);
+      settle();
+      check(ChkSopKeep, ok && (found.status == EccCorrected), "kept victim event class");
+      check(ChkSopKeep, (vwr_seen.size() == 1) && (vwr_seen[0].data == clean_a) &&
+            vwr_seen[0].maint && !vwr_seen[0].poison, "kept victim line corrected");
+      check(ChkSopKeep, (err_seen.size() == 1) && (err_seen[0].cls == ErrDataCe) &&
+            (err_seen[0].source == SrcMaint) && !err_seen[0].word, "kept victim error event");
+    end
+    demand_read(10, 5, 2, clean_a, EccClean, "read after a kept victim read");
+
+    // an uncorrectable word of a line that is already poisoned is returned but not logged
+    line = clean_c;
+    line[1] = flip(clean_c[1], 3, 90);
+    write_line(11, 30, 6, line);
+    err_seen.delete();
+    drsp_seen.delete();
+    send_trk(make_op(DoRdRsp, 12, 30, 6, 1'b1, SrcRequest, 1'b0));
+    wait_event(12, found, ok);
+    settle();
+    check(ChkPoisonedRead, ok && (found.status == EccUncorrectable), "poisoned read event class");
+    check(ChkPoisonedRead, (drsp_seen.size() == 1) && drsp_seen[0].poison, "poisoned read response");
+    check(ChkPoisonedRead, err_seen.size() == 0, "poisoned read error events");
+    vwr_seen.delete();
+    send_sop(make_op(DoRdKeep, SopTrkBase + 3, 30, 6, 1'b1, SrcMaint, 1'b1), waited);
+    wait_event(SopTrkBase + 3, found, ok);
+    settle();
+    check(ChkPoisonedRead, ok && (found.status == EccUncorrectable) && (err_seen.size() == 0) &&
+          (vwr_seen.size() == 1) && vwr_seen[0].poison, "poisoned kept victim read");
+    err_seen.delete();
+    send_trk(make_op(DoRdRsp, 13, 30, 6, 1'b0, SrcRequest, 1'b0));
+    wait_event(13, found, ok);
+    settle();
+    check(ChkPoisonedRead, (err_seen.size() == 1) && (err_seen[0].cls == ErrDataUe),
+          "unpoisoned read of the same line logs its word");
 
     // a partial write merges over the corrected old words and encodes them again
     line = clean_b;
