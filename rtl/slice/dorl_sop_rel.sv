@@ -40,8 +40,8 @@ module dorl_sop_rel
   logic release_open;
   logic [ReleaseGapW-1:0] release_gap_q;
   logic release_idle_q;
-  logic release_range_q;
-  line_addr_t release_line_q;
+  line_addr_t release_first_q;
+  line_addr_t release_last_q;
 
   // Marker releases, the whole range of a range clean-invalidate or invalidate at its start. evict
   // compares every marker at once and finishes a release in two cycles, so releases go every
@@ -59,31 +59,34 @@ module dorl_sop_rel
       range_pend_q <= 1'b0;
       release_gap_q <= '0;
       release_idle_q <= 1'b1;
-      release_range_q <= 1'b0;
-      release_line_q <= '0;
+      release_first_q <= '0;
+      release_last_q <= '0;
     end else begin
-      range_pend_q <= (range_pend_q || range_start) && !range_release;
+      range_pend_q   <= (range_pend_q || range_start) && !range_release;
       release_idle_q <= !(range_release || (pick_o != '0));
-      release_range_q <= range_release;
       if (range_release || (pick_o != '0)) begin
         release_gap_q <= ReleaseGapW'(ReleaseGap);
       end else if (!release_open) begin
         release_gap_q <= release_gap_q - 1'b1;
       end
 
+      // the command is held until the operation is done
+      if (range_release) begin
+        release_first_q <= maint_cmd_i.first;
+        release_last_q  <= maint_cmd_i.last;
+      end
       for (int s = 0; s < NumSop; s++) begin
         if (pick_o[s]) begin
-          release_line_q <= line_addr_of(slice_id_i, set_i[s], tag_i[s]);
+          release_first_q <= line_addr_of(slice_id_i, set_i[s], tag_i[s]);
+          release_last_q  <= line_addr_of(slice_id_i, set_i[s], tag_i[s]);
         end
       end
     end
   end
 
   assign mrange_valid_o = !release_idle_q;
-
-  // the command is held until the operation is done
-  assign mrange_first_o = release_range_q ? maint_cmd_i.first : release_line_q;
-  assign mrange_last_o  = release_range_q ? maint_cmd_i.last : release_line_q;
+  assign mrange_first_o = release_first_q;
+  assign mrange_last_o  = release_last_q;
 
   logic unused_fields;
   assign unused_fields = ^{maint_cmd_i.part, maint_cmd_i.slice, maint_cmd_i.set, maint_cmd_i.way};
