@@ -115,6 +115,7 @@ module dorl_lbuf
   lbuf_rsp_req_t rsp_want_req;
   logic rsp_go;
   logic rsp_held_d;
+  logic rsp_blocks;
   logic rsp_read_q;
   trk_id_t rsp_read_trk_q;
 
@@ -187,8 +188,13 @@ module dorl_lbuf
   assign rsp_want_req = rsp_held_q ? rsp_held_req_q : lrsp_req_i;
 
   // A held response request goes ahead of the data array, which is refused by its ready in the
-  // cycle before, because its tracker stays allocated until the line has been read.
+  // cycle before, because its tracker stays allocated until the line has been read. The data
+  // array is refused only for a request that had room and lost the read port. One that waits for
+  // room leaves the port to the data array, so that a port whose lines wait for room does not
+  // hold up the writes of the others. Room never shrinks while a request is held, so the request
+  // goes within a cycle of finding room.
   assign rsp_go = rsp_want && !merge_rd && !lrd_take && rsp_room;
+  assign rsp_blocks = rsp_held_d && rsp_room;
   assign nrd_go = nrd_want && !merge_rd && !lrd_take && !rsp_go;
   assign rsp_held_d = rsp_want && !rsp_go;
   assign nrd_held_d = nrd_want && !nrd_go;
@@ -202,7 +208,7 @@ module dorl_lbuf
       rsp_held_q  <= 1'b0;
       rsp_read_q  <= 1'b0;
     end else begin
-      lrd_ready_q <= !fill_d.merge && !rsp_held_d;
+      lrd_ready_q <= !fill_d.merge && !rsp_blocks;
       nrd_ready_q <= !nrd_held_d;
       nrd_held_q  <= nrd_held_d;
       rsp_ready_q <= !rsp_held_d;
@@ -520,6 +526,8 @@ module dorl_lbuf
   `DORL_ASSERT(lrsp_read_with_rd1,
                rsp_read_q |-> rd1_q.valid && (rd1_q.kind == RdRsp) && (rd1_q.trk == rsp_read_trk_q))
   `DORL_ASSERT(lrsp_req_kept, lrsp_req_valid_i && !lrsp_req_ready_o |=> lrsp_req_valid_i)
+  `DORL_ASSERT(rsp_room_kept, rsp_held_q && $past(rsp_room) |-> rsp_room)
+  `DORL_ASSERT(rsp_held_served, rsp_held_q && $past(rsp_blocks) && !merge_rd |-> rsp_go)
   `DORL_ASSERT(lrsp_req_stable, lrsp_req_valid_i && !lrsp_req_ready_o |=> $stable(lrsp_req_i))
   `DORL_ASSERT(lrsp_head_held, rsp_head && !lrsp_ready_i |=> rsp_head && $stable(lrsp_o))
   `DORL_ASSERT(lrsp_one_source, !(rsp_head && rsp_direct))
