@@ -230,13 +230,13 @@ The architecture was reviewed before design work by working concrete cases throu
    * - 44
      - With a retirement threshold of 2, a dirty line with a 1-bit error in one word is cleaned by set and way. The victim read corrects the word and counts it, but nothing is written back, so the line stays valid and clean with the error. A later read counts it again and the way is retired.
      - wrong behaviour (a way retired after one error)
-     - Not fixed. A kept line would need its corrected words written back by ``dorl_data`` before the step ends, as a scrub read does. Listed in the README's known issues.
-     - none
+     - The victim read of a line that a clean keeps is a ``DoRdKeep``, which writes its corrected words back into the array before the step ends, as a scrub read does. The word is counted once and the line reads back clean.
+     - Top-level case maint_clean_ce (both builds), and the kept victim read check of the data array testbench
    * - 45
      - A dirty line with a 3-bit error in one word is cleaned by set and way. Memory gets the line with poison, but the line that stays cached is left clean and not poisoned, so a later read counts a second uncorrectable word.
      - wrong behaviour (an error counted twice)
-     - Not fixed. The step would need a ``TpUpdate`` with poison and dirty for the way, as the scrub stream sends. Listed in the README's known issues.
-     - none
+     - The slot watches the kept lines that it reads, and an uncorrectable word in one that was not poisoned makes it send a ``TpUpdate`` with poison and dirty for the way, as the scrub stream does. A read of a line that is already poisoned does not count its uncorrectable words again.
+     - Top-level case maint_clean_ue (both builds), and the poisoned line read check of the data array testbench
    * - 46
      - Read hits to other sets of the slice arrive at about one per cycle while a full set is cleaned. A chained set-way op can follow its predecessor only while that one is at T2 or T3, and tracker requests go first at T0, so up to 15 links of the chain break and each costs about 3 cycles.
      - missed target (stated hold time)

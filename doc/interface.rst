@@ -754,6 +754,7 @@ These rules hold for every read of the data array, whether by a request, an evic
 
 * A word read from the data array with one or two bit errors is corrected, the correct data is returned, the corrected word is written back while the line is still held, ``SregDataCeCount`` is incremented, the location is counted in the correctable-error table and the CE interrupt is raised.
 * A word read from the data array with three bit errors is uncorrectable. Its line becomes poisoned and dirty, the read that found it returns poison, ``SregDataUeCount`` is incremented, the line address is logged and the UE interrupt is raised. A dirty victim found uncorrectable during eviction is written to memory with ``WUSER`` set.
+* An uncorrectable word in a line that is already poisoned is returned as poison, but it is not counted or logged and raises no interrupt, so one bad word is counted once however often its line is read.
 * A word found with a nonzero syndrome where it leaves any buffer is not corrected. It is returned poisoned at a port, or written to memory with ``WUSER`` set when it leaves the victim buffer. These cases are not counted.
 
 Poison
@@ -824,7 +825,7 @@ Each slice walks its sets from set 0 to set ``NumSets`` − 1 and then starts ag
 A scrub step is a set-level operation. It closes its set as it arrives at admission, runs once the requests to the set admitted before it have retired, and holds the set until it has finished. A step does the following in its set.
 
 #. Every tag entry is checked. A single-bit error is corrected in place and an uncorrectable entry is made lost, with the counts and interrupts given under Tag errors.
-#. Both words of every valid line are read through the ECC path, with the corrections, counts, table updates, logs and interrupts given under Data protection. A line found uncorrectable becomes poisoned and dirty. An uncorrectable word in a line that is already poisoned changes nothing and is not counted, so one bad word is not counted again on every pass.
+#. Both words of every valid line are read through the ECC path, with the corrections, counts, table updates, logs and interrupts given under Data protection. A line found uncorrectable becomes poisoned and dirty, and a line that is already poisoned is left as it is.
 #. Nothing else changes. Scrub never writes memory, changes a dirty bit only for an uncorrectable word, and changes neither replacement state nor occupancy. A retirement caused by a word that scrub corrected is a step of its own, described below.
 
 ``SregScrubPos`` shows the set of the running step, or of the next step when none runs, and ``SregScrubPasses`` counts completed walks. Both change when a step finishes. The valid lines of a set are read back to back. On a slice without other traffic a step holds its set, counted from the cycle in which the last request admitted to the set before it has retired, for at most 20 cycles plus 2 cycles for each valid line in the set and 12 more cycles for each line in which it finds a corrected or uncorrectable word. A full set of 16 valid lines with no error found is held for at most 64 cycles. A request to the set admitted after the step waits for at most this time beyond the requests ahead of it. A pass takes at most ``NumSets`` × (``RegScrubInterval`` + 20) cycles plus these per-line cycles for every valid line in the slice. Requests to other sets delay a step but cannot hold it off, because it waits only for requests admitted before it to its own set. Reads of other sets add at most 8 cycles to a step and one read of 2 cycles in every 18 cycles of its own reads.
@@ -859,7 +860,7 @@ Software cleans and invalidates lines by set and way, by address range or by par
      - effect on a valid line it covers
    * - clean
      - 1
-     - written to memory if dirty, with ``WUSER`` set if poisoned, and kept clean with its poison
+     - written to memory if dirty, with ``WUSER`` set if poisoned, and kept clean with its poison (poisoned and dirty after an uncorrectable word, see below)
    * - clean-invalidate
      - 2
      - written to memory if dirty as for clean, then removed
@@ -868,6 +869,8 @@ Software cleans and invalidates lines by set and way, by address range or by par
      - removed, and dirty data is discarded
 
 Removing a line lowers its owner's occupancy and releases its poison marker if it has one, so later reads return what memory holds.
+
+A line is written to memory from a read of the data array, with the rules of Data protection. For a line that a clean keeps, a corrected word is written back into the array before the step finishes, so the word is counted once and later reads of the line return it without a correction. An uncorrectable word sends the line to memory with ``WUSER`` set and leaves the kept line poisoned and dirty, so later reads return poison and the word is not counted again. A line that a clean-invalidate or a retirement removes is not written back into the array.
 
 .. list-table::
    :header-rows: 1

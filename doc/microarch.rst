@@ -370,7 +370,7 @@ The slice (``dorl_slice``) instantiates the units below. Arrows name the channel
 Tracker operation
 -----------------
 
-A tracker is allocated at admission and freed when every op it issued is finished and its last response has been handed to the response queue or, for a line response, read from the line buffer. The tag pipeline decides at T3 and, for a lookup, performs the tag write that goes with its decision in the same pass: a miss with allocation writes the victim entry pending with the new tag and owner, a write or stash hit sets dirty and updates poison, clean clears dirty, and clean-invalidate and invalidate write the entry invalid. A fill (``TpFill``) writes the reserved way valid, or invalid after a failed fill. An update (``TpUpdate``) sets poison and dirty after an uncorrectable data word. The tracker holds the set and way busy (``busy_way_t``) from a hit or allocation until its last data op on that way is finished.
+A tracker is allocated at admission and freed when every op it issued is finished and its last response has been handed to the response queue or, for a line response, read from the line buffer. The tag pipeline decides at T3 and, for a lookup, performs the tag write that goes with its decision in the same pass: a miss with allocation writes the victim entry pending with the new tag and owner, a write or stash hit sets dirty and updates poison, clean clears dirty, and clean-invalidate and invalidate write the entry invalid. A fill (``TpFill``) writes the reserved way valid, or invalid after a failed fill. An update (``TpUpdate``) sets poison and dirty after an uncorrectable data word. It acts only while the way still holds the valid line of the request's tag, except that an update of a maintenance step names the way alone, because the step holds its set and keeps no tags of its lines. The tracker holds the set and way busy (``busy_way_t``) from a hit or allocation until its last data op on that way is finished.
 
 Data ops to one set and way are performed in the order ``dorl_data`` accepts them. A tracker sends a write into a reserved way only after the victim read of that way has been accepted. A read that has no response credit is sent with ``DoRdLbuf``, which puts the line in the tracker's line buffer, so the tracker can drop its way and line ordering and answer later from the line buffer.
 
@@ -418,7 +418,9 @@ The error events of the reads go to ``dorl_ras`` as for a demand read, so a corr
 Maintenance and retirement stream
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-Every way of a maintenance step changes its tag entry and occupancy, so the tag stream sends a ``TpSetWay`` with the command's op for each returned way, and a retirement step sends one for its way without a scan. The result returns the entry as it was (tag, owner, dirty and poison), and a dirty line that must be written takes a victim-buffer entry in the same pass. A removed line then sends its marker release, and a line to be written sends its ``DoRdVictim`` with ``data_op_t.maint`` set (clear for retirement). The read goes through the syndrome unit and the corrector and writes the victim buffer with the corrected line, or with poison for an uncorrectable word. Unlike a scrub read it writes no corrected word back into the array. For a clean, whose line stays valid, a corrected word therefore stays in the array and is found and counted again by the next read, and an uncorrectable word leaves the kept line without poison. Set-and-way clean-invalidate and invalidate of a retired or lost entry write it invalid in the ``TpSetWay``.
+Every way of a maintenance step changes its tag entry and occupancy, so the tag stream sends a ``TpSetWay`` with the command's op for each returned way, and a retirement step sends one for its way without a scan. The result returns the entry as it was (tag, owner, dirty and poison), and a dirty line that must be written takes a victim-buffer entry in the same pass. A removed line then sends its marker release, and a line to be written sends its victim read with ``data_op_t.maint`` set (clear for retirement). The read goes through the syndrome unit and the corrector and writes the victim buffer with the corrected line, or with poison for an uncorrectable word. Set-and-way clean-invalidate and invalidate of a retired or lost entry write it invalid in the ``TpSetWay``.
+
+A clean keeps its lines valid, so its read is a ``DoRdKeep``, which writes the words that the corrector fixed back into the array at x+7 and x+8, as a scrub read does. A corrected word is therefore counted once, and the next read of the line finds it clean. A removed line is read with ``DoRdVictim``, which writes nothing back. When the slot picks the read of a kept line whose poison bit was clear in the ``TpSetWay`` result, it marks the way in a watch vector of its own. A data event whose class is uncorrectable for a watched way marks the way for an update, and the tag stream sends ``TpUpdate`` with poison and dirty for it, as the scrub stream does. The kept line is then returned poisoned to every later reader, while the line that the read wrote to the victim buffer reaches memory with ``WUSER`` set. The update waits until the slot has no way left to send and no way queue entry, because the result of a slot that waits for its own request is not taken as a stream result. The step does not finish before the update has its result.
 
 The ``TpSetWay`` ops of a step are pipelined. The slot sends them lowest way first, one each time the tag request register takes a request, without waiting for the results, as long as the way queue has room. The tag pipeline accepts the ops of one set every second cycle as a chain (Tag pipeline, Chained set-way ops), so a stream of 16 ways enters T0 in 32 cycles. Each op is written to the way queue (``dorl_sop_queue``) when it is picked, and its result fills the queue entry when it arrives.
 
@@ -451,14 +453,14 @@ Meeting other operations
 
 Demand requests and fills never meet a running step in its own set. The step runs only once every tracker active in the set at its open has been freed, and a tracker holds its way until its fill, its corrected write-back and its data ops have finished, so no pending entry, busy way or queued write of the set remains. Requests admitted later wait in their trackers until the slot is idle. A retirement step raised by a correctable word that a scrub read or a victim read of the step found waits in the step register until the slot has closed the set, because two open slots never hold one set, and it then runs as a step of its own.
 
-Other sets go on. The data array serves set-level ops first, so the reads of a stream start every second cycle, and a tracker op that has waited 16 cycles goes ahead of them. ``dorl_data`` keeps set-level reads and tracker ops apart by set (Data array, Ordering). A corrected write-back of a scrub read uses the write port at its reserved cycles, so fills and writes of other sets meet it as they meet the write-back of a demand read. A victim read writes nothing back, so a line that its own ``TpSetWay`` already removed is never written in the array by the stream. A tracker request that takes T0 between two ops of a chain breaks it, and the next ``TpSetWay`` then waits until its set is free and reads the bank as an ordinary op.
+Other sets go on. The data array serves set-level ops first, so the reads of a stream start every second cycle, and a tracker op that has waited 16 cycles goes ahead of them. ``dorl_data`` keeps set-level reads and tracker ops apart by set (Data array, Ordering). A corrected write-back of a scrub read or of the read of a kept line uses the write port at its reserved cycles, so fills and writes of other sets meet it as they meet the write-back of a demand read. A ``DoRdVictim`` writes nothing back, so a line that its own ``TpSetWay`` already removed is never written in the array by the stream. A tracker request that takes T0 between two ops of a chain breaks it, and the next ``TpSetWay`` then waits until its set is free and reads the bank as an ordinary op.
 
 Victim-buffer entries are credited by the tag pipeline, and a ``TpSetWay`` that finds none parks like a miss. The ops behind a parked one are already in flight and are decided as usual, so a clean line among them completes while each dirty one parks as well. The slot sends no further ``TpSetWay`` for 8 cycles after a park, which gives the victim buffer time to free an entry.
 
 Replay and park
 ^^^^^^^^^^^^^^^
 
-The scan and the ``TpUpdate`` ops of a scrub step have one request in flight. ``TpReplay`` resends the same request at once. ``TpPark`` waits 8 cycles and then resends it. The ``TpSetWay`` ops of a maintenance or retirement step are many in flight, and a replayed or parked way returns to the slot's remaining ways and is sent again in way order, after the 8 cycles for a park.
+The scan and the ``TpUpdate`` ops of a step have one request in flight. ``TpReplay`` resends the same request at once. ``TpPark`` waits 8 cycles and then resends it. The ``TpSetWay`` ops of a maintenance or retirement step are many in flight, and a replayed or parked way returns to the slot's remaining ways and is sent again in way order, after the 8 cycles for a park.
 
 .. list-table:: Set-level channels
    :header-rows: 1
@@ -998,14 +1000,14 @@ Cycles are counted from the cycle ``x`` in which ``dorl_data`` accepts a read op
 
 The slice has one syndrome unit and one corrector. Every word enters the corrector in the cycle after its syndrome is registered, at the read port's own rate of one word per cycle, so the corrector never stalls the pipeline. When both syndromes of a line are zero the line leaves at x+4 and its copy in the corrector is dropped. Otherwise the line leaves at x+8 with both words taken from the corrector. A dirty line holds off the read start in its decision cycle, because a line started then would reach the output in the same cycle as the corrected one. An unused word of a read-modify-write is treated as clean.
 
-A line leaves in one cycle with both words, as a data response (``DoRdRsp``), a line buffer write (``DoRdLbuf``), a victim write (``DoRdVictim``) or the old line of a read-modify-write. It never leaves before both syndromes are known, and its poison bit is the op's poison or an uncorrectable word in either half. A line whose second word is uncorrectable is therefore poisoned as a whole, and the AXI build sets ``RUSER`` on both beats. The outputs toward ``dorl_rspq``, ``dorl_lbuf`` and ``dorl_evict`` are port registers that are loaded in the cycle before the line leaves, from the word-1 syndrome result or from the corrector stage that precedes its output. A line therefore leaves from flops in the same cycle as it is decided, and the hit latency is kept. Word 0 is taken from the word-0 hold register and word 1 from a port register of its own, with the op fields, the poison bit and one valid flop per destination.
+A line leaves in one cycle with both words, as a data response (``DoRdRsp``), a line buffer write (``DoRdLbuf``), a victim write (``DoRdVictim`` or ``DoRdKeep``) or the old line of a read-modify-write. It never leaves before both syndromes are known, and its poison bit is the op's poison or an uncorrectable word in either half. A line whose second word is uncorrectable is therefore poisoned as a whole, and the AXI build sets ``RUSER`` on both beats. The outputs toward ``dorl_rspq``, ``dorl_lbuf`` and ``dorl_evict`` are port registers that are loaded in the cycle before the line leaves, from the word-1 syndrome result or from the corrector stage that precedes its output. A line therefore leaves from flops in the same cycle as it is decided, and the hit latency is kept. Word 0 is taken from the word-0 hold register and word 1 from a port register of its own, with the op fields, the poison bit and one valid flop per destination.
 
-A demand read (``DoRdRsp`` or ``DoRdLbuf``) or a scrub read (``DoRdScrub``) whose line was dirty reserves the write port for x+7 and x+8 and writes back the words that the corrector fixed as they leave it. The data event of a read is queued when its line leaves, which for a corrected demand read is also the cycle of its last write-back. The read and write completion queues are served round robin (``dorl_data_evt``), and the chosen event leaves through the event register in the next cycle. Error events are taken from the corrector output one word per cycle, with the word index and syndrome, and are passed to ``dorl_ras`` in the next cycle.
+A demand read (``DoRdRsp`` or ``DoRdLbuf``), a scrub read (``DoRdScrub``) or the read of a kept line (``DoRdKeep``) whose line was dirty reserves the write port for x+7 and x+8 and writes back the words that the corrector fixed as they leave it. The data event of a read is queued when its line leaves, which for a corrected demand read is also the cycle of its last write-back. The read and write completion queues are served round robin (``dorl_data_evt``), and the chosen event leaves through the event register in the next cycle. Error events are taken from the corrector output one word per cycle, with the word index and syndrome, and are passed to ``dorl_ras`` in the next cycle.
 
 Write path
 ~~~~~~~~~~
 
-The write side (``dorl_data_wr``) holds the write queue, the write engine, the schedule of the write port and the merge of partial words. Accepted ``DoWrLbuf`` ops wait in a four-entry queue that holds the tracker, set, way and line address. The write engine takes them in order and first registers the word classes of the op's tracker from ``dorl_lbuf`` (a word is empty, whole, or partial when only some of its bytes are written). The op under the engine and the tracker number of the class lookup are kept in registers that load from the queue slot they will name in the next cycle, or from the op being pushed into that slot, so neither the read start nor the line buffer port sees the queue read. A line with no partial word is read from the line buffer in one request, which returns both codewords with their byte masks and a flag per word for a nonzero syndrome. Word 0 is written to the array in the cycle the line returns, ``LbufRdLatency`` (3) cycles after the request, and word 1 in the next cycle. The request valid is a flop, set in the cycle before from the next engine state and the next write-port schedule. A corrected write-back decided in the take cycle or the cycle after would need the same slots. The first is known from the syndromes in the cycle before, and the second is not known yet, so the request is also withheld while word 1 of a demand or scrub read is in its second RAM cycle. In a stream of read hits this leaves the engine every second cycle, which is its own rate. A whole word keeps the line buffer's codeword, so a bit flipped in the buffer is still found by the array's check when the line is read. An empty word is neither read nor written.
+The write side (``dorl_data_wr``) holds the write queue, the write engine, the schedule of the write port and the merge of partial words. Accepted ``DoWrLbuf`` ops wait in a four-entry queue that holds the tracker, set, way and line address. The write engine takes them in order and first registers the word classes of the op's tracker from ``dorl_lbuf`` (a word is empty, whole, or partial when only some of its bytes are written). The op under the engine and the tracker number of the class lookup are kept in registers that load from the queue slot they will name in the next cycle, or from the op being pushed into that slot, so neither the read start nor the line buffer port sees the queue read. A line with no partial word is read from the line buffer in one request, which returns both codewords with their byte masks and a flag per word for a nonzero syndrome. Word 0 is written to the array in the cycle the line returns, ``LbufRdLatency`` (3) cycles after the request, and word 1 in the next cycle. The request valid is a flop, set in the cycle before from the next engine state and the next write-port schedule. A corrected write-back decided in the take cycle or the cycle after would need the same slots. The first is known from the syndromes in the cycle before, and the second is not known yet, so the request is also withheld while word 1 of a read that writes back is in its second RAM cycle. In a stream of read hits this leaves the engine every second cycle, which is its own rate. A whole word keeps the line buffer's codeword, so a bit flipped in the buffer is still found by the array's check when the line is read. An empty word is neither read nor written.
 
 A line with a partial word is a read-modify-write. The engine waits until its older writes have landed, reads the line through the read pipeline ahead of new read ops, and keeps its data bits in a two-word register file (``dorl_ram_1r1w``) and an uncorrectable flag per word in flops. It then reads the line buffer as above, merges each partial word over the held word under its byte mask and encodes it with the write path's encoder. Each old word is written into the register file as it passes the syndrome register and again as it leaves the corrector when the line is dirty, and it is read in the cycle before its write slot. One read-modify-write is in progress at a time. The engine registers the word classes of the next op while it writes the current one, so lines without a partial word start every second cycle, which is the write port's rate.
 
@@ -1016,8 +1018,8 @@ Ordering
 
 Ops to one set and way are performed in the order ``dorl_data`` accepts them.
 
-* A read op is not accepted while a queued write op to the same set and way is unfinished, or while a demand or scrub read of that set and way has a corrected write-back pending.
-* The write engine starts no op while a demand or scrub read of the same set and way is in the read pipeline, so a corrected write-back never lands after a younger write.
+* A read op is not accepted while a queued write op to the same set and way is unfinished, or while a read of that set and way that writes back has a corrected write-back pending.
+* The write engine starts no op while a read of the same set and way that writes back is in the read pipeline, so a corrected write-back never lands after a younger write.
 * A write accepted after a read of the same way reaches the array at least four cycles after the read's last word, which keeps a victim read ahead of every write into its way.
 * A fill merge in the line buffer takes precedence over the engine's line-buffer read, because the line buffer lowers its registered ready for the cycle of the merge read. The engine claims its write-port slots only when its read is taken.
 * These rules apply to the ops of all three op ports alike. The set-level rules keep a set-level op and a tracker op apart by set, and assertions check that no set-level op is accepted while the write queue holds its set and that no tracker op is accepted while a set-level read of its set is in the read pipeline.
@@ -1045,7 +1047,7 @@ Op ports
    * - set-level
      - ``sop_dop_valid_i``, ``sop_dop_i``, ``sop_dop_ready_o``
      - the op register of ``dorl_sop``
-     - ``DoRdVictim``, ``DoRdScrub``
+     - ``DoRdVictim``, ``DoRdKeep``, ``DoRdScrub``
 
 At most one op starts per cycle. The array read of a read-modify-write goes first, then the hit port, the set-level port and the tracker port. A tracker op at the head of its buffer can be passed by at most two ops of the hit and set-level ports. After that, the hit and set-level ports are held off in every cycle in which the tracker op can start, until it starts. A tracker op that cannot start (a hazard, a full write queue, or an older hit op of its set and way) holds off nothing. In a stream of read hits, a waiting tracker op therefore starts within the next three read slots, while an unloaded hit still starts in the cycle it is presented.
 
@@ -1054,9 +1056,9 @@ A hit op and a tracker op of one set and way start in the order their ports acce
 Set-level ops
 ~~~~~~~~~~~~~
 
-The set-level port carries only reads, with ``trk`` set to ``SopTrkBase`` + slot. A ``DoRdVictim`` from this port is the same read as from the tracker port, and ``data_op_t.maint`` reaches ``victim_t.maint``. A ``DoRdScrub`` reads both words through the syndrome unit and the corrector as a demand read does and writes a corrected word back, but sends no data on any channel. Its data event carries the slot's number and the worst class of the two words, and ``devt_way_o`` gives its way. Data errors of every op are logged with the op's ``source``.
+The set-level port carries only reads, with ``trk`` set to ``SopTrkBase`` + slot. A ``DoRdVictim`` from this port is the same read as from the tracker port, and ``data_op_t.maint`` reaches ``victim_t.maint``. A ``DoRdKeep`` writes the victim buffer in the same way and also writes a corrected word back, and it comes only from this port. A ``DoRdScrub`` reads both words through the syndrome unit and the corrector as a demand read does and writes a corrected word back, but sends no data on any channel. Its data event carries the slot's number and the worst class of the two words, and ``devt_way_o`` gives its way. Data errors of every op are logged with the op's ``source``.
 
-A ``DoRdScrub`` with ``data_op_t.poison`` set names a line that is already poisoned. Its uncorrectable words raise no error event, so they are not counted again, while its correctable words are corrected, written back and logged as for any read. The class in its data event is not changed by this rule.
+A read op with ``data_op_t.poison`` set names a line that is already poisoned. Its uncorrectable words raise no error event, so they are not counted again, while its correctable words are corrected, written back and logged as for any read. The class in its data event is not changed by this rule. The array read of a read-modify-write is not a read op in this sense, because its poison bit is that of the write.
 
 Boundaries
 ~~~~~~~~~~
@@ -1117,11 +1119,11 @@ The data array, the set-level unit and the response queues are separate layout b
    * - ``grant_sent``, ``grant_sent_trk``
      - ``dorl_rspq`` to the tracker
      - ``dorl_rspq`` (sent registers)
-   * - ``sop_open_*``, ``step_done_*``, ``sop_set_o``, ``mrange_valid_o``
+   * - ``sop_open_*``, ``step_done_*``, ``sop_set_o``, ``mrange_*``
      - ``dorl_sop`` to ``dorl_trk``, ``dorl_ras`` and ``dorl_evict``
      - ``dorl_sop``
 
-These ports still have logic on both sides: ``mrange_first_o`` and ``mrange_last_o``, which select between the held command and the release register.
+Every output of ``dorl_sop`` leaves a flop that drives only its port. Where the block also uses the value itself, it keeps an inverted copy (the request and op valids, the release valid, the slot sets), because synthesis would merge two flops of the same value and load the port with the internal fanout. The release register holds both ends of the line or range, so ``mrange_first_o`` and ``mrange_last_o`` need no select after it.
 
 Hit latency
 ~~~~~~~~~~~
@@ -1267,7 +1269,7 @@ The read port is given, in this order, to the merge read of a fill beat, the dat
      - ready
      - input
    * - ``dorl_data`` (``lrd``)
-     - low for the cycle of a merge read, which is known a cycle ahead from the fill beat register, and for a cycle in which a response read is held
+     - low for the cycle of a merge read, which is known a cycle ahead from the fill beat register, and for the cycle after a response read was held while the response RAM had room for it
      - none, a taken request is read in its own cycle
    * - tracker (``lrsp_req``)
      - registered empty flag of the input register
@@ -1278,7 +1280,9 @@ The read port is given, in this order, to the merge read of a fill beat, the dat
 
 A request to the response or no-allocate reader that finds the port free is read in the cycle it is taken and is not stored. Otherwise it waits in its input register, and its ready stays low until it has been read, so each of these readers takes at most one request every second cycle while it is held up.
 
-A tracker with a line response stays allocated until its line has been read. The line buffer reports each response read with its tracker number from flops (``lrsp_read_o``, ``lrsp_read_trk_o``) in the cycle of the RAM read, and ``dorl_trk_rsp`` releases the tracker from that report. The next admission write to the tracker therefore lands after the read, and an assertion (``rsp_line_kept``) checks that no request is written over a line whose response read is held or in the RAM read stage. A held response read goes ahead of the data array, whose ready is low in that cycle, because its tracker cannot be reused until the read is made. The line leaves the read pipeline two cycles after its read and is offered to ``dorl_rspq`` at once when no older response waits. A line that is not taken in that cycle, or that has an older one ahead of it, is written into the response RAM and sent from the RAM output. A response read is made only while the RAM and the reads in flight leave room for it.
+A tracker with a line response stays allocated until its line has been read. The line buffer reports each response read with its tracker number from flops (``lrsp_read_o``, ``lrsp_read_trk_o``) in the cycle of the RAM read, and ``dorl_trk_rsp`` releases the tracker from that report. The next admission write to the tracker therefore lands after the read, and an assertion (``rsp_line_kept``) checks that no request is written over a line whose response read is held or in the RAM read stage. The line leaves the read pipeline two cycles after its read and is offered to ``dorl_rspq`` at once when no older response waits. A line that is not taken in that cycle, or that has an older one ahead of it, is written into the response RAM (four lines) and sent from the RAM output. A response read is made only while the RAM and the reads in flight leave room for it.
+
+A held response read goes ahead of the data array, because its tracker cannot be reused until the read is made. The data array's ready is low for one cycle after a response read was held with room for its line, that is, after it lost the read port to a merge read or to the data array. A response read that waits only for room does not lower the ready, because it could not take the port anyway, and the data array's line reads carry the writes and fills of every port. The room cannot shrink while a read is held, so a held read goes at the latest in the cycle after room appears, unless a merge read takes the port.
 
 Response queues
 ~~~~~~~~~~~~~~~
