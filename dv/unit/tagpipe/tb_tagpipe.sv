@@ -473,7 +473,7 @@ module tb_tagpipe;
       TpUpdate: begin
         ent   = model_tag[s][q.way];
         e.way = q.way;
-        if (ent.state == TagValid && ent.tag == q.tag) begin
+        if (ent.state == TagValid && (ent.tag == q.tag || q.source == SrcMaint)) begin
           model_tag[s][q.way].dirty  = 1'b1;
           model_tag[s][q.way].poison = 1'b1;
         end
@@ -1566,6 +1566,26 @@ module tb_tagpipe;
     end
     lookup(OpRead, s, tags[1], 6, got);
     if (!got.line_poison || !got.line_dirty) fail("update did not set poison and dirty");
+
+    // a maintenance update names the way alone, any other update needs the tag
+    lookup(OpRead, s, tags[2], 6, got);
+    w = int'(got.way);
+    fill(s, w, tags[2], TagValid, 1'b0, 1'b0);
+    begin
+      tp_req_t r;
+      r = make_sop(TpUpdate, OpClean, s, w, SrcScrub);
+      r.tag = tags[3];
+      sop_op(r, got);
+      lookup(OpRead, s, tags[2], 6, got);
+      if (got.line_poison || got.line_dirty) fail("scrub update with another tag changed the line");
+      r = make_sop(TpUpdate, OpClean, s, w, SrcMaint);
+      r.tag = tags[3];
+      sop_op(r, got);
+      expect_result(got, TpDone, "maintenance update");
+    end
+    lookup(OpRead, s, tags[2], 6, got);
+    if (!got.line_poison || !got.line_dirty) fail("maintenance update did not set poison and dirty");
+    lookup(OpRead, s, tags[1], 6, got);
 
     // set and way maintenance
     do_op(make_req(TpSetWay, OpClean, s, '0, 0, int'(got.way)), got);
