@@ -55,26 +55,35 @@ module dorl_sop_queue
   logic [PtrW-1:0] tail_q;
   logic [PtrW-1:0] rsp_ptr_q;
   logic [PtrW-1:0] head_q;
+  logic [PtrW-1:0] head_n_q;
   logic [CountW-1:0] count_q;
   logic room_q;
   entry_t head;
+  entry_t head_ctl;
   logic pop;
   logic [CountW-1:0] count_d;
 
+  // The control fields of the head are selected by an inverted copy of the pointer, which
+  // synthesis keeps apart, so that the wide fields do not load the pick and pop path.
   assign head = entry_q[head_q];
+  assign head_ctl = entry_q[~head_n_q];
 
   // the oldest entry sends its release, then its read, and leaves with its last action
-  assign head_valid_o = used_q[head_q] && head.done;
-  assign head_slot_o = head.slot;
+  assign head_valid_o = used_q[~head_n_q] && head_ctl.done;
+  assign head_slot_o = head_ctl.slot;
   assign head_way_o = head.way;
   assign head_tag_o = head.tag;
   assign head_part_o = head.part;
   assign head_poison_o = head.poison;
-  assign head_release_o = head.marker;
-  assign head_read_o = head.read;
+  assign head_release_o = head_ctl.marker;
+  assign head_read_o = head_ctl.read;
 
-  assign pop = head_valid_o && (head.marker ? (release_take_i && !head.read)
-      : (!head.read || read_take_i));
+  logic unused_fields;
+  assign unused_fields = ^{head.slot, head.done, head_ctl.way, head_ctl.tag, head_ctl.part,
+                           head_ctl.poison};
+
+  assign pop = head_valid_o && (head_ctl.marker ? (release_take_i && !head_ctl.read)
+      : (!head_ctl.read || read_take_i));
 
   // results come back in request order
   assign rsp_slot_o = entry_q[rsp_ptr_q].slot;
@@ -89,6 +98,7 @@ module dorl_sop_queue
       tail_q <= '0;
       rsp_ptr_q <= '0;
       head_q <= '0;
+      head_n_q <= '1;
       count_q <= '0;
       room_q <= 1'b1;
     end else begin
@@ -119,6 +129,7 @@ module dorl_sop_queue
       if (pop) begin
         used_q[head_q] <= 1'b0;
         head_q <= head_q + 1'b1;
+        head_n_q <= ~(head_q + 1'b1);
       end
     end
   end
@@ -146,6 +157,7 @@ module dorl_sop_queue
   `DORL_ASSERT(alloc_free, alloc_i |-> !used_q[tail_q])
   `DORL_ASSERT(rsp_expected, rsp_valid_i |-> used_q[rsp_ptr_q] && !entry_q[rsp_ptr_q].done)
   `DORL_ASSERT(count_matches, 32'(count_q) == $countones(used_q))
+  `DORL_ASSERT(head_copy, head_n_q == ~head_q)
   `DORL_ASSERT(release_head, release_take_i |-> head_valid_o && head.marker)
   `DORL_ASSERT(read_head, read_take_i |-> head_valid_o && head.read && !head.marker)
   `DORL_ASSERT(waiting_bounded, 32'(waiting) <= 32'(count_q))
