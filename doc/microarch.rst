@@ -1056,7 +1056,7 @@ A hit op and a tracker op of one set and way start in the order their ports acce
 Set-level ops
 ~~~~~~~~~~~~~
 
-The set-level port carries only reads, with ``trk`` set to ``SopTrkBase`` + slot. A ``DoRdVictim`` from this port is the same read as from the tracker port, and ``data_op_t.maint`` reaches ``victim_t.maint``. A ``DoRdKeep`` writes the victim buffer in the same way and also writes a corrected word back, and it comes only from this port. A ``DoRdScrub`` reads both words through the syndrome unit and the corrector as a demand read does and writes a corrected word back, but sends no data on any channel. Its data event carries the slot's number and the worst class of the two words, and ``devt_way_o`` gives its way. Data errors of every op are logged with the op's ``source``.
+The set-level port carries only reads, with ``trk`` set to ``SopTrkBase`` + slot. A ``DoRdVictim`` from this port is the same read as from the tracker port, and ``data_op_t.maint`` reaches ``victim_t.maint``. A ``DoRdKeep`` writes the victim buffer in the same way and also writes a corrected word back. A ``DoRdScrub`` reads both words through the syndrome unit and the corrector as a demand read does and writes a corrected word back, but sends no data on any channel. Its data event carries the slot's number and the worst class of the two words, and ``devt_way_o`` gives its way. Data errors of every op are logged with the op's ``source``.
 
 A read op with ``data_op_t.poison`` set names a line that is already poisoned. Its uncorrectable words raise no error event, so they are not counted again, while its correctable words are corrected, written back and logged as for any read. The class in its data event is not changed by this rule. The array read of a read-modify-write is not a read op in this sense, because its poison bit is that of the write.
 

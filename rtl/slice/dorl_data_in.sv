@@ -386,7 +386,6 @@ module dorl_data_in
   `DORL_ASSERT(hop_reads_only, hop_valid_i |-> (hop_i.op == DoRdRsp))
   `DORL_ASSERT(hop_trk_numbered, hop_valid_i |-> !from_sop(hop_i.trk))
   `DORL_ASSERT(dop_trk_numbered, dop_valid_i |-> !from_sop(dop_i.trk))
-  `DORL_ASSERT(dop_keeps_none, dop_valid_i |-> dop_i.op != DoRdKeep)
   `DORL_ASSERT(sop_trk_numbered, sop_dop_valid_i |-> from_sop(sop_dop_i.trk))
   `DORL_ASSERT(sop_reads_only,
                sop_dop_valid_i |-> sop_dop_i.op inside {DoRdVictim, DoRdKeep, DoRdScrub})
