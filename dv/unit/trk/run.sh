@@ -16,12 +16,16 @@ failed=0
 no_build=0
 
 # Output groups are off, so a mutant build recompiles only the files that its fault changed and
-# takes the rest, among them the large testbench coroutines, from the cache.
+# takes the rest from the cache.
+# Functions stay out of line, because inlined into the main loop they made two copies of the whole
+# testbench inside coroutines, which took most of the build. IMPURE warns that such a function
+# writes module variables, and is waived because every run gives the same log as with inlining.
 build() {
   local name=$1
   shift
   mkdir -p "$out/$name"
   verilator --binary --timing --timescale 1ns/1ps --assert -Wno-fatal -Wno-lint -Wno-style -O2 --coverage-line \
+    -fno-inline-funcs -Wno-IMPURE \
     -CFLAGS "-O1" --build-jobs 2 --output-groups 0 -Irtl/lib +define+DORL_ASSERT_ON "$@" \
     -Mdir "$out/$name/obj" --top-module tb_trk -o ../tb_trk \
     rtl/pkg/dorl_pkg.sv rtl/lib/dorl_rr_arb.sv rtl/lib/dorl_ram_1r1w.sv rtl/slice/dorl_trk_pick.sv \
