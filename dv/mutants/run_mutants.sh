@@ -6,12 +6,14 @@
 # unit testbench, and MUTANT_UNITS or MUTANT_ROWS limits the run to the named units or row ids.
 # With --row ID the one row runs into build/mutants, and --report then gives the verdicts of every
 # row from what those runs left there, failing a row that left none.
+# A row whose case or unit test is named in .ci/catches.txt runs that one first.
 set -uo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 table=$root/dv/mutants/mutants.tsv
 enabled=$root/dv/mutants/enabled.txt
 waived=$root/dv/mutants/waived.txt
 equivalent=$root/dv/mutants/equivalent.txt
+catches=$root/.ci/catches.txt
 want=${MUTANT_KIND:-all}
 work=$root/build/mutants
 [ -z "${MUTANT_UNITS:-}${MUTANT_ROWS:-}" ] || work=${work}_run
@@ -54,9 +56,32 @@ mkdir -p "$work"
 # of the main build
 export CCACHE_BASEDIR=${CCACHE_BASEDIR:-$root}
 
+# The verdict does not depend on the order, because a row is caught by any of its cases. Moving
+# the last catching case to the front only skips the passing cases ahead of it.
+lead() {
+  local id=$1 test=$2 first words rest word
+  first=$(awk -v id="$id" '$1 == id { print $2; exit }' "$catches" 2>/dev/null)
+  if [ -z "$first" ]; then
+    echo "$test"
+    return
+  fi
+  if [[ $test == *top_case.sh* ]]; then
+    read -ra words <<<"$test"
+    [[ " ${words[*]:3} " == *" $first "* ]] || { echo "$test"; return; }
+    rest=""
+    for word in "${words[@]:3}"; do
+      [ "$word" = "$first" ] || rest="$rest $word"
+    done
+    echo "${words[*]:0:3} $first$rest"
+  else
+    echo "UNIT_FIRST=$first $test"
+  fi
+}
+
 run_one() {
-  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
+  local id=$1 file=$2 line=$3 old=$4 new=$5 test
   local copy=$work/m$id
+  test=$(lead "$id" "$6")
   local start=$SECONDS
   mkdir -p "$copy"
   (cd "$root" && tar --exclude=./build --exclude=./.git -cf - .) | (cd "$copy" && tar -xf -)

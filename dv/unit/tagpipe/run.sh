@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # With DORL_SIM_ONLY=1 (mutant runs) only the full size runs, a build failure exits 3 and the first failing run exits 1.
-# UNIT_SIZES picks the sizes (full, pnr or both).
+# UNIT_SIZES picks the sizes (full, pnr or both), and UNIT_FIRST names a test that runs ahead of the others.
 set -u
 
 root=$(cd "$(dirname "${BASH_SOURCE[0]}")/../../.." && pwd)
@@ -60,6 +60,15 @@ run_size() {
   for seed in $random_seeds; do
     runs+=("random $seed" "random_flip $seed" "reset_mid $seed")
   done
+  local first=() others=() run
+  for run in "${runs[@]}"; do
+    if [ "${run% *}" = "${UNIT_FIRST:-}" ]; then
+      first+=("$run")
+    else
+      others+=("$run")
+    fi
+  done
+  runs=("${first[@]}" "${others[@]}")
 
   for run in "${runs[@]}"; do
     set -- $run

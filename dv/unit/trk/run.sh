@@ -3,6 +3,7 @@
 # Exits 0 when every run passes, 1 on a failed run and 3 when a build fails.
 # With DORL_SIM_ONLY=1 (mutant runs) only the full size is built and run, and the first failing run exits 1.
 # UNIT_SIZES picks the sizes (full, pnr or both) and UNIT_JOBS how many runs go side by side.
+# UNIT_FIRST names a test that runs ahead of the others.
 set -u
 cd "$(dirname "$0")/../../.." || exit 2
 out=build/trk
@@ -54,8 +55,16 @@ for size in $sizes; do
     continue
   fi
   # runs go side by side in groups of $jobs, and a mutant run stops after the group of its first failure
-  runs=()
+  order=""
   for t in $tests; do
+    if [ "$t" = "${UNIT_FIRST:-}" ]; then
+      order="$t $order"
+    else
+      order="$order $t"
+    fi
+  done
+  runs=()
+  for t in $order; do
     for s in $seeds; do
       runs+=("$t $s")
     done
