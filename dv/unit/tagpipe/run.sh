@@ -41,8 +41,9 @@ run_size() {
 
   mkdir -p "$dir"
   mkdir -p build/cover/tagpipe
+  # functions stay out of line, as in the tracker testbench build
   if ! verilator --binary --timing --timescale 1ns/1ps --assert -Wno-fatal -Wno-lint -Wno-style --coverage-line \
-      $defines +define+DORL_ASSERT_ON +define+DORL_RAM_FAULTS -Irtl/lib \
+      -fno-inline-funcs -Wno-IMPURE $defines +define+DORL_ASSERT_ON +define+DORL_RAM_FAULTS -Irtl/lib \
       --x-assign unique --x-initial unique --build-jobs "$jobs" \
       -CFLAGS -O1 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" \
       -Mdir "$dir/obj" --top-module tb_tagpipe -o ../Vtb_tagpipe \
