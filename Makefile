@@ -12,9 +12,11 @@ LINT_FLAGS := --lint-only -Wall -Irtl/lib +define+DORL_ASSERT_ON rtl/lint/waiver
 # The slow half of the generated code runs only while the model is constructed and settled, so it is compiled
 # without optimization to save build time. An optimization level in -CFLAGS would override both.
 VL_OPT := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O2"
+# Output groups are off, so a mutant build recompiles only the files that its fault changed, whatever
+# the job count, instead of the whole group that holds them.
 VL_FLAGS := --cc --exe --build --hierarchical --assert -O2 --x-assign unique --x-initial unique \
 	-Wno-fatal -Irtl/lib +define+DORL_ASSERT_ON +define+DORL_RAM_FAULTS \
-	--build-jobs $(JOBS) -CFLAGS "-std=c++17" $(VL_OPT) rtl/lint/waivers.vlt dv/tb/hier.vlt \
+	--build-jobs $(JOBS) --output-groups 0 -CFLAGS "-std=c++17" $(VL_OPT) rtl/lint/waivers.vlt dv/tb/hier.vlt \
 	--coverage-line --coverage-user
 TB_SRCS := $(wildcard dv/tb/*.cpp)
 TB_HDRS := $(wildcard dv/tb/*.h)
