@@ -119,7 +119,7 @@ The output ports of a unit are on the flop side of their boundary, which the con
 
 ## Continuous integration
 
-`.ci/run` installs the Debian and Python packages, checks that the tools are present and hands every check to `.ci/pool` as one pool of items, with as many items at a time as `nproc` gives cores. Nothing is kept under HOME, and ccache keeps its objects under `build`, so a mutant build compiles only what its fault changed.
+`.ci/run` installs the Debian and Python packages, checks that the tools are present and hands every check to `.ci/pool` as one pool of items, with as many items at a time as `nproc` gives cores. Nothing is kept under HOME, and ccache keeps its objects under `build`. The top-level model and the tracker testbench are built without output groups, so a mutant build compiles only the files that its fault changed.
 
 | item | command | waits for |
 |---|---|---|
@@ -131,7 +131,7 @@ The output ports of a unit are on the flop side of their boundary, which the con
 | `unit-ecc`, `unit-tagpipe-SIZE`, `unit-trk-SIZE` | one unit testbench at one size | |
 | `mutant-ID` | `dv/mutants/run_mutants.sh --row ID`, one row of `dv/mutants/mutants.tsv` | the build or unit testbench that the row runs |
 
-Items start in order of their own cost plus that of the longest item that waits for them, so the builds and the unit testbenches lead. The costs are read from `.ci/costs.txt`, which `.ci/costs.sh` generates from the status files of a run and which is used for nothing but this order. Every item writes `build/ci/ITEM.log` and `build/ci/ITEM.status` (exit code, wall time and CPU time). After the pool the case, mutant and proof verdicts are collected, a case, row or task that left no result fails, and `coverage` reads the data of the same builds and unit runs. A top-level case may run 1,200 s (2,400 s inside a mutant row), a mutant row 2,400 s and a proof task 450 s. A mutant row stops at the first case that fails, and a kill needs that case's own FAIL summary.
+Items start in order of their own cost plus that of the longest item that waits for them, so the builds and the unit testbenches lead. The costs are read from `.ci/costs.txt`, which `.ci/costs.sh` generates from the status files of a run and which is used for nothing but this order. Every item writes `build/ci/ITEM.log` and `build/ci/ITEM.status` (exit code, wall time and CPU time). After the pool the case, mutant and proof verdicts are collected, a case, row or task that left no result fails, and `coverage` reads the data of the same builds and unit runs. A top-level case may run 1,200 s (2,400 s inside a mutant row), a mutant row 2,400 s and a proof task 450 s. A mutant row stops at the first case that fails, and a kill needs that case's own FAIL summary. `.ci/costs.sh` also writes `.ci/catches.txt`, the case or unit test that caught each row, and `run_mutants.sh` runs that one first.
 
 `.ci/run` of commit a392f44 in a clean clone with an empty HOME, on an otherwise idle machine with eight cores, passed in 2,154 s with 16,691 s of CPU time. Every item passed: 142 top-level cases (74 ring, 68 axi), every proof task as listed in `doc/implementation.rst` (Formal proofs), the five unit testbench items, and the 29 mutant rows (27 caught, row 4 proved equivalent and row 30 waived). `coverage` found 99.3 % of lines and 99.2 % of branches and 145 cover points hit, none missed.
 
@@ -145,6 +145,22 @@ Items start in order of their own cost plus that of the longest item that waits 
 | lint, slang and elab | 10 | 969 s |
 
 The longest items were `unit-trk-full` and `unit-trk-pnr` (838 s of CPU time each, most of it the `--timing` build), `formal-trk_answer_bound` (853 s) and `formal-trk_grant_bound` (505 s). `.ci/costs.txt` now holds the costs of this run. The run misses the 30 minutes on eight cores, and at its CPU time it would take at least 8,350 s on two cores, past the 120 minutes (Known issues).
+
+Since that run the builds have changed in two ways. The tracker and tag pipeline testbenches are built with their functions out of line (`-fno-inline-funcs`), because inlined into the main loop they made coroutines of 65,000 to 82,000 lines, which took most of each build. Every run of both testbenches at both sizes printed the same log with and without inlining. The top-level model is built without output groups. Both sizes still need their own testbench build, because the sizes are package parameters chosen by `DORL_PNR` at compile time.
+
+The figures below were measured on the shared eight-core machine at a load of 9 to 15, one item at a time, at nice 10 and with two compile jobs. The testbench builds were timed with the scripts' own Verilator command and no ccache, and the items with `.ci/item` as `.ci/run` starts them. Items measured this way took about 2.5 times less CPU time than the same items in the run above, so only the ratios carry over to it.
+
+| measured | before | after |
+|---|---|---|
+| tracker testbench build, full size | 183 s | 77 s |
+| tracker testbench build, pnr size | 179 s | 73 s |
+| tag pipeline testbench build, full size | 168 s | 60 s |
+| tag pipeline testbench build, pnr size | 103 s | 35 s |
+| `build-ring` with an empty cache | 166 s | 214 s |
+| 15 top-level mutant rows | 1,255 s | 1,000 s |
+| ring model rebuilt for the fault of row 19 | 128 s with one compile job | 77 s |
+
+After the change `unit-trk-full` took 208 s and `unit-trk-pnr` 209 s, of which the 28 runs took about 125 s. `unit-tagpipe-full` took 53 s and `unit-tagpipe-pnr` 30 s, and the five tag pipeline mutant rows 87 s together. `unit-ecc` took 156 s, of which the galois reference took about 90 s of wall time. A top-level mutant row spends about 25 s in Verilator. With output groups it compiled the whole group holding its fault, even with ccache hitting every other file, and without them the files compiled do not depend on the job count. Every killed row was caught by the first case or unit test of its row, apart from the tag pipeline rows, whose runs take under a second each, so `.ci/catches.txt` changes no order yet.
 
 ## Known issues
 
@@ -160,5 +176,5 @@ The longest items were `unit-trk-full` and `unit-trk-pnr` (838 s of CPU time eac
 - A victim read of a clean does not write its corrected words back into the array, and an uncorrectable word it finds does not poison the line that stays cached, so the next read of the line finds and counts the same error again, and a way can be retired after one correctable error (`doc/design_review.rst`, rows 44 and 45).
 - A resend can take a later reservation of its source whose grant has not yet left the slice, when the source's earlier reservation expired while the resend was on its way. If that tracker is granted again before the first grant leaves, the new reservation is armed early. A generation bit in a spare `txn` bit of the grant would close it.
 - Mutants (`dv/mutants/mutants.tsv`, deliberate test bugs applied to copies only): rows 23 and 34 left the table because their lines are gone, row 30 is waived with its reason, row 4 is proved equivalent by eqy, and row 28 is caught by `axi_turn`.
-- `.ci/run` misses its time limits. On an idle eight-core machine it took 2,154 s and 16,691 s of CPU time (Continuous integration), so it would take at least 8,350 s on two cores, past 120 minutes. The tracker testbench builds with `--timing` (838 s of CPU time per size) and the mutant rows (4,963 s) are the largest parts after the cases.
+- `.ci/run` misses its time limits. On an idle eight-core machine it took 2,154 s and 16,691 s of CPU time (Continuous integration), so it would take at least 8,350 s on two cores, past 120 minutes. The testbench and mutant builds have been cut since (Continuous integration), but the whole run has not been repeated.
 - The `ecc_words` counts come from the RTL before the tracker blocks and were not rerun, because each ring case takes about 50 minutes. `make measure` itself was not run on this RTL.
