@@ -59,7 +59,7 @@ export CCACHE_BASEDIR=${CCACHE_BASEDIR:-$root}
 # The verdict does not depend on the order, because a row is caught by any of its cases. Moving
 # the last catching case to the front only skips the passing cases ahead of it.
 lead() {
-  local id=$1 test=$2 first words rest word
+  local id=$1 test=$2 first words rest word cut
   first=$(awk -v id="$id" '$1 == id { print $2; exit }' "$catches" 2>/dev/null)
   if [ -z "$first" ]; then
     echo "$test"
@@ -67,12 +67,18 @@ lead() {
   fi
   if [[ $test == *top_case.sh* ]]; then
     read -ra words <<<"$test"
-    [[ " ${words[*]:3} " == *" $first "* ]] || { echo "$test"; return; }
+    # the cases follow the script and the variant
+    cut=0
+    while [[ ${words[$cut]} != *top_case.sh ]]; do
+      cut=$((cut + 1))
+    done
+    cut=$((cut + 2))
+    [[ " ${words[*]:$cut} " == *" $first "* ]] || { echo "$test"; return; }
     rest=""
-    for word in "${words[@]:3}"; do
+    for word in "${words[@]:$cut}"; do
       [ "$word" = "$first" ] || rest="$rest $word"
     done
-    echo "${words[*]:0:3} $first$rest"
+    echo "${words[*]:0:$cut} $first$rest"
   else
     echo "UNIT_FIRST=$first $test"
   fi
