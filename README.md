@@ -160,7 +160,7 @@ The figures below were measured on the shared eight-core machine at a load of 9 
 | 15 top-level mutant rows | 1,255 s | 1,000 s |
 | ring model rebuilt for the fault of row 19 | 128 s with one compile job | 77 s |
 
-After the change `unit-trk-full` took 208 s and `unit-trk-pnr` 209 s, of which the 28 runs took about 125 s. `unit-tagpipe-full` took 53 s and `unit-tagpipe-pnr` 30 s, and the five tag pipeline mutant rows 87 s together. `unit-ecc` took 156 s, of which the galois reference took about 90 s of wall time. A top-level mutant row spends about 25 s in Verilator. With output groups it compiled the whole group holding its fault, even with ccache hitting every other file, and without them the files compiled do not depend on the job count. Every killed row was caught by the first case or unit test of its row, apart from the tag pipeline rows, whose runs take under a second each, so `.ci/catches.txt` changes no order yet.
+After the change `unit-trk-full` took 208 s and `unit-trk-pnr` 209 s, of which the 28 runs took about 125 s. `unit-tagpipe-full` took 53 s and `unit-tagpipe-pnr` 30 s, and the five tag pipeline mutant rows 87 s together. `unit-ecc` took 156 s, of which the galois reference took about 90 s of wall time. A top-level mutant row spends about 25 s in Verilator. With output groups it compiled the whole group holding its fault, even with ccache hitting every other file, and without them the files compiled do not depend on the job count. Every killed top-level and tracker row was caught by the first case or test of its row, and the runs of the tag pipeline rows take under a second each, so `.ci/catches.txt` saves nothing yet. A row of the ecc unit runs the whole ecc testbench whatever fails.
 
 ## Known issues
 
