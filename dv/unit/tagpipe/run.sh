@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # With DORL_SIM_ONLY=1 (mutant runs) only the full size runs, a build failure exits 3 and the first failing run exits 1.
-# UNIT_SIZES picks the sizes (full, pnr or both).
+# UNIT_SIZES picks the sizes (full, pnr or both), and UNIT_FIRST names a test that runs ahead of the others.
 set -u
 
 root=$(cd "$(dirname "${BASH_SOURCE[0]}")/../../.." && pwd)
@@ -41,8 +41,9 @@ run_size() {
 
   mkdir -p "$dir"
   mkdir -p build/cover/tagpipe
+  # functions stay out of line, as in the tracker testbench build
   if ! verilator --binary --timing --timescale 1ns/1ps --assert -Wno-fatal -Wno-lint -Wno-style --coverage-line \
-      $defines +define+DORL_ASSERT_ON +define+DORL_RAM_FAULTS -Irtl/lib \
+      -fno-inline-funcs -Wno-IMPURE $defines +define+DORL_ASSERT_ON +define+DORL_RAM_FAULTS -Irtl/lib \
       --x-assign unique --x-initial unique --build-jobs "$jobs" \
       -CFLAGS -O1 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" \
       -Mdir "$dir/obj" --top-module tb_tagpipe -o ../Vtb_tagpipe \
@@ -60,6 +61,15 @@ run_size() {
   for seed in $random_seeds; do
     runs+=("random $seed" "random_flip $seed" "reset_mid $seed")
   done
+  local first=() others=() run
+  for run in "${runs[@]}"; do
+    if [ "${run% *}" = "${UNIT_FIRST:-}" ]; then
+      first+=("$run")
+    else
+      others+=("$run")
+    fi
+  done
+  runs=("${first[@]}" "${others[@]}")
 
   for run in "${runs[@]}"; do
     set -- $run
