@@ -50,6 +50,7 @@ void RingPort::reset() {
   queue_.clear();
   outstanding_.clear();
   retried_.clear();
+  grouped_.clear();
   std::memset(pending_grants_, 0, sizeof(pending_grants_));
   std::memset(txn_busy_until_, 0, sizeof(txn_busy_until_));
   credits_ = 0;
@@ -61,7 +62,7 @@ void RingPort::reset() {
   rsp_fire_ = false;
 }
 
-size_t RingPort::pending() const { return queue_.size() + outstanding_.size() + retried_.size(); }
+size_t RingPort::pending() const { return queue_.size() + outstanding_.size() + retried_.size() + grouped_.size(); }
 
 int RingPort::alloc_txn(int src) {
   for (int i = 0; i < 256; i++) {
@@ -348,6 +349,11 @@ void RingPort::grant(int src, int slice) {
     read.part = resend.req.part;
     read.src = resend.src;
     read.tag = resend.req.tag;
+    if (resend_group > 0) {
+      grouped_.push_back(std::move(resend));
+      if (int(grouped_.size()) >= resend_group) release_group();
+      return;
+    }
     queue_.push_front(std::move(resend));
     if (follow) {
       push(read, follow_done);
@@ -358,6 +364,19 @@ void RingPort::grant(int src, int slice) {
     return;
   }
   fail("ring port %d grant to src %d from slice %d finds no retried request", port_, src, slice);
+}
+
+void RingPort::release_group() {
+  while (!grouped_.empty()) {
+    Pending& next = group_reversed ? grouped_.front() : grouped_.back();
+    next.not_before = g_now;
+    queue_.push_front(std::move(next));
+    if (group_reversed) {
+      grouped_.pop_front();
+    } else {
+      grouped_.pop_back();
+    }
+  }
 }
 
 void RingPort::respond(uint32_t header, const uint8_t* data) {
@@ -550,6 +569,7 @@ void RingPort::final_checks() {
     }
   }
   if (!queue_.empty()) fail("ring port %d still holds %zu unsent requests", port_, queue_.size());
+  if (!grouped_.empty()) fail("ring port %d still holds %zu granted resends waiting for their group", port_, grouped_.size());
 }
 
 void RingPort::report() const {

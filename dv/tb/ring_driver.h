@@ -40,6 +40,10 @@ class RingPort : public PortDriver {
   std::deque<int> refuse_plan;
   // cycles a resend is held back after its grant
   uint64_t resend_delay = 0;
+  // resends are held until this many have been granted, then sent back to back in grant order
+  int resend_group = 0;
+  bool group_reversed = false;
+  void release_group();
   // a resent write of a request marked follow_read is followed in the next cycle by a read of its line
   std::function<void(const Done&)> follow_done;
   // one response credit more than the block may hold
@@ -89,6 +93,7 @@ class RingPort : public PortDriver {
   std::deque<Pending> queue_;
   std::unordered_map<int, Pending> outstanding_;
   std::deque<Pending> retried_;
+  std::deque<Pending> grouped_;
   int pending_grants_[kSrcPerPort][kSlices] = {};
   uint64_t txn_busy_until_[kSrcPerPort][256] = {};
   int txn_next_[kSrcPerPort] = {};

@@ -267,6 +267,7 @@ const Case kCases[] = {
     {"rsv_expiry", test_rsv_expiry, false},
     {"retry_overtake", test_retry_overtake, true},
     {"resend_read", test_resend_read, false},
+    {"resend_pair", test_resend_pair, false},
     {"rsv_grant_held", test_rsv_grant_held, false},
     {"rsv_grant_late", test_rsv_grant_late, false},
 #endif
@@ -274,6 +275,7 @@ const Case kCases[] = {
     {"noalloc_decerr", test_noalloc_decerr, false},
     {"ecc_rmw_2bit", test_ecc_rmw_2bit, false},
     {"rsp_last_credit", test_rsp_last_credit, false},
+    {"held_rsp_others", test_held_rsp_others, false},
 };
 
 }  // namespace

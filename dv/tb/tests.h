@@ -104,7 +104,9 @@ void test_ecc_rmw_2bit(Env& env);
 void test_rsp_last_credit(Env& env);
 #ifdef DORL_VARIANT_RING
 void test_resend_read(Env& env);
+void test_resend_pair(Env& env);
 #endif
+void test_held_rsp_others(Env& env);
 
 void check_counter_writes(Env& env);
 bool run_ras_case(Env& env, const std::string& name);

@@ -1,0 +1,218 @@
+#include "apb_driver.h"
+#include "mem_model.h"
+#include "notice_agent.h"
+#include "tests.h"
+
+namespace tb {
+
+#ifdef DORL_VARIANT_RING
+
+namespace {
+
+constexpr int kPairSrc = 3;
+constexpr uint64_t kPairTimeout = 512;
+constexpr uint64_t kPairMemLatency = 300;
+
+struct PairShape {
+  bool write_first = false;
+  bool full_slice = false;
+  bool reversed = false;
+  bool held_grants = false;
+};
+
+struct PairAnswer {
+  int count = 0;
+  Done done;
+};
+
+bool same_bytes(const Done& done, const LineData& data) { return std::memcmp(done.data.data(), data.data(), kLineBytes) == 0; }
+
+// trackers held by slow misses, either all 48 by the other ports or the two that port 0 may hold
+void hold_trackers(Env& env, int slice, bool full_slice) {
+  Rng& rng = env.rng;
+  env.memory->latency = int(kPairMemLatency);
+  if (full_slice) {
+    for (int i = 0; i < kTrk; i++) env.offer(1 + i % 3, read_req(fresh_line(slice, int(rng.below(kSets)))));
+    env.run(uint64_t(2 * kTrk + 16));
+    return;
+  }
+  for (int src = 0; src < 2; src++) {
+    Req holder = read_req(fresh_line(slice, int(rng.below(kSets))));
+    holder.src = src;
+    env.offer(0, holder);
+  }
+  env.run(24);
+}
+
+// two requests of one source at one slice retried and resent back to back in their own order; returns false
+// when the slice admitted them without two retries
+bool pair_round(Env& env, int round, const PairShape& shape) {
+  Rng& rng = env.rng;
+  RingPort& port = ring(env, 0);
+  const int slice = (1 + 3 * round) % kSlices;
+  const char* kind = shape.write_first ? "write then read of one line" : "reads of two lines";
+  const char* cause = shape.full_slice ? "a full slice" : "a tracker limit of 2";
+  const char* order = shape.reversed ? "younger resent first" : "older resent first";
+  const char* grants_when = shape.held_grants ? ", grants held behind withheld response credits" : "";
+
+  // known and different data in both lines
+  const Req first_line = write_req(rng, fresh_line(slice, int(rng.below(kSets))));
+  const Req second_line = write_req(rng, fresh_line(slice, int(rng.below(kSets))));
+  env.request(1, first_line);
+  env.request(2, second_line);
+  wait_idle(env);
+
+  Req first = read_req(first_line.line);
+  Req second = read_req(second_line.line);
+  if (shape.write_first) {
+    first = write_req(rng, first_line.line, (rng.next() | 1) & ~(1ull << 63));
+    second = read_req(first_line.line);
+  }
+  first.src = kPairSrc;
+  second.src = kPairSrc;
+
+  const uint32_t timeouts = env.slice_reg(slice, kSregRsvTimeoutCount);
+  const uint32_t links = env.apb_read(kRegLinkErrCount);
+  const uint64_t retries = port.retries;
+  const uint64_t grants = port.grants;
+
+  // with no response credit left, the retries and grants wait in the block and leave together
+  if (shape.held_grants) {
+    port.stall_responses = true;
+    for (int k = 0; port.response_credits() > 0 && !g_stop; k++) {
+      env.request(0, read_req(fresh_line((slice + 1 + k % (kSlices - 1)) % kSlices, int(rng.below(kSets)))));
+    }
+  }
+  hold_trackers(env, slice, shape.full_slice);
+
+  port.resend_group = 2;
+  port.group_reversed = shape.reversed;
+  auto shared = std::make_shared<std::array<PairAnswer, 2>>();
+  std::array<PairAnswer, 2>& answers = *shared;
+  for (int i = 0; i < 2; i++) {
+    env.offer(0, i == 0 ? first : second, [shared, i](const Done& done) {
+      (*shared)[size_t(i)].count++;
+      (*shared)[size_t(i)].done = done;
+    });
+  }
+  if (shape.held_grants) {
+    env.run(kPairMemLatency + 100);
+    port.stall_responses = false;
+  }
+
+  // a request admitted where a retry was expected leaves the other resend alone in its group
+  env.wait_until([&] { return port.retries - retries + uint64_t(answers[0].count + answers[1].count) >= 2; }, 4000);
+  if (port.retries - retries < 2) {
+    port.resend_group = 0;
+    port.release_group();
+  }
+  wait_idle(env);
+  env.memory->latency = env.opt.mem_lat;
+  port.resend_group = 0;
+  port.group_reversed = false;
+
+  const std::string what = strf("round %d, %s retried by %s in slice %d, %s%s", round, kind, cause, slice, order,
+                                grants_when);
+  if (port.retries - retries != 2 || port.grants - grants != 2) {
+    note("%s: %llu retries and %llu grants, so the round shows nothing", what.c_str(),
+         (unsigned long long)(port.retries - retries), (unsigned long long)(port.grants - grants));
+    if (!shape.full_slice) fail("%s: the port at its tracker limit was not retried twice", what.c_str());
+    return false;
+  }
+
+  // each answered once, back to back in their own order
+  for (int i = 0; i < 2; i++) {
+    if (answers[i].count != 1) fail("%s: request %d answered %d times", what.c_str(), i + 1, answers[i].count);
+  }
+  if (answers[0].count != 1 || answers[1].count != 1) return true;
+  const Done& one = answers[0].done;
+  const Done& two = answers[1].done;
+  note("%s: resends sent at cycles %llu and %llu, answered at %llu and %llu", what.c_str(),
+       (unsigned long long)one.t_issue, (unsigned long long)two.t_issue, (unsigned long long)one.t_done,
+       (unsigned long long)two.t_done);
+  const Done& early = shape.reversed ? two : one;
+  const Done& late = shape.reversed ? one : two;
+  if (late.t_issue != early.t_issue + 1) {
+    fail("%s: resends sent at cycles %llu and %llu, not back to back in the planned order", what.c_str(),
+         (unsigned long long)one.t_issue, (unsigned long long)two.t_issue);
+  }
+
+  // each with its own data, and a read resent after the write sees it
+  if (shape.write_first) {
+    expect_status(one, Status::Ok, (what + ", resent write").c_str());
+    expect_poison(two, false, (what + ", resent read").c_str());
+    const uint64_t mask = shape.reversed ? 0 : first.mask;
+    for (int i = 0; i < kLineBytes; i++) {
+      const uint8_t want = ((mask >> i) & 1) ? first.data[i] : first_line.data[i];
+      if (two.data[i] == want) continue;
+      fail("%s: the read resent %s the write returned byte %d of line %012llx as %02x, expected %02x\n"
+           "    got      %s", what.c_str(), shape.reversed ? "before" : "after", i, (unsigned long long)first.line,
+           two.data[i], want,
+           hex_line(two.data.data(), kAllBytes).c_str());
+      break;
+    }
+  } else {
+    expect_poison(one, false, (what + ", first resent read").c_str());
+    expect_poison(two, false, (what + ", second resent read").c_str());
+    if (!same_bytes(one, first_line.data)) {
+      fail("%s: the first resent read of line %012llx returned %s data\n    got      %s\n    expected %s", what.c_str(),
+           (unsigned long long)first_line.line, same_bytes(one, second_line.data) ? "the other line's" : "wrong",
+           hex_line(one.data.data(), kAllBytes).c_str(), hex_line(first_line.data.data(), kAllBytes).c_str());
+    }
+    if (!same_bytes(two, second_line.data)) {
+      fail("%s: the second resent read of line %012llx returned %s data\n    got      %s\n    expected %s", what.c_str(),
+           (unsigned long long)second_line.line, same_bytes(two, first_line.data) ? "the other line's" : "wrong",
+           hex_line(two.data.data(), kAllBytes).c_str(), hex_line(second_line.data.data(), kAllBytes).c_str());
+    }
+  }
+
+  // both reservations were used, so none times out
+  if (port.last_grant + kPairTimeout + 64 > g_now) env.run(port.last_grant + kPairTimeout + 64 - g_now);
+  const uint32_t counted = env.slice_reg(slice, kSregRsvTimeoutCount) - timeouts;
+  const uint32_t logged = env.apb_read(kRegLinkErrCount) - links;
+  if (counted || logged) {
+    fail("%s: %u reservation time-outs and %u link errors after both resends were answered", what.c_str(), counted,
+         logged);
+  }
+
+  // the lines read back from another port
+  env.request(3, read_req(first_line.line));
+  env.request(3, read_req(second_line.line));
+  wait_idle(env);
+  return true;
+}
+
+}  // namespace
+
+// one source resends two retried requests at one slice back to back
+void test_resend_pair(Env& env) {
+  env.apb_write(kRegRsvTimeout, kPairTimeout);
+  env.rsv_timeout = kPairTimeout;
+  int shown = 0;
+  int rounds = 0;
+  for (bool full_slice : {false, true}) {
+    if (!full_slice) {
+      env.apb_write(kRegTrkLimit, 2);
+      env.trk_limit = 2;
+    } else {
+      env.apb_write(kRegTrkLimit, DORL_TRK_LIMIT_RESET);
+      env.trk_limit = DORL_TRK_LIMIT_RESET;
+    }
+    for (int variant = 0; variant < 3 && !g_stop; variant++) {
+      for (bool write_first : {false, true}) {
+        PairShape shape;
+        shape.write_first = write_first;
+        shape.full_slice = full_slice;
+        shape.reversed = variant == 1;
+        shape.held_grants = variant == 2;
+        shown += pair_round(env, rounds++, shape);
+      }
+    }
+  }
+  note("%d of %d rounds had two retries of one source and both resends back to back", shown, rounds);
+  if (shown < rounds * 3 / 4) fail("only %d of %d rounds retried both requests of the source", shown, rounds);
+}
+
+#endif
+
+}  // namespace tb
