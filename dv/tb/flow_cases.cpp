@@ -55,6 +55,192 @@ void test_stuck_port_limit(Env& env) {
   env.trk_limit = DORL_TRK_LIMIT_RESET;
 }
 
+namespace {
+
+constexpr int kHeldLimit = 12;
+constexpr int kHeldDepth = 8;
+constexpr int kHeldPerPort = 300;
+constexpr double kHeldMargin = 0.9;
+constexpr uint64_t kHeldRateLimit = 40000;
+
+struct HeldLoad {
+  int slice = 0;
+  std::vector<uint64_t> hits;
+  std::vector<uint64_t> port0_lines;
+};
+
+uint64_t partial_mask(Rng& rng) { return (rng.next() | 1) & ~(1ull << 63); }
+
+// read hits and partial write hits, some of them to the lines that port 0 has read, and misses
+Req held_mix(Rng& rng, const HeldLoad& load) {
+  const uint32_t pick = rng.below(100);
+  const uint64_t hit = load.hits[rng.below(uint32_t(load.hits.size()))];
+  const uint64_t shared = load.port0_lines[rng.below(uint32_t(load.port0_lines.size()))];
+  if (pick < 35) return read_req(hit);
+  if (pick < 55) return write_req(rng, hit, partial_mask(rng));
+  if (pick < 65) return read_req(shared);
+  if (pick < 70) return write_req(rng, shared, partial_mask(rng));
+  const uint64_t fresh = fresh_line(load.slice, int(rng.below(kSets)));
+  if (pick < 92) return read_req(fresh);
+  return write_req(rng, fresh, partial_mask(rng));
+}
+
+// ports 1 to 3 keep kHeldDepth requests each in flight until kHeldPerPort of each are answered, and the rate is
+// their answers per cycle; the same seed gives the same sequence of requests
+double held_others_rate(Env& env, const HeldLoad& load, uint64_t seed, const char* phase) {
+  Rng rng(seed);
+  int offered[kPorts] = {};
+  // shared with the callbacks, which may run after a failed measurement has returned
+  auto counts = std::make_shared<std::array<int, kPorts>>();
+  auto last = std::make_shared<uint64_t>(0);
+  std::array<int, kPorts>& answered = *counts;
+  const uint64_t start = g_now;
+  auto finished = [&] {
+    for (int port = 1; port < kPorts; port++) {
+      if (answered[port] < kHeldPerPort) return false;
+    }
+    return true;
+  };
+  while (!finished() && !g_stop) {
+    for (int port = 1; port < kPorts; port++) {
+      while (offered[port] < kHeldPerPort && offered[port] - answered[port] < kHeldDepth) {
+        env.offer(port, held_mix(rng, load), [counts, last, port](const Done& done) {
+          (*counts)[port]++;
+          *last = done.t_done;
+        });
+        offered[port]++;
+      }
+    }
+    env.step();
+    if (g_now - start > kHeldRateLimit) break;
+  }
+  const int total = answered[1] + answered[2] + answered[3];
+  if (!finished()) {
+    fail("%s: ports 1 to 3 got %d, %d and %d of %d answers each in %llu cycles", phase, answered[1], answered[2],
+         answered[3], kHeldPerPort, (unsigned long long)kHeldRateLimit);
+    env.traffic_off();
+    return double(total) / double(g_now - start);
+  }
+  const double rate = double(total) / double(*last - start);
+  note("%s: ports 1 to 3 answered %d requests to slice %d in %llu cycles, %.3f per cycle", phase, total, load.slice,
+       (unsigned long long)(*last - start), rate);
+  return rate;
+}
+
+struct StoppedCount {
+  int answered = 0;
+  int refused = 0;
+};
+
+// The stopped port's own misses and reads of lines that the others write. With beyond clear none is retried on
+// the ring build and the axi build stays within its reorder buffer, and with it set the ring build has 8 requests
+// retried and the axi build has more reads than its reorder buffer takes.
+void offer_stopped(Env& env, const HeldLoad& load, bool beyond, std::vector<Req>& offered,
+                   const std::shared_ptr<StoppedCount>& count) {
+  Rng& rng = env.rng;
+#ifdef DORL_VARIANT_RING
+  const int reads = kHeldLimit - 4 + (beyond ? 8 : 0);
+  const int shared = 2;
+  const int writes = 2;
+#else
+  const int reads = beyond ? 40 : 16;
+  const int shared = 8;
+  const int writes = 24;
+#endif
+  for (int i = 0; i < reads; i++) offered.push_back(read_req(fresh_line(load.slice, int(rng.below(kSets)))));
+  for (int i = 0; i < shared; i++) offered.push_back(read_req(load.hits[rng.below(uint32_t(load.hits.size()))]));
+  for (int i = 0; i < writes; i++) {
+    offered.push_back(write_req(rng, fresh_line(load.slice, int(rng.below(kSets))), partial_mask(rng)));
+  }
+  for (const Req& req : offered) {
+    const bool write = req.op == Op::Write;
+    env.offer(0, req, [count, write](const Done& done) {
+      count->answered++;
+      if (write && done.status != Status::Ok) count->refused++;
+    });
+  }
+}
+
+}  // namespace
+
+// Port 0 stops taking responses while misses of its own fill and wait in one slice, and ports 1 to 3 keep
+// sending hits, misses and partial writes there, 8 in flight each. At a RegTrkLimit of 12 port 0 holds at most 12
+// trackers of the slice and the others together at most 36, which the 48 leave them, so no other port ever waits
+// for a tracker because of port 0, whose responses wait in its own response path. The others must then keep their rate with port 0 idle, and the
+// margin covers the different fresh lines of the two runs. In the second round port 0 offers more than its limit.
+void test_held_rsp_others(Env& env) {
+  Rng& rng = env.rng;
+  env.apb_write(kRegTrkLimit, kHeldLimit);
+  env.trk_limit = kHeldLimit;
+  PortDriver& stopped = *env.ports[0];
+
+  for (int round = 0; round < 2 && !g_stop; round++) {
+    HeldLoad load;
+    load.slice = (2 + 5 * round) % kSlices;
+    for (int i = 0; i < 96; i++) {
+      load.hits.push_back(fresh_line(load.slice, int(rng.below(kSets))));
+      env.offer(1 + i % 3, write_req(rng, load.hits.back()));
+    }
+    // lines that port 0 has read, which in the stopped run are its own fills waiting for their responses
+    for (int i = 0; i < 8; i++) {
+      load.port0_lines.push_back(fresh_line(load.slice, int(rng.below(kSets))));
+      env.offer(0, read_req(load.port0_lines.back()));
+    }
+    wait_idle(env);
+    const uint64_t seed = rng.next();
+    const double idle = held_others_rate(env, load, seed, strf("round %d, port 0 idle", round).c_str());
+    wait_idle(env);
+
+    // port 0 stops, and on the ring build first uses up its response credits on other slices
+    stopped.stall_responses = true;
+#ifdef DORL_VARIANT_RING
+    RingPort& ring_port = ring(env, 0);
+    for (int k = 0; ring_port.response_credits() > 0 && !g_stop; k++) {
+      const int other = (load.slice + 1 + k % (kSlices - 1)) % kSlices;
+      env.request(0, read_req(fresh_line(other, int(rng.below(kSets)))));
+    }
+#endif
+    std::vector<Req> held;
+    auto count = std::make_shared<StoppedCount>();
+    offer_stopped(env, load, round == 1, held, count);
+    load.port0_lines.clear();
+    for (const Req& req : held) {
+      if (req.op == Op::Read && std::find(load.hits.begin(), load.hits.end(), req.line) == load.hits.end()) {
+        load.port0_lines.push_back(req.line);
+      }
+    }
+    env.run(600);
+    const uint64_t stopped_done = stopped.completed;
+    const uint64_t watchdog = env.opt.watchdog;
+    env.opt.watchdog = 1u << 30;
+    const double loaded = held_others_rate(env, load, seed, strf("round %d, port 0 stopped", round).c_str());
+    const bool still_held = stopped.completed == stopped_done && stopped.pending() > 0;
+
+    // port 0 resumes, and every one of its requests is answered
+    stopped.stall_responses = false;
+    env.progress();
+    env.wait_until([&] { return count->answered == int(held.size()); }, 20000);
+    env.opt.watchdog = watchdog;
+    wait_idle(env);
+
+    note("round %d: ports 1 to 3 at %.3f answers per cycle with port 0 idle and %.3f with port 0 stopped (%.0f %%), "
+         "port 0 got %d of %zu answers after it resumed", round, idle, loaded, 100.0 * loaded / idle, count->answered,
+         held.size());
+    if (!still_held) fail("round %d: port 0 was answered during the measurement, so it did not stay stopped", round);
+    if (loaded < kHeldMargin * idle) {
+      fail("round %d: ports 1 to 3 answered %.3f requests per cycle to slice %d while port 0 held its responses, "
+           "below %.0f %% of the %.3f they reach with port 0 idle", round, loaded, load.slice, 100.0 * kHeldMargin,
+           idle);
+    }
+    if (count->answered != int(held.size())) {
+      fail("round %d: port 0 got %d of %zu answers after it resumed", round, count->answered, held.size());
+    }
+    if (count->refused) fail("round %d: %d partial writes of port 0 completed with an error", round, count->refused);
+  }
+  env.apb_write(kRegTrkLimit, DORL_TRK_LIMIT_RESET);
+  env.trk_limit = DORL_TRK_LIMIT_RESET;
+}
+
 #ifdef DORL_VARIANT_RING
 
 // A write that is retried is not performed, so a later read of its own port that is answered before the retry
