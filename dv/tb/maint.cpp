@@ -1259,6 +1259,171 @@ void test_setway_clean(Env& env) {
   }
 }
 
+namespace {
+
+struct ErrLogExpect {
+  uint32_t cls = DORL_ERR_DATA_CE;
+  int word = 0;
+  int way = 0;
+  int set = 0;
+};
+
+// one entry from a maintenance read, and nothing logged after it
+void expect_err_log(Env& env, int slice, const ErrLogExpect& want, const char* what) {
+  const uint32_t info = must_read(env, slice_addr(slice, kSregErrLogInfo), "SregErrLogInfo");
+  const bool right = (info & DORL_ERR_LOG_VALID) && !(info & DORL_ERR_LOG_OVERFLOW) &&
+                     DORL_FIELD(info, DORL_ERR_LOG_CLASS_LSB, DORL_ERR_LOG_CLASS_W) == want.cls &&
+                     bool(info & DORL_ERR_LOG_WORD) == bool(want.word) &&
+                     DORL_FIELD(info, DORL_ERR_LOG_SOURCE_LSB, DORL_ERR_LOG_SOURCE_W) == DORL_ERR_SRC_MAINT &&
+                     log_field(info, DORL_ERR_LOG_WAY_LSB, DORL_ERR_LOG_WAY_W) == want.way &&
+                     log_field(info, DORL_ERR_LOG_SET_LSB, DORL_ERR_LOG_SET_W) == want.set;
+  if (!right) {
+    fail("%s: SregErrLogInfo of slice %d is %08x, expected valid without overflow, class %u, word %d, source %u, "
+         "way %d, set %d", what, slice, info, want.cls, want.word, DORL_ERR_SRC_MAINT, want.way, want.set);
+  }
+}
+
+void clear_error_logs(Env& env, int slice) {
+  must_write(env, slice_addr(slice, kSregErrLogInfo), DORL_ERR_LOG_VALID, "SregErrLogInfo");
+  must_write(env, slice_addr(slice, kSregUeAddrHi), DORL_UE_ADDR_VALID, "SregUeAddrHi");
+}
+
+// a dirty line placed in a known way, with one pattern in one of its words
+bool dirty_with_pattern(Env& env, int port, const Req& line, int way, int bits, int word) {
+  const uint64_t injected = Faults::get().count(kFaultData, bits);
+  wait_idle(env);
+  Faults::get().arm_word(kFaultData, bits, slice_of(line.line), word);
+  place(env, port, line, way);
+  wait_idle(env);
+  Faults::get().disarm();
+  if (Faults::get().count(kFaultData, bits) == injected + 1) return true;
+  fail("no %d-bit pattern reached word %d of line %012llx", bits, word, (unsigned long long)line.line);
+  return false;
+}
+
+}  // namespace
+
+// a set-and-way clean finds a correctable word in a dirty line, corrects it in the array and counts it once
+void test_maint_clean_ce(Env& env) {
+  Rng& rng = env.rng;
+  const int part = 10;
+  const int threshold = 2;
+  no_ways_partition(env);
+  must_write(env, kRegRetireThreshold, threshold, "RegRetireThreshold");
+  std::map<int, CeTable> tables;
+  for (int round = 0; round < 4 && !g_stop; round++) {
+    const int slice = (1 + 3 * round) % kSlices;
+    const int set = int(rng.below(kSets));
+    const int way = int(rng.below(kWays));
+    const int word = round & 1;
+    const Req dirty = write_req(rng, fresh_line(slice, set), kAllBytes, false, part);
+    const std::string what = strf("round %d, clean of line %012llx in set %d way %d of slice %d with a 1-bit error in "
+                                  "word %d", round, (unsigned long long)dirty.line, set, way, slice, word);
+    if (!dirty_with_pattern(env, round & 3, dirty, way, 1, word)) continue;
+    clear_error_logs(env, slice);
+    const uint32_t ce = env.slice_reg(slice, kSregDataCeCount);
+    const uint32_t ue = env.slice_reg(slice, kSregDataUeCount);
+    const uint32_t retired = must_read(env, slice_addr(slice, DORL_SREG_RETIRE_COUNT), "SregRetireCount");
+    const uint32_t occ = occupancy(env, slice, part);
+
+    maint_run(env, setway_cmd(DORL_MAINT_CLEAN, dirty.line, way), {dirty.line}, {});
+    wait_idle(env);
+    CeTable& table = tables[slice];
+    if (table.record(set, way, threshold)) fail("%s: the model retires a location on its first corrected word", what.c_str());
+    const uint32_t ce_clean = env.slice_reg(slice, kSregDataCeCount);
+    if (ce_clean != ce + 1 || env.slice_reg(slice, kSregDataUeCount) != ue) {
+      fail("%s: the clean counted %u corrected and %u uncorrectable words, expected 1 and 0", what.c_str(),
+           ce_clean - ce, env.slice_reg(slice, kSregDataUeCount) - ue);
+    }
+    expect_err_log(env, slice, {DORL_ERR_DATA_CE, word, way, set}, what.c_str());
+    compare_ce_table(env, slice, table, (what + ", after the clean").c_str());
+    if (writes_of(env, dirty.line) != 1) fail("%s: memory written %d times", what.c_str(), writes_of(env, dirty.line));
+    expect_memory(env, dirty.line, dirty, false, what.c_str());
+
+    // both reads hit the kept line and find the word already corrected
+    for (int read = 0; read < 2; read++) {
+      const std::string which = strf("%s, read %d after the clean", what.c_str(), read + 1);
+      const int fills = reads_of(env, dirty.line);
+      const Done done = env.request((round + 1 + read) & 3, read_req(dirty.line, kNoWays));
+      wait_idle(env);
+      expect_status(done, Status::Ok, which.c_str());
+      expect_poison(done, false, which.c_str());
+      if (std::memcmp(done.data.data(), dirty.data.data(), kLineBytes) != 0) {
+        fail("%s: returned %s, expected %s", which.c_str(), hex_line(done.data.data(), kAllBytes).c_str(),
+             hex_line(dirty.data.data(), kAllBytes).c_str());
+      }
+      if (reads_of(env, dirty.line) != fills) fail("%s: the line was read from memory, so the clean did not keep it", which.c_str());
+      const uint32_t now = env.slice_reg(slice, kSregDataCeCount);
+      if (now != ce_clean) fail("%s: SregDataCeCount rose from %u to %u", which.c_str(), ce_clean, now);
+    }
+    const uint32_t retired_after = must_read(env, slice_addr(slice, DORL_SREG_RETIRE_COUNT), "SregRetireCount");
+    if (retired_after != retired) fail("%s: SregRetireCount went from %u to %u", what.c_str(), retired, retired_after);
+    compare_ce_table(env, slice, table, (what + ", after both reads").c_str());
+    if (occupancy(env, slice, part) != occ) fail("%s: partition %d occupancy went from %u to %u", what.c_str(), part, occ, occupancy(env, slice, part));
+  }
+  if (!(env.apb_read(kRegIrqStatus) & DORL_IRQ_CE)) fail("CE status not set by words corrected by a clean");
+}
+
+// a set-and-way clean finds an uncorrectable word in a dirty line, which is kept poisoned and reaches memory poisoned
+void test_maint_clean_ue(Env& env) {
+  Rng& rng = env.rng;
+  const int part = 11;
+  no_ways_partition(env);
+  for (int round = 0; round < 4 && !g_stop; round++) {
+    const int slice = (2 + 3 * round) % kSlices;
+    const int set = int(rng.below(kSets));
+    const int way = int(rng.below(kWays));
+    const int word = round & 1;
+    const Req dirty = write_req(rng, fresh_line(slice, set), kAllBytes, false, part);
+    const std::string what = strf("round %d, clean of line %012llx in set %d way %d of slice %d with a 3-bit error in "
+                                  "word %d", round, (unsigned long long)dirty.line, set, way, slice, word);
+    if (!dirty_with_pattern(env, round & 3, dirty, way, 3, word)) continue;
+    clear_error_logs(env, slice);
+    const uint32_t ce = env.slice_reg(slice, kSregDataCeCount);
+    const uint32_t ue = env.slice_reg(slice, kSregDataUeCount);
+
+    maint_run(env, setway_cmd(DORL_MAINT_CLEAN, dirty.line, way), {dirty.line}, {});
+    wait_idle(env);
+    const uint32_t ue_clean = env.slice_reg(slice, kSregDataUeCount);
+    if (ue_clean != ue + 1) fail("%s: the clean counted %u uncorrectable words, expected 1", what.c_str(), ue_clean - ue);
+    if (writes_of(env, dirty.line) != 1) {
+      fail("%s: memory written %d times", what.c_str(), writes_of(env, dirty.line));
+    } else if (!env.mem.current(dirty.line).poison) {
+      fail("%s: memory received the line without WUSER", what.c_str());
+    }
+
+    // the line stays in the cache, poisoned
+    const std::string read_what = what + ", read after the clean";
+    const int fills = reads_of(env, dirty.line);
+    const Done done = env.request((round + 1) & 3, read_req(dirty.line, kNoWays));
+    wait_idle(env);
+    expect_status(done, Status::Ok, read_what.c_str());
+    expect_poison(done, true, read_what.c_str());
+    if (reads_of(env, dirty.line) != fills) fail("%s: the line was read from memory, so the clean did not keep it", read_what.c_str());
+
+    const uint32_t ue_read = env.slice_reg(slice, kSregDataUeCount);
+    const uint32_t ce_read = env.slice_reg(slice, kSregDataCeCount);
+    if (ue_read != ue + 1 || ce_read != ce) {
+      fail("%s: the clean and the read counted %u uncorrectable and %u corrected words, expected 1 and 0",
+           what.c_str(), ue_read - ue, ce_read - ce);
+    }
+    expect_err_log(env, slice, {DORL_ERR_DATA_UE, word, way, set}, read_what.c_str());
+    const uint32_t hi = env.slice_reg(slice, kSregUeAddrHi);
+    const uint32_t lo = env.slice_reg(slice, kSregUeAddrLo);
+    const uint64_t logged = (uint64_t(DORL_FIELD(hi, DORL_UE_ADDR_HI_LSB, DORL_UE_ADDR_HI_W)) << 32) |
+                            (uint64_t(DORL_FIELD(lo, DORL_UE_ADDR_LO_LSB, DORL_UE_ADDR_LO_W)) << 6);
+    if (!(hi & DORL_UE_ADDR_VALID) || logged != (dirty.line << 6)) {
+      fail("%s: SregUeAddr %08x %08x, expected the line address %012llx", what.c_str(), hi, lo,
+           (unsigned long long)(dirty.line << 6));
+    }
+
+    // a full write clears the poison
+    env.request((round + 2) & 3, write_req(rng, dirty.line, kAllBytes, false, part));
+    expect_poison(env.request((round + 3) & 3, read_req(dirty.line, kNoWays)), false, (what + ", after a full write").c_str());
+  }
+  if (!(env.apb_read(kRegIrqStatus) & DORL_IRQ_UE)) fail("UE status not set by words found uncorrectable by a clean");
+}
+
 // memory writes of maintenance answered with an error set the error bit and mark their lines
 void test_maint_wb_error(Env& env) {
   Rng& rng = env.rng;
@@ -1699,6 +1864,8 @@ const RasCase kRasCases[] = {
     {"setway_clean", test_setway_clean, false},
     {"maint_wb_error", test_maint_wb_error, false},
     {"marker_write_hit", test_marker_write_hit, false},
+    {"maint_clean_ce", test_maint_clean_ce, false},
+    {"maint_clean_ue", test_maint_clean_ue, false},
 #ifdef DORL_VARIANT_RING
     {"resend_oldest", test_resend_oldest, false},
 #endif
