@@ -175,6 +175,10 @@ void measure_isolation(Env& env) {
 }
 
 void measure_correction(Env& env) {
+  if (env.opt.inject_kind != kFaultData) {
+    fail("the correction measurement needs data patterns (--inject data:Nbit:RATE)");
+    return;
+  }
   random_pool(env);
   traffic_on(env, &g_pool);
   run_traffic(env, env.opt.cycles, false);
