@@ -1342,10 +1342,12 @@ void test_maint_clean_ce(Env& env) {
 
     // both reads hit the kept line and find the word already corrected
     for (int read = 0; read < 2; read++) {
-      const std::string which = strf("%s, read %d after the clean", what.c_str(), read + 1);
       const int fills = reads_of(env, dirty.line);
       const Done done = env.request((round + 1 + read) & 3, read_req(dirty.line, kNoWays));
       wait_idle(env);
+      const std::string which = strf("%s, read %d after the clean (port %d, cycles %llu to %llu)", what.c_str(), read + 1,
+                                     (round + 1 + read) & 3, (unsigned long long)done.t_issue,
+                                     (unsigned long long)done.t_done);
       expect_status(done, Status::Ok, which.c_str());
       expect_poison(done, false, which.c_str());
       if (std::memcmp(done.data.data(), dirty.data.data(), kLineBytes) != 0) {
@@ -1393,10 +1395,11 @@ void test_maint_clean_ue(Env& env) {
     }
 
     // the line stays in the cache, poisoned
-    const std::string read_what = what + ", read after the clean";
     const int fills = reads_of(env, dirty.line);
     const Done done = env.request((round + 1) & 3, read_req(dirty.line, kNoWays));
     wait_idle(env);
+    const std::string read_what = strf("%s, read after the clean (port %d, cycles %llu to %llu)", what.c_str(),
+                                       (round + 1) & 3, (unsigned long long)done.t_issue, (unsigned long long)done.t_done);
     expect_status(done, Status::Ok, read_what.c_str());
     expect_poison(done, true, read_what.c_str());
     if (reads_of(env, dirty.line) != fills) fail("%s: the line was read from memory, so the clean did not keep it", read_what.c_str());
@@ -1405,7 +1408,7 @@ void test_maint_clean_ue(Env& env) {
     const uint32_t ce_read = env.slice_reg(slice, kSregDataCeCount);
     if (ue_read != ue + 1 || ce_read != ce) {
       fail("%s: the clean and the read counted %u uncorrectable and %u corrected words, expected 1 and 0",
-           what.c_str(), ue_read - ue, ce_read - ce);
+           read_what.c_str(), ue_read - ue, ce_read - ce);
     }
     expect_err_log(env, slice, {DORL_ERR_DATA_UE, word, way, set}, read_what.c_str());
     const uint32_t hi = env.slice_reg(slice, kSregUeAddrHi);
