@@ -18,6 +18,8 @@ struct PairShape {
   bool full_slice = false;
   bool reversed = false;
   bool held_grants = false;
+  bool split_grants = false;
+  bool miss = false;
 };
 
 struct PairAnswer {
@@ -44,23 +46,33 @@ void hold_trackers(Env& env, int slice, bool full_slice) {
   env.run(24);
 }
 
-// two requests of one source at one slice retried and resent back to back in their own order; returns false
-// when the slice admitted them without two retries
+// Two requests of one source at one slice are retried and resent back to back, or with split_grants the second
+// grant is held in the slice until the first resend has been admitted. Returns false when the slice admitted
+// them without two retries.
 bool pair_round(Env& env, int round, const PairShape& shape) {
   Rng& rng = env.rng;
   RingPort& port = ring(env, 0);
   const int slice = (1 + 3 * round) % kSlices;
-  const char* kind = shape.write_first ? "write then read of one line" : "reads of two lines";
   const char* cause = shape.full_slice ? "a full slice" : "a tracker limit of 2";
   const char* order = shape.reversed ? "younger resent first" : "older resent first";
-  const char* grants_when = shape.held_grants ? ", grants held behind withheld response credits" : "";
+  const char* where = shape.miss ? "missing" : "cached";
+  const std::string kind = shape.write_first ? strf("write then read of one %s line", where)
+                                             : strf("reads of two %s lines", where);
+  const char* grants_when = shape.held_grants    ? ", grants held behind withheld response credits"
+                            : shape.split_grants ? ", second grant held until the first resend is in"
+                                                 : "";
 
-  // known and different data in both lines
-  const Req first_line = write_req(rng, fresh_line(slice, int(rng.below(kSets))));
-  const Req second_line = write_req(rng, fresh_line(slice, int(rng.below(kSets))));
-  env.request(1, first_line);
-  env.request(2, second_line);
-  wait_idle(env);
+  // known and different data in both lines, written into the cache or left in memory
+  Req first_line = write_req(rng, fresh_line(slice, int(rng.below(kSets))));
+  Req second_line = write_req(rng, fresh_line(slice, int(rng.below(kSets))));
+  if (shape.miss) {
+    first_line.data = env.mem.current(first_line.line).data;
+    second_line.data = env.mem.current(second_line.line).data;
+  } else {
+    env.request(1, first_line);
+    env.request(2, second_line);
+    wait_idle(env);
+  }
 
   Req first = read_req(first_line.line);
   Req second = read_req(second_line.line);
@@ -76,8 +88,8 @@ bool pair_round(Env& env, int round, const PairShape& shape) {
   const uint64_t retries = port.retries;
   const uint64_t grants = port.grants;
 
-  // with no response credit left, the retries and grants wait in the block and leave together
-  if (shape.held_grants) {
+  // with no response credit left, the retries and grants wait in the block
+  if (shape.held_grants || shape.split_grants) {
     port.stall_responses = true;
     for (int k = 0; port.response_credits() > 0 && !g_stop; k++) {
       env.request(0, read_req(fresh_line((slice + 1 + k % (kSlices - 1)) % kSlices, int(rng.below(kSets)))));
@@ -85,7 +97,7 @@ bool pair_round(Env& env, int round, const PairShape& shape) {
   }
   hold_trackers(env, slice, shape.full_slice);
 
-  port.resend_group = 2;
+  port.resend_group = shape.split_grants ? 0 : 2;
   port.group_reversed = shape.reversed;
   auto shared = std::make_shared<std::array<PairAnswer, 2>>();
   std::array<PairAnswer, 2>& answers = *shared;
@@ -100,6 +112,20 @@ bool pair_round(Env& env, int round, const PairShape& shape) {
     port.stall_responses = false;
   }
 
+  // three credits let both retries and the first grant out, and the first resend is admitted while the second
+  // grant still waits in the slice
+  uint64_t second_grant_held = 0;
+  if (shape.split_grants) {
+    env.run(kPairMemLatency + 100);
+    port.stall_responses = false;
+    env.run(3);
+    port.stall_responses = true;
+    env.wait_until([&] { return port.grants - grants >= 1; }, 400);
+    env.run(64);
+    second_grant_held = port.grants - grants == 1 ? g_now : 0;
+    port.stall_responses = false;
+  }
+
   // a request admitted where a retry was expected leaves the other resend alone in its group
   env.wait_until([&] { return port.retries - retries + uint64_t(answers[0].count + answers[1].count) >= 2; }, 4000);
   if (port.retries - retries < 2) {
@@ -111,8 +137,8 @@ bool pair_round(Env& env, int round, const PairShape& shape) {
   port.resend_group = 0;
   port.group_reversed = false;
 
-  const std::string what = strf("round %d, %s retried by %s in slice %d, %s%s", round, kind, cause, slice, order,
-                                grants_when);
+  const std::string what = strf("round %d, %s retried by %s in slice %d, %s%s", round, kind.c_str(),
+                                cause, slice, order, grants_when);
   if (port.retries - retries != 2 || port.grants - grants != 2) {
     note("%s: %llu retries and %llu grants, so the round shows nothing", what.c_str(),
          (unsigned long long)(port.retries - retries), (unsigned long long)(port.grants - grants));
@@ -132,7 +158,12 @@ bool pair_round(Env& env, int round, const PairShape& shape) {
        (unsigned long long)two.t_done);
   const Done& early = shape.reversed ? two : one;
   const Done& late = shape.reversed ? one : two;
-  if (late.t_issue != early.t_issue + 1) {
+  if (shape.split_grants) {
+    if (!second_grant_held || early.t_issue >= port.last_grant) {
+      note("%s: the second grant was not held past the first resend, so the round shows nothing", what.c_str());
+      return false;
+    }
+  } else if (late.t_issue != early.t_issue + 1) {
     fail("%s: resends sent at cycles %llu and %llu, not back to back in the planned order", what.c_str(),
          (unsigned long long)one.t_issue, (unsigned long long)two.t_issue);
   }
@@ -199,9 +230,10 @@ void test_resend_pair(Env& env) {
       env.trk_limit = DORL_TRK_LIMIT_RESET;
     }
     for (int variant = 0; variant < 3 && !g_stop; variant++) {
-      for (bool write_first : {false, true}) {
+      for (int kind = 0; kind < 3; kind++) {
         PairShape shape;
-        shape.write_first = write_first;
+        shape.write_first = kind == 2;
+        shape.miss = kind != 0;
         shape.full_slice = full_slice;
         shape.reversed = variant == 1;
         shape.held_grants = variant == 2;
@@ -209,8 +241,18 @@ void test_resend_pair(Env& env) {
       }
     }
   }
-  note("%d of %d rounds had two retries of one source and both resends back to back", shown, rounds);
-  if (shown < rounds * 3 / 4) fail("only %d of %d rounds retried both requests of the source", shown, rounds);
+
+  // the first resend meets the second reservation before its grant has left the slice
+  for (int kind = 0; kind < 3 && !g_stop; kind++) {
+    PairShape shape;
+    shape.write_first = kind == 2;
+    shape.miss = kind != 0;
+    shape.full_slice = true;
+    shape.split_grants = true;
+    shown += pair_round(env, rounds++, shape);
+  }
+  note("%d of %d rounds had two retries of one source and their resends as planned", shown, rounds);
+  if (shown < rounds * 3 / 4) fail("only %d of %d rounds retried both requests of the source as planned", shown, rounds);
 }
 
 #endif
