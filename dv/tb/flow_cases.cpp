@@ -95,6 +95,10 @@ double held_others_rate(Env& env, const HeldLoad& load, uint64_t seed, const cha
   auto last = std::make_shared<uint64_t>(0);
   std::array<int, kPorts>& answered = *counts;
   const uint64_t start = g_now;
+  uint64_t retries = 0;
+#ifdef DORL_VARIANT_RING
+  for (int port = 1; port < kPorts; port++) retries -= ring(env, port).retries;
+#endif
   auto finished = [&] {
     for (int port = 1; port < kPorts; port++) {
       if (answered[port] < kHeldPerPort) return false;
@@ -118,12 +122,14 @@ double held_others_rate(Env& env, const HeldLoad& load, uint64_t seed, const cha
   if (!finished()) {
     fail("%s: ports 1 to 3 got %d, %d and %d of %d answers each in %llu cycles", phase, answered[1], answered[2],
          answered[3], kHeldPerPort, (unsigned long long)kHeldRateLimit);
-    env.traffic_off();
     return double(total) / double(g_now - start);
   }
   const double rate = double(total) / double(*last - start);
-  note("%s: ports 1 to 3 answered %d requests to slice %d in %llu cycles, %.3f per cycle", phase, total, load.slice,
-       (unsigned long long)(*last - start), rate);
+#ifdef DORL_VARIANT_RING
+  for (int port = 1; port < kPorts; port++) retries += ring(env, port).retries;
+#endif
+  note("%s: ports 1 to 3 answered %d requests to slice %d in %llu cycles, %.3f per cycle, after %llu retries", phase,
+       total, load.slice, (unsigned long long)(*last - start), rate, (unsigned long long)retries);
   return rate;
 }
 
@@ -166,8 +172,9 @@ void offer_stopped(Env& env, const HeldLoad& load, bool beyond, std::vector<Req>
 // Port 0 stops taking responses while misses of its own fill and wait in one slice, and ports 1 to 3 keep
 // sending hits, misses and partial writes there, 8 in flight each. At a RegTrkLimit of 12 port 0 holds at most 12
 // trackers of the slice and the others together at most 36, which the 48 leave them, so no other port ever waits
-// for a tracker because of port 0, whose responses wait in its own response path. The others must then keep their rate with port 0 idle, and the
-// margin covers the different fresh lines of the two runs. In the second round port 0 offers more than its limit.
+// for a tracker because of port 0, whose responses wait in its own response path. The others must then keep
+// their rate with port 0 idle, and the margin covers the different fresh lines of the two runs. In the second
+// round port 0 offers more than its limit.
 void test_held_rsp_others(Env& env) {
   Rng& rng = env.rng;
   env.apb_write(kRegTrkLimit, kHeldLimit);
