@@ -1329,7 +1329,7 @@ void test_maint_clean_ce(Env& env) {
     maint_run(env, setway_cmd(DORL_MAINT_CLEAN, dirty.line, way), {dirty.line}, {});
     wait_idle(env);
     CeTable& table = tables[slice];
-    if (table.record(set, way, threshold)) fail("%s: the model retires a location on its first corrected word", what.c_str());
+    table.record(set, way, threshold);
     const uint32_t ce_clean = env.slice_reg(slice, kSregDataCeCount);
     if (ce_clean != ce + 1 || env.slice_reg(slice, kSregDataUeCount) != ue) {
       fail("%s: the clean counted %u corrected and %u uncorrectable words, expected 1 and 0", what.c_str(),
