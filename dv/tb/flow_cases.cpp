@@ -58,7 +58,7 @@ void test_stuck_port_limit(Env& env) {
 namespace {
 
 constexpr int kHeldLimit = 12;
-constexpr int kHeldDepth = 8;
+constexpr int kHeldDepth = 4;
 constexpr int kHeldPerPort = 300;
 constexpr double kHeldMargin = 0.9;
 constexpr uint64_t kHeldRateLimit = 40000;
@@ -96,9 +96,15 @@ double held_others_rate(Env& env, const HeldLoad& load, uint64_t seed, const cha
   std::array<int, kPorts>& answered = *counts;
   const uint64_t start = g_now;
   uint64_t retries = 0;
+  uint64_t first_retry = 0;
+  auto retries_now = [&] {
+    uint64_t total = 0;
 #ifdef DORL_VARIANT_RING
-  for (int port = 1; port < kPorts; port++) retries -= ring(env, port).retries;
+    for (int port = 1; port < kPorts; port++) total += ring(env, port).retries;
 #endif
+    return total;
+  };
+  retries -= retries_now();
   auto finished = [&] {
     for (int port = 1; port < kPorts; port++) {
       if (answered[port] < kHeldPerPort) return false;
@@ -116,6 +122,7 @@ double held_others_rate(Env& env, const HeldLoad& load, uint64_t seed, const cha
       }
     }
     env.step();
+    if (!first_retry && retries + retries_now() > 0) first_retry = g_now;
     if (g_now - start > kHeldRateLimit) break;
   }
   const int total = answered[1] + answered[2] + answered[3];
@@ -125,11 +132,11 @@ double held_others_rate(Env& env, const HeldLoad& load, uint64_t seed, const cha
     return double(total) / double(g_now - start);
   }
   const double rate = double(total) / double(*last - start);
-#ifdef DORL_VARIANT_RING
-  for (int port = 1; port < kPorts; port++) retries += ring(env, port).retries;
-#endif
-  note("%s: ports 1 to 3 answered %d requests to slice %d in %llu cycles, %.3f per cycle, after %llu retries", phase,
-       total, load.slice, (unsigned long long)(*last - start), rate, (unsigned long long)retries);
+  retries += retries_now();
+  const std::string retried = first_retry ? strf(", the first at cycle %llu", (unsigned long long)first_retry) : "";
+  note("%s: ports 1 to 3 answered %d requests to slice %d from cycle %llu in %llu cycles, %.3f per cycle, after %llu "
+       "retries%s", phase, total, load.slice, (unsigned long long)start, (unsigned long long)(*last - start), rate,
+       (unsigned long long)retries, retried.c_str());
   return rate;
 }
 
@@ -170,7 +177,7 @@ void offer_stopped(Env& env, const HeldLoad& load, bool beyond, std::vector<Req>
 }  // namespace
 
 // Port 0 stops taking responses while misses of its own fill and wait in one slice, and ports 1 to 3 keep
-// sending hits, misses and partial writes there, 8 in flight each. At a RegTrkLimit of 12 port 0 holds at most 12
+// sending hits, misses and partial writes there, 4 in flight each. At a RegTrkLimit of 12 port 0 holds at most 12
 // trackers of the slice and the others together at most 36, which the 48 leave them, so no other port ever waits
 // for a tracker because of port 0, whose responses wait in its own response path. The others must then keep
 // their rate with port 0 idle, and the margin covers the different fresh lines of the two runs. In the second

@@ -18,6 +18,14 @@ RegRetireThreshold is 2. Line 0x60000325 (slice 1, set 100, way 2) is written in
 
 Line 0x60000ddd (slice 2, set 443, way 10) is written in full by partition 11, and the write gets a 3-bit error in word 0. A set-and-way clean of set 443 way 10 counts one uncorrectable word (SregDataUeCount of slice 2 goes from 0 to 1) and writes the line to memory with WUSER set, as required. Port 1 then reads the line at cycle 1364 (ring) or 1366 (axi). The read returns poison at cycle 1382 (ring) or 1385 (axi), but SregDataUeCount reads 2 afterwards and SregErrLogInfo reads 0x01bb0a47, whose overflow bit shows a second error found after the clean's own entry. The read found the word again, so the clean had kept the line without poison. The specification (Data protection, and clean under Maintenance operations) has the clean make the line poisoned and keep it with its poison, so the read must return poison from the line, and the one bad word must be counted and logged once (SregDataUeCount 1, the log without overflow). All four rounds fail this way on both builds.
 
+### A port that holds its responses with grants pending has every request of the other ports retried
+
+    ./build/ring/Vdorl_top --seed 93 --test held_rsp_others
+
+RegTrkLimit is 12. In the second round port 0 uses up its response credits on other slices and then sends 20 requests to slice 7 (16 read misses, 2 reads of lines the others write and 2 partial write misses), so it reaches its tracker limit there and 8 of them are retried. The retries, their grants and the answers of its 12 admitted requests wait in the block. From cycle 15704 ports 1 to 3 send the same 900 read hits, partial writes and misses to slice 7, 4 in flight per port, that they sent from cycle 10798 with port 0 idle. The first of them is answered with a retry at cycle 15716, and every one of the 900 is retried once and then granted and resent. They complete at 0.181 requests per cycle against 0.254 with port 0 idle (71 %), and the case fails at cycle 20897. In the first round, where none of port 0's requests is retried, the rate holds at 97 %, and the axi build holds 96 % or more in both rounds.
+
+The specification (Progress and isolation) has a port that stops returning response credits stall only itself. At this tracker limit port 0 can hold at most 12 trackers of the slice and the other ports together at most 36, so the others never need a tracker that port 0 holds, and the case requires their rate to stay at 90 % or more of the rate with port 0 idle. The retries follow the admission rule of Retry and credit grant, which admits a request only when no grants are pending at the slice, while grants skip port 0's sources as long as its response path is full. The two sections therefore disagree while a stopped port has grants pending, and the specification has to say which one holds (for example, that pending grants of a skipped source do not hold off admission) before the design is changed.
+
 ## Fixed
 
 The failures below were found on earlier RTL, and their cases pass on the current RTL and stay in the list.
