@@ -607,7 +607,10 @@ Only state that is compared or decided every cycle is held in flops. Request fie
    * - state machine, op, port, full, poison, way, fill owner and progress flags
      - ``dorl_trk_entry``
      - flops
-   * - reservation valid, source, sent and armed flags, low bits of the send time, and rank
+   * - reservation valid, source, sent and armed flags, low bits of the send time, rank and oldest flag
+     - ``dorl_trk_retry``
+     - flops
+   * - free vector, next free tracker, registered admission
      - ``dorl_trk_retry``
      - flops
    * - reservation arm time (17 bits)
@@ -622,7 +625,7 @@ Only state that is compared or decided every cycle is held in flops. Request fie
 
 The tag request and data op channels read their RAMs when a tracker enters the pick register. The read address is the arbiter's choice and read enable is the load of the pick register, so the read data belongs to the tracker in the pick register and holds while it waits there. The move loads the payload into the output register together with the control fields, so ``tp_req_o`` and ``dop_o`` leave flops. The memory read and no-allocate write channels and the channels of ``dorl_trk_rsp`` read at the move instead. Their read data arrives one cycle later as the payload half of the output register and holds while read enable is low, so a stalled channel keeps a stable output. A lookup issued in its own admission cycle takes its set, tag, partition, source and transaction straight from the request into the output register.
 
-``dorl_trk_rsp`` writes its payload RAMs one cycle after the admission, from a capture register that loads every cycle. A tracker cannot request any channel in its admission cycle, because every request of an idle entry is low, and it cannot request a response or event channel in the next cycle, because those wait for its tag result. Assertions check that no payload read meets the write of the same tracker and that the payload and victim fields of a tracker in the tag request or data op pick register are not written while it waits. A victim read (``DoRdVictim`` of a read, write or stash) takes its address from the slice number, its own set and the victim tag (``line_addr_of``) and its partition from the victim RAM.
+``dorl_trk_rsp`` writes its payload RAMs one cycle after the admission, from a capture register that loads the request in every cycle, at the registered admission of ``dorl_trk_retry`` (``adm_wr_valid_q``, ``adm_wr_trk_q``). A tracker cannot request any channel in its admission cycle, because every request of an idle entry is low, and it cannot request a response or event channel in the next cycle, because those wait for its tag result. Assertions check that no payload read meets the write of the same tracker and that the payload and victim fields of a tracker in the tag request or data op pick register are not written while it waits. A victim read (``DoRdVictim`` of a read, write or stash) takes its address from the slice number, its own set and the victim tag (``line_addr_of``) and its partition from the victim RAM.
 
 Tracker blocks
 ~~~~~~~~~~~~~~
@@ -639,7 +642,7 @@ Tracker blocks
    * - ``dorl_trk_retry`` with ``dorl_trk_count``
      - admission decision, lowest and highest free tracker, reservations and their time-out, grants and control queues (``dorl_trk_retry``), free and per-port counters with their flags and the ready vectors (``dorl_trk_count``)
    * - ``dorl_trk_ent``
-     - the 48 ``dorl_trk_entry`` state machines, each with its tag decision (``dorl_trk_entry_decide``) and the progress of its ops and events (``dorl_trk_entry_progress``) over one state register, the per-tracker decode of admission and events, a copy of the tag result per entry gated with its select, fill progress events for merged reads, busy ways
+     - the 48 ``dorl_trk_entry`` state machines, each with its tag decision (``dorl_trk_entry_decide``) and the progress of its ops and events (``dorl_trk_entry_progress``) over one state register, the admission select of each entry formed from the admission flags, the per-tracker decode of events, a copy of the tag result per entry gated with its select, fill progress events for merged reads, busy ways
    * - ``dorl_trk_req``
      - tag request, data op, memory read and no-allocate write channels with their payload RAMs and the victim RAM
    * - ``dorl_trk_rsp``
@@ -649,7 +652,7 @@ Every channel that chooses among trackers has a round-robin arbiter, a pick regi
 
 The take reaches the tracker from a register (``take_q`` in ``dorl_trk_pick``) in the cycle after the move, and the tracker acts on it then. The tracker still requests the channel in that cycle, so the arbiter leaves it out. A take carries what the tracker cannot tell from its own state one cycle later. The data op take says whether the read went with a credit (``dop_take_rsp_o``), and the event take says which of the marker release, notice and drop left (``evt_take_mrel_o``, ``evt_take_notice_o``, ``evt_take_drop_o``). The data op and response accept vectors are registered in the same way. The tag request channel merges the take of its pick and that of a lookup issued in its admission cycle into one register (``tp_take_q``), so ``tp_take_o`` leaves a flop as well.
 
-A lookup bypasses the arbiter and the pick register in its admission cycle when the tag channel's output register can load and the pick register does not move into it in that cycle. The pick register then moves in the next cycle. The tracker is admitted into ``StWait`` and learns of the issue from a register in the next cycle, like a take. The data op of a read hit that holds a credit is formed by the tag pipeline (Tag pipeline) and never passes the tracker, while every other data op, including that of a write hit, goes through the pick register.
+A lookup bypasses the arbiter and the pick register in its admission cycle when the tag channel's output register can load, the pick register does not move into it in that cycle and the bypass test passes (Admission, counters and grants). The pick register then moves in the next cycle. The tracker is admitted into ``StWait`` and learns of the issue from a register in the next cycle, like a take. The data op of a read hit that holds a credit is formed by the tag pipeline (Tag pipeline) and never passes the tracker, while every other data op, including that of a write hit, goes through the pick register.
 
 Response credits go to trackers per port through an arbiter. The port's counter is decremented at the arbiter's choice, and the grant reaches the tracker from a register in the next cycle. A tracker whose grant is in that register is left out of the arbiter. Each entry gives its credit request as one bit per port, of which only the bit of its own port can be set, decoded from the next state into ``out_q``. A candidate of the arbiter is therefore that flop gated with the grant register, with no port compare in ``dorl_trk_rsp``. Each port also keeps up to two credits set aside for read lookups (``look_credit_o``, a register), refilled from the counter ahead of the arbiter. The arbiter is told to advance whenever the counter still holds a credit after that refill. It moves its pointer only when it has a candidate, so the OR over the candidates reaches the pointer enable inside the arbiter alone and not through the counter logic. ``dorl_trk_req`` sets ``credit`` in a read lookup when it loads the lookup into the tag channel's output register and a set-aside credit of its port is free. It reports the use from a register in the next cycle (``look_take_o``), and does not offer that credit again until the response block has counted it off. A result that carries ``credit`` without ``data_op`` (a miss, merge, park, replay, or a hit whose op the tag pipeline could not form) hands the credit back to the counter. A read hit without a formed op is served as one without a credit, and the tracker sends its op through ``dorl_trk_req`` later. Assertions check that the counter stays between zero and ``RspqDepth``, that a used set-aside credit was there, and that every formed data op held a credit.
 
@@ -665,9 +668,12 @@ Each boundary between the blocks is registered on at least one side. A registere
    * - from, to
      - signals
      - registered in
-   * - ``dorl_trk_retry`` to every other block
-     - admission valid and tracker number (the lowest free tracker or the source's reservation of rank 0)
-     - neither. They are formed from the request in ``dorl_trk_retry``, and every receiving block decodes them in front of its entry, CAM, chain and payload RAM write registers.
+   * - ``dorl_trk_retry`` to ``dorl_trk_ent``, ``dorl_trk_adm`` and ``dorl_trk_req``
+     - admission flags (Admission, counters and grants)
+     - ``dorl_trk_retry`` (flag registers). Each receiving block forms its admission select from them and the request.
+   * - ``dorl_trk_retry`` to ``dorl_trk_rsp``
+     - admission of the previous cycle and its tracker number
+     - ``dorl_trk_retry`` (``adm_wr_valid_q``, ``adm_wr_trk_q``)
    * - ``dorl_trk_ent`` to ``dorl_trk_adm``
      - active, free, hold, undecided, victim live, in pipe, write class, busy, fill owner, way
      - ``dorl_trk_ent`` (``out_q`` of each entry for the decodes, entry flops for the rest)
@@ -684,8 +690,8 @@ Each boundary between the blocks is registered on at least one side. A registere
      - line addresses (set of ``busy_o``)
      - ``dorl_trk_adm`` (CAM flops)
    * - ``dorl_trk_adm`` to ``dorl_trk_req``
-     - admission clear
-     - neither. The CAM compare in ``dorl_trk_adm`` meets the gate into the tag output register valid, the fresh issue register and the credit use register of ``dorl_trk_req``.
+     - line addresses (bypass test)
+     - ``dorl_trk_adm`` (CAM flops)
    * - ``dorl_trk_ent`` to ``dorl_trk_req``
      - tag, data op, memory read and no-allocate write requests with their fields, waiting for a lookup
      - ``dorl_trk_ent`` (``out_q`` of each entry for the requests and tag fields, entry flops for the rest)
@@ -759,7 +765,81 @@ A read whose lookup returns ``TpMerge`` waits in ``StMerge`` for the tracker tha
 Admission, counters and grants
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Admission takes the lowest free unreserved tracker for a new request and the reservation of rank 0 of the source for a resend or a release. The decision, the free tracker search and the reservation match all act in the cycle in which the request arrives, so a resend enters the line and set compare of ``dorl_trk_adm`` in that cycle like any other request, and a read hit keeps its cycle count. The port limit and the reservation of a source are read from registered flags, and the request only selects one.
+Admission takes the tracker named by the next free register for a new request and the reservation of rank 0 of the source for a resend or a release. Every block that keeps something of the request decides the admission on its own, from the request in the crossbar register and the admission flags of ``dorl_trk_retry``, which all leave flops. The blocks apply the same functions (``adm_new_of`` and ``adm_rsv_of`` in ``dorl_trk_entry_pkg``) to the same flops, so they always agree with each other and with the counters and refusals of ``dorl_trk_retry``. No tracker number crosses a block boundary in the admission cycle. A block that needs the number (for a RAM write address or a chain link) encodes it locally from its own select vector.
+
+.. list-table:: Admission flags
+   :header-rows: 1
+
+   * - flag
+     - register
+     - meaning
+   * - ``next_q``, ``next_idx_q``
+     - ``dorl_trk_retry``
+     - one-hot lowest tracker that a new request may take in this cycle, and its number
+   * - ``next_any_q``
+     - ``dorl_trk_retry``
+     - ``next_q`` is not zero (the free flag)
+   * - ``port_lt_q[p][0]``
+     - ``dorl_trk_count``
+     - port ``p`` holds fewer trackers and reservations than ``trk_limit``
+   * - ``pend_any_q``
+     - ``dorl_trk_grant``
+     - some source has a pending grant
+   * - ``rsv_oldest_q[k]``, ``rsv_src_q[k]``
+     - ``dorl_trk_rsv``
+     - tracker ``k`` holds the rank 0 reservation of source ``rsv_src_q[k]``
+
+.. list-table:: Admission decision
+   :header-rows: 1
+
+   * - request
+     - admitted when
+     - tracker
+   * - ``AdmitWait``
+     - ``next_any_q``
+     - ``next_q``
+   * - ``AdmitRetry``
+     - ``next_any_q``, ``port_lt_q`` of its port, and not ``pend_any_q``
+     - ``next_q``
+   * - ``AdmitReserved``
+     - a tracker ``k`` with ``rsv_oldest_q[k]`` whose ``rsv_src_q[k]`` equals the request's port and source
+     - ``k``
+   * - ``OpRelease``
+     - never. It clears the reservation that a resend of the same source would take.
+     - none
+
+A request that is not admitted is refused in its arrival cycle, as a retry or as an error completion (Retry and credit grant in the interface specification). The blocks act on an admission in cycle ``t`` as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - block
+     - cycle
+     - action
+   * - ``dorl_trk_retry``
+     - ``t``
+     - counters, reservation use, pending grants, the next free register and the registered admission (``adm_wr_valid_q``, ``adm_wr_trk_q``)
+   * - ``dorl_trk_ent``
+     - ``t``
+     - the selected entry leaves ``StIdle``, and its outputs change at the edge that ends ``t``
+   * - ``dorl_trk_adm``
+     - ``t``
+     - line and set compare against the trackers live in ``t``, CAM row, chain links and the older record of a step opened in ``t``
+   * - ``dorl_trk_req``
+     - ``t``
+     - payload RAM writes, and the lookup into the tag channel's output register when it bypasses the pick register
+   * - ``dorl_trk_rsp``
+     - ``t`` + 1
+     - payload RAM writes from its capture register at ``adm_wr_trk_q``
+   * - ``dorl_lbuf``
+     - ``t`` + 1
+     - request data and byte mask from its capture register at ``adm_wr_trk_q`` (Line buffer)
+
+The next free register is formed from a registered free vector of ``dorl_trk_retry`` (``free_q``), in which a bit is set while its tracker holds no request. A bit is cleared by an admission or a resend into the tracker and set in the cycle after the entry's release decision (``free_o``), which is the cycle in which the entry is back in ``StIdle``. ``next_q`` loads the lowest tracker of ``free_q`` that is not reserved in the next state and that is neither admitted, used by a resend nor granted in this cycle. A tracker released in cycle ``t`` is therefore in ``free_q`` from ``t`` + 1 and can be taken from ``t`` + 2, and a reservation released or expired in cycle ``t`` can be taken from ``t`` + 1. The lowest free-count flag (``free_ge_q[0]``) leaves out the releases of the previous cycle in the same way, so it equals ``next_any_q`` in every cycle, and an assertion checks this. A request is therefore refused for lack of a tracker in exactly the cycles in which the counters refused it before the next free register was added, and the grant and ready logic judge from counts that agree with ``next_q``.
+
+A grant reserves the highest tracker of ``free_q`` that is not reserved. A grant and a new request meet in one cycle only when the request is ``AdmitWait`` and the counts hold two trackers for a new request, so the lowest tracker (``next_q``) is never the highest.
+
+``dorl_trk_req`` loads a lookup into the tag channel's output register in its admission cycle only when no tracker that is live in that cycle has the request's set and no set-level step holds the set. It forms that test itself from the CAM flops of ``dorl_trk_adm``, the ``out_q`` flags of the entries and the step flops of ``dorl_sop``, because the full issue check of ``dorl_trk_adm`` is logic. The bypass test is stricter than the issue check, since a set with a live tracker blocks it even when the tracker has decided or holds another line. Such a request is issued from the pick register two cycles later. The unloaded hit never meets another live tracker of its set, so it keeps its cycle count.
 
 The retry block is built from these modules.
 
@@ -769,7 +849,7 @@ The retry block is built from these modules.
    * - module
      - contents
    * - ``dorl_trk_retry``
-     - admission decision, lowest and highest free tracker
+     - admission decision, free vector, next free register, highest free tracker, registered admission
    * - ``dorl_trk_grant``
      - pending grant counters, grant arbiter and pick register, grant decision
    * - ``dorl_trk_rsv``
@@ -832,12 +912,18 @@ The boundaries of ``dorl_trk_adm`` and the retry block are registered on the sid
    * - ``dorl_rspq`` to ``dorl_trk_retry``
      - grant sent and its tracker number
      - ``dorl_rspq`` (sent registers)
-   * - ``dorl_trk_retry`` to every other tracker block
-     - admission valid and tracker number
-     - neither. Both are formed from the request, and for a resend from the reservation match, and every receiving block decodes them.
+   * - ``dorl_trk_retry`` to ``dorl_trk_ent``, ``dorl_trk_adm`` and ``dorl_trk_req``
+     - admission flags
+     - ``dorl_trk_retry`` (``next_q``, ``next_idx_q``, ``next_any_q``, ``port_lt_q``, ``pend_any_q``, ``rsv_oldest_q``, ``rsv_src_q``)
+   * - ``dorl_trk_retry`` to ``dorl_trk_rsp`` and ``dorl_lbuf``
+     - admission of the previous cycle and its tracker number
+     - ``dorl_trk_retry`` (``adm_wr_valid_q``, ``adm_wr_trk_q``)
+   * - ``dorl_hash`` to ``dorl_lbuf``
+     - request data, byte mask and op
+     - ``dorl_hash`` (crossbar register)
    * - ``dorl_trk_ent`` to ``dorl_trk_retry``
      - active, free, port
-     - ``dorl_trk_ent`` for the port. Active is a decode of the entry state and free is the release decision.
+     - ``dorl_trk_ent`` (``out_q`` of each entry, entry flops for the port)
    * - ``dorl_trk_adm`` to ``dorl_trk_ent``
      - issue ok, wake, merge load with owner number and owner flags, line addresses
      - ``dorl_trk_adm`` (issue, wake and merge result registers, CAM flops)
@@ -845,14 +931,14 @@ The boundaries of ``dorl_trk_adm`` and the retry block are registered on the sid
      - ``sop_older``
      - ``dorl_trk_adm`` (a register per slot holding the OR of its record)
    * - ``dorl_trk_adm`` to ``dorl_trk_req``
-     - admission clear
-     - neither. The CAM compare in ``dorl_trk_adm`` meets the gate into the tag output register of ``dorl_trk_req``.
+     - line addresses
+     - ``dorl_trk_adm`` (CAM flops)
    * - ``dorl_trk_ent`` to ``dorl_trk_adm``
      - busy, fill owner, way
      - ``dorl_trk_ent`` (entry flops)
-   * - ``dorl_trk_ent`` to ``dorl_trk_adm``
+   * - ``dorl_trk_ent`` to ``dorl_trk_adm`` and ``dorl_trk_req``
      - active, free, hold, undecided, victim live, in pipe, write class
-     - neither. Each is a decode of the entry state, and each meets the compare and chain logic of ``dorl_trk_adm``.
+     - ``dorl_trk_ent`` (``out_q`` of each entry)
 
 The wake of parked misses compares every tracker's set with the set of the released way in the cycle of the release and leaves ``dorl_trk_adm`` from a register in the next cycle. The registers that drive a port of ``dorl_trk_adm`` alone hold the inverted value, like the ready vectors.
 
@@ -862,6 +948,8 @@ Reservations
 A grant reserves the highest free unreserved tracker and gives it the rank of the next reservation of its source. When a reservation of a source is cleared, every reservation of that source with a higher rank drops by one for each clear below it, so rank 0 is always the oldest. Grants of one source pass through one control queue and one response queue in order, so rank order is also the order in which they leave the slice.
 
 The reservation table takes a grant in two steps, so the grant decision does not reach the enables of the 48 rows. The source is written into the tracker's row in the cycle of the decision. In the next cycle the valid flag and the rank are written and the sent and armed flags are cleared, and the rank is ``rsv_count_q[s]`` less one and less the reservations of ``s`` cleared in that cycle. In between, the tracker is kept out of the free vector. The registered flag that tells admission whether a source holds a reservation counts only the reservations already in the table, so a resend is matched against the reservations written before its cycle.
+
+Each row also holds an oldest flag (``rsv_oldest_q``), registered from the next state of the row: the row stays reserved and its next rank is 0. A resend enters the tracker whose oldest flag is set and whose source equals the request's port and source. Every admitting block makes this compare against ``rsv_src_q`` of all 48 rows itself. One source has at most one row of rank 0, so a resend enters exactly one tracker, and a source that holds two reservations uses them in rank order. When its first resend uses rank 0 in cycle ``t``, the other row drops to rank 0 in the next state, and its flag is set in ``t`` + 1, so a second resend in ``t`` + 1 takes it. A row written by a grant in cycle ``t`` (the second step above) has its flag from ``t`` + 1, the same cycle in which the per-source flag of ``dorl_trk_retry`` counts it. The flag is formed from registered rank-0, rank-1 and rank-2 flags of each row and the decrements of the cycle, so the rank adder is not in front of it. Assertions check that a source has at most one flagged row, that the flag equals the rank 0 test of the table, and that a source has a flagged row exactly when its per-source flag is set.
 
 A grant carries its tracker number in the ``txn`` field of the control response, and ``dorl_rspq`` reports the number from a register in the cycle after the crossbar takes the grant from the slice's output register (``grant_sent_o`` and ``grant_sent_trk_o``, one pair per port). The reservation's time-out counts from the cycle of that take. Grants can leave on every port in one cycle, while the arm times sit in a register file with one write port. The event therefore sets the row's sent flag and keeps the low ``$clog2(NumTrk + 2)`` bits of the send cycle in flops, and the arm time (a 17-bit cycle count) is written when the time-out check next reaches the row, which also sets the armed flag. That write comes at most ``NumTrk`` + 1 cycles after the grant left, so the full send cycle is rebuilt from the low bits, and an assertion compares it with the full value kept in simulation.
 
@@ -1234,7 +1322,7 @@ The line buffer, victim buffer, response queues and stash queue keep lines and q
      - in flops
    * - ``dorl_lbuf``
      - per word and tracker: request data with byte mask, the line written by the data array, fill data. Line responses waiting for the response queue (4 entries).
-     - word source and empty and full flags per word, merge poison per tracker, the fill beat register, the input registers of the no-allocate and response readers, the line register
+     - word source and empty and full flags per word, merge poison per tracker, the fill beat register, the input registers of the no-allocate and response readers, the line register, the admission capture register
    * - ``dorl_evict``
      - entry data per word with byte mask, address and partition for AW, address, tracker and no-allocate flag for B
      - entry state, a ``MatchW``-bit fold of the line address, predecessor, poison, maintenance and no-allocate flags, the no-allocate input register, the W register, the marker table (``dorl_evict_mark``)
@@ -1255,6 +1343,8 @@ Line buffer
 ~~~~~~~~~~~
 
 Each word of a tracker's line has three copies (request data, data array line, fill), and a two-bit source per word names the newest. One read per cycle is made from all copies at once, and the selected line is registered in the line register with the checks of both words, three cycles after its request (``LbufRdLatency``). The line register drives the data outputs toward ``dorl_data`` and ``dorl_evict``. A response line is taken from the cycle before the line register and goes to the response path.
+
+The request copy of a tracker is written one cycle after its admission. A capture register loads the data and byte mask of the request in the crossbar register in every cycle, with the mask cleared for an op that carries no data. In the next cycle the registered admission of ``dorl_trk_retry`` (``adm_wr_valid``, ``adm_wr_trk``) writes the capture register into the request copy and sets the tracker's word sources, mask flags and merge poison from it. No reader can meet that write. The earliest lookup of a tracker admitted in cycle ``t`` enters the tag pipeline in ``t`` + 1 and its result reaches the tracker in ``t`` + 5, and every read of its line (the merge read of one of its fill beats, a data array read of a write, a response read, a no-allocate read) and every word class lookup follows a tag result. A read hit whose op the tag pipeline forms reads the data array, not the line buffer. The previous owner of the tracker made its last read of the line no later than the cycle of its release, at least two cycles before the admission. The write uses only the request copy's write port, which has no other writer, and the fill and data array copies of a tracker are written only for its own ops, so no read or write is held off for it. Assertions check that no read of the tracker is in the RAM read stage or the fill pipeline and no data array line write is made for it in the cycle of the write.
 
 A fill beat arrives as 256 data bits and is first held for one cycle in the fill beat register. Its word is merged under the request's byte mask when the request wrote only some of its bytes, encoded and written into the fill copy, where it can be read from the fourth cycle after the beat. A merged word whose stored half had a nonzero syndrome sets the tracker's merge poison.
 
