@@ -607,12 +607,12 @@ Only state that is compared or decided every cycle is held in flops. Request fie
    * - state machine, op, port, full, poison, way, fill owner and progress flags
      - ``dorl_trk_entry``
      - flops
-   * - reservation valid, source, sent and armed flags, low bits of the send time, rank and oldest flag
+   * - reservation valid, source, sent and armed flags, low bits of the send time, rank and oldest flag, and per source the count with flags for one, two and three reservations
      - ``dorl_trk_retry``
-     - flops
+     - flops, reset to no reservation (``rsv_oldest_q`` 0)
    * - free vector, next free tracker, registered admission
      - ``dorl_trk_retry``
-     - flops
+     - flops, reset to an empty table: ``free_q`` all ones, ``next_q`` tracker 0, ``next_idx_q`` 0, ``next_any_q`` 1, ``adm_wr_valid_q`` and ``pend_any_q`` 0
    * - reservation arm time (17 bits)
      - ``dorl_trk_retry``
      - register file
@@ -640,7 +640,7 @@ Tracker blocks
    * - ``dorl_trk_adm``
      - line-address CAM, set and line chains, trackers older than each set-level step, wake of parked misses, fill owner lookup of a merged read
    * - ``dorl_trk_retry`` with ``dorl_trk_count``
-     - admission decision, lowest and highest free tracker, reservations and their time-out, grants and control queues (``dorl_trk_retry``), free and per-port counters with their flags and the ready vectors (``dorl_trk_count``)
+     - admission decision, free vector, next free register, highest free tracker, reservations and their time-out, grants and control queues (``dorl_trk_retry``), free and per-port counters with their flags and the ready vectors (``dorl_trk_count``)
    * - ``dorl_trk_ent``
      - the 48 ``dorl_trk_entry`` state machines, each with its tag decision (``dorl_trk_entry_decide``) and the progress of its ops and events (``dorl_trk_entry_progress``) over one state register, the admission select of each entry formed from the admission flags, the per-tracker decode of events, a copy of the tag result per entry gated with its select, fill progress events for merged reads, busy ways
    * - ``dorl_trk_req``
@@ -889,7 +889,7 @@ The ready vectors ``acc_trk_o`` and ``acc_rsp_o`` are registered. For port ``p``
 
 A request that the crossbar picks with ``acc_rsp_o[p]`` can also take a tracker (``AdmitRetry``), so it is counted against ``acc_trk_o``. When that count alone keeps ``acc_trk_o[p]`` low, ``acc_rsp_o[p]`` is withheld for one cycle, and when it keeps the last free tracker from being offered, ``acc_rsp_o`` of every port is withheld for one cycle. Without this, a port at a limit of 1 and a slice with one free tracker never offered it to a waiting request.
 
-The boundaries of ``dorl_trk_adm`` and the retry block are registered on the side given below. Where the table names neither side, logic stands on both sides of the pin.
+The boundaries of ``dorl_trk_adm`` and the retry block are registered on the side given below.
 
 .. list-table::
    :header-rows: 1
@@ -908,7 +908,7 @@ The boundaries of ``dorl_trk_adm`` and the retry block are registered on the sid
      - ``dorl_trk_ctrlq`` (head registers)
    * - ``dorl_trk_rsp`` to ``dorl_trk_retry``
      - control queue pop
-     - neither. The pop is the pick register gated by the channel ready, and it moves the head pointer, count and head register.
+     - ``dorl_trk_rsp`` (``take_q`` of the control response pick)
    * - ``dorl_rspq`` to ``dorl_trk_retry``
      - grant sent and its tracker number
      - ``dorl_rspq`` (sent registers)
@@ -949,7 +949,7 @@ A grant reserves the highest free unreserved tracker and gives it the rank of th
 
 The reservation table takes a grant in two steps, so the grant decision does not reach the enables of the 48 rows. The source is written into the tracker's row in the cycle of the decision. In the next cycle the valid flag and the rank are written and the sent and armed flags are cleared, and the rank is ``rsv_count_q[s]`` less one and less the reservations of ``s`` cleared in that cycle. In between, the tracker is kept out of the free vector. The registered flag that tells admission whether a source holds a reservation counts only the reservations already in the table, so a resend is matched against the reservations written before its cycle.
 
-Each row also holds an oldest flag (``rsv_oldest_q``), registered from the next state of the row: the row stays reserved and its next rank is 0. A resend enters the tracker whose oldest flag is set and whose source equals the request's port and source. Every admitting block makes this compare against ``rsv_src_q`` of all 48 rows itself. One source has at most one row of rank 0, so a resend enters exactly one tracker, and a source that holds two reservations uses them in rank order. When its first resend uses rank 0 in cycle ``t``, the other row drops to rank 0 in the next state, and its flag is set in ``t`` + 1, so a second resend in ``t`` + 1 takes it. A row written by a grant in cycle ``t`` (the second step above) has its flag from ``t`` + 1, the same cycle in which the per-source flag of ``dorl_trk_retry`` counts it. The flag is formed from registered rank-0, rank-1 and rank-2 flags of each row and the decrements of the cycle, so the rank adder is not in front of it. Assertions check that a source has at most one flagged row, that the flag equals the rank 0 test of the table, and that a source has a flagged row exactly when its per-source flag is set.
+Each row also holds an oldest flag (``rsv_oldest_q``), registered from the next state of the row: the row stays reserved and its next rank is 0. A resend enters the tracker whose oldest flag is set and whose source equals the request's port and source. Every admitting block makes this compare against ``rsv_src_q`` of all 48 rows itself. One source has at most one row of rank 0, so a resend enters exactly one tracker, and a source that holds two reservations uses them in rank order. When its first resend uses rank 0 in cycle ``t``, the other row drops to rank 0 in the next state, and its flag is set in ``t`` + 1, so a second resend in ``t`` + 1 takes it. A row written by a grant in cycle ``t`` (the second step above) has its flag from ``t`` + 1, the same cycle in which the per-source flag of ``dorl_trk_retry`` counts it. For a row that stays reserved the flag is formed from its rank (0, 1 or 2) and the decrements of the cycle, so the rank adder is not in front of it. The row written by a grant takes rank 0 when its source holds exactly one reservation with no clear in that cycle, two with one clear, or three with two clears, which registered per-source flags for one, two and three reservations give without the count adder. Assertions check that a source has at most one flagged row, that the flag equals the rank 0 test of the table, and that a source has a flagged row exactly when its per-source flag is set.
 
 A grant carries its tracker number in the ``txn`` field of the control response, and ``dorl_rspq`` reports the number from a register in the cycle after the crossbar takes the grant from the slice's output register (``grant_sent_o`` and ``grant_sent_trk_o``, one pair per port). The reservation's time-out counts from the cycle of that take. Grants can leave on every port in one cycle, while the arm times sit in a register file with one write port. The event therefore sets the row's sent flag and keeps the low ``$clog2(NumTrk + 2)`` bits of the send cycle in flops, and the arm time (a 17-bit cycle count) is written when the time-out check next reaches the row, which also sets the armed flag. That write comes at most ``NumTrk`` + 1 cycles after the grant left, so the full send cycle is rebuilt from the low bits, and an assertion compares it with the full value kept in simulation.
 
@@ -1344,7 +1344,7 @@ Line buffer
 
 Each word of a tracker's line has three copies (request data, data array line, fill), and a two-bit source per word names the newest. One read per cycle is made from all copies at once, and the selected line is registered in the line register with the checks of both words, three cycles after its request (``LbufRdLatency``). The line register drives the data outputs toward ``dorl_data`` and ``dorl_evict``. A response line is taken from the cycle before the line register and goes to the response path.
 
-The request copy of a tracker is written one cycle after its admission. A capture register loads the data and byte mask of the request in the crossbar register in every cycle, with the mask cleared for an op that carries no data. In the next cycle the registered admission of ``dorl_trk_retry`` (``adm_wr_valid``, ``adm_wr_trk``) writes the capture register into the request copy and sets the tracker's word sources, mask flags and merge poison from it. No reader can meet that write. The earliest lookup of a tracker admitted in cycle ``t`` enters the tag pipeline in ``t`` + 1 and its result reaches the tracker in ``t`` + 5, and every read of its line (the merge read of one of its fill beats, a data array read of a write, a response read, a no-allocate read) and every word class lookup follows a tag result. A read hit whose op the tag pipeline forms reads the data array, not the line buffer. The previous owner of the tracker made its last read of the line no later than the cycle of its release, at least two cycles before the admission. The write uses only the request copy's write port, which has no other writer, and the fill and data array copies of a tracker are written only for its own ops, so no read or write is held off for it. Assertions check that no read of the tracker is in the RAM read stage or the fill pipeline and no data array line write is made for it in the cycle of the write.
+The request copy of a tracker is written one cycle after its admission. A capture register loads the data and byte mask of the request in the crossbar register in every cycle, with the mask cleared for an op that carries no data. In the next cycle the registered admission of ``dorl_trk_retry`` (``adm_wr_valid_q``, ``adm_wr_trk_q``) writes the capture register into the request copy and sets the tracker's word sources, mask flags and merge poison from it. No reader can meet that write. The earliest lookup of a tracker admitted in cycle ``t`` enters the tag pipeline in ``t`` + 1 and its result reaches the tracker in ``t`` + 5, and every read of its line (the merge read of one of its fill beats, a data array read of a write, a response read, a no-allocate read) and every word class lookup follows a tag result. A read hit whose op the tag pipeline forms reads the data array, not the line buffer. The previous owner of the tracker made its last read of the line no later than the cycle of its release, at least two cycles before the admission. The write uses only the request copy's write port, which has no other writer, and the fill and data array copies of a tracker are written only for its own ops, so no read or write is held off for it. Assertions check that no read of the tracker is in the RAM read stage or the fill pipeline and no data array line write is made for it in the cycle of the write.
 
 A fill beat arrives as 256 data bits and is first held for one cycle in the fill beat register. Its word is merged under the request's byte mask when the request wrote only some of its bytes, encoded and written into the fill copy, where it can be read from the fourth cycle after the beat. A merged word whose stored half had a nonzero syndrome sets the tracker's merge poison.
 
