@@ -22,8 +22,8 @@ rtl/slice/dorl_tagpipe_scan.sv
 rtl/slice/dorl_tagpipe_out.sv
 rtl/slice/dorl_tagpipe.sv
 rtl/slice/dorl_trk_pick.sv
-rtl/slice/dorl_trk_adm.sv
 rtl/slice/dorl_trk_entry_pkg.sv
+rtl/slice/dorl_trk_adm.sv
 rtl/slice/dorl_trk_entry_decide.sv
 rtl/slice/dorl_trk_entry_progress.sv
 rtl/slice/dorl_trk_entry.sv

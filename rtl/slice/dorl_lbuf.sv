@@ -9,10 +9,11 @@ module dorl_lbuf
     input logic rst_ni,
     input logic [SliceW-1:0] slice_id_i,
 
+    input line_op_e req_op_i,
+    input code_line_t req_data_i,
+    input line_mask_t req_mask_i,
     input logic adm_wr_valid_i,
     input trk_id_t adm_wr_trk_i,
-    input code_line_t adm_wr_data_i,
-    input line_mask_t adm_wr_mask_i,
 
     input logic fbeat_valid_i,
     input trk_id_t fbeat_trk_i,
@@ -140,6 +141,8 @@ module dorl_lbuf
   logic [WordBits-1:0] fill2_data_q;
 
   logic [WordsPerLine-1:0][AdmW-1:0] adm_rdata;
+  code_line_t adm_data_q;
+  line_mask_t adm_mask_q;
   code_line_t lwr_rdata;
   code_line_t fill_rdata;
   code_line_t line;
@@ -275,6 +278,14 @@ module dorl_lbuf
     end
   end
 
+  // The request in the crossbar register is captured in every cycle and written one cycle after
+  // its admission, when the tracker's registered admission arrives. An op without data leaves an
+  // empty mask.
+  always_ff @(posedge clk_i) begin
+    adm_data_q <= req_data_i;
+    adm_mask_q <= (req_op_i == OpWrite || req_op_i == OpStash) ? req_mask_i : '0;
+  end
+
   // fill beats
   always_comb begin
     fill_d = '0;
@@ -315,7 +326,7 @@ module dorl_lbuf
         .rst_ni(rst_ni),
         .we_i(adm_wr_valid_i),
         .waddr_i(adm_wr_trk_i),
-        .wdata_i({adm_wr_mask_i[w*WordBytes+:WordBytes], adm_wr_data_i[w]}),
+        .wdata_i({adm_mask_q[w*WordBytes+:WordBytes], adm_data_q[w]}),
         .re_i(rd1_q.valid),
         .raddr_i(rd1_q.trk),
         .rdata_o(adm_rdata[w])
@@ -451,8 +462,8 @@ module dorl_lbuf
         src_q[adm_wr_trk_i] <= {WordsPerLine{FromAdm}};
         poison_q[adm_wr_trk_i] <= 1'b0;
         for (int w = 0; w < WordsPerLine; w++) begin
-          mask_empty_q[adm_wr_trk_i][w] <= (adm_wr_mask_i[w*WordBytes+:WordBytes] == '0);
-          mask_full_q[adm_wr_trk_i][w]  <= (adm_wr_mask_i[w*WordBytes+:WordBytes] == '1);
+          mask_empty_q[adm_wr_trk_i][w] <= (adm_mask_q[w*WordBytes+:WordBytes] == '0);
+          mask_full_q[adm_wr_trk_i][w]  <= (adm_mask_q[w*WordBytes+:WordBytes] == '1);
         end
       end
     end
@@ -526,6 +537,14 @@ module dorl_lbuf
   `DORL_ASSERT(rsp_no_overflow, 32'(rsp_count) <= RspDepth)
   `DORL_ASSERT(one_writer_per_trk, !(adm_wr_valid_i && lwr_valid_i && (adm_wr_trk_i == lwr_trk_i)))
   `DORL_ASSERT(fill_not_under_adm, !(adm_wr_valid_i && fill_we && (adm_wr_trk_i == fill2_q.trk)))
+
+  // nothing reads or fills a line in the cycle its request copy is written
+  `DORL_ASSERT(
+      adm_write_unread,
+      adm_wr_valid_i |-> !(rd_d.valid && rd_d.trk == adm_wr_trk_i) && !(rd1_q.valid && rd1_q.trk == adm_wr_trk_i) && !(nrd_held_q && nrd_held_trk_q == adm_wr_trk_i))
+  `DORL_ASSERT(
+      adm_write_unfilled,
+      adm_wr_valid_i |-> !(fill_d.valid && fill_d.trk == adm_wr_trk_i) && !(fill0_q.valid && fill0_q.trk == adm_wr_trk_i) && !(fill1_q.valid && fill1_q.trk == adm_wr_trk_i))
   `DORL_ASSERT(fill_not_under_lwr, !(lwr_valid_i && fill_we && (lwr_trk_i == fill2_q.trk)))
   `DORL_ASSERT(merge_aligned, fill2_q.merge |-> rd2_q.valid && (rd2_q.kind == RdMerge))
   `DORL_ASSERT(merge_same_word,

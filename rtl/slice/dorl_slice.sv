@@ -134,10 +134,10 @@ module dorl_slice
   trk_id_t [NumPorts-1:0] grant_sent_trk;
 
   // line buffer
+  logic adm_valid;
+  trk_id_t adm_trk;
   logic adm_wr_valid;
   trk_id_t adm_wr_trk;
-  code_line_t adm_wr_data;
-  line_mask_t adm_wr_mask;
   logic fbeat_valid;
   trk_id_t fbeat_trk;
   logic [WordIdxW-1:0] fbeat_word;
@@ -214,10 +214,10 @@ module dorl_slice
       .req_i(req_i),
       .acc_trk_o(acc_trk_o),
       .acc_rsp_o(acc_rsp_o),
+      .adm_valid_o(adm_valid),
+      .adm_trk_o(adm_trk),
       .adm_wr_valid_o(adm_wr_valid),
       .adm_wr_trk_o(adm_wr_trk),
-      .adm_wr_data_o(adm_wr_data),
-      .adm_wr_mask_o(adm_wr_mask),
       .lbuf_poison_i(lbuf_poison),
       .tp_req_valid_o(tp_req_valid),
       .tp_req_o(tp_req),
@@ -353,14 +353,20 @@ module dorl_slice
       .grant_sent_trk_o(grant_sent_trk)
   );
 
+  // The line buffer takes the registered admission. The admission of the cycle is only observed
+  // by the tracker testbench and proofs.
+  logic unused_adm;
+  assign unused_adm = ^{adm_valid, adm_trk};
+
   dorl_lbuf u_lbuf (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .slice_id_i(slice_id_i),
+      .req_op_i(req_i.op),
+      .req_data_i(req_i.data),
+      .req_mask_i(req_i.mask),
       .adm_wr_valid_i(adm_wr_valid),
       .adm_wr_trk_i(adm_wr_trk),
-      .adm_wr_data_i(adm_wr_data),
-      .adm_wr_mask_i(adm_wr_mask),
       .fbeat_valid_i(fbeat_valid),
       .fbeat_trk_i(fbeat_trk),
       .fbeat_word_i(fbeat_word),

@@ -2,6 +2,7 @@
 
 module dorl_trk
   import dorl_pkg::*;
+  import dorl_trk_entry_pkg::adm_flags_t;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -15,10 +16,10 @@ module dorl_trk
     output logic [NumPorts-1:0] acc_trk_o,
     output logic [NumPorts-1:0] acc_rsp_o,
 
+    output logic adm_valid_o,
+    output trk_id_t adm_trk_o,
     output logic adm_wr_valid_o,
     output trk_id_t adm_wr_trk_o,
-    output code_line_t adm_wr_data_o,
-    output line_mask_t adm_wr_mask_o,
     input logic [NumTrk-1:0] lbuf_poison_i,
 
     output logic tp_req_valid_o,
@@ -130,9 +131,9 @@ module dorl_trk
   logic evt_take_notice;
   logic evt_take_drop;
 
-  logic adm_valid;
-  trk_id_t adm_trk;
-  logic adm_clear;
+  adm_flags_t adm_flags;
+  logic adm_wr_valid;
+  trk_id_t adm_wr_trk;
   logic [NumTrk-1:0] issue_ok;
   logic [NumTrk-1:0] wake;
   logic [NumTrk-1:0] merge_load;
@@ -157,8 +158,11 @@ module dorl_trk
       .active_i(active),
       .free_i(free),
       .port_i(port),
-      .adm_valid_o(adm_valid),
-      .adm_trk_o(adm_trk),
+      .adm_flags_o(adm_flags),
+      .adm_valid_o(adm_valid_o),
+      .adm_trk_o(adm_trk_o),
+      .adm_wr_valid_o(adm_wr_valid),
+      .adm_wr_trk_o(adm_wr_trk),
       .ctrl_valid_o(ctrl_valid),
       .ctrl_o(ctrl),
       .ctrl_pop_i(ctrl_pop),
@@ -173,11 +177,9 @@ module dorl_trk
   dorl_trk_adm u_adm (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .adm_valid_i(adm_valid),
-      .adm_trk_i(adm_trk),
-      .adm_addr_i(req_i.addr),
-      .adm_op_i(req_i.op),
-      .adm_clear_o(adm_clear),
+      .req_valid_i(req_valid_i),
+      .req_i(req_i),
+      .adm_flags_i(adm_flags),
       .active_i(active),
       .free_i(free),
       .hold_i(hold),
@@ -207,12 +209,9 @@ module dorl_trk
   dorl_trk_ent u_ent (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .adm_valid_i(adm_valid),
-      .adm_trk_i(adm_trk),
-      .adm_op_i(req_i.op),
-      .adm_mask_i(req_i.mask),
-      .adm_poison_i(req_i.poison),
-      .adm_port_i(req_i.port),
+      .req_valid_i(req_valid_i),
+      .req_i(req_i),
+      .adm_flags_i(adm_flags),
       .wake_i(wake),
       .addr_i(addr),
       .merge_load_i(merge_load),
@@ -283,15 +282,17 @@ module dorl_trk
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .slice_id_i(slice_id_i),
-      .adm_valid_i(adm_valid),
-      .adm_trk_i(adm_trk),
+      .req_valid_i(req_valid_i),
       .req_i(req_i),
-      .adm_clear_i(adm_clear),
-      .adm_wr_valid_o(adm_wr_valid_o),
-      .adm_wr_trk_o(adm_wr_trk_o),
-      .adm_wr_data_o(adm_wr_data_o),
-      .adm_wr_mask_o(adm_wr_mask_o),
+      .adm_flags_i(adm_flags),
       .lbuf_poison_i(lbuf_poison_i),
+      .active_i(active),
+      .free_i(free),
+      .addr_i(addr),
+      .sop_open_valid_i(sop_open_valid_i),
+      .sop_open_set_i(sop_open_set_i),
+      .sop_active_i(sop_active_i),
+      .sop_set_i(sop_set_i),
       .tp_req_valid_o(tp_req_valid_o),
       .tp_req_o(tp_req_o),
       .tp_req_ready_i(tp_req_ready_i),
@@ -339,8 +340,8 @@ module dorl_trk
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .slice_id_i(slice_id_i),
-      .adm_valid_i(adm_valid),
-      .adm_trk_i(adm_trk),
+      .adm_wr_valid_i(adm_wr_valid),
+      .adm_wr_trk_i(adm_wr_trk),
       .req_i(req_i),
       .tp_rsp_valid_i(tp_rsp_valid_i),
       .tp_rsp_i(tp_rsp_i),
@@ -383,10 +384,41 @@ module dorl_trk
       .evt_take_drop_o(evt_take_drop)
   );
 
+  assign adm_wr_valid_o = adm_wr_valid;
+  assign adm_wr_trk_o = adm_wr_trk;
+
   `DORL_ASSERT_KNOWN(req_valid_known, req_valid_i)
   `DORL_ASSERT(no_request_before_init, req_valid_i |-> init_done_i)
 
 `ifdef DORL_ASSERT_ON
+  // Every block decides the admission on its own, so the entry that goes active must be the one
+  // that the retry unit counted, with the address of that request in the CAM.
+  logic [NumTrk-1:0] active_prev_q;
+  line_addr_t req_addr_prev_q;
+  logic [NumTrk-1:0] adm_expected;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_prev_q <= '0;
+    end else begin
+      active_prev_q <= active;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    req_addr_prev_q <= req_i.addr;
+  end
+
+  always_comb begin
+    adm_expected = '0;
+    if (adm_wr_valid) begin
+      adm_expected[adm_wr_trk] = 1'b1;
+    end
+  end
+
+  `DORL_ASSERT(admitted_entry_counted, (active & ~active_prev_q) == adm_expected)
+  `DORL_ASSERT(admitted_line_in_cam, adm_wr_valid |-> addr[adm_wr_trk] == req_addr_prev_q)
+
   // no memory read or no-allocate write of a line whose victim data is still on its way
   logic victim_we;
   logic mreq_vic_clash;

@@ -2,15 +2,16 @@
 
 module dorl_trk_adm
   import dorl_pkg::*;
+  import dorl_trk_entry_pkg::adm_flags_t;
+  import dorl_trk_entry_pkg::adm_new_of;
+  import dorl_trk_entry_pkg::adm_rsv_of;
 (
     input logic clk_i,
     input logic rst_ni,
 
-    input logic adm_valid_i,
-    input trk_id_t adm_trk_i,
-    input line_addr_t adm_addr_i,
-    input line_op_e adm_op_i,
-    output logic adm_clear_o,
+    input logic req_valid_i,
+    input line_req_t req_i,
+    input adm_flags_t adm_flags_i,
 
     input logic [NumTrk-1:0] active_i,
     input logic [NumTrk-1:0] free_i,
@@ -88,15 +89,31 @@ module dorl_trk_adm
   logic [SopW-1:0] sop_slot;
   logic [SetW-1:0] adm_set;
 
-  assign adm_write_class = (adm_op_i != OpRead);
+  // admission from the registered flags of the retry unit
+  logic adm_new;
+  logic [NumTrk-1:0] adm_rsv;
+  logic [NumTrk-1:0] adm_sel;
+  logic adm_valid;
+  trk_id_t adm_trk;
+  line_addr_t adm_addr;
+  logic adm_clear;
+
+  assign adm_new = adm_new_of(req_valid_i, req_i.op, req_i.admit, req_i.port, adm_flags_i);
+  assign adm_rsv = adm_rsv_of(req_valid_i, req_i.op, req_i.admit, req_i.port, req_i.src, adm_flags_i);
+  assign adm_sel = (adm_new ? adm_flags_i.next : '0) | adm_rsv;
+  assign adm_valid = adm_new || (|adm_rsv);
+  assign adm_trk = (|adm_rsv) ? index_of(adm_rsv) : adm_flags_i.next_idx;
+  assign adm_addr = req_i.addr;
+
+  assign adm_write_class = (req_i.op != OpRead);
 
   // line and set compare against every live tracker
   assign live = active_i & ~free_i;
-  assign adm_set = set_of(adm_addr_i);
+  assign adm_set = set_of(adm_addr);
 
   always_comb begin
     for (int m = 0; m < NumTrk; m++) begin
-      line_match[m] = live[m] && (addr_q[m] == adm_addr_i);
+      line_match[m] = live[m] && (addr_q[m] == adm_addr);
       set_match[m]  = live[m] && (set_of(addr_q[m]) == adm_set);
       open_match[m] = live[m] && (set_of(addr_q[m]) == sop_open_set_i);
     end
@@ -125,7 +142,7 @@ module dorl_trk_adm
     end
   end
 
-  assign adm_clear_o = !(|(line_match & hold_i & (adm_write_class ? '1 : write_class_i))) &&
+  assign adm_clear = !(|(line_match & hold_i & (adm_write_class ? '1 : write_class_i))) &&
                        !(|(set_match & set_closed)) && !sop_block;
 
   // chain links taken at admission
@@ -161,8 +178,10 @@ module dorl_trk_adm
   assign blocked = set_wait | wr_wait | (rd_wait & write_class_i) | sop_wait_q;
 
   always_ff @(posedge clk_i) begin
-    if (adm_valid_i) begin
-      addr_q[adm_trk_i] <= adm_addr_i;
+    for (int n = 0; n < NumTrk; n++) begin
+      if (adm_sel[n]) begin
+        addr_q[n] <= adm_addr;
+      end
     end
   end
 
@@ -182,8 +201,8 @@ module dorl_trk_adm
       sop_slot_q <= '0;
     end else begin
       for (int n = 0; n < NumTrk; n++) begin
-        if (adm_valid_i && adm_trk_i == trk_id_t'(n)) begin
-          issue_ok_n_q[n] <= !adm_clear_o;
+        if (adm_sel[n]) begin
+          issue_ok_n_q[n] <= !adm_clear;
           set_tail_q[n] <= 1'b1;
           set_link_q[n] <= |set_hit;
           set_pred_q[n] <= set_pred_new;
@@ -199,15 +218,15 @@ module dorl_trk_adm
           wr_link_q[n] <= wr_wait[n];
           sop_wait_q[n] <= sop_wait_q[n] && sop_active_i[sop_slot_q[n]] &&
               !(sop_open_valid_i && sop_open_slot_i == sop_slot_q[n]);
-          if (free_i[n] || (adm_valid_i && set_hit[n])) begin
+          if (free_i[n] || (adm_valid && set_hit[n])) begin
             set_tail_q[n] <= 1'b0;
           end
-          if (free_i[n] || (adm_valid_i && adm_write_class && wr_hit[n])) begin
+          if (free_i[n] || (adm_valid && adm_write_class && wr_hit[n])) begin
             wr_tail_q[n] <= 1'b0;
           end
-          if (adm_valid_i && rd_join[n]) begin
+          if (adm_valid && rd_join[n]) begin
             rd_succ_q[n] <= 1'b1;
-            rd_succ_id_q[n] <= adm_trk_i;
+            rd_succ_id_q[n] <= adm_trk;
           end
         end
       end
@@ -310,8 +329,8 @@ module dorl_trk_adm
 
   always_comb begin
     open_older = open_match;
-    if (adm_valid_i && adm_set == sop_open_set_i) begin
-      open_older[adm_trk_i] = 1'b1;
+    if (adm_set == sop_open_set_i) begin
+      open_older = open_older | adm_sel;
     end
   end
 
@@ -349,12 +368,13 @@ module dorl_trk_adm
   assign sop_older_o = ~sop_older_n_q;
 
   // checks
-  `DORL_ASSERT(adm_to_free_tracker, adm_valid_i |-> !active_i[adm_trk_i])
-  `DORL_ASSERT(set_tail_unique, adm_valid_i |-> $onehot0(set_hit))
-  `DORL_ASSERT(wr_tail_unique, adm_valid_i |-> $onehot0(wr_hit))
+  `DORL_ASSERT(adm_to_free_tracker, (adm_sel & active_i) == '0)
+  `DORL_ASSERT(one_admission, $onehot0(adm_sel) && (|adm_sel) == adm_valid)
+  `DORL_ASSERT(set_tail_unique, adm_valid |-> $onehot0(set_hit))
+  `DORL_ASSERT(wr_tail_unique, adm_valid |-> $onehot0(wr_hit))
   `DORL_ASSERT(owner_unique, $onehot0(owner_hits))
   `DORL_ASSERT(merge_has_owner, merge_q |-> |owner_hits)
-  `DORL_ASSERT(sop_slot_unique, adm_valid_i |-> $onehot0(sop_hit))
+  `DORL_ASSERT(sop_slot_unique, adm_valid |-> $onehot0(sop_hit))
   `DORL_ASSERT(sop_wait_not_in_pipe, (sop_wait_q & in_pipe_i) == '0)
 
 `ifdef DORL_ASSERT_ON
@@ -376,7 +396,7 @@ module dorl_trk_adm
       ref_wake <= '0;
     end else begin
       for (int n = 0; n < NumTrk; n++) begin
-        if (adm_valid_i && adm_trk_i == trk_id_t'(n)) begin
+        if (adm_sel[n]) begin
           line_older_q[n] <= line_match;
           set_older_q[n] <= set_match;
           ref_wake[n] <= 1'b0;
@@ -430,5 +450,9 @@ module dorl_trk_adm
                         tp_rsp_i.victim_valid, tp_rsp_i.victim_dirty, tp_rsp_i.victim_poison,
                         tp_rsp_i.victim_tag, tp_rsp_i.victim_part, tp_rsp_i.ways,
                         tp_rsp_i.data_op, tp_rsp_i.credit, tp_rsp_i.port};
+
+  logic unused_req;
+  assign unused_req = ^{req_i.part, req_i.mask, req_i.data, req_i.poison, req_i.stash_tgt,
+                        req_i.txn};
 
 endmodule

@@ -2,16 +2,16 @@
 
 module dorl_trk_ent
   import dorl_pkg::*;
+  import dorl_trk_entry_pkg::adm_flags_t;
+  import dorl_trk_entry_pkg::adm_new_of;
+  import dorl_trk_entry_pkg::adm_rsv_of;
 (
     input logic clk_i,
     input logic rst_ni,
 
-    input logic adm_valid_i,
-    input trk_id_t adm_trk_i,
-    input line_op_e adm_op_i,
-    input line_mask_t adm_mask_i,
-    input logic adm_poison_i,
-    input logic [PortW-1:0] adm_port_i,
+    input logic req_valid_i,
+    input line_req_t req_i,
+    input adm_flags_t adm_flags_i,
 
     input logic [NumTrk-1:0] wake_i,
     input line_addr_t [NumTrk-1:0] addr_i,
@@ -100,12 +100,19 @@ module dorl_trk_ent
 
   // results and data events of set-level steps carry numbers from SopTrkBase up
   assign trk_rsp_valid = tp_rsp_valid_i && (32'(tp_rsp_i.trk) < NumTrk);
-  assign adm_full = &adm_mask_i;
+  assign adm_full = &req_i.mask;
+
+  // admission from the registered flags of the retry unit
+  logic adm_new;
+  logic [NumTrk-1:0] adm_rsv;
+
+  assign adm_new = adm_new_of(req_valid_i, req_i.op, req_i.admit, req_i.port, adm_flags_i);
+  assign adm_rsv = adm_rsv_of(req_valid_i, req_i.op, req_i.admit, req_i.port, req_i.src, adm_flags_i);
+  assign adm_sel = (adm_new ? adm_flags_i.next : '0) | adm_rsv;
 
   // event routing
   always_comb begin
     for (int n = 0; n < NumTrk; n++) begin
-      adm_sel[n] = adm_valid_i && (adm_trk_i == trk_id_t'(n));
       tp_evt[n] = trk_rsp_valid && (tp_rsp_i.trk == trk_id_t'(n));
       devt_sel[n] = devt_valid_i && (devt_i.trk == trk_id_t'(n));
       fevt_sel[n] = fevt_valid_i && (fevt_i.trk == trk_id_t'(n));
@@ -169,10 +176,10 @@ module dorl_trk_ent
         .clk_i(clk_i),
         .rst_ni(rst_ni),
         .adm_i(adm_sel[n]),
-        .adm_op_i(adm_op_i),
+        .adm_op_i(req_i.op),
         .adm_full_i(adm_full),
-        .adm_poison_i(adm_poison_i),
-        .adm_port_i(adm_port_i),
+        .adm_poison_i(req_i.poison),
+        .adm_port_i(req_i.port),
         .wake_i(wake_i[n]),
         .tp_fill_want_o(tp_fill_want_o[n]),
         .tp_replay_want_o(tp_replay_want_o[n]),
@@ -280,6 +287,7 @@ module dorl_trk_ent
   `DORL_ASSERT(one_err_rise_by_fill, $onehot0(err_rise_by_src[1]))
   `DORL_ASSERT(one_merge_load, $onehot0(merge_load_i))
   `DORL_ASSERT(take_once_per_cycle, $onehot0(dop_take_i))
+  `DORL_ASSERT(one_admission, $onehot0(adm_sel))
 
 `ifdef DORL_ASSERT_ON
   logic busy_clash;
@@ -299,5 +307,9 @@ module dorl_trk_ent
 
   `DORL_ASSERT(busy_ways_disjoint, !busy_clash)
 `endif
+
+  logic unused_req;
+  assign unused_req = ^{req_i.addr, req_i.part, req_i.data, req_i.stash_tgt, req_i.txn,
+                        adm_flags_i.next_idx};
 
 endmodule

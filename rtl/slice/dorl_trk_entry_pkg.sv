@@ -242,4 +242,44 @@ package dorl_trk_entry_pkg;
     return out;
   endfunction
 
+  // admission flags of dorl_trk_retry, read by every block that admits
+  localparam int unsigned SourceW = PortW + SrcW;
+
+  typedef struct packed {
+    logic [NumTrk-1:0] next;
+    trk_id_t next_idx;
+    logic next_any;
+    logic [NumPorts-1:0] port_ok;
+    logic pend_any;
+    logic [NumTrk-1:0] oldest;
+    logic [NumTrk-1:0][SourceW-1:0] rsv_src;
+  } adm_flags_t;
+
+  // a new request takes the next free tracker
+  function automatic logic adm_new_of(logic valid, line_op_e op, admit_e admit,
+                                      logic [PortW-1:0] port, adm_flags_t flags);
+    logic take;
+    take = 1'b0;
+    if (valid && op != OpRelease) begin
+      if (admit == AdmitWait) begin
+        take = flags.next_any;
+      end else if (admit == AdmitRetry) begin
+        take = flags.next_any && flags.port_ok[port] && !flags.pend_any;
+      end
+    end
+    return take;
+  endfunction
+
+  // a resend takes the oldest reservation of its source
+  function automatic logic [NumTrk-1:0] adm_rsv_of(logic valid, line_op_e op, admit_e admit,
+                                                   logic [PortW-1:0] port, logic [SrcW-1:0] src,
+                                                   adm_flags_t flags);
+    logic [NumTrk-1:0] take;
+    for (int k = 0; k < NumTrk; k++) begin
+      take[k] = valid && op != OpRelease && admit == AdmitReserved && flags.oldest[k] &&
+          flags.rsv_src[k] == {port, src};
+    end
+    return take;
+  endfunction
+
 endpackage

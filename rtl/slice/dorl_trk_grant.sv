@@ -38,7 +38,11 @@ module dorl_trk_grant
     end
   end
 
-  assign pend_any_o = |pend_nz;
+  // The admitting blocks read the pending flag from a register, so it is formed from the next
+  // state of the counters.
+  logic pend_any_q;
+
+  assign pend_any_o = pend_any_q;
 
   // room judged from registered counts and ready vectors
   logic [NumPorts-1:0] port_room_idle;
@@ -162,6 +166,25 @@ module dorl_trk_grant
   end
 
   // pending grant counters
+  logic [NumSrc-1:0] src_refused;
+  logic [NumSrc-1:0] pend_nz_next;
+
+  always_comb begin
+    for (int s = 0; s < NumSrc; s++) begin
+      src_refused[s] = refuse_retry_i && req_source_i == SrcIdxW'(s);
+      pend_nz_next[s] = (src_refused[s] && !src_granted[s]) ||
+          (pend_nz[s] && !(src_granted[s] && !src_refused[s] && pend_q[s] == PendW'(1)));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pend_any_q <= 1'b0;
+    end else begin
+      pend_any_q <= |pend_nz_next;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pend_q <= '0;
@@ -180,5 +203,6 @@ module dorl_trk_grant
 
   // checks
   `DORL_ASSERT(grant_has_pending, grant_o |-> pend_any_o)
+  `DORL_ASSERT(pend_any_exact, pend_any_q == |pend_nz)
 
 endmodule

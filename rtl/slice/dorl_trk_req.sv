@@ -2,21 +2,26 @@
 
 module dorl_trk_req
   import dorl_pkg::*;
+  import dorl_trk_entry_pkg::adm_flags_t;
+  import dorl_trk_entry_pkg::adm_new_of;
+  import dorl_trk_entry_pkg::adm_rsv_of;
 (
     input logic clk_i,
     input logic rst_ni,
     input logic [SliceW-1:0] slice_id_i,
 
-    input logic adm_valid_i,
-    input trk_id_t adm_trk_i,
+    input logic req_valid_i,
     input line_req_t req_i,
-    input logic adm_clear_i,
-
-    output logic adm_wr_valid_o,
-    output trk_id_t adm_wr_trk_o,
-    output code_line_t adm_wr_data_o,
-    output line_mask_t adm_wr_mask_o,
+    input adm_flags_t adm_flags_i,
     input logic [NumTrk-1:0] lbuf_poison_i,
+
+    input logic [NumTrk-1:0] active_i,
+    input logic [NumTrk-1:0] free_i,
+    input line_addr_t [NumTrk-1:0] addr_i,
+    input logic sop_open_valid_i,
+    input logic [SetW-1:0] sop_open_set_i,
+    input logic [NumSop-1:0] sop_active_i,
+    input logic [NumSop-1:0][SetW-1:0] sop_set_i,
 
     output logic tp_req_valid_o,
     output tp_req_t tp_req_o,
@@ -86,11 +91,51 @@ module dorl_trk_req
   assign victim_we = tp_rsp_valid_i && (32'(tp_rsp_i.trk) < NumTrk) &&
       (tp_rsp_i.result == TpMissAlloc);
 
-  // data and mask into the line buffer, an empty mask for ops that carry no data
-  assign adm_wr_valid_o = adm_valid_i;
-  assign adm_wr_trk_o = adm_trk_i;
-  assign adm_wr_data_o = req_i.data;
-  assign adm_wr_mask_o = (req_i.op == OpWrite || req_i.op == OpStash) ? req_i.mask : '0;
+  // admission from the registered flags of the retry unit
+  logic adm_new;
+  logic [NumTrk-1:0] adm_rsv;
+  logic [NumTrk-1:0] adm_sel;
+  logic adm_valid;
+  trk_id_t adm_trk;
+
+  assign adm_new = adm_new_of(req_valid_i, req_i.op, req_i.admit, req_i.port, adm_flags_i);
+  assign adm_rsv = adm_rsv_of(req_valid_i, req_i.op, req_i.admit, req_i.port, req_i.src, adm_flags_i);
+  assign adm_sel = (adm_new ? adm_flags_i.next : '0) | adm_rsv;
+  assign adm_valid = adm_new || (|adm_rsv);
+  assign adm_trk = (|adm_rsv) ? index_of(adm_rsv) : adm_flags_i.next_idx;
+
+  // A lookup bypasses the pick register only when no live tracker and no set-level step holds
+  // its set. The full issue check of dorl_trk_adm is logic, so this stricter test is formed here
+  // from the CAM, entry and step flops.
+  logic [SetW-1:0] req_set;
+  logic [NumTrk-1:0] set_live;
+  logic [NumSop-1:0] set_step;
+  logic open_prev_q;
+  logic [SetW-1:0] open_prev_set_q;
+  logic adm_clear;
+
+  assign req_set = set_of(req_i.addr);
+
+  always_comb begin
+    for (int m = 0; m < NumTrk; m++) begin
+      set_live[m] = active_i[m] && !free_i[m] && set_of(addr_i[m]) == req_set;
+    end
+    for (int k = 0; k < NumSop; k++) begin
+      set_step[k] = sop_active_i[k] && sop_set_i[k] == req_set;
+    end
+  end
+
+  assign adm_clear = !(|set_live) && !(|set_step) && !(open_prev_q && open_prev_set_q == req_set);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_prev_q <= 1'b0;
+      open_prev_set_q <= '0;
+    end else begin
+      open_prev_q <= sop_open_valid_i;
+      open_prev_set_q <= sop_open_set_i;
+    end
+  end
 
   // tag requests: fills and updates, then replays, then lookups
   logic tp_valid_q;
@@ -145,8 +190,8 @@ module dorl_trk_req
   // The output register loads the admitted request whenever the pick register does not move
   // into it, and only its valid waits for the late ordering check. The pick register still
   // loads in that cycle, so a waiting tracker goes next.
-  assign tp_fresh_try = tp_load && adm_valid_i && !tp_pick_valid;
-  assign tp_fresh = tp_fresh_try && adm_clear_i;
+  assign tp_fresh_try = tp_load && adm_valid && !tp_pick_valid;
+  assign tp_fresh = tp_fresh_try && adm_clear;
 
   // A lookup issued in its admission cycle is reported to its tracker a cycle later, like a
   // take. Both kinds of take leave one register toward the entries.
@@ -155,14 +200,8 @@ module dorl_trk_req
       fresh_take_q <= '0;
       tp_take_q <= '0;
     end else begin
-      fresh_take_q <= '0;
-      if (tp_fresh) begin
-        fresh_take_q[adm_trk_i] <= 1'b1;
-      end
-      tp_take_q <= tp_moved;
-      if (tp_fresh) begin
-        tp_take_q[adm_trk_i] <= 1'b1;
-      end
+      fresh_take_q <= tp_fresh ? adm_sel : '0;
+      tp_take_q <= tp_moved | (tp_fresh ? adm_sel : '0);
     end
   end
 
@@ -194,7 +233,7 @@ module dorl_trk_req
     tp_next = '0;
     if (tp_fresh_try) begin
       tp_next.kind = TpLookup;
-      tp_next.trk = adm_trk_i;
+      tp_next.trk = adm_trk;
       tp_next.op = req_i.op;
       tp_next.full = &req_i.mask;
       tp_next.poison = req_i.poison;
@@ -246,8 +285,8 @@ module dorl_trk_req
   ) u_pay_tp (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .we_i(adm_valid_i),
-      .waddr_i(adm_trk_i),
+      .we_i(adm_valid),
+      .waddr_i(adm_trk),
       .wdata_i(adm_pay),
       .re_i(tp_pick_load),
       .raddr_i(tp_next_idx),
@@ -373,8 +412,8 @@ module dorl_trk_req
   ) u_pay_dop (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .we_i(adm_valid_i),
-      .waddr_i(adm_trk_i),
+      .we_i(adm_valid),
+      .waddr_i(adm_trk),
       .wdata_i(adm_pay),
       .re_i(dop_pick_load),
       .raddr_i(dop_next_idx),
@@ -441,8 +480,8 @@ module dorl_trk_req
   ) u_pay_mreq (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .we_i(adm_valid_i),
-      .waddr_i(adm_trk_i),
+      .we_i(adm_valid),
+      .waddr_i(adm_trk),
       .wdata_i(adm_pay),
       .re_i(mreq_move),
       .raddr_i(mreq_idx),
@@ -496,8 +535,8 @@ module dorl_trk_req
   ) u_pay_nreq (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .we_i(adm_valid_i),
-      .waddr_i(adm_trk_i),
+      .we_i(adm_valid),
+      .waddr_i(adm_trk),
       .wdata_i(adm_pay),
       .re_i(nreq_move),
       .raddr_i(nreq_idx),
@@ -521,7 +560,7 @@ module dorl_trk_req
   // each channel uses only some payload and request fields
   logic unused_fields;
   assign unused_fields = ^{tp_pay, dop_pay, mreq_pay, nreq_pay, tp_pick_full, dop_pick_full,
-                           mreq_pick_full, nreq_pick_full, mreq_gnt, req_i.admit, req_i.stash_tgt,
+                           mreq_pick_full, nreq_pick_full, mreq_gnt, req_i.data, req_i.stash_tgt, addr_i,
                            tp_take_unused, dop_moved_unused, mreq_moved_unused, nreq_moved_unused,
                            mreq_load_unused, nreq_load_unused, mreq_next_idx_unused,
                            mreq_pick_valid, nreq_pick_valid, tp_out_unused,
@@ -546,13 +585,15 @@ module dorl_trk_req
 
   // no channel reads the payload of the tracker admitted in the same cycle, and the payload of a
   // tracker in the tag request or data op pick register stays unwritten until it moves on
-  `DORL_ASSERT(tp_pay_not_written, adm_valid_i |-> !tp_want[adm_trk_i])
-  `DORL_ASSERT(tp_pay_held, tp_pick_valid && adm_valid_i |-> tp_idx != adm_trk_i)
-  `DORL_ASSERT(dop_pay_not_written, adm_valid_i |-> !dop_want_i[adm_trk_i])
-  `DORL_ASSERT(dop_pay_held, dop_pick_valid && adm_valid_i |-> dop_idx != adm_trk_i)
+  `DORL_ASSERT(tp_pay_not_written, adm_valid |-> !tp_want[adm_trk])
+  `DORL_ASSERT(tp_pay_held, tp_pick_valid && adm_valid |-> tp_idx != adm_trk)
+  `DORL_ASSERT(dop_pay_not_written, adm_valid |-> !dop_want_i[adm_trk])
+  `DORL_ASSERT(dop_pay_held, dop_pick_valid && adm_valid |-> dop_idx != adm_trk)
   `DORL_ASSERT(dop_victim_not_written, victim_we |-> !dop_want_i[tp_rsp_i.trk])
   `DORL_ASSERT(dop_victim_held, dop_pick_valid && victim_we |-> dop_idx != tp_rsp_i.trk)
-  `DORL_ASSERT(mreq_pay_not_written, mreq_move && adm_valid_i |-> mreq_idx != adm_trk_i)
-  `DORL_ASSERT(nreq_pay_not_written, nreq_move && adm_valid_i |-> nreq_idx != adm_trk_i)
+  `DORL_ASSERT(mreq_pay_not_written, mreq_move && adm_valid |-> mreq_idx != adm_trk)
+  `DORL_ASSERT(nreq_pay_not_written, nreq_move && adm_valid |-> nreq_idx != adm_trk)
+  `DORL_ASSERT(one_admission, $onehot0(adm_sel) && (|adm_sel) == adm_valid)
+  `DORL_ASSERT(bypass_passes_issue_check, (fresh_take_q & ~issue_ok_i) == '0)
 
 endmodule

@@ -2,6 +2,8 @@
 
 module dorl_trk_retry
   import dorl_pkg::*;
+  import dorl_trk_entry_pkg::adm_flags_t;
+  import dorl_trk_entry_pkg::adm_new_of;
 #(
     parameter int unsigned CtrlDepth = 4
 ) (
@@ -23,8 +25,11 @@ module dorl_trk_retry
     input logic [NumTrk-1:0] free_i,
     input logic [NumTrk-1:0][PortW-1:0] port_i,
 
+    output adm_flags_t adm_flags_o,
     output logic adm_valid_o,
     output trk_id_t adm_trk_o,
+    output logic adm_wr_valid_o,
+    output trk_id_t adm_wr_trk_o,
 
     output logic [NumPorts-1:0] ctrl_valid_o,
     output line_rsp_t [NumPorts-1:0] ctrl_o,
@@ -46,15 +51,16 @@ module dorl_trk_retry
 
   logic [SrcIdxW-1:0] req_source;
   logic [NumTrk-1:0] rsv;
+  logic [NumTrk-1:0] rsv_clear;
+  logic [NumTrk-1:0] rsv_hit;
+  logic [NumTrk-1:0] rsv_oldest;
   logic [NumTrk-1:0][SrcIdxW-1:0] rsv_src;
   logic [NumSrc-1:0] has_rsv;
   trk_id_t oldest_idx;
   logic expire;
   logic [PortW-1:0] expire_port;
   logic [NumTrk-1:0] free_vec;
-  trk_id_t free_low;
   trk_id_t free_high;
-  logic free_any;
   logic pend_any;
   logic port_ok;
   logic req_has_rsv;
@@ -93,21 +99,48 @@ module dorl_trk_retry
 
   assign req_source = {req_port_i, req_src_i};
   assign free_vec   = ~active_i & ~rsv;
-  assign free_any   = free_ge_q[0];
 
-  // lowest free tracker for admission, highest for a grant
-  logic [NumTrk-1:0] free_below;
-  logic [NumTrk-1:0] free_above;
+  // Every admitting block decides from these flops and the request alone.
+  logic [NumTrk-1:0] free_q;
+  logic [NumTrk-1:0] next_q;
+  trk_id_t next_idx_q;
+  logic next_any_q;
+  logic [NumPorts-1:0] port_below;
+  adm_flags_t flags;
 
   always_comb begin
-    free_below[0] = 1'b0;
-    free_above[NumTrk-1] = 1'b0;
-    for (int k = 1; k < NumTrk; k++) begin
-      free_below[k] = |(free_vec & ((NumTrk'(1) << k) - 1'b1));
-      free_above[NumTrk-1-k] = |(free_vec & ~((NumTrk'(1) << (NumTrk - k)) - 1'b1));
+    for (int p = 0; p < NumPorts; p++) begin
+      port_below[p] = port_lt_q[p][0];
     end
-    free_low  = index_of(free_vec & ~free_below);
-    free_high = index_of(free_vec & ~free_above);
+  end
+
+  assign flags = '{
+          next: next_q,
+          next_idx: next_idx_q,
+          next_any: next_any_q,
+          port_ok: port_below,
+          pend_any: pend_any,
+          oldest: rsv_oldest,
+          rsv_src: rsv_src
+      };
+  assign adm_flags_o = flags;
+
+  // highest free unreserved tracker for a grant, from flops alone
+  logic [NumTrk-1:0] free_open;
+  logic [NumTrk-1:0] free_above;
+  logic [NumTrk-1:0] free_top;
+
+  assign free_open = free_q & ~rsv;
+
+  always_comb begin
+    logic seen;
+    seen = 1'b0;
+    for (int k = NumTrk - 1; k >= 0; k--) begin
+      free_above[k] = seen;
+      seen = seen || free_open[k];
+    end
+    free_top  = free_open & ~free_above;
+    free_high = index_of(free_top);
   end
 
   // limit and reservation flags are registered, the request only selects one
@@ -117,36 +150,79 @@ module dorl_trk_retry
   // admission decision
   assign is_release = (req_op_i == OpRelease);
 
+  // The other blocks find a resend's tracker from the oldest flags, which select exactly the
+  // row of a source whose per-source flag is set, so the retry unit uses that flag here.
+  logic req_kept;
+
+  assign req_kept = req_valid_i && !is_release;
+  assign adm_new = adm_new_of(req_valid_i, req_op_i, req_admit_i, req_port_i, flags);
+  assign adm_rsv = req_kept && req_admit_i == AdmitReserved && req_has_rsv;
+  assign rel_rsv = req_valid_i && is_release && req_has_rsv;
+  assign refuse_err = req_kept && req_admit_i == AdmitReserved && !req_has_rsv;
+  assign refuse_retry = req_kept && req_admit_i == AdmitRetry && !adm_new;
+
+  assign use_rsv = adm_rsv || rel_rsv;
+
+  logic adm_valid;
+  trk_id_t adm_trk;
+
+  assign adm_valid = adm_new || adm_rsv;
+  assign adm_trk = adm_rsv ? oldest_idx : next_idx_q;
+  assign adm_valid_o = adm_valid;
+  assign adm_trk_o = adm_trk;
+
+  // The next free tracker leaves out the next-state reservations and the trackers admitted,
+  // used or granted in this cycle. A tracker released in this cycle joins free_q at the edge,
+  // and so is offered one cycle after that.
+  logic [NumTrk-1:0] adm_vec;
+  logic [NumTrk-1:0] use_vec;
+  logic [NumTrk-1:0] grant_vec;
+  logic [NumTrk-1:0] rsv_next;
+  logic [NumTrk-1:0] next_cand;
+  logic [NumTrk-1:0] next_below;
+  logic [NumTrk-1:0] next_d;
+  logic [NumTrk-1:0] free_d;
+
+  assign adm_vec = adm_new ? next_q : '0;
+  assign use_vec = adm_rsv ? rsv_hit : '0;
+  assign grant_vec = grant_go ? free_top : '0;
+  assign rsv_next = (rsv & ~rsv_clear) | grant_vec;
+  assign next_cand = free_q & ~adm_vec & ~use_vec & ~rsv_next;
+  assign free_d = (free_q & ~adm_vec & ~use_vec) | free_i;
+
   always_comb begin
-    adm_new = 1'b0;
-    adm_rsv = 1'b0;
-    rel_rsv = 1'b0;
-    refuse_retry = 1'b0;
-    refuse_err = 1'b0;
-    if (req_valid_i) begin
-      if (is_release) begin
-        rel_rsv = req_has_rsv;
-      end else begin
-        unique case (req_admit_i)
-          AdmitReserved: begin
-            adm_rsv = req_has_rsv;
-            refuse_err = !req_has_rsv;
-          end
-          AdmitRetry: begin
-            adm_new = free_any && port_ok && !pend_any;
-            refuse_retry = !adm_new;
-          end
-          default: begin
-            adm_new = free_any;
-          end
-        endcase
-      end
+    logic seen;
+    seen = 1'b0;
+    for (int k = 0; k < NumTrk; k++) begin
+      next_below[k] = seen;
+      seen = seen || next_cand[k];
+    end
+    next_d = next_cand & ~next_below;
+  end
+
+  logic adm_wr_valid_q;
+  trk_id_t adm_wr_trk_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_q <= '1;
+      next_q <= NumTrk'(1);
+      next_idx_q <= '0;
+      next_any_q <= 1'b1;
+      adm_wr_valid_q <= 1'b0;
+      adm_wr_trk_q <= '0;
+    end else begin
+      free_q <= free_d;
+      next_q <= next_d;
+      next_idx_q <= index_of(next_d);
+      next_any_q <= |next_cand;
+      adm_wr_valid_q <= adm_valid;
+      adm_wr_trk_q <= adm_trk;
     end
   end
 
-  assign use_rsv = adm_rsv || rel_rsv;
-  assign adm_valid_o = adm_new || adm_rsv;
-  assign adm_trk_o = adm_rsv ? oldest_idx : free_low;
+  assign adm_wr_valid_o = adm_wr_valid_q;
+  assign adm_wr_trk_o = adm_wr_trk_q;
 
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
@@ -197,6 +273,9 @@ module dorl_trk_retry
       .arm_i(grant_sent_i),
       .arm_trk_i(grant_sent_trk_i),
       .rsv_o(rsv),
+      .rsv_clear_o(rsv_clear),
+      .rsv_hit_o(rsv_hit),
+      .rsv_oldest_o(rsv_oldest),
       .rsv_src_o(rsv_src),
       .has_rsv_o(has_rsv),
       .oldest_o(oldest_idx),
@@ -280,10 +359,16 @@ module dorl_trk_retry
   // checks
   `DORL_ASSERT(one_tracker_per_reservation, (rsv & active_i) == '0)
   `DORL_ASSERT(wait_has_tracker,
-               req_valid_i && !is_release && req_admit_i == AdmitWait |-> free_any && port_ok)
-  `DORL_ASSERT(grant_tracker_free,
-               grant_go |-> free_vec[free_high] && !(adm_new && free_low == free_high))
-  `DORL_ASSERT(reserved_not_reused, adm_new |-> !rsv[free_low] && !active_i[free_low])
+               req_valid_i && !is_release && req_admit_i == AdmitWait |-> next_any_q && port_ok)
+  `DORL_ASSERT(admit_kind_known, req_kept |-> req_admit_i inside {AdmitReserved, AdmitRetry, AdmitWait})
+  `DORL_ASSERT(grant_tracker_free, grant_go |-> free_vec[free_high] && (adm_vec & grant_vec) == '0)
+  `DORL_ASSERT(reserved_not_reused, adm_new |-> !rsv[next_idx_q] && !active_i[next_idx_q])
+  `DORL_ASSERT(free_vector_exact, free_q == ~active_i)
+  `DORL_ASSERT(next_one_hot, $onehot0(next_q) && next_any_q == |next_q)
+  `DORL_ASSERT(next_index, next_any_q |-> next_q[next_idx_q])
+  `DORL_ASSERT(next_is_open, (next_q & ~free_open) == '0)
+  `DORL_ASSERT(next_flag_is_count_flag, next_any_q == free_ge_q[0])
+  `DORL_ASSERT(resend_hit_is_flag, adm_rsv |-> $onehot(rsv_hit))
   `DORL_ASSERT(free_count_in_range, free_count <= CntW'(NumTrk))
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_port_chk

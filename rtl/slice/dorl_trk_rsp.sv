@@ -7,8 +7,8 @@ module dorl_trk_rsp
     input logic rst_ni,
     input logic [SliceW-1:0] slice_id_i,
 
-    input logic adm_valid_i,
-    input trk_id_t adm_trk_i,
+    input logic adm_wr_valid_i,
+    input trk_id_t adm_wr_trk_i,
     input line_req_t req_i,
     input logic tp_rsp_valid_i,
     input tp_rsp_t tp_rsp_i,
@@ -64,8 +64,6 @@ module dorl_trk_rsp
 
   trk_pay_t adm_pay;
   logic trk_rsp_valid;
-  logic pay_we_q;
-  trk_id_t pay_trk_q;
   trk_pay_t pay_q;
 
   assign adm_pay = '{
@@ -76,18 +74,10 @@ module dorl_trk_rsp
           stash_tgt: req_i.stash_tgt
       };
 
-  // The payload RAMs are written a cycle after the admission from a capture register, because
-  // no tracker answers or sends an event that soon.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pay_we_q <= 1'b0;
-    end else begin
-      pay_we_q <= adm_valid_i;
-    end
-  end
-
+  // The payload RAMs are written a cycle after the admission from a capture register, at the
+  // registered admission of the retry unit, because no tracker answers or sends an event that
+  // soon.
   always_ff @(posedge clk_i) begin
-    pay_trk_q <= adm_trk_i;
     pay_q <= adm_pay;
   end
   assign trk_rsp_valid = tp_rsp_valid_i && (32'(tp_rsp_i.trk) < NumTrk);
@@ -266,8 +256,8 @@ module dorl_trk_rsp
   ) u_pay_crsp (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .we_i(pay_we_q),
-      .waddr_i(pay_trk_q),
+      .we_i(adm_wr_valid_i),
+      .waddr_i(adm_wr_trk_i),
       .wdata_i(pay_q),
       .re_i(crsp_move && crsp_from_trk),
       .raddr_i(crsp_trk),
@@ -336,8 +326,8 @@ module dorl_trk_rsp
   ) u_pay_lrsp (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .we_i(pay_we_q),
-      .waddr_i(pay_trk_q),
+      .we_i(adm_wr_valid_i),
+      .waddr_i(adm_wr_trk_i),
       .wdata_i(pay_q),
       .re_i(lrsp_move),
       .raddr_i(lrsp_idx),
@@ -450,8 +440,8 @@ module dorl_trk_rsp
   ) u_pay_evt (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .we_i(pay_we_q),
-      .waddr_i(pay_trk_q),
+      .we_i(adm_wr_valid_i),
+      .waddr_i(adm_wr_trk_i),
       .wdata_i(pay_q),
       .re_i(evt_pick_valid),
       .raddr_i(evt_idx),
@@ -494,13 +484,11 @@ module dorl_trk_rsp
   `DORL_ASSERT(pop_has_credit, (ctrl_pop & ~head_credit_q) == '0)
   `DORL_ASSERT(data_op_had_credit, trk_rsp_valid && tp_rsp_i.data_op |-> tp_rsp_i.credit)
 
-  // no channel reads the payload of a tracker admitted in the same or the previous cycle
+  // no channel reads the payload of a tracker admitted in the previous cycle
   `DORL_ASSERT(crsp_pay_not_written, crsp_move && crsp_from_trk |->
-               !(pay_we_q && crsp_trk == pay_trk_q) && !(adm_valid_i && crsp_trk == adm_trk_i))
-  `DORL_ASSERT(lrsp_pay_not_written, lrsp_move |->
-               !(pay_we_q && lrsp_idx == pay_trk_q) && !(adm_valid_i && lrsp_idx == adm_trk_i))
-  `DORL_ASSERT(evt_pay_not_written, evt_pick_valid |->
-               !(pay_we_q && evt_idx == pay_trk_q) && !(adm_valid_i && evt_idx == adm_trk_i))
+               !(adm_wr_valid_i && crsp_trk == adm_wr_trk_i))
+  `DORL_ASSERT(lrsp_pay_not_written, lrsp_move |-> !(adm_wr_valid_i && lrsp_idx == adm_wr_trk_i))
+  `DORL_ASSERT(evt_pay_not_written, evt_pick_valid |-> !(adm_wr_valid_i && evt_idx == adm_wr_trk_i))
 
 `ifdef DORL_ASSERT_ON
   logic [NumTrk-1:0] cred_want_any;

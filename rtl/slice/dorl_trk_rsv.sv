@@ -22,6 +22,9 @@ module dorl_trk_rsv
     input trk_id_t [NumPorts-1:0] arm_trk_i,
 
     output logic [NumTrk-1:0] rsv_o,
+    output logic [NumTrk-1:0] rsv_clear_o,
+    output logic [NumTrk-1:0] rsv_hit_o,
+    output logic [NumTrk-1:0] rsv_oldest_o,
     output logic [NumTrk-1:0][SrcIdxW-1:0] rsv_src_o,
     output logic [NumSrc-1:0] has_rsv_o,
     output trk_id_t oldest_o,
@@ -42,7 +45,9 @@ module dorl_trk_rsv
   logic [NumTrk-1:0] rsv_sent_q;
   logic [NumTrk-1:0][SentW-1:0] sent_time_q;
   logic [NumTrk-1:0][CntW-1:0] rsv_rank_q;
+  logic [NumTrk-1:0] rsv_oldest_q;
   logic [NumSrc-1:0][CntW-1:0] rsv_count_q;
+  logic [NumSrc-1:0][2:0] src_held_q;
   logic [NumSrc-1:0] has_rsv_q;
   logic timeout_q;
   logic [31:0] timeout_count_q;
@@ -67,11 +72,12 @@ module dorl_trk_rsv
   logic [SrcIdxW-1:0] expire_src;
   logic [CntW-1:0] expire_rank;
 
-  // oldest reservation of the requesting source has rank zero
+  // The oldest reservation of the requesting source is the row whose registered oldest flag is
+  // set, so the rank compare is not in front of the match.
   always_comb begin
     for (int k = 0; k < NumTrk; k++) begin
       rsv_match[k]  = rsv_q[k] && (rsv_src_q[k] == req_source_i);
-      rsv_oldest[k] = rsv_match[k] && (rsv_rank_q[k] == '0);
+      rsv_oldest[k] = rsv_oldest_q[k] && (rsv_src_q[k] == req_source_i);
     end
   end
 
@@ -171,10 +177,7 @@ module dorl_trk_rsv
   end
 
   always_comb begin
-    rsv_clear = '0;
-    if (use_i) begin
-      rsv_clear[oldest_o] = 1'b1;
-    end
+    rsv_clear = use_i ? rsv_oldest : '0;
     if (expire) begin
       rsv_clear[due_trk_q] = 1'b1;
     end
@@ -186,10 +189,14 @@ module dorl_trk_rsv
   assign timeout_count_next = timeout_count_q + 32'(timeout_count_q != '1);
 
   // clears per source
+  logic [NumSrc-1:0][CntW-1:0] count_next;
+
   always_comb begin
     for (int s = 0; s < NumSrc; s++) begin
       src_used[s] = use_i && (req_source_i == SrcIdxW'(s));
       src_expired[s] = expire && (expire_src == SrcIdxW'(s));
+      count_next[s] = rsv_count_q[s] + CntW'(grant_i && grant_src_i == SrcIdxW'(s)) -
+          CntW'(src_used[s]) - CntW'(src_expired[s]);
     end
   end
 
@@ -199,6 +206,43 @@ module dorl_trk_rsv
 
   assign grant_rank = rsv_count_q[grant_src_q] - CntW'(1) - CntW'(src_used[grant_src_q]) -
       CntW'(src_expired[grant_src_q]);
+
+  // The late grant has rank 0 when its source holds one reservation and none is cleared, two
+  // and one is cleared, or three and two are, which the held flags give without the adder.
+  logic grant_first;
+  logic [1:0] grant_src_clears;
+
+  assign grant_src_clears = 2'(src_used[grant_src_q]) + 2'(src_expired[grant_src_q]);
+  assign grant_first = src_held_q[grant_src_q][grant_src_clears];
+
+  // Ranks drop by the use and the expiry of the cycle. Both lower values are formed from the
+  // register alone, so the request only selects one.
+  logic [NumTrk-1:0] dec_use;
+  logic [NumTrk-1:0] dec_expire;
+  logic [NumTrk-1:0][CntW-1:0] rank_next;
+  logic [NumTrk-1:0] oldest_next;
+
+  always_comb begin
+    for (int k = 0; k < NumTrk; k++) begin
+      dec_use[k] = use_i && rsv_match[k] && rsv_rank_q[k] != '0;
+      dec_expire[k] = expire && rsv_src_q[k] == expire_src && rsv_rank_q[k] > expire_rank;
+      if (dec_use[k] && dec_expire[k]) begin
+        rank_next[k] = rsv_rank_q[k] - CntW'(2);
+      end else if (dec_use[k] || dec_expire[k]) begin
+        rank_next[k] = rsv_rank_q[k] - CntW'(1);
+      end else begin
+        rank_next[k] = rsv_rank_q[k];
+      end
+      oldest_next[k] = rsv_q[k] && !rsv_clear[k] &&
+          (rsv_rank_q[k] == '0 ||
+           (rsv_rank_q[k] == CntW'(1) && (dec_use[k] || dec_expire[k])) ||
+           (rsv_rank_q[k] == CntW'(2) && dec_use[k] && dec_expire[k]));
+    end
+    if (grant_q) begin
+      rank_next[grant_trk_q]   = grant_rank;
+      oldest_next[grant_trk_q] = grant_first;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -221,7 +265,9 @@ module dorl_trk_rsv
       rsv_sent_q <= '0;
       sent_time_q <= '0;
       rsv_rank_q <= '0;
+      rsv_oldest_q <= '0;
       rsv_count_q <= '0;
+      src_held_q <= '0;
       has_rsv_q <= '0;
       timeout_q <= 1'b0;
       timeout_count_q <= '0;
@@ -239,14 +285,15 @@ module dorl_trk_rsv
           rsv_sent_q[k]  <= 1'b1;
           sent_time_q[k] <= sent_time;
         end
-        rsv_rank_q[k] <= rsv_rank_q[k] -
-            CntW'(use_i && rsv_match[k] && rsv_rank_q[k] != '0) -
-            CntW'(expire && rsv_src_q[k] == expire_src && rsv_rank_q[k] > expire_rank);
       end
+      rsv_rank_q <= rank_next;
+      rsv_oldest_q <= oldest_next;
       for (int s = 0; s < NumSrc; s++) begin
-        rsv_count_q[s] <= rsv_count_q[s] + CntW'(grant_i && grant_src_i == SrcIdxW'(s)) -
-            CntW'(src_used[s]) - CntW'(src_expired[s]);
+        rsv_count_q[s] <= count_next[s];
         has_rsv_q[s] <= (rsv_count_q[s] - CntW'(src_used[s]) - CntW'(src_expired[s])) != '0;
+        for (int h = 0; h < 3; h++) begin
+          src_held_q[s][h] <= count_next[s] == CntW'(h + 1);
+        end
       end
       rsv_q <= rsv_q & ~rsv_clear;
       if (stamp_we) begin
@@ -262,7 +309,6 @@ module dorl_trk_rsv
         rsv_q[grant_trk_q] <= 1'b1;
         rsv_armed_q[grant_trk_q] <= 1'b0;
         rsv_sent_q[grant_trk_q] <= 1'b0;
-        rsv_rank_q[grant_trk_q] <= grant_rank;
       end
     end
   end
@@ -274,6 +320,9 @@ module dorl_trk_rsv
     end
   end
 
+  assign rsv_clear_o = rsv_clear;
+  assign rsv_hit_o = rsv_oldest;
+  assign rsv_oldest_o = rsv_oldest_q;
   assign rsv_src_o = rsv_src_q;
   assign has_rsv_o = has_rsv_q;
   assign expire_o = expire;
@@ -292,21 +341,37 @@ module dorl_trk_rsv
 
 `ifdef DORL_ASSERT_ON
   logic [NumSrc-1:0][CntW-1:0] src_pop;
+  logic [NumSrc-1:0][CntW-1:0] src_oldest;
+  logic [NumTrk-1:0] rank_zero;
+  logic oldest_count_wrong;
   logic rank_clash;
   logic rank_arm_order;
 
   always_comb begin
     src_pop = '0;
+    src_oldest = '0;
     rank_clash = 1'b0;
     for (int k = 0; k < NumTrk; k++) begin
+      rank_zero[k] = rsv_q[k] && rsv_rank_q[k] == '0;
       for (int s = 0; s < NumSrc; s++) begin
         src_pop[s] = src_pop[s] + CntW'(rsv_o[k] && rsv_src_q[k] == SrcIdxW'(s));
+        src_oldest[s] = src_oldest[s] + CntW'(rsv_oldest_q[k] && rsv_src_q[k] == SrcIdxW'(s));
       end
       for (int m = k + 1; m < NumTrk; m++) begin
         if (rsv_q[k] && rsv_q[m] && rsv_src_q[k] == rsv_src_q[m] &&
             rsv_rank_q[k] == rsv_rank_q[m]) begin
           rank_clash = 1'b1;
         end
+      end
+    end
+  end
+
+  // a source with reservations in the table has exactly one flagged row
+  always_comb begin
+    oldest_count_wrong = 1'b0;
+    for (int s = 0; s < NumSrc; s++) begin
+      if (src_oldest[s] != CntW'(has_rsv_q[s])) begin
+        oldest_count_wrong = 1'b1;
       end
     end
   end
@@ -337,6 +402,9 @@ module dorl_trk_rsv
 
   `DORL_ASSERT(stamp_is_send_time, stamp_we |-> stamp_time == sent_full_q[due_trk_q])
   `DORL_ASSERT(rsv_count_exact, rsv_count_q == src_pop)
+  `DORL_ASSERT(oldest_is_rank_zero, rsv_oldest_q == rank_zero)
+  `DORL_ASSERT(one_oldest_per_source, !oldest_count_wrong)
+
   `DORL_ASSERT(rank_distinct, !rank_clash)
   `DORL_ASSERT(rank_follows_arm_order, rank_arm_order)
 `endif

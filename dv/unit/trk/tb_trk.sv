@@ -70,10 +70,12 @@ module tb_trk;
   line_req_t req;
   logic [NumPorts-1:0] acc_trk;
   logic [NumPorts-1:0] acc_rsp;
+  logic adm_valid;
+  trk_id_t adm_trk;
   logic adm_wr_valid;
   trk_id_t adm_wr_trk;
-  code_line_t adm_wr_data;
-  line_mask_t adm_wr_mask;
+  bit adm_seen_valid;
+  trk_id_t adm_seen_trk;
   logic [NumTrk-1:0] lbuf_poison;
   logic tp_req_valid;
   tp_req_t tp_req;
@@ -131,10 +133,10 @@ module tb_trk;
       .req_i(req),
       .acc_trk_o(acc_trk),
       .acc_rsp_o(acc_rsp),
+      .adm_valid_o(adm_valid),
+      .adm_trk_o(adm_trk),
       .adm_wr_valid_o(adm_wr_valid),
       .adm_wr_trk_o(adm_wr_trk),
-      .adm_wr_data_o(adm_wr_data),
-      .adm_wr_mask_o(adm_wr_mask),
       .lbuf_poison_i(lbuf_poison),
       .tp_req_valid_o(tp_req_valid),
       .tp_req_o(tp_req),
@@ -739,7 +741,7 @@ module tb_trk;
     r = reqs[xreg_prev_id];
     source = r.port * NumSrcPerPort + r.src;
     if (r.op == OpRelease) begin
-      if (adm_wr_valid) begin
+      if (adm_valid) begin
         fail("release took a tracker");
       end
       releases++;
@@ -747,9 +749,9 @@ module tb_trk;
       r.done = 1;
       return;
     end
-    if (adm_wr_valid) begin
+    if (adm_valid) begin
       int n;
-      n = int'(adm_wr_trk);
+      n = int'(adm_trk);
       if (t_req[n] >= 0) begin
         fail($sformatf(
              "tracker %0d allocated while in use (op %0d dec %0d v%0d m%0d f%0d w%0d t%0d u%0d r%0d g%0d n%0d%0d e%0d%0d%0d rsp %0d dop %0d tp %0d)",
@@ -773,9 +775,6 @@ module tb_trk;
              t_dop_out[n],
              t_tp_out[n]
              ));
-      end
-      if (from_code(adm_wr_data) != r.data || adm_wr_mask != (is_wr(r.op) ? r.mask : 64'h0)) begin
-        fail("line buffer write does not carry the request");
       end
       if (r.admit == AdmitRetry) begin
         if (held_lower(r.port) >= int'(cfg.trk_limit)) begin
@@ -1934,6 +1933,11 @@ module tb_trk;
     drive_rsp();
     drive_sop();
     #1;
+    if (adm_wr_valid != adm_seen_valid || (adm_seen_valid && adm_wr_trk != adm_seen_trk)) begin
+      fail("line buffer write is not the admission of the previous cycle");
+    end
+    adm_seen_valid = adm_valid;
+    adm_seen_trk = adm_trk;
     if (req_valid) begin
       observe_admission();
     end
