@@ -132,12 +132,11 @@ module dorl_trk_retry
 
   assign free_open = free_q & ~rsv;
 
+  // the prefix ORs are formed in log depth
   always_comb begin
-    logic seen;
-    seen = 1'b0;
-    for (int k = NumTrk - 1; k >= 0; k--) begin
-      free_above[k] = seen;
-      seen = seen || free_open[k];
+    free_above = free_open >> 1;
+    for (int step = 1; step < NumTrk; step *= 2) begin
+      free_above = free_above | (free_above >> step);
     end
     free_top  = free_open & ~free_above;
     free_high = index_of(free_top);
@@ -179,26 +178,40 @@ module dorl_trk_retry
   logic [NumTrk-1:0] grant_vec;
   logic [NumTrk-1:0] rsv_next;
   logic [NumTrk-1:0] next_cand;
-  logic [NumTrk-1:0] next_below;
   logic [NumTrk-1:0] next_d;
+  trk_id_t next_idx_d;
   logic [NumTrk-1:0] free_d;
 
   assign adm_vec = adm_new ? next_q : '0;
-  assign use_vec = adm_rsv ? rsv_hit : '0;
+  assign use_vec = (req_kept && req_admit_i == AdmitReserved) ? rsv_hit : '0;
   assign grant_vec = grant_go ? free_top : '0;
   assign rsv_next = (rsv & ~rsv_clear) | grant_vec;
   assign next_cand = free_q & ~adm_vec & ~use_vec & ~rsv_next;
   assign free_d = (free_q & ~adm_vec & ~use_vec) | free_i;
 
+  // The lowest tracker is found with and without the grant's tracker, and the grant decision,
+  // which is late, only selects between the two.
+  logic [NumTrk-1:0] keep_cand;
+  logic [1:0][NumTrk-1:0] pick_cand;
+  logic [1:0][NumTrk-1:0] pick_below;
+  logic [1:0][NumTrk-1:0] pick_low;
+
+  assign keep_cand = free_q & ~adm_vec & ~use_vec & ~(rsv & ~rsv_clear);
+  assign pick_cand[0] = keep_cand;
+  assign pick_cand[1] = keep_cand & ~free_top;
+
   always_comb begin
-    logic seen;
-    seen = 1'b0;
-    for (int k = 0; k < NumTrk; k++) begin
-      next_below[k] = seen;
-      seen = seen || next_cand[k];
+    for (int c = 0; c < 2; c++) begin
+      pick_below[c] = pick_cand[c] << 1;
+      for (int step = 1; step < NumTrk; step *= 2) begin
+        pick_below[c] = pick_below[c] | (pick_below[c] << step);
+      end
+      pick_low[c] = pick_cand[c] & ~pick_below[c];
     end
-    next_d = next_cand & ~next_below;
   end
+
+  assign next_d = pick_low[grant_go];
+  assign next_idx_d = grant_go ? index_of(pick_low[1]) : index_of(pick_low[0]);
 
   logic adm_wr_valid_q;
   trk_id_t adm_wr_trk_q;
@@ -214,8 +227,8 @@ module dorl_trk_retry
     end else begin
       free_q <= free_d;
       next_q <= next_d;
-      next_idx_q <= index_of(next_d);
-      next_any_q <= |next_cand;
+      next_idx_q <= next_idx_d;
+      next_any_q <= grant_go ? |pick_cand[1] : |pick_cand[0];
       adm_wr_valid_q <= adm_valid;
       adm_wr_trk_q <= adm_trk;
     end
@@ -368,6 +381,7 @@ module dorl_trk_retry
   `DORL_ASSERT(next_index, next_any_q |-> next_q[next_idx_q])
   `DORL_ASSERT(next_is_open, (next_q & ~free_open) == '0)
   `DORL_ASSERT(next_flag_is_count_flag, next_any_q == free_ge_q[0])
+  `DORL_ASSERT(next_is_lowest, next_d == (next_cand & ~(next_cand - 1'b1)))
   `DORL_ASSERT(resend_hit_is_flag, adm_rsv |-> $onehot(rsv_hit))
   `DORL_ASSERT(free_count_in_range, free_count <= CntW'(NumTrk))
 

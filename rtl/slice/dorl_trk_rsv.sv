@@ -101,6 +101,7 @@ module dorl_trk_rsv
   trk_id_t sweep_q;
   trk_id_t check_q;
   trk_id_t due_trk_q;
+  logic [NumTrk-1:0] due_onehot_q;
   logic [StampW-1:0] arm_stamp;
   logic [StampW-1:0] check_age;
 
@@ -167,21 +168,23 @@ module dorl_trk_rsv
       check_q <= '0;
       aged_q <= 1'b0;
       due_trk_q <= '0;
+      due_onehot_q <= '0;
     end else begin
       now_q <= now_q + 1'b1;
       sweep_q <= (sweep_q == trk_id_t'(SweepLast)) ? '0 : sweep_q + 1'b1;
       check_q <= sweep_q;
       aged_q <= check_age >= StampW'(timeout_limit_q);
       due_trk_q <= check_q;
+      due_onehot_q <= NumTrk'(1) << check_q;
     end
   end
 
-  always_comb begin
-    rsv_clear = use_i ? rsv_oldest : '0;
-    if (expire) begin
-      rsv_clear[due_trk_q] = 1'b1;
-    end
-  end
+  // A due row is cleared whether it expires or is used in that cycle, so the clear needs
+  // neither the use decision nor the due row's fields, and only the counters tell the two apart.
+  logic [NumTrk-1:0] due_vec;
+
+  assign due_vec = aged_q ? (due_onehot_q & rsv_q & rsv_armed_q) : '0;
+  assign rsv_clear = (use_kind_i ? rsv_oldest : '0) | due_vec;
 
   // the count follows the registered expiry pulse, a cycle behind it
   logic [31:0] timeout_count_next;
@@ -193,7 +196,7 @@ module dorl_trk_rsv
 
   always_comb begin
     for (int s = 0; s < NumSrc; s++) begin
-      src_used[s] = use_i && (req_source_i == SrcIdxW'(s));
+      src_used[s] = use_kind_i && has_rsv_q[s] && (req_source_i == SrcIdxW'(s));
       src_expired[s] = expire && (expire_src == SrcIdxW'(s));
       count_next[s] = rsv_count_q[s] + CntW'(grant_i && grant_src_i == SrcIdxW'(s)) -
           CntW'(src_used[s]) - CntW'(src_expired[s]);
@@ -203,14 +206,24 @@ module dorl_trk_rsv
   // The rank of a late grant is the count of its source, which already holds it, less one and
   // less the clears of its source in the cycle of the write.
   logic [CntW-1:0] grant_rank;
+  logic [1:0] grant_src_clears;
 
-  assign grant_rank = rsv_count_q[grant_src_q] - CntW'(1) - CntW'(src_used[grant_src_q]) -
-      CntW'(src_expired[grant_src_q]);
+  // the count less one is formed from flops, and the clears of the cycle only select
+  logic [CntW-1:0] grant_base;
+
+  assign grant_base = rsv_count_q[grant_src_q] - CntW'(1);
+
+  always_comb begin
+    unique case (grant_src_clears)
+      2'd0: grant_rank = grant_base;
+      2'd1: grant_rank = grant_base - CntW'(1);
+      default: grant_rank = grant_base - CntW'(2);
+    endcase
+  end
 
   // The late grant has rank 0 when its source holds one reservation and none is cleared, two
   // and one is cleared, or three and two are, which the held flags give without the adder.
   logic grant_first;
-  logic [1:0] grant_src_clears;
 
   assign grant_src_clears = 2'(src_used[grant_src_q]) + 2'(src_expired[grant_src_q]);
   assign grant_first = src_held_q[grant_src_q][grant_src_clears];
@@ -224,7 +237,7 @@ module dorl_trk_rsv
 
   always_comb begin
     for (int k = 0; k < NumTrk; k++) begin
-      dec_use[k] = use_i && rsv_match[k] && rsv_rank_q[k] != '0;
+      dec_use[k] = use_kind_i && rsv_match[k] && rsv_rank_q[k] != '0;
       dec_expire[k] = expire && rsv_src_q[k] == expire_src && rsv_rank_q[k] > expire_rank;
       if (dec_use[k] && dec_expire[k]) begin
         rank_next[k] = rsv_rank_q[k] - CntW'(2);
@@ -338,6 +351,11 @@ module dorl_trk_rsv
   `DORL_ASSERT(due_used_is_use, due_used && expire_due |-> use_i && rsv_oldest[due_trk_q])
   `DORL_ASSERT(grant_into_free_row, grant_i |-> !rsv_o[grant_trk_i])
   `DORL_ASSERT(late_grant_not_cleared, grant_q |-> !rsv_clear[grant_trk_q])
+  `DORL_ASSERT(clear_is_use_or_expiry,
+               $countones(rsv_clear) == 32'(use_i) + 32'(expire) && (!use_i || |(rsv_clear & rsv_oldest)))
+  `DORL_ASSERT(due_onehot_matches, due_onehot_q == NumTrk'(1) << due_trk_q)
+  `DORL_ASSERT(due_vec_is_expiry, (|due_vec) == expire_due)
+  `DORL_ASSERT(used_source_held, (|src_used) == use_i)
 
 `ifdef DORL_ASSERT_ON
   logic [NumSrc-1:0][CntW-1:0] src_pop;
