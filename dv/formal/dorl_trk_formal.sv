@@ -1041,6 +1041,36 @@ module dorl_trk_formal
     end
   end
 
+  // admission state of the retry unit against the state it is formed from
+  logic adm_state_wrong;
+
+  always_comb begin
+    adm_state_wrong = 1'b0;
+    if (u_dut.u_retry.free_q != ~trk_active) adm_state_wrong = 1'b1;
+    if ((u_dut.u_retry.next_q & (u_dut.u_retry.next_q - 1'b1)) != '0) adm_state_wrong = 1'b1;
+    if (u_dut.u_retry.next_any_q != (|u_dut.u_retry.next_q)) adm_state_wrong = 1'b1;
+    if (u_dut.u_retry.next_any_q && !u_dut.u_retry.next_q[u_dut.u_retry.next_idx_q]) adm_state_wrong = 1'b1;
+    if ((u_dut.u_retry.next_q & (trk_active | trk_reserved)) != '0) adm_state_wrong = 1'b1;
+    if (u_dut.u_retry.next_any_q != free_ge[0]) adm_state_wrong = 1'b1;
+    if (u_dut.u_retry.u_grant.pend_any_q != (|u_dut.u_retry.u_grant.pend_nz)) adm_state_wrong = 1'b1;
+    if (u_dut.u_retry.u_rsv.due_onehot_q != NumTrk'(1) << u_dut.u_retry.u_rsv.due_trk_q) begin
+      adm_state_wrong = 1'b1;
+    end
+    for (int n = 0; n < NumTrk; n++) begin
+      if (u_dut.u_retry.u_rsv.rsv_oldest_q[n] !=
+          (u_dut.u_retry.u_rsv.rsv_q[n] && trk_rsv_rank[n] == '0)) begin
+        adm_state_wrong = 1'b1;
+      end
+    end
+    for (int s = 0; s < NumPorts * NumSrcPerPort; s++) begin
+      for (int h = 0; h < 3; h++) begin
+        if (u_dut.u_retry.u_rsv.src_held_q[s][h] != (src_rsv_count[s] == CntW'(h + 1))) begin
+          adm_state_wrong = 1'b1;
+        end
+      end
+    end
+  end
+
   // the port flags take the limit a cycle after reset
   always_comb begin
     flags_wrong = 1'b0;
@@ -1130,6 +1160,7 @@ module dorl_trk_formal
       assert (src_rsv_count == src_pop);
       assert (!rank_wrong);
       assert (!flags_wrong);
+      assert (!adm_state_wrong);
 `endif
 `ifdef CHECK_ANSWER_BOUND
       for (int n = 0; n < NumTrk; n++) assert (!live_q[n] || age_q[n] < AgeW'(AnswerBound));

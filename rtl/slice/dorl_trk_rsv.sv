@@ -168,7 +168,7 @@ module dorl_trk_rsv
       check_q <= '0;
       aged_q <= 1'b0;
       due_trk_q <= '0;
-      due_onehot_q <= '0;
+      due_onehot_q <= NumTrk'(1);
     end else begin
       now_q <= now_q + 1'b1;
       sweep_q <= (sweep_q == trk_id_t'(SweepLast)) ? '0 : sweep_q + 1'b1;
