@@ -1,7 +1,7 @@
 Dorab-LLC design review
 =======================
 
-The architecture was reviewed before design work by working concrete cases through it step by step: requests that meet on the same state, full queues, errors and resets in mid-operation, and a recount of its budgets. Each row below is a fault shown with a failing case, together with the fix that the design now carries and the test or run that covers it. Rows 14 to 19 came from a second pass over the revised plan. Tests are the named cases of ``dv/tests/tests.txt``, run by ``make test``, and the models run by ``make model``. Row 20 was found by the slice pipeline model. Rows 21 to 25 came from the review of the area, timing and layout revision, rows 26 to 30 from the review of the revised tracker and datapath structure written before it was built, rows 31 and 32 from the review of the pipelined set step, rows 35 to 37 from the review of the registered-boundary revision before it was built, rows 38 to 41 from a review of the boundaries as built, row 42 from the tracker proofs, and rows 43 to 46 from the review of the pipelined maintenance step written before it was built.
+The architecture was reviewed before design work by working concrete cases through it step by step: requests that meet on the same state, full queues, errors and resets in mid-operation, and a recount of its budgets. Each row below is a fault shown with a failing case, together with the fix that the design now carries and the test or run that covers it. Rows 14 to 19 came from a second pass over the revised plan. Tests are the named cases of ``dv/tests/tests.txt``, run by ``make test``, and the models run by ``make model``. Row 20 was found by the slice pipeline model. Rows 21 to 25 came from the review of the area, timing and layout revision, rows 26 to 30 from the review of the revised tracker and datapath structure written before it was built, rows 31 and 32 from the review of the pipelined set step, rows 35 to 37 from the review of the registered-boundary revision before it was built, rows 38 to 41 from a review of the boundaries as built, row 42 from the tracker proofs, rows 43 to 46 from the review of the pipelined maintenance step written before it was built, rows 48 and 49 from the review of the admission revision, and rows 50 to 53 from the review of the admission manual text written before it was built.
 
 .. list-table::
    :header-rows: 1
@@ -210,8 +210,8 @@ The architecture was reviewed before design work by working concrete cases throu
    * - 40
      - A new request is admitted. ``active`` and ``free`` are decoded from entry state in ``dorl_trk_ent``, the lowest free tracker is searched in ``dorl_trk_retry``, and its number is decoded into the entry, CAM and payload registers of four blocks, so admission crosses three layout blocks in one cycle. The manual's tracker boundary table called these boundaries registered.
      - missed target (timing), wrong statement
-     - Partly fixed. ``active``, ``free`` and the other entry outputs now leave registers in ``dorl_trk_ent``. The admission valid, tracker number and clear (``adm_valid_o``, ``adm_trk_o``, ``adm_clear_o``) and the line buffer write mask of an admitted write (``adm_wr_mask_o``) still leave logic and meet logic in their receivers. A registered next-free choice cost ``dorl_trk_retry`` about 100 ps of slack and still left a resend's number behind the reservation match, so it was not kept. Deciding admission in each receiving block from registered flags of ``dorl_trk_retry``, and writing the line buffer from a capture register one cycle later, would close it.
-     - ``make boundary`` on commit 1e005f6 lists these four buses
+     - Fixed. ``active``, ``free`` and the other entry outputs leave registers in ``dorl_trk_ent``. Every admitting block decides an admission from the request and the admission flags of ``dorl_trk_retry`` (a registered one-hot next free tracker with its number, the free, port limit and pending grant flags, and a registered oldest flag and source per reservation), so no tracker number crosses a block boundary in the admission cycle. ``dorl_trk_req`` forms its own lookup bypass test from the CAM, entry and step flops, and ``dorl_lbuf`` takes the request data and mask from a capture register and writes them one cycle later at the registered admission of ``dorl_trk_retry`` (Admission, counters and grants and Line buffer in the microarchitecture manual).
+     - Tracker unit testbench (both sizes), top-level cases smoke, random, resend_read, retry_overtake, limit_one, rsv_timeout, rsv_grant_held, slice_flood, latency and bandwidth, ``bash syn/synth.sh pnr dorl_trk`` (no failing endpoint, at least 164.2 ps inside every tracker unit) and ``syn/boundary.tcl`` on that netlist (none of the 216 buses between the tracker units with logic at both ends). ``make boundary`` on the whole design, which also covers the line buffer boundary, was not run on this change.
    * - 41
      - The step register of ``dorl_ras`` meets the set compare in ``dorl_sop``, whose ``step_ready`` returns into the step register load in the same cycle. The occupancy read of ``SregOcc`` runs from the RAM through logic in ``dorl_tagpipe`` and ``dorl_ras`` into ``dorl_cfg``.
      - missed target (timing)
@@ -242,3 +242,33 @@ The architecture was reviewed before design work by working concrete cases throu
      - missed target (stated hold time)
      - The interface specification gives requests to other sets an allowance of at most 4 cycles for each covered line.
      - Top-level case maint_step_hold, whose reads of the four sets are other traffic for the steps of the other three
+   * - 48
+     - Source s has two reservations (trackers 47 and 46) from two retried requests. Its first resend matches every entry reserved for s, so two entries go active for one request, two responses return, and the second resend later overwrites a live tracker.
+     - data corruption
+     - Each reservation row holds an oldest flag registered from the next-state ranks, and an entry takes a resend only when its flag is set and the source matches. A source has at most one flagged row, and the next row is flagged in the cycle after the first is used.
+     - Top-level case resend_pair (ring). Assertions ``one_oldest_per_source``, ``oldest_is_rank_zero`` and ``admitted_entry_counted`` in every test, the tracker unit testbench (resend) and the formal tasks port_count and alloc_once
+   * - 49
+     - The one-hot next free tracker is formed from the next state of the entries in one block and of the reservations in another, so one of the two vectors crosses the boundary through logic into a find-first before the flop.
+     - missed target (timing, boundary rule)
+     - ``dorl_trk_retry`` forms the one-hot from its own registered free vector less the next-state reservations and the trackers admitted, used or granted in the cycle, and sends it as a register with its number. A released tracker is free one cycle later, so the free flag equals the lowest free-count flag and a request is refused in the same cycle as before.
+     - Assertion ``next_flag_is_count_flag`` in every test, top-level cases limit_one, slice_flood and retry_overtake, ``syn/boundary.tcl`` on the netlist of ``bash syn/synth.sh pnr dorl_trk``
+   * - 50
+     - The control response pick takes a retry from the head of a control queue, and its pop reaches the queue from ``take_q`` of the pick. The admission boundary table said that pin had logic on both sides, while the table of the tracker blocks and the RTL give a register.
+     - wrong statement
+     - The admission boundary table gives ``take_q`` of the control response pick for the pop, and its sentence about rows with logic on both sides is gone.
+     - Review of the manual. ``syn/boundary.tcl`` on the netlist of ``bash syn/synth.sh pnr dorl_trk``
+   * - 51
+     - Reset is released in the middle of an admission. If the next free register resets to zero, the free flag is 0 in the first cycle while the lowest free-count flag is 1, and the assertion that ties them fails.
+     - wrong statement
+     - The free vector resets to all ones, the next free register to tracker 0 with its flag set, and the registered admission, the oldest flags and the pending flag to zero.
+     - Assertion ``next_flag_is_count_flag`` from the first cycle after reset, tracker unit testbench and every top-level case. Formal task trk_count, whose induction includes the admission state (proved)
+   * - 52
+     - A grant to a source with no reservation is written into its row in the next cycle with rank 0. The row was unreserved, so its own rank flags cannot give the new oldest flag, and the manual claimed the rank adder was not in front of it.
+     - wrong statement (timing claim)
+     - Registered per-source flags for one, two and three reservations give the new row's oldest flag from the clears of that cycle, without the count adder.
+     - Assertion ``oldest_is_rank_zero`` in every test, formal task trk_count (proved), ``bash syn/synth.sh pnr dorl_trk``
+   * - 53
+     - The tracker blocks table still gave ``dorl_trk_retry`` the lowest free tracker, and the line buffer section named the registered admission without its ``_q`` suffix.
+     - wrong statement
+     - Both places use the names of Admission, counters and grants.
+     - Review of the manual

@@ -666,7 +666,7 @@ The answer bound is counted from the registered stages that a request passes und
    * - cycle
      - stage
    * - 0
-     - admission (``adm_wr_valid_o``)
+     - admission (``adm_valid_o``)
    * - 1
      - lookup leaves the pick register of the tag channel
    * - 4
@@ -688,7 +688,7 @@ The answer bound is counted from the registered stages that a request passes und
 
 A request that waits for nothing is therefore answered in cycle 14. Each port holds at most one tracker or reservation and no request is sent after cycle 8, so a request waits for at most one older request of its line or set, admitted a cycle before it at the latest. That request is answered in cycle 13, the younger lookup leaves two cycles after that answer instead of in cycle 1, and the younger request is answered in cycle 28. The bound is 28 cycles. With 27 the task fails in cycle 32, in exactly this case. A tracker's age is checked only while it is live, because the age register is cleared in the cycle after the answer.
 
-``trk_count`` reads the count registers of ``dorl_trk_retry`` and the entry fields they count by hierarchical name, all in one block of the harness. It is proved by k-induction at depth 3 with these supporting invariants, asserted in the same task: no tracker is both live and reserved, each source's reservation count equals its reservations, the ranks of one source's reservations are distinct and below that count, and the free and per-port flags agree with the counts. The port flags are compared from the second cycle on, because they take ``trk_limit`` a cycle after reset.
+``trk_count`` reads the count registers of ``dorl_trk_retry`` and the entry fields they count by hierarchical name, all in one block of the harness. It is proved by k-induction at depth 3 with these supporting invariants, asserted in the same task: no tracker is both live and reserved, each source's reservation count equals its reservations, the ranks of one source's reservations are distinct and below that count, the free and per-port flags agree with the counts, and the admission state of ``dorl_trk_retry`` agrees with what it is formed from (the free vector with the entries, the next free register with the free vector, the reservations and the lowest free-count flag, the oldest flags with the ranks, the per-source held flags with the counts, the pending flag with the pending counters and the due row register with its index). The port flags are compared from the second cycle on, because they take ``trk_limit`` a cycle after reset.
 
 ``trk_cover_round`` follows the steps of a round. A round begins with a retry and ends with the answer of a resend that was admitted after that retry, missed with allocation and received an OK fill.
 

@@ -835,7 +835,7 @@ A request that is not admitted is refused in its arrival cycle, as a retry or as
      - ``t`` + 1
      - request data and byte mask from its capture register at ``adm_wr_trk_q`` (Line buffer)
 
-The next free register is formed from a registered free vector of ``dorl_trk_retry`` (``free_q``), in which a bit is set while its tracker holds no request. A bit is cleared by an admission or a resend into the tracker and set in the cycle after the entry's release decision (``free_o``), which is the cycle in which the entry is back in ``StIdle``. ``next_q`` loads the lowest tracker of ``free_q`` that is not reserved in the next state and that is neither admitted, used by a resend nor granted in this cycle. A tracker released in cycle ``t`` is therefore in ``free_q`` from ``t`` + 1 and can be taken from ``t`` + 2, and a reservation released or expired in cycle ``t`` can be taken from ``t`` + 1. The lowest free-count flag (``free_ge_q[0]``) leaves out the releases of the previous cycle in the same way, so it equals ``next_any_q`` in every cycle, and an assertion checks this. A request is therefore refused for lack of a tracker in exactly the cycles in which the counters refused it before the next free register was added, and the grant and ready logic judge from counts that agree with ``next_q``.
+The next free register is formed from a registered free vector of ``dorl_trk_retry`` (``free_q``), in which a bit is set while its tracker holds no request. A bit is cleared by an admission or a resend into the tracker and set in the cycle after the entry's release decision (``free_o``), which is the cycle in which the entry is back in ``StIdle``. ``next_q`` loads the lowest tracker of ``free_q`` that is not reserved in the next state and that is neither admitted, used by a resend nor granted in this cycle. A tracker released in cycle ``t`` is therefore in ``free_q`` from ``t`` + 1 and can be taken from ``t`` + 2, and a reservation released or expired in cycle ``t`` can be taken from ``t`` + 1. The lowest tracker is found twice in parallel, with and without the tracker of a possible grant, and the grant decision only selects one, so neither the request nor the grant decision reaches the find-first. The lowest free-count flag (``free_ge_q[0]``) leaves out the releases of the previous cycle in the same way, so it equals ``next_any_q`` in every cycle, and an assertion checks this. A request is therefore refused for lack of a tracker in exactly the cycles in which the counters refused it before the next free register was added, and the grant and ready logic judge from counts that agree with ``next_q``.
 
 A grant reserves the highest tracker of ``free_q`` that is not reserved. A grant and a new request meet in one cycle only when the request is ``AdmitWait`` and the counts hold two trackers for a new request, so the lowest tracker (``next_q``) is never the highest.
 
@@ -953,7 +953,7 @@ Each row also holds an oldest flag (``rsv_oldest_q``), registered from the next 
 
 A grant carries its tracker number in the ``txn`` field of the control response, and ``dorl_rspq`` reports the number from a register in the cycle after the crossbar takes the grant from the slice's output register (``grant_sent_o`` and ``grant_sent_trk_o``, one pair per port). The reservation's time-out counts from the cycle of that take. Grants can leave on every port in one cycle, while the arm times sit in a register file with one write port. The event therefore sets the row's sent flag and keeps the low ``$clog2(NumTrk + 2)`` bits of the send cycle in flops, and the arm time (a 17-bit cycle count) is written when the time-out check next reaches the row, which also sets the armed flag. That write comes at most ``NumTrk`` + 1 cycles after the grant left, so the full send cycle is rebuilt from the low bits, and an assertion compares it with the full value kept in simulation.
 
-One tracker per cycle is checked in turn. The age of the tracker read from the register file is compared in the next cycle, and a reserved, armed tracker whose age has reached ``rsv_timeout`` expires one cycle later and is counted in ``rsv_timeout_count_o``, so a reservation expires between ``rsv_timeout`` + 1 and ``rsv_timeout`` + 48 cycles after its grant left the slice. A row's arm time is written in the cycle in which that row is due, after its read, so no check sees a write in flight. The sent flag is set only while the row is reserved, and a grant into the row clears both flags. A reservation that is used by its resend or released in the cycle in which it would expire is used or released and not expired, and the counters and the time-out count see exactly one clear. The used reservation is the rank 0 of the request's source, so that case is found from the request kind and the source and rank of the expiring row alone.
+One tracker per cycle is checked in turn. The age of the tracker read from the register file is compared in the next cycle, and a reserved, armed tracker whose age has reached ``rsv_timeout`` expires one cycle later and is counted in ``rsv_timeout_count_o``, so a reservation expires between ``rsv_timeout`` + 1 and ``rsv_timeout`` + 48 cycles after its grant left the slice. A row's arm time is written in the cycle in which that row is due, after its read, so no check sees a write in flight. The sent flag is set only while the row is reserved, and a grant into the row clears both flags. A reservation that is used by its resend or released in the cycle in which it would expire is used or released and not expired, and the counters and the time-out count see exactly one clear. The used reservation is the rank 0 of the request's source, so that case is found from the request kind and the source and rank of the expiring row alone. The row itself is cleared from registered flags in either case (the due row's one-hot register, its valid and armed flags and the age compare), and only the counters and the time-out count tell a use from an expiry.
 
 Each control queue holds four entries. The refusal of a cycle is written ahead of a grant of the same cycle. The head of each queue is kept in its own register, which is loaded from the entry behind the head or from the push of the cycle, so the control response channel reads flops only, apart from the slice number, which comes straight from ``slice_id_i``. As with the ready vectors, these registers hold the inverted value.
 

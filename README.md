@@ -19,7 +19,7 @@ Dorab-LLC is a sliced, 16-way, 8 MiB shared last-level cache in SystemVerilog: e
 ## Features
 
 - XOR slice hash over the line address, request-and-grant crossbar with a registered output, and per-port response queues, so a port that stops taking responses stalls only itself. Each slice drives each port from an output register, and the response crossbar takes a response with a registered ready one cycle after it loaded it.
-- 48 trackers per slice with a line-address CAM, per-line ordering, per-set decision order, miss merging, a per-port tracker limit, and the ring retry and credit-grant handshake with release of refused resends and a reservation time-out. The tracker is built as five units (admission and ordering, retry and counters, entries, request channels, response channels) with a registered pick in every channel. Every output of the entries is a register decoded from their next state, and the channel takes and the tag request and data op payloads leave registers.
+- 48 trackers per slice with a line-address CAM, per-line ordering, per-set decision order, miss merging, a per-port tracker limit, and the ring retry and credit-grant handshake with release of refused resends and a reservation time-out. The tracker is built as five units (admission and ordering, retry and counters, entries, request channels, response channels) with a registered pick in every channel. Every output of the entries is a register decoded from their next state, and the channel takes and the tag request and data op payloads leave registers. Each unit decides an admission itself from the request and registered flags of the retry unit (a one-hot next free tracker and an oldest flag per reservation), and the line buffer writes an admitted request's data from a capture register one cycle later.
 - Four-stage tag pipeline over two single-port tag banks, 16-way compare with SECDED on every tag entry, a table of repaired entries so a stuck tag bit costs one replay, and partition-aware 2-bit SRRIP with way masks and capacity limits. Requests enter through a skid buffer with a registered ready, and the tag result reaches the trackers from a register. A read hit that holds a response credit has its data op formed by the tag pipeline at T3, so the hit keeps its cycle.
 - Banked data array that reads and writes one 275-bit codeword per cycle, with a shortened BCH code over GF(2^9) plus overall parity, one syndrome unit with a zero-syndrome bypass, one corrector that solves the locator quadratic in closed form and matches both roots against every bit position in four added cycles, corrected write-back, read-modify-write of partial words and poison for uncorrectable words. A line leaves the array only when both words' syndromes are known. Read hit ops, tracker ops and set-level ops each enter through a two-entry skid buffer with a registered ready, which passes an op through when it is empty, and a waiting tracker op is passed by at most two other ops. The line leaves toward the response queues, the line buffer and the victim buffer from port registers. Codewords are kept in every data buffer and checked where data leaves it.
 - Victim buffer with same-line write ordering, a poison marker table for failed write-backs whose release compares every marker at once, no-allocate writes held to their B response, and out-of-order fills with RUSER poison and SLVERR/DECERR handling.
@@ -148,8 +148,8 @@ The longest items were `unit-trk-full` and `unit-trk-pnr` (838 s of CPU time eac
 
 ## Known issues
 
-- Timing at 575 MHz meets the clock but not its 150 ps margin. `make synth-pnr` (commit 1e005f6) has no failing endpoint and a worst slack of 131.6 ps, inside the tracker (an entry's state into a credit arbiter of `dorl_trk_rsp`). Each entry now gives its credit request as one flop per port, and the whole tracker alone (`bash syn/synth.sh pnr dorl_trk`) has 539.7 ps on that path, but `make synth-pnr` was not run on the present RTL. The tracker alone fails by 51.8 ps from its `req_i` input through admission into the entry registers, under the flop-side port budget (`doc/design_review.rst`, row 40), `dorl_trk_retry` alone has 129.4 ps from `req_src_i` into the reservation rank register, and the outputs of `dorl_sop` alone have 119.1 ps (`mrange_valid_o`) and 136.9 ps (`sop_set_o`). `make synth` was last run on commit be82518, before the changes that removed the pnr-size failures, and there the slice fails by 108.0 ps in the tracker and the whole design has 122.5 ps at the slices' `req_i`. Both are the second attempt at the registered-boundary structure.
-- `make boundary` (ring build, commit 1e005f6) lists 4 port buses with logic at both ends, all in the admission of a new request: `adm_valid_o` and `adm_trk_o` of `dorl_trk_retry`, `adm_clear_o` of `dorl_trk_adm` and `adm_wr_mask_o` of `dorl_trk_req` (`doc/design_review.rst`, row 40). The axi build's whole-design synthesis was stopped before it finished on this commit, so its boundary list was not taken.
+- Timing at 575 MHz meets the clock but not its 150 ps margin. `make synth-pnr` (commit 1e005f6) has no failing endpoint and a worst slack of 131.6 ps, inside the tracker (an entry's state into a credit arbiter of `dorl_trk_rsp`). Each entry now gives its credit request as one flop per port, and the whole tracker alone (`bash syn/synth.sh pnr dorl_trk`) has 539.7 ps on that path, but `make synth-pnr` was not run on the present RTL. With admission decided in each tracker unit from registered flags (`doc/design_review.rst`, row 40), the whole tracker alone at the pnr size (`bash syn/synth.sh pnr dorl_trk`, commit d8c6132, 113,732 cells) has no failing endpoint and at least 164.2 ps inside every unit (`dorl_trk_req` 164.2, `dorl_trk_retry` 172.1, `dorl_trk_rsp` 279.6, `dorl_trk_ent` 281.8, `dorl_trk_adm` 338.7 ps), while its outputs driven from payload RAM macros have 82.0 ps, and the outputs of `dorl_sop` alone have 119.1 ps (`mrange_valid_o`) and 136.9 ps (`sop_set_o`). `make synth` was last run on commit be82518, before the changes that removed the pnr-size failures, and there the slice fails by 108.0 ps in the tracker and the whole design has 122.5 ps at the slices' `req_i`. Both are the second attempt at the registered-boundary structure.
+- `make boundary` (ring build, commit 1e005f6) listed 4 port buses with logic at both ends, all in the admission of a new request (`doc/design_review.rst`, row 40). Admission is now decided in each tracker unit from flops of `dorl_trk_retry`, and the line buffer takes the request from a capture register. `syn/boundary.tcl` on the netlist of `bash syn/synth.sh pnr dorl_trk` (commit d8c6132) finds none of the 216 port buses between the five tracker units with logic at both ends, but that netlist does not hold `dorl_lbuf`, and `make boundary` on the whole design was not run on this change. The axi build's whole-design synthesis was stopped before it finished on commit 1e005f6, so its boundary list was not taken.
 - The output ports of a unit timed alone miss the 150 ps margin where they are driven straight from a register file macro (about 80 ps against the 300 ps flop-side budget), because the macro's clock-to-output is 218 ps.
 - Layout passed for `dorl_stash`, `dorl_ras`, `dorl_notice_arb`, `dorl_mem` and `dorl_cfg` on the present RTL. `dorl_ingress_ring` misses after two attempts: on commit fbad85c it stopped in clock tree synthesis, where 7,632 hold buffers for 2,199 endpoints at its FIFO macro write data (worst -152.5 ps) could not be placed and -63.3 ps of setup slack was left, and its best run (commit be82518, earlier RTL) passed clock tree synthesis with 10,010 hold buffers and -22.6 ps of setup slack (`doc/implementation.rst`, Layout). The other thirteen blocks have not been through the flow on this RTL. `make synth` was not run on this RTL.
 - The whole-design cell count rose to 298,598 at the pnr size (`make synth-pnr`, commit 1e005f6) with the output registers, skid buffers and capture registers of the registered boundaries. The cell budgets of the area revision stay missed and are not worked on for their own sake (`doc/implementation.rst`).
