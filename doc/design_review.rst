@@ -211,7 +211,7 @@ The architecture was reviewed before design work by working concrete cases throu
      - A new request is admitted. ``active`` and ``free`` are decoded from entry state in ``dorl_trk_ent``, the lowest free tracker is searched in ``dorl_trk_retry``, and its number is decoded into the entry, CAM and payload registers of four blocks, so admission crosses three layout blocks in one cycle. The manual's tracker boundary table called these boundaries registered.
      - missed target (timing), wrong statement
      - Fixed. ``active``, ``free`` and the other entry outputs leave registers in ``dorl_trk_ent``. Every admitting block decides an admission from the request and the admission flags of ``dorl_trk_retry`` (a registered one-hot next free tracker with its number, the free, port limit and pending grant flags, and a registered oldest flag and source per reservation), so no tracker number crosses a block boundary in the admission cycle. ``dorl_trk_req`` forms its own lookup bypass test from the CAM, entry and step flops, and ``dorl_lbuf`` takes the request data and mask from a capture register and writes them one cycle later at the registered admission of ``dorl_trk_retry`` (Admission, counters and grants and Line buffer in the microarchitecture manual).
-     - Tracker unit testbench (both sizes), top-level cases smoke, random, resend_read, retry_overtake, limit_one, rsv_timeout, rsv_grant_held, slice_flood, latency and bandwidth, ``bash syn/synth.sh pnr dorl_trk`` (no failing endpoint, at least 164.2 ps inside every tracker unit) and ``syn/boundary.tcl`` on that netlist (none of the 216 buses between the tracker units with logic at both ends). ``make boundary`` on the whole design, which also covers the line buffer boundary, was not run on this change.
+     - Tracker unit testbench (both sizes), top-level cases smoke, random, resend_read, retry_overtake, limit_one, rsv_timeout, rsv_grant_held, slice_flood, latency and bandwidth, ``bash syn/synth.sh pnr dorl_trk`` and ``bash syn/synth.sh full dorl_trk`` (no failing endpoint, at least 164.2 ps inside every tracker unit at both sizes) and ``syn/boundary.tcl`` on that netlist (none of the 216 buses between the tracker units with logic at both ends). ``make boundary`` on the whole design, which also covers the line buffer boundary, was not run on this change.
    * - 41
      - The step register of ``dorl_ras`` meets the set compare in ``dorl_sop``, whose ``step_ready`` returns into the step register load in the same cycle. The occupancy read of ``SregOcc`` runs from the RAM through logic in ``dorl_tagpipe`` and ``dorl_ras`` into ``dorl_cfg``.
      - missed target (timing)

@@ -148,7 +148,7 @@ The longest items were `unit-trk-full` and `unit-trk-pnr` (838 s of CPU time eac
 
 ## Known issues
 
-- Timing at 575 MHz meets the clock but not its 150 ps margin. `make synth-pnr` (commit 1e005f6) has no failing endpoint and a worst slack of 131.6 ps, inside the tracker (an entry's state into a credit arbiter of `dorl_trk_rsp`). Each entry now gives its credit request as one flop per port, and the whole tracker alone (`bash syn/synth.sh pnr dorl_trk`) has 539.7 ps on that path, but `make synth-pnr` was not run on the present RTL. With admission decided in each tracker unit from registered flags (`doc/design_review.rst`, row 40), the whole tracker alone at the pnr size (`bash syn/synth.sh pnr dorl_trk`, commit d8c6132, 113,732 cells) has no failing endpoint and at least 164.2 ps inside every unit (`dorl_trk_req` 164.2, `dorl_trk_retry` 172.1, `dorl_trk_rsp` 279.6, `dorl_trk_ent` 281.8, `dorl_trk_adm` 338.7 ps), while its outputs driven from payload RAM macros have 82.0 ps, and the outputs of `dorl_sop` alone have 119.1 ps (`mrange_valid_o`) and 136.9 ps (`sop_set_o`). `make synth` was last run on commit be82518, before the changes that removed the pnr-size failures, and there the slice fails by 108.0 ps in the tracker and the whole design has 122.5 ps at the slices' `req_i`. Both are the second attempt at the registered-boundary structure.
+- Timing at 575 MHz meets the clock but not its 150 ps margin. `make synth-pnr` (commit 1e005f6) has no failing endpoint and a worst slack of 131.6 ps, inside the tracker (an entry's state into a credit arbiter of `dorl_trk_rsp`). Each entry now gives its credit request as one flop per port, and the whole tracker alone (`bash syn/synth.sh pnr dorl_trk`) has 539.7 ps on that path, but `make synth-pnr` was not run on the present RTL. With admission decided in each tracker unit from registered flags (`doc/design_review.rst`, row 40), the whole tracker alone at the pnr size (`bash syn/synth.sh pnr dorl_trk`, commit d8c6132, 113,732 cells) has no failing endpoint and at least 164.2 ps inside every unit (`dorl_trk_req` 164.2, `dorl_trk_retry` 172.1, `dorl_trk_rsp` 279.6, `dorl_trk_ent` 281.8, `dorl_trk_adm` 338.7 ps), while its outputs driven from payload RAM macros have 82.0 ps. At the full size (`bash syn/synth.sh full dorl_trk`, commit 444d3e9, 115,756 cells) the tracker alone has no failing endpoint and at least 164.2 ps inside every unit (`dorl_trk_retry` 167.1, `dorl_trk_ent` 323.1 ps), where the slice before this change had 2.3 ps from `req_i` into the entry registers. The outputs of `dorl_sop` alone have 119.1 ps (`mrange_valid_o`) and 136.9 ps (`sop_set_o`). `make synth` was last run on commit be82518, before the changes that removed the pnr-size failures, and there the slice fails by 108.0 ps in the tracker and the whole design has 122.5 ps at the slices' `req_i`. Both are the second attempt at the registered-boundary structure.
 - `make boundary` (ring build, commit 1e005f6) listed 4 port buses with logic at both ends, all in the admission of a new request (`doc/design_review.rst`, row 40). Admission is now decided in each tracker unit from flops of `dorl_trk_retry`, and the line buffer takes the request from a capture register. `syn/boundary.tcl` on the netlist of `bash syn/synth.sh pnr dorl_trk` (commit d8c6132) finds none of the 216 port buses between the five tracker units with logic at both ends, but that netlist does not hold `dorl_lbuf`, and `make boundary` on the whole design was not run on this change. The axi build's whole-design synthesis was stopped before it finished on commit 1e005f6, so its boundary list was not taken.
 - The output ports of a unit timed alone miss the 150 ps margin where they are driven straight from a register file macro (about 80 ps against the 300 ps flop-side budget), because the macro's clock-to-output is 218 ps.
 - Layout passed for `dorl_stash`, `dorl_ras`, `dorl_notice_arb`, `dorl_mem` and `dorl_cfg` on the present RTL. `dorl_ingress_ring` misses after two attempts: on commit fbad85c it stopped in clock tree synthesis, where 7,632 hold buffers for 2,199 endpoints at its FIFO macro write data (worst -152.5 ps) could not be placed and -63.3 ps of setup slack was left, and its best run (commit be82518, earlier RTL) passed clock tree synthesis with 10,010 hold buffers and -22.6 ps of setup slack (`doc/implementation.rst`, Layout). The other thirteen blocks have not been through the flow on this RTL. `make synth` was not run on this RTL.
