@@ -104,6 +104,7 @@ module dorl_cfg
   logic [IrqRegW-1:0] irq_enable_d;
   logic [IrqRegW-1:0] irq_q;
   logic [NumSlices-1:0] slice_init_q;
+  logic init_done_q;
   logic [NumParts-1:0][NumWays-1:0] way_mask_q;
   logic [NumParts-1:0][CapW-1:0] cap_limit_q;
 
@@ -226,7 +227,7 @@ module dorl_cfg
       SelIrqStatus: local_rdata = 32'(irq_status_q);
       SelIrqEnable: local_rdata = 32'(irq_enable_q);
       SelInitStatus: begin
-        local_rdata[0] = &slice_init_q;
+        local_rdata[0] = init_done_q;
         local_rdata[InitSliceLsb+:NumSlices] = slice_init_q;
       end
       SelLinkCount: local_rdata = link_count_rdata;
@@ -374,7 +375,7 @@ module dorl_cfg
       .limit_hi_rdata_o(maint_limit_hi_rdata),
       .part_rdata_o(maint_part_rdata),
       .setway_rdata_o(maint_setway_rdata),
-      .init_done_i(init_done_o),
+      .init_done_i(init_done_q),
       .maint_start_o(maint_start_o),
       .maint_cmd_o(maint_cmd_o),
       .maint_done_i(maint_done_i),
@@ -460,10 +461,12 @@ module dorl_cfg
       irq_status_q <= '0;
       irq_q <= '0;
       slice_init_q <= '0;
+      init_done_q <= 1'b0;
     end else begin
       irq_status_q <= irq_status_d;
       irq_q <= irq_status_d & irq_enable_d;
       slice_init_q <= slice_init_done_i;
+      init_done_q <= &slice_init_q;
     end
   end
 
@@ -471,7 +474,8 @@ module dorl_cfg
   assign irq_ue_o = irq_q[IrqUe];
   assign irq_link_o = irq_q[IrqLink];
   assign irq_maint_o = irq_q[IrqMaint];
-  assign init_done_o = &slice_init_q;
+  // the ingress blocks act on the done flag directly, so it leaves from a register
+  assign init_done_o = init_done_q;
 
   `DORL_ASSERT(pready_in_access, apb_pready_o |-> apb_psel_i && apb_penable_i)
   `DORL_ASSERT(pready_pulse, apb_pready_o |=> !apb_pready_o)

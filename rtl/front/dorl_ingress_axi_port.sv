@@ -146,17 +146,6 @@ module dorl_ingress_axi_port
   logic prefer_write;
   logic pick_write;
   logic unused_bits;
-  logic init_done_q;
-
-  // The configuration block forms the done flag from the slices' flags, so it is registered here
-  // before it reaches any logic.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      init_done_q <= 1'b0;
-    end else begin
-      init_done_q <= init_done_i;
-    end
-  end
 
   // read bursts
   dorl_ingress_axi_burst #(
@@ -200,7 +189,7 @@ module dorl_ingress_axi_port
       .line_next_o(ar_line_next),
       .part_next_o(ar_part_next),
       .part_count_i(part_count_i),
-      .init_done_i(init_done_q)
+      .init_done_i(init_done_i)
   );
 
   dorl_ingress_axi_rd u_rd (
@@ -284,7 +273,7 @@ module dorl_ingress_axi_port
       .line_next_o(aw_line_next),
       .part_next_o(aw_part_next),
       .part_count_i(part_count_i),
-      .init_done_i(init_done_q)
+      .init_done_i(init_done_i)
   );
 
   dorl_ingress_axi_wr #(
@@ -324,7 +313,7 @@ module dorl_ingress_axi_port
       .wdone_valid_o(wdone_valid),
       .wdone_tag_o(wdone_tag),
       .wdone_refused_o(wdone_refused),
-      .init_done_i(init_done_q)
+      .init_done_i(init_done_i)
   );
 
   dorl_ingress_axi_b #(
