@@ -2,6 +2,6 @@
 rtl/front/dorl_ingress_ring_fifo.sv
 rtl/front/dorl_ingress_ring_req.sv
 rtl/front/dorl_ingress_ring_rsp.sv
-rtl/front/dorl_ingress_ring_enc.sv
+rtl/front/dorl_ingress_ring_port.sv
 rtl/front/dorl_ingress_ring.sv
 rtl/top/ring/dorl_top.sv

@@ -99,17 +99,21 @@ module dorl_ring_credit_formal
 
 `ifdef CHECK_REQ_CREDITS
   for (genvar p = 0; p < NumPorts; p++) begin : gen_req_check
+    localparam int unsigned BodyDepth = RingFifoDepth - 1;
     logic [CountW-1:0] buffered;
     logic [CountW-1:0] owed;
     logic [CountW-1:0] returning;
-    logic [CountW-1:0] fifo_ram;
-    logic [2:0] fifo_span;
-    assign buffered = CountW'(u_dut.gen_port[p].u_req.fifo_count);
-    assign owed = CountW'(u_dut.gen_port[p].u_req.crd_owed_q);
-    assign returning = CountW'(u_dut.gen_port[p].u_req.crd_q);
-    assign fifo_ram = CountW'(u_dut.gen_port[p].u_req.u_fifo.ram_count_q);
-    assign fifo_span = 3'(u_dut.gen_port[p].u_req.u_fifo.wr_ptr_q
-                          - u_dut.gen_port[p].u_req.u_fifo.rd_ptr_q);
+    logic [CountW-1:0] body_count;
+    logic [CountW-1:0] wr_ptr;
+    logic [CountW-1:0] rd_ptr;
+    logic [CountW-1:0] body_span;
+    assign buffered = CountW'(u_dut.gen_port[p].u_port.u_req.fifo_count);
+    assign owed = CountW'(u_dut.gen_port[p].u_port.u_req.crd_owed_q);
+    assign returning = CountW'(u_dut.gen_port[p].u_port.u_req.crd_q);
+    assign body_count = CountW'(u_dut.gen_port[p].u_port.u_req.u_fifo.body_count_q);
+    assign wr_ptr = CountW'(u_dut.gen_port[p].u_port.u_req.u_fifo.wr_ptr_q);
+    assign rd_ptr = CountW'(u_dut.gen_port[p].u_port.u_req.u_fifo.rd_ptr_q);
+    assign body_span = (wr_ptr >= rd_ptr) ? wr_ptr - rd_ptr : wr_ptr + CountW'(BodyDepth) - rd_ptr;
 
     always_comb begin
       if (rst_ni) begin
@@ -118,12 +122,16 @@ module dorl_ring_credit_formal
         assert (sender_credits_q[p] <= CountW'(RingFifoDepth));
 
         // supporting invariants of the credit mirror and the FIFO pointers
-        assert (sender_credits_q[p] == CountW'(u_dut.gen_port[p].u_req.crd_out_q));
-        assert (fifo_ram[2:0] == fifo_span);
-        assert (fifo_ram <= CountW'(RingFifoDepth));
+        assert (sender_credits_q[p] == CountW'(u_dut.gen_port[p].u_port.u_req.crd_out_q));
+        assert (wr_ptr < CountW'(BodyDepth) && rd_ptr < CountW'(BodyDepth));
+        assert (body_count == body_span || (body_count == CountW'(BodyDepth) && body_span == '0));
+        assert (buffered == body_count + CountW'(u_dut.gen_port[p].u_port.u_req.u_fifo.head_valid_q));
         assert (buffered <= CountW'(RingFifoDepth));
-        assert (u_dut.gen_port[p].u_req.u_fifo.empty_q == (buffered == '0));
-        assert (u_dut.gen_port[p].u_req.enc_q == EncIdle || u_dut.gen_port[p].u_req.head_valid);
+        assert (u_dut.gen_port[p].u_port.u_req.u_fifo.body_empty_q == (body_count == '0));
+        assert (u_dut.gen_port[p].u_port.u_req.u_fifo.head_valid_q || body_count == '0);
+        assert (u_dut.gen_port[p].u_port.u_req.u_fifo.empty_q == (buffered == '0));
+        assert (u_dut.gen_port[p].u_port.u_req.enc_q == EncIdle
+                || u_dut.gen_port[p].u_port.u_req.head_valid);
       end
     end
   end
@@ -132,7 +140,7 @@ module dorl_ring_credit_formal
 `ifdef CHECK_RSP_CREDITS
   for (genvar p = 0; p < NumPorts; p++) begin : gen_rsp_check
     logic [CountW-1:0] held;
-    assign held = CountW'(u_dut.gen_port[p].u_rsp.crd_q);
+    assign held = CountW'(u_dut.gen_port[p].u_port.u_rsp.crd_q);
 
     always_comb begin
       if (rst_ni) begin

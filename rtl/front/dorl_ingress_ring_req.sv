@@ -2,9 +2,7 @@
 
 module dorl_ingress_ring_req
   import dorl_pkg::*;
-#(
-    parameter int unsigned PortId = 0
-) (
+(
     input logic clk_i,
     input logic rst_ni,
 
@@ -23,11 +21,6 @@ module dorl_ingress_ring_req
     output logic [SliceW-1:0] cpl_slice_o,
     input logic cpl_ready_i,
 
-    output logic enc_want_o,
-    input logic enc_grant_i,
-    output logic [LineBits-1:0] enc_line_o,
-    input logic [CheckBits-1:0] enc_check_i,
-
     output logic link_no_credit_o,
     output logic link_hdr_parity_o,
     output logic link_data_parity_o,
@@ -37,7 +30,7 @@ module dorl_ingress_ring_req
 );
 
   localparam int unsigned CrdW = $clog2(RingFifoDepth + 1);
-  localparam int unsigned FifoCountW = $clog2(RingFifoDepth + 2);
+  localparam int unsigned FifoCountW = $clog2(RingFifoDepth + 1);
   localparam int unsigned CplDepth = 2;
 
   typedef enum logic [1:0] {
@@ -60,6 +53,7 @@ module dorl_ingress_ring_req
   logic head_valid;
   ring_req_hdr_t head_hdr;
   logic [LineBits-1:0] head_data;
+  logic head_hdr_ok;
   logic head_data_ok;
   logic [FifoCountW-1:0] fifo_count;
   logic push;
@@ -85,24 +79,25 @@ module dorl_ingress_ring_req
 
   logic fifo_empty;
   logic bypass;
-  logic ready_to_act;
+  logic port_hdr_ok;
   logic port_data_ok;
   ring_req_hdr_t hdr;
   logic data_ok;
   logic hdr_ok;
-  logic op_known;
-  logic size_ok;
-  logic aligned;
-  logic part_ok;
+  logic port_refuse;
+  logic head_refuse;
+  logic head_carries_data;
+  logic head_act;
   logic carries_data;
   logic refuse;
   logic drop;
   logic forward;
   logic release_source;
   logic act;
-  logic act_pop;
   line_op_e op;
-  logic write_ready;
+  logic [WordBits-1:0] enc_data;
+  logic [CodeBits-1:0] enc_code;
+  logic [CheckBits-1:0] enc_check;
 
   logic cpl_room;
   logic cpl_push;
@@ -113,18 +108,34 @@ module dorl_ingress_ring_req
   logic hdr_parity_q;
   logic data_parity_q;
   logic unused_checks;
+  logic unused_code;
 
   function automatic logic has_data(logic [3:0] opcode);
     return (opcode == RingWriteBack) || (opcode == RingWriteUnique) || (opcode == RingStash);
+  endfunction
+
+  function automatic logic fields_ok(logic [3:0] opcode, logic [2:0] size,
+                                     logic [LineOffW-1:0] offset, logic [PartW-1:0] part,
+                                     logic [PartW:0] part_count);
+    logic op_known;
+    logic size_ok;
+    logic aligned;
+    logic part_ok;
+    op_known = (opcode >= RingRead) && (opcode <= RingInv);
+    size_ok  = (opcode == RingRead) ? (size != 3'd7) : (size == 3'd6);
+    aligned  = (offset & ~({LineOffW{1'b1}} << size)) == '0;
+    part_ok  = {1'b0, part} < part_count;
+    return op_known && size_ok && aligned && part_ok;
   endfunction
 
   // flits without a credit never enter the FIFO
   assign take = flit_valid_i && (crd_out_q != '0);
 
   // A flit without data that finds the FIFO empty is checked on its way in
-  // and skips the RAM, which keeps an unloaded read at one ingress cycle.
+  // and skips the FIFO, which keeps an unloaded read at one ingress cycle.
   assign bypass = take && fifo_empty && out_free && cpl_room && !has_data(flit_hdr_i.opcode);
   assign push = take && !bypass;
+  assign port_hdr_ok = !(^flit_hdr_i);
   assign port_data_ok = !(^{flit_data_i, flit_hdr_i.data_parity});
 
   dorl_ingress_ring_fifo u_fifo (
@@ -136,6 +147,7 @@ module dorl_ingress_ring_req
       .head_valid_o(head_valid),
       .head_hdr_o(head_hdr),
       .head_data_o(head_data),
+      .head_hdr_ok_o(head_hdr_ok),
       .head_data_ok_o(head_data_ok),
       .pop_i(head_pop),
       .count_o(fifo_count),
@@ -143,16 +155,22 @@ module dorl_ingress_ring_req
   );
 
   // field checks, on the port flit while the FIFO is empty
+  assign port_refuse = port_hdr_ok && !(port_data_ok && fields_ok(
+      flit_hdr_i.opcode,
+      flit_hdr_i.size,
+      flit_hdr_i.addr[LineOffW-1:0],
+      flit_hdr_i.part,
+      part_count_i
+  ));
+  assign head_refuse = head_hdr_ok && !(head_data_ok && fields_ok(
+      head_hdr.opcode, head_hdr.size, head_hdr.addr[LineOffW-1:0], head_hdr.part, part_count_i
+  ));
+
   assign hdr = fifo_empty ? flit_hdr_i : head_hdr;
   assign data_ok = fifo_empty ? port_data_ok : head_data_ok;
-  assign hdr_ok = !(^hdr);
-  assign op_known = (hdr.opcode >= RingRead) && (hdr.opcode <= RingInv);
-  assign size_ok = (hdr.opcode == RingRead) ? (hdr.size != 3'd7) : (hdr.size == 3'd6);
-  assign aligned = (hdr.addr[LineOffW-1:0] & ~({LineOffW{1'b1}} << hdr.size)) == '0;
-  assign part_ok = {1'b0, hdr.part} < part_count_i;
-
+  assign hdr_ok = fifo_empty ? port_hdr_ok : head_hdr_ok;
+  assign refuse = fifo_empty ? port_refuse : head_refuse;
   assign drop = !hdr_ok;
-  assign refuse = hdr_ok && !(data_ok && op_known && size_ok && aligned && part_ok);
   assign forward = hdr_ok && !refuse;
   assign release_source = refuse && !hdr.allow_retry;
   assign carries_data = forward && has_data(hdr.opcode);
@@ -178,20 +196,27 @@ module dorl_ingress_ring_req
   // completion leave in the same cycle.
   assign out_free = (!out_valid_q || req_ready_i) && (enc_q == EncIdle);
   assign taken = out_valid_q && req_ready_i;
-  assign ready_to_act = head_valid && (!refuse || cpl_room);
-  assign write_ready = ready_to_act && out_free && carries_data;
-  assign act = bypass || (ready_to_act && out_free && (!carries_data || enc_grant_i));
-  assign act_pop = act && !carries_data;
+  assign act = bypass || head_act;
   assign out_load = act && (forward || release_source);
 
-  // a write leaves the head once the encoder has read word 1
-  assign head_pop = (act_pop && !bypass) || (enc_q == EncSecond);
+  // The head pop is formed from the head alone, so the port bus checks never
+  // reach the head load. A write leaves the head once word 1 is encoded.
+  assign head_act = head_valid && out_free && (!head_refuse || cpl_room);
+  assign head_carries_data = head_hdr_ok && !head_refuse && has_data(head_hdr.opcode);
+  assign head_pop = (head_act && !head_carries_data) || (enc_q == EncSecond);
   assign pop = bypass || head_pop;
   assign cpl_push = act && refuse;
 
-  // write data goes to the encoder shared with the neighbouring port
-  assign enc_want_o = write_ready;
-  assign enc_line_o = head_data;
+  // write data encoder, word 0 as the write starts and word 1 in the next cycle
+  assign enc_data = (enc_q == EncSecond) ? head_data[WordBits+:WordBits] : head_data[0+:WordBits];
+
+  dorl_ecc_enc u_enc (
+      .data_i(enc_data),
+      .code_o(enc_code)
+  );
+
+  assign enc_check   = enc_code[WordBits+:CheckBits];
+  assign unused_code = ^enc_code[WordBits-1:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -231,10 +256,10 @@ module dorl_ingress_ring_req
     end
     if (out_load && carries_data) begin
       out_data_q <= head_data;
-      check_q[0] <= enc_check_i;
+      check_q[0] <= enc_check;
     end
     if (enc_q == EncSecond) begin
-      check_q[1] <= enc_check_i;
+      check_q[1] <= enc_check;
     end
   end
 
@@ -247,7 +272,6 @@ module dorl_ingress_ring_req
     req_o.mask = out_mask_q;
     req_o.poison = out_poison_q;
     req_o.stash_tgt = out_stash_tgt_q;
-    req_o.port = PortId[PortW-1:0];
     req_o.src = out_src_q;
     req_o.txn = out_txn_q;
     for (int w = 0; w < WordsPerLine; w++) begin
@@ -316,7 +340,7 @@ module dorl_ingress_ring_req
   assign link_hdr_parity_o = hdr_parity_q;
   assign link_data_parity_o = data_parity_q;
 
-  assign unused_checks = ^cpl_count;
+  assign unused_checks = ^{cpl_count, hdr.size, hdr.data_parity, hdr.hdr_parity};
 
   `DORL_ASSERT(credits_conserved,
                32'(fifo_count) + 32'(crd_out_q) + 32'(crd_owed_q) + 32'(crd_q) == RingFifoDepth)
@@ -326,10 +350,10 @@ module dorl_ingress_ring_req
   `DORL_ASSERT(refused_never_forwarded, out_load && refuse |-> op == OpRelease)
   `DORL_ASSERT(release_is_resend, out_load && op == OpRelease |-> !hdr.allow_retry)
   `DORL_ASSERT(bypass_without_data, bypass |-> !carries_data)
+  `DORL_ASSERT(head_act_alone, head_act |-> !bypass && !fifo_empty)
   `DORL_ASSERT(write_stays_at_head, enc_q != EncIdle |-> head_valid && !bypass)
   `DORL_ASSERT(write_output_busy, enc_q == EncSecond |-> !out_valid_q)
   `DORL_ASSERT(no_act_while_encoding, enc_q == EncSecond |-> !act)
-  `DORL_ASSERT(write_start_granted, out_load && carries_data |-> enc_grant_i && enc_want_o)
   `DORL_ASSERT(cpl_count_range, 32'(cpl_count) <= CplDepth)
   `DORL_ASSERT_KNOWN(flit_valid_known, flit_valid_i)
   `DORL_ASSERT(flit_hdr_known, flit_valid_i |-> !$isunknown(flit_hdr_i))

@@ -81,7 +81,7 @@ package dorl_pkg;
   } ecc_syn_t;
 
   // queue and buffer depths
-  localparam int unsigned RingFifoDepth = 8;
+  localparam int unsigned RingFifoDepth = 6;
   localparam int unsigned RobLines = 32;
   localparam int unsigned VbEntries = 32;
   localparam int unsigned VbW = $clog2(VbEntries);
