@@ -176,7 +176,7 @@ Layout
 
 The pnr size is laid out unit by unit, because the whole design at that size is far past the 40,000 cells that the flow routes here. ``make pnr`` runs each block through the flow on its own. A block is one module at the pnr size, read with the defines ``DORL_PNR`` and ``DORL_MACROS`` from the file list of its build, and every unit of the pnr-size design falls in exactly one block. The refused-resend register of ``dorl_core`` (a few flops that log a refused resend as a link error) and the reset synchronizer ``dorl_rst_sync`` of ``dorl_top`` are the logic outside every block. ``make pnr BLOCK=dorl_mem`` runs one block, and ``PNR_STAGE`` names the last flow stage (``synth``, ``floorplan``, ``place``, ``cts``, ``route`` or ``finish``). Every boundary between blocks must be registered on at least one side, so that the port delays of the constraint file hold for the neighbour, and no block may exceed 60,000 cells. ``syn/pnr.sh`` reads the cell count of the flow's own synthesis and fails for a block over that limit.
 
-Each block is one line of ``syn/config.mk`` that gives the module, its flow nickname, its build and the macros it contains, for example ``block.dorl_stash := stash ring fakeregfile_32x46``. A block that is bound by its pins rather than its cells adds a line such as ``utilization.dorl_hash := 10``. The tracker is laid out as its five units, and the axi ingress as one subordinate port, laid out once for the four. ``dorl_trk`` and ``dorl_ingress_axi`` hold only instances and wiring.
+Each block is one line of ``syn/config.mk`` that gives the module, its flow nickname, its build and the macros it contains, for example ``block.dorl_stash := stash ring fakeregfile_32x46``. A block that is bound by its pins rather than its cells adds a line such as ``utilization.dorl_hash := 10``. The tracker is laid out as its five units, and each ingress as one port, laid out once for the four. ``dorl_trk``, ``dorl_ingress_ring`` and ``dorl_ingress_axi`` hold only instances and wiring.
 
 .. list-table:: Blocks
    :header-rows: 1
@@ -184,9 +184,9 @@ Each block is one line of ``syn/config.mk`` that gives the module, its flow nick
    * - block
      - build
      - macros
-   * - ``dorl_ingress_ring``
+   * - ``dorl_ingress_ring_port``
      - ring
-     - ``fakeregfile_32x46``
+     - none
    * - ``dorl_ingress_axi_port``
      - axi
      - ``fakeregfile_32x46``
@@ -242,7 +242,7 @@ Each block is one line of ``syn/config.mk`` that gives the module, its flow nick
      - ring
      - none
 
-The flow's slang front end is used with ``SYNTH_ARGS = -noabc`` so that the only technology mapping is the flow's own ABC pass. ``SYNTH_MEMORY_MAX_BITS`` is raised from 4096 to 4608 because the GF(2^9) inverse table of ``dorl_ecc_cor`` is a 512 x 9 constant ROM that becomes logic. Every RAM is a macro, so the limit admits nothing else. A macro missing from a block's list stops the flow's synthesis with an unknown module.
+The flow's slang front end is used with ``SYNTH_ARGS = -noabc`` so that the only technology mapping is the flow's own ABC pass. ``SYNTH_MEMORY_MAX_BITS`` is raised from 4096 to 4608 because the GF(2^9) inverse table of ``dorl_ecc_cor`` is a 512 x 9 constant ROM that becomes logic. Every RAM above 4096 bits is a macro, so the limit admits nothing else. A macro missing from a block's list stops the flow's synthesis with an unknown module.
 
 .. list-table:: Flow settings
    :header-rows: 1
@@ -252,7 +252,7 @@ The flow's slang front end is used with ``SYNTH_ARGS = -noabc`` so that the only
    * - corners
      - WC (SS, 0.63 V, 100 C) for synthesis and repair, WC and BC (FF, 0.77 V, 25 C) for analysis, with the single fakeram Liberty view in both
    * - floorplan
-     - 40 % core utilization (30 % for ``dorl_ingress_ring`` and 10 % for ``dorl_hash``), aspect ratio 1, macros placed by the flow with a 2 um halo and rows kept 3 um from a macro
+     - 40 % core utilization (10 % for ``dorl_hash``), aspect ratio 1, macros placed by the flow with a 2 um halo and rows kept 3 um from a macro
    * - pins
      - on every track of M4 and M5 (``PLACE_PINS_ARGS``)
    * - placement density
@@ -262,7 +262,7 @@ The flow's slang front end is used with ``SYNTH_ARGS = -noabc`` so that the only
    * - GDS
      - the fakeram and fakeregfile macros have no layout (``GDS_ALLOW_EMPTY``)
 
-``dorl_ingress_ring`` (9,830 ports) and ``dorl_hash`` (8,012 ports) have far more pins than their cells need perimeter. At two tracks between pins and 40 % utilization the flow's pin placement stops for want of positions, so both blocks place pins on every track and have a lower utilization.
+``dorl_hash`` (8,012 ports) has far more pins than its cells need perimeter. At two tracks between pins and 40 % utilization the flow's pin placement stops for want of positions, so pins go on every track and the block has a lower utilization. The ring ingress was laid out whole with 9,830 ports at 30 % before it was split. One ring port (``dorl_ingress_ring_port``) has 3,837 ports and about 5,000 um2 of cells, which at 40 % gives a perimeter with more than twice as many track positions as pins, so it keeps the default.
 
 With ``PNR_STAGE=finish``, ``syn/signoff.tcl`` is run on each block's final database, and ``syn/pnr_report.py`` then reads the block's reports and fails the block if any value is missing or cannot be parsed, if any net with two or more pins has no routed wire, if the detailed router reports a DRC violation, or if the worst setup or hold slack at WC or BC is negative. ``make gl_check`` follows the last block.
 
@@ -401,7 +401,7 @@ The table below was produced by ``make pnr BLOCK=NAME PNR_STAGE=finish`` through
 
 On commit fc0d8b5 ``dorl_stash`` failed hold at BC by 3.8 ps, because its notice input went straight into the write data of the notice queue's register file macro, which needs 50 ps of hold (``notice_i[51]`` into ``wdata_in[5]``). Every input of ``dorl_stash`` now enters a flop that loads in every cycle, and the queue is written from that register, so the block passes on commit 1e005f6.
 
-``dorl_ingress_ring`` on commit be82518, with registers on both sides of its FIFO macros, passed clock tree synthesis and was stopped in global routing to leave the machine to other runs. Its clock tree has an insertion delay of about 520 ps on the pin-bound die, hold repair still found 3,182 endpoints short, nearly all write data pins of the request FIFO macros (worst -128.8 ps before repair), and inserted 10,010 hold buffers, and the worst setup slack after clock tree synthesis was -22.6 ps. Its RTL changed after that commit (the initialization flag is registered at its input). On commit fbad85c, whose RTL of the block is the present one, the block stopped in clock tree synthesis. Hold repair found 2,199 endpoints short (worst -152.5 ps, again the write data of the request FIFO macros), inserted 7,632 hold buffers, and detailed placement could not place them at 30 % utilization. Setup repair left -63.3 ps on 1,181 endpoints into the same macros. After these two attempts the block is a listed miss, with the run of commit be82518 as its best. A register stage whose flops are placed beside each macro, or fewer and wider FIFO macros, would shorten the paths whose hold the clock insertion delay at the macros sets. The other blocks were not run on the present RTL, except ``dorl_cfg``.
+``dorl_ingress_ring`` on commit be82518, with registers on both sides of its FIFO macros, passed clock tree synthesis and was stopped in global routing to leave the machine to other runs. Its clock tree has an insertion delay of about 520 ps on the pin-bound die, hold repair still found 3,182 endpoints short, nearly all write data pins of the request FIFO macros (worst -128.8 ps before repair), and inserted 10,010 hold buffers, and the worst setup slack after clock tree synthesis was -22.6 ps. Its RTL changed after that commit (the initialization flag is registered at its input). On commit fbad85c the block stopped in clock tree synthesis. Hold repair found 2,199 endpoints short (worst -152.5 ps, again the write data of the request FIFO macros), inserted 7,632 hold buffers, and detailed placement could not place them at 30 % utilization. Setup repair left -63.3 ps on 1,181 endpoints into the same macros. After these two attempts the ring ingress was split into four copies of one port block, ``dorl_ingress_ring_port``, with its request FIFO in flops (the microarchitecture manual, Ring ingress), so no path ends at a macro write pin and the die is sized by the pins of one port. ``bash syn/synth.sh pnr dorl_ingress_ring_port`` on commit c07c54c gives 32,187 cells (5,014 um2) and 3,837 ports, with 482.9 ps of worst slack inside the block and 167.2 ps at its output ports. At the full size the slack is 563.6 ps inside and 167.2 ps at the outputs. The layout of the port block has not been run. The other blocks were not run on the present RTL, except ``dorl_cfg``.
 
 .. list-table:: Layout results (``make pnr BLOCK=NAME PNR_STAGE=finish``)
    :header-rows: 1
@@ -639,7 +639,7 @@ The times above are from one ``make formal`` with ``FORMAL_JOBS=2`` on eight cor
 Harness environments
 ~~~~~~~~~~~~~~~~~~~~
 
-``dorl_ring_credit_formal`` drives ``dorl_ingress_ring`` with unconstrained flits, headers, data, ready and configuration inputs. The sender model counts the credits returned and discards a flit sent without one, as the link rules do. The receiver holds 8 response credits at reset, gives one whenever it holds a free slot and frees the slots of received flits at will. The crossbar presents a response only in the cycle after ``rsp_ready_o``, with the port number of the ingress port. The request property needs supporting invariants to be inductive: the sender count equals the ingress credit mirror, the FIFO count equals the pointer distance and stays within the depth, the empty flag matches the count, and the head is valid while the encoder is busy. These are asserted in the same tasks.
+``dorl_ring_credit_formal`` drives ``dorl_ingress_ring`` with unconstrained flits, headers, data, ready and configuration inputs. The sender model counts the credits returned and discards a flit sent without one, as the link rules do. The receiver holds 8 response credits at reset, gives one whenever it holds a free slot and frees the slots of received flits at will. The crossbar presents a response only in the cycle after ``rsp_ready_o``, with the port number of the ingress port. The request property needs supporting invariants to be inductive: the sender count equals the ingress credit mirror, the count of flits behind the head register equals the pointer distance, the FIFO count is that count plus the head and stays within the depth, no flit waits behind an empty head, the empty flags match the counts, and the head is valid while the encoder is busy. These are asserted in the same tasks.
 
 ``dorl_trk_formal`` drives ``dorl_trk`` through its ports only, except in ``trk_count``. Requests come through a crossbar register that picks a port with ``acc_trk_o`` or ``acc_rsp_o`` and presents the request in the next cycle. Each port uses one source. The ops are read, full-line write, one-byte write, clean, clean-invalidate and invalidate, on four lines in two sets, and every waiting request has its own transaction number. A resend is sent only for a grant that its port has received and not yet used, and no release or stash is sent.
 

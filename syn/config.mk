@@ -1,7 +1,7 @@
 DORL_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
 # layout blocks at the pnr size: nickname, build, macros
-block.dorl_ingress_ring := ingress_ring ring fakeregfile_32x46
+block.dorl_ingress_ring_port := ingress_ring_port ring
 block.dorl_ingress_axi_port := ingress_axi_port axi fakeregfile_32x46
 block.dorl_hash := hash ring
 block.dorl_cfg := cfg ring
@@ -23,7 +23,6 @@ block.dorl_sop := sop ring
 
 # Blocks with thousands of ports and little logic are bound by their pins, not their cells, so
 # they are given a lower utilization to reach the perimeter that the pins need.
-utilization.dorl_ingress_ring := 30
 utilization.dorl_hash := 10
 
 BLOCK ?= dorl_trk_adm
