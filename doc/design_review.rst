@@ -1,7 +1,7 @@
 Dorab-LLC design review
 =======================
 
-The architecture was reviewed before design work by working concrete cases through it step by step: requests that meet on the same state, full queues, errors and resets in mid-operation, and a recount of its budgets. Each row below is a fault shown with a failing case, together with the fix that the design now carries and the test or run that covers it. Rows 14 to 19 came from a second pass over the revised plan. Tests are the named cases of ``dv/tests/tests.txt``, run by ``make test``, and the models run by ``make model``. Row 20 was found by the slice pipeline model. Rows 21 to 25 came from the review of the area, timing and layout revision, rows 26 to 30 from the review of the revised tracker and datapath structure written before it was built, rows 31 and 32 from the review of the pipelined set step, rows 35 to 37 from the review of the registered-boundary revision before it was built, rows 38 to 41 from a review of the boundaries as built, row 42 from the tracker proofs, and rows 43 to 46 from the review of the pipelined maintenance step written before it was built.
+The architecture was reviewed before design work by working concrete cases through it step by step: requests that meet on the same state, full queues, errors and resets in mid-operation, and a recount of its budgets. Each row below is a fault shown with a failing case, together with the fix that the design now carries and the test or run that covers it. Rows 14 to 19 came from a second pass over the revised plan. Tests are the named cases of ``dv/tests/tests.txt``, run by ``make test``, and the models run by ``make model``. Row 20 was found by the slice pipeline model. Rows 21 to 25 came from the review of the area, timing and layout revision, rows 26 to 30 from the review of the revised tracker and datapath structure written before it was built, rows 31 and 32 from the review of the pipelined set step, rows 35 to 37 from the review of the registered-boundary revision before it was built, rows 38 to 41 from a review of the boundaries as built, row 42 from the tracker proofs, rows 43 to 46 from the review of the pipelined maintenance step written before it was built, and row 47 from the review of the admission and ring ingress revision.
 
 .. list-table::
    :header-rows: 1
@@ -242,3 +242,8 @@ The architecture was reviewed before design work by working concrete cases throu
      - missed target (stated hold time)
      - The interface specification gives requests to other sets an allowance of at most 4 cycles for each covered line.
      - Top-level case maint_step_hold, whose reads of the four sets are other traffic for the steps of the other three
+   * - 47
+     - The ring ingress is laid out one port at a time, but ports 0 and 1 share one line encoder and ports 2 and 3 another. The encoder then sits outside the port block, and its want, grant and check signals have logic at both ends.
+     - missed target (timing, boundary rule)
+     - Fixed. Each port (``dorl_ingress_ring_port``) has its own encoder inside its block, and the turn rule between two ports is gone. ``dorl_ingress_ring`` holds only the four port instances and fills in the port number.
+     - ``bash syn/synth.sh pnr dorl_ingress_ring_port``, top-level cases bandwidth and random (ring). ``make boundary`` and the layout of the port block were not run on this change.

@@ -278,7 +278,7 @@ After ``rst_ni`` is released, each slice writes every tag entry invalid with cor
    * - APB
      - An access may start in the first cycle after release and completes normally.
    * - ring request
-     - After initialization the block returns eight request credits, one per cycle. A source sends nothing before it holds a credit.
+     - After initialization the block returns six request credits, one per cycle. A source sends nothing before it holds a credit.
    * - ring response
      - The block sends no flit before initialization ends. The receiver returns its response credits once the first request credit has been returned.
    * - AXI subordinate
@@ -311,7 +311,7 @@ Link credits
 
 Each ring port has a request link into the block and a response link out of it, both flow-controlled by credits. A flit is sent by asserting valid for one cycle, and each flit consumes one credit held by the sender.
 
-The block holds an 8-flit request FIFO per port (``RingFifoDepth``). It returns one request credit on ``ring_req_crd_o`` each time a flit leaves the FIFO, whether the flit was taken by a slice, refused or dropped. A flit that arrives while the source holds no credit (all credits returned so far already used) is discarded without entering the FIFO and is logged as a link error. Its credit is not returned.
+The block holds a 6-flit request FIFO per port (``RingFifoDepth``), so a source holds at most six request credits. It returns one request credit on ``ring_req_crd_o`` each time a flit leaves the FIFO, whether the flit was taken by a slice, refused or dropped. A flit that arrives while the source holds no credit (all credits returned so far already used) is discarded without entering the FIFO and is logged as a link error. Its credit is not returned.
 
 The block starts with no response credits and sends a response flit only while it holds one. The receiver may hand out at most eight response credits. A credit pulse that would raise the block's count above eight is ignored and logged as a link error.
 

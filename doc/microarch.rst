@@ -156,20 +156,38 @@ The ring request header is ``ring_req_hdr_t`` and the response header ``ring_rsp
 Inside the block
 ----------------
 
-Each ingress build turns its port protocol into line requests (``line_req_t``) with the write data encoded into two 275-bit codewords (``code_line_t``). Each pair of ring ports shares one ``dorl_ecc_enc``, and each AXI port has its own. An encoder takes one word per cycle. Every buffer that holds data keeps the codewords and checks them where the data leaves it. Responses (``line_rsp_t``) also carry codewords, and the port egress checks each word. A word found bad outside the data array turns the response into a poisoned one.
+Each ingress build turns its port protocol into line requests (``line_req_t``) with the write data encoded into two 275-bit codewords (``code_line_t``). Each ring port and each AXI port has its own ``dorl_ecc_enc``. An encoder takes one word per cycle. Every buffer that holds data keeps the codewords and checks them where the data leaves it. Responses (``line_rsp_t``) also carry codewords, and the port egress checks each word. A word found bad outside the data array turns the response into a poisoned one.
 
 Ring ingress
 ~~~~~~~~~~~~
 
-Each port has a request path (``dorl_ingress_ring_req`` with ``dorl_ingress_ring_fifo``) and a response path (``dorl_ingress_ring_rsp``).
+Each port is one ``dorl_ingress_ring_port`` with a request path (``dorl_ingress_ring_req`` with ``dorl_ingress_ring_fifo``) and a response path (``dorl_ingress_ring_rsp``). The four instances are the same module with no parameter, so the port is laid out once as a block. ``dorl_ingress_ring`` holds only the four instances and fills in the port number of each line request, which the port leaves at zero.
 
-Request flits are registered at the port and written into the 8-entry FIFO RAM in the next cycle. The macro needs about 50 ps of hold on its write pins, which a port cannot give without thousands of hold buffers, so the RAM is never written straight from the ports. The RAM output register is the head of the FIFO, and the parity checks, the field checks and the encoder work from it directly. A flit without data (a read or a maintenance request) that arrives while the FIFO and its input register are empty and the output register is free does not enter the RAM. It is checked on the port bus and loaded straight into the output register, which keeps an unloaded read at one ingress cycle. A flit that goes through the RAM is at the head three cycles after it arrives.
+The request FIFO holds ``RingFifoDepth`` (6) flits of 656 bits in flops, 3,936 bits in all, which is below the 4,096 bits above which a RAM becomes a macro. It is a head register with five entries behind it. A flit that arrives while the head is free, or is being popped with no flit behind it, is loaded straight into the head, and any other flit is written behind it, so a flit that finds the FIFO empty is at the head in the next cycle. The header and data parity of a flit are computed as it is loaded into the head and kept beside it, so the field checks and the encoder work from registers. The empty flag that selects between the port bus and the head is a register too. A flit without data (a read or a maintenance request) that arrives while the FIFO is empty and the output register is free does not enter the FIFO. It is checked on the port bus and loaded straight into the output register, which keeps an unloaded read at one ingress cycle.
 
-The output register holds the whole line request (``line_req_t``), so ``req_o`` leaves the block from flops and never from the RAM read data. A write stays at the head for two cycles. In the first, word 0 is encoded and the data, byte mask, poison bit and stash target are loaded from the head. In the second, word 1 is encoded and the head is popped. The request is valid from the third cycle. A read, a maintenance request and a refused flit leave the head in one cycle. The head is refilled from the RAM as soon as it is empty or popped, also while the output register waits for the crossbar.
+The depth covers the credit round trip at one flit per cycle. A flit that uses a credit is followed by the flit that uses the same credit again four cycles later, as the table shows for a flit that leaves the head at once. Six entries therefore keep a port at full rate with two cycles to spare for delay on the link.
 
-Ports 0 and 1 share one encoder, and ports 2 and 3 another (``dorl_ingress_ring_enc``). A write may start only in a cycle in which its port holds the pair's turn and the encoder is not taking word 1 of the other port's write. The turn is a register. It passes to the other port when that port has a write waiting and the holder has just started one or has none waiting, so a port writing alone keeps its rate of one line every three cycles, and two ports writing at once alternate at one line every four cycles each. The encoder input is selected by a one-hot register, and the FIFO empty flag that selects between the port bus and the FIFO head is a register too.
+.. list-table:: Request credit round trip
+   :header-rows: 1
 
-Data parity is checked on the RAM output, or on the port bus for a flit that skips the RAM. A bit flipped in the FIFO therefore ends in an error completion before any of the flit is encoded.
+   * - cycle
+     - event
+   * - 0
+     - the flit arrives and is written into the FIFO
+   * - 1
+     - the flit is at the head and leaves it
+   * - 2
+     - the credit is owed and the credit register is loaded
+   * - 3
+     - the credit pulse is on ``ring_req_crd_o``
+   * - 4
+     - the sender may send a flit with the returned credit
+
+The output register holds the whole line request (``line_req_t``), so ``req_o`` leaves the block from flops. A write stays at the head for two cycles. In the first, word 0 is encoded and the data, byte mask, poison bit and stash target are loaded from the head. In the second, word 1 is encoded and the head is popped. The request is valid from the third cycle. A read, a maintenance request and a refused flit leave the head in one cycle.
+
+Each port has its own encoder, whose input word is selected by the write state register. A write starts whenever the output register is free or is being taken, so a port writing alone sends a line every two cycles while the crossbar takes each request as it is offered.
+
+Data parity is checked on the FIFO head, or on the port bus for a flit that skips the FIFO. A bit flipped in the FIFO therefore ends in an error completion before any of the flit is encoded.
 
 The response crossbar may load a response for a port only in a cycle in which that port's ingress asserts ``rsp_ready_o``, a registered grant, and the ingress takes every response that arrives in the following cycle. Each grant holds one response credit until then. The ingress's own error completions use the cycles in which no granted response arrives, and a completion that had to wait holds back the next grant, so it is sent within two cycles of a credit being free.
 
@@ -206,7 +224,7 @@ A slice holds a valid response unchanged until it is taken, so the crossbar load
 Block boundaries
 ~~~~~~~~~~~~~~~~
 
-The ingress, the crossbars and each slice are laid out as separate blocks. On the axi build the ingress block is ``dorl_ingress_axi_port``, laid out once and placed four times, and ``dorl_ingress_axi`` is wiring. Every signal between blocks is driven from a flop or a macro output register through buffers only, or reaches only flops and macros through buffers on the receiving side. Every ready between blocks comes from a flop.
+The ingress, the crossbars and each slice are laid out as separate blocks. The ingress block is one port, ``dorl_ingress_ring_port`` on the ring build and ``dorl_ingress_axi_port`` on the axi build, laid out once and placed four times, and ``dorl_ingress_ring`` and ``dorl_ingress_axi`` are wiring. Every signal between blocks is driven from a flop or a macro output register through buffers only, or reaches only flops and macros through buffers on the receiving side. Every ready between blocks comes from a flop.
 
 .. list-table::
    :header-rows: 1
@@ -214,12 +232,12 @@ The ingress, the crossbars and each slice are laid out as separate blocks. On th
    * - boundary
      - signals
      - registered in
-   * - ring ports to ``dorl_ingress_ring``
+   * - ring ports to ``dorl_ingress_ring_port``
      - request flits
-     - the ingress (FIFO input register, or the output register through the checks for a flit that skips the RAM)
-   * - ``dorl_ingress_ring`` to ring ports
+     - the port (FIFO entries, or the output register through the checks for a flit that skips the FIFO)
+   * - ``dorl_ingress_ring_port`` to ring ports
      - response flits, request credits
-     - the ingress (port register, credit register)
+     - the port (port register, credit register)
    * - AXI ports to ``dorl_ingress_axi_port``
      - AR, AW
      - the port (skid register, or the burst and offer registers through the burst checks when the splitter is free)
@@ -231,7 +249,7 @@ The ingress, the crossbars and each slice are laid out as separate blocks. On th
      - the port (ready registers, B register, R register through the beat select)
    * - ingress to ``dorl_hash``
      - ``req_valid``, ``req``
-     - the ingress (ring output register, axi offer register). The axi port number is a constant filled in by ``dorl_ingress_axi``.
+     - the ingress (ring output register, axi offer register). The port number is a constant filled in by ``dorl_ingress_ring`` or ``dorl_ingress_axi``.
    * - ``dorl_hash`` to ingress
      - ``req_ready``
      - the crossbar (empty flag register of the port's skid register)
@@ -261,14 +279,14 @@ The ingress, the crossbars and each slice are laid out as separate blocks. On th
      - ``dorl_cfg`` (partition count register)
    * - ``dorl_cfg`` to ingress
      - ``init_done``
-     - the ingress (a capture register that loads in every cycle), because ``dorl_cfg`` forms the flag from the slices' flags
+     - ``dorl_cfg`` (initialization done register)
 
 Front-end latency
 ~~~~~~~~~~~~~~~~~
 
 An unloaded ring read spends one cycle in the ingress (port bus to output register), one in the request crossbar register, which it reaches through the empty skid register, one in the response crossbar register and one in the ring port register. The axi read uses the offer register, loaded together with the burst splitter's register, in place of the ingress output register and the R register in place of the port register. The whole hit path is counted under Hit latency below.
 
-A ring flit that enters the FIFO goes through its input register and the RAM. It is at the head three cycles after it arrives and can be valid at the output register one cycle after that.
+A ring flit that enters the FIFO is at the head one cycle after it arrives and can be valid at the output register one cycle after that.
 
 Slice
 -----

@@ -5,7 +5,7 @@ Dorab-LLC is a sliced, 16-way, 8 MiB shared last-level cache in SystemVerilog: e
 ```
    ring: 4 flit ports (512-bit, credits)      axi: 4 AXI4 subordinates (256-bit)
                      \                              /
-          dorl_ingress_ring                 dorl_ingress_axi (4 x dorl_ingress_axi_port)
+   dorl_ingress_ring (4 x dorl_ingress_ring_port)   dorl_ingress_axi (4 x dorl_ingress_axi_port)
                        | line requests     ^ line responses
                  dorl_hash: slice hash, request and response crossbars
                        |                   |
@@ -63,7 +63,7 @@ The first command prints its injected and corrected words. On commit fbad85c it 
 
 Sizes are package parameters. The default build is the full size. `+define+DORL_PNR` selects the pnr size (one slice of 512 sets and 8 ways, 256 KiB).
 
-The layout runs unit by unit, as the pnr size of the full block is past 40,000 cells. The blocks are `dorl_ingress_ring`, `dorl_ingress_axi_port` (one AXI subordinate port, laid out once for the four), `dorl_hash` (hash and both crossbars), `dorl_cfg`, `dorl_notice_arb`, the tracker units `dorl_trk_adm`, `dorl_trk_retry` (with `dorl_trk_count`), `dorl_trk_ent`, `dorl_trk_req` and `dorl_trk_rsp`, and the slice units `dorl_tagpipe` (with `dorl_part`), `dorl_data` (with the ECC units), `dorl_lbuf`, `dorl_evict`, `dorl_rspq`, `dorl_mem`, `dorl_stash`, `dorl_ras` and `dorl_sop`, each at the pnr size (`doc/implementation.rst`, Layout). `dorl_trk` and `dorl_ingress_axi` hold only instances and wiring.
+The layout runs unit by unit, as the pnr size of the full block is past 40,000 cells. The blocks are `dorl_ingress_ring_port` (one ring port, laid out once for the four), `dorl_ingress_axi_port` (one AXI subordinate port, laid out once for the four), `dorl_hash` (hash and both crossbars), `dorl_cfg`, `dorl_notice_arb`, the tracker units `dorl_trk_adm`, `dorl_trk_retry` (with `dorl_trk_count`), `dorl_trk_ent`, `dorl_trk_req` and `dorl_trk_rsp`, and the slice units `dorl_tagpipe` (with `dorl_part`), `dorl_data` (with the ECC units), `dorl_lbuf`, `dorl_evict`, `dorl_rspq`, `dorl_mem`, `dorl_stash`, `dorl_ras` and `dorl_sop`, each at the pnr size (`doc/implementation.rst`, Layout). `dorl_trk`, `dorl_ingress_ring` and `dorl_ingress_axi` hold only instances and wiring.
 
 ## Measured results
 
@@ -85,7 +85,7 @@ Measured on both builds with seed 1 by the measurement cases (`latency`, `bandwi
 
 The rows above come from the `.ci/run` of commit a392f44, except the `ecc_words` counts, which come from the RTL before the tracker blocks. The `correction_1bit`, `correction_2bit` and `correction_3bit` cases were run again on commit fbad85c and gave the same counts on both builds. The `ecc_words` cases were started on that commit and stopped before they finished, so their counts are still those of the earlier RTL. Together the two builds injected 1,354, 1,416 and 1,426 words of weight 1, 2 and 3 in those earlier runs.
 
-Synthesis of each unit alone (`bash syn/synth.sh SIZE MODULE`, Yosys with OpenSTA at the WC corner, no wire parasitics) at 575 MHz has no failing endpoint in any layout block. Cells are those of the unit in `make synth-pnr` on commit 1e005f6. The slack inside a unit is that of its paths between its own flops and macros, measured on each unit's change before it was merged into that commit (`dorl_mem` on commit be82518, whose RTL it shares, and `dorl_trk_req` on commit fbad85c). Every unit keeps the 150 ps margin inside. The worst path of `dorl_trk_req` at the full size runs from the request input, on the flop side of its boundary, straight into the write data of its payload RAMs. The full size of `dorl_ingress_ring`, `dorl_hash` and `dorl_ingress_axi_port` was not run on this RTL.
+Synthesis of each unit alone (`bash syn/synth.sh SIZE MODULE`, Yosys with OpenSTA at the WC corner, no wire parasitics) at 575 MHz has no failing endpoint in any layout block. Cells are those of the unit in `make synth-pnr` on commit 1e005f6. The slack inside a unit is that of its paths between its own flops and macros, measured on each unit's change before it was merged into that commit (`dorl_mem` on commit be82518, whose RTL it shares, and `dorl_trk_req` on commit fbad85c). Every unit keeps the 150 ps margin inside. The worst path of `dorl_trk_req` at the full size runs from the request input, on the flop side of its boundary, straight into the write data of its payload RAMs. The full size of `dorl_hash` and `dorl_ingress_axi_port` was not run on this RTL.
 
 | unit | cells (pnr) | slack inside, pnr / full |
 |---|---|---|
@@ -105,7 +105,7 @@ Synthesis of each unit alone (`bash syn/synth.sh SIZE MODULE`, Yosys with OpenST
 | `dorl_stash` | 584 | 214.8 / 214.8 ps |
 | `dorl_notice_arb` | 802 | 1,161.3 / 882.8 ps |
 | `dorl_cfg` | 8,977 | 214.8 / 214.8 ps |
-| `dorl_ingress_ring` | 36,212 | 214.8 ps (pnr) |
+| `dorl_ingress_ring_port` | 32,187 (the unit alone, commit c07c54c) | 482.9 / 563.6 ps |
 | `dorl_hash` | 16,354 | 229.6 ps (pnr) |
 | `dorl_ingress_axi_port` | 28,108 (a quarter of `dorl_ingress_axi`) | 214.8 ps (pnr) |
 
@@ -115,7 +115,7 @@ The output ports of a unit are on the flop side of their boundary, which the con
 
 `make synth` on commit be82518 (the RTL before the entry, channel, data array, line buffer, response port and step changes) gives the full size 2,135,578 cells and 2,308 macros. The slice alone fails 575 MHz by 108.0 ps on 39 endpoints, all in the tracker, from an entry's state into the tag request arbiter of `dorl_trk_req`. The whole design with the slice timing model has no failing endpoint and a worst slack of 122.5 ps, from the request crossbar's output register into `req_i` of each slice. `make synth` was not run on the present RTL.
 
-`make pnr BLOCK=NAME PNR_STAGE=finish` took `dorl_stash` and `dorl_ras` (commit 1e005f6), `dorl_notice_arb` (commit bba67d4), `dorl_mem` (commit be82518) and `dorl_cfg` (commit fbad85c), all on the present RTL, through the whole flow with every net routed, no router DRC violation and positive setup slack at WC and hold slack at BC (`doc/implementation.rst`, Layout). `dorl_ingress_ring` stopped in clock tree synthesis on its hold buffers at the FIFO macros (Known issues). The other blocks were not run on this RTL. `make gl_check` passed on the `make synth-pnr` netlist of commit 1e005f6: the RAM mapping comparison of all eleven wrapper sizes, every control output known after reset from unknown state, and a ring write answered with an ok completion after 39 cycles and its read-back with the written data after 13 cycles.
+`make pnr BLOCK=NAME PNR_STAGE=finish` took `dorl_stash` and `dorl_ras` (commit 1e005f6), `dorl_notice_arb` (commit bba67d4), `dorl_mem` (commit be82518) and `dorl_cfg` (commit fbad85c), all on the present RTL, through the whole flow with every net routed, no router DRC violation and positive setup slack at WC and hold slack at BC (`doc/implementation.rst`, Layout). The ring ingress stopped twice in clock tree synthesis on hold buffers at its FIFO macros, and its new port block `dorl_ingress_ring_port`, which has no macros, has not been run (Known issues). The other blocks were not run on this RTL. `make gl_check` passed on the `make synth-pnr` netlist of commit 1e005f6: the RAM mapping comparison of all eleven wrapper sizes, every control output known after reset from unknown state, and a ring write answered with an ok completion after 39 cycles and its read-back with the written data after 13 cycles.
 
 ## Continuous integration
 
@@ -151,7 +151,7 @@ The longest items were `unit-trk-full` and `unit-trk-pnr` (838 s of CPU time eac
 - Timing at 575 MHz meets the clock but not its 150 ps margin. `make synth-pnr` (commit 1e005f6) has no failing endpoint and a worst slack of 131.6 ps, inside the tracker (an entry's state into a credit arbiter of `dorl_trk_rsp`). Each entry now gives its credit request as one flop per port, and the whole tracker alone (`bash syn/synth.sh pnr dorl_trk`) has 539.7 ps on that path, but `make synth-pnr` was not run on the present RTL. The tracker alone fails by 51.8 ps from its `req_i` input through admission into the entry registers, under the flop-side port budget (`doc/design_review.rst`, row 40), `dorl_trk_retry` alone has 129.4 ps from `req_src_i` into the reservation rank register, and the outputs of `dorl_sop` alone have 119.1 ps (`mrange_valid_o`) and 136.9 ps (`sop_set_o`). `make synth` was last run on commit be82518, before the changes that removed the pnr-size failures, and there the slice fails by 108.0 ps in the tracker and the whole design has 122.5 ps at the slices' `req_i`. Both are the second attempt at the registered-boundary structure.
 - `make boundary` (ring build, commit 1e005f6) lists 4 port buses with logic at both ends, all in the admission of a new request: `adm_valid_o` and `adm_trk_o` of `dorl_trk_retry`, `adm_clear_o` of `dorl_trk_adm` and `adm_wr_mask_o` of `dorl_trk_req` (`doc/design_review.rst`, row 40). The axi build's whole-design synthesis was stopped before it finished on this commit, so its boundary list was not taken.
 - The output ports of a unit timed alone miss the 150 ps margin where they are driven straight from a register file macro (about 80 ps against the 300 ps flop-side budget), because the macro's clock-to-output is 218 ps.
-- Layout passed for `dorl_stash`, `dorl_ras`, `dorl_notice_arb`, `dorl_mem` and `dorl_cfg` on the present RTL. `dorl_ingress_ring` misses after two attempts: on commit fbad85c it stopped in clock tree synthesis, where 7,632 hold buffers for 2,199 endpoints at its FIFO macro write data (worst -152.5 ps) could not be placed and -63.3 ps of setup slack was left, and its best run (commit be82518, earlier RTL) passed clock tree synthesis with 10,010 hold buffers and -22.6 ps of setup slack (`doc/implementation.rst`, Layout). The other thirteen blocks have not been through the flow on this RTL. `make synth` was not run on this RTL.
+- Layout passed for `dorl_stash`, `dorl_ras`, `dorl_notice_arb`, `dorl_mem` and `dorl_cfg` on the present RTL. The ring ingress missed layout twice as one block of four ports, on hold at the write data of its FIFO macros (`doc/implementation.rst`, Layout). It is now laid out as one port, `dorl_ingress_ring_port`, with its request FIFO in flops, and that block has not been through the flow. The other thirteen blocks have not been through the flow on this RTL. `make synth` was not run on this RTL.
 - The whole-design cell count rose to 298,598 at the pnr size (`make synth-pnr`, commit 1e005f6) with the output registers, skid buffers and capture registers of the registered boundaries. The cell budgets of the area revision stay missed and are not worked on for their own sake (`doc/implementation.rst`).
 - Formal proofs (`make formal`): the ring credit properties and the tracker count invariants are proved. The tracker ordering and nothing-lost tasks, with the tag pipeline's read hit op now in the harness, are bounded at 15 to 19 cycles, and a cover found no full round of retry, grant, resend, fill and answer within 25 cycles, so the depths do not cover two rounds. `abc pdr` did not close `trk_order_line_write` in 600 s (`doc/implementation.rst`, Formal proofs).
 - The rumur models finish within five minutes only after cuts: the two-port pipeline checks run with three requests, which leaves out a later request of the running port behind the stalled one (`doc/models.rst`).
