@@ -154,7 +154,7 @@ module dorl_ingress_ring_req
       .empty_o(fifo_empty)
   );
 
-  // field checks, on the port flit while the FIFO is empty
+  // field checks on the port flit and on the head
   assign port_refuse = port_hdr_ok && !(port_data_ok && fields_ok(
       flit_hdr_i.opcode,
       flit_hdr_i.size,
