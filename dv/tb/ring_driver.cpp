@@ -24,7 +24,7 @@ enum RingKind { kKindData = 0, kKindComp, kKindRetry, kKindGrant };
 enum RingStatus { kStsOk = 0, kStsErr, kStsMemErr };
 
 constexpr uint64_t kTxnHold = 8000;
-constexpr int kRequestCredits = 8;
+constexpr int kRequestCredits = 6;
 constexpr int kResponseCredits = 8;
 constexpr uint64_t kResendMargin = 64;
 constexpr uint64_t kErrorWindow = 64;
@@ -296,7 +296,7 @@ void RingPort::response_phase() {
   if (crd_fire_) {
     if (!seen_credit_) rsp_due_ += kResponseCredits;
     seen_credit_ = true;
-    if (++credits_ > kRequestCredits) fail("ring port %d holds %d request credits, more than eight", port_, credits_);
+    if (++credits_ > kRequestCredits) fail("ring port %d holds %d request credits, more than %d", port_, credits_, kRequestCredits);
   }
   if (rsp_fire_) {
     if (block_credits_ <= 0) {
