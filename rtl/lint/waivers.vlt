@@ -11,5 +11,3 @@ lint_off -rule UNUSEDPARAM -file "*rtl/ecc/dorl_ecc_tbl_pkg.sv"
 
 // the decode functions of a tracker entry read only some fields of its state
 lint_off -rule UNUSEDSIGNAL -file "*rtl/slice/dorl_trk_entry_pkg.sv"
-
-// the read hit op channel is tied off until the tag pipeline drives it
