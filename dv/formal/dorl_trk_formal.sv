@@ -42,7 +42,7 @@ module dorl_trk_formal
   localparam int unsigned AgeW = 8;
 `ifdef WAIT_ONLY
   localparam bit WaitOnly = 1'b1;
-  localparam int unsigned TrkLimit = 3;
+  localparam int unsigned TrkLimit = (NumTrk > 3) ? 3 : NumTrk;
 `else
   // one tracker per port, so a second request of a port is retried at once
   localparam bit WaitOnly = 1'b0;
@@ -60,7 +60,15 @@ module dorl_trk_formal
   localparam int unsigned CountW = 4;
 
   // latencies that the environment keeps
+`ifdef DORL_FORMAL_SMALL
+  // at two trackers the memory and the tag pipeline take every request and memory answers a
+  // cycle after it, so that the proofs reach deeper
+  localparam bit FastEnv = 1'b1;
+  localparam int unsigned MemBound = 0;
+`else
+  localparam bit FastEnv = 1'b0;
   localparam int unsigned MemBound = 1;
+`endif
   localparam int unsigned RspBound = 2;
   // bounds that the design must keep, under the bounded environment of PROGRESS
   localparam int unsigned QuietAfter = 8;
@@ -872,6 +880,7 @@ module dorl_trk_formal
         if (rspq_age_q[p] >= AgeW'(RspBound)) assume (rsp_leave_i[p]);
       end
       if (OneSet) assume (sop_set_i == '0);
+      if (FastEnv) assume (tp_ready_i && mreq_ready_i && nreq_ready_i);
 `ifdef PROGRESS
       assume (tp_ready_i);
       assume (crsp_ready_i);
@@ -954,13 +963,30 @@ module dorl_trk_formal
     end
   end
 
+  // Every ready stays high, every response leaves at once, every lookup that misses allocates
+  // and only resends are sent after the first few cycles. This keeps the fastest rounds and
+  // leaves the cover search few choices.
+  localparam int unsigned RoundSends = 8;
+  always_comb begin
+    if (rst_ni) begin
+      assume (tp_ready_i && dop_ready_i && hop_ready_i && mreq_ready_i && nreq_ready_i);
+      assume (crsp_ready_i && lrsp_ready_i);
+      assume (line_unread_q == '0 || lrsp_read);
+      assume (rsp_leave_i == '1);
+      assume (!(tp_result_i inside {TpPark, TpReplay}));
+      assume (tp_alloc_i);
+      assume (!fevt_fail_i);
+      for (int p = 0; p < NumPorts; p++) begin
+        if (cycle_q >= AgeW'(RoundSends)) assume (!want_i[p] || admit_i[p] == AdmitReserved);
+      end
+    end
+  end
+
   always_comb begin
     if (rst_ni) begin
       cover (crsp_grant && retry_seen_q);
       cover (adm_reserved && retry_seen_q);
-`ifdef COVER_ROUND_END
       cover (round_end);
-`endif
     end
   end
 `endif

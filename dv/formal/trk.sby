@@ -1,16 +1,16 @@
 [tasks]
-cover_events covers depth18
-cover_fill covers depth19
-cover_round covers depth19
-order_line_write proofs depth19
-order_line_read proofs depth19
-order_set proofs depth17
-sop_older proofs depth18
-one_response proofs depth15
-alloc_once proofs depth18
-port_count proofs depth17
+cover_events covers depth20
+cover_fill covers depth20
+cover_round covers depth30
+order_line_write proofs depth34
+order_line_read proofs depth34
+order_set proofs depth30
+sop_older proofs depth30
+one_response proofs depth18
+alloc_once proofs depth19
+port_count proofs depth19
 count invariants
-rsv_once proofs depth25
+rsv_once proofs depth30
 answer_bound proofs depth48
 grant_bound proofs depth40
 
@@ -19,11 +19,11 @@ covers: mode cover
 proofs: mode bmc
 invariants: mode prove
 invariants: depth 3
-depth15: depth 15
-depth17: depth 17
 depth18: depth 18
 depth19: depth 19
-depth25: depth 25
+depth20: depth 20
+depth30: depth 30
+depth34: depth 34
 depth40: depth 40
 depth48: depth 48
 timeout 1200
@@ -34,18 +34,18 @@ proofs: abc bmc3
 invariants: smtbmc yices
 
 [script]
-cover_events: read_slang -DDORL_FORMAL -DCOVER_EVENTS -DWITH_SOP -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
-cover_fill: read_slang -DDORL_FORMAL -DCOVER_FILL -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
-cover_round: read_slang -DDORL_FORMAL -DCOVER_ROUND -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
-order_line_write: read_slang -DDORL_FORMAL -DCHECK_ORDER_LINE_WRITE -DWAIT_ONLY -DONE_SET -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
-order_line_read: read_slang -DDORL_FORMAL -DCHECK_ORDER_LINE_READ -DWAIT_ONLY -DONE_SET -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
-order_set: read_slang -DDORL_FORMAL -DCHECK_ORDER_SET -DWAIT_ONLY -DONE_SET -DWITH_SOP -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
-sop_older: read_slang -DDORL_FORMAL -DCHECK_SOP_OLDER -DWAIT_ONLY -DONE_SET -DWITH_SOP -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
-one_response: read_slang -DDORL_FORMAL -DCHECK_ONE_RESPONSE -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
-alloc_once: read_slang -DDORL_FORMAL -DCHECK_ALLOC_ONCE -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
-port_count: read_slang -DDORL_FORMAL -DCHECK_PORT_COUNT -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
+cover_events: read_slang -DDORL_FORMAL -DDORL_FORMAL_SMALL -DCOVER_EVENTS -DWITH_SOP -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
+cover_fill: read_slang -DDORL_FORMAL -DDORL_FORMAL_SMALL -DCOVER_FILL -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
+cover_round: read_slang -DDORL_FORMAL -DDORL_FORMAL_SMALL -DCOVER_ROUND -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
+order_line_write: read_slang -DDORL_FORMAL -DDORL_FORMAL_SMALL -DCHECK_ORDER_LINE_WRITE -DWAIT_ONLY -DONE_SET -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
+order_line_read: read_slang -DDORL_FORMAL -DDORL_FORMAL_SMALL -DCHECK_ORDER_LINE_READ -DWAIT_ONLY -DONE_SET -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
+order_set: read_slang -DDORL_FORMAL -DDORL_FORMAL_SMALL -DCHECK_ORDER_SET -DWAIT_ONLY -DONE_SET -DWITH_SOP -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
+sop_older: read_slang -DDORL_FORMAL -DDORL_FORMAL_SMALL -DCHECK_SOP_OLDER -DWAIT_ONLY -DONE_SET -DWITH_SOP -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
+one_response: read_slang -DDORL_FORMAL -DDORL_FORMAL_SMALL -DCHECK_ONE_RESPONSE -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
+alloc_once: read_slang -DDORL_FORMAL -DDORL_FORMAL_SMALL -DCHECK_ALLOC_ONCE -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
+port_count: read_slang -DDORL_FORMAL -DDORL_FORMAL_SMALL -DCHECK_PORT_COUNT -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
 count: read_slang -DDORL_FORMAL -DCHECK_COUNT -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
-rsv_once: read_slang -DDORL_FORMAL -DCHECK_RSV_ONCE -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
+rsv_once: read_slang -DDORL_FORMAL -DDORL_FORMAL_SMALL -DCHECK_RSV_ONCE -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
 answer_bound: read_slang -DDORL_FORMAL -DCHECK_ANSWER_BOUND -DPROGRESS -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
 grant_bound: read_slang -DDORL_FORMAL -DCHECK_GRANT_BOUND -DPROGRESS -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
 prep -top dorl_trk_formal

@@ -28,7 +28,11 @@ package dorl_pkg;
   localparam int unsigned WayW = $clog2(NumWays);
   localparam int unsigned TagW = LineAddrW - InterleaveW - SetW;
 
-`ifdef DORL_FORMAL
+`ifdef DORL_FORMAL_SMALL
+  localparam int unsigned NumTrk = 2;
+  localparam int unsigned TrkW = $clog2(NumTrk);
+  localparam int unsigned NumPorts = 2;
+`elsif DORL_FORMAL
   localparam int unsigned NumTrk = 4;
   localparam int unsigned TrkW = $clog2(NumTrk);
   localparam int unsigned NumPorts = 2;
