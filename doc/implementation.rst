@@ -554,7 +554,7 @@ At the WC corner without wire parasitics the slice alone fails 575 MHz with a wo
 Formal proofs
 -------------
 
-``make formal`` runs the SymbiYosys tasks of ``dv/formal`` on the small configuration selected by ``DORL_FORMAL`` in ``dorl_pkg``, which has 2 slices, 4 sets, 2 ways, 4 trackers, 2 ports and 2 sources per port. Each harness instantiates one unit, drives its inputs from a model of the units around it and states one property per task as immediate assertions. The design's own assertions are not compiled (``DORL_ASSERT_ON`` is left undefined), because Yosys reads only immediate assertions.
+``make formal`` runs the SymbiYosys tasks of ``dv/formal`` on the small configuration selected by ``DORL_FORMAL`` in ``dorl_pkg``, which has 2 slices, 4 sets, 2 ways, 4 trackers, 2 ports and 2 sources per port. The tracker tasks other than ``trk_count``, ``trk_rsv_once``, ``trk_answer_bound`` and ``trk_grant_bound`` also define ``DORL_FORMAL_SMALL``, which cuts the trackers to 2. That is the smallest number at which a full retry round takes place, since one port's request must hold a tracker while another request is retried. The sources stay at 2 per port because the tracker indexes a source by its port and source numbers side by side, and one source per port would leave the source field without bits. The harness sends from one source per port. Each harness instantiates one unit, drives its inputs from a model of the units around it and states one property per task as immediate assertions. The design's own assertions are not compiled (``DORL_ASSERT_ON`` is left undefined), because Yosys reads only immediate assertions.
 
 The tasks run in parallel, one per core (``FORMAL_JOBS`` overrides the count), and each is stopped after 1,200 s. ``dv/formal/run.sh`` prints one line per task with its result and run time: proved (k-induction), bounded at depth N (no failure in the first N cycles after reset), every cover reached within depth N, or FAILED with the solver status. The run fails on any failure, undecided result, error or time-out. A task listed in ``dv/formal/known_failures.txt`` with its reason prints KNOWN and does not fail the run, and a listed task that passes fails it, so the list stays current. The list is empty.
 
@@ -579,12 +579,12 @@ The tasks run in parallel, one per core (``FORMAL_JOBS`` overrides the count), a
      - 383 s
    * - ``trk_order_line_write``
      - Write-class requests to one line are decided (a tag result other than ``TpPark`` or ``TpReplay``) in admission order.
-     - bounded at depth 19
-     - 146 s
+     - bounded at depth 34
+     - 205 s
    * - ``trk_order_line_read``
      - A read is never decided while an older write-class request to its line is undecided.
-     - bounded at depth 19
-     - 155 s
+     - bounded at depth 34
+     - 194 s
    * - ``trk_order_set``
      - Requests to one set are decided in admission order, and a request admitted while a set-level step holds its set is not decided until the step ends (Dorab-LLC microarchitecture, Line and set order).
      - bounded at depth 17
@@ -595,12 +595,12 @@ The tasks run in parallel, one per core (``FORMAL_JOBS`` overrides the count), a
      - 117 s
    * - ``trk_one_response``
      - Every answer on the control and line-buffer channels, every read answered by the data array and every read hit op of the tag pipeline belongs to a waiting request and ends it, a retry goes only to a request that allowed one, a completion goes to a live tracker unless the request was refused, and each decision is for a live undecided tracker.
-     - bounded at depth 15
-     - 128 s
+     - bounded at depth 18
+     - 176 s
    * - ``trk_alloc_once``
      - A tracker is never allocated while its request is still unanswered.
-     - bounded at depth 18
-     - 111 s
+     - bounded at depth 25
+     - 177 s
    * - ``trk_port_count``
      - A new request is admitted only while its port holds fewer trackers than ``trk_limit`` and at least one tracker of the slice is neither live nor reserved.
      - bounded at depth 17
@@ -628,13 +628,13 @@ The tasks run in parallel, one per core (``FORMAL_JOBS`` overrides the count), a
    * - ``trk_cover_fill``
      - A line-buffer answer and a fill written valid occur within 19 cycles.
      - every cover reached within depth 19
-     - 107 s
+     - 16 s
    * - ``trk_cover_round``
-     - A grant that follows a retry and the admission of the resend on it both occur within 19 cycles.
-     - every cover reached within depth 19
-     - 105 s
+     - A grant that follows a retry, the admission of the resend on it, and the answer of that resend after an allocating miss and an OK fill occur within 31 cycles.
+     - every cover reached within depth 31
+     - 185 s
 
-The times above are from one ``make formal`` with ``FORMAL_JOBS=2`` on eight cores shared with other jobs at a load average between 37 and 43, which makes every task several times slower than in an unloaded run. Reading and preparing the design takes one to two minutes of each time. Every cover of ``trk_cover_events`` is reached by cycle 14, the read hit op in cycle 7 and the one that waited in cycle 8.
+The times of the tasks at two trackers are from ``dv/formal/run.sh`` with two tasks at a time on eight cores shared with other jobs at a load average between 10 and 17. The other times are from one ``make formal`` with ``FORMAL_JOBS=2`` at a load average between 37 and 43, which makes every task several times slower than in an unloaded run. Reading and preparing the design takes one to two minutes of each time. Every cover of ``trk_cover_events`` is reached by cycle 14, the read hit op in cycle 7 and the one that waited in cycle 8.
 
 Harness environments
 ~~~~~~~~~~~~~~~~~~~~
@@ -654,9 +654,9 @@ The tag pipeline model answers every accepted request three cycles later and hol
 Every result carries back the response credit flag and port of its request. A read lookup that hits and holds a credit has its data op formed by the model, which sets ``data_op`` in the result, unless a read hit op formed earlier is still waiting and is not taken in that cycle. The op is offered to the data array in the cycle of the result and waits in the model's op register while ``hop_ready_i`` is low. A read lookup whose result forms no op hands its credit back through the result, as in the tag pipeline.
 
 
-The data array takes one op per cycle, a read hit op of the tag pipeline ahead of the tracker's op, so ``dop_ready_i`` is held low in a cycle in which a hit op is taken. Every op is reported with a clean status two cycles later. A read hit op or a ``DoRdRsp`` answers its request when it is taken and counts in its port's response queue. Memory reads and no-allocate writes are answered two cycles after acceptance, with an OK or error status chosen at will. A response queue returns a credit at most three cycles after it takes a response. Set-level steps open on a free slot and a set that no open slot holds, wait for ``sop_older_o`` to fall from the second cycle after the open, and close at will.
+The data array takes one op per cycle, a read hit op of the tag pipeline ahead of the tracker's op, so ``dop_ready_i`` is held low in a cycle in which a hit op is taken. Every op is reported with a clean status two cycles later. A read hit op or a ``DoRdRsp`` answers its request when it is taken and counts in its port's response queue. Memory reads and no-allocate writes are answered two cycles after acceptance, with an OK or error status chosen at will. At two trackers the tag pipeline and the memory take every request in the cycle it is offered, and memory answers one cycle after acceptance, so that the bounded tasks reach deeper. A response queue returns a credit at most three cycles after it takes a response. Set-level steps open on a free slot and a set that no open slot holds, wait for ``sop_older_o`` to fall from the second cycle after the open, and close at will.
 
-The ordering tasks admit with ``AdmitWait`` only and a ``trk_limit`` of 3, and they send every request and every set-level step to set 0 (``ONE_SET``), so that the two lines of that set meet on every request. The other tasks also retry, grant and resend, with a ``trk_limit`` of 1 so that a second request of a port is retried at once, and ``rsv_timeout`` is 6 cycles. The two progress tasks hold every ready high, never allocate, hit, park or replay a lookup and send no request after cycle 8, so that every wait ends within the proof. The grant bound of 16 cycles is close to the worst case, and with 12 cycles ``trk_grant_bound`` fails.
+The ordering tasks admit with ``AdmitWait`` only and a ``trk_limit`` of 2, and they send every request and every set-level step to set 0 (``ONE_SET``), so that the two lines of that set meet on every request. The other tasks also retry, grant and resend, with a ``trk_limit`` of 1 so that a second request of a port is retried at once, and ``rsv_timeout`` is 6 cycles. The two progress tasks hold every ready high, never allocate, hit, park or replay a lookup and send no request after cycle 8, so that every wait ends within the proof. The grant bound of 16 cycles is close to the worst case, and with 12 cycles ``trk_grant_bound`` fails.
 
 The answer bound is counted from the registered stages that a request passes under this environment. A read miss and a no-allocate write take the same stages, through the memory read or the memory write channel.
 
@@ -690,7 +690,9 @@ A request that waits for nothing is therefore answered in cycle 14. Each port ho
 
 ``trk_count`` reads the count registers of ``dorl_trk_retry`` and the entry fields they count by hierarchical name, all in one block of the harness. It is proved by k-induction at depth 3 with these supporting invariants, asserted in the same task: no tracker is both live and reserved, each source's reservation count equals its reservations, the ranks of one source's reservations are distinct and below that count, and the free and per-port flags agree with the counts. The port flags are compared from the second cycle on, because they take ``trk_limit`` a cycle after reset.
 
-``trk_cover_round`` follows the steps of a round. A round begins with a retry and ends with the answer of a resend that was admitted after that retry, missed with allocation and received an OK fill.
+``trk_cover_round`` follows the steps of a round. A round begins with a retry and ends with the answer of a resend that was admitted after that retry, missed with allocation and received an OK fill. The cover holds every ready high, lets every response leave its queue at once, allocates every miss, never parks or replays and sends nothing but resends from cycle 8 on. This keeps the fastest rounds and leaves the search few choices. In the trace found, the retry is answered in cycle 8, the grant leaves in cycle 14, the resend is admitted in cycle 17 and answered in cycle 30. A round therefore takes 22 cycles from its retry, and the first one ends in cycle 30, so two rounds need a depth of 60.
+
+No bounded tracker task reaches two rounds. The ordering tasks reach 28 to 34 cycles, about one round, but they admit with ``AdmitWait`` only and so contain no retry. The tasks with retries stop inside the first round: a retry, grant and resend fit within their depths, but not the answer of the resend. At these depths each further cycle of a task with retries takes at least twice as long as the one before, and the step of ``trk_port_count`` from depth 20 to 21 took more than 200 s after 13 s for the first 20. ``trk_rsv_once`` stays at four trackers, where it reaches depth 25, because at two trackers the step from depth 23 to 24 did not finish within two minutes. ``abc pdr`` did not close ``trk_order_line_write`` at two trackers within five minutes, with or without signal correspondence applied to the model first.
 
 ``dorl_tagpipe_formal`` drives ``dorl_tagpipe`` from four tracker models. A model sends a lookup (read or full-line write, two tags in two sets) only when no tracker of its set waits for a result, holds the way of a ``TpMissAlloc`` busy and later fills it valid with the same tag. Partition writes, set-level requests and victim-buffer releases are not driven. The row check is the function ``tag_twice`` of ``dorl_formal_pkg``, which the tag array checker ``dorl_tag_check`` also uses.
 

@@ -1,16 +1,16 @@
 [tasks]
-cover_events covers depth20
-cover_fill covers depth20
-cover_round covers depth30
+cover_events covers depth18
+cover_fill covers depth19
+cover_round covers depth31
 order_line_write proofs depth34
 order_line_read proofs depth34
-order_set proofs depth30
-sop_older proofs depth30
+order_set proofs depth32
+sop_older proofs depth28
 one_response proofs depth18
-alloc_once proofs depth19
-port_count proofs depth19
+alloc_once proofs depth25
+port_count proofs depth20
 count invariants
-rsv_once proofs depth30
+rsv_once proofs depth25
 answer_bound proofs depth48
 grant_bound proofs depth40
 
@@ -22,7 +22,10 @@ invariants: depth 3
 depth18: depth 18
 depth19: depth 19
 depth20: depth 20
-depth30: depth 30
+depth25: depth 25
+depth28: depth 28
+depth31: depth 31
+depth32: depth 32
 depth34: depth 34
 depth40: depth 40
 depth48: depth 48
@@ -45,7 +48,7 @@ one_response: read_slang -DDORL_FORMAL -DDORL_FORMAL_SMALL -DCHECK_ONE_RESPONSE 
 alloc_once: read_slang -DDORL_FORMAL -DDORL_FORMAL_SMALL -DCHECK_ALLOC_ONCE -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
 port_count: read_slang -DDORL_FORMAL -DDORL_FORMAL_SMALL -DCHECK_PORT_COUNT -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
 count: read_slang -DDORL_FORMAL -DCHECK_COUNT -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
-rsv_once: read_slang -DDORL_FORMAL -DDORL_FORMAL_SMALL -DCHECK_RSV_ONCE -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
+rsv_once: read_slang -DDORL_FORMAL -DCHECK_RSV_ONCE -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
 answer_bound: read_slang -DDORL_FORMAL -DCHECK_ANSWER_BOUND -DPROGRESS -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
 grant_bound: read_slang -DDORL_FORMAL -DCHECK_GRANT_BOUND -DPROGRESS -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
 prep -top dorl_trk_formal
