@@ -587,12 +587,12 @@ The tasks run in parallel, one per core (``FORMAL_JOBS`` overrides the count), a
      - 194 s
    * - ``trk_order_set``
      - Requests to one set are decided in admission order, and a request admitted while a set-level step holds its set is not decided until the step ends (Dorab-LLC microarchitecture, Line and set order).
-     - bounded at depth 17
-     - 108 s
+     - bounded at depth 32
+     - 172 s
    * - ``trk_sop_older``
      - ``sop_older_o`` of a step is low only when every tracker that was live in its set at the open event, the one admitted in that cycle included, has been answered.
-     - bounded at depth 18
-     - 117 s
+     - bounded at depth 28
+     - 217 s
    * - ``trk_one_response``
      - Every answer on the control and line-buffer channels, every read answered by the data array and every read hit op of the tag pipeline belongs to a waiting request and ends it, a retry goes only to a request that allowed one, a completion goes to a live tracker unless the request was refused, and each decision is for a live undecided tracker.
      - bounded at depth 18
@@ -689,6 +689,10 @@ The answer bound is counted from the registered stages that a request passes und
 A request that waits for nothing is therefore answered in cycle 14. Each port holds at most one tracker or reservation and no request is sent after cycle 8, so a request waits for at most one older request of its line or set, admitted a cycle before it at the latest. That request is answered in cycle 13, the younger lookup leaves two cycles after that answer instead of in cycle 1, and the younger request is answered in cycle 28. The bound is 28 cycles. With 27 the task fails in cycle 32, in exactly this case. A tracker's age is checked only while it is live, because the age register is cleared in the cycle after the answer.
 
 ``trk_count`` reads the count registers of ``dorl_trk_retry`` and the entry fields they count by hierarchical name, all in one block of the harness. It is proved by k-induction at depth 3 with these supporting invariants, asserted in the same task: no tracker is both live and reserved, each source's reservation count equals its reservations, the ranks of one source's reservations are distinct and below that count, and the free and per-port flags agree with the counts. The port flags are compared from the second cycle on, because they take ``trk_limit`` a cycle after reset.
+
+The harness learns of an expiry from ``rsv_timeout_o``, a cycle after the reservation was cleared, so ``trk_port_count`` takes a reservation whose expiry shows in the same cycle as free.
+
+At two trackers the reservation table of ``dorl_trk_rsv`` reads a row's arm time in the cycle in which it writes that time, because the sweep comes back to a row every second cycle. The check then uses the row's previous content, and a reservation can expire 4 cycles after its grant left the slice instead of ``rsv_timeout`` + 1 or more. This cannot happen at three or more trackers. No task checks the earliest expiry, so the tasks at two trackers also see these early expiries.
 
 ``trk_cover_round`` follows the steps of a round. A round begins with a retry and ends with the answer of a resend that was admitted after that retry, missed with allocation and received an OK fill. The cover holds every ready high, lets every response leave its queue at once, allocates every miss, never parks or replays and sends nothing but resends from cycle 8 on. This keeps the fastest rounds and leaves the search few choices. In the trace found, the retry is answered in cycle 8, the grant leaves in cycle 14, the resend is admitted in cycle 17 and answered in cycle 30. A round therefore takes 22 cycles from its retry, and the first one ends in cycle 30, so two rounds need a depth of 60.
 

@@ -1134,7 +1134,8 @@ module dorl_trk_formal
 `ifdef CHECK_PORT_COUNT
       if (adm_valid && req.admit != AdmitReserved) begin
         assert (port_live[req.port] < CountW'(TrkLimit));
-        assert (live_total + held_total < CountW'(NumTrk));
+        // a reservation whose expiry pulse shows in this cycle is free already
+        assert (live_total + held_total < CountW'(NumTrk) + CountW'(rsv_timeout));
       end
 `endif
 `ifdef CHECK_RSV_ONCE

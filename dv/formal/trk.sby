@@ -8,7 +8,7 @@ order_set proofs depth32
 sop_older proofs depth28
 one_response proofs depth18
 alloc_once proofs depth25
-port_count proofs depth20
+port_count proofs depth30
 count invariants
 rsv_once proofs depth25
 answer_bound proofs depth48
@@ -21,9 +21,9 @@ invariants: mode prove
 invariants: depth 3
 depth18: depth 18
 depth19: depth 19
-depth20: depth 20
 depth25: depth 25
 depth28: depth 28
+depth30: depth 30
 depth31: depth 31
 depth32: depth 32
 depth34: depth 34
