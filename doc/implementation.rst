@@ -556,7 +556,7 @@ Formal proofs
 
 ``make formal`` runs the SymbiYosys tasks of ``dv/formal`` on the small configuration selected by ``DORL_FORMAL`` in ``dorl_pkg``, which has 2 slices, 4 sets, 2 ways, 4 trackers, 2 ports and 2 sources per port. The tracker tasks other than ``trk_count``, ``trk_rsv_once``, ``trk_answer_bound`` and ``trk_grant_bound`` also define ``DORL_FORMAL_SMALL``, which cuts the trackers to 2. That is the smallest number at which a full retry round takes place, since one port's request must hold a tracker while another request is retried. The sources stay at 2 per port because the tracker indexes a source by its port and source numbers side by side, and one source per port would leave the source field without bits. The harness sends from one source per port. Each harness instantiates one unit, drives its inputs from a model of the units around it and states one property per task as immediate assertions. The design's own assertions are not compiled (``DORL_ASSERT_ON`` is left undefined), because Yosys reads only immediate assertions.
 
-The tasks run in parallel, one per core (``FORMAL_JOBS`` overrides the count), and each is stopped after 1,200 s. ``dv/formal/run.sh`` prints one line per task with its result and run time: proved (k-induction), bounded at depth N (no failure in the first N cycles after reset), every cover reached within depth N, or FAILED with the solver status. The run fails on any failure, undecided result, error or time-out. A task listed in ``dv/formal/known_failures.txt`` with its reason prints KNOWN and does not fail the run, and a listed task that passes fails it, so the list stays current. The list is empty.
+The tasks run in parallel, one per core (``FORMAL_JOBS`` overrides the count), and each is stopped after 1,200 s. ``dv/formal/run.sh`` prints one line per task with its result and run time: proved (k-induction), bounded at depth N (no failure in the first N cycles after reset), every cover reached within depth N, or FAILED with the solver status. The run fails on any failure, undecided result, error or time-out. A task listed in ``dv/formal/known_failures.txt`` with its reason prints KNOWN and does not fail the run, and a listed task that passes fails it, so the list stays current. The list holds ``trk_rsv_once_small``.
 
 .. list-table:: Properties
    :header-rows: 1
@@ -603,8 +603,8 @@ The tasks run in parallel, one per core (``FORMAL_JOBS`` overrides the count), a
      - 177 s
    * - ``trk_port_count``
      - A new request is admitted only while its port holds fewer trackers than ``trk_limit`` and at least one tracker of the slice is neither live nor reserved.
-     - bounded at depth 17
-     - 83 s
+     - bounded at depth 24
+     - 240 s
    * - ``trk_count``
      - The registered free count and per-port counts of ``dorl_trk_retry`` equal the population counts of the entries and reservations in every cycle.
      - proved
@@ -613,6 +613,10 @@ The tasks run in parallel, one per core (``FORMAL_JOBS`` overrides the count), a
      - Resends admitted on reservations and expiries never outnumber the grants that have left the response queues before them, so no reservation is used twice, both used and expired in one cycle, or expired before its grant has left.
      - bounded at depth 25
      - 48 s
+   * - ``trk_rsv_once_small``
+     - The property of ``trk_rsv_once`` at two trackers.
+     - FAILED in cycle 22, listed as a known failure
+     - 22 s
    * - ``trk_answer_bound``
      - With every ready high, lookups never allocated, hit, parked or replayed, memory answering after two cycles and no new request after cycle 8, every admitted request is answered within 28 cycles.
      - bounded at depth 48
@@ -696,7 +700,7 @@ At two trackers the reservation table of ``dorl_trk_rsv`` reads a row's arm time
 
 ``trk_cover_round`` follows the steps of a round. A round begins with a retry and ends with the answer of a resend that was admitted after that retry, missed with allocation and received an OK fill. The cover holds every ready high, lets every response leave its queue at once, allocates every miss, never parks or replays and sends nothing but resends from cycle 8 on. This keeps the fastest rounds and leaves the search few choices. In the trace found, the retry is answered in cycle 8, the grant leaves in cycle 14, the resend is admitted in cycle 17 and answered in cycle 30. A round therefore takes 22 cycles from its retry, and the first one ends in cycle 30, so two rounds need a depth of 60.
 
-No bounded tracker task reaches two rounds. The ordering tasks reach 28 to 34 cycles, about one round, but they admit with ``AdmitWait`` only and so contain no retry. The tasks with retries stop inside the first round: a retry, grant and resend fit within their depths, but not the answer of the resend. At these depths each further cycle of a task with retries takes at least twice as long as the one before, and the step of ``trk_port_count`` from depth 20 to 21 took more than 200 s after 13 s for the first 20. ``trk_rsv_once`` stays at four trackers, where it reaches depth 25, because at two trackers the step from depth 23 to 24 did not finish within two minutes. ``abc pdr`` did not close ``trk_order_line_write`` at two trackers within five minutes, with or without signal correspondence applied to the model first.
+No bounded tracker task reaches two rounds. The ordering tasks reach 28 to 34 cycles, about one round, but they admit with ``AdmitWait`` only and so contain no retry. The tasks with retries stop inside the first round: a retry, grant and resend fit within their depths, but not the answer of the resend. At these depths each further cycle of a task with retries takes at least twice as long as the one before. ``trk_rsv_once`` stays at four trackers, where it holds to depth 25. At two trackers the same property (``trk_rsv_once_small``) fails in cycle 22. There an early expiry clears a port's reservation while its resend is on its way, and the resend is admitted on the port's next reservation, whose grant has not yet left the slice (README, Known issues). ``abc pdr`` did not close ``trk_order_line_write`` at two trackers within five minutes, with or without signal correspondence applied to the model first.
 
 ``dorl_tagpipe_formal`` drives ``dorl_tagpipe`` from four tracker models. A model sends a lookup (read or full-line write, two tags in two sets) only when no tracker of its set waits for a result, holds the way of a ``TpMissAlloc`` busy and later fills it valid with the same tag. Partition writes, set-level requests and victim-buffer releases are not driven. The row check is the function ``tag_twice`` of ``dorl_formal_pkg``, which the tag array checker ``dorl_tag_check`` also uses.
 

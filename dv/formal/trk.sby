@@ -8,9 +8,10 @@ order_set proofs depth32
 sop_older proofs depth28
 one_response proofs depth18
 alloc_once proofs depth25
-port_count proofs depth30
+port_count proofs depth24
 count invariants
 rsv_once proofs depth25
+rsv_once_small proofs depth23
 answer_bound proofs depth48
 grant_bound proofs depth40
 
@@ -21,9 +22,10 @@ invariants: mode prove
 invariants: depth 3
 depth18: depth 18
 depth19: depth 19
+depth23: depth 23
+depth24: depth 24
 depth25: depth 25
 depth28: depth 28
-depth30: depth 30
 depth31: depth 31
 depth32: depth 32
 depth34: depth 34
@@ -49,6 +51,7 @@ alloc_once: read_slang -DDORL_FORMAL -DDORL_FORMAL_SMALL -DCHECK_ALLOC_ONCE -I r
 port_count: read_slang -DDORL_FORMAL -DDORL_FORMAL_SMALL -DCHECK_PORT_COUNT -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
 count: read_slang -DDORL_FORMAL -DCHECK_COUNT -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
 rsv_once: read_slang -DDORL_FORMAL -DCHECK_RSV_ONCE -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
+rsv_once_small: read_slang -DDORL_FORMAL -DDORL_FORMAL_SMALL -DCHECK_RSV_ONCE -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
 answer_bound: read_slang -DDORL_FORMAL -DCHECK_ANSWER_BOUND -DPROGRESS -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
 grant_bound: read_slang -DDORL_FORMAL -DCHECK_GRANT_BOUND -DPROGRESS -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
 prep -top dorl_trk_formal

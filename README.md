@@ -158,7 +158,7 @@ The longest items were `unit-trk-full` and `unit-trk-pnr` (838 s of CPU time eac
 - The miss-stream memory bandwidth is below the 32 B/cycle per slice of the memory port. A fill or tag update reads the tag row before writing it, so a miss takes four tag-RAM slots instead of three, and the memory port checks a read's line one cycle before it decides it. On the axi build the four 32-byte subordinate ports shared by eight slices bound the figure at 16 B/cycle per slice.
 - A maintenance set step with N covered lines holds its set for at most 32 + 2 × N cycles (64 for a full set) only while it is the only step of its slice with covered lines. Steps that stream together share one marker release and one line read every two cycles, so four full sets swept together are held for up to 160 cycles (`doc/interface.rst`, Maintenance operations). `maint_step_hold` times four full sets swept together, but no case times a step alone against its 64 cycles.
 - A victim read of a clean does not write its corrected words back into the array, and an uncorrectable word it finds does not poison the line that stays cached, so the next read of the line finds and counts the same error again, and a way can be retired after one correctable error (`doc/design_review.rst`, rows 44 and 45).
-- A resend can take a later reservation of its source whose grant has not yet left the slice, when the source's earlier reservation expired while the resend was on its way. If that tracker is granted again before the first grant leaves, the new reservation is armed early. A generation bit in a spare `txn` bit of the grant would close it.
+- A resend can take a later reservation of its source whose grant has not yet left the slice, when the source's earlier reservation expired while the resend was on its way. If that tracker is granted again before the first grant leaves, the new reservation is armed early. A generation bit in a spare `txn` bit of the grant would close it. The proof task `trk_rsv_once_small` reaches this case in cycle 22 at two trackers, where the reservation table expires a reservation early (`doc/implementation.rst`, Formal proofs).
 - Mutants (`dv/mutants/mutants.tsv`, deliberate test bugs applied to copies only): rows 23 and 34 left the table because their lines are gone, and row 42 was drawn for the stash unit in their place, so 30 rows stand. Row 42 is caught by `stash`, row 30 is waived with its reason, row 4 is proved equivalent by eqy, and row 28 is caught by `axi_turn`.
 - `.ci/run` misses its time limits. On an idle eight-core machine it took 2,154 s and 16,691 s of CPU time (Continuous integration), so it would take at least 8,350 s on two cores, past 120 minutes. The tracker testbench builds with `--timing` (838 s of CPU time per size) and the mutant rows (4,963 s) are the largest parts after the cases.
 - The `ecc_words` counts come from the RTL before the tracker blocks and were not rerun, because each ring case takes about 50 minutes. `make measure` itself was not run on this RTL.
