@@ -608,11 +608,11 @@ The tasks run in parallel, one per core (``FORMAL_JOBS`` overrides the count), a
    * - ``trk_count``
      - The registered free count and per-port counts of ``dorl_trk_retry`` equal the population counts of the entries and reservations in every cycle.
      - proved
-     - 162 s
+     - 24 s
    * - ``trk_rsv_once``
      - Resends admitted on reservations and expiries never outnumber the grants that have left the response queues before them, so no reservation is used twice, both used and expired in one cycle, or expired before its grant has left.
      - bounded at depth 25
-     - 48 s
+     - 26 s
    * - ``trk_rsv_once_small``
      - The property of ``trk_rsv_once`` at two trackers.
      - FAILED in cycle 22, listed as a known failure
@@ -628,7 +628,7 @@ The tasks run in parallel, one per core (``FORMAL_JOBS`` overrides the count), a
    * - ``trk_cover_events``
      - Two write-class requests of one line, a read behind a write, a step opened on a busy set, a request admitted behind an open step, a retry, a grant, a hit, a merge, a victim read, a read answered by the data array and a read hit op of the tag pipeline, taken at once and after a wait, all occur within 18 cycles.
      - every cover reached within depth 18
-     - 167 s
+     - 28 s
    * - ``trk_cover_fill``
      - A line-buffer answer and a fill written valid occur within 19 cycles.
      - every cover reached within depth 19
@@ -638,7 +638,7 @@ The tasks run in parallel, one per core (``FORMAL_JOBS`` overrides the count), a
      - every cover reached within depth 31
      - 185 s
 
-The times of the tasks at two trackers are from ``dv/formal/run.sh`` with two tasks at a time on eight cores shared with other jobs at a load average between 10 and 17. The other times are from one ``make formal`` with ``FORMAL_JOBS=2`` at a load average between 37 and 43, which makes every task several times slower than in an unloaded run. Reading and preparing the design takes one to two minutes of each time. Every cover of ``trk_cover_events`` is reached by cycle 14, the read hit op in cycle 7 and the one that waited in cycle 8.
+The times of the tracker tasks other than ``trk_answer_bound`` and ``trk_grant_bound`` are from ``dv/formal/run.sh`` with one or two tasks at a time on eight cores shared with other jobs at a load average between 10 and 17. The other times are from one ``make formal`` with ``FORMAL_JOBS=2`` at a load average between 37 and 43, which makes every task several times slower than in an unloaded run. Reading and preparing the design takes one to two minutes of each time. Every cover of ``trk_cover_events`` is reached by cycle 14, the read hit op in cycle 7 and the one that waited in cycle 8.
 
 Harness environments
 ~~~~~~~~~~~~~~~~~~~~
