@@ -593,6 +593,10 @@ The tasks run in parallel, one per core (``FORMAL_JOBS`` overrides the count), a
      - ``sop_older_o`` of a step is low only when every tracker that was live in its set at the open event, the one admitted in that cycle included, has been answered.
      - bounded at depth 28
      - 217 s
+   * - ``trk_order_set_retry``
+     - The property of ``trk_order_set`` with retries, grants and resends.
+     - bounded at depth 28
+     - 164 s
    * - ``trk_one_response``
      - Every answer on the control and line-buffer channels, every read answered by the data array and every read hit op of the tag pipeline belongs to a waiting request and ends it, a retry goes only to a request that allowed one, a completion goes to a live tracker unless the request was refused, and each decision is for a live undecided tracker.
      - bounded at depth 18
@@ -604,7 +608,7 @@ The tasks run in parallel, one per core (``FORMAL_JOBS`` overrides the count), a
    * - ``trk_port_count``
      - A new request is admitted only while its port holds fewer trackers than ``trk_limit`` and at least one tracker of the slice is neither live nor reserved.
      - bounded at depth 24
-     - 240 s
+     - 290 s
    * - ``trk_count``
      - The registered free count and per-port counts of ``dorl_trk_retry`` equal the population counts of the entries and reservations in every cycle.
      - proved
@@ -660,7 +664,7 @@ Every result carries back the response credit flag and port of its request. A re
 
 The data array takes one op per cycle, a read hit op of the tag pipeline ahead of the tracker's op, so ``dop_ready_i`` is held low in a cycle in which a hit op is taken. Every op is reported with a clean status two cycles later. A read hit op or a ``DoRdRsp`` answers its request when it is taken and counts in its port's response queue. Memory reads and no-allocate writes are answered two cycles after acceptance, with an OK or error status chosen at will. At two trackers the tag pipeline and the memory take every request in the cycle it is offered, and memory answers one cycle after acceptance, so that the bounded tasks reach deeper. A response queue returns a credit at most three cycles after it takes a response. Set-level steps open on a free slot and a set that no open slot holds, wait for ``sop_older_o`` to fall from the second cycle after the open, and close at will.
 
-The ordering tasks admit with ``AdmitWait`` only and a ``trk_limit`` of 2, and they send every request and every set-level step to set 0 (``ONE_SET``), so that the two lines of that set meet on every request. The other tasks also retry, grant and resend, with a ``trk_limit`` of 1 so that a second request of a port is retried at once, and ``rsv_timeout`` is 6 cycles. The two progress tasks hold every ready high, never allocate, hit, park or replay a lookup and send no request after cycle 8, so that every wait ends within the proof. The grant bound of 16 cycles is close to the worst case, and with 12 cycles ``trk_grant_bound`` fails.
+The ordering tasks other than ``trk_order_set_retry`` admit with ``AdmitWait`` only and a ``trk_limit`` of 2, and they send every request and every set-level step to set 0 (``ONE_SET``), so that the two lines of that set meet on every request. The other tasks also retry, grant and resend, with a ``trk_limit`` of 1 so that a second request of a port is retried at once, and ``rsv_timeout`` is 6 cycles. The two progress tasks hold every ready high, never allocate, hit, park or replay a lookup and send no request after cycle 8, so that every wait ends within the proof. The grant bound of 16 cycles is close to the worst case, and with 12 cycles ``trk_grant_bound`` fails.
 
 The answer bound is counted from the registered stages that a request passes under this environment. A read miss and a no-allocate write take the same stages, through the memory read or the memory write channel.
 
@@ -700,7 +704,7 @@ At two trackers the reservation table of ``dorl_trk_rsv`` reads a row's arm time
 
 ``trk_cover_round`` follows the steps of a round. A round begins with a retry and ends with the answer of a resend that was admitted after that retry, missed with allocation and received an OK fill. The cover holds every ready high, lets every response leave its queue at once, allocates every miss, never parks or replays and sends nothing but resends from cycle 8 on. This keeps the fastest rounds and leaves the search few choices. In the trace found, the retry is answered in cycle 8, the grant leaves in cycle 14, the resend is admitted in cycle 17 and answered in cycle 30. A round therefore takes 22 cycles from its retry, and the first one ends in cycle 30, so two rounds need a depth of 60.
 
-No bounded tracker task reaches two rounds. The ordering tasks reach 28 to 34 cycles, about one round, but they admit with ``AdmitWait`` only and so contain no retry. The tasks with retries stop inside the first round: a retry, grant and resend fit within their depths, but not the answer of the resend. At these depths each further cycle of a task with retries takes at least twice as long as the one before. ``trk_rsv_once`` stays at four trackers, where it holds to depth 25. At two trackers the same property (``trk_rsv_once_small``) fails in cycle 22. There an early expiry clears a port's reservation while its resend is on its way, and the resend is admitted on the port's next reservation, whose grant has not yet left the slice (README, Known issues). ``abc pdr`` did not close ``trk_order_line_write`` at two trackers within five minutes, with or without signal correspondence applied to the model first.
+No bounded tracker task reaches two rounds. The ordering tasks with ``AdmitWait`` only reach 28 to 34 cycles, about one round, but contain no retry. ``trk_order_set_retry`` checks the set order, which with ``ONE_SET`` contains both line orders, under retries, grants and resends. It and the other tasks with retries stop inside the first round. A retry, a grant and the admission of the resend fit within their depths, but the answer of the resend does not. At these depths each further cycle of a task with retries takes at least twice as long as the one before. ``trk_rsv_once`` stays at four trackers, where it holds to depth 25. At two trackers the same property (``trk_rsv_once_small``) fails in cycle 22. There an early expiry clears a port's reservation while its resend is on its way, and the resend is admitted on the port's next reservation, whose grant has not yet left the slice (README, Known issues). ``abc pdr`` did not close ``trk_order_line_write`` at two trackers within five minutes, with or without signal correspondence applied to the model first.
 
 ``dorl_tagpipe_formal`` drives ``dorl_tagpipe`` from four tracker models. A model sends a lookup (read or full-line write, two tags in two sets) only when no tracker of its set waits for a result, holds the way of a ``TpMissAlloc`` busy and later fills it valid with the same tag. Partition writes, set-level requests and victim-buffer releases are not driven. The row check is the function ``tag_twice`` of ``dorl_formal_pkg``, which the tag array checker ``dorl_tag_check`` also uses.
 
