@@ -131,7 +131,7 @@ The output ports of a unit are on the flop side of their boundary, which the con
 | `unit-ecc`, `unit-tagpipe-SIZE`, `unit-trk-SIZE` | one unit testbench at one size | |
 | `mutant-ID` | `dv/mutants/run_mutants.sh --row ID`, one row of `dv/mutants/mutants.tsv` | the build or unit testbench that the row runs |
 
-Items start in order of their own cost plus that of the longest item that waits for them, so the builds and the unit testbenches lead. The costs are read from `.ci/costs.txt`, which `.ci/costs.sh` generates from the status files of a run and which is used for nothing but this order. Every item writes `build/ci/ITEM.log` and `build/ci/ITEM.status` (exit code, wall time and CPU time). After the pool the case, mutant and proof verdicts are collected, a case, row or task that left no result fails, and `coverage` reads the data of the same builds and unit runs. A top-level case may run 1,200 s (2,400 s inside a mutant row), a mutant row 2,400 s and a proof task 450 s. A mutant row stops at the first case that fails, and a kill needs that case's own FAIL summary.
+Items start in order of their own cost plus that of the longest item that waits for them, so the builds and the unit testbenches lead. The costs are read from `.ci/costs.txt`, which `.ci/costs.sh` generates from the status files of a run and which is used for nothing but this order. Every item writes `build/ci/ITEM.log` and `build/ci/ITEM.status` (exit code, wall time and CPU time). After the pool the case, mutant and proof verdicts are collected, a case, row or task that left no result fails, and `coverage` reads the data of the same builds and unit runs. A top-level case may run 1,200 s (2,400 s inside a mutant row), a mutant row 2,400 s and a proof task 1,260 s. A mutant row stops at the first case that fails, and a kill needs that case's own FAIL summary.
 
 `.ci/run` of commit a392f44 in a clean clone with an empty HOME, on an otherwise idle machine with eight cores, passed in 2,154 s with 16,691 s of CPU time. Every item passed: 142 top-level cases (74 ring, 68 axi), every proof task as listed in `doc/implementation.rst` (Formal proofs), the five unit testbench items, and the 29 mutant rows (27 caught, row 4 proved equivalent and row 30 waived). `coverage` found 99.3 % of lines and 99.2 % of branches and 145 cover points hit, none missed.
 
