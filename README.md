@@ -153,7 +153,7 @@ The longest items were `unit-trk-full` and `unit-trk-pnr` (838 s of CPU time eac
 - The output ports of a unit timed alone miss the 150 ps margin where they are driven straight from a register file macro (about 80 ps against the 300 ps flop-side budget), because the macro's clock-to-output is 218 ps.
 - Layout passed for `dorl_stash`, `dorl_ras`, `dorl_notice_arb`, `dorl_mem` and `dorl_cfg` on the present RTL. `dorl_ingress_ring` misses after two attempts: on commit fbad85c it stopped in clock tree synthesis, where 7,632 hold buffers for 2,199 endpoints at its FIFO macro write data (worst -152.5 ps) could not be placed and -63.3 ps of setup slack was left, and its best run (commit be82518, earlier RTL) passed clock tree synthesis with 10,010 hold buffers and -22.6 ps of setup slack (`doc/implementation.rst`, Layout). The other thirteen blocks have not been through the flow on this RTL. `make synth` was not run on this RTL.
 - The whole-design cell count rose to 298,598 at the pnr size (`make synth-pnr`, commit 1e005f6) with the output registers, skid buffers and capture registers of the registered boundaries. The cell budgets of the area revision stay missed and are not worked on for their own sake (`doc/implementation.rst`).
-- Formal proofs (`make formal`): the ring credit properties and the tracker count invariants are proved. At two trackers a full round of retry, grant, resend, fill and answer is covered, ending in cycle 30 and taking 22 cycles from its retry, but no tracker task is bounded at two rounds (60 cycles). The ordering tasks reach 28 to 34 cycles with no retry in their environment, and the tasks with retries, the set order among them, reach 18 to 28 cycles, inside the first round. `abc pdr` did not close `trk_order_line_write` at four trackers in 600 s, nor it, `trk_alloc_once` or `trk_port_count` at two trackers in five to ten minutes (`doc/implementation.rst`, Formal proofs).
+- Formal proofs (`make formal`): the ring credit properties and the tracker count invariants are proved. At two trackers a full round of retry, grant, resend, fill and answer is covered, ending in cycle 30 and taking 22 cycles from its retry, but no tracker task is bounded at two rounds (60 cycles). The ordering tasks reach 28 to 34 cycles with no retry in their environment, and the tasks with retries, the set order among them, reach 18 to 28 cycles, inside the first round. `abc pdr` closed none of `trk_order_line_write` (in 600 s at four trackers and in five minutes at two), `trk_alloc_once` or `trk_port_count` (in ten minutes at two trackers) (`doc/implementation.rst`, Formal proofs).
 - The rumur models finish within five minutes only after cuts: the two-port pipeline checks run with three requests, which leaves out a later request of the running port behind the stalled one (`doc/models.rst`).
 - The miss-stream memory bandwidth is below the 32 B/cycle per slice of the memory port. A fill or tag update reads the tag row before writing it, so a miss takes four tag-RAM slots instead of three, and the memory port checks a read's line one cycle before it decides it. On the axi build the four 32-byte subordinate ports shared by eight slices bound the figure at 16 B/cycle per slice.
 - A maintenance set step with N covered lines holds its set for at most 32 + 2 × N cycles (64 for a full set) only while it is the only step of its slice with covered lines. Steps that stream together share one marker release and one line read every two cycles, so four full sets swept together are held for up to 160 cycles (`doc/interface.rst`, Maintenance operations). `maint_step_hold` times four full sets swept together, but no case times a step alone against its 64 cycles.
