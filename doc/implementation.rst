@@ -642,7 +642,7 @@ The tasks run in parallel, one per core (``FORMAL_JOBS`` overrides the count), a
      - every cover reached within depth 31
      - 196 s
 
-The times of the tracker tasks other than ``trk_answer_bound`` and ``trk_grant_bound`` are from ``dv/formal/run.sh`` with one or two tasks at a time on eight cores shared with other jobs at a load average between 10 and 17. The other times are from one ``make formal`` with ``FORMAL_JOBS=2`` at a load average between 37 and 43, which makes every task several times slower than in an unloaded run. Reading and preparing the design takes one to two minutes of each time. Every cover of ``trk_cover_events`` is reached by cycle 14, the read hit op in cycle 7 and the one that waited in cycle 8.
+The times of the tracker tasks other than ``trk_answer_bound`` and ``trk_grant_bound`` are from ``dv/formal/run.sh`` with one or two tasks at a time on eight cores shared with other jobs at a load average between 8 and 17. The other times are from one ``make formal`` with ``FORMAL_JOBS=2`` at a load average between 37 and 43, which makes every task several times slower than in an unloaded run. Reading and preparing the design takes one to two minutes of each time. Every cover of ``trk_cover_events`` is reached by cycle 14, the read hit op in cycle 7 and the one that waited in cycle 8.
 
 Harness environments
 ~~~~~~~~~~~~~~~~~~~~
