@@ -585,9 +585,9 @@ At the WC corner without wire parasitics the slice alone fails 575 MHz with a wo
 Formal proofs
 -------------
 
-``make formal`` runs the SymbiYosys tasks of ``dv/formal`` on the small configuration selected by ``DORL_FORMAL`` in ``dorl_pkg``, which has 2 slices, 4 sets, 2 ways, 4 trackers, 2 ports and 2 sources per port. Each harness instantiates one unit, drives its inputs from a model of the units around it and states one property per task as immediate assertions. The design's own assertions are not compiled (``DORL_ASSERT_ON`` is left undefined), because Yosys reads only immediate assertions.
+``make formal`` runs the SymbiYosys tasks of ``dv/formal`` on the small configuration selected by ``DORL_FORMAL`` in ``dorl_pkg``, which has 2 slices, 4 sets, 2 ways, 4 trackers, 2 ports and 2 sources per port. The tracker tasks other than ``trk_count``, ``trk_rsv_once``, ``trk_answer_bound`` and ``trk_grant_bound`` also define ``DORL_FORMAL_SMALL``, which cuts the trackers to 2. That is the smallest number at which a full retry round takes place, since one port's request must hold a tracker while another request is retried. The sources stay at 2 per port because the tracker indexes a source by its port and source numbers side by side, and one source per port would leave the source field without bits. The harness sends from one source per port. Each harness instantiates one unit, drives its inputs from a model of the units around it and states one property per task as immediate assertions. The design's own assertions are not compiled (``DORL_ASSERT_ON`` is left undefined), because Yosys reads only immediate assertions.
 
-The tasks run in parallel, one per core (``FORMAL_JOBS`` overrides the count), and each is stopped after 1,200 s. ``dv/formal/run.sh`` prints one line per task with its result and run time: proved (k-induction), bounded at depth N (no failure in the first N cycles after reset), every cover reached within depth N, or FAILED with the solver status. The run fails on any failure, undecided result, error or time-out. A task listed in ``dv/formal/known_failures.txt`` with its reason prints KNOWN and does not fail the run, and a listed task that passes fails it, so the list stays current. The list is empty.
+The tasks run in parallel, one per core (``FORMAL_JOBS`` overrides the count), and each is stopped after 1,200 s. ``dv/formal/run.sh`` prints one line per task with its result and run time: proved (k-induction), bounded at depth N (no failure in the first N cycles after reset), every cover reached within depth N, or FAILED with the solver status. The run fails on any failure, undecided result, error or time-out. A task listed in ``dv/formal/known_failures.txt`` with its reason prints KNOWN and does not fail the run, and a listed task that passes fails it, so the list stays current. The list holds ``trk_rsv_once_small``.
 
 .. list-table:: Properties
    :header-rows: 1
@@ -610,40 +610,48 @@ The tasks run in parallel, one per core (``FORMAL_JOBS`` overrides the count), a
      - 383 s
    * - ``trk_order_line_write``
      - Write-class requests to one line are decided (a tag result other than ``TpPark`` or ``TpReplay``) in admission order.
-     - bounded at depth 19
-     - 146 s
+     - bounded at depth 34
+     - 214 s
    * - ``trk_order_line_read``
      - A read is never decided while an older write-class request to its line is undecided.
-     - bounded at depth 19
-     - 155 s
+     - bounded at depth 34
+     - 166 s
    * - ``trk_order_set``
      - Requests to one set are decided in admission order, and a request admitted while a set-level step holds its set is not decided until the step ends (Dorab-LLC microarchitecture, Line and set order).
-     - bounded at depth 17
-     - 108 s
+     - bounded at depth 32
+     - 158 s
    * - ``trk_sop_older``
      - ``sop_older_o`` of a step is low only when every tracker that was live in its set at the open event, the one admitted in that cycle included, has been answered.
-     - bounded at depth 18
-     - 117 s
+     - bounded at depth 28
+     - 213 s
+   * - ``trk_order_set_retry``
+     - The property of ``trk_order_set`` with retries, grants and resends.
+     - bounded at depth 28
+     - 209 s
    * - ``trk_one_response``
      - Every answer on the control and line-buffer channels, every read answered by the data array and every read hit op of the tag pipeline belongs to a waiting request and ends it, a retry goes only to a request that allowed one, a completion goes to a live tracker unless the request was refused, and each decision is for a live undecided tracker.
-     - bounded at depth 15
-     - 128 s
+     - bounded at depth 18
+     - 108 s
    * - ``trk_alloc_once``
      - A tracker is never allocated while its request is still unanswered.
-     - bounded at depth 18
-     - 111 s
+     - bounded at depth 25
+     - 151 s
    * - ``trk_port_count``
      - A new request is admitted only while its port holds fewer trackers than ``trk_limit`` and at least one tracker of the slice is neither live nor reserved.
-     - bounded at depth 17
-     - 83 s
+     - bounded at depth 24
+     - 182 s
    * - ``trk_count``
      - The registered free count and per-port counts of ``dorl_trk_retry`` equal the population counts of the entries and reservations in every cycle.
      - proved
-     - 162 s
+     - 24 s
    * - ``trk_rsv_once``
      - Resends admitted on reservations and expiries never outnumber the grants that have left the response queues before them, so no reservation is used twice, both used and expired in one cycle, or expired before its grant has left.
      - bounded at depth 25
-     - 48 s
+     - 26 s
+   * - ``trk_rsv_once_small``
+     - The property of ``trk_rsv_once`` at two trackers.
+     - FAILED in cycle 22, listed as a known failure
+     - 11 s
    * - ``trk_answer_bound``
      - With every ready high, lookups never allocated, hit, parked or replayed, memory answering after two cycles and no new request after cycle 8, every admitted request is answered within 28 cycles.
      - bounded at depth 48
@@ -655,17 +663,17 @@ The tasks run in parallel, one per core (``FORMAL_JOBS`` overrides the count), a
    * - ``trk_cover_events``
      - Two write-class requests of one line, a read behind a write, a step opened on a busy set, a request admitted behind an open step, a retry, a grant, a hit, a merge, a victim read, a read answered by the data array and a read hit op of the tag pipeline, taken at once and after a wait, all occur within 18 cycles.
      - every cover reached within depth 18
-     - 167 s
+     - 17 s
    * - ``trk_cover_fill``
      - A line-buffer answer and a fill written valid occur within 19 cycles.
      - every cover reached within depth 19
-     - 107 s
+     - 9 s
    * - ``trk_cover_round``
-     - A grant that follows a retry and the admission of the resend on it both occur within 19 cycles.
-     - every cover reached within depth 19
-     - 105 s
+     - A grant that follows a retry, the admission of the resend on it, and the answer of that resend after an allocating miss and an OK fill occur within 31 cycles.
+     - every cover reached within depth 31
+     - 196 s
 
-The times above are from one ``make formal`` with ``FORMAL_JOBS=2`` on eight cores shared with other jobs at a load average between 37 and 43, which makes every task several times slower than in an unloaded run. Reading and preparing the design takes one to two minutes of each time. Every cover of ``trk_cover_events`` is reached by cycle 14, the read hit op in cycle 7 and the one that waited in cycle 8.
+The times of the tracker tasks other than ``trk_answer_bound`` and ``trk_grant_bound`` are from ``dv/formal/run.sh`` with one or two tasks at a time on eight cores shared with other jobs at a load average between 8 and 17. The other times are from one ``make formal`` with ``FORMAL_JOBS=2`` at a load average between 37 and 43, which makes every task several times slower than in an unloaded run. Reading and preparing the design takes one to two minutes of each time. Every cover of ``trk_cover_events`` is reached by cycle 14, the read hit op in cycle 7 and the one that waited in cycle 8.
 
 Harness environments
 ~~~~~~~~~~~~~~~~~~~~
@@ -685,9 +693,9 @@ The tag pipeline model answers every accepted request three cycles later and hol
 Every result carries back the response credit flag and port of its request. A read lookup that hits and holds a credit has its data op formed by the model, which sets ``data_op`` in the result, unless a read hit op formed earlier is still waiting and is not taken in that cycle. The op is offered to the data array in the cycle of the result and waits in the model's op register while ``hop_ready_i`` is low. A read lookup whose result forms no op hands its credit back through the result, as in the tag pipeline.
 
 
-The data array takes one op per cycle, a read hit op of the tag pipeline ahead of the tracker's op, so ``dop_ready_i`` is held low in a cycle in which a hit op is taken. Every op is reported with a clean status two cycles later. A read hit op or a ``DoRdRsp`` answers its request when it is taken and counts in its port's response queue. Memory reads and no-allocate writes are answered two cycles after acceptance, with an OK or error status chosen at will. A response queue returns a credit at most three cycles after it takes a response. Set-level steps open on a free slot and a set that no open slot holds, wait for ``sop_older_o`` to fall from the second cycle after the open, and close at will.
+The data array takes one op per cycle, a read hit op of the tag pipeline ahead of the tracker's op, so ``dop_ready_i`` is held low in a cycle in which a hit op is taken. Every op is reported with a clean status two cycles later. A read hit op or a ``DoRdRsp`` answers its request when it is taken and counts in its port's response queue. Memory reads and no-allocate writes are answered two cycles after acceptance, with an OK or error status chosen at will. At two trackers the tag pipeline and the memory take every request in the cycle it is offered, and memory answers one cycle after acceptance, so that the bounded tasks reach deeper. A response queue returns a credit at most three cycles after it takes a response. Set-level steps open on a free slot and a set that no open slot holds, wait for ``sop_older_o`` to fall from the second cycle after the open, and close at will.
 
-The ordering tasks admit with ``AdmitWait`` only and a ``trk_limit`` of 3, and they send every request and every set-level step to set 0 (``ONE_SET``), so that the two lines of that set meet on every request. The other tasks also retry, grant and resend, with a ``trk_limit`` of 1 so that a second request of a port is retried at once, and ``rsv_timeout`` is 6 cycles. The two progress tasks hold every ready high, never allocate, hit, park or replay a lookup and send no request after cycle 8, so that every wait ends within the proof. The grant bound of 16 cycles is close to the worst case, and with 12 cycles ``trk_grant_bound`` fails.
+The ordering tasks other than ``trk_order_set_retry`` admit with ``AdmitWait`` only and a ``trk_limit`` of 2, and they send every request and every set-level step to set 0 (``ONE_SET``), so that the two lines of that set meet on every request. The other tasks also retry, grant and resend, with a ``trk_limit`` of 1 so that a second request of a port is retried at once, and ``rsv_timeout`` is 6 cycles. The two progress tasks hold every ready high, never allocate, hit, park or replay a lookup and send no request after cycle 8, so that every wait ends within the proof. The grant bound of 16 cycles is close to the worst case, and with 12 cycles ``trk_grant_bound`` fails.
 
 The answer bound is counted from the registered stages that a request passes under this environment. A read miss and a no-allocate write take the same stages, through the memory read or the memory write channel.
 
@@ -721,7 +729,13 @@ A request that waits for nothing is therefore answered in cycle 14. Each port ho
 
 ``trk_count`` reads the count registers of ``dorl_trk_retry`` and the entry fields they count by hierarchical name, all in one block of the harness. It is proved by k-induction at depth 3 with these supporting invariants, asserted in the same task: no tracker is both live and reserved, each source's reservation count equals its reservations, the ranks of one source's reservations are distinct and below that count, the free and per-port flags agree with the counts, and the admission state of ``dorl_trk_retry`` agrees with what it is formed from (the free vector with the entries, the next free register with the free vector, the reservations and the lowest free-count flag, the oldest flags with the ranks, the per-source held flags with the counts, the pending flag with the pending counters and the due row register with its index). The port flags are compared from the second cycle on, because they take ``trk_limit`` a cycle after reset.
 
-``trk_cover_round`` follows the steps of a round. A round begins with a retry and ends with the answer of a resend that was admitted after that retry, missed with allocation and received an OK fill.
+The harness learns of an expiry from ``rsv_timeout_o``, a cycle after the reservation was cleared, so ``trk_port_count`` takes a reservation whose expiry shows in the same cycle as free.
+
+At two trackers the reservation table of ``dorl_trk_rsv`` reads a row's arm time in the cycle in which it writes that time, because the sweep comes back to a row every second cycle. The check then uses the row's previous content, and a reservation can expire 4 cycles after its grant left the slice instead of ``rsv_timeout`` + 1 or more. This cannot happen at three or more trackers. No task checks the earliest expiry, so the tasks at two trackers also see these early expiries.
+
+``trk_cover_round`` follows the steps of a round. A round begins with a retry and ends with the answer of a resend that was admitted after that retry, missed with allocation and received an OK fill. The cover holds every ready high, lets every response leave its queue at once, allocates every miss, never parks or replays and sends nothing but resends from cycle 8 on. This keeps the fastest rounds and leaves the search few choices. In the trace found, the retry is answered in cycle 8, the grant leaves in cycle 14, the resend is admitted in cycle 17 and answered in cycle 30. A round therefore takes 22 cycles from its retry, and the first one ends in cycle 30, so two rounds need a depth of 60.
+
+No bounded tracker task reaches two rounds. The ordering tasks with ``AdmitWait`` only reach 28 to 34 cycles, about one round, but contain no retry. ``trk_order_set_retry`` checks the set order, which with ``ONE_SET`` contains both line orders, under retries, grants and resends. It and the other tasks with retries stop inside the first round. A retry, a grant and the admission of the resend fit within their depths, but the answer of the resend does not. At these depths each further cycle of a task with retries takes at least twice as long as the one before. ``trk_rsv_once`` stays at four trackers, where it holds to depth 25. At two trackers the same property (``trk_rsv_once_small``) fails in cycle 22. There an early expiry clears a port's reservation while its resend is on its way, and the resend is admitted on the port's next reservation, whose grant has not yet left the slice (README, Known issues). At two trackers ``abc pdr`` closed none of the tasks it was tried on: ``trk_order_line_write`` within five minutes, with or without signal correspondence applied to the model first, and ``trk_alloc_once`` and ``trk_port_count`` within ten.
 
 ``dorl_tagpipe_formal`` drives ``dorl_tagpipe`` from four tracker models. A model sends a lookup (read or full-line write, two tags in two sets) only when no tracker of its set waits for a result, holds the way of a ``TpMissAlloc`` busy and later fills it valid with the same tag. Partition writes, set-level requests and victim-buffer releases are not driven. The row check is the function ``tag_twice`` of ``dorl_formal_pkg``, which the tag array checker ``dorl_tag_check`` also uses.
 

@@ -135,7 +135,7 @@ The axi build's whole design at the pnr size (`bash syn/synth.sh pnr dorl_top ax
 | `unit-ecc`, `unit-tagpipe-SIZE`, `unit-trk-SIZE` | one unit testbench at one size | |
 | `mutant-ID` | `dv/mutants/run_mutants.sh --row ID`, one row of `dv/mutants/mutants.tsv` | the build or unit testbench that the row runs |
 
-Items start in order of their own cost plus that of the longest item that waits for them, so the builds and the unit testbenches lead. The costs are read from `.ci/costs.txt`, which `.ci/costs.sh` generates from the status files of a run and which is used for nothing but this order. Every item writes `build/ci/ITEM.log` and `build/ci/ITEM.status` (exit code, wall time and CPU time). After the pool the case, mutant and proof verdicts are collected, a case, row or task that left no result fails, and `coverage` reads the data of the same builds and unit runs. A top-level case may run 1,200 s (2,400 s inside a mutant row), a mutant row 2,400 s and a proof task 450 s. A mutant row stops at the first case that fails, and a kill needs that case's own FAIL summary. `.ci/costs.sh` also writes `.ci/catches.txt`, the case or unit test that caught each row, and `run_mutants.sh` runs that one first.
+Items start in order of their own cost plus that of the longest item that waits for them, so the builds and the unit testbenches lead. The costs are read from `.ci/costs.txt`, which `.ci/costs.sh` generates from the status files of a run and which is used for nothing but this order. Every item writes `build/ci/ITEM.log` and `build/ci/ITEM.status` (exit code, wall time and CPU time). After the pool the case, mutant and proof verdicts are collected, a case, row or task that left no result fails, and `coverage` reads the data of the same builds and unit runs. A top-level case may run 1,200 s (2,400 s inside a mutant row), a mutant row 2,400 s and a proof task 1,260 s. A mutant row stops at the first case that fails, and a kill needs that case's own FAIL summary.
 
 `.ci/run` of commit a392f44 in a clean clone with an empty HOME, on an otherwise idle machine with eight cores, passed in 2,154 s with 16,691 s of CPU time. Every item passed: 142 top-level cases (74 ring, 68 axi), every proof task as listed in `doc/implementation.rst` (Formal proofs), the five unit testbench items, and the 29 mutant rows (27 caught, row 4 proved equivalent and row 30 waived). `coverage` found 99.3 % of lines and 99.2 % of branches and 145 cover points hit, none missed.
 
@@ -174,12 +174,12 @@ After the change `unit-trk-full` took 208 s and `unit-trk-pnr` 209 s, of which t
 - The output ports of a unit timed alone miss the 150 ps margin where they are driven straight from a register file macro (about 80 ps against the 300 ps flop-side budget), because the macro's clock-to-output is 218 ps.
 - Layout passed for `dorl_stash`, `dorl_ras`, `dorl_notice_arb`, `dorl_mem` and `dorl_cfg` on the present RTL. The ring ingress missed layout twice as one block of four ports, on hold at the write data of its FIFO macros (`doc/implementation.rst`, Layout). It is now laid out as one port, `dorl_ingress_ring_port`, with its request FIFO in flops, and that block has not been through the flow. The other thirteen blocks have not been through the flow on this RTL. `make synth` was not run on this RTL.
 - The whole-design cell count rose to 298,598 at the pnr size (`make synth-pnr`, commit 1e005f6) with the output registers, skid buffers and capture registers of the registered boundaries. The cell budgets of the area revision stay missed and are not worked on for their own sake (`doc/implementation.rst`).
-- Formal proofs (`make formal`): the ring credit properties and the tracker count invariants are proved. The tracker ordering and nothing-lost tasks, with the tag pipeline's read hit op now in the harness, are bounded at 15 to 19 cycles, and a cover found no full round of retry, grant, resend, fill and answer within 25 cycles, so the depths do not cover two rounds. `abc pdr` did not close `trk_order_line_write` in 600 s (`doc/implementation.rst`, Formal proofs).
+- Formal proofs (`make formal`): the ring credit properties and the tracker count invariants are proved. At two trackers a full round of retry, grant, resend, fill and answer is covered, ending in cycle 30 and taking 22 cycles from its retry, but no tracker task is bounded at two rounds (60 cycles). The ordering tasks reach 28 to 34 cycles with no retry in their environment, and the tasks with retries, the set order among them, reach 18 to 28 cycles, inside the first round. `abc pdr` closed none of `trk_order_line_write` (in 600 s at four trackers and in five minutes at two), `trk_alloc_once` or `trk_port_count` (in ten minutes at two trackers) (`doc/implementation.rst`, Formal proofs).
 - The rumur models finish within five minutes only after cuts: the two-port pipeline checks run with three requests, which leaves out a later request of the running port behind the stalled one (`doc/models.rst`).
 - The miss-stream memory bandwidth is below the 32 B/cycle per slice of the memory port. A fill or tag update reads the tag row before writing it, so a miss takes four tag-RAM slots instead of three, and the memory port checks a read's line one cycle before it decides it. On the axi build the four 32-byte subordinate ports shared by eight slices bound the figure at 16 B/cycle per slice.
 - A maintenance set step with N covered lines holds its set for at most 32 + 2 × N cycles (64 for a full set) only while it is the only step of its slice with covered lines. Steps that stream together share one marker release and one line read every two cycles, so four full sets swept together are held for up to 160 cycles (`doc/interface.rst`, Maintenance operations). `maint_step_hold` times four full sets swept together, but no case times a step alone against its 64 cycles.
 - A clean line request (ring) of a dirty line reads it with `DoRdVictim` from its tracker, so a corrected word is not written back and an uncorrectable word does not poison the line that stays cached. With a retirement threshold of 2, a 1-bit error counted by the clean is counted again by the next read and the way is retired. Maintenance by set and way, range or partition writes back and poisons the kept line (`doc/microarch.rst`, Maintenance and retirement stream), and the tracker would need to send `DoRdKeep` and a poison update in the same way.
-- A resend can take a later reservation of its source whose grant has not yet left the slice, when the source's earlier reservation expired while the resend was on its way. If that tracker is granted again before the first grant leaves, the new reservation is armed early. A generation bit in a spare `txn` bit of the grant would close it.
-- Mutants (`dv/mutants/mutants.tsv`, deliberate test bugs applied to copies only): rows 23 and 34 left the table because their lines are gone, row 30 is waived with its reason, row 4 is proved equivalent by eqy, and row 28 is caught by `axi_turn`.
+- A resend can take a later reservation of its source whose grant has not yet left the slice, when the source's earlier reservation expired while the resend was on its way. If that tracker is granted again before the first grant leaves, the new reservation is armed early. A generation bit in a spare `txn` bit of the grant would close it. The proof task `trk_rsv_once_small` reaches this case in cycle 22 at two trackers, where the reservation table expires a reservation early (`doc/implementation.rst`, Formal proofs).
+- Mutants (`dv/mutants/mutants.tsv`, deliberate test bugs applied to copies only): rows 23 and 34 left the table because their lines are gone, and row 42 was drawn for the stash unit in their place, so 30 rows stand. Row 42 is caught by `stash`, row 30 is waived with its reason, row 4 is proved equivalent by eqy, and row 28 is caught by `axi_turn`.
 - `.ci/run` misses its time limits. On an idle eight-core machine it took 2,154 s and 16,691 s of CPU time (Continuous integration), so it would take at least 8,350 s on two cores, past 120 minutes. The testbench and mutant builds have been cut since (Continuous integration), but the whole run has not been repeated.
 - The `ecc_words` counts come from the RTL before the tracker blocks and were not rerun, because each ring case takes about 50 minutes. `make measure` itself was not run on this RTL.
