@@ -4,20 +4,6 @@ Each entry gives the command that reproduces the failure, the first wrong respon
 
 ## Open
 
-### A set-and-way clean leaves a corrected word in the array
-
-    ./build/ring/Vdorl_top --seed 94 --test maint_clean_ce
-    ./build/axi/Vdorl_top --seed 94 --test maint_clean_ce
-
-RegRetireThreshold is 2. Line 0x60000325 (slice 1, set 100, way 2) is written in full by partition 10, and the write gets a 1-bit error in word 0. A set-and-way clean of set 100 way 2 counts one corrected word (SregDataCeCount of slice 1 goes from 0 to 1), logs it with source 2 and writes the corrected line to memory, all as required. Port 1 then reads the line at cycle 1458 (ring) or 1460 (axi), with a partition that allocates nothing. The read returns the correct data at cycle 1476 (ring) or 1479 (axi), but SregDataCeCount reads 2 afterwards. The count reaches the threshold, the way is retired (SregRetireCount 1, SregCeEntry[0] 0xc0064202 with the retired bit and a count of 2) and the line leaves the cache, so the second read at cycle 1534 is served from memory. The specification (Data protection) has every read of the data array, a maintenance read included, write the corrected word back while the line is held, and a clean keeps the line (Maintenance operations). Both reads must therefore find the word clean, SregDataCeCount must stay at 1, the table entry must keep a count of 1 without the retired bit, and the line must stay in the cache. All four rounds fail this way on both builds.
-
-### A set-and-way clean keeps a line with an uncorrectable word without its poison
-
-    ./build/ring/Vdorl_top --seed 95 --test maint_clean_ue
-    ./build/axi/Vdorl_top --seed 95 --test maint_clean_ue
-
-Line 0x60000ddd (slice 2, set 443, way 10) is written in full by partition 11, and the write gets a 3-bit error in word 0. A set-and-way clean of set 443 way 10 counts one uncorrectable word (SregDataUeCount of slice 2 goes from 0 to 1) and writes the line to memory with WUSER set, as required. Port 1 then reads the line at cycle 1364 (ring) or 1366 (axi). The read returns poison at cycle 1382 (ring) or 1385 (axi), but SregDataUeCount reads 2 afterwards and SregErrLogInfo reads 0x01bb0a47, whose overflow bit shows a second error found after the clean's own entry. The read found the word again, so the clean had kept the line without poison. The specification (Data protection, and clean under Maintenance operations) has the clean make the line poisoned and keep it with its poison, so the read must return poison from the line, and the one bad word must be counted and logged once (SregDataUeCount 1, the log without overflow). All four rounds fail this way on both builds.
-
 ### A port that holds its responses with grants pending has every request of the other ports retried
 
     ./build/ring/Vdorl_top --seed 93 --test held_rsp_others
@@ -29,6 +15,24 @@ The specification (Progress and isolation) has a port that stops returning respo
 ## Fixed
 
 The failures below were found on earlier RTL, and their cases pass on the current RTL and stay in the list.
+
+### A set-and-way clean leaves a corrected word in the array
+
+    ./build/ring/Vdorl_top --seed 94 --test maint_clean_ce
+    ./build/axi/Vdorl_top --seed 94 --test maint_clean_ce
+
+RegRetireThreshold is 2. Line 0x60000325 (slice 1, set 100, way 2) is written in full by partition 10, and the write gets a 1-bit error in word 0. A set-and-way clean of set 100 way 2 counts one corrected word (SregDataCeCount of slice 1 goes from 0 to 1), logs it with source 2 and writes the corrected line to memory, all as required. Port 1 then reads the line at cycle 1458 (ring) or 1460 (axi), with a partition that allocates nothing. The read returns the correct data at cycle 1476 (ring) or 1479 (axi), but SregDataCeCount reads 2 afterwards. The count reaches the threshold, the way is retired (SregRetireCount 1, SregCeEntry[0] 0xc0064202 with the retired bit and a count of 2) and the line leaves the cache, so the second read at cycle 1534 is served from memory. The specification (Data protection) has every read of the data array, a maintenance read included, write the corrected word back while the line is held, and a clean keeps the line (Maintenance operations). Both reads must therefore find the word clean, SregDataCeCount must stay at 1, the table entry must keep a count of 1 without the retired bit, and the line must stay in the cache. All four rounds fail this way on both builds.
+
+A clean that keeps its line now reads it with a data array op that writes the corrected words back before the step ends, as a scrub read does.
+
+### A set-and-way clean keeps a line with an uncorrectable word without its poison
+
+    ./build/ring/Vdorl_top --seed 95 --test maint_clean_ue
+    ./build/axi/Vdorl_top --seed 95 --test maint_clean_ue
+
+Line 0x60000ddd (slice 2, set 443, way 10) is written in full by partition 11, and the write gets a 3-bit error in word 0. A set-and-way clean of set 443 way 10 counts one uncorrectable word (SregDataUeCount of slice 2 goes from 0 to 1) and writes the line to memory with WUSER set, as required. Port 1 then reads the line at cycle 1364 (ring) or 1366 (axi). The read returns poison at cycle 1382 (ring) or 1385 (axi), but SregDataUeCount reads 2 afterwards and SregErrLogInfo reads 0x01bb0a47, whose overflow bit shows a second error found after the clean's own entry. The read found the word again, so the clean had kept the line without poison. The specification (Data protection, and clean under Maintenance operations) has the clean make the line poisoned and keep it with its poison, so the read must return poison from the line, and the one bad word must be counted and logged once (SregDataUeCount 1, the log without overflow). All four rounds fail this way on both builds.
+
+An uncorrectable word found in a line that a clean keeps now poisons the line in its tag entry, and a read of a poisoned line does not count or log its word again.
 
 ### A line buffer response held behind other reads can be overwritten (axi)
 
