@@ -486,7 +486,7 @@ An error completion has kind ``RingRspComp``, status ``RingStsErr``, poison clea
 Retry and credit grant
 ~~~~~~~~~~~~~~~~~~~~~~
 
-A request with ``allow_retry`` set is admitted by its home slice if the slice has a free tracker that is not reserved, the port holds fewer than ``RegTrkLimit`` trackers and reservations at that slice, and no grants are pending at that slice. Otherwise it is answered with a retry, and the slice counts one pending grant for that source (port and ``src``). The model cannot predict retries, because they depend on tracker occupancy, so a retry is legal for any request with ``allow_retry`` set.
+A request with ``allow_retry`` set is admitted by its home slice if the slice has a free tracker that is not reserved, the port holds fewer than ``RegTrkLimit`` trackers and reservations at that slice, and no grant is pending at that slice for a source whose port, in the previous cycle, held fewer than ``RegTrkLimit`` trackers and reservations there and had room in its response path at the slice. Otherwise it is answered with a retry, and the slice counts one pending grant for that source (port and ``src``). The model cannot predict retries, because they depend on tracker occupancy, so a retry is legal for any request with ``allow_retry`` set.
 
 Whenever the slice has a free unreserved tracker and grants are pending, it reserves the tracker and sends a grant to the next pending source in round-robin order over the 32 sources of the four ports. It skips a source whose port is at its tracker limit at that slice or whose response path is full. This is a level condition and does not wait for a tracker to be freed. Each retry from a slice is followed by exactly one grant from that slice to the same source, on the same port and after the retry.
 

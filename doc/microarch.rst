@@ -804,7 +804,7 @@ Admission takes the tracker named by the next free register for a new request an
      - port ``p`` holds fewer trackers and reservations than ``trk_limit``
    * - ``pend_any_q``
      - ``dorl_trk_grant``
-     - some source has a pending grant
+     - some source has a pending grant, and in the previous cycle its port was below ``trk_limit`` (``port_lt_q[p][0]``) with room in its control queue
    * - ``rsv_oldest_q[k]``, ``rsv_src_q[k]``
      - ``dorl_trk_rsv``
      - tracker ``k`` holds the rank 0 reservation of source ``rsv_src_q[k]``
@@ -901,7 +901,9 @@ A resend that uses its reservation moves one tracker from the reservation count 
 
 Grants go round robin over the 32 sources with a pending grant whose port is below its limit (counting the request that the crossbar may pick this cycle) and whose control queue has room, both judged from registered counts. The arbiter's pick is registered and becomes a grant in the next cycle if the source still has a pending grant and the port and a free tracker still have room after that cycle's request. A pick that fails on the registered counts and ready vectors alone is kept for up to two more cycles, because the ready registers of an idle port at a limit of 1 repeat with a period of three cycles and could otherwise meet every pick of that port in a failing cycle. Any other failing pick is dropped and the source waits for its next turn. A grant also needs a free tracker after this cycle's admission and one for the request that the crossbar may already hold.
 
-The grant decision judges the request of its cycle by kind and port alone. A pending grant refuses every ``AdmitRetry`` request, so in a cycle in which a grant can go only an ``AdmitWait`` request takes a tracker, and an ``AdmitRetry`` or ``AdmitReserved`` request at the picked port is counted as a refusal that takes a control queue entry. A resend that holds a reservation is counted as refused as well. This can drop a grant that would have fitted, and it keeps the reservation match out of the decision.
+Pending grants hold off retried requests only while a pending source could be granted. A port that returns no response credits fills its control queue or reaches its limit, and its pending grants then leave ``pend_any_q`` clear, so the retried requests of other ports are still admitted. The flag judges room from the registered counts of the previous cycle, and a grant goes only in a cycle in which it is set. A source whose port gains room can therefore be granted from the next cycle on, and while the port keeps that room the flag refuses retried requests, so the source is not starved by them.
+
+The grant decision judges the request of its cycle by kind and port alone. Because ``pend_any_q`` refuses every ``AdmitRetry`` request, in a cycle in which a grant can go only an ``AdmitWait`` request takes a tracker, and an ``AdmitRetry`` or ``AdmitReserved`` request at the picked port is counted as a refusal that takes a control queue entry. A resend that holds a reservation is counted as refused as well. This can drop a grant that would have fitted, and it keeps the reservation match out of the decision.
 
 The per-port and free counts are compared with their thresholds one cycle ahead. For each count, registered flags hold whether the count plus 0 to 3 is below ``trk_limit`` (ports) or whether the count reaches 1 to 4 (free trackers). Every candidate sum of the next cycle is compared from the count of this cycle, and the late events of the cycle select the flag, so the grant and ready logic reads flags only. The releases of a cycle are left out of that sum, so the flags are conservative by one cycle of releases. The flags use ``trk_limit`` one cycle late.
 

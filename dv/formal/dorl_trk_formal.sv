@@ -1078,7 +1078,7 @@ module dorl_trk_formal
     if (u_dut.u_retry.next_any_q && !u_dut.u_retry.next_q[u_dut.u_retry.next_idx_q]) adm_state_wrong = 1'b1;
     if ((u_dut.u_retry.next_q & (trk_active | trk_reserved)) != '0) adm_state_wrong = 1'b1;
     if (u_dut.u_retry.next_any_q != free_ge[0]) adm_state_wrong = 1'b1;
-    if (u_dut.u_retry.u_grant.pend_any_q != (|u_dut.u_retry.u_grant.pend_nz)) adm_state_wrong = 1'b1;
+    if (u_dut.u_retry.u_grant.pend_any_q && !(|u_dut.u_retry.u_grant.pend_nz)) adm_state_wrong = 1'b1;
     if (u_dut.u_retry.u_rsv.due_onehot_q != NumTrk'(1) << u_dut.u_retry.u_rsv.due_trk_q) begin
       adm_state_wrong = 1'b1;
     end
@@ -1188,6 +1188,7 @@ module dorl_trk_formal
       assert (!rank_wrong);
       assert (!flags_wrong);
       assert (!adm_state_wrong);
+      assert (!(u_dut.u_retry.grant_go && req_valid && adm_valid && req.admit == AdmitRetry));
 `endif
 `ifdef CHECK_ANSWER_BOUND
       for (int n = 0; n < NumTrk; n++) assert (!live_q[n] || age_q[n] < AgeW'(AnswerBound));

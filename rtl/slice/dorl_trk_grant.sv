@@ -38,8 +38,10 @@ module dorl_trk_grant
     end
   end
 
-  // The admitting blocks read the pending flag from a register, so it is formed from the next
-  // state of the counters.
+  // Pending grants hold off retried requests only while some pending source could be granted,
+  // so a port that returns no response credits does not stall the others. The admitting blocks
+  // read the flag from a register, formed from the next state of the counters and the room of
+  // this cycle.
   logic pend_any_q;
 
   assign pend_any_o = pend_any_q;
@@ -134,7 +136,9 @@ module dorl_trk_grant
   logic queue_refused_here;
   logic request_here;
 
-  assign grant_any = pick_valid_q && pend_nz[pick_src_q];
+  // The flag judges room a cycle late, so a grant goes only while it is set. A retried request
+  // is then never admitted in the cycle of a grant.
+  assign grant_any = pick_valid_q && pend_nz[pick_src_q] && pend_any_q;
   assign room_idle_here = port_room_idle[pick_port] && free_room_idle;
   assign room_adm_here = port_room_adm[pick_port] && free_room_adm;
   assign queue_idle_here = queue_room_idle[pick_port];
@@ -177,11 +181,24 @@ module dorl_trk_grant
     end
   end
 
+  // sources that could be granted
+  logic [NumPorts-1:0] port_open;
+  logic [NumSrc-1:0] src_open;
+
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      port_open[p] = port_lt_i[p][0] && (ctrl_room_i[p] != '0);
+    end
+    for (int s = 0; s < NumSrc; s++) begin
+      src_open[s] = pend_nz_next[s] && port_open[s/NumSrcPerPort];
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pend_any_q <= 1'b0;
     end else begin
-      pend_any_q <= |pend_nz_next;
+      pend_any_q <= |src_open;
     end
   end
 
@@ -203,6 +220,6 @@ module dorl_trk_grant
 
   // checks
   `DORL_ASSERT(grant_has_pending, grant_o |-> pend_any_o)
-  `DORL_ASSERT(pend_any_exact, pend_any_q == |pend_nz)
+  `DORL_ASSERT(pend_flag_has_source, pend_any_q |-> |pend_nz)
 
 endmodule
