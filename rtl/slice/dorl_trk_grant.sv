@@ -172,6 +172,7 @@ module dorl_trk_grant
   // pending grant counters
   logic [NumSrc-1:0] src_refused;
   logic [NumSrc-1:0] pend_nz_next;
+  logic [NumSrc-1:0] src_open;
 
   always_comb begin
     for (int s = 0; s < NumSrc; s++) begin
@@ -183,7 +184,6 @@ module dorl_trk_grant
 
   // sources that could be granted
   logic [NumPorts-1:0] port_open;
-  logic [NumSrc-1:0] src_open;
 
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
