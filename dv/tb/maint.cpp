@@ -1266,20 +1266,21 @@ struct ErrLogExpect {
   int word = 0;
   int way = 0;
   int set = 0;
+  uint32_t source = DORL_ERR_SRC_MAINT;
 };
 
-// one entry from a maintenance read, and nothing logged after it
+// one entry from the read that found the error, and nothing logged after it
 void expect_err_log(Env& env, int slice, const ErrLogExpect& want, const char* what) {
   const uint32_t info = must_read(env, slice_addr(slice, kSregErrLogInfo), "SregErrLogInfo");
   const bool right = (info & DORL_ERR_LOG_VALID) && !(info & DORL_ERR_LOG_OVERFLOW) &&
                      DORL_FIELD(info, DORL_ERR_LOG_CLASS_LSB, DORL_ERR_LOG_CLASS_W) == want.cls &&
                      bool(info & DORL_ERR_LOG_WORD) == bool(want.word) &&
-                     DORL_FIELD(info, DORL_ERR_LOG_SOURCE_LSB, DORL_ERR_LOG_SOURCE_W) == DORL_ERR_SRC_MAINT &&
+                     DORL_FIELD(info, DORL_ERR_LOG_SOURCE_LSB, DORL_ERR_LOG_SOURCE_W) == want.source &&
                      log_field(info, DORL_ERR_LOG_WAY_LSB, DORL_ERR_LOG_WAY_W) == want.way &&
                      log_field(info, DORL_ERR_LOG_SET_LSB, DORL_ERR_LOG_SET_W) == want.set;
   if (!right) {
     fail("%s: SregErrLogInfo of slice %d is %08x, expected valid without overflow, class %u, word %d, source %u, "
-         "way %d, set %d", what, slice, info, want.cls, want.word, DORL_ERR_SRC_MAINT, want.way, want.set);
+         "way %d, set %d", what, slice, info, want.cls, want.word, want.source, want.way, want.set);
   }
 }
 
@@ -1426,6 +1427,129 @@ void test_maint_clean_ue(Env& env) {
   }
   if (!(env.apb_read(kRegIrqStatus) & DORL_IRQ_UE)) fail("UE status not set by words found uncorrectable by a clean");
 }
+
+#ifdef DORL_VARIANT_RING
+
+// a clean line request keeps its dirty line, writes a corrected word back and poisons the line after an uncorrectable one
+void test_ring_clean_kept(Env& env) {
+  Rng& rng = env.rng;
+  const int part = 12;
+  const int threshold = 2;
+  no_ways_partition(env);
+  must_write(env, kRegRetireThreshold, threshold, "RegRetireThreshold");
+
+  // corrected word, counted once and not retired
+  {
+    const int slice = 3;
+    const int set = int(rng.below(kSets));
+    const int way = int(rng.below(kWays));
+    const int word = 0;
+    const Req dirty = write_req(rng, fresh_line(slice, set), kAllBytes, false, part);
+    const std::string what = strf("clean request of line %012llx in set %d way %d of slice %d with a 1-bit error in "
+                                  "word %d", (unsigned long long)dirty.line, set, way, slice, word);
+    if (dirty_with_pattern(env, 0, dirty, way, 1, word)) {
+      clear_error_logs(env, slice);
+      const uint32_t ce = env.slice_reg(slice, kSregDataCeCount);
+      const uint32_t ue = env.slice_reg(slice, kSregDataUeCount);
+      const uint32_t retired = must_read(env, slice_addr(slice, DORL_SREG_RETIRE_COUNT), "SregRetireCount");
+      const uint32_t occ = occupancy(env, slice, part);
+
+      expect_status(env.request(1, op_req(Op::Clean, dirty.line, part)), Status::Ok, what.c_str());
+      wait_idle(env);
+      CeTable table;
+      table.record(set, way, threshold);
+      const uint32_t ce_clean = env.slice_reg(slice, kSregDataCeCount);
+      if (ce_clean != ce + 1 || env.slice_reg(slice, kSregDataUeCount) != ue) {
+        fail("%s: the clean counted %u corrected and %u uncorrectable words, expected 1 and 0", what.c_str(),
+             ce_clean - ce, env.slice_reg(slice, kSregDataUeCount) - ue);
+      }
+      expect_err_log(env, slice, {DORL_ERR_DATA_CE, word, way, set, DORL_ERR_SRC_REQUEST}, what.c_str());
+      compare_ce_table(env, slice, table, (what + ", after the clean").c_str());
+      if (writes_of(env, dirty.line) != 1) fail("%s: memory written %d times", what.c_str(), writes_of(env, dirty.line));
+      expect_memory(env, dirty.line, dirty, false, what.c_str());
+
+      for (int read = 0; read < 2; read++) {
+        const int port = 2 + read;
+        const int fills = reads_of(env, dirty.line);
+        const Done done = env.request(port, read_req(dirty.line, kNoWays));
+        wait_idle(env);
+        const std::string which = strf("%s, read %d after the clean (port %d, cycles %llu to %llu)", what.c_str(),
+                                       read + 1, port, (unsigned long long)done.t_issue,
+                                       (unsigned long long)done.t_done);
+        expect_status(done, Status::Ok, which.c_str());
+        expect_poison(done, false, which.c_str());
+        if (std::memcmp(done.data.data(), dirty.data.data(), kLineBytes) != 0) {
+          fail("%s: returned %s, expected %s", which.c_str(), hex_line(done.data.data(), kAllBytes).c_str(),
+               hex_line(dirty.data.data(), kAllBytes).c_str());
+        }
+        if (reads_of(env, dirty.line) != fills) fail("%s: the line was read from memory, so the clean did not keep it", which.c_str());
+        const uint32_t now = env.slice_reg(slice, kSregDataCeCount);
+        if (now != ce_clean) fail("%s: SregDataCeCount rose from %u to %u", which.c_str(), ce_clean, now);
+      }
+      const uint32_t retired_after = must_read(env, slice_addr(slice, DORL_SREG_RETIRE_COUNT), "SregRetireCount");
+      if (retired_after != retired) fail("%s: SregRetireCount went from %u to %u", what.c_str(), retired, retired_after);
+      compare_ce_table(env, slice, table, (what + ", after both reads").c_str());
+      if (occupancy(env, slice, part) != occ) {
+        fail("%s: partition %d occupancy went from %u to %u", what.c_str(), part, occ, occupancy(env, slice, part));
+      }
+    }
+  }
+
+  // uncorrectable word, the kept line poisoned and counted once
+  if (!g_stop) {
+    const int slice = 5;
+    const int set = int(rng.below(kSets));
+    const int way = int(rng.below(kWays));
+    const int word = 1;
+    const Req dirty = write_req(rng, fresh_line(slice, set), kAllBytes, false, part);
+    const std::string what = strf("clean request of line %012llx in set %d way %d of slice %d with a 3-bit error in "
+                                  "word %d", (unsigned long long)dirty.line, set, way, slice, word);
+    if (dirty_with_pattern(env, 0, dirty, way, 3, word)) {
+      clear_error_logs(env, slice);
+      const uint32_t ce = env.slice_reg(slice, kSregDataCeCount);
+      const uint32_t ue = env.slice_reg(slice, kSregDataUeCount);
+
+      expect_status(env.request(1, op_req(Op::Clean, dirty.line, part)), Status::Ok, what.c_str());
+      wait_idle(env);
+      const uint32_t ue_clean = env.slice_reg(slice, kSregDataUeCount);
+      if (ue_clean != ue + 1) fail("%s: the clean counted %u uncorrectable words, expected 1", what.c_str(), ue_clean - ue);
+      if (writes_of(env, dirty.line) != 1) {
+        fail("%s: memory written %d times", what.c_str(), writes_of(env, dirty.line));
+      } else if (!env.mem.current(dirty.line).poison) {
+        fail("%s: memory received the line without WUSER", what.c_str());
+      }
+
+      const int fills = reads_of(env, dirty.line);
+      const Done done = env.request(2, read_req(dirty.line, kNoWays));
+      wait_idle(env);
+      const std::string read_what = strf("%s, read after the clean (port 2, cycles %llu to %llu)", what.c_str(),
+                                         (unsigned long long)done.t_issue, (unsigned long long)done.t_done);
+      expect_status(done, Status::Ok, read_what.c_str());
+      expect_poison(done, true, read_what.c_str());
+      if (reads_of(env, dirty.line) != fills) fail("%s: the line was read from memory, so the clean did not keep it", read_what.c_str());
+
+      const uint32_t ue_read = env.slice_reg(slice, kSregDataUeCount);
+      const uint32_t ce_read = env.slice_reg(slice, kSregDataCeCount);
+      if (ue_read != ue + 1 || ce_read != ce) {
+        fail("%s: the clean and the read counted %u uncorrectable and %u corrected words, expected 1 and 0",
+             read_what.c_str(), ue_read - ue, ce_read - ce);
+      }
+      expect_err_log(env, slice, {DORL_ERR_DATA_UE, word, way, set, DORL_ERR_SRC_REQUEST}, read_what.c_str());
+      const uint32_t hi = env.slice_reg(slice, kSregUeAddrHi);
+      const uint32_t lo = env.slice_reg(slice, kSregUeAddrLo);
+      const uint64_t logged = (uint64_t(DORL_FIELD(hi, DORL_UE_ADDR_HI_LSB, DORL_UE_ADDR_HI_W)) << 32) |
+                              (uint64_t(DORL_FIELD(lo, DORL_UE_ADDR_LO_LSB, DORL_UE_ADDR_LO_W)) << 6);
+      if (!(hi & DORL_UE_ADDR_VALID) || logged != (dirty.line << 6)) {
+        fail("%s: SregUeAddr %08x %08x, expected the line address %012llx", what.c_str(), hi, lo,
+             (unsigned long long)(dirty.line << 6));
+      }
+    }
+  }
+  if (!(env.apb_read(kRegIrqStatus) & DORL_IRQ_CE)) fail("CE status not set by a word corrected by a clean request");
+  if (!(env.apb_read(kRegIrqStatus) & DORL_IRQ_UE)) fail("UE status not set by a word found uncorrectable by a clean request");
+}
+
+#endif
 
 // memory writes of maintenance answered with an error set the error bit and mark their lines
 void test_maint_wb_error(Env& env) {
@@ -1871,6 +1995,7 @@ const RasCase kRasCases[] = {
     {"maint_clean_ue", test_maint_clean_ue, false},
 #ifdef DORL_VARIANT_RING
     {"resend_oldest", test_resend_oldest, false},
+    {"ring_clean_kept", test_ring_clean_kept, false},
 #endif
 #ifdef DORL_VARIANT_AXI
     {"wuser_empty_beat", test_wuser_empty_beat, true},
