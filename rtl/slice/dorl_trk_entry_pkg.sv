@@ -141,6 +141,10 @@ package dorl_trk_entry_pkg;
     return op == OpCleanInv || op == OpInv;
   endfunction
 
+  function automatic logic op_keeps_line(line_op_e op);
+    return op == OpClean;
+  endfunction
+
   // progress of one entry, decoded from its state
   typedef struct packed {
     logic way_ops_done;
@@ -216,7 +220,12 @@ package dorl_trk_entry_pkg;
     // data array and memory
     out.dop_want = (s.state == StAccess) &&
         (s.vic_pend || (s.wr_pend && !s.fill_wait) || (s.rd_pend && (s.credit || rd_tried)));
-    out.dop_kind = s.vic_pend ? DoRdVictim : (s.wr_pend ? DoWrLbuf : DoRdRsp);
+    // a clean reads the line that it keeps with write-back, like a maintenance clean
+    if (s.vic_pend) begin
+      out.dop_kind = op_keeps_line(s.op) ? DoRdKeep : DoRdVictim;
+    end else begin
+      out.dop_kind = s.wr_pend ? DoWrLbuf : DoRdRsp;
+    end
     out.dop_poison = s.vic_pend ? s.vic_poison : (s.wr_pend ? s.wr_poison : s.rd_poison);
     out.mreq_want = s.mreq_pend && !s.vic_pend && !s.in_slot;
 

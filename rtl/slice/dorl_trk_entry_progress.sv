@@ -44,10 +44,12 @@ module dorl_trk_entry_progress
   logic is_read;
   logic is_write;
   logic is_stash;
+  logic keeps_line;
 
-  assign is_read  = op_is_read(q.op);
+  assign is_read = op_is_read(q.op);
   assign is_write = op_is_write(q.op);
   assign is_stash = q.op == OpStash;
+  assign keeps_line = op_keeps_line(q.op);
 
   logic fill_failed;
   logic fill_poisoned;
@@ -178,6 +180,12 @@ module dorl_trk_entry_progress
     // A read-modify-write that met an uncorrectable word has re-encoded it with good check bits,
     // so the line is marked poisoned here. A write hit has no other op that could report.
     if (devt_valid_i && is_write && !q.alloc && devt_status_i == EccUncorrectable) begin
+      d.tpu_pend = 1'b1;
+    end
+
+    // A clean keeps its line, so an uncorrectable word found by its read poisons the line unless
+    // it was poisoned already. The read is the only data op of a clean.
+    if (devt_valid_i && keeps_line && !q.vic_poison && devt_status_i == EccUncorrectable) begin
       d.tpu_pend = 1'b1;
     end
 

@@ -1226,7 +1226,7 @@ module tb_trk;
     if (data_q.size() != 0 && data_q[0].due <= cycle) begin
       dev_t e;
       e = data_q.pop_front();
-      if (e.op.op == DoRdVictim) begin
+      if (e.op.op inside {DoRdVictim, DoRdKeep}) begin
         t_vic_fly[e.trk]--;
       end
       devt_valid = 1;
@@ -1286,14 +1286,20 @@ module tb_trk;
       e.due = data_q[$].due;
     end
     unique case (dop.op)
-      DoRdVictim: begin
+      DoRdVictim, DoRdKeep: begin
         if (!e_vic[n] || dop.addr != t_vaddr[n]) begin
           fail($sformatf("tracker %0d victim read not expected or at the wrong address", n));
+        end
+        if ((dop.op == DoRdKeep) != (r.op == OpClean)) begin
+          fail($sformatf("tracker %0d reads a line with %s, expected a keep read for a clean only", n,
+                         dop.op.name()));
         end
         mem[dop.addr] = arr.exists(arr_key(set, way)) ? arr[arr_key(set, way)] : mem_rd(dop.addr);
         vic_unread[set][way] = 0;
         e_vic[n] = 0;
         t_vic_fly[n]++;
+        // the read of a kept line that is not poisoned yet may find an uncorrectable word
+        e.ue = (dop.op == DoRdKeep) && !dop.poison && chance(pct_ue);
       end
       DoWrLbuf: begin
         if (!e_wr[n] || e_vic[n] || e_fwait[n]) begin
