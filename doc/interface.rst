@@ -872,6 +872,8 @@ Removing a line lowers its owner's occupancy and releases its poison marker if i
 
 A line is written to memory from a read of the data array, with the rules of Data protection. For a line that a clean keeps, a corrected word is written back into the array before the step finishes, so the word is counted once and later reads of the line return it without a correction. An uncorrectable word sends the line to memory with ``WUSER`` set and leaves the kept line poisoned and dirty, so later reads return poison and the word is not counted again. A line that a clean-invalidate or a retirement removes is not written back into the array.
 
+A clean line request treats the dirty line that it keeps in the same way. A corrected word found by its read is written back and counted once, and an uncorrectable word sends the line to memory with ``WUSER`` set and leaves it cached poisoned and dirty, unless the line was poisoned already.
+
 .. list-table::
    :header-rows: 1
 

@@ -390,6 +390,8 @@ Tracker operation
 
 A tracker is allocated at admission and freed when every op it issued is finished and its last response has been handed to the response queue or, for a line response, read from the line buffer. The tag pipeline decides at T3 and, for a lookup, performs the tag write that goes with its decision in the same pass: a miss with allocation writes the victim entry pending with the new tag and owner, a write or stash hit sets dirty and updates poison, clean clears dirty, and clean-invalidate and invalidate write the entry invalid. A fill (``TpFill``) writes the reserved way valid, or invalid after a failed fill. An update (``TpUpdate``) sets poison and dirty after an uncorrectable data word. It acts only while the way still holds the valid line of the request's tag, except that an update of a maintenance step names the way alone, because the step holds its set and keeps no tags of its lines. The tracker holds the set and way busy (``busy_way_t``) from a hit or allocation until its last data op on that way is finished.
 
+A clean or clean-invalidate that hits a dirty line reads it into the victim buffer with its one data op, and an invalidate reads nothing. A clean keeps the line, so its read is a ``DoRdKeep``, which writes corrected words back into the array as a maintenance clean does, while clean-invalidate reads with ``DoRdVictim``. An uncorrectable status in the data event of a clean's read sends ``TpUpdate`` with poison and dirty, unless the lookup found the line poisoned already, and the tracker keeps the way busy until the update is done.
+
 Data ops to one set and way are performed in the order ``dorl_data`` accepts them. A tracker sends a write into a reserved way only after the victim read of that way has been accepted. A read that has no response credit is sent with ``DoRdLbuf``, which puts the line in the tracker's line buffer, so the tracker can drop its way and line ordering and answer later from the line buffer.
 
 Memory reads issue in ``dorl_mem`` only when no older victim-buffer entry for the same line waits for its write response. A read miss of a line held in the poison marker table completes at once with ``FillMarked``, which installs nothing. Merged reads then return poison, and a merged partial write installs the line poisoned and dirty. Failed write-backs leave the victim buffer and go to the marker table. While the table is in its overflow state, every later read miss of the slice completes the same way until the last marker is released. A clean whose write-back fails leaves its line cached, unpoisoned and marked, so a full-line write or stash that hits sends a marker release just as one that allocates does.
