@@ -30,6 +30,14 @@ The specification (Progress and isolation) has a port that stops returning respo
 
 The failures below were found on earlier RTL, and their cases pass on the current RTL and stay in the list.
 
+### A clean line request keeps its dirty line without the write-back or poison of its read
+
+    ./build/ring/Vdorl_top --seed 96 --test ring_clean_kept
+
+On commit 2af8bbb, RegRetireThreshold is 2. Line 0x60001979 (slice 3, set 815, way 12) is written in full with a 1-bit error in word 0, and a ring clean of it counts the word once and writes the line to memory. The first read after it (port 2, cycles 1418 to 1436) returns the correct data, but SregDataCeCount of slice 3 rises from 1 to 2, the way is retired (SregRetireCount 1, SregCeEntry[0] 0xc032fc02) and the second read misses. Both reads must hit the kept line without a further count, with SregCeEntry[0] at 0x8032fc01 (Data protection). In the second round line 0x60002c7a (slice 5, set 399, way 7) with a 3-bit error in word 1 is cleaned and read (port 2, cycles 2005 to 2023). The read returns poison, but SregDataUeCount reads 2 and SregErrLogInfo 0x018f0717 has its overflow bit set, where the word must be counted and logged once because the kept line is poisoned.
+
+The tracker of a clean read the line with `DoRdVictim`. It now reads the line it keeps with `DoRdKeep` and sends `TpUpdate` with poison and dirty after an uncorrectable word in a line that was not poisoned.
+
 ### A line buffer response held behind other reads can be overwritten (axi)
 
     ./build/axi/Vdorl_top --seed 12 --traffic stash_mix --cycles 5000 --bp 0.1
