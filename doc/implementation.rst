@@ -650,8 +650,8 @@ The tasks run in parallel, one per core (``FORMAL_JOBS`` overrides the count), a
      - 26 s
    * - ``trk_rsv_once_small``
      - The property of ``trk_rsv_once`` at two trackers.
-     - FAILED in cycle 22, listed as a known failure
-     - 11 s
+     - FAILED in cycle 25 (depth 28), listed as a known failure
+     - 25 s
    * - ``trk_answer_bound``
      - With every ready high, lookups never allocated, hit, parked or replayed, memory answering after two cycles and no new request after cycle 8, every admitted request is answered within 28 cycles.
      - bounded at depth 48
@@ -735,7 +735,7 @@ At two trackers the reservation table of ``dorl_trk_rsv`` reads a row's arm time
 
 ``trk_cover_round`` follows the steps of a round. A round begins with a retry and ends with the answer of a resend that was admitted after that retry, missed with allocation and received an OK fill. The cover holds every ready high, lets every response leave its queue at once, allocates every miss, never parks or replays and sends nothing but resends from cycle 8 on. This keeps the fastest rounds and leaves the search few choices. In the trace found, the retry is answered in cycle 8, the grant leaves in cycle 14, the resend is admitted in cycle 17 and answered in cycle 30. A round therefore takes 22 cycles from its retry, and the first one ends in cycle 30, so two rounds need a depth of 60.
 
-No bounded tracker task reaches two rounds. The ordering tasks with ``AdmitWait`` only reach 28 to 34 cycles, about one round, but contain no retry. ``trk_order_set_retry`` checks the set order, which with ``ONE_SET`` contains both line orders, under retries, grants and resends. It and the other tasks with retries stop inside the first round. A retry, a grant and the admission of the resend fit within their depths, but the answer of the resend does not. At these depths each further cycle of a task with retries takes at least twice as long as the one before. ``trk_rsv_once`` stays at four trackers, where it holds to depth 25. At two trackers the same property (``trk_rsv_once_small``) fails in cycle 22. There an early expiry clears a port's reservation while its resend is on its way, and the resend is admitted on the port's next reservation, whose grant has not yet left the slice (README, Known issues). At two trackers ``abc pdr`` closed none of the tasks it was tried on: ``trk_order_line_write`` within five minutes, with or without signal correspondence applied to the model first, and ``trk_alloc_once`` and ``trk_port_count`` within ten.
+No bounded tracker task reaches two rounds. The ordering tasks with ``AdmitWait`` only reach 28 to 34 cycles, about one round, but contain no retry. ``trk_order_set_retry`` checks the set order, which with ``ONE_SET`` contains both line orders, under retries, grants and resends. It and the other tasks with retries stop inside the first round. A retry, a grant and the admission of the resend fit within their depths, but the answer of the resend does not. At these depths each further cycle of a task with retries takes at least twice as long as the one before. ``trk_rsv_once`` stays at four trackers, where it holds to depth 25. At two trackers the same property (``trk_rsv_once_small``) fails in cycle 25, so the task runs to depth 28. There an early expiry clears a port's reservation while its resend is on its way, and the resend is admitted on the port's next reservation, whose grant has not yet left the slice (README, Known issues). At two trackers ``abc pdr`` closed none of the tasks it was tried on: ``trk_order_line_write`` within five minutes, with or without signal correspondence applied to the model first, and ``trk_alloc_once`` and ``trk_port_count`` within ten.
 
 ``dorl_tagpipe_formal`` drives ``dorl_tagpipe`` from four tracker models. A model sends a lookup (read or full-line write, two tags in two sets) only when no tracker of its set waits for a result, holds the way of a ``TpMissAlloc`` busy and later fills it valid with the same tag. Partition writes, set-level requests and victim-buffer releases are not driven. The row check is the function ``tag_twice`` of ``dorl_formal_pkg``, which the tag array checker ``dorl_tag_check`` also uses.
 

@@ -12,7 +12,7 @@ alloc_once proofs depth25
 port_count proofs depth24
 count invariants
 rsv_once proofs depth25
-rsv_once_small proofs depth23
+rsv_once_small proofs depth28
 answer_bound proofs depth48
 grant_bound proofs depth40
 
@@ -23,7 +23,6 @@ invariants: mode prove
 invariants: depth 3
 depth18: depth 18
 depth19: depth 19
-depth23: depth 23
 depth24: depth 24
 depth25: depth 25
 depth28: depth 28

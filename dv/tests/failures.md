@@ -4,6 +4,12 @@ Each entry gives the command that reproduces the failure, the first wrong respon
 
 ## Open
 
+No entry is open.
+
+## Fixed
+
+The failures below were found on earlier RTL, and their cases pass on the current RTL and stay in the list.
+
 ### A port that holds its responses with grants pending has every request of the other ports retried
 
     ./build/ring/Vdorl_top --seed 93 --test held_rsp_others
@@ -12,9 +18,7 @@ RegTrkLimit is 12. In the second round port 0 uses up its response credits on ot
 
 The specification (Progress and isolation) has a port that stops returning response credits stall only itself. At this tracker limit port 0 can hold at most 12 trackers of the slice and the other ports together at most 36, so the others never need a tracker that port 0 holds, and the case requires their rate to stay at 90 % or more of the rate with port 0 idle. The retries follow the admission rule of Retry and credit grant, which admits a request only when no grants are pending at the slice, while grants skip port 0's sources as long as its response path is full. The two sections therefore disagree while a stopped port has grants pending, and the specification has to say which one holds (for example, that pending grants of a skipped source do not hold off admission) before the design is changed.
 
-## Fixed
-
-The failures below were found on earlier RTL, and their cases pass on the current RTL and stay in the list.
+Pending grants now hold off retried requests only while a pending source could be granted, that is while its port was below its tracker limit with room in its control queue in the cycle before, and a grant goes only in a cycle in which that flag is set.
 
 ### A clean line request keeps its dirty line without the write-back or poison of its read
 
