@@ -857,7 +857,7 @@ A request that is not admitted is refused in its arrival cycle, as a retry or as
      - ``t`` + 1
      - request data and byte mask from its capture register at ``adm_wr_trk_q`` (Line buffer)
 
-The next free register is formed from a registered free vector of ``dorl_trk_retry`` (``free_q``), in which a bit is set while its tracker holds no request. A bit is cleared by an admission or a resend into the tracker and set in the cycle after the entry's release decision (``free_o``), which is the cycle in which the entry is back in ``StIdle``. ``next_q`` loads the lowest tracker of ``free_q`` that is not reserved in the next state and that is neither admitted, used by a resend nor granted in this cycle. A tracker released in cycle ``t`` is therefore in ``free_q`` from ``t`` + 1 and can be taken from ``t`` + 2, and a reservation released or expired in cycle ``t`` can be taken from ``t`` + 1. The lowest tracker is found twice in parallel, with and without the tracker of a possible grant, and the grant decision only selects one, so neither the request nor the grant decision reaches the find-first. The lowest free-count flag (``free_ge_q[0]``) leaves out the releases of the previous cycle in the same way, so it equals ``next_any_q`` in every cycle, and an assertion checks this. A request is therefore refused for lack of a tracker in exactly the cycles in which the counters refused it before the next free register was added, and the grant and ready logic judge from counts that agree with ``next_q``.
+The next free register is formed from a registered free vector of ``dorl_trk_retry`` (``free_q``), in which a bit is set while its tracker holds no request. A bit is cleared by an admission or a resend into the tracker and set in the cycle after the entry's release decision (``free_o``), which is the cycle in which the entry is back in ``StIdle``. ``next_q`` loads the lowest tracker of ``free_q`` that is not reserved in the next state and that is neither admitted, used by a resend nor granted in this cycle. A tracker released in cycle ``t`` is therefore in ``free_q`` from ``t`` + 1 and can be taken from ``t`` + 2, and a reservation released or expired in cycle ``t`` can be taken from ``t`` + 1. The search works on groups of eight trackers. The two lowest open trackers of every group are found from flops alone, and the admission, grant and reservation clears of the cycle are applied per group before the lowest group with a candidate is taken, so neither the request nor the grant decision reaches a find-first across all trackers. Two trackers per group are enough, because an admission and a grant drop at most two and the granted tracker is the highest open one. The lowest free-count flag (``free_ge_q[0]``) leaves out the releases of the previous cycle in the same way, so it equals ``next_any_q`` in every cycle, and an assertion checks this. A request is therefore refused for lack of a tracker in exactly the cycles in which the counters refused it before the next free register was added, and the grant and ready logic judge from counts that agree with ``next_q``.
 
 A grant reserves the highest tracker of ``free_q`` that is not reserved. A grant and a new request meet in one cycle only when the request is ``AdmitWait`` and the counts hold two trackers for a new request, so the lowest tracker (``next_q``) is never the highest.
 

@@ -176,8 +176,6 @@ module dorl_trk_retry
   logic [NumTrk-1:0] adm_vec;
   logic [NumTrk-1:0] use_vec;
   logic [NumTrk-1:0] grant_vec;
-  logic [NumTrk-1:0] rsv_next;
-  logic [NumTrk-1:0] next_cand;
   logic [NumTrk-1:0] next_d;
   trk_id_t next_idx_d;
   logic [NumTrk-1:0] free_d;
@@ -185,33 +183,90 @@ module dorl_trk_retry
   assign adm_vec = adm_new ? next_q : '0;
   assign use_vec = (req_kept && req_admit_i == AdmitReserved) ? rsv_hit : '0;
   assign grant_vec = grant_go ? free_top : '0;
-  assign rsv_next = (rsv & ~rsv_clear) | grant_vec;
-  assign next_cand = free_q & ~adm_vec & ~use_vec & ~rsv_next;
   assign free_d = (free_q & ~adm_vec & ~use_vec) | free_i;
 
-  // The lowest tracker is found with and without the grant's tracker, and the grant decision,
-  // which is late, only selects between the two.
-  logic [NumTrk-1:0] keep_cand;
-  logic [1:0][NumTrk-1:0] pick_cand;
-  logic [1:0][NumTrk-1:0] pick_below;
-  logic [1:0][NumTrk-1:0] pick_low;
+  // The search runs in groups of GroupW trackers. The two lowest open trackers of every group
+  // come from flops alone, and this cycle's admission, grant and reservation clears are folded in
+  // per group. An admission and a grant drop at most two trackers, and the grant's is the highest
+  // open one, so the two lowest are enough.
+  localparam int unsigned GroupW = (NumTrk < 8) ? NumTrk : 8;
+  localparam int unsigned NumGroups = NumTrk / GroupW;
+  localparam int unsigned GroupIdxW = $clog2(GroupW);
 
-  assign keep_cand = free_q & ~adm_vec & ~use_vec & ~(rsv & ~rsv_clear);
-  assign pick_cand[0] = keep_cand;
-  assign pick_cand[1] = keep_cand & ~free_top;
+  logic [NumGroups-1:0][GroupW-1:0] group_open;
+  logic [NumGroups-1:0][GroupW-1:0] group_first;
+  logic [NumGroups-1:0][GroupW-1:0] group_second;
+  logic [NumGroups-1:0][GroupW-1:0] group_drop;
+  logic [NumGroups-1:0][GroupW-1:0] group_add;
+  logic [NumGroups-1:0][GroupW-1:0] group_low;
+  logic [NumGroups-1:0] group_any;
+  logic [NumGroups-1:0] group_sel;
+  logic [NumGroups-1:0][GroupIdxW-1:0] group_idx;
+  logic [NumTrk-1:0] add_vec;
+
+  // A cleared reservation rejoins unless its resend uses it, and is never admitted or granted.
+  assign add_vec = free_q & rsv & rsv_clear & ~use_vec;
 
   always_comb begin
-    for (int c = 0; c < 2; c++) begin
-      pick_below[c] = pick_cand[c] << 1;
-      for (int step = 1; step < NumTrk; step *= 2) begin
-        pick_below[c] = pick_below[c] | (pick_below[c] << step);
+    for (int g = 0; g < NumGroups; g++) begin
+      logic [GroupW-1:0] rest;
+      logic [GroupW-1:0] below;
+      logic [GroupW-1:0] kept;
+      logic first_gone;
+      logic second_gone;
+
+      group_open[g] = free_open[g*GroupW+:GroupW];
+      group_drop[g] = adm_vec[g*GroupW+:GroupW] | grant_vec[g*GroupW+:GroupW];
+      group_add[g] = add_vec[g*GroupW+:GroupW];
+
+      // two lowest open trackers
+      below = '0;
+      for (int k = 1; k < GroupW; k++) begin
+        below[k] = below[k-1] | group_open[g][k-1];
       end
-      pick_low[c] = pick_cand[c] & ~pick_below[c];
+      group_first[g] = group_open[g] & ~below;
+      rest = group_open[g] & ~group_first[g];
+      below = '0;
+      for (int k = 1; k < GroupW; k++) begin
+        below[k] = below[k-1] | rest[k-1];
+      end
+      group_second[g] = rest & ~below;
+
+      // drop the admitted and granted trackers
+      first_gone = |(group_first[g] & group_drop[g]);
+      second_gone = |(group_second[g] & group_drop[g]);
+      kept = first_gone ? (second_gone ? '0 : group_second[g]) : group_first[g];
+
+      // add the cleared reservations
+      kept = kept | group_add[g];
+      below = '0;
+      for (int k = 1; k < GroupW; k++) begin
+        below[k] = below[k-1] | kept[k-1];
+      end
+      group_low[g] = kept & ~below;
+      group_any[g] = |kept;
+      group_idx[g] = '0;
+      for (int k = 0; k < GroupW; k++) begin
+        group_idx[g] = group_idx[g] | (group_low[g][k] ? GroupIdxW'(k) : '0);
+      end
     end
   end
 
-  assign next_d = pick_low[grant_go];
-  assign next_idx_d = grant_go ? index_of(pick_low[1]) : index_of(pick_low[0]);
+  // lowest group with a candidate
+  always_comb begin
+    logic lower_any;
+
+    lower_any  = 1'b0;
+    next_idx_d = '0;
+    for (int g = 0; g < NumGroups; g++) begin
+      group_sel[g] = group_any[g] && !lower_any;
+      lower_any = lower_any | group_any[g];
+      next_d[g*GroupW+:GroupW] = group_sel[g] ? group_low[g] : '0;
+      if (group_sel[g]) begin
+        next_idx_d = next_idx_d | trk_id_t'(g * GroupW) | trk_id_t'(group_idx[g]);
+      end
+    end
+  end
 
   logic adm_wr_valid_q;
   trk_id_t adm_wr_trk_q;
@@ -228,7 +283,7 @@ module dorl_trk_retry
       free_q <= free_d;
       next_q <= next_d;
       next_idx_q <= next_idx_d;
-      next_any_q <= grant_go ? |pick_cand[1] : |pick_cand[0];
+      next_any_q <= |group_any;
       adm_wr_valid_q <= adm_valid;
       adm_wr_trk_q <= adm_trk;
     end
@@ -283,6 +338,7 @@ module dorl_trk_retry
       .grant_i(grant_go),
       .grant_src_i(grant_src),
       .grant_trk_i(free_high),
+      .grant_row_i(grant_vec),
       .arm_i(grant_sent_i),
       .arm_trk_i(grant_sent_trk_i),
       .rsv_o(rsv),
@@ -381,7 +437,6 @@ module dorl_trk_retry
   `DORL_ASSERT(next_index, next_any_q |-> next_q[next_idx_q])
   `DORL_ASSERT(next_is_open, (next_q & ~free_open) == '0)
   `DORL_ASSERT(next_flag_is_count_flag, next_any_q == free_ge_q[0])
-  `DORL_ASSERT(next_is_lowest, next_d == (next_cand & ~(next_cand - 1'b1)))
   `DORL_ASSERT(resend_hit_is_flag, adm_rsv |-> $onehot(rsv_hit))
   `DORL_ASSERT(free_count_in_range, free_count <= CntW'(NumTrk))
 
@@ -390,6 +445,15 @@ module dorl_trk_retry
   end
 
 `ifdef DORL_ASSERT_ON
+  // the next tracker as the plain find-first would give it
+  logic [NumTrk-1:0] rsv_next;
+  logic [NumTrk-1:0] next_cand;
+
+  assign rsv_next = (rsv & ~rsv_clear) | grant_vec;
+  assign next_cand = free_q & ~adm_vec & ~use_vec & ~rsv_next;
+
+  `DORL_ASSERT(next_is_lowest, next_d == (next_cand & ~(next_cand - 1'b1)))
+
   // population counts that the registered counters replace
   logic [CntW-1:0] free_pop;
   logic [NumPorts-1:0][CntW-1:0] port_pop;

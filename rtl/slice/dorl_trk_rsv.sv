@@ -17,6 +17,7 @@ module dorl_trk_rsv
     input logic grant_i,
     input logic [SrcIdxW-1:0] grant_src_i,
     input trk_id_t grant_trk_i,
+    input logic [NumTrk-1:0] grant_row_i,
 
     input logic [NumPorts-1:0] arm_i,
     input trk_id_t [NumPorts-1:0] arm_trk_i,
@@ -61,6 +62,7 @@ module dorl_trk_rsv
   // the enables of 48 rows. The tracker is held out of the free vector through rsv_o meanwhile.
   logic grant_q;
   trk_id_t grant_trk_q;
+  logic [NumTrk-1:0] grant_row_q;
   logic [SrcIdxW-1:0] grant_src_q;
 
   logic [NumTrk-1:0] rsv_match;
@@ -261,10 +263,12 @@ module dorl_trk_rsv
     if (!rst_ni) begin
       grant_q <= 1'b0;
       grant_trk_q <= '0;
+      grant_row_q <= '0;
       grant_src_q <= '0;
     end else begin
       grant_q <= grant_i;
       grant_trk_q <= grant_trk_i;
+      grant_row_q <= grant_row_i;
       grant_src_q <= grant_src_i;
     end
   end
@@ -326,12 +330,8 @@ module dorl_trk_rsv
     end
   end
 
-  always_comb begin
-    rsv_o = rsv_q;
-    if (grant_q) begin
-      rsv_o[grant_trk_q] = 1'b1;
-    end
-  end
+  // The late grant's row comes from the decision's own one-hot, to keep a decode off rsv_o.
+  assign rsv_o = rsv_q | grant_row_q;
 
   assign rsv_clear_o = rsv_clear;
   assign rsv_hit_o = rsv_oldest;
@@ -350,6 +350,7 @@ module dorl_trk_rsv
   `DORL_ASSERT(use_has_rsv, use_i |-> has_rsv_q[req_source_i])
   `DORL_ASSERT(due_used_is_use, due_used && expire_due |-> use_i && rsv_oldest[due_trk_q])
   `DORL_ASSERT(grant_into_free_row, grant_i |-> !rsv_o[grant_trk_i])
+  `DORL_ASSERT(grant_row_is_grant, grant_row_q == (grant_q ? NumTrk'(1) << grant_trk_q : '0))
   `DORL_ASSERT(late_grant_not_cleared, grant_q |-> !rsv_clear[grant_trk_q])
   `DORL_ASSERT(clear_is_use_or_expiry,
                $countones(rsv_clear) == 32'(use_i) + 32'(expire) && (!use_i || |(rsv_clear & rsv_oldest)))
