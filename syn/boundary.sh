@@ -27,7 +27,8 @@ for build in $builds; do
     echo "$build: the check did not finish, log $log" | tee -a "$report"
     continue
   fi
-  grep '^boundary ' "$log" | sed "s/^boundary /$build /" | tee -a "$report"
+  # an empty list is the passing case, so grep finding nothing is not an error
+  { grep '^boundary ' "$log" || true; } | sed "s/^boundary /$build /" | tee -a "$report"
   echo "$build: ${summary#boundary: }" | tee -a "$report"
 done
 exit $status
