@@ -211,7 +211,7 @@ The architecture was reviewed before design work by working concrete cases throu
      - A new request is admitted. ``active`` and ``free`` are decoded from entry state in ``dorl_trk_ent``, the lowest free tracker is searched in ``dorl_trk_retry``, and its number is decoded into the entry, CAM and payload registers of four blocks, so admission crosses three layout blocks in one cycle. The manual's tracker boundary table called these boundaries registered.
      - missed target (timing), wrong statement
      - Fixed. ``active``, ``free`` and the other entry outputs leave registers in ``dorl_trk_ent``. Every admitting block decides an admission from the request and the admission flags of ``dorl_trk_retry`` (a registered one-hot next free tracker with its number, the free, port limit and pending grant flags, and a registered oldest flag and source per reservation), so no tracker number crosses a block boundary in the admission cycle. ``dorl_trk_req`` forms its own lookup bypass test from the CAM, entry and step flops, and ``dorl_lbuf`` takes the request data and mask from a capture register and writes them one cycle later at the registered admission of ``dorl_trk_retry`` (Admission, counters and grants and Line buffer in the microarchitecture manual).
-     - Tracker unit testbench (both sizes), top-level cases smoke, random, resend_read, retry_overtake, limit_one, rsv_timeout, rsv_grant_held, slice_flood, latency and bandwidth, ``bash syn/synth.sh pnr dorl_trk`` and ``bash syn/synth.sh full dorl_trk`` (no failing endpoint, at least 164.2 ps inside every tracker unit at both sizes) and ``syn/boundary.tcl`` on that netlist (none of the 216 buses between the tracker units with logic at both ends). ``make boundary`` on the whole design, which also covers the line buffer boundary, was not run on this change.
+     - Tracker unit testbench (both sizes), top-level cases smoke, random, resend_read, retry_overtake, limit_one, rsv_timeout, rsv_grant_held, slice_flood, latency and bandwidth, ``bash syn/synth.sh pnr dorl_trk`` and ``bash syn/synth.sh full dorl_trk`` (no failing endpoint, at least 164.2 ps inside every tracker unit at both sizes) and ``syn/boundary.tcl`` on that netlist (none of the 216 buses between the tracker units with logic at both ends). ``syn/boundary.sh ring`` on the whole ring netlist of commit a5c97d8 (none of its 585 port buses with logic at both ends, the line buffer boundary included). The whole ring design at the pnr size has 135.7 ps of worst slack there, short of the 150 ps margin on a path of the reservation expiry (README, Known issues).
    * - 41
      - The step register of ``dorl_ras`` meets the set compare in ``dorl_sop``, whose ``step_ready`` returns into the step register load in the same cycle. The occupancy read of ``SregOcc`` runs from the RAM through logic in ``dorl_tagpipe`` and ``dorl_ras`` into ``dorl_cfg``.
      - missed target (timing)
@@ -246,7 +246,7 @@ The architecture was reviewed before design work by working concrete cases throu
      - The ring ingress is laid out one port at a time, but ports 0 and 1 share one line encoder and ports 2 and 3 another. The encoder then sits outside the port block, and its want, grant and check signals have logic at both ends.
      - missed target (timing, boundary rule)
      - Fixed. Each port (``dorl_ingress_ring_port``) has its own encoder inside its block, and the turn rule between two ports is gone. ``dorl_ingress_ring`` holds only the four port instances and fills in the port number.
-     - ``bash syn/synth.sh pnr dorl_ingress_ring_port``, top-level cases bandwidth and random (ring). ``make boundary`` and the layout of the port block were not run on this change.
+     - ``bash syn/synth.sh pnr dorl_ingress_ring_port``, top-level cases bandwidth and random (ring), ``syn/boundary.sh ring`` on the whole ring netlist of commit a5c97d8 (no port bus with logic at both ends). The layout of the port block passed clock tree synthesis and global routing, and its detailed routing has not finished.
    * - 48
      - Source s has two reservations (trackers 47 and 46) from two retried requests. Its first resend matches every entry reserved for s, so two entries go active for one request, two responses return, and the second resend later overwrites a live tracker.
      - data corruption
@@ -256,7 +256,7 @@ The architecture was reviewed before design work by working concrete cases throu
      - The one-hot next free tracker is formed from the next state of the entries in one block and of the reservations in another, so one of the two vectors crosses the boundary through logic into a find-first before the flop.
      - missed target (timing, boundary rule)
      - ``dorl_trk_retry`` forms the one-hot from its own registered free vector less the next-state reservations and the trackers admitted, used or granted in the cycle, and sends it as a register with its number. A released tracker is free one cycle later, so the free flag equals the lowest free-count flag and a request is refused in the same cycle as before.
-     - Assertion ``next_flag_is_count_flag`` in every test, top-level cases limit_one, slice_flood and retry_overtake, ``syn/boundary.tcl`` on the netlist of ``bash syn/synth.sh pnr dorl_trk``
+     - Assertion ``next_flag_is_count_flag`` in every test, top-level cases limit_one, slice_flood and retry_overtake, ``syn/boundary.tcl`` on the netlist of ``bash syn/synth.sh pnr dorl_trk``, ``syn/boundary.sh ring`` on the whole ring netlist of commit a5c97d8
    * - 50
      - The control response pick takes a retry from the head of a control queue, and its pop reaches the queue from ``take_q`` of the pick. The admission boundary table said that pin had logic on both sides, while the table of the tracker blocks and the RTL give a register.
      - wrong statement

@@ -331,7 +331,11 @@ The axi build's whole design at the pnr size (``bash syn/synth.sh pnr dorl_top a
 
 Timed alone at the full size on commit 3fe47db, ``dorl_ingress_axi_port`` (25,475 cells, 14 macros) has a worst slack of 157.3 ps at ``rvalid_o`` and ``dorl_hash`` (78,683 cells) 173.7 ps at ``slice_rsp_ready_o``, both outputs driven from a flop. No endpoint of either fails. The timing run of ``dorl_hash`` at that size took about 22 minutes on a shared machine.
 
-The boundary check of the ring netlist of commit 1e005f6 finds 4 output buses with logic at both ends, against 51 on commit 3fdb8c6 and 97 on commit d890674. All four belong to the admission of a new request (design review row 40).
+With admission decided in each tracker block from registered flags of ``dorl_trk_retry`` and the line buffer written from a capture register (design review rows 40, 48 and 49), the whole ring design at the pnr size (``bash syn/synth.sh pnr``) was synthesized on commits 2af8bbb and a5c97d8. On commit 2af8bbb it failed by 165.3 ps on 35 endpoints, all from the reservation table's grant register through the search for the lowest free tracker into the next free register (``next_q``, ``next_idx_q``). The search was written as a prefix of doubling shifts, and the tracker alone (``bash syn/synth.sh pnr dorl_trk``) met with 172 ps, but in the whole design ABC mapped it into a chain of about twelve OR gates. On commit a5c97d8 the search works on groups of eight trackers whose lowest and second lowest open trackers come from flops, and the reservation table keeps the granted row as a registered one-hot. The design then has 396,297 cells and 174 macros, no failing endpoint and a worst slack of 135.7 ps at one endpoint, from the expiry row register (``u_rsv/due_trk_q``) into the port count flag ``u_count/port_lt_q[3]``, with 162.2 ps at the next. The path of the next free register has 244.1 ps.
+
+The boundary check of the ring netlist of commit a5c97d8 (``syn/boundary.sh ring``) finds none of the 585 port buses between the 21 block instances with logic at both ends. The ring netlist of commit 1e005f6 had 4 such buses, against 51 on commit 3fdb8c6 and 97 on commit d890674, all four in the admission of a new request (design review row 40), as listed below.
+
+The whole axi design at the pnr size (``bash syn/synth.sh pnr dorl_top axi``) on commit a5c97d8 has 375,909 cells and 230 macros, no failing endpoint and a worst slack of 136.0 ps, from ``u_ctrlq/ctrl_count_q`` of the retry block into ``next_idx_q[0]``, with 149.0 ps at the next endpoint. ``syn/boundary.sh axi`` on that netlist finds none of its 681 port buses with logic at both ends. ``make synth-pnr`` as one target, with its budget report, was not run on commit a5c97d8, and its first run on commit 2af8bbb was stopped after the ring build.
 
 .. list-table:: Ports with logic at both ends (``make boundary``, ring build, commit 1e005f6)
    :header-rows: 1
@@ -432,7 +436,7 @@ The table below was produced by ``make pnr BLOCK=NAME PNR_STAGE=finish`` through
 
 On commit fc0d8b5 ``dorl_stash`` failed hold at BC by 3.8 ps, because its notice input went straight into the write data of the notice queue's register file macro, which needs 50 ps of hold (``notice_i[51]`` into ``wdata_in[5]``). Every input of ``dorl_stash`` now enters a flop that loads in every cycle, and the queue is written from that register, so the block passes on commit 1e005f6.
 
-``dorl_ingress_ring`` on commit be82518, with registers on both sides of its FIFO macros, passed clock tree synthesis and was stopped in global routing to leave the machine to other runs. Its clock tree has an insertion delay of about 520 ps on the pin-bound die, hold repair still found 3,182 endpoints short, nearly all write data pins of the request FIFO macros (worst -128.8 ps before repair), and inserted 10,010 hold buffers, and the worst setup slack after clock tree synthesis was -22.6 ps. Its RTL changed after that commit (the initialization flag is registered at its input). On commit fbad85c the block stopped in clock tree synthesis. Hold repair found 2,199 endpoints short (worst -152.5 ps, again the write data of the request FIFO macros), inserted 7,632 hold buffers, and detailed placement could not place them at 30 % utilization. Setup repair left -63.3 ps on 1,181 endpoints into the same macros. After these two attempts the ring ingress was split into four copies of one port block, ``dorl_ingress_ring_port``, with its request FIFO in flops (the microarchitecture manual, Ring ingress), so no path ends at a macro write pin and the die is sized by the pins of one port. ``bash syn/synth.sh pnr dorl_ingress_ring_port`` on commit c07c54c gives 32,187 cells (5,014 um2) and 3,837 ports, with 482.9 ps of worst slack inside the block and 167.2 ps at its output ports. At the full size the slack is 563.6 ps inside and 167.2 ps at the outputs. The layout of the port block has not been run. The other blocks were not run on the present RTL, except ``dorl_cfg``.
+``dorl_ingress_ring`` on commit be82518, with registers on both sides of its FIFO macros, passed clock tree synthesis and was stopped in global routing to leave the machine to other runs. Its clock tree has an insertion delay of about 520 ps on the pin-bound die, hold repair still found 3,182 endpoints short, nearly all write data pins of the request FIFO macros (worst -128.8 ps before repair), and inserted 10,010 hold buffers, and the worst setup slack after clock tree synthesis was -22.6 ps. Its RTL changed after that commit (the initialization flag is registered at its input). On commit fbad85c the block stopped in clock tree synthesis. Hold repair found 2,199 endpoints short (worst -152.5 ps, again the write data of the request FIFO macros), inserted 7,632 hold buffers, and detailed placement could not place them at 30 % utilization. Setup repair left -63.3 ps on 1,181 endpoints into the same macros. After these two attempts the ring ingress was split into four copies of one port block, ``dorl_ingress_ring_port``, with its request FIFO in flops (the microarchitecture manual, Ring ingress), so no path ends at a macro write pin and the die is sized by the pins of one port. ``bash syn/synth.sh pnr dorl_ingress_ring_port`` on commit c07c54c gives 32,187 cells (5,014 um2) and 3,837 ports, with 482.9 ps of worst slack inside the block and 167.2 ps at its output ports. At the full size the slack is 563.6 ps inside and 167.2 ps at the outputs. ``make pnr BLOCK=dorl_ingress_ring_port PNR_STAGE=finish`` on commit e6f291b passed clock tree synthesis with no hold violation and so no hold buffer (332 clock buffers, 104.1 ps of setup and 16.7 ps of hold slack) and global routing (58.3 ps of setup and 23.9 ps of hold slack). Its detailed routing was restarted once after the run had been stopped and had not finished when these results were taken, so the block has no row in the table. ``dorl_evict`` on commit 9f89746, whose RTL of the block is the present one, routed every net with no DRC violation and 73.2 ps of setup slack at WC (188.1 ps at BC), but its worst hold slack at BC is -0.2 ps, so the block fails. Its hold slack at WC is 10.6 ps. This is the first run of the block, and no setting or RTL change has been tried on it. ``dorl_rspq`` on commit 9f89746 reached detailed routing and was stopped there to free memory for other runs. The other blocks were not run on the present RTL, except ``dorl_cfg``.
 
 .. list-table:: Layout results (``make pnr BLOCK=NAME PNR_STAGE=finish``)
    :header-rows: 1
@@ -503,6 +507,17 @@ On commit fc0d8b5 ``dorl_stash`` failed hold at BC by 3.8 ps, because its notice
      - 1,571
      - 44.4 %
      - pass
+   * - ``dorl_evict``
+     - 9f89746
+     - 25,362 of 25,362
+     - 0
+     - 73.2
+     - 0.0
+     - -0.2
+     - 24,630
+     - 5,037
+     - 42.5 %
+     - fail (hold at BC)
 
 In the run of commit fc0d8b5 the worst hold slack of ``dorl_mem`` at WC is 11.0 ps and its worst setup slack at BC is 162.2 ps. With the constraints and settings of commit d82b5f5, three blocks stopped before routing. ``dorl_mem`` stopped in clock tree synthesis because its hold repair reached the flow's buffer limit. Its 352 hold violations (worst -69 ps) were inputs that go straight into flops (``mem_rdata_i`` into the read data register), whose port delays were referred to the ideal clock edge while the flops saw the insertion delay. The fix is in the constraints (port delays referred to a flop's clock pin). ``dorl_ingress_ring`` (9,830 ports) and ``dorl_hash`` (8,012 ports) stopped in pin placement for want of positions on the die edge. The fix is in the floorplan settings of ``syn/config.mk`` (pins on every track and a lower utilization). No fix is needed in the RTL for these stops.
 
@@ -670,8 +685,8 @@ The tasks run in parallel, one per core (``FORMAL_JOBS`` overrides the count), a
      - 9 s
    * - ``trk_cover_round``
      - A grant that follows a retry, the admission of the resend on it, and the answer of that resend after an allocating miss and an OK fill occur within 31 cycles.
-     - every cover reached within depth 31
-     - 196 s
+     - the grant and the admission reached (cycles 17 and 20), the answer not reached within depth 31, listed as a known failure (commit a5c97d8)
+     - 232 s
 
 The times of the tracker tasks other than ``trk_answer_bound`` and ``trk_grant_bound`` are from ``dv/formal/run.sh`` with one or two tasks at a time on eight cores shared with other jobs at a load average between 8 and 17. The other times are from one ``make formal`` with ``FORMAL_JOBS=2`` at a load average between 37 and 43, which makes every task several times slower than in an unloaded run. Reading and preparing the design takes one to two minutes of each time. Every cover of ``trk_cover_events`` is reached by cycle 14, the read hit op in cycle 7 and the one that waited in cycle 8.
 
@@ -733,7 +748,7 @@ The harness learns of an expiry from ``rsv_timeout_o``, a cycle after the reserv
 
 At two trackers the reservation table of ``dorl_trk_rsv`` reads a row's arm time in the cycle in which it writes that time, because the sweep comes back to a row every second cycle. The check then uses the row's previous content, and a reservation can expire 4 cycles after its grant left the slice instead of ``rsv_timeout`` + 1 or more. This cannot happen at three or more trackers. No task checks the earliest expiry, so the tasks at two trackers also see these early expiries.
 
-``trk_cover_round`` follows the steps of a round. A round begins with a retry and ends with the answer of a resend that was admitted after that retry, missed with allocation and received an OK fill. The cover holds every ready high, lets every response leave its queue at once, allocates every miss, never parks or replays and sends nothing but resends from cycle 8 on. This keeps the fastest rounds and leaves the search few choices. In the trace found, the retry is answered in cycle 8, the grant leaves in cycle 14, the resend is admitted in cycle 17 and answered in cycle 30. A round therefore takes 22 cycles from its retry, and the first one ends in cycle 30, so two rounds need a depth of 60.
+``trk_cover_round`` follows the steps of a round. A round begins with a retry and ends with the answer of a resend that was admitted after that retry, missed with allocation and received an OK fill. The cover holds every ready high, lets every response leave its queue at once, allocates every miss, never parks or replays and sends nothing but resends from cycle 8 on. This keeps the fastest rounds and leaves the search few choices. On commit 118dffa, in the trace found, the retry is answered in cycle 8, the grant leaves in cycle 14, the resend is admitted in cycle 17 and answered in cycle 30. A round therefore took 22 cycles from its retry, and the first one ended in cycle 30, so two rounds need a depth of 60. Since commit e3ef0cb a grant goes only in a cycle in which the registered pending flag is set, and on commit a5c97d8 the grant leaves in cycle 17 and the resend is admitted in cycle 20, so the round ends about three cycles later. The answer is not reached within depth 31, and a run at depth 34 had not finished after 10 minutes, so the task is a listed known failure at depth 31 (``dv/formal/known_failures.txt``).
 
 No bounded tracker task reaches two rounds. The ordering tasks with ``AdmitWait`` only reach 28 to 34 cycles, about one round, but contain no retry. ``trk_order_set_retry`` checks the set order, which with ``ONE_SET`` contains both line orders, under retries, grants and resends. It and the other tasks with retries stop inside the first round. A retry, a grant and the admission of the resend fit within their depths, but the answer of the resend does not. At these depths each further cycle of a task with retries takes at least twice as long as the one before. ``trk_rsv_once`` stays at four trackers, where it holds to depth 25. At two trackers the same property (``trk_rsv_once_small``) fails in cycle 25, so the task runs to depth 28. There an early expiry clears a port's reservation while its resend is on its way, and the resend is admitted on the port's next reservation, whose grant has not yet left the slice (README, Known issues). At two trackers ``abc pdr`` closed none of the tasks it was tried on: ``trk_order_line_write`` within five minutes, with or without signal correspondence applied to the model first, and ``trk_alloc_once`` and ``trk_port_count`` within ten.
 

@@ -26,6 +26,7 @@ Dorab-LLC is a sliced, 16-way, 8 MiB shared last-level cache in SystemVerilog: e
 - Stashing into the named partition with notices, a drop policy and drop counters.
 - Patrol scrub of every tag entry and every valid line at a programmed interval, an eight-entry table of correctable-error locations per slice, and retirement of a location that reaches the programmed threshold.
 - Clean, clean-invalidate and invalidate by set and way, by address range and by partition, started by APB registers, with busy, done and error status and a completion interrupt. Scrub steps, maintenance set steps and retirement are set-level operations that close their set at admission and run in four slots per slice (`dorl_sop`). A step reads the valid lines of its set back to back through the data array, so a full 16-way set with no error found is held for at most 64 cycles.
+- Each ring port is one block (`dorl_ingress_ring_port`) with a six-flit request FIFO in flops, so a source holds six request credits, and its own parity and field checks, line encoder and response side.
 - An AXI port that has both a line read and a line write ready issues the kind that did not go last, so neither can be held off by a stream of the other.
 - APB registers for masks, limits, partition count, tracker limit, reservation time-out, scrub, retirement and maintenance, error logs and counters, occupancy, interrupts and the ID (`include/dorl_regs.h`).
 
@@ -75,17 +76,17 @@ Measured on both builds with seed 1 by the measurement cases (`latency`, `bandwi
 |---|---|---|---|
 | unloaded read-hit latency | 14 cycles or less | 14 cycles | 14 cycles |
 | added latency of a corrected read | 4 cycles or less | 4 cycles | 4 cycles |
-| hit bandwidth per loaded slice, 25 % writes, 10 % malformed | 28.8 B/cycle | 35.2 B/cycle | 30.8 B/cycle |
+| hit bandwidth per loaded slice, 25 % writes, 10 % malformed | 28.8 B/cycle | 38.0 B/cycle | 30.8 B/cycle |
 | victim partition misses alone and with a thrashing neighbour | identical | 260 and 260 | 260 and 260 |
-| memory read bandwidth per slice on a miss stream, averaged over the eight slices | 32 B/cycle (0.5 misses per cycle) | 20.9 B/cycle | 7.1 B/cycle |
-| injected 1- and 2-bit data errors at 1e-3 per word over 12,000 cycles of random traffic (`correction_1bit`, `correction_2bit`) | all corrected | 29 and 18 words injected, 17 and 10 read and corrected, the others overwritten or not read, no wrong data | 19 and 10 words injected, 9 and 5 read and corrected, the others overwritten or not read, no wrong data |
-| injected 3-bit data errors at 1e-3 per word over 12,000 cycles (`correction_3bit`) | all detected | 28 words injected, 31 uncorrectable reads counted, none counted corrected or returned as good data | 22 words injected, 9 uncorrectable reads counted, none counted corrected or returned as good data |
+| memory read bandwidth per slice on a miss stream, averaged over the eight slices | 32 B/cycle (0.5 misses per cycle) | 20.6 B/cycle | 7.1 B/cycle |
+| injected 1- and 2-bit data errors at 1e-3 per word over 12,000 cycles of random traffic (`correction_1bit`, `correction_2bit`) | all corrected | 29 and 18 words injected, 14 and 11 read and corrected, the others overwritten or not read, no wrong data | 19 and 10 words injected, 5 and 6 read and corrected, the others overwritten or not read, no wrong data |
+| injected 3-bit data errors at 1e-3 per word over 12,000 cycles (`correction_3bit`) | all detected | 29 words injected, 16 uncorrectable reads counted, none counted corrected or returned as good data | 22 words injected, 12 uncorrectable reads counted, none counted corrected or returned as good data |
 | words injected at 1e-3 per word written over 600,000 (ring 1-bit), 700,000 (ring 2- and 3-bit) and 450,000 (axi) cycles of random traffic, then read back (`ecc_words_1bit`, `_2bit`, `_3bit`) | at least 1,000 of each weight across both builds, all 1- and 2-bit words corrected, all 3-bit words detected | 858, 950 and 960 words; none left uncorrected, no 3-bit word counted corrected, 1,267 uncorrectable words counted in 566 poisoned lines | 496, 466 and 466 words; none left uncorrected, no 3-bit word counted corrected, 609 uncorrectable words counted in 315 poisoned lines |
 | added wait of a read of a full 16-way set under patrol scrub (`hot_set_sweep`) | 64 cycles or less | 57 cycles (105 with scrub, 48 without) | 56 cycles (105 with scrub, 49 without) |
 | cycles added to a partition clean by four neighbouring full 16-way sets of one slice (`maint_step_hold`) | 160 cycles or less (32 + 2 × 64) | 90 cycles | 90 cycles |
-| added wait of a read of those sets during the cleans (`maint_step_hold`) | 416 cycles or less (160 and 4 for each covered line) | 132 cycles (175 with cleans, 43 without) | 132 cycles (175 with cleans, 43 without) |
+| added wait of a read of those sets during the cleans (`maint_step_hold`) | 416 cycles or less (160 and 4 for each covered line) | 130 cycles (173 with cleans, 43 without) | 130 cycles (174 with cleans, 44 without) |
 
-The rows above come from the `.ci/run` of commit a392f44, except the `ecc_words` counts, which come from the RTL before the tracker blocks. The `correction_1bit`, `correction_2bit` and `correction_3bit` cases were run again on commit fbad85c and gave the same counts on both builds. The `ecc_words` cases were started on that commit and stopped before they finished, so their counts are still those of the earlier RTL. Together the two builds injected 1,354, 1,416 and 1,426 words of weight 1, 2 and 3 in those earlier runs.
+The rows above come from the `.ci/run` of commit a5c97d8, except the `ecc_words` counts, which come from the RTL before the tracker blocks. A read of a poisoned line no longer counts its uncorrectable word again, so `correction_3bit` counts fewer uncorrectable reads than on earlier RTL. The `ecc_words` cases were started on that commit and stopped before they finished, so their counts are still those of the earlier RTL. Together the two builds injected 1,354, 1,416 and 1,426 words of weight 1, 2 and 3 in those earlier runs.
 
 Synthesis of each unit alone (`bash syn/synth.sh SIZE MODULE`, Yosys with OpenSTA at the WC corner, no wire parasitics) at 575 MHz has no failing endpoint in any layout block. Cells are those of the unit in `make synth-pnr` on commit 1e005f6. The slack inside a unit is that of its paths between its own flops and macros, measured on each unit's change before it was merged into that commit (`dorl_mem` on commit be82518, whose RTL it shares, and `dorl_trk_req` on commit fbad85c). Every unit keeps the 150 ps margin inside. The worst path of `dorl_trk_req` at the full size runs from the request input, on the flop side of its boundary, straight into the write data of its payload RAMs. `dorl_hash` and `dorl_ingress_axi_port` were timed alone at the full size on commit 3fe47db. Their worst slack is at output ports driven from a flop (173.7 ps at `slice_rsp_ready_o` and 157.3 ps at `rvalid_o`), and inside they keep 455.2 ps (the request crossbar's slice register) and 264.8 ps (the initialization flag from its input). At the full size `dorl_hash` has 78,683 cells and `dorl_ingress_axi_port` 25,475 cells and 14 macros. The full size of `dorl_ingress_ring` was not run on this RTL.
 
@@ -113,13 +114,13 @@ Synthesis of each unit alone (`bash syn/synth.sh SIZE MODULE`, Yosys with OpenST
 
 The output ports of a unit are on the flop side of their boundary, which the constraint file gives 300 ps. A port driven from the library's reset flop through its output buffer has about 150 to 170 ps there, and a port driven straight from the read data of a register file macro, whose clock-to-output is 218 ps, about 80 ps. Those unit figures are set by the port budget, not by a path, and the whole-design run below times every such path with its neighbour.
 
-`make synth-pnr` on commit 1e005f6 gives the ring build 298,598 cells and 234 macros (the trackers 110,177). No endpoint fails, and the worst slack is 131.6 ps, from a tracker entry's state register into the mask register of a credit arbiter in `dorl_trk_rsp`, which misses the 150 ps margin by 18.4 ps. The output ports of `dorl_top` have 158.9 ps and every shared unit at least 265.2 ps. The axi ingress as a whole has 112,430 cells and 221.6 ps inside its ports. `make boundary` on the ring netlist lists 4 port buses with logic at both ends (51 on commit 3fdb8c6, 97 before), all of them the admission of a new request (`doc/implementation.rst`, Results).
+The whole ring design at the pnr size (`bash syn/synth.sh pnr`, the first run of `make synth-pnr`, on commit a5c97d8) has 396,297 cells and 174 macros, the ring ingress 122,422 and the trackers 115,378 of them. No endpoint fails. The worst slack is 135.7 ps at one endpoint, from the expiry row register of the reservation table (`u_rsv/due_trk_q`) into a port count flag of `dorl_trk_count` (`port_lt_q[3]`), which misses the 150 ps margin by 14.3 ps, and the next endpoint has 162.2 ps. The output ports of `dorl_top` have 167.2 ps and every shared unit at least 265.1 ps. `syn/boundary.sh ring` on that netlist finds none of its 585 port buses with logic at both ends, where commit 1e005f6 had four, all in the admission of a new request (`doc/implementation.rst`, Results). On commit 2af8bbb, before the next free tracker was searched per group of eight, the same run failed by 165.3 ps on 35 endpoints of that search, which ABC had mapped into a chain of about twelve OR gates while the tracker alone met with 172 ps.
 
-The axi build's whole design at the pnr size (`bash syn/synth.sh pnr dorl_top axi`, commit 3fe47db) has 370,773 cells and 230 macros, the axi ingress 102,070 of them. No endpoint fails, and the worst slack is 156.8 ps, at the `sub_rvalid_o` outputs. The ingress has 248.9 ps, from the `sub_arsize_i` inputs into the offer register of each port, the slice 184.6 ps and every other shared unit at least 265.2 ps. On commit 9f89746 the same run left 120.0 ps from the read splitter's burst register into the offer register, against 262.1 ps with the ingress alone, because each module is mapped on its own and that path crossed three of them. The path has 630.6 ps on commit 3fe47db (`doc/implementation.rst`, Results).
+The whole axi design at the pnr size (`bash syn/synth.sh pnr dorl_top axi`, commit a5c97d8) has 375,909 cells and 230 macros, the axi ingress 102,353 of them. No endpoint fails. The worst slack is 136.0 ps, from a control queue count of `dorl_trk_retry` into its next free register, and 149.0 ps at the next endpoint, so the build misses the margin by 14.0 ps. The ingress has 374.6 ps and the output ports 156.8 ps. The offer path of each axi port, from the read splitter's burst register into the offer register, had 120.0 ps on commit 9f89746 because each module is mapped on its own and the path crossed three of them, and has 630.6 ps since commit 3fe47db. `syn/boundary.sh axi` on the netlist of commit a5c97d8 finds none of its 681 port buses with logic at both ends (`doc/implementation.rst`, Results).
 
-`make synth` on commit be82518 (the RTL before the entry, channel, data array, line buffer, response port and step changes) gives the full size 2,135,578 cells and 2,308 macros. The slice alone fails 575 MHz by 108.0 ps on 39 endpoints, all in the tracker, from an entry's state into the tag request arbiter of `dorl_trk_req`. The whole design with the slice timing model has no failing endpoint and a worst slack of 122.5 ps, from the request crossbar's output register into `req_i` of each slice. `make synth` was not run on the present RTL.
+`make synth` was run on commit 2af8bbb and stopped after the ring port and the axi port had been timed alone, before `dorl_hash`. The whole ring design at the full size (2,457,073 cells and 2,248 macros) and the whole axi design (2,433,050 cells and 2,304 macros), each with the slice timing model, have no failing endpoint, with worst slacks of 167.2 ps (ring, at the `ring_req_crd_o` outputs) and 153.1 ps (axi, at the `sub_rvalid_o` outputs), and 182.7 ps at the slices' `req_i`. The slice alone has no failing endpoint but only 39.8 ps, from its `req_i` input through the resend's use of its reservation into the next free register of `dorl_trk_retry`, the path that the grouped search of commit a5c97d8 shortened. On commit a5c97d8 the slice alone at the full size (`bash syn/synth.sh full dorl_slice`, 280,392 cells) fails by 31.6 ps on 10 endpoints, from `req_i` into the next free register (`next_q[40]` to `next_q[46]`), under the 300 ps input budget of the constraint file, and every other unit of the slice keeps at least 157.5 ps. Timed alone at the full size, `dorl_ingress_ring_port` (32,180 cells) has 167.2 ps at its output ports and 527.1 ps inside, and `dorl_ingress_axi_port` (25,498 cells, 14 macros) 157.3 ps at `rvalid_o` and 286.5 ps inside (commit 2af8bbb). `dorl_hash` alone at the full size has 173.7 ps (commit 3fe47db, whose hash RTL is the present one).
 
-`make pnr BLOCK=NAME PNR_STAGE=finish` took `dorl_stash` and `dorl_ras` (commit 1e005f6), `dorl_notice_arb` (commit bba67d4), `dorl_mem` (commit be82518) and `dorl_cfg` (commit fbad85c), all on the present RTL, through the whole flow with every net routed, no router DRC violation and positive setup slack at WC and hold slack at BC (`doc/implementation.rst`, Layout). The ring ingress stopped twice in clock tree synthesis on hold buffers at its FIFO macros, and its new port block `dorl_ingress_ring_port`, which has no macros, has not been run (Known issues). The other blocks were not run on this RTL. `make gl_check` passed on the `make synth-pnr` netlist of commit 1e005f6: the RAM mapping comparison of all eleven wrapper sizes, every control output known after reset from unknown state, and a ring write answered with an ok completion after 39 cycles and its read-back with the written data after 13 cycles.
+`make pnr BLOCK=NAME PNR_STAGE=finish` took `dorl_stash` and `dorl_ras` (commit 1e005f6), `dorl_notice_arb` (commit bba67d4), `dorl_mem` (commit be82518) and `dorl_cfg` (commit fbad85c) through the whole flow with every net routed, no router DRC violation and positive setup slack at WC and hold slack at BC (`doc/implementation.rst`, Layout). `dorl_evict` on commit 9f89746, whose RTL of the block is the present one, routed all 25,362 nets with no DRC violation and 73.2 ps of setup slack at WC, but missed hold at BC by 0.2 ps, so it fails. `dorl_ingress_ring_port` on commit e6f291b, whose RTL of the block is the present one, passed clock tree synthesis without a hold buffer (104.1 ps of setup slack) and global routing (58.3 ps of setup and 23.9 ps of hold slack), and its detailed routing had not finished when these results were taken. The run of `dorl_rspq` was stopped in detailed routing to free memory, and the other blocks were not run on this RTL. `make gl_check` passed on the `make synth-pnr` netlist of commit 1e005f6 (every control output known after reset from unknown state, and a ring write and its read-back) and was not run on the present RTL.
 
 ## Continuous integration
 
@@ -137,48 +138,31 @@ The axi build's whole design at the pnr size (`bash syn/synth.sh pnr dorl_top ax
 
 Items start in order of their own cost plus that of the longest item that waits for them, so the builds and the unit testbenches lead. The costs are read from `.ci/costs.txt`, which `.ci/costs.sh` generates from the status files of a run and which is used for nothing but this order. Every item writes `build/ci/ITEM.log` and `build/ci/ITEM.status` (exit code, wall time and CPU time). After the pool the case, mutant and proof verdicts are collected, a case, row or task that left no result fails, and `coverage` reads the data of the same builds and unit runs. A top-level case may run 1,200 s (2,400 s inside a mutant row), a mutant row 2,400 s and a proof task 1,260 s. A mutant row stops at the first case that fails, and a kill needs that case's own FAIL summary.
 
-`.ci/run` of commit a392f44 in a clean clone with an empty HOME, on an otherwise idle machine with eight cores, passed in 2,154 s with 16,691 s of CPU time. Every item passed: 142 top-level cases (74 ring, 68 axi), every proof task as listed in `doc/implementation.rst` (Formal proofs), the five unit testbench items, and the 29 mutant rows (27 caught, row 4 proved equivalent and row 30 waived). `coverage` found 99.3 % of lines and 99.2 % of branches and 145 cover points hit, none missed.
+`.ci/run` of commit a5c97d8 in a clean clone with an empty HOME, on the eight-core machine while two synthesis runs and one layout run shared it, took 1,178 s with 8,098 s of CPU time. Every item passed except `formal-trk_cover_round`, whose round had moved about three cycles later with the grant rule of that commit and no longer ended within depth 31. A run at depth 34 did not finish within 10 minutes, so the task is now a listed known failure (`doc/implementation.rst`, Formal proofs). The run held 150 top-level cases (79 ring, 71 axi), every proof task as listed in `doc/implementation.rst`, the five unit testbench items and the 30 mutant rows (28 caught, row 4 proved equivalent and row 30 waived). `coverage` found 99.2 % of lines and 99.1 % of branches and 145 cover points hit, none missed.
 
 | kind | items | CPU time |
 |---|---|---|
-| build | 2 | 943 s |
-| case | 142 | 5,243 s |
-| mutant | 29 | 4,963 s |
-| unit | 5 | 2,807 s |
-| formal | 17 | 1,742 s |
-| lint, slang and elab | 10 | 969 s |
+| build | 2 | 508 s |
+| case | 150 | 2,480 s |
+| mutant | 30 | 1,657 s |
+| unit | 5 | 827 s |
+| formal | 19 | 2,067 s |
+| lint, slang and elab | 10 | 542 s |
 
-The longest items were `unit-trk-full` and `unit-trk-pnr` (838 s of CPU time each, most of it the `--timing` build), `formal-trk_answer_bound` (853 s) and `formal-trk_grant_bound` (505 s). `.ci/costs.txt` now holds the costs of this run. The run misses the 30 minutes on eight cores, and at its CPU time it would take at least 8,350 s on two cores, past the 120 minutes (Known issues).
-
-Since that run the builds have changed in two ways. The tracker and tag pipeline testbenches are built with their functions out of line (`-fno-inline-funcs`), because inlined into the main loop they made coroutines of 65,000 to 82,000 lines, which took most of each build. Every run of both testbenches at both sizes printed the same log with and without inlining. The top-level model is built without output groups. Both sizes still need their own testbench build, because the sizes are package parameters chosen by `DORL_PNR` at compile time.
-
-The figures below were measured on the shared eight-core machine at a load of 9 to 15, one item at a time, at nice 10 and with two compile jobs. The testbench builds were timed with the scripts' own Verilator command and no ccache, and the items with `.ci/item` as `.ci/run` starts them. Items measured this way took about 2.5 times less CPU time than the same items in the run above, so only the ratios carry over to it.
-
-| measured | before | after |
-|---|---|---|
-| tracker testbench build, full size | 183 s | 77 s |
-| tracker testbench build, pnr size | 179 s | 73 s |
-| tag pipeline testbench build, full size | 168 s | 60 s |
-| tag pipeline testbench build, pnr size | 103 s | 35 s |
-| `build-ring` with an empty cache | 166 s | 214 s |
-| 15 top-level mutant rows | 1,255 s | 1,000 s |
-| ring model rebuilt for the fault of row 19 | 128 s with one compile job | 77 s |
-
-After the change `unit-trk-full` took 208 s and `unit-trk-pnr` 209 s, of which the 28 runs took about 125 s. `unit-tagpipe-full` took 53 s and `unit-tagpipe-pnr` 30 s, and the five tag pipeline mutant rows 87 s together. `unit-ecc` took 156 s, of which the galois reference took about 90 s of wall time. A top-level mutant row spends about 25 s in Verilator. With output groups it compiled the whole group holding its fault, even with ccache hitting every other file, and without them the files compiled do not depend on the job count. Every killed top-level and tracker row was caught by the first case or test of its row, and the runs of the tag pipeline rows take under a second each, so `.ci/catches.txt` saves nothing yet. A row of the ecc unit runs the whole ecc testbench whatever fails.
+At that CPU time a two-core machine would need at least 4,049 s, which is inside the 120 minutes, but no run was made on two cores. The run of commit a392f44 on an otherwise idle machine had taken 2,154 s and 16,691 s of CPU time. Since then the tracker and tag pipeline testbenches are built with their functions out of line (`-fno-inline-funcs`), because inlined into the main loop they made coroutines of 65,000 to 82,000 lines that took most of each build, and the top-level model is built without output groups, so a mutant build compiles only the files that its fault changes. Every run of both testbenches at both sizes printed the same log with and without inlining. `.ci/costs.txt` holds the costs of the run of commit a5c97d8, and `.ci/catches.txt` the case that caught each mutant row, which `dv/mutants/run_mutants.sh` runs first.
 
 ## Known issues
 
-- Timing at 575 MHz meets the clock but not its 150 ps margin. `make synth-pnr` (commit 1e005f6) has no failing endpoint and a worst slack of 131.6 ps, inside the tracker (an entry's state into a credit arbiter of `dorl_trk_rsp`). Each entry now gives its credit request as one flop per port, and the whole tracker alone (`bash syn/synth.sh pnr dorl_trk`) has 539.7 ps on that path, but `make synth-pnr` was not run on the present RTL. With admission decided in each tracker unit from registered flags (`doc/design_review.rst`, row 40), the whole tracker alone at the pnr size (`bash syn/synth.sh pnr dorl_trk`, commit d8c6132, 113,732 cells) has no failing endpoint and at least 164.2 ps inside every unit (`dorl_trk_req` 164.2, `dorl_trk_retry` 172.1, `dorl_trk_rsp` 279.6, `dorl_trk_ent` 281.8, `dorl_trk_adm` 338.7 ps), while its outputs driven from payload RAM macros have 82.0 ps. At the full size (`bash syn/synth.sh full dorl_trk`, commit 444d3e9, 115,756 cells) the tracker alone has no failing endpoint and at least 164.2 ps inside every unit (`dorl_trk_retry` 167.1, `dorl_trk_ent` 323.1 ps), where the slice before this change had 2.3 ps from `req_i` into the entry registers. The outputs of `dorl_sop` alone have 119.1 ps (`mrange_valid_o`) and 136.9 ps (`sop_set_o`). `make synth` was last run on commit be82518, before the changes that removed the pnr-size failures, and there the slice fails by 108.0 ps in the tracker and the whole design has 122.5 ps at the slices' `req_i`. Both are the second attempt at the registered-boundary structure.
-- `make boundary` (ring build, commit 1e005f6) listed 4 port buses with logic at both ends, all in the admission of a new request (`doc/design_review.rst`, row 40). Admission is now decided in each tracker unit from flops of `dorl_trk_retry`, and the line buffer takes the request from a capture register. `syn/boundary.tcl` on the netlist of `bash syn/synth.sh pnr dorl_trk` (commit d8c6132) finds none of the 216 port buses between the five tracker units with logic at both ends, but that netlist does not hold `dorl_lbuf`, and `make boundary` on the whole design was not run on this change. The axi build's whole-design synthesis was stopped before it finished on commit 1e005f6, so its boundary list was not taken.
+- Timing at 575 MHz misses its 150 ps margin on both builds at the pnr size and fails in the slice alone at the full size. The whole ring design at the pnr size (`bash syn/synth.sh pnr`, commit a5c97d8) has 135.7 ps at one endpoint, from the reservation table's expiry row register into a port count flag of `dorl_trk_count`, and the whole axi design 136.0 ps, from a control queue count into the next free register of `dorl_trk_retry`. The slice alone at the full size (`bash syn/synth.sh full dorl_slice`, commit a5c97d8) fails by 31.6 ps on 10 endpoints from `req_i` into the next free register of `dorl_trk_retry`, under the input budget of the constraint file, where commit 2af8bbb had 39.8 ps on the same path, so a resend's use of its reservation must come off the path of the next free search. The output ports of a unit timed alone miss the margin where they are driven straight from a register file macro (about 80 ps against the 300 ps flop-side budget), because the macro's clock-to-output is 218 ps. The admission from registered flags is the first attempt at these paths.
+- Layout: `dorl_evict` misses hold at BC by 0.2 ps (commit 9f89746), the run of `dorl_rspq` was stopped in detailed routing, the detailed routing of `dorl_ingress_ring_port` has not finished, and the other blocks except `dorl_stash`, `dorl_ras`, `dorl_notice_arb`, `dorl_mem` and `dorl_cfg` have not been through the flow on this RTL (`doc/implementation.rst`, Layout). `make gl_check` was not run on the present RTL.
+- The whole-design cell count at the pnr size rose to 396,297 (ring build, commit a5c97d8), of which the ring ingress has 122,422 since its request FIFOs moved from macros into flops (6 × 656 bits per port). The cell budgets of the area revision stay missed and are not worked on for their own sake (`doc/implementation.rst`).
 - Yosys maps each module with ABC on its own, so a path that crosses several modules of a unit can come out more than 100 ps apart in a run of the unit and in the whole design (142 ps on the axi port's offer path on commit 9f89746). A unit's own figure is therefore only a guide, and the whole-design runs of `make synth` and `make synth-pnr` decide.
-- The output ports of a unit timed alone miss the 150 ps margin where they are driven straight from a register file macro (about 80 ps against the 300 ps flop-side budget), because the macro's clock-to-output is 218 ps.
-- Layout passed for `dorl_stash`, `dorl_ras`, `dorl_notice_arb`, `dorl_mem` and `dorl_cfg` on the present RTL. The ring ingress missed layout twice as one block of four ports, on hold at the write data of its FIFO macros (`doc/implementation.rst`, Layout). It is now laid out as one port, `dorl_ingress_ring_port`, with its request FIFO in flops, and that block has not been through the flow. The other thirteen blocks have not been through the flow on this RTL. `make synth` was not run on this RTL.
-- The whole-design cell count rose to 298,598 at the pnr size (`make synth-pnr`, commit 1e005f6) with the output registers, skid buffers and capture registers of the registered boundaries. The cell budgets of the area revision stay missed and are not worked on for their own sake (`doc/implementation.rst`).
-- Formal proofs (`make formal`): the ring credit properties and the tracker count invariants are proved. At two trackers a full round of retry, grant, resend, fill and answer is covered, ending in cycle 30 and taking 22 cycles from its retry, but no tracker task is bounded at two rounds (60 cycles). The ordering tasks reach 28 to 34 cycles with no retry in their environment, and the tasks with retries, the set order among them, reach 18 to 28 cycles, inside the first round. `abc pdr` closed none of `trk_order_line_write` (in 600 s at four trackers and in five minutes at two), `trk_alloc_once` or `trk_port_count` (in ten minutes at two trackers) (`doc/implementation.rst`, Formal proofs).
+- Formal proofs (`make formal`): the ring credit properties and the tracker count invariants are proved. At two trackers a full round of retry, grant, resend, fill and answer was covered on commit 118dffa, ending in cycle 30 and taking 22 cycles from its retry. With the grant rule of commit e3ef0cb the round ends about three cycles later and its answer is not reached within depth 31, so `trk_cover_round` is a listed known failure. No tracker task is bounded at two rounds (about 60 cycles). The ordering tasks reach 28 to 34 cycles with no retry in their environment, and the tasks with retries, the set order among them, reach 18 to 28 cycles, inside the first round. `abc pdr` closed none of `trk_order_line_write` (in 600 s at four trackers and in five minutes at two), `trk_alloc_once` or `trk_port_count` (in ten minutes at two trackers) (`doc/implementation.rst`, Formal proofs).
 - The rumur models finish within five minutes only after cuts: the two-port pipeline checks run with three requests, which leaves out a later request of the running port behind the stalled one (`doc/models.rst`).
 - The miss-stream memory bandwidth is below the 32 B/cycle per slice of the memory port. A fill or tag update reads the tag row before writing it, so a miss takes four tag-RAM slots instead of three, and the memory port checks a read's line one cycle before it decides it. On the axi build the four 32-byte subordinate ports shared by eight slices bound the figure at 16 B/cycle per slice.
 - A maintenance set step with N covered lines holds its set for at most 32 + 2 × N cycles (64 for a full set) only while it is the only step of its slice with covered lines. Steps that stream together share one marker release and one line read every two cycles, so four full sets swept together are held for up to 160 cycles (`doc/interface.rst`, Maintenance operations). `maint_step_hold` times four full sets swept together, but no case times a step alone against its 64 cycles.
 - A resend can take a later reservation of its source whose grant has not yet left the slice, when the source's earlier reservation expired while the resend was on its way. If that tracker is granted again before the first grant leaves, the new reservation is armed early. A generation bit in a spare `txn` bit of the grant would close it. The proof task `trk_rsv_once_small` reaches this case in cycle 25 at two trackers, where the reservation table expires a reservation early (`doc/implementation.rst`, Formal proofs).
 - Mutants (`dv/mutants/mutants.tsv`, deliberate test bugs applied to copies only): rows 23 and 34 left the table because their lines are gone, and row 42 was drawn for the stash unit in their place, so 30 rows stand. Row 42 is caught by `stash`, row 30 is waived with its reason, row 4 is proved equivalent by eqy, and row 28 is caught by `axi_turn`.
-- `.ci/run` misses its time limits. On an idle eight-core machine it took 2,154 s and 16,691 s of CPU time (Continuous integration), so it would take at least 8,350 s on two cores, past 120 minutes. The testbench and mutant builds have been cut since (Continuous integration), but the whole run has not been repeated.
+- The rumur retry model (`dv/model/retry.m`) still refuses a retried request whenever any grant is pending, while the RTL holds retried requests off only while a pending source's port is below its limit with control queue room (`doc/interface.rst`, Retry and credit grant). The model was not rerun.
+- At one or two trackers (the formal configuration) the reservation table reads a row's arm time in the cycle in which it writes it, so a reservation can expire 4 cycles after its grant left instead of `rsv_timeout` + 1. No property checks the earliest expiry, and the 48-tracker build was not shown to be affected (`doc/implementation.rst`, Formal proofs).
 - The `ecc_words` counts come from the RTL before the tracker blocks and were not rerun, because each ring case takes about 50 minutes. `make measure` itself was not run on this RTL.
