@@ -1302,6 +1302,32 @@ bool dirty_with_pattern(Env& env, int port, const Req& line, int way, int bits, 
   return false;
 }
 
+// two reads after a clean of a line with a corrected word hit the kept line without a further count
+void expect_kept_reads(Env& env, const std::string& what, const Req& dirty, int slice, int part, int first_port,
+                       uint32_t ce_clean, uint32_t retired, uint32_t occ, const CeTable& table) {
+  for (int read = 0; read < 2; read++) {
+    const int port = (first_port + read) & 3;
+    const int fills = reads_of(env, dirty.line);
+    const Done done = env.request(port, read_req(dirty.line, kNoWays));
+    wait_idle(env);
+    const std::string which = strf("%s, read %d after the clean (port %d, cycles %llu to %llu)", what.c_str(), read + 1,
+                                   port, (unsigned long long)done.t_issue, (unsigned long long)done.t_done);
+    expect_status(done, Status::Ok, which.c_str());
+    expect_poison(done, false, which.c_str());
+    if (std::memcmp(done.data.data(), dirty.data.data(), kLineBytes) != 0) {
+      fail("%s: returned %s, expected %s", which.c_str(), hex_line(done.data.data(), kAllBytes).c_str(),
+           hex_line(dirty.data.data(), kAllBytes).c_str());
+    }
+    if (reads_of(env, dirty.line) != fills) fail("%s: the line was read from memory, so the clean did not keep it", which.c_str());
+    const uint32_t now = env.slice_reg(slice, kSregDataCeCount);
+    if (now != ce_clean) fail("%s: SregDataCeCount rose from %u to %u", which.c_str(), ce_clean, now);
+  }
+  const uint32_t retired_after = must_read(env, slice_addr(slice, DORL_SREG_RETIRE_COUNT), "SregRetireCount");
+  if (retired_after != retired) fail("%s: SregRetireCount went from %u to %u", what.c_str(), retired, retired_after);
+  compare_ce_table(env, slice, table, (what + ", after both reads").c_str());
+  if (occupancy(env, slice, part) != occ) fail("%s: partition %d occupancy went from %u to %u", what.c_str(), part, occ, occupancy(env, slice, part));
+}
+
 }  // namespace
 
 // a set-and-way clean finds a correctable word in a dirty line, corrects it in the array and counts it once
@@ -1342,27 +1368,7 @@ void test_maint_clean_ce(Env& env) {
     expect_memory(env, dirty.line, dirty, false, what.c_str());
 
     // both reads hit the kept line and find the word already corrected
-    for (int read = 0; read < 2; read++) {
-      const int fills = reads_of(env, dirty.line);
-      const Done done = env.request((round + 1 + read) & 3, read_req(dirty.line, kNoWays));
-      wait_idle(env);
-      const std::string which = strf("%s, read %d after the clean (port %d, cycles %llu to %llu)", what.c_str(), read + 1,
-                                     (round + 1 + read) & 3, (unsigned long long)done.t_issue,
-                                     (unsigned long long)done.t_done);
-      expect_status(done, Status::Ok, which.c_str());
-      expect_poison(done, false, which.c_str());
-      if (std::memcmp(done.data.data(), dirty.data.data(), kLineBytes) != 0) {
-        fail("%s: returned %s, expected %s", which.c_str(), hex_line(done.data.data(), kAllBytes).c_str(),
-             hex_line(dirty.data.data(), kAllBytes).c_str());
-      }
-      if (reads_of(env, dirty.line) != fills) fail("%s: the line was read from memory, so the clean did not keep it", which.c_str());
-      const uint32_t now = env.slice_reg(slice, kSregDataCeCount);
-      if (now != ce_clean) fail("%s: SregDataCeCount rose from %u to %u", which.c_str(), ce_clean, now);
-    }
-    const uint32_t retired_after = must_read(env, slice_addr(slice, DORL_SREG_RETIRE_COUNT), "SregRetireCount");
-    if (retired_after != retired) fail("%s: SregRetireCount went from %u to %u", what.c_str(), retired, retired_after);
-    compare_ce_table(env, slice, table, (what + ", after both reads").c_str());
-    if (occupancy(env, slice, part) != occ) fail("%s: partition %d occupancy went from %u to %u", what.c_str(), part, occ, occupancy(env, slice, part));
+    expect_kept_reads(env, what, dirty, slice, part, (round + 1) & 3, ce_clean, retired, occ, table);
   }
   if (!(env.apb_read(kRegIrqStatus) & DORL_IRQ_CE)) fail("CE status not set by words corrected by a clean");
 }
@@ -1468,30 +1474,7 @@ void test_ring_clean_kept(Env& env) {
       if (writes_of(env, dirty.line) != 1) fail("%s: memory written %d times", what.c_str(), writes_of(env, dirty.line));
       expect_memory(env, dirty.line, dirty, false, what.c_str());
 
-      for (int read = 0; read < 2; read++) {
-        const int port = 2 + read;
-        const int fills = reads_of(env, dirty.line);
-        const Done done = env.request(port, read_req(dirty.line, kNoWays));
-        wait_idle(env);
-        const std::string which = strf("%s, read %d after the clean (port %d, cycles %llu to %llu)", what.c_str(),
-                                       read + 1, port, (unsigned long long)done.t_issue,
-                                       (unsigned long long)done.t_done);
-        expect_status(done, Status::Ok, which.c_str());
-        expect_poison(done, false, which.c_str());
-        if (std::memcmp(done.data.data(), dirty.data.data(), kLineBytes) != 0) {
-          fail("%s: returned %s, expected %s", which.c_str(), hex_line(done.data.data(), kAllBytes).c_str(),
-               hex_line(dirty.data.data(), kAllBytes).c_str());
-        }
-        if (reads_of(env, dirty.line) != fills) fail("%s: the line was read from memory, so the clean did not keep it", which.c_str());
-        const uint32_t now = env.slice_reg(slice, kSregDataCeCount);
-        if (now != ce_clean) fail("%s: SregDataCeCount rose from %u to %u", which.c_str(), ce_clean, now);
-      }
-      const uint32_t retired_after = must_read(env, slice_addr(slice, DORL_SREG_RETIRE_COUNT), "SregRetireCount");
-      if (retired_after != retired) fail("%s: SregRetireCount went from %u to %u", what.c_str(), retired, retired_after);
-      compare_ce_table(env, slice, table, (what + ", after both reads").c_str());
-      if (occupancy(env, slice, part) != occ) {
-        fail("%s: partition %d occupancy went from %u to %u", what.c_str(), part, occ, occupancy(env, slice, part));
-      }
+      expect_kept_reads(env, what, dirty, slice, part, 2, ce_clean, retired, occ, table);
     }
   }
 
