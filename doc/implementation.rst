@@ -257,6 +257,8 @@ The flow's slang front end is used with ``SYNTH_ARGS = -noabc`` so that the only
      - value
    * - corners
      - WC (SS, 0.63 V, 100 C) for synthesis and repair, WC and BC (FF, 0.77 V, 25 C) for analysis, with the single fakeram Liberty view in both
+   * - hold repair
+     - at WC to a slack of 20 ps (``HOLD_SLACK_MARGIN``), so that the BC corner, which is analysed but not repaired, keeps positive hold slack. ``dorl_evict`` missed hold at BC by 0.2 ps with no margin (commit 9f89746). The blocks that passed before this setting (``dorl_stash``, ``dorl_ras``, ``dorl_notice_arb``, ``dorl_mem``, ``dorl_cfg``) were run without it
    * - floorplan
      - 40 % core utilization (10 % for ``dorl_hash``), aspect ratio 1, macros placed by the flow with a 2 um halo and rows kept 3 um from a macro
    * - pins

@@ -63,6 +63,10 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# Timing is repaired at WC only, and hold is worse at BC, where the cells are faster but the
+# fakeram pins keep their one Liberty view. Hold is repaired at WC to 20 ps so that BC keeps it.
+export HOLD_SLACK_MARGIN = 20
+
 # floorplan and placement
 export CORE_UTILIZATION = $(or $(utilization.$(BLOCK)),40)
 export CORE_ASPECT_RATIO = 1
