@@ -350,7 +350,7 @@ field          bits     meaning
 kind           [20:19]  ``ring_rsp_kind_e``
 status         [18:17]  ``ring_rsp_status_e``
 poison         [16]     the returned line is poisoned
-txn            [15:8]   txn of the request, zero in a grant
+txn            [15:8]   txn of the request, in a grant the generation in bit 7
 src            [7:5]    source of the request or of the grant
 slice          [4:2]    slice that answered, or the home slice of a refused request
 data_parity    [1]      even parity over the 512 data bits
@@ -490,11 +490,15 @@ A request with ``allow_retry`` set is admitted by its home slice if the slice ha
 
 Whenever the slice has a free unreserved tracker and grants are pending, it reserves the tracker and sends a grant to the next pending source in round-robin order over the 32 sources of the four ports. It skips a source whose port is at its tracker limit at that slice or whose response path is full. This is a level condition and does not wait for a tracker to be freed. Each retry from a slice is followed by exactly one grant from that slice to the same source, on the same port and after the retry.
 
-A source that receives a grant from slice ``s`` resends one request that it was retried for, with ``allow_retry`` clear, to an address whose home slice is ``s``. The reserved tracker admits it. The block does not check that the resend matches a retried request. A source may have several grants outstanding at one slice, and each is used by one resend. A resend takes the oldest reservation that its source holds at that slice, so a source that resends in grant order uses each reservation within the time given below. The pending-grant count saturates at 255 per source and slice, so a source must not keep more than 255 requests waiting for grants from one slice.
+A grant carries its generation in bit 7 of its txn, and the other txn bits of a grant are zero. The slice keeps one generation bit per source (port and ``src``) and flips it with every grant that it sends to that source, so the grants of one source from one slice alternate between generation 0 and generation 1, starting with 0 after reset.
+
+A source that receives a grant from slice ``s`` resends one request that it was retried for, with ``allow_retry`` clear, to an address whose home slice is ``s``, and sets bit 7 of the resend's txn to the grant's generation. The source chooses the other seven bits, and the responses to the resend carry its whole txn as for any request. The block does not check that the resend matches a retried request. A source may have several grants outstanding at one slice, and each is used by one resend.
+
+A resend takes the oldest reservation of its source at that slice whose grant has left the slice and whose generation equals bit 7 of the resend's txn, and that reserved tracker admits it. A source that resends in grant order therefore uses the reservation of its own grant. A resend whose reservation has expired finds none and is answered with an error completion, unless a later grant of the same generation to that source has already left the slice, in which case it takes that grant's reservation. A reservation whose grant has not left the slice is never taken. The pending-grant count saturates at 255 per source and slice, so a source must not keep more than 255 requests waiting for grants from one slice.
 
 A reservation is released without a tracker being used in two cases.
 
-* The ingress refuses a resend whose header parity is good (bad data parity or a failed field check). The source gets an error completion, and the ingress sends a release for that source to the home slice of the address, which frees the oldest reservation of that source there. A release for a source with no reservation does nothing.
+* The ingress refuses a resend whose header parity is good (bad data parity or a failed field check). The source gets an error completion, and the ingress sends a release for that source to the home slice of the address, which frees the reservation that the resend would have taken (the oldest of that source there whose grant has left the slice and whose generation equals bit 7 of the resend's txn). A release that finds no such reservation does nothing.
 * A reservation is not used within ``RegRsvTimeout`` cycles after its grant left the slice. The grant leaves the slice in the cycle in which the response crossbar takes it from the slice's output register, however long it waited in the slice for response credits. The reservation is released between ``RegRsvTimeout`` + 1 and ``RegRsvTimeout`` + 48 cycles after that cycle, counted in ``SregRsvTimeoutCount`` and logged as a link error. This covers a resend dropped for bad header parity and a source that does not resend.
 
 A resend that enters the port no later than ``RegRsvTimeout`` − 64 cycles after the grant appeared on the response link is admitted on its reservation, as long as the port keeps returning response credits. A resend that arrives after its reservation was released is answered with an error completion. This also holds when the reservation times out while the grant or the resend is still on its way, so a well-formed resend can be refused, and a release that arrives after the time-out finds no reservation and is dropped. A reservation counts toward its port's tracker limit from the grant on.
