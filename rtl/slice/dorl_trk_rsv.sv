@@ -24,6 +24,7 @@ module dorl_trk_rsv
 
     output logic [NumTrk-1:0] rsv_o,
     output logic [NumTrk-1:0] rsv_clear_o,
+    output logic [NumTrk-1:0] rsv_due_o,
     output logic [NumTrk-1:0] rsv_hit_o,
     output logic [NumTrk-1:0] rsv_oldest_o,
     output logic [NumTrk-1:0][SrcIdxW-1:0] rsv_src_o,
@@ -334,6 +335,7 @@ module dorl_trk_rsv
   assign rsv_o = rsv_q | grant_row_q;
 
   assign rsv_clear_o = rsv_clear;
+  assign rsv_due_o = due_vec;
   assign rsv_hit_o = rsv_oldest;
   assign rsv_oldest_o = rsv_oldest_q;
   assign rsv_src_o = rsv_src_q;
