@@ -21,7 +21,8 @@ module dorl_trk_count
     input logic [NumPorts-1:0] grant_push_i,
     input logic rel_rsv_i,
     input logic expire_i,
-    input logic [NumPorts-1:0][1:0] port_rsv_cleared_i,
+    input logic [NumPorts-1:0] port_rel_i,
+    input logic [NumPorts-1:0] port_due_i,
     input logic [NumPorts-1:0] refuse_push_i,
     input logic [NumPorts-1:0][RoomW-1:0] ctrl_room_i,
 
@@ -84,12 +85,48 @@ module dorl_trk_count
     return result;
   endfunction
 
+  // early change moved by a late rise and a late fall
+  function automatic logic [2:0] late_step(logic [2:0] early, logic rise, logic fall);
+    logic [2:0] result;
+    if (rise && !fall) begin
+      result = early + 3'd1;
+    end else if (fall && !rise) begin
+      result = early - 3'd1;
+    end else begin
+      result = early;
+    end
+    return result;
+  endfunction
+
+  // flag chosen by a late rise and a late fall of the change
+  function automatic logic late_pick(logic at_rise, logic at_even, logic at_fall, logic rise,
+                                     logic fall);
+    logic result;
+    if (rise && !fall) begin
+      result = at_rise;
+    end else if (fall && !rise) begin
+      result = at_fall;
+    end else begin
+      result = at_even;
+    end
+    return result;
+  endfunction
+
+  // The request sets the early part of each change. The grant and the expiry come later, so
+  // every result is formed for them staying, rising or falling by one, and they only select.
+  logic [2:0] free_early;
+  logic [NumPorts-1:0][2:0] port_early;
+  logic [NumPorts-1:0] port_expire;
+
   always_comb begin
     free_count = step(free_count_q + release_q, free_delta_q);
-    free_delta = 3'd2 + 3'(rel_rsv_i) + 3'(expire_i) - 3'(adm_new_i) - 3'(grant_go_i);
+    free_early = 3'd2 + 3'(rel_rsv_i) - 3'(adm_new_i);
+    free_delta = late_step(free_early, expire_i, grant_go_i);
     for (int p = 0; p < NumPorts; p++) begin
       port_count[p] = step(port_count_q[p] - port_release_q[p], port_delta_q[p]);
-      port_delta[p] = 3'd2 + 3'(adm_port_i[p]) + 3'(grant_push_i[p]) - 3'(port_rsv_cleared_i[p]);
+      port_early[p] = 3'd2 + 3'(adm_port_i[p]) - 3'(port_rel_i[p]);
+      port_expire[p] = expire_i && port_due_i[p];
+      port_delta[p] = late_step(port_early[p], grant_push_i[p], port_expire[p]);
     end
   end
 
@@ -110,9 +147,13 @@ module dorl_trk_count
       end
     end
     for (int k = 0; k < 4; k++) begin
-      free_ge_d[k] = free_cmp[3'(k+4)-free_delta];
+      free_ge_d[k] = late_pick(free_cmp[3'(k+3)-free_early], free_cmp[3'(k+4)-free_early],
+                               free_cmp[3'(k+5)-free_early], expire_i, grant_go_i);
       for (int p = 0; p < NumPorts; p++) begin
-        port_lt_d[p][k] = port_cmp[p][3'(k)+port_delta[p]];
+        port_lt_d[p][k] = late_pick(port_cmp[p][3'(k+1)+port_early[p]],
+                                    port_cmp[p][3'(k)+port_early[p]],
+                                    port_cmp[p][3'(k)+port_early[p]-3'd1], grant_push_i[p],
+                                    port_expire[p]);
       end
     end
   end

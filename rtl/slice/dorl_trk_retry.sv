@@ -52,6 +52,7 @@ module dorl_trk_retry
   logic [SrcIdxW-1:0] req_source;
   logic [NumTrk-1:0] rsv;
   logic [NumTrk-1:0] rsv_clear;
+  logic [NumTrk-1:0] rsv_due;
   logic [NumTrk-1:0] rsv_hit;
   logic [NumTrk-1:0] rsv_oldest;
   logic [NumTrk-1:0][SrcIdxW-1:0] rsv_src;
@@ -125,22 +126,37 @@ module dorl_trk_retry
       };
   assign adm_flags_o = flags;
 
-  // highest free unreserved tracker for a grant, from flops alone
+  // lowest and highest set bit, with the prefix ORs formed in log depth
+  function automatic logic [NumTrk-1:0] lowest_of(logic [NumTrk-1:0] vec);
+    logic [NumTrk-1:0] below;
+    below = vec << 1;
+    for (int step = 1; step < NumTrk; step *= 2) begin
+      below = below | (below << step);
+    end
+    return vec & ~below;
+  endfunction
+
+  function automatic logic [NumTrk-1:0] highest_of(logic [NumTrk-1:0] vec);
+    logic [NumTrk-1:0] above;
+    above = vec >> 1;
+    for (int step = 1; step < NumTrk; step *= 2) begin
+      above = above | (above >> step);
+    end
+    return vec & ~above;
+  endfunction
+
+  // A grant takes the highest free unreserved tracker, or the highest but next_q when a new
+  // request is admitted in the same cycle. Both candidates come from flops.
   logic [NumTrk-1:0] free_open;
-  logic [NumTrk-1:0] free_above;
+  logic [NumTrk-1:0] open_but_next;
+  logic [NumTrk-1:0] top_all;
+  logic [NumTrk-1:0] top_but_next;
   logic [NumTrk-1:0] free_top;
 
   assign free_open = free_q & ~rsv;
-
-  // the prefix ORs are formed in log depth
-  always_comb begin
-    free_above = free_open >> 1;
-    for (int step = 1; step < NumTrk; step *= 2) begin
-      free_above = free_above | (free_above >> step);
-    end
-    free_top  = free_open & ~free_above;
-    free_high = index_of(free_top);
-  end
+  assign open_but_next = free_open & ~next_q;
+  assign top_all = highest_of(free_open);
+  assign top_but_next = highest_of(open_but_next);
 
   // limit and reservation flags are registered, the request only selects one
   assign port_ok = port_lt_q[req_port_i][0];
@@ -166,18 +182,24 @@ module dorl_trk_retry
   trk_id_t adm_trk;
 
   assign adm_valid = adm_new || adm_rsv;
+
+  assign free_top  = adm_new ? top_but_next : top_all;
+  assign free_high = index_of(free_top);
   assign adm_trk = adm_rsv ? oldest_idx : next_idx_q;
   assign adm_valid_o = adm_valid;
   assign adm_trk_o = adm_trk;
 
-  // The next free tracker leaves out the next-state reservations and the trackers admitted,
-  // used or granted in this cycle. A tracker released in this cycle joins free_q at the edge,
-  // and so is offered one cycle after that.
+  // The next free tracker is the lowest open tracker of the next state. It is searched from
+  // flops for each outcome of the admission and the grant, which then select one. A reservation
+  // released or expired in the cycle is offered only when no other tracker is open, so the
+  // reservation match of a resend or release reaches only the last select. A tracker released in
+  // this cycle joins free_q at the edge and is offered one cycle after that.
   logic [NumTrk-1:0] adm_vec;
   logic [NumTrk-1:0] use_vec;
   logic [NumTrk-1:0] grant_vec;
   logic [NumTrk-1:0] next_d;
   trk_id_t next_idx_d;
+  logic next_any_d;
   logic [NumTrk-1:0] free_d;
 
   assign adm_vec = adm_new ? next_q : '0;
@@ -185,87 +207,45 @@ module dorl_trk_retry
   assign grant_vec = grant_go ? free_top : '0;
   assign free_d = (free_q & ~adm_vec & ~use_vec) | free_i;
 
-  // The search runs in groups of GroupW trackers. The two lowest open trackers of every group
-  // come from flops alone, and this cycle's admission, grant and reservation clears are folded in
-  // per group. An admission and a grant drop at most two trackers, and the grant's is the highest
-  // open one, so the two lowest are enough.
-  localparam int unsigned GroupW = (NumTrk < 8) ? NumTrk : 8;
-  localparam int unsigned NumGroups = NumTrk / GroupW;
-  localparam int unsigned GroupIdxW = $clog2(GroupW);
+  // open trackers per outcome, indexed by {grant, admission}
+  logic [3:0][NumTrk-1:0] open_left;
+  logic [3:0][NumTrk-1:0] open_low;
+  logic [3:0] open_any;
+  trk_id_t [3:0] open_idx;
 
-  logic [NumGroups-1:0][GroupW-1:0] group_open;
-  logic [NumGroups-1:0][GroupW-1:0] group_first;
-  logic [NumGroups-1:0][GroupW-1:0] group_second;
-  logic [NumGroups-1:0][GroupW-1:0] group_drop;
-  logic [NumGroups-1:0][GroupW-1:0] group_add;
-  logic [NumGroups-1:0][GroupW-1:0] group_low;
-  logic [NumGroups-1:0] group_any;
-  logic [NumGroups-1:0] group_sel;
-  logic [NumGroups-1:0][GroupIdxW-1:0] group_idx;
-  logic [NumTrk-1:0] add_vec;
-
-  // A cleared reservation rejoins unless its resend uses it, and is never admitted or granted.
-  assign add_vec = free_q & rsv & rsv_clear & ~use_vec;
+  assign open_left[0] = free_open;
+  assign open_left[1] = open_but_next;
+  assign open_left[2] = free_open & ~top_all;
+  assign open_left[3] = open_but_next & ~top_but_next;
 
   always_comb begin
-    for (int g = 0; g < NumGroups; g++) begin
-      logic [GroupW-1:0] rest;
-      logic [GroupW-1:0] below;
-      logic [GroupW-1:0] kept;
-      logic first_gone;
-      logic second_gone;
-
-      group_open[g] = free_open[g*GroupW+:GroupW];
-      group_drop[g] = adm_vec[g*GroupW+:GroupW] | grant_vec[g*GroupW+:GroupW];
-      group_add[g] = add_vec[g*GroupW+:GroupW];
-
-      // two lowest open trackers
-      below = '0;
-      for (int k = 1; k < GroupW; k++) begin
-        below[k] = below[k-1] | group_open[g][k-1];
-      end
-      group_first[g] = group_open[g] & ~below;
-      rest = group_open[g] & ~group_first[g];
-      below = '0;
-      for (int k = 1; k < GroupW; k++) begin
-        below[k] = below[k-1] | rest[k-1];
-      end
-      group_second[g] = rest & ~below;
-
-      // drop the admitted and granted trackers
-      first_gone = |(group_first[g] & group_drop[g]);
-      second_gone = |(group_second[g] & group_drop[g]);
-      kept = first_gone ? (second_gone ? '0 : group_second[g]) : group_first[g];
-
-      // add the cleared reservations
-      kept = kept | group_add[g];
-      below = '0;
-      for (int k = 1; k < GroupW; k++) begin
-        below[k] = below[k-1] | kept[k-1];
-      end
-      group_low[g] = kept & ~below;
-      group_any[g] = |kept;
-      group_idx[g] = '0;
-      for (int k = 0; k < GroupW; k++) begin
-        group_idx[g] = group_idx[g] | (group_low[g][k] ? GroupIdxW'(k) : '0);
-      end
+    for (int c = 0; c < 4; c++) begin
+      open_low[c] = lowest_of(open_left[c]);
+      open_any[c] = |open_left[c];
+      open_idx[c] = index_of(open_low[c]);
     end
   end
 
-  // lowest group with a candidate
-  always_comb begin
-    logic lower_any;
+  // reservations returned in this cycle
+  logic [1:0] outcome;
+  logic [NumTrk-1:0] late_vec;
+  trk_id_t late_idx;
+  logic late_any;
 
-    lower_any  = 1'b0;
-    next_idx_d = '0;
-    for (int g = 0; g < NumGroups; g++) begin
-      group_sel[g] = group_any[g] && !lower_any;
-      lower_any = lower_any | group_any[g];
-      next_d[g*GroupW+:GroupW] = group_sel[g] ? group_low[g] : '0;
-      if (group_sel[g]) begin
-        next_idx_d = next_idx_d | trk_id_t'(g * GroupW) | trk_id_t'(group_idx[g]);
-      end
+  assign outcome  = {grant_go, adm_new};
+  assign late_vec = expire ? rsv_due : (rel_rsv ? rsv_hit : '0);
+  assign late_idx = expire ? index_of(rsv_due) : oldest_idx;
+  assign late_any = expire || rel_rsv;
+
+  always_comb begin
+    if (open_any[outcome]) begin
+      next_d = open_low[outcome];
+      next_idx_d = open_idx[outcome];
+    end else begin
+      next_d = late_vec;
+      next_idx_d = late_idx;
     end
+    next_any_d = open_any[outcome] || late_any;
   end
 
   logic adm_wr_valid_q;
@@ -283,7 +263,7 @@ module dorl_trk_retry
       free_q <= free_d;
       next_q <= next_d;
       next_idx_q <= next_idx_d;
-      next_any_q <= |group_any;
+      next_any_q <= next_any_d;
       adm_wr_valid_q <= adm_valid;
       adm_wr_trk_q <= adm_trk;
     end
@@ -343,6 +323,7 @@ module dorl_trk_retry
       .arm_trk_i(grant_sent_trk_i),
       .rsv_o(rsv),
       .rsv_clear_o(rsv_clear),
+      .rsv_due_o(rsv_due),
       .rsv_hit_o(rsv_hit),
       .rsv_oldest_o(rsv_oldest),
       .rsv_src_o(rsv_src),
@@ -374,12 +355,13 @@ module dorl_trk_retry
   );
 
   // reservations cleared per port, toward the counters
-  logic [NumPorts-1:0][1:0] port_rsv_cleared;
+  logic [NumPorts-1:0] port_rel;
+  logic [NumPorts-1:0] port_due;
 
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
-      port_rsv_cleared[p] = 2'(rel_rsv && req_port_i == PortW'(p)) +
-          2'(expire && expire_port == PortW'(p));
+      port_rel[p] = rel_rsv && req_port_i == PortW'(p);
+      port_due[p] = expire_port == PortW'(p);
     end
   end
 
@@ -401,7 +383,8 @@ module dorl_trk_retry
       .grant_push_i(grant_push),
       .rel_rsv_i(rel_rsv),
       .expire_i(expire),
-      .port_rsv_cleared_i(port_rsv_cleared),
+      .port_rel_i(port_rel),
+      .port_due_i(port_due),
       .refuse_push_i(refuse_push),
       .ctrl_room_i(ctrl_room),
       .free_ge_o(free_ge_q),
@@ -422,7 +405,7 @@ module dorl_trk_retry
 
 `ifndef DORL_ASSERT_ON
   logic unused_counts;
-  assign unused_counts = ^{free_count, port_count, release_q, port_release_q, rsv_src};
+  assign unused_counts = ^{free_count, port_count, release_q, port_release_q, rsv_src, rsv_clear};
 `endif
 
   // checks
@@ -445,14 +428,18 @@ module dorl_trk_retry
   end
 
 `ifdef DORL_ASSERT_ON
-  // the next tracker as the plain find-first would give it
+  // the next tracker against the plain next-state free vector
   logic [NumTrk-1:0] rsv_next;
   logic [NumTrk-1:0] next_cand;
+  logic [NumTrk-1:0] next_open;
 
-  assign rsv_next = (rsv & ~rsv_clear) | grant_vec;
+  assign rsv_next  = (rsv & ~rsv_clear) | grant_vec;
   assign next_cand = free_q & ~adm_vec & ~use_vec & ~rsv_next;
+  assign next_open = next_cand & ~rsv;
 
-  `DORL_ASSERT(next_is_lowest, next_d == (next_cand & ~(next_cand - 1'b1)))
+  `DORL_ASSERT(next_flag_exact, next_any_d == |next_cand)
+  `DORL_ASSERT(next_is_candidate, $onehot0(next_d) && (next_d & ~next_cand) == '0)
+  `DORL_ASSERT(next_is_lowest_open, |next_open |-> next_d == lowest_of(next_open))
 
   // population counts that the registered counters replace
   logic [CntW-1:0] free_pop;
