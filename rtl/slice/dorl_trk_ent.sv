@@ -3,8 +3,8 @@
 module dorl_trk_ent
   import dorl_pkg::*;
   import dorl_trk_entry_pkg::adm_flags_t;
-  import dorl_trk_entry_pkg::adm_new_of;
-  import dorl_trk_entry_pkg::adm_rsv_of;
+  import dorl_trk_entry_pkg::adm_t;
+  import dorl_trk_entry_pkg::adm_of;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -103,12 +103,10 @@ module dorl_trk_ent
   assign adm_full = &req_i.mask;
 
   // admission from the registered flags of the retry unit
-  logic adm_new;
-  logic [NumTrk-1:0] adm_rsv;
+  adm_t adm;
 
-  assign adm_new = adm_new_of(req_valid_i, req_i.op, req_i.admit, req_i.port, adm_flags_i);
-  assign adm_rsv = adm_rsv_of(req_valid_i, req_i.op, req_i.admit, req_i.port, req_i.src, adm_flags_i);
-  assign adm_sel = (adm_new ? adm_flags_i.next : '0) | adm_rsv;
+  assign adm = adm_of(req_valid_i, req_i, adm_flags_i);
+  assign adm_sel = adm.sel;
 
   // event routing
   always_comb begin
@@ -310,6 +308,6 @@ module dorl_trk_ent
 
   logic unused_req;
   assign unused_req = ^{req_i.addr, req_i.part, req_i.data, req_i.stash_tgt, req_i.txn,
-                        adm_flags_i.next_idx};
+                        adm.valid, adm.trk};
 
 endmodule

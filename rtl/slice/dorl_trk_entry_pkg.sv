@@ -291,4 +291,23 @@ package dorl_trk_entry_pkg;
     return take;
   endfunction
 
+  // admission of the request in every admitting block
+  typedef struct packed {
+    logic [NumTrk-1:0] sel;
+    logic valid;
+    trk_id_t trk;
+  } adm_t;
+
+  function automatic adm_t adm_of(logic valid, line_req_t req, adm_flags_t flags);
+    logic take_new;
+    logic [NumTrk-1:0] take_rsv;
+    adm_t adm;
+    take_new = adm_new_of(valid, req.op, req.admit, req.port, flags);
+    take_rsv = adm_rsv_of(valid, req.op, req.admit, req.port, req.src, flags);
+    adm.sel = (take_new ? flags.next : '0) | take_rsv;
+    adm.valid = take_new || (|take_rsv);
+    adm.trk = (|take_rsv) ? index_of(take_rsv) : flags.next_idx;
+    return adm;
+  endfunction
+
 endpackage

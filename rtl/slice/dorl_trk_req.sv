@@ -3,8 +3,8 @@
 module dorl_trk_req
   import dorl_pkg::*;
   import dorl_trk_entry_pkg::adm_flags_t;
-  import dorl_trk_entry_pkg::adm_new_of;
-  import dorl_trk_entry_pkg::adm_rsv_of;
+  import dorl_trk_entry_pkg::adm_t;
+  import dorl_trk_entry_pkg::adm_of;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -92,17 +92,15 @@ module dorl_trk_req
       (tp_rsp_i.result == TpMissAlloc);
 
   // admission from the registered flags of the retry unit
-  logic adm_new;
-  logic [NumTrk-1:0] adm_rsv;
+  adm_t adm;
   logic [NumTrk-1:0] adm_sel;
   logic adm_valid;
   trk_id_t adm_trk;
 
-  assign adm_new = adm_new_of(req_valid_i, req_i.op, req_i.admit, req_i.port, adm_flags_i);
-  assign adm_rsv = adm_rsv_of(req_valid_i, req_i.op, req_i.admit, req_i.port, req_i.src, adm_flags_i);
-  assign adm_sel = (adm_new ? adm_flags_i.next : '0) | adm_rsv;
-  assign adm_valid = adm_new || (|adm_rsv);
-  assign adm_trk = (|adm_rsv) ? index_of(adm_rsv) : adm_flags_i.next_idx;
+  assign adm = adm_of(req_valid_i, req_i, adm_flags_i);
+  assign adm_sel = adm.sel;
+  assign adm_valid = adm.valid;
+  assign adm_trk = adm.trk;
 
   // A lookup bypasses the pick register only when no live tracker and no set-level step holds
   // its set. The full issue check of dorl_trk_adm is logic, so this stricter test is formed here
