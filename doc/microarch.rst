@@ -787,7 +787,7 @@ A read whose lookup returns ``TpMerge`` waits in ``StMerge`` for the tracker tha
 Admission, counters and grants
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Admission takes the tracker named by the next free register for a new request and the reservation of rank 0 of the source for a resend or a release. Every block that keeps something of the request decides the admission on its own, from the request in the crossbar register and the admission flags of ``dorl_trk_retry``, which all leave flops. The blocks apply the same functions (``adm_new_of`` and ``adm_rsv_of`` in ``dorl_trk_entry_pkg``) to the same flops, so they always agree with each other and with the counters and refusals of ``dorl_trk_retry``. No tracker number crosses a block boundary in the admission cycle. A block that needs the number (for a RAM write address or a chain link) encodes it locally from its own select vector.
+Admission takes the tracker named by the next free register for a new request and the reservation of rank 0 of the source for a resend or a release. Every block that keeps something of the request decides the admission on its own, from the request in the crossbar register and the admission flags of ``dorl_trk_retry``, which all leave flops. ``dorl_trk_adm``, ``dorl_trk_ent`` and ``dorl_trk_req`` call one function (``adm_of`` in ``dorl_trk_entry_pkg``), which returns the select vector, the valid flag and the tracker number, and ``dorl_trk_retry`` applies the same new-request test (``adm_new_of``) to the same flops, so the blocks always agree with each other and with the counters and refusals of ``dorl_trk_retry``. No tracker number crosses a block boundary in the admission cycle. Each block that needs the number (for a RAM write address or a chain link) encodes it locally from the select.
 
 .. list-table:: Admission flags
    :header-rows: 1
@@ -797,7 +797,7 @@ Admission takes the tracker named by the next free register for a new request an
      - meaning
    * - ``next_q``, ``next_idx_q``
      - ``dorl_trk_retry``
-     - one-hot lowest tracker that a new request may take in this cycle, and its number
+     - one-hot tracker that a new request may take in this cycle, and its number
    * - ``next_any_q``
      - ``dorl_trk_retry``
      - ``next_q`` is not zero (the free flag)
@@ -857,9 +857,38 @@ A request that is not admitted is refused in its arrival cycle, as a retry or as
      - ``t`` + 1
      - request data and byte mask from its capture register at ``adm_wr_trk_q`` (Line buffer)
 
-The next free register is formed from a registered free vector of ``dorl_trk_retry`` (``free_q``), in which a bit is set while its tracker holds no request. A bit is cleared by an admission or a resend into the tracker and set in the cycle after the entry's release decision (``free_o``), which is the cycle in which the entry is back in ``StIdle``. ``next_q`` loads the lowest tracker of ``free_q`` that is not reserved in the next state and that is neither admitted, used by a resend nor granted in this cycle. A tracker released in cycle ``t`` is therefore in ``free_q`` from ``t`` + 1 and can be taken from ``t`` + 2, and a reservation released or expired in cycle ``t`` can be taken from ``t`` + 1. The search works on groups of eight trackers. The two lowest open trackers of every group are found from flops alone, and the admission, grant and reservation clears of the cycle are applied per group before the lowest group with a candidate is taken, so neither the request nor the grant decision reaches a find-first across all trackers. Two trackers per group are enough, because an admission and a grant drop at most two and the granted tracker is the highest open one. The lowest free-count flag (``free_ge_q[0]``) leaves out the releases of the previous cycle in the same way, so it equals ``next_any_q`` in every cycle, and an assertion checks this. A request is therefore refused for lack of a tracker in exactly the cycles in which the counters refused it before the next free register was added, and the grant and ready logic judge from counts that agree with ``next_q``.
+The next free register is formed from a registered free vector of ``dorl_trk_retry`` (``free_q``), in which a bit is set while its tracker holds no request. A bit is cleared by an admission or a resend into the tracker and set in the cycle after the entry's release decision (``free_o``), which is the cycle in which the entry is back in ``StIdle``. A tracker is open when its bit of ``free_q`` is set and it is not reserved (``rsv_o`` of ``dorl_trk_rsv``, which includes a grant on its way into the table). ``next_q`` loads the lowest tracker that is open in the next state, and when none is, a reservation returned in the cycle. The terms reach the register as follows.
 
-A grant reserves the highest tracker of ``free_q`` that is not reserved. A grant and a new request meet in one cycle only when the request is ``AdmitWait`` and the counts hold two trackers for a new request, so the lowest tracker (``next_q``) is never the highest.
+.. list-table::
+   :header-rows: 1
+
+   * - term
+     - held in
+     - path into ``next_q``
+   * - open trackers
+     - ``free_q``, ``next_q``, ``rsv_q`` and ``grant_row_q``
+     - four find-first searches, one for each outcome of the cycle (nothing, a new admission, a grant, both), from flops alone
+   * - new admission
+     - ``next_any_q``, ``port_lt_q``, ``pend_any_q`` and the request
+     - ``adm_new`` selects among the four results
+   * - grant
+     - the grant pick register, the count flags and the control queue counts
+     - ``grant_go`` selects among the four results
+   * - expiry
+     - ``due_onehot_q``, ``aged_q`` and ``rsv_armed_q`` (``rsv_due_o`` of ``dorl_trk_rsv``)
+     - taken only when the selected outcome leaves no open tracker, and only when ``expire`` is set
+   * - release
+     - ``rsv_oldest_q``, ``rsv_src_q`` and the request
+     - taken only when the selected outcome leaves no open tracker and nothing expires
+   * - resend's use of its reservation
+     - none
+     - none
+
+An admission leaves out ``next_q`` and a grant leaves out the tracker that it reserves. The resend's use of a reservation is not needed, because a reserved tracker is not open before the resend takes it or after. The one case in which the use changes the next state, a resend that takes the expiring row in its due cycle, is already left out of ``expire``. The reservation match of a resend or release therefore never enters a search and reaches only the last select in front of ``next_q``.
+
+``next_any_q`` is set when the selected outcome leaves an open tracker or a reservation is returned, which is the same set of free, unreserved trackers of the next state as before the searches were split, so a request is still refused for lack of a tracker in exactly the cycles in which the counters refuse it. The lowest free-count flag (``free_ge_q[0]``) leaves out the releases of the previous cycle in the same way, so it equals ``next_any_q`` in every cycle, and an assertion checks this. A returned reservation that is not taken into ``next_q`` is open in the next cycle and enters the searches there, so only the number of the tracker that a request gets can differ, never whether it gets one. A tracker released in cycle ``t`` is in ``free_q`` from ``t`` + 1 and can be taken from ``t`` + 2, and a reservation released or expired in cycle ``t`` counts as free from ``t`` + 1.
+
+A grant reserves the highest open tracker. When a new request is admitted in the same cycle, it reserves the highest open tracker other than ``next_q``, because ``next_q`` is not always the lowest open tracker once a returned reservation has been taken into it. Both candidates are found from flops and the admission selects one. A grant and a new request meet in one cycle only when the request is ``AdmitWait`` and the counts hold two trackers for a new request, so the second candidate always exists.
 
 ``dorl_trk_req`` loads a lookup into the tag channel's output register in its admission cycle only when no tracker that is live in that cycle has the request's set and no set-level step holds the set. It forms that test itself from the CAM flops of ``dorl_trk_adm``, the ``out_q`` flags of the entries and the step flops of ``dorl_sop``, because the full issue check of ``dorl_trk_adm`` is logic. The bypass test is stricter than the issue check, since a set with a live tracker blocks it even when the tracker has decided or holds another line. Such a request is issued from the pick register two cycles later. The unloaded hit never meets another live tracker of its set, so it keeps its cycle count.
 
@@ -871,7 +900,7 @@ The retry block is built from these modules.
    * - module
      - contents
    * - ``dorl_trk_retry``
-     - admission decision, free vector, next free register, highest free tracker, registered admission
+     - admission decision, free vector, next free searches and register, grant tracker, registered admission
    * - ``dorl_trk_grant``
      - pending grant counters, grant arbiter and pick register, grant decision
    * - ``dorl_trk_rsv``
@@ -907,7 +936,7 @@ Pending grants hold off retried requests only while a pending source could be gr
 
 The grant decision judges the request of its cycle by kind and port alone. Because ``pend_any_q`` refuses every ``AdmitRetry`` request, in a cycle in which a grant can go only an ``AdmitWait`` request takes a tracker, and an ``AdmitRetry`` or ``AdmitReserved`` request at the picked port is counted as a refusal that takes a control queue entry. A resend that holds a reservation is counted as refused as well. This can drop a grant that would have fitted, and it keeps the reservation match out of the decision.
 
-The per-port and free counts are compared with their thresholds one cycle ahead. For each count, registered flags hold whether the count plus 0 to 3 is below ``trk_limit`` (ports) or whether the count reaches 1 to 4 (free trackers). Every candidate sum of the next cycle is compared from the count of this cycle, and the late events of the cycle select the flag, so the grant and ready logic reads flags only. The releases of a cycle are left out of that sum, so the flags are conservative by one cycle of releases. The flags use ``trk_limit`` one cycle late.
+The per-port and free counts are compared with their thresholds one cycle ahead. For each count, registered flags hold whether the count plus 0 to 3 is below ``trk_limit`` (ports) or whether the count reaches 1 to 4 (free trackers). Every candidate sum of the next cycle is compared from the count of this cycle, and the late events of the cycle select the flag, so the grant and ready logic reads flags only. The admission and the release of the request set an early part of the change. The grant and the expiry come later, because the expiry compares the due row's source with the request, so each flag is formed for the late part staying, rising by one and falling by one, and ``grant_go`` and ``expire`` select among the three. The releases of a cycle are left out of that sum, so the flags are conservative by one cycle of releases. The flags use ``trk_limit`` one cycle late.
 
 The ready vectors ``acc_trk_o`` and ``acc_rsp_o`` are registered. For port ``p``, ``acc_trk_o[p]`` is set when ``port_count_q[p]`` plus the request in the crossbar register if it is admitted this cycle, the request that the crossbar may pick this cycle, this cycle's grant to ``p`` and one more request stays within ``trk_limit``, and a free tracker remains for it. The request in the crossbar register is counted explicitly because ``port_count_q`` does not include it yet, so a port at its limit minus one is never offered a second waiting request that would sit in the slice's only input register. Releases reach the counters one cycle late, which delays a ready by at most two cycles. The ports are driven from copies of the ready registers that drive nothing else. The copies hold the inverted value, so the flop output reaches the port without an inverter.
 
@@ -969,7 +998,7 @@ The wake of parked misses compares every tracker's set with the set of the relea
 Reservations
 ~~~~~~~~~~~~
 
-A grant reserves the highest free unreserved tracker and gives it the rank of the next reservation of its source. When a reservation of a source is cleared, every reservation of that source with a higher rank drops by one for each clear below it, so rank 0 is always the oldest. Grants of one source pass through one control queue and one response queue in order, so rank order is also the order in which they leave the slice.
+A grant reserves the highest open tracker (Admission, counters and grants) and gives it the rank of the next reservation of its source. When a reservation of a source is cleared, every reservation of that source with a higher rank drops by one for each clear below it, so rank 0 is always the oldest. Grants of one source pass through one control queue and one response queue in order, so rank order is also the order in which they leave the slice.
 
 The reservation table takes a grant in two steps, so the grant decision does not reach the enables of the 48 rows. The source is written into the tracker's row in the cycle of the decision. In the next cycle the valid flag and the rank are written and the sent and armed flags are cleared, and the rank is ``rsv_count_q[s]`` less one and less the reservations of ``s`` cleared in that cycle. In between, the tracker is kept out of the free vector. The registered flag that tells admission whether a source holds a reservation counts only the reservations already in the table, so a resend is matched against the reservations written before its cycle.
 
@@ -977,7 +1006,7 @@ Each row also holds an oldest flag (``rsv_oldest_q``), registered from the next 
 
 A grant carries its tracker number in the ``txn`` field of the control response, and ``dorl_rspq`` reports the number from a register in the cycle after the crossbar takes the grant from the slice's output register (``grant_sent_o`` and ``grant_sent_trk_o``, one pair per port). The reservation's time-out counts from the cycle of that take. Grants can leave on every port in one cycle, while the arm times sit in a register file with one write port. The event therefore sets the row's sent flag and keeps the low ``$clog2(NumTrk + 2)`` bits of the send cycle in flops, and the arm time (a 17-bit cycle count) is written when the time-out check next reaches the row, which also sets the armed flag. That write comes at most ``NumTrk`` + 1 cycles after the grant left, so the full send cycle is rebuilt from the low bits, and an assertion compares it with the full value kept in simulation.
 
-One tracker per cycle is checked in turn. The age of the tracker read from the register file is compared in the next cycle, and a reserved, armed tracker whose age has reached ``rsv_timeout`` expires one cycle later and is counted in ``rsv_timeout_count_o``, so a reservation expires between ``rsv_timeout`` + 1 and ``rsv_timeout`` + 48 cycles after its grant left the slice. A row's arm time is written in the cycle in which that row is due, after its read, so no check sees a write in flight. The sent flag is set only while the row is reserved, and a grant into the row clears both flags. A reservation that is used by its resend or released in the cycle in which it would expire is used or released and not expired, and the counters and the time-out count see exactly one clear. The used reservation is the rank 0 of the request's source, so that case is found from the request kind and the source and rank of the expiring row alone. The row itself is cleared from registered flags in either case (the due row's one-hot register, its valid and armed flags and the age compare), and only the counters and the time-out count tell a use from an expiry.
+One tracker per cycle is checked in turn. The age of the tracker read from the register file is compared in the next cycle, and a reserved, armed tracker whose age has reached ``rsv_timeout`` expires one cycle later and is counted in ``rsv_timeout_count_o``, so a reservation expires between ``rsv_timeout`` + 1 and ``rsv_timeout`` + 48 cycles after its grant left the slice. A row's arm time is written in the cycle in which that row is due, after its read, so no check sees a write in flight. The sent flag is set only while the row is reserved, and a grant into the row clears both flags. A reservation that is used by its resend or released in the cycle in which it would expire is used or released and not expired, and the counters and the time-out count see exactly one clear. The used reservation is the rank 0 of the request's source, so that case is found from the request kind and the source and rank of the expiring row alone. The row itself is cleared from registered flags in either case (the due row's one-hot register, its valid and armed flags and the age compare), and only the counters and the time-out count tell a use from an expiry. The same flags give the due row to ``dorl_trk_retry`` (``rsv_due_o``), which offers it as the next free tracker when ``expire`` is set.
 
 Each control queue holds four entries. The refusal of a cycle is written ahead of a grant of the same cycle. The head of each queue is kept in its own register, which is loaded from the entry behind the head or from the push of the cycle, so the control response channel reads flops only, apart from the slice number, which comes straight from ``slice_id_i``. As with the ready vectors, these registers hold the inverted value.
 
