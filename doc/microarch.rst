@@ -662,7 +662,7 @@ Tracker blocks
    * - ``dorl_trk_adm``
      - line-address CAM, set and line chains, trackers older than each set-level step, wake of parked misses, fill owner lookup of a merged read
    * - ``dorl_trk_retry`` with ``dorl_trk_count``
-     - admission decision, free vector, next free register, highest free tracker, reservations and their time-out, grants and control queues (``dorl_trk_retry``), free and per-port counters with their flags and the ready vectors (``dorl_trk_count``)
+     - admission decision, free vector, next free searches and register, grant tracker, reservations and their time-out, grants and control queues (``dorl_trk_retry``), free and per-port counters with their flags and the ready vectors (``dorl_trk_count``)
    * - ``dorl_trk_ent``
      - the 48 ``dorl_trk_entry`` state machines, each with its tag decision (``dorl_trk_entry_decide``) and the progress of its ops and events (``dorl_trk_entry_progress``) over one state register, the admission select of each entry formed from the admission flags, the per-tracker decode of events, a copy of the tag result per entry gated with its select, fill progress events for merged reads, busy ways
    * - ``dorl_trk_req``

@@ -126,16 +126,7 @@ module dorl_trk_retry
       };
   assign adm_flags_o = flags;
 
-  // lowest and highest set bit, with the prefix ORs formed in log depth
-  function automatic logic [NumTrk-1:0] lowest_of(logic [NumTrk-1:0] vec);
-    logic [NumTrk-1:0] below;
-    below = vec << 1;
-    for (int step = 1; step < NumTrk; step *= 2) begin
-      below = below | (below << step);
-    end
-    return vec & ~below;
-  endfunction
-
+  // highest set bit, with the prefix ORs formed in log depth
   function automatic logic [NumTrk-1:0] highest_of(logic [NumTrk-1:0] vec);
     logic [NumTrk-1:0] above;
     above = vec >> 1;
@@ -143,6 +134,61 @@ module dorl_trk_retry
       above = above | (above >> step);
     end
     return vec & ~above;
+  endfunction
+
+  // The lowest set bit is found per group of GroupW trackers and then per group, so no
+  // find-first runs across all trackers. The same groups tell whether two bits are set.
+  localparam int unsigned GroupW = (NumTrk < 8) ? NumTrk : 8;
+  localparam int unsigned NumGroups = NumTrk / GroupW;
+  localparam int unsigned GroupIdxW = $clog2(GroupW);
+
+  typedef struct packed {
+    logic [NumTrk-1:0] low;
+    trk_id_t idx;
+    logic any;
+    logic two;
+  } search_t;
+
+  function automatic search_t search_of(logic [NumTrk-1:0] vec);
+    search_t result;
+    logic [NumGroups-1:0] group_any;
+    logic [NumGroups-1:0] group_two;
+    logic [NumGroups-1:0][GroupW-1:0] group_low;
+    logic [NumGroups-1:0][GroupIdxW-1:0] group_idx;
+    logic lower_any;
+    logic lower_two;
+
+    for (int g = 0; g < NumGroups; g++) begin
+      logic [GroupW-1:0] bits;
+      logic [GroupW-1:0] below;
+      bits = vec[g*GroupW+:GroupW];
+      below = '0;
+      for (int k = 1; k < GroupW; k++) begin
+        below[k] = below[k-1] | bits[k-1];
+      end
+      group_low[g] = bits & ~below;
+      group_any[g] = |bits;
+      group_two[g] = |(bits & below);
+      group_idx[g] = '0;
+      for (int k = 0; k < GroupW; k++) begin
+        group_idx[g] = group_idx[g] | (group_low[g][k] ? GroupIdxW'(k) : '0);
+      end
+    end
+
+    result = '0;
+    lower_any = 1'b0;
+    lower_two = 1'b0;
+    for (int g = 0; g < NumGroups; g++) begin
+      if (group_any[g] && !lower_any) begin
+        result.low[g*GroupW+:GroupW] = group_low[g];
+        result.idx = trk_id_t'(g * GroupW) | trk_id_t'(group_idx[g]);
+      end
+      lower_two = lower_two | group_two[g] | (group_any[g] && lower_any);
+      lower_any = lower_any | group_any[g];
+    end
+    result.any = lower_any;
+    result.two = lower_two;
+    return result;
   endfunction
 
   // A grant takes the highest free unreserved tracker, or the highest but next_q when a new
@@ -207,24 +253,21 @@ module dorl_trk_retry
   assign grant_vec = grant_go ? free_top : '0;
   assign free_d = (free_q & ~adm_vec & ~use_vec) | free_i;
 
-  // open trackers per outcome, indexed by {grant, admission}
-  logic [3:0][NumTrk-1:0] open_left;
+  // A grant takes the highest open tracker, so the lowest one that it leaves is the same as
+  // without it when two are open, and there is none otherwise.
+  search_t open_all;
+  search_t open_rest;
   logic [3:0][NumTrk-1:0] open_low;
   logic [3:0] open_any;
   trk_id_t [3:0] open_idx;
 
-  assign open_left[0] = free_open;
-  assign open_left[1] = open_but_next;
-  assign open_left[2] = free_open & ~top_all;
-  assign open_left[3] = open_but_next & ~top_but_next;
+  assign open_all  = search_of(free_open);
+  assign open_rest = search_of(open_but_next);
 
-  always_comb begin
-    for (int c = 0; c < 4; c++) begin
-      open_low[c] = lowest_of(open_left[c]);
-      open_any[c] = |open_left[c];
-      open_idx[c] = index_of(open_low[c]);
-    end
-  end
+  // outcomes indexed by {grant, admission}
+  assign open_low  = {open_rest.low, open_all.low, open_rest.low, open_all.low};
+  assign open_idx  = {open_rest.idx, open_all.idx, open_rest.idx, open_all.idx};
+  assign open_any  = {open_rest.two, open_all.two, open_rest.any, open_all.any};
 
   // reservations returned in this cycle
   logic [1:0] outcome;
@@ -439,7 +482,7 @@ module dorl_trk_retry
 
   `DORL_ASSERT(next_flag_exact, next_any_d == |next_cand)
   `DORL_ASSERT(next_is_candidate, $onehot0(next_d) && (next_d & ~next_cand) == '0)
-  `DORL_ASSERT(next_is_lowest_open, |next_open |-> next_d == lowest_of(next_open))
+  `DORL_ASSERT(next_is_lowest_open, |next_open |-> next_d == (next_open & ~(next_open - 1'b1)))
 
   // population counts that the registered counters replace
   logic [CntW-1:0] free_pop;
