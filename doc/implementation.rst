@@ -299,7 +299,7 @@ Gate-level check
 
 ``syn/gl_check.sh`` first compares each wrapper size used by the design, with and without ``DORL_MACROS``, over 20,000 cycles of random requests in Icarus. The two read-data traces must be identical cycle by cycle. It then simulates the whole-design netlist of ``make synth-pnr`` (``build/syn/pnr/dorl_top.v``, synthesized first if it is missing) with the ASAP7 RVT cell models and the macro models. Every flop and macro starts unknown, reset is asserted for 8 cycles with the inputs idle, and the testbench ``syn/dorl_gl_tb.sv`` checks for 1200 cycles after the release that every control output is known (``ring_req_crd_o``, ``ring_rsp_valid_o``, the AXI valid and ready outputs, ``apb_pready_o``, ``apb_pslverr_o``, ``notice_valid_o`` and the three interrupts) and that each ring port returns exactly ``RingFifoDepth`` credits after initialization. It then gives port 0 eight response credits, sends a full-line write unique of a line pattern, which allocates without memory traffic, and a read of the same line, and checks that the write is answered with an ok completion and the read with the written data, no poison and an ok status, each within 200 cycles. The run prints ``gate-level reset check`` and ``gate-level transaction check`` lines with their error counts, and both must be zero.
 
-``make gl_check`` passed on the ``make synth-pnr`` netlist of commit 1e005f6: every one of the eleven wrapper sizes gave the same read data with and without the macros, no control output was unknown after reset, the write was answered after 39 cycles and the read-back with the written data after 13 cycles.
+``make gl_check`` passed on the ``make synth-pnr`` netlist of commit 1e005f6: every one of the eleven wrapper sizes gave the same read data with and without the macros, no control output was unknown after reset, the write was answered after 39 cycles and the read-back with the written data after 13 cycles. ``bash syn/gl_check.sh`` passed on the ring netlist of commit 5b6fd83 (``bash syn/synth.sh pnr``) in the same way, with the write answered after 37 cycles and the read-back after 13 cycles.
 
 Results
 -------
@@ -335,9 +335,38 @@ Timed alone at the full size on commit 3fe47db, ``dorl_ingress_axi_port`` (25,47
 
 With admission decided in each tracker block from registered flags of ``dorl_trk_retry`` and the line buffer written from a capture register (design review rows 40, 48 and 49), the whole ring design at the pnr size (``bash syn/synth.sh pnr``) was synthesized on commits 2af8bbb and a5c97d8. On commit 2af8bbb it failed by 165.3 ps on 35 endpoints, all from the reservation table's grant register through the search for the lowest free tracker into the next free register (``next_q``, ``next_idx_q``). The search was written as a prefix of doubling shifts, and the tracker alone (``bash syn/synth.sh pnr dorl_trk``) met with 172 ps, but in the whole design ABC mapped it into a chain of about twelve OR gates. On commit a5c97d8 the search works on groups of eight trackers whose lowest and second lowest open trackers come from flops, and the reservation table keeps the granted row as a registered one-hot. The design then has 396,297 cells and 174 macros, no failing endpoint and a worst slack of 135.7 ps at one endpoint, from the expiry row register (``u_rsv/due_trk_q``) into the port count flag ``u_count/port_lt_q[3]``, with 162.2 ps at the next. The path of the next free register has 244.1 ps.
 
-The boundary check of the ring netlist of commit a5c97d8 (``syn/boundary.sh ring``) finds none of the 585 port buses between the 21 block instances with logic at both ends. The ring netlist of commit 1e005f6 had 4 such buses, against 51 on commit 3fdb8c6 and 97 on commit d890674, all four in the admission of a new request (design review row 40), as listed below.
+On commit 5b6fd83 the next free register is searched from flops for each outcome of the admission and the grant, a reservation returned in the cycle reaches only its last select, and the count flags take the grant and the expiry as late selects (the microarchitecture manual, Admission, counters and grants). The slice alone at the full size and both whole designs at the pnr size then keep the 150 ps margin at every endpoint.
 
-The whole axi design at the pnr size (``bash syn/synth.sh pnr dorl_top axi``) on commit a5c97d8 has 375,909 cells and 230 macros, no failing endpoint and a worst slack of 136.0 ps, from ``u_ctrlq/ctrl_count_q`` of the retry block into ``next_idx_q[0]``, with 149.0 ps at the next endpoint. ``syn/boundary.sh axi`` on that netlist finds none of its 681 port buses with logic at both ends. ``make synth-pnr`` as one target, with its budget report, was not run on commit a5c97d8, and its first run on commit 2af8bbb was stopped after the ring build.
+.. list-table:: Worst setup slack of the admission paths (ps)
+   :header-rows: 1
+
+   * - run
+     - commit a5c97d8
+     - commit 5b6fd83
+   * - ``bash syn/synth.sh full dorl_slice``, worst endpoint
+     - -31.6 (10 endpoints fail), ``req_i`` to ``next_q``
+     - 157.2, ``init_done_o`` output
+   * - same run, next free register
+     - -31.6
+     - 380.8
+   * - ``bash syn/synth.sh pnr``, worst endpoint
+     - 135.7, ``u_rsv/due_trk_q`` to ``u_count/port_lt_q[3]``
+     - 167.2, ``ring_req_crd_o`` outputs
+   * - same run, next free register and port count flags
+     - 135.7 (port count flag), 244.1 (next free register)
+     - 423.7 and 439.3
+   * - ``bash syn/synth.sh pnr dorl_top axi``, worst endpoint
+     - 136.0, ``u_ctrlq/ctrl_count_q`` to ``next_idx_q[0]``
+     - 156.8, ``sub_rvalid_o`` outputs
+   * - same run, next free register and free count flags
+     - 136.0
+     - 404.4 and 391.1
+
+On commit 5b6fd83 the whole ring design has 395,799 cells and 174 macros (the trackers 115,383) and the whole axi design 374,979 cells and 230 macros (the trackers 114,839, the axi ingress 102,344). No endpoint fails in either. In the ring design the slice has 184.6 ps (the scrub pass count of ``dorl_ras``) and the trackers 292.6 ps (a mask register of the control response arbiter in ``dorl_trk_rsp``). In the axi design the slice has 184.6 ps and the trackers 216.2 ps, into the oldest flags of the reservation table. The slice alone at the full size has 280,052 cells and 281 macros, 223.1 ps in the trackers (into the per-source held flags of the reservation table) and 184.6 ps in ``dorl_ras``.
+
+The boundary check of the ring netlist of commit 5b6fd83 (``syn/boundary.sh ring``) finds none of the 585 port buses between the 21 block instances with logic at both ends, as on commit a5c97d8. The ring netlist of commit 1e005f6 had 4 such buses, against 51 on commit 3fdb8c6 and 97 on commit d890674, all four in the admission of a new request (design review row 40), as listed below.
+
+The whole axi design at the pnr size (``bash syn/synth.sh pnr dorl_top axi``) on commit a5c97d8 had 375,909 cells and 230 macros, no failing endpoint and a worst slack of 136.0 ps, from ``u_ctrlq/ctrl_count_q`` of the retry block into ``next_idx_q[0]``, with 149.0 ps at the next endpoint. On commit 5b6fd83 it has the figures given above, and ``syn/boundary.sh axi`` on its netlist finds none of its 681 port buses with logic at both ends, as on commit a5c97d8. ``make synth-pnr`` as one target, with its budget report, was not run on commit a5c97d8, and its first run on commit 2af8bbb was stopped after the ring build.
 
 .. list-table:: Ports with logic at both ends (``make boundary``, ring build, commit 1e005f6)
    :header-rows: 1

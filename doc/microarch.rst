@@ -867,13 +867,13 @@ The next free register is formed from a registered free vector of ``dorl_trk_ret
      - path into ``next_q``
    * - open trackers
      - ``free_q``, ``next_q``, ``rsv_q`` and ``grant_row_q``
-     - four find-first searches, one for each outcome of the cycle (nothing, a new admission, a grant, both), from flops alone
+     - two searches from flops alone, one over the open trackers and one over those other than ``next_q``, each giving the lowest tracker, its number and whether one and two trackers are open
    * - new admission
      - ``next_any_q``, ``port_lt_q``, ``pend_any_q`` and the request
-     - ``adm_new`` selects among the four results
+     - ``adm_new`` selects between the two searches
    * - grant
      - the grant pick register, the count flags and the control queue counts
-     - ``grant_go`` selects among the four results
+     - ``grant_go`` selects the two-open flag of the search in place of its one-open flag
    * - expiry
      - ``due_onehot_q``, ``aged_q`` and ``rsv_armed_q`` (``rsv_due_o`` of ``dorl_trk_rsv``)
      - taken only when the selected outcome leaves no open tracker, and only when ``expire`` is set
@@ -884,9 +884,9 @@ The next free register is formed from a registered free vector of ``dorl_trk_ret
      - none
      - none
 
-An admission leaves out ``next_q`` and a grant leaves out the tracker that it reserves. The resend's use of a reservation is not needed, because a reserved tracker is not open before the resend takes it or after. The one case in which the use changes the next state, a resend that takes the expiring row in its due cycle, is already left out of ``expire``. The reservation match of a resend or release therefore never enters a search and reaches only the last select in front of ``next_q``.
+An admission leaves out ``next_q``, so the search over the trackers other than ``next_q`` serves it. A grant takes the highest open tracker of the outcome, so the lowest tracker that it leaves is the lowest of the search when two trackers are open, and there is none when one is. Each search works on groups of eight trackers, whose lowest tracker and whose one-open and two-open flags are found within the group before the lowest group with an open tracker is taken, so no find-first runs across all 48 trackers, and the highest-tracker search of the grant is not in front of it. The resend's use of a reservation is not needed, because a reserved tracker is not open before the resend takes it or after. The one case in which the use changes the next state, a resend that takes the expiring row in its due cycle, is already left out of ``expire``. The reservation match of a resend or release therefore never enters a search and reaches only the last select in front of ``next_q``.
 
-``next_any_q`` is set when the selected outcome leaves an open tracker or a reservation is returned, which is the same set of free, unreserved trackers of the next state as before the searches were split, so a request is still refused for lack of a tracker in exactly the cycles in which the counters refuse it. The lowest free-count flag (``free_ge_q[0]``) leaves out the releases of the previous cycle in the same way, so it equals ``next_any_q`` in every cycle, and an assertion checks this. A returned reservation that is not taken into ``next_q`` is open in the next cycle and enters the searches there, so only the number of the tracker that a request gets can differ, never whether it gets one. A tracker released in cycle ``t`` is in ``free_q`` from ``t`` + 1 and can be taken from ``t`` + 2, and a reservation released or expired in cycle ``t`` counts as free from ``t`` + 1.
+``next_any_q`` is set when the selected outcome leaves an open tracker or a reservation is returned, that is, when any tracker is free and unreserved in the next state, so a request is refused for lack of a tracker in exactly the cycles in which the free count refuses it. The lowest free-count flag (``free_ge_q[0]``) leaves out the releases of the previous cycle in the same way, so it equals ``next_any_q`` in every cycle, and an assertion checks this. A returned reservation that is not taken into ``next_q`` is open in the next cycle and enters the searches there, so only the number of the tracker that a request gets can differ, never whether it gets one. A tracker released in cycle ``t`` is in ``free_q`` from ``t`` + 1 and can be taken from ``t`` + 2, and a reservation released or expired in cycle ``t`` counts as free from ``t`` + 1.
 
 A grant reserves the highest open tracker. When a new request is admitted in the same cycle, it reserves the highest open tracker other than ``next_q``, because ``next_q`` is not always the lowest open tracker once a returned reservation has been taken into it. Both candidates are found from flops and the admission selects one. A grant and a new request meet in one cycle only when the request is ``AdmitWait`` and the counts hold two trackers for a new request, so the second candidate always exists.
 

@@ -114,13 +114,13 @@ Synthesis of each unit alone (`bash syn/synth.sh SIZE MODULE`, Yosys with OpenST
 
 The output ports of a unit are on the flop side of their boundary, which the constraint file gives 300 ps. A port driven from the library's reset flop through its output buffer has about 150 to 170 ps there, and a port driven straight from the read data of a register file macro, whose clock-to-output is 218 ps, about 80 ps. Those unit figures are set by the port budget, not by a path, and the whole-design run below times every such path with its neighbour.
 
-The whole ring design at the pnr size (`bash syn/synth.sh pnr`, the first run of `make synth-pnr`, on commit a5c97d8) has 396,297 cells and 174 macros, the ring ingress 122,422 and the trackers 115,378 of them. No endpoint fails. The worst slack is 135.7 ps at one endpoint, from the expiry row register of the reservation table (`u_rsv/due_trk_q`) into a port count flag of `dorl_trk_count` (`port_lt_q[3]`), which misses the 150 ps margin by 14.3 ps, and the next endpoint has 162.2 ps. The output ports of `dorl_top` have 167.2 ps and every shared unit at least 265.1 ps. `syn/boundary.sh ring` on that netlist finds none of its 585 port buses with logic at both ends, where commit 1e005f6 had four, all in the admission of a new request (`doc/implementation.rst`, Results). On commit 2af8bbb, before the next free tracker was searched per group of eight, the same run failed by 165.3 ps on 35 endpoints of that search, which ABC had mapped into a chain of about twelve OR gates while the tracker alone met with 172 ps.
+The whole ring design at the pnr size (`bash syn/synth.sh pnr`, the first run of `make synth-pnr`, on commit 5b6fd83) has 395,799 cells and 174 macros, the ring ingress 122,422 and the trackers 115,383 of them. No endpoint fails, and every endpoint keeps the 150 ps margin. The worst slack is 167.2 ps, at the `ring_req_crd_o` outputs, which each ring port drives from a flop. The slice has 184.6 ps (the scrub pass count of `dorl_ras`), the trackers 292.6 ps (a mask register of the control response arbiter in `dorl_trk_rsp`), the next free register of `dorl_trk_retry` 423.7 ps and the port count flags of `dorl_trk_count` 439.3 ps. On commit a5c97d8 the same run had 135.7 ps from the reservation table's expiry row register into a port count flag. `syn/boundary.sh ring` on the netlist of commit 5b6fd83 finds none of its 585 port buses with logic at both ends (`doc/implementation.rst`, Results). On commit 2af8bbb, before the next free tracker was searched per group of eight, the same run failed by 165.3 ps on 35 endpoints of that search, which ABC had mapped into a chain of about twelve OR gates while the tracker alone met with 172 ps.
 
-The whole axi design at the pnr size (`bash syn/synth.sh pnr dorl_top axi`, commit a5c97d8) has 375,909 cells and 230 macros, the axi ingress 102,353 of them. No endpoint fails. The worst slack is 136.0 ps, from a control queue count of `dorl_trk_retry` into its next free register, and 149.0 ps at the next endpoint, so the build misses the margin by 14.0 ps. The ingress has 374.6 ps and the output ports 156.8 ps. The offer path of each axi port, from the read splitter's burst register into the offer register, had 120.0 ps on commit 9f89746 because each module is mapped on its own and the path crossed three of them, and has 630.6 ps since commit 3fe47db. `syn/boundary.sh axi` on the netlist of commit a5c97d8 finds none of its 681 port buses with logic at both ends (`doc/implementation.rst`, Results).
+The whole axi design at the pnr size (`bash syn/synth.sh pnr dorl_top axi`, commit 5b6fd83) has 374,979 cells and 230 macros, the axi ingress 102,344 of them. No endpoint fails, and every endpoint keeps the 150 ps margin. The worst slack is 156.8 ps, at the `sub_rvalid_o` outputs, driven from the R register of each port. The slice has 184.6 ps, the trackers 216.2 ps (into the oldest flags of the reservation table), the next free register 404.4 ps and the ingress 374.6 ps. On commit a5c97d8 the same run had 136.0 ps, from a control queue count of `dorl_trk_retry` into its next free register. The offer path of each axi port, from the read splitter's burst register into the offer register, had 120.0 ps on commit 9f89746 because each module is mapped on its own and the path crossed three of them, and has 630.6 ps since commit 3fe47db. `syn/boundary.sh axi` on the netlist of commit 5b6fd83 finds none of its 681 port buses with logic at both ends (`doc/implementation.rst`, Results).
 
-`make synth` was run on commit 2af8bbb and stopped after the ring port and the axi port had been timed alone, before `dorl_hash`. The whole ring design at the full size (2,457,073 cells and 2,248 macros) and the whole axi design (2,433,050 cells and 2,304 macros), each with the slice timing model, have no failing endpoint, with worst slacks of 167.2 ps (ring, at the `ring_req_crd_o` outputs) and 153.1 ps (axi, at the `sub_rvalid_o` outputs), and 182.7 ps at the slices' `req_i`. The slice alone has no failing endpoint but only 39.8 ps, from its `req_i` input through the resend's use of its reservation into the next free register of `dorl_trk_retry`, the path that the grouped search of commit a5c97d8 shortened. On commit a5c97d8 the slice alone at the full size (`bash syn/synth.sh full dorl_slice`, 280,392 cells) fails by 31.6 ps on 10 endpoints, from `req_i` into the next free register (`next_q[40]` to `next_q[46]`), under the 300 ps input budget of the constraint file, and every other unit of the slice keeps at least 157.5 ps. Timed alone at the full size, `dorl_ingress_ring_port` (32,180 cells) has 167.2 ps at its output ports and 527.1 ps inside, and `dorl_ingress_axi_port` (25,498 cells, 14 macros) 157.3 ps at `rvalid_o` and 286.5 ps inside (commit 2af8bbb). `dorl_hash` alone at the full size has 173.7 ps (commit 3fe47db, whose hash RTL is the present one).
+`make synth` was run on commit 2af8bbb and stopped after the ring port and the axi port had been timed alone, before `dorl_hash`. The whole ring design at the full size (2,457,073 cells and 2,248 macros) and the whole axi design (2,433,050 cells and 2,304 macros), each with the slice timing model, have no failing endpoint, with worst slacks of 167.2 ps (ring, at the `ring_req_crd_o` outputs) and 153.1 ps (axi, at the `sub_rvalid_o` outputs), and 182.7 ps at the slices' `req_i`. The slice alone has no failing endpoint but only 39.8 ps, from its `req_i` input through the resend's use of its reservation into the next free register of `dorl_trk_retry`, the path that the grouped search of commit a5c97d8 shortened. On commit 5b6fd83 the slice alone at the full size (`bash syn/synth.sh full dorl_slice`, 280,052 cells and 281 macros) has no endpoint below 150 ps. Its worst slack is 157.2 ps, at the `init_done_o` output, driven from a flop, and the trackers have 223.1 ps and the next free register 380.8 ps, where commit a5c97d8 failed by 31.6 ps on 10 endpoints from `req_i` into the next free register. Timed alone at the full size, `dorl_ingress_ring_port` (32,180 cells) has 167.2 ps at its output ports and 527.1 ps inside, and `dorl_ingress_axi_port` (25,498 cells, 14 macros) 157.3 ps at `rvalid_o` and 286.5 ps inside (commit 2af8bbb). `dorl_hash` alone at the full size has 173.7 ps (commit 3fe47db, whose hash RTL is the present one).
 
-`make pnr BLOCK=NAME PNR_STAGE=finish` took `dorl_stash` and `dorl_ras` (commit 1e005f6), `dorl_notice_arb` (commit bba67d4), `dorl_mem` (commit be82518) and `dorl_cfg` (commit fbad85c) through the whole flow with every net routed, no router DRC violation and positive setup slack at WC and hold slack at BC (`doc/implementation.rst`, Layout). `dorl_evict` on commit 9f89746, whose RTL of the block is the present one, routed all 25,362 nets with no DRC violation and 73.2 ps of setup slack at WC, but missed hold at BC by 0.2 ps, so it fails. `dorl_ingress_ring_port` on commit e6f291b, whose RTL of the block is the present one, passed clock tree synthesis without a hold buffer (104.1 ps of setup slack) and global routing (58.3 ps of setup and 23.9 ps of hold slack), and its detailed routing had not finished when these results were taken. The run of `dorl_rspq` was stopped in detailed routing to free memory, and the other blocks were not run on this RTL. `make gl_check` passed on the `make synth-pnr` netlist of commit 1e005f6 (every control output known after reset from unknown state, and a ring write and its read-back) and was not run on the present RTL.
+`make pnr BLOCK=NAME PNR_STAGE=finish` took `dorl_stash` and `dorl_ras` (commit 1e005f6), `dorl_notice_arb` (commit bba67d4), `dorl_mem` (commit be82518) and `dorl_cfg` (commit fbad85c) through the whole flow with every net routed, no router DRC violation and positive setup slack at WC and hold slack at BC (`doc/implementation.rst`, Layout). `dorl_evict` on commit 9f89746, whose RTL of the block is the present one, routed all 25,362 nets with no DRC violation and 73.2 ps of setup slack at WC, but missed hold at BC by 0.2 ps, so it fails. `dorl_ingress_ring_port` on commit e6f291b, whose RTL of the block is the present one, passed clock tree synthesis without a hold buffer (104.1 ps of setup slack) and global routing (58.3 ps of setup and 23.9 ps of hold slack), and its detailed routing had not finished when these results were taken. The run of `dorl_rspq` was stopped in detailed routing to free memory, and the other blocks were not run on this RTL. `syn/gl_check.sh` passed on the ring netlist of commit 5b6fd83 from `bash syn/synth.sh pnr` (every RAM wrapper size reads the same with and without the macros, every control output is known after reset from unknown state, and a ring write and its read-back are answered correctly), as `make gl_check` had on commit 1e005f6.
 
 ## Continuous integration
 
@@ -153,9 +153,9 @@ At that CPU time a two-core machine would need at least 4,049 s, which is inside
 
 ## Known issues
 
-- Timing at 575 MHz misses its 150 ps margin on both builds at the pnr size and fails in the slice alone at the full size. The whole ring design at the pnr size (`bash syn/synth.sh pnr`, commit a5c97d8) has 135.7 ps at one endpoint, from the reservation table's expiry row register into a port count flag of `dorl_trk_count`, and the whole axi design 136.0 ps, from a control queue count into the next free register of `dorl_trk_retry`. The slice alone at the full size (`bash syn/synth.sh full dorl_slice`, commit a5c97d8) fails by 31.6 ps on 10 endpoints from `req_i` into the next free register of `dorl_trk_retry`, under the input budget of the constraint file, where commit 2af8bbb had 39.8 ps on the same path, so a resend's use of its reservation must come off the path of the next free search. The output ports of a unit timed alone miss the margin where they are driven straight from a register file macro (about 80 ps against the 300 ps flop-side budget), because the macro's clock-to-output is 218 ps. The admission from registered flags is the first attempt at these paths.
-- Layout: `dorl_evict` misses hold at BC by 0.2 ps (commit 9f89746), the run of `dorl_rspq` was stopped in detailed routing, the detailed routing of `dorl_ingress_ring_port` has not finished, and the other blocks except `dorl_stash`, `dorl_ras`, `dorl_notice_arb`, `dorl_mem` and `dorl_cfg` have not been through the flow on this RTL (`doc/implementation.rst`, Layout). `make gl_check` was not run on the present RTL.
-- The whole-design cell count at the pnr size rose to 396,297 (ring build, commit a5c97d8), of which the ring ingress has 122,422 since its request FIFOs moved from macros into flops (6 × 656 bits per port). The cell budgets of the area revision stay missed and are not worked on for their own sake (`doc/implementation.rst`).
+- Timing at 575 MHz keeps its 150 ps margin at every endpoint in the whole ring and axi designs at the pnr size and in the slice alone at the full size (commit 5b6fd83, Measured results), where commit a5c97d8 missed it in all three runs, in the admission of `dorl_trk_retry` and its counters. The whole designs at the full size (`make synth`) were last timed on commit 2af8bbb. The output ports of a unit timed alone miss the margin where they are driven straight from a register file macro (about 80 ps against the 300 ps flop-side budget), because the macro's clock-to-output is 218 ps.
+- Layout: `dorl_evict` misses hold at BC by 0.2 ps (commit 9f89746), the run of `dorl_rspq` was stopped in detailed routing, the detailed routing of `dorl_ingress_ring_port` has not finished, and the other blocks except `dorl_stash`, `dorl_ras`, `dorl_notice_arb`, `dorl_mem` and `dorl_cfg` have not been through the flow on this RTL (`doc/implementation.rst`, Layout). `make gl_check` passed on the ring netlist of commit 5b6fd83 (`doc/implementation.rst`, Layout).
+- The whole-design cell count at the pnr size rose to 395,799 (ring build, commit 5b6fd83), of which the ring ingress has 122,422 since its request FIFOs moved from macros into flops (6 × 656 bits per port). The cell budgets of the area revision stay missed and are not worked on for their own sake (`doc/implementation.rst`).
 - Yosys maps each module with ABC on its own, so a path that crosses several modules of a unit can come out more than 100 ps apart in a run of the unit and in the whole design (142 ps on the axi port's offer path on commit 9f89746). A unit's own figure is therefore only a guide, and the whole-design runs of `make synth` and `make synth-pnr` decide.
 - Formal proofs (`make formal`): the ring credit properties and the tracker count invariants are proved. At two trackers a full round of retry, grant, resend, fill and answer was covered on commit 118dffa, ending in cycle 30 and taking 22 cycles from its retry. With the grant rule of commit e3ef0cb the round ends about three cycles later and its answer is not reached within depth 31, so `trk_cover_round` is a listed known failure. No tracker task is bounded at two rounds (about 60 cycles). The ordering tasks reach 28 to 34 cycles with no retry in their environment, and the tasks with retries, the set order among them, reach 18 to 28 cycles, inside the first round. `abc pdr` closed none of `trk_order_line_write` (in 600 s at four trackers and in five minutes at two), `trk_alloc_once` or `trk_port_count` (in ten minutes at two trackers) (`doc/implementation.rst`, Formal proofs).
 - The rumur models finish within five minutes only after cuts: the two-port pipeline checks run with three requests, which leaves out a later request of the running port behind the stalled one (`doc/models.rst`).
