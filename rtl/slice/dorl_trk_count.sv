@@ -123,10 +123,10 @@ module dorl_trk_count
     free_early = 3'd2 + 3'(rel_rsv_i) - 3'(adm_new_i);
     free_delta = late_step(free_early, expire_i, grant_go_i);
     for (int p = 0; p < NumPorts; p++) begin
-      port_count[p] = step(port_count_q[p] - port_release_q[p], port_delta_q[p]);
-      port_early[p] = 3'd2 + 3'(adm_port_i[p]) - 3'(port_rel_i[p]);
+      port_count[p]  = step(port_count_q[p] - port_release_q[p], port_delta_q[p]);
+      port_early[p]  = 3'd2 + 3'(adm_port_i[p]) - 3'(port_rel_i[p]);
       port_expire[p] = expire_i && port_due_i[p];
-      port_delta[p] = late_step(port_early[p], grant_push_i[p], port_expire[p]);
+      port_delta[p]  = late_step(port_early[p], grant_push_i[p], port_expire[p]);
     end
   end
 
@@ -147,13 +147,21 @@ module dorl_trk_count
       end
     end
     for (int k = 0; k < 4; k++) begin
-      free_ge_d[k] = late_pick(free_cmp[3'(k+3)-free_early], free_cmp[3'(k+4)-free_early],
-                               free_cmp[3'(k+5)-free_early], expire_i, grant_go_i);
+      free_ge_d[k] = late_pick(
+        free_cmp[3'(k+3)-free_early],
+        free_cmp[3'(k+4)-free_early],
+        free_cmp[3'(k+5)-free_early],
+        expire_i,
+        grant_go_i
+      );
       for (int p = 0; p < NumPorts; p++) begin
-        port_lt_d[p][k] = late_pick(port_cmp[p][3'(k+1)+port_early[p]],
-                                    port_cmp[p][3'(k)+port_early[p]],
-                                    port_cmp[p][3'(k)+port_early[p]-3'd1], grant_push_i[p],
-                                    port_expire[p]);
+        port_lt_d[p][k] = late_pick(
+          port_cmp[p][3'(k+1)+port_early[p]],
+          port_cmp[p][3'(k)+port_early[p]],
+          port_cmp[p][3'(k)+port_early[p]-3'd1],
+          grant_push_i[p],
+          port_expire[p]
+        );
       end
     end
   end

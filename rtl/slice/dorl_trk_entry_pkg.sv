@@ -302,11 +302,11 @@ package dorl_trk_entry_pkg;
     logic take_new;
     logic [NumTrk-1:0] take_rsv;
     adm_t adm;
-    take_new = adm_new_of(valid, req.op, req.admit, req.port, flags);
-    take_rsv = adm_rsv_of(valid, req.op, req.admit, req.port, req.src, flags);
-    adm.sel = (take_new ? flags.next : '0) | take_rsv;
+    take_new  = adm_new_of(valid, req.op, req.admit, req.port, flags);
+    take_rsv  = adm_rsv_of(valid, req.op, req.admit, req.port, req.src, flags);
+    adm.sel   = (take_new ? flags.next : '0) | take_rsv;
     adm.valid = take_new || (|take_rsv);
-    adm.trk = (|take_rsv) ? index_of(take_rsv) : flags.next_idx;
+    adm.trk   = (|take_rsv) ? index_of(take_rsv) : flags.next_idx;
     return adm;
   endfunction
 

@@ -161,7 +161,7 @@ module dorl_trk_retry
     for (int g = 0; g < NumGroups; g++) begin
       logic [GroupW-1:0] bits;
       logic [GroupW-1:0] below;
-      bits = vec[g*GroupW+:GroupW];
+      bits  = vec[g*GroupW+:GroupW];
       below = '0;
       for (int k = 1; k < GroupW; k++) begin
         below[k] = below[k-1] | bits[k-1];
@@ -229,7 +229,7 @@ module dorl_trk_retry
 
   assign adm_valid = adm_new || adm_rsv;
 
-  assign free_top  = adm_new ? top_but_next : top_all;
+  assign free_top = adm_new ? top_but_next : top_all;
   assign free_high = index_of(free_top);
   assign adm_trk = adm_rsv ? oldest_idx : next_idx_q;
   assign adm_valid_o = adm_valid;
@@ -313,7 +313,7 @@ module dorl_trk_retry
   end
 
   assign adm_wr_valid_o = adm_wr_valid_q;
-  assign adm_wr_trk_o = adm_wr_trk_q;
+  assign adm_wr_trk_o   = adm_wr_trk_q;
 
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
@@ -455,7 +455,8 @@ module dorl_trk_retry
   `DORL_ASSERT(one_tracker_per_reservation, (rsv & active_i) == '0)
   `DORL_ASSERT(wait_has_tracker,
                req_valid_i && !is_release && req_admit_i == AdmitWait |-> next_any_q && port_ok)
-  `DORL_ASSERT(admit_kind_known, req_kept |-> req_admit_i inside {AdmitReserved, AdmitRetry, AdmitWait})
+  `DORL_ASSERT(admit_kind_known,
+               req_kept |-> req_admit_i inside {AdmitReserved, AdmitRetry, AdmitWait})
   `DORL_ASSERT(grant_tracker_free, grant_go |-> free_vec[free_high] && (adm_vec & grant_vec) == '0)
   `DORL_ASSERT(reserved_not_reused, adm_new |-> !rsv[next_idx_q] && !active_i[next_idx_q])
   `DORL_ASSERT(free_vector_exact, free_q == ~active_i)
