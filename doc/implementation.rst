@@ -366,7 +366,7 @@ On commit 5b6fd83 the whole ring design has 395,799 cells and 174 macros (the tr
 
 The boundary check of the ring netlist of commit 5b6fd83 (``syn/boundary.sh ring``) finds none of the 585 port buses between the 21 block instances with logic at both ends, as on commit a5c97d8. The ring netlist of commit 1e005f6 had 4 such buses, against 51 on commit 3fdb8c6 and 97 on commit d890674, all four in the admission of a new request (design review row 40), as listed below.
 
-The whole axi design at the pnr size (``bash syn/synth.sh pnr dorl_top axi``) on commit a5c97d8 had 375,909 cells and 230 macros, no failing endpoint and a worst slack of 136.0 ps, from ``u_ctrlq/ctrl_count_q`` of the retry block into ``next_idx_q[0]``, with 149.0 ps at the next endpoint. On commit 5b6fd83 it has the figures given above, and ``syn/boundary.sh axi`` on its netlist finds none of its 681 port buses with logic at both ends, as on commit a5c97d8. ``make synth-pnr`` as one target, with its budget report, was not run on commit a5c97d8, and its first run on commit 2af8bbb was stopped after the ring build.
+The whole axi design at the pnr size (``bash syn/synth.sh pnr dorl_top axi``) on commit a5c97d8 had 375,909 cells and 230 macros, no failing endpoint and a worst slack of 136.0 ps, from ``u_ctrlq/ctrl_count_q`` of the retry block into ``next_idx_q[0]``, with 149.0 ps at the next endpoint. On commit 5b6fd83 it has the figures given above, and ``syn/boundary.sh axi`` on its netlist finds none of its 681 port buses with logic at both ends, as on commit a5c97d8. ``make synth-pnr`` as one target, with its budget report, was not run on commit a5c97d8 or 5b6fd83, and its first run on commit 2af8bbb was stopped after the ring build.
 
 .. list-table:: Ports with logic at both ends (``make boundary``, ring build, commit 1e005f6)
    :header-rows: 1
