@@ -25,6 +25,8 @@ constexpr uint64_t kStepFixedCycles = 32;
 constexpr uint64_t kStreamLineCycles = 2;
 // requests to other sets delay each covered line at the tag pipeline
 constexpr uint64_t kOtherTrafficLineCycles = 4;
+// a set this far into the sweep is reached after the first timed read has started
+constexpr int kSweepLead = 64;
 
 uint16_t slice_addr(int slice, uint16_t offset) { return uint16_t(kRegSliceBase + kRegSliceStride * slice + offset); }
 
@@ -768,6 +770,181 @@ void test_maint_step_hold(Env& env) {
   }
   for (uint64_t line : lines) {
     if (!held(env, int(line & 3), line)) fail("line %012llx lost in the partition cleans", (unsigned long long)line);
+  }
+}
+
+namespace {
+
+void expect_memory(Env& env, uint64_t line, const Req& written, bool poison, const char* what);
+
+struct AloneWait {
+  uint64_t longest = 0;
+  uint64_t shortest = UINT64_MAX;
+  uint64_t sent_at = 0;
+  uint64_t reads = 0;
+};
+
+// Port 0 reads the set with one read outstanding, so each read waits for the step and never for another read.
+// A read is offered as soon as the last one answered, which leaves no window in which a step could pass unseen.
+AloneWait alone_reads(Env& env, const std::vector<Req>& lines, int part, uint64_t delay,
+                      const std::function<bool()>& done) {
+  auto wait = std::make_shared<AloneWait>();
+  auto busy = std::make_shared<bool>(false);
+  const uint64_t first = g_now + delay;
+  size_t next = 0;
+  while (!g_stop && !done()) {
+    if (!*busy && g_now >= first) {
+      const Req& line = lines[next++ % lines.size()];
+      *busy = true;
+      env.offer(0, read_req(line.line, part), [wait, busy, &line](const Done& answer) {
+        *busy = false;
+        const uint64_t latency = answer.t_first - answer.t_issue;
+        wait->reads++;
+        wait->shortest = std::min(wait->shortest, latency);
+        if (latency > wait->longest) {
+          wait->longest = latency;
+          wait->sent_at = answer.t_issue;
+        }
+        if (answer.status != Status::Ok || answer.poison || answer.data != line.data) {
+          fail("read of line %012llx sent at cycle %llu returned status %d poison %d data %s, expected status 0 poison "
+               "0 data %s", (unsigned long long)line.line, (unsigned long long)answer.t_issue, int(answer.status),
+               answer.poison, hex_line(answer.data.data(), kAllBytes).c_str(),
+               hex_line(line.data.data(), kAllBytes).c_str());
+        }
+      });
+    }
+    env.step();
+  }
+  if (!env.wait_until([&] { return !*busy; }, kDrainLimit)) fail("the last read of the set was not answered");
+  return *wait;
+}
+
+}  // namespace
+
+// one full set of one slice is the only set that a partition clean covers, and the longest wait of a read of the set
+// during the clean is timed against the same reads without it
+void test_maint_step_alone(Env& env) {
+  constexpr int kDirtyLines = 4;
+  constexpr int kCleans = 8;
+  constexpr uint64_t kPhaseStep = 2;
+  Rng& rng = env.rng;
+  const int part = 15;
+  const int slice = int(rng.below(kSlices));
+  const int set = kSweepLead + int(rng.below(kSets - kSweepLead));
+  env.set_mask(part, (1u << kWays) - 1);
+  env.apb_write(kRegIrqEnable, DORL_IRQ_MAINT);
+
+  // full writes leave dirty lines and read misses clean ones, in random ways of the set
+  std::vector<Req> lines;
+  std::vector<bool> dirty(kWays, false);
+  while (std::count(dirty.begin(), dirty.end(), true) < kDirtyLines) dirty[rng.below(kWays)] = true;
+  for (int way = 0; way < kWays; way++) {
+    const uint64_t line = fresh_line(slice, set);
+    lines.push_back(dirty[way] ? write_req(rng, line, kAllBytes, false, part) : read_req(line, part));
+    env.request(way & 3, lines.back());
+    if (!dirty[way]) lines.back().data = env.mem.current(line).data;
+  }
+  wait_idle(env);
+  for (int other = 0; other < kSlices; other++) {
+    const uint32_t owned = occupancy(env, other, part);
+    const uint32_t want = other == slice ? uint32_t(kWays) : 0;
+    if (owned != want) {
+      fail("slice %d holds %u lines of partition %d after the fill, expected %u, so the clean does not cover exactly "
+           "one full set", other, owned, part, want);
+      return;
+    }
+  }
+  std::vector<uint64_t> addresses;
+  for (const Req& line : lines) addresses.push_back(line.line);
+
+  // reads without a step
+  const uint64_t start = g_now;
+  const AloneWait quiet = alone_reads(env, lines, part, 0, [&] { return g_now - start >= 4 * uint64_t(kSets); });
+
+  // Reads during cleans, with the dirty lines written again before each. The first read of each clean starts a
+  // few cycles later than in the last, so the step meets the reads at another phase each time.
+  AloneWait swept;
+  for (int round = 0; round < kCleans && !g_stop; round++) {
+    std::vector<int> written(kWays);
+    for (int way = 0; way < kWays; way++) {
+      if (dirty[way]) {
+        const uint64_t line = lines[way].line;
+        lines[way] = write_req(rng, line, kAllBytes, false, part);
+        env.request(1, lines[way]);
+      }
+      written[way] = writes_of(env, lines[way].line);
+    }
+    wait_idle(env);
+
+    MaintCmd cmd;
+    cmd.op = DORL_MAINT_CLEAN;
+    cmd.part = part;
+    const uint64_t command_at = g_now;
+    if (!maint_start(env, cmd)) return;
+    const uint64_t model_id = env.model.maint_begin(Op::Clean, addresses, {});
+    const AloneWait round_wait = alone_reads(env, lines, part, kPhaseStep * round, [&] {
+      return env.top->irq_maint_o || g_now - command_at > kSweepLimit;
+    });
+    const uint64_t sweep_cycles = g_now - command_at;
+    const int64_t taken = maint_wait(env, kSweepLimit);
+    env.model.maint_end(model_id);
+    if (taken < 0) return;
+    std::printf("partition clean %d: done %llu cycles after the command, longest read %llu cycles (%llu reads)\n",
+                round + 1, (unsigned long long)sweep_cycles, (unsigned long long)round_wait.longest,
+                (unsigned long long)round_wait.reads);
+    if (round_wait.longest > swept.longest) {
+      swept.longest = round_wait.longest;
+      swept.sent_at = round_wait.sent_at;
+    }
+    swept.reads += round_wait.reads;
+    wait_idle(env);
+
+    // each dirty line written back once with its data, and no clean line written
+    for (int way = 0; way < kWays; way++) {
+      const int writes = writes_of(env, lines[way].line) - written[way];
+      if (writes != (dirty[way] ? 1 : 0)) {
+        fail("partition clean %d wrote %s line %012llx to memory %d times, expected %d", round + 1,
+             dirty[way] ? "dirty" : "clean", (unsigned long long)lines[way].line, writes, dirty[way] ? 1 : 0);
+      }
+      if (dirty[way]) expect_memory(env, lines[way].line, lines[way], false, "partition clean of a dirty line");
+    }
+    if (occupancy(env, slice, part) != uint32_t(kWays)) {
+      fail("slice %d holds %u lines of partition %d after clean %d, expected %d", slice, occupancy(env, slice, part),
+           part, round + 1, kWays);
+    }
+  }
+
+  // the cleaned lines are kept clean, so a last clean writes nothing
+  std::vector<int> written;
+  for (const Req& line : lines) written.push_back(writes_of(env, line.line));
+  MaintCmd cmd;
+  cmd.op = DORL_MAINT_CLEAN;
+  cmd.part = part;
+  if (maint_run(env, cmd, addresses, {}) < 0) return;
+  wait_idle(env);
+  for (int way = 0; way < kWays; way++) {
+    if (writes_of(env, lines[way].line) != written[way]) {
+      fail("line %012llx written to memory again by a clean after it was cleaned", (unsigned long long)lines[way].line);
+    }
+    if (!held(env, way & 3, lines[way].line)) fail("line %012llx not held after the cleans", (unsigned long long)lines[way].line);
+  }
+
+  const uint64_t bound = kStepFixedCycles + kStreamLineCycles * kWays;
+  const uint64_t added = swept.longest > quiet.longest ? swept.longest - quiet.longest : 0;
+  std::printf("full set reads: unloaded %llu to %llu cycles (%llu reads), longest %llu cycles during %d partition "
+              "cleans (%llu reads), %llu added by the step of a full set alone\n",
+              (unsigned long long)quiet.shortest, (unsigned long long)quiet.longest, (unsigned long long)quiet.reads,
+              (unsigned long long)swept.longest, kCleans, (unsigned long long)swept.reads, (unsigned long long)added);
+  if (quiet.reads == 0 || swept.reads == 0) fail("no read of the set completed, so no wait was measured");
+  // the step reads 32 words through the data array, so a read that met it waits far longer than this
+  if (added < uint64_t(kWays)) {
+    fail("the longest read during the cleans waited only %llu cycles beyond an unloaded read, so no read met the step",
+         (unsigned long long)added);
+  }
+  if (added > bound) {
+    fail("a partition clean whose only covered lines are one full set adds %llu cycles to a read of the set (read sent "
+         "at cycle %llu), above the %llu cycles its step may hold the set", (unsigned long long)added,
+         (unsigned long long)swept.sent_at, (unsigned long long)bound);
   }
 }
 
@@ -1963,6 +2140,7 @@ const RasCase kRasCases[] = {
     {"partition_flush_stash", test_partition_flush_stash, true},
     {"hot_set_sweep", test_hot_set_sweep, true},
     {"maint_step_hold", test_maint_step_hold, true},
+    {"maint_step_alone", test_maint_step_alone, true},
     {"scrub_ce_demand", test_scrub_ce_demand, false},
     {"ce_retire", test_ce_retire, false},
     {"lost_entry_setway", test_lost_entry_setway, false},
