@@ -81,13 +81,13 @@ Measured on both builds with seed 1 by the measurement cases (`latency`, `bandwi
 | memory read bandwidth per slice on a miss stream, averaged over the eight slices | 32 B/cycle (0.5 misses per cycle) | 20.6 B/cycle | 7.1 B/cycle |
 | injected 1- and 2-bit data errors at 1e-3 per word over 12,000 cycles of random traffic (`correction_1bit`, `correction_2bit`) | all corrected | 29 and 18 words injected, 14 and 11 read and corrected, the others overwritten or not read, no wrong data | 19 and 10 words injected, 5 and 6 read and corrected, the others overwritten or not read, no wrong data |
 | injected 3-bit data errors at 1e-3 per word over 12,000 cycles (`correction_3bit`) | all detected | 29 words injected, 16 uncorrectable reads counted, none counted corrected or returned as good data | 22 words injected, 12 uncorrectable reads counted, none counted corrected or returned as good data |
-| words injected at 1e-3 per word written over 600,000 (ring 1-bit), 700,000 (ring 2- and 3-bit) and 450,000 (axi) cycles of random traffic, then read back (`ecc_words_1bit`, `_2bit`, `_3bit`) | at least 1,000 of each weight across both builds, all 1- and 2-bit words corrected, all 3-bit words detected | 858, 950 and 960 words; none left uncorrected, no 3-bit word counted corrected, 1,267 uncorrectable words counted in 566 poisoned lines | 496, 466 and 466 words; none left uncorrected, no 3-bit word counted corrected, 609 uncorrectable words counted in 315 poisoned lines |
+| words injected at 1e-3 per word written over 600,000 (ring 1-bit), 700,000 (ring 2- and 3-bit) and 450,000 (axi) cycles of random traffic, then read back (`ecc_words_1bit`, `_2bit`, `_3bit`) | at least 1,000 of each weight across both builds, all 1- and 2-bit words corrected, all 3-bit words detected | 1,392, 1,594 and 1,628 words, none left uncorrected, no 3-bit word counted corrected, and 1,208 uncorrectable words counted in 942 poisoned lines | 498, 467 and 470 words, none left uncorrected, no 3-bit word counted corrected, and 461 uncorrectable words counted in 337 poisoned lines |
 | added wait of a read of a full 16-way set under patrol scrub (`hot_set_sweep`) | 64 cycles or less | 57 cycles (105 with scrub, 48 without) | 56 cycles (105 with scrub, 49 without) |
 | cycles added to a partition clean by four neighbouring full 16-way sets of one slice (`maint_step_hold`) | 160 cycles or less (32 + 2 × 64) | 90 cycles | 90 cycles |
 | added wait of a read of those sets during the cleans (`maint_step_hold`) | 416 cycles or less (160 and 4 for each covered line) | 130 cycles (173 with cleans, 43 without) | 130 cycles (174 with cleans, 44 without) |
 | added wait of a read of one full 16-way set (4 dirty and 12 clean lines) during a partition clean that covers only that set (`maint_step_alone`) | 64 cycles or less (32 + 2 × 16) | 65 cycles (79 with the clean, 14 without) | 64 cycles (78 with the clean, 14 without) |
 
-The rows above come from the `.ci/run` of commit a5c97d8, except the `ecc_words` counts, which come from the RTL before the tracker blocks, and the `maint_step_alone` row, which comes from `dv/tests/run_tests.sh VARIANT 1 maint_step_alone` on RTL commit d12d072. A read of a poisoned line no longer counts its uncorrectable word again, so `correction_3bit` counts fewer uncorrectable reads than on earlier RTL. The `ecc_words` cases were started on that commit and stopped before they finished, so their counts are still those of the earlier RTL. Together the two builds injected 1,354, 1,416 and 1,426 words of weight 1, 2 and 3 in those earlier runs.
+The rows above come from the `.ci/run` of commit a5c97d8, except the `ecc_words` and `maint_step_alone` rows, which come from `dv/tests/run_tests.sh VARIANT 1 CASE` on RTL commit d12d072. The six `ecc_words` runs were made with `CASE_TIMEOUT=0`, which turns off the time limit of the script, at most three at a time on a shared machine, and took 1,085 to 1,292 s of CPU time on the ring build and 884 to 894 s on the axi build. Together the two builds injected 1,890, 2,061 and 2,098 words of weight 1, 2 and 3, and every case met its own minimum. `make measure` as one target was not run on this RTL. A read of a poisoned line no longer counts its uncorrectable word again, so `correction_3bit` counts fewer uncorrectable reads than on earlier RTL.
 
 Synthesis of each unit alone (`bash syn/synth.sh SIZE MODULE`, Yosys with OpenSTA at the WC corner, no wire parasitics) at 575 MHz has no failing endpoint in any layout block. Cells are those of the unit in `make synth-pnr` on commit 1e005f6. The slack inside a unit is that of its paths between its own flops and macros, measured on each unit's change before it was merged into that commit (`dorl_mem` on commit be82518, whose RTL it shares, and `dorl_trk_req` on commit fbad85c). Every unit keeps the 150 ps margin inside. The worst path of `dorl_trk_req` at the full size runs from the request input, on the flop side of its boundary, straight into the write data of its payload RAMs. `dorl_hash` and `dorl_ingress_axi_port` were timed alone at the full size on commit 3fe47db. Their worst slack is at output ports driven from a flop (173.7 ps at `slice_rsp_ready_o` and 157.3 ps at `rvalid_o`), and inside they keep 455.2 ps (the request crossbar's slice register) and 264.8 ps (the initialization flag from its input). At the full size `dorl_hash` has 78,683 cells and `dorl_ingress_axi_port` 25,475 cells and 14 macros. The full size of `dorl_ingress_ring` was not run on this RTL.
 
@@ -166,4 +166,3 @@ At that CPU time a two-core machine would need at least 4,049 s, which is inside
 - Mutants (`dv/mutants/mutants.tsv`, deliberate test bugs applied to copies only): rows 23 and 34 left the table because their lines are gone, and row 42 was drawn for the stash unit in their place, so 30 rows stand. Row 42 is caught by `stash`, row 30 is waived with its reason, row 4 is proved equivalent by eqy, and row 28 is caught by `axi_turn`.
 - The rumur retry model (`dv/model/retry.m`) still refuses a retried request whenever any grant is pending, while the RTL holds retried requests off only while a pending source's port is below its limit with control queue room (`doc/interface.rst`, Retry and credit grant). The model was not rerun.
 - At one or two trackers (the formal configuration) the reservation table reads a row's arm time in the cycle in which it writes it, so a reservation can expire 4 cycles after its grant left instead of `rsv_timeout` + 1. No property checks the earliest expiry, and the 48-tracker build was not shown to be affected (`doc/implementation.rst`, Formal proofs).
-- The `ecc_words` counts come from the RTL before the tracker blocks and were not rerun, because each ring case takes about 50 minutes. `make measure` itself was not run on this RTL.
