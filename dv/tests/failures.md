@@ -4,7 +4,13 @@ Each entry gives the command that reproduces the failure, the first wrong respon
 
 ## Open
 
-No entry is open.
+### A read of a full set waits one cycle too long behind a partition clean step alone
+
+    ./build/ring/Vdorl_top --seed 97 --test maint_step_alone
+
+Partition 15 owns one full set of one slice (four lines written dirty, twelve filled clean by read misses) and no other line in any slice, as `SregOcc` shows. Port 0 reads the set one read at a time, first without maintenance and then during eight partition cleans of partition 15, the first read of each clean starting two cycles later than in the one before. Every read without a clean takes 14 cycles to its first data. In the seventh clean the read sent at cycle 26693 takes 79 cycles, 65 beyond the unloaded read, and the case fails at cycle 34825. Data, write-backs, occupancy and completion are correct.
+
+The specification (Maintenance operations, Starting and completion) holds a step alone with N covered lines for at most 32 + 2 × N cycles, 64 for a full set, and a request admitted after it waits at most that long beyond the requests ahead of it. No request is ahead of the read, and every earlier memory write has had its B response, so the write buffer is empty when the step starts. The axi build reaches 64 cycles at the same seed, seeds 98 and 99 give 51 to 54 cycles on both builds, and with all sixteen lines clean the ring build stays at 59 cycles or less.
 
 ## Fixed
 
