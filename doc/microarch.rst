@@ -629,7 +629,7 @@ Only state that is compared or decided every cycle is held in flops. Request fie
    * - state machine, op, port, full, poison, way, fill owner and progress flags
      - ``dorl_trk_entry``
      - flops
-   * - reservation valid, source, sent and armed flags, low bits of the send time, rank and oldest flag, and per source the count with flags for one, two and three reservations
+   * - reservation valid, source, generation, sent and armed flags, low bits of the send time, rank and oldest flag, per source the generation of its next grant, and per source and generation the count, the sent count and the reservation flag
      - ``dorl_trk_retry``
      - flops, reset to no reservation (``rsv_oldest_q`` 0)
    * - free vector, next free tracker, registered admission
@@ -787,7 +787,7 @@ A read whose lookup returns ``TpMerge`` waits in ``StMerge`` for the tracker tha
 Admission, counters and grants
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Admission takes the tracker named by the next free register for a new request and the reservation of rank 0 of the source for a resend or a release. Every block that keeps something of the request decides the admission on its own, from the request in the crossbar register and the admission flags of ``dorl_trk_retry``, which all leave flops. The blocks apply the same functions (``adm_new_of`` and ``adm_rsv_of`` in ``dorl_trk_entry_pkg``) to the same flops, so they always agree with each other and with the counters and refusals of ``dorl_trk_retry``. No tracker number crosses a block boundary in the admission cycle. A block that needs the number (for a RAM write address or a chain link) encodes it locally from its own select vector.
+Admission takes the tracker named by the next free register for a new request, and for a resend or a release the reservation of rank 0 of its source and generation (``txn`` bit 7) once that reservation's grant has left the slice. Every block that keeps something of the request decides the admission on its own, from the request in the crossbar register and the admission flags of ``dorl_trk_retry``, which all leave flops. The blocks apply the same functions (``adm_new_of`` and ``adm_rsv_of`` in ``dorl_trk_entry_pkg``) to the same flops, so they always agree with each other and with the counters and refusals of ``dorl_trk_retry``. No tracker number crosses a block boundary in the admission cycle. A block that needs the number (for a RAM write address or a chain link) encodes it locally from its own select vector.
 
 .. list-table:: Admission flags
    :header-rows: 1
@@ -807,9 +807,12 @@ Admission takes the tracker named by the next free register for a new request an
    * - ``pend_any_q``
      - ``dorl_trk_grant``
      - some source has a pending grant, and in the previous cycle its port was below ``trk_limit`` (``port_lt_q[p][0]``) with room in its control queue
-   * - ``rsv_oldest_q[k]``, ``rsv_src_q[k]``
+   * - ``rsv_oldest_q[k]``, ``rsv_src_q[k]``, ``rsv_gen_q[k]``
      - ``dorl_trk_rsv``
-     - tracker ``k`` holds the rank 0 reservation of source ``rsv_src_q[k]``
+     - tracker ``k`` holds the rank 0 reservation of source ``rsv_src_q[k]`` and generation ``rsv_gen_q[k]``, and its grant has left the slice
+   * - ``has_rsv_q[g]``
+     - ``dorl_trk_rsv``
+     - key ``g`` (source and generation) has a flagged row, read by ``dorl_trk_retry`` alone
 
 .. list-table:: Admission decision
    :header-rows: 1
@@ -824,7 +827,7 @@ Admission takes the tracker named by the next free register for a new request an
      - ``next_any_q``, ``port_lt_q`` of its port, and not ``pend_any_q``
      - ``next_q``
    * - ``AdmitReserved``
-     - a tracker ``k`` with ``rsv_oldest_q[k]`` whose ``rsv_src_q[k]`` equals the request's port and source
+     - a tracker ``k`` with ``rsv_oldest_q[k]`` whose ``rsv_src_q[k]`` equals the request's port and source and whose ``rsv_gen_q[k]`` equals ``txn`` bit 7
      - ``k``
    * - ``OpRelease``
      - never. It clears the reservation that a resend of the same source would take.
@@ -895,9 +898,12 @@ The free count and the per-port counts used by admission and grants are register
    * - ``port_count_q[p]`` (trackers and reservations of port ``p``)
      - new admission, grant to a source of ``p``
      - tracker of ``p`` released, reservation of ``p`` released or expired
-   * - ``rsv_count_q[s]`` (reservations of source ``s``)
-     - grant to ``s``
-     - reservation of ``s`` used, released or expired
+   * - ``rsv_count_q[g]`` (reservations of key ``g``, a source and a generation)
+     - grant to the source of ``g`` with the generation of ``g``
+     - reservation of ``g`` used, released or expired
+   * - ``rsv_sent_count_q[g]`` (reservations of key ``g`` whose grant has left)
+     - sent event of a row of ``g``
+     - reservation of ``g`` used, released or expired
 
 A resend that uses its reservation moves one tracker from the reservation count to the active count of the same port, so neither ``free_count_q`` nor ``port_count_q`` changes. Every counter is updated with the net change of the cycle, so two events on one counter in one cycle are both counted. The count registers take the changes one cycle late. The tracker releases of a cycle are summed into a register, the admission, grant and release events of the cycle (-2 to +2) are registered as a step, and the count of a cycle is the count register plus the registered releases and step. It is formed from flops alone, so no request field reaches a count register. Concurrent assertions compare each count every cycle with the population count it replaces, which is computed only in simulation.
 
@@ -938,7 +944,7 @@ The boundaries of ``dorl_trk_adm`` and the retry block are registered on the sid
      - ``dorl_rspq`` (sent registers)
    * - ``dorl_trk_retry`` to ``dorl_trk_ent``, ``dorl_trk_adm`` and ``dorl_trk_req``
      - admission flags
-     - ``dorl_trk_retry`` (``next_q``, ``next_idx_q``, ``next_any_q``, ``port_lt_q``, ``pend_any_q``, ``rsv_oldest_q``, ``rsv_src_q``)
+     - ``dorl_trk_retry`` (``next_q``, ``next_idx_q``, ``next_any_q``, ``port_lt_q``, ``pend_any_q``, ``rsv_oldest_q``, ``rsv_src_q``, ``rsv_gen_q``)
    * - ``dorl_trk_retry`` to ``dorl_trk_rsp`` and ``dorl_lbuf``
      - admission of the previous cycle and its tracker number
      - ``dorl_trk_retry`` (``adm_wr_valid_q``, ``adm_wr_trk_q``)
@@ -969,15 +975,31 @@ The wake of parked misses compares every tracker's set with the set of the relea
 Reservations
 ~~~~~~~~~~~~
 
-A grant reserves the highest free unreserved tracker and gives it the rank of the next reservation of its source. When a reservation of a source is cleared, every reservation of that source with a higher rank drops by one for each clear below it, so rank 0 is always the oldest. Grants of one source pass through one control queue and one response queue in order, so rank order is also the order in which they leave the slice.
+A grant reserves the highest free unreserved tracker for its source and generation. ``dorl_trk_grant`` holds one generation bit per source (``gen_q``, 32 flops reset to 0). A grant takes the bit of its source from ``gen_q`` of the pick register's source (``grant_gen_o``) and flips that bit in the cycle of the decision. The bit goes with the grant into the control queue entry, whose ``txn`` holds the tracker number in its low ``TrkW`` bits and the generation in bit 7, and into the reservation row, which is written with the source in the cycle of the decision. An elaboration check keeps ``TrkW`` below 8, so the tracker number never reaches bit 7.
 
-The reservation table takes a grant in two steps, so the grant decision does not reach the enables of the 48 rows. The source is written into the tracker's row in the cycle of the decision. In the next cycle the valid flag and the rank are written and the sent and armed flags are cleared, and the rank is ``rsv_count_q[s]`` less one and less the reservations of ``s`` cleared in that cycle. In between, the tracker is kept out of the free vector. The registered flag that tells admission whether a source holds a reservation counts only the reservations already in the table, so a resend is matched against the reservations written before its cycle.
+A reservation belongs to the key of its source and generation (``{rsv_src_q, rsv_gen_q}``, 64 keys), and its rank counts within that key. A grant gives its row the rank of the next reservation of its key. When a reservation of a key is cleared, every reservation of that key with a higher rank drops by one for each clear below it, so rank 0 is always the oldest of the key. Grants of one source pass through one control queue and one response queue in order, so the reservations of a key whose grant has left the slice are exactly those of ranks 0 to n − 1, where n is the sent count of the key (``rsv_sent_count_q``). No grant is dropped after its decision, so the grants of a source leave the slice with alternating generations.
 
-Each row also holds an oldest flag (``rsv_oldest_q``), registered from the next state of the row: the row stays reserved and its next rank is 0. A resend enters the tracker whose oldest flag is set and whose source equals the request's port and source. Every admitting block makes this compare against ``rsv_src_q`` of all 48 rows itself. One source has at most one row of rank 0, so a resend enters exactly one tracker, and a source that holds two reservations uses them in rank order. When its first resend uses rank 0 in cycle ``t``, the other row drops to rank 0 in the next state, and its flag is set in ``t`` + 1, so a second resend in ``t`` + 1 takes it. A row written by a grant in cycle ``t`` (the second step above) has its flag from ``t`` + 1, the same cycle in which the per-source flag of ``dorl_trk_retry`` counts it. For a row that stays reserved the flag is formed from its rank (0, 1 or 2) and the decrements of the cycle, so the rank adder is not in front of it. The row written by a grant takes rank 0 when its source holds exactly one reservation with no clear in that cycle, two with one clear, or three with two clears, which registered per-source flags for one, two and three reservations give without the count adder. Assertions check that a source has at most one flagged row, that the flag equals the rank 0 test of the table, and that a source has a flagged row exactly when its per-source flag is set.
+The reservation table takes a grant in two steps, so the grant decision does not reach the enables of the 48 rows. The source and generation are written into the tracker's row in the cycle of the decision, and the key's count (``rsv_count_q``) counts the grant. In the next cycle the valid flag and the rank are written and the sent and armed flags are cleared, and the rank is ``rsv_count_q`` of the key less one and less the reservations of the key cleared in that cycle. In between, the tracker is kept out of the free vector.
 
-A grant carries its tracker number in the ``txn`` field of the control response, and ``dorl_rspq`` reports the number from a register in the cycle after the crossbar takes the grant from the slice's output register (``grant_sent_o`` and ``grant_sent_trk_o``, one pair per port). The reservation's time-out counts from the cycle of that take. Grants can leave on every port in one cycle, while the arm times sit in a register file with one write port. The event therefore sets the row's sent flag and keeps the low ``$clog2(NumTrk + 2)`` bits of the send cycle in flops, and the arm time (a 17-bit cycle count) is written when the time-out check next reaches the row, which also sets the armed flag. That write comes at most ``NumTrk`` + 1 cycles after the grant left, so the full send cycle is rebuilt from the low bits, and an assertion compares it with the full value kept in simulation.
+Each row holds an oldest flag (``rsv_oldest_q``), registered from the next state of the row: the row stays reserved, its next rank is 0 and its grant has left the slice (the sent flag is set or the sent event of the cycle names the row). A resend enters the tracker whose oldest flag is set, whose source equals the request's port and source, and whose generation equals bit 7 of the request's ``txn``. Every admitting block makes this compare against ``rsv_src_q`` and ``rsv_gen_q`` of all 48 rows itself (``adm_rsv_of``). One key has at most one row of rank 0, so a resend enters at most one tracker. When a resend uses rank 0 of a key in cycle ``t``, the next row of the key drops to rank 0 in the next state, and if its grant has left, its flag is set in ``t`` + 1. The flag of a row that stays reserved is formed from its rank (0, 1 or 2), the decrements of the cycle and the sent flag or event, so the rank adder is not in front of it. The row written by a grant always gets a clear flag, because its grant cannot have left the slice within a cycle of the decision.
 
-One tracker per cycle is checked in turn. The age of the tracker read from the register file is compared in the next cycle, and a reserved, armed tracker whose age has reached ``rsv_timeout`` expires one cycle later and is counted in ``rsv_timeout_count_o``, so a reservation expires between ``rsv_timeout`` + 1 and ``rsv_timeout`` + 48 cycles after its grant left the slice. A row's arm time is written in the cycle in which that row is due, after its read, so no check sees a write in flight. The sent flag is set only while the row is reserved, and a grant into the row clears both flags. A reservation that is used by its resend or released in the cycle in which it would expire is used or released and not expired, and the counters and the time-out count see exactly one clear. The used reservation is the rank 0 of the request's source, so that case is found from the request kind and the source and rank of the expiring row alone. The row itself is cleared from registered flags in either case (the due row's one-hot register, its valid and armed flags and the age compare), and only the counters and the time-out count tell a use from an expiry.
+``dorl_trk_retry`` decides whether a resend or a release finds a reservation from a registered flag per key (``has_rsv_q``), selected by the request's port, source and ``txn`` bit 7. The flag is set when the sent count of the key in the next state is not zero. The sent count goes up by the sent event of a row of the key and down by a use, a release or an expiry of the key, because only a row whose grant has left can be used, released or armed. The key of a sent event is read from the row that the event names, and the four ports can report at most one event per key in a cycle, since a key belongs to one port. A resend that finds no reservation is refused with an error completion, and a release that finds none does nothing. Neither changes a reservation, a rank or a count.
+
+In the admission cycle a resend reads flops only: ``rsv_oldest_q``, ``rsv_src_q`` and ``rsv_gen_q`` in every admitting block and ``has_rsv_q`` in ``dorl_trk_retry``, as the admission flags table lists. The generation adds one bit to the row compare (six bits instead of five) and one level to the select of ``has_rsv_q`` (64 keys instead of 32). The sent flags, sent counts and ranks are not read in the admission cycle. The grant's generation is selected from ``gen_q`` by the pick register, so it does not depend on the grant decision, and it reaches only the control queue entry and the row write.
+
+A release (``OpRelease``) carries the ``txn`` of the refused resend, because the ring ingress loads the flit's ``txn`` into the request for a release as for any request. The release therefore selects the same key and clears the same flagged row that the resend would have taken, through the same clear vector as a use.
+
+A grant carries its tracker number and generation in the ``txn`` field of the control response, and ``dorl_rspq`` reports the number from a register in the cycle after the crossbar takes the grant from the slice's output register (``grant_sent_o`` and ``grant_sent_trk_o``, one pair per port). The reservation's time-out counts from the cycle of that take. Grants can leave on every port in one cycle, while the arm times sit in a register file with one write port. The event therefore sets the row's sent flag and keeps the low ``$clog2(NumTrk + 2)`` bits of the send cycle in flops, and the arm time (a 17-bit cycle count) is written when the time-out check next reaches the row, which also sets the armed flag. That write comes at most ``NumTrk`` + 1 cycles after the grant left, so the full send cycle is rebuilt from the low bits, and an assertion compares it with the full value kept in simulation.
+
+The oldest flag of a row is set two cycles after the take of its grant (the event register, then the flag register). The source sees the grant on its ring port no earlier than the cycle of the take, and its resend passes the ingress output register and the crossbar register before it reaches the slice, so it cannot reach the admission before the flag is set.
+
+A resend whose own reservation expired while the grant or the resend was on its way finds the next reservation of its key whose grant has left, which is the reservation of a later grant of the same generation, or is refused. A reservation whose grant is still in the slice is never used or released, and it cannot expire because it is not armed. A tracker therefore holds its reservation until its grant has left, and can never be granted a second time while an earlier grant into it is still in the slice. An assertion checks that every sent event names a reserved row whose sent flag is clear.
+
+One tracker per cycle is checked in turn. The arm time of the tracker is read from the register file together with its armed flag, the age is compared in the next cycle, and a reserved, armed tracker that was already armed at its read and whose age has reached ``rsv_timeout`` expires one cycle later. It is counted in ``rsv_timeout_count_o``, so a reservation expires between ``rsv_timeout`` + 1 and ``rsv_timeout`` + 48 cycles after its grant left the slice. A row's arm time is written in the cycle in which that row is due, after its read. With three or more trackers the next read of the row comes after that write. At one or two trackers the check returns to the row every cycle or every second cycle, so its next read comes in the cycle of the write or before it and returns the previous arm time, while the row is already armed when that read reaches its due cycle. The armed flag taken at the read (``check_armed_q``) is clear for such a read, which keeps the stale age from expiring the row, and the row expires from a later read. An assertion (``expire_not_early``) compares every expiry with the full send cycle kept in simulation and checks that at least ``rsv_timeout`` + 1 cycles have passed.
+
+The sent flag is set only while the row is reserved, and a grant into the row clears both flags. A reservation that is used by its resend or released in the cycle in which it would expire is used or released and not expired, and the counters and the time-out count see exactly one clear. The used reservation is the rank 0 of the request's key, so that case is found from the request kind, its source and ``txn`` bit 7 and the key and rank of the expiring row alone. The row itself is cleared from registered flags in either case (the due row's one-hot register, its valid and armed flags and the age compare with the armed flag of the read), and only the counters and the time-out count tell a use from an expiry.
+
+Assertions check that a key has at most one flagged row, that the flag equals the rank 0 test of the table together with the sent flag, that a key has a flagged row exactly when its registered flag is set, that the sent count equals the sent rows of the key, and that the sent rows of a key are its lowest ranks.
 
 Each control queue holds four entries. The refusal of a cycle is written ahead of a grant of the same cycle. The head of each queue is kept in its own register, which is loaded from the entry behind the head or from the push of the cycle, so the control response channel reads flops only, apart from the slice number, which comes straight from ``slice_id_i``. As with the ready vectors, these registers hold the inverted value.
 
@@ -1405,7 +1427,7 @@ Control responses from the tracker and line responses from the line buffer enter
 
 ``rsp_ready_i`` is the crossbar's take register. It is asserted only in the cycle after the crossbar loaded the response shown, which the output register holds until then, and it pops the output register. ``rsp_free_o`` returns the response credit of every take to the tracker one cycle later.
 
-A grant reaches ``dorl_rspq`` with its tracker number in ``txn`` and keeps it through the FIFO and the RAM. The output register is loaded with ``txn`` cleared for a grant, and the number goes into a register of its own beside it. In the cycle after the take, ``grant_sent_o`` of that port is asserted for one cycle with ``grant_sent_trk_o``, together with the credit on ``rsp_free_o``.
+A grant reaches ``dorl_rspq`` with its tracker number in the low bits of ``txn`` and its generation in bit 7, and keeps both through the FIFO and the RAM. The output register is loaded with bits 6 to 0 of ``txn`` cleared for a grant and bit 7 kept, and the number goes into a register of its own beside it. In the cycle after the take, ``grant_sent_o`` of that port is asserted for one cycle with ``grant_sent_trk_o``, together with the credit on ``rsp_free_o``.
 
 .. list-table:: Response port boundary
    :header-rows: 1
