@@ -7,7 +7,7 @@
 set -u
 cd "$(dirname "$0")/../../.." || exit 2
 out=build/trk
-tests="order reads wide evict victim wait limit resend stop errors latency limit_one wait_one sop"
+tests="order reads wide evict victim wait limit resend late stop errors latency limit_one wait_one sop"
 seeds="1 2"
 sizes=${UNIT_SIZES:-full pnr}
 jobs=${UNIT_JOBS:-2}

@@ -51,6 +51,7 @@ module tb_trk;
   int pct_merge_poison;
   int pct_refuse;
   int pct_drop_resend;
+  int pct_late_resend;
   int pct_bogus;
   int trk_limit;
   int rsv_timeout;
@@ -208,6 +209,7 @@ module tb_trk;
     rsp_status_e expect_status;
     int wr_outcome;
     int adm_cycle;
+    bit late;
   endclass
 
   Req reqs[int];
@@ -221,6 +223,9 @@ module tb_trk;
   int grants;
   int releases;
   int lost_resends;
+  int late_resends;
+  int late_refused;
+  int late_taken;
   int err_comps;
   int hit_decisions;
   int hit_latency_n;
@@ -241,7 +246,7 @@ module tb_trk;
   int src_retried[NumPorts][NumSrcPerPort][$];
   int src_grants[NumPorts][NumSrcPerPort];
   int src_retries[NumPorts][NumSrcPerPort];
-  int src_early[NumPorts][NumSrcPerPort];
+  int src_gen[NumPorts][NumSrcPerPort];
   int txn_owner[int];
   int issued;
   int finished;
@@ -306,8 +311,26 @@ module tb_trk;
   int sop_waited;
   int sop_blocked;
 
-  // reservations seen by the testbench, oldest first
-  int rsv_list[$];
+  // Reservations whose grant has left, in the order they left. A record is unsure once a release
+  // may have cleared it or a later one of its key, because the testbench cannot see which.
+  typedef struct {
+    int source;
+    int gen;
+    int trk;
+    int sent;
+    bit unsure;
+  } rsv_rec_t;
+
+  rsv_rec_t rsv_list[$];
+
+  // resends held back past their reservation's time-out
+  typedef struct {
+    int due;
+    int port;
+    int id;
+  } late_t;
+
+  late_t late_q[$];
 
   // tag, data and memory models
   tag_state_e tag_state[NumSets][NumWays];
@@ -478,14 +501,32 @@ module tb_trk;
     r.tgt = StashTgtW'($urandom_range(15));
     r.port = port;
     r.src = src;
-    r.txn = src_txn[port][src];
-    src_txn[port][src] = (src_txn[port][src] + 1) % 256;
+    do begin
+      r.txn = src_txn[port][src];
+      src_txn[port][src] = (src_txn[port][src] + 1) % 256;
+    end while (txn_owner.exists((port * NumSrcPerPort + src) * 256 + r.txn));
     r.trk = -1;
     r.expect_status = StsOk;
     r.wr_outcome = WrNone;
     reqs[r.id] = r;
     txn_owner[(port*NumSrcPerPort+src)*256+r.txn] = r.id;
     return r.id;
+  endfunction
+
+  // a resend or release returns the generation of its grant in txn bit 7
+  function automatic void set_gen(int id, int gen);
+    Req r;
+    int base;
+    int t;
+    r = reqs[id];
+    base = (r.port * NumSrcPerPort + r.src) * 256;
+    txn_owner.delete(base + r.txn);
+    t = gen * 128 + r.txn % 128;
+    while (txn_owner.exists(base + t)) begin
+      t = gen * 128 + (t + 1) % 128;
+    end
+    r.txn = t;
+    txn_owner[base+t] = id;
   endfunction
 
   function automatic line_req_t build_req(int id);
@@ -666,7 +707,7 @@ module tb_trk;
       end
     end
     foreach (rsv_list[i]) begin
-      if (rsv_list[i] / NumSrcPerPort == p) begin
+      if (rsv_list[i].source / NumSrcPerPort == p) begin
         c++;
       end
     end
@@ -681,11 +722,9 @@ module tb_trk;
         c++;
       end
     end
-    if (rsv_timeout >= 60000) begin
-      foreach (rsv_list[i]) begin
-        if (rsv_list[i] / NumSrcPerPort == p) begin
-          c++;
-        end
+    foreach (rsv_list[i]) begin
+      if (rsv_list[i].source / NumSrcPerPort == p && rsv_alive(rsv_list[i])) begin
+        c++;
       end
     end
     return c;
@@ -713,22 +752,90 @@ module tb_trk;
     return c + rsv_list.size();
   endfunction
 
-  function automatic void rsv_remove(int source);
-    foreach (rsv_list[i]) begin
-      if (rsv_list[i] == source) begin
+  // A reservation expires between rsv_timeout + 1 and rsv_timeout + 48 cycles after its grant
+  // left, one cycle before the testbench sees the grant. Two cycles of margin cover the
+  // testbench's view of the admission cycle.
+  function automatic bit rsv_alive(rsv_rec_t e);
+    return !e.unsure && (rsv_timeout >= 60000 || cycle - e.sent <= rsv_timeout - 2);
+  endfunction
+
+  function automatic bit rsv_gone(rsv_rec_t e);
+    return rsv_timeout < 60000 && cycle - e.sent >= rsv_timeout + 48 + 2;
+  endfunction
+
+  function automatic void rsv_prune();
+    for (int i = rsv_list.size() - 1; i >= 0; i--) begin
+      if (rsv_gone(rsv_list[i])) begin
         rsv_list.delete(i);
-        return;
       end
     end
   endfunction
 
-  function automatic bit rsv_has(int source);
+  function automatic int rsv_first(int source, int gen);
     foreach (rsv_list[i]) begin
-      if (rsv_list[i] == source) begin
+      if (rsv_list[i].source == source && rsv_list[i].gen == gen) begin
+        return i;
+      end
+    end
+    return -1;
+  endfunction
+
+  // A resend took tracker n. It must hold a reservation of the resend's source and generation
+  // whose grant has left, and every older one of that key must have been able to expire.
+  function automatic void rsv_take(Req r, int source, int gen, int n);
+    int hit;
+    hit = -1;
+    foreach (rsv_list[i]) begin
+      if (rsv_list[i].source == source && rsv_list[i].gen == gen && rsv_list[i].trk == n) begin
+        hit = i;
+        break;
+      end
+    end
+    if (hit < 0) begin
+      fail($sformatf("resend %0d of source %0d generation %0d took tracker %0d without a sent reservation there",
+                     r.id, source, gen, n));
+      return;
+    end
+    for (int i = hit - 1; i >= 0; i--) begin
+      if (rsv_list[i].source == source && rsv_list[i].gen == gen) begin
+        if (rsv_alive(rsv_list[i])) begin
+          fail($sformatf("resend %0d of source %0d took tracker %0d over the older live reservation of tracker %0d",
+                         r.id, source, n, rsv_list[i].trk));
+        end
+        rsv_list.delete(i);
+        hit--;
+      end
+    end
+    rsv_list.delete(hit);
+  endfunction
+
+  // a refused resend must not have found a live reservation of its key
+  function automatic bit rsv_live_of(int source, int gen);
+    foreach (rsv_list[i]) begin
+      if (rsv_list[i].source == source && rsv_list[i].gen == gen && rsv_alive(rsv_list[i])) begin
         return 1;
       end
     end
     return 0;
+  endfunction
+
+  // A release clears the first live reservation of its key. When the first one may have expired,
+  // the testbench cannot tell which one went, so every reservation of the key becomes unsure.
+  function automatic void rsv_release(int source, int gen);
+    int first;
+    first = rsv_first(source, gen);
+    if (first < 0) begin
+      return;
+    end
+    if (rsv_alive(rsv_list[first])) begin
+      rsv_list.delete(first);
+      return;
+    end
+    foreach (rsv_list[i]) begin
+      if (rsv_list[i].source == source && rsv_list[i].gen == gen) begin
+        rsv_list[i].unsure = 1;
+      end
+    end
   endfunction
 
   // admission seen at the tracker boundary, checked against the retry rules
@@ -745,7 +852,7 @@ module tb_trk;
         fail("release took a tracker");
       end
       releases++;
-      rsv_remove(source);
+      rsv_release(source, r.txn / 128);
       r.done = 1;
       return;
     end
@@ -781,15 +888,10 @@ module tb_trk;
           fail($sformatf("port %0d admitted beyond its limit", r.port));
         end
       end
-      // a reservation whose grant is still on its way may be used as well
       if (r.admit == AdmitReserved) begin
-        if (rsv_has(source)) begin
-          rsv_remove(source);
-        end else if (src_retries[r.port][r.src] > src_grants[r.port][r.src] +
-                                                  src_early[r.port][r.src]) begin
-          src_early[r.port][r.src]++;
-        end else if (rsv_timeout >= 60000) begin
-          fail("resend admitted without a reservation");
+        rsv_take(r, source, r.txn / 128, n);
+        if (r.late) begin
+          late_taken++;
         end
       end
       clear_expect(n);
@@ -827,16 +929,17 @@ module tb_trk;
           src_retries[r.port][r.src]++;
         end
         default: begin
-          if (rsv_has(source) && rsv_timeout >= 60000) begin
+          if (rsv_live_of(source, r.txn / 128)) begin
             fail($sformatf(
-                 "resend %0d of source %0d refused with a reservation (rsv %p, retries %0d grants %0d early %0d)",
+                 "resend %0d of source %0d generation %0d refused with a live reservation (rsv %p)",
                  r.id,
                  source,
-                 rsv_list,
-                 src_retries[r.port][r.src],
-                 src_grants[r.port][r.src],
-                 src_early[r.port][r.src]
+                 r.txn / 128,
+                 rsv_list
                  ));
+          end
+          if (r.late) begin
+            late_refused++;
           end
           r.expect_status = StsRefused;
         end
@@ -1674,6 +1777,8 @@ module tb_trk;
   function automatic void deliver(int p, line_rsp_t r, logic [511:0] data);
     int s;
     int key;
+    int gen;
+    int trk;
     Req q;
     s = int'(r.src);
     if (int'(r.port) != p) begin
@@ -1689,14 +1794,32 @@ module tb_trk;
       end
       id = src_retried[p][s].pop_front();
       q  = reqs[id];
-      if (src_early[p][s] > 0) begin
-        src_early[p][s]--;
-      end else begin
-        rsv_list.push_back(p * NumSrcPerPort + s);
+
+      // generation and tracker of the grant
+      gen = int'(r.txn[TxnW-1]);
+      trk = int'(r.txn) % 128;
+      if (gen != src_gen[p][s]) begin
+        fail($sformatf("grant to source %0d.%0d has generation %0d, expected %0d", p, s, gen,
+                       src_gen[p][s]));
       end
+      src_gen[p][s] = 1 - src_gen[p][s];
+      if (trk >= int'(NumTrk)) begin
+        fail($sformatf("grant to source %0d.%0d names tracker %0d", p, s, trk));
+        return;
+      end
+      for (int i = rsv_list.size() - 1; i >= 0; i--) begin
+        if (rsv_list[i].trk == trk) begin
+          rsv_list.delete(i);
+        end
+      end
+      rsv_list.push_back('{source: p * NumSrcPerPort + s, gen: gen, trk: trk, sent: cycle, unsure: 0});
+
       if (chance(pct_drop_resend)) begin
         if (chance(50)) begin
-          port_q[p].push_back(new_req(p, s, OpRelease, AdmitReserved, q.addr));
+          int rid;
+          rid = new_req(p, s, OpRelease, AdmitReserved, q.addr);
+          set_gen(rid, gen);
+          port_q[p].push_back(rid);
         end else begin
           lost_resends++;
         end
@@ -1707,7 +1830,14 @@ module tb_trk;
         reqs[nid].mask = q.mask;
         reqs[nid].data = q.data;
         reqs[nid].poison = q.poison;
-        port_q[p].push_back(nid);
+        set_gen(nid, gen);
+        if (chance(pct_late_resend)) begin
+          reqs[nid].late = 1;
+          late_resends++;
+          late_q.push_back('{due: cycle + rsv_timeout + $urandom_range(50, 150), port: p, id: nid});
+        end else begin
+          port_q[p].push_back(nid);
+        end
       end
       return;
     end
@@ -1955,8 +2085,11 @@ module tb_trk;
     update_merges();
     check_busy();
     check_sop();
-    if (rsv_timeout_pulse && rsv_list.size() != 0) begin
-      void'(rsv_list.pop_front());
+    rsv_prune();
+    while (late_q.size() != 0 && late_q[0].due <= cycle) begin
+      late_t e;
+      e = late_q.pop_front();
+      port_q[e.port].push_back(e.id);
     end
     for (int n = 0; n < NumTrk; n++) begin
       trk_try_finish(n);
@@ -1997,6 +2130,7 @@ module tb_trk;
     pct_merge_poison = 0;
     pct_refuse = 0;
     pct_drop_resend = 0;
+    pct_late_resend = 0;
     pct_bogus = 0;
     trk_limit = 32;
     rsv_timeout = 60000;
@@ -2076,6 +2210,17 @@ module tb_trk;
         pct_issue = 95;
         pct_drop_resend = 30;
         rsv_timeout = 1500;
+        mem_lat_min = 20;
+        mem_lat_max = 80;
+        line_pool = 32;
+        set_pool = 16;
+      end
+      "late": begin
+        trk_limit = 3;
+        pct_issue = 95;
+        pct_drop_resend = 10;
+        pct_late_resend = 25;
+        rsv_timeout = 300;
         mem_lat_min = 20;
         mem_lat_max = 80;
         line_pool = 32;
@@ -2281,6 +2426,13 @@ module tb_trk;
     end
     if (test_name == "resend" && lost_resends > 0 && rsv_timeout_count == 0) begin
       fail("lost resends but no reservation timed out");
+    end
+    if (test_name == "late" && (late_refused == 0 || int'(rsv_timeout_count) < late_refused)) begin
+      fail($sformatf("%0d late resends, %0d refused, %0d took a later reservation, %0d time-outs",
+                     late_resends, late_refused, late_taken, rsv_timeout_count));
+    end
+    if (late_q.size() != 0) begin
+      fail($sformatf("%0d late resends never sent", late_q.size()));
     end
     $display(
         "%s seed %0d: %0d cycles, %0d admitted, %0d retries, %0d grants, %0d releases, %0d time-outs, %0d of %0d read hits next cycle, %0d errors",
