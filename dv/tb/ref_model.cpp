@@ -620,6 +620,14 @@ void RefModel::reset() {
   pending_notices_.clear();
   t_reset_ = g_now;
   for (bool& flag : overflow_) flag = false;
+  std::memset(grant_generations_, 0, sizeof(grant_generations_));
+}
+
+int RefModel::grant_generation(int port, int src, int slice) {
+  uint8_t& bit = grant_generations_[port][src][slice];
+  const int expected = bit;
+  bit ^= 1;
+  return expected;
 }
 
 size_t RefModel::writes_open() const {

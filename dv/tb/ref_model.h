@@ -118,6 +118,9 @@ class RefModel {
   bool poison_seen(uint64_t line);
   bool degraded(uint64_t line) const;
 
+  // generation that the next grant to a ring source from a slice must carry, flipped by each call
+  int grant_generation(int port, int src, int slice);
+
   // a maintenance sweep or set-and-way operation, which is not a line request
   // exact: lines it removes for certain, maybe: lines that it may remove, nothing else changes
   uint64_t maint_begin(Op op, const std::vector<uint64_t>& exact, const std::vector<uint64_t>& maybe);
@@ -222,6 +225,7 @@ class RefModel {
   uint64_t deferred_old_value_ = 0;
   uint64_t next_id_ = 1;
   uint64_t checked_reads_ = 0;
+  uint8_t grant_generations_[kPorts][kSrcPerPort][kSlices] = {};
 };
 
 }  // namespace tb

@@ -64,9 +64,11 @@ void RingPort::reset() {
 
 size_t RingPort::pending() const { return queue_.size() + outstanding_.size() + retried_.size() + grouped_.size(); }
 
-int RingPort::alloc_txn(int src) {
+// a resend keeps bit 7 of its txn for the generation of its grant
+int RingPort::alloc_txn(int src, int generation) {
   for (int i = 0; i < 256; i++) {
     const int txn = (txn_next_[src] + i) & 255;
+    if (generation >= 0 && (txn >> 7) != generation) continue;
     if (txn_busy_until_[src][txn] <= g_now) {
       txn_next_[src] = (txn + 1) & 255;
       txn_busy_until_[src][txn] = ~0ull;
@@ -183,7 +185,7 @@ void RingPort::drive() {
   if (!env_.in_reset && !queue_.empty() && !env_.bp_rng.chance(env_.opt.bp)) {
     Pending& head = queue_.front();
     const bool credit_ok = (head.bad == kRingNoCredit ? credits_ == 0 : credits_ > 0) && g_now >= head.not_before;
-    if (credit_ok && (head.txn >= 0 || (head.txn = alloc_txn(head.src)) >= 0)) send = true;
+    if (credit_ok && (head.txn >= 0 || (head.txn = alloc_txn(head.src, head.generation)) >= 0)) send = true;
   }
 
   if (send) {
@@ -309,7 +311,7 @@ void RingPort::response_phase() {
   }
 }
 
-void RingPort::grant(int src, int slice) {
+void RingPort::grant(int src, int slice, int generation) {
   grants++;
   last_grant = g_now;
   env_.last_grant = g_now;
@@ -327,6 +329,7 @@ void RingPort::grant(int src, int slice) {
     resend.t_grant = g_now;
     resend.not_before = g_now + resend_delay;
     resend.txn = -1;
+    resend.generation = generation;
     resend.bad = kRingGood;
     const bool planned = !refuse_plan.empty();
     const bool forced = refuse_next > 0;
@@ -394,8 +397,17 @@ void RingPort::respond(uint32_t header, const uint8_t* data) {
   env_.progress();
 
   if (kind == kKindGrant) {
-    if (txn != 0 || poison || !all_zero(data)) fail("ring port %d grant %06x carries txn, poison or data", port_, header);
-    grant(src, slice);
+    if ((txn & 0x7f) != 0 || poison || !all_zero(data)) {
+      fail("ring port %d grant %06x carries txn bits besides the generation, poison or data", port_, header);
+    }
+    if (slice < kSlices) {
+      const int expected = env_.model.grant_generation(port_, src, slice);
+      if ((txn >> 7) != expected) {
+        fail("ring port %d grant %d to src %d from slice %d carries generation %d, expected %d", port_,
+             int(grants) + 1, src, slice, txn >> 7, expected);
+      }
+    }
+    grant(src, slice, txn >> 7);
     return;
   }
   auto found = outstanding_.find(src * 256 + txn);

@@ -65,6 +65,7 @@ class RingPort : public PortDriver {
     std::function<void(const Done&)> callback;
     int src = 0;
     int txn = -1;
+    int generation = -1;
     int opcode = 0;
     int size = 6;
     uint64_t addr = 0;
@@ -83,8 +84,8 @@ class RingPort : public PortDriver {
 
   void issue(Pending& pending);
   void respond(uint32_t header, const uint8_t* data);
-  void grant(int src, int slice);
-  int alloc_txn(int src);
+  void grant(int src, int slice, int generation);
+  int alloc_txn(int src, int generation);
   void free_txn(int src, int txn, uint64_t hold);
   int pick_bad(Rng& rng, const Req& req);
   std::string describe(const Pending& pending) const;
