@@ -195,7 +195,7 @@ void RingPort::drive() {
 
     // a resend held back on purpose past its time-out, with no other reservation of its source left, is refused
     // and logged twice
-    if (resend_delay > 0 && pending.resend && pending.bad == kRingGood &&
+    if (pending.held && pending.resend && pending.bad == kRingGood &&
         g_now > pending.t_grant + env_.rsv_timeout + kResendMargin) {
       pending.bad = kRingNoReservation;
       env_.timeouts_expected++;
@@ -236,6 +236,7 @@ void RingPort::drive() {
     sig_set_bytes(top->ring_req_data_i, port_ * kLineBits, data.data(), kLineBytes);
     sig_set(top->ring_req_valid_i, port_, 1, 1);
     if (pending.bad != kRingNoCredit) credits_--;
+    if (pending.resend) last_resend_sent = g_now;
     issue(pending);
     debug("ring send %s mask %016llx poison %d data %s", describe(pending).c_str(), (unsigned long long)mask,
           req.poison, g_verbose ? hex_line(data.data(), kAllBytes).c_str() : "");
@@ -314,6 +315,7 @@ void RingPort::response_phase() {
 void RingPort::grant(int src, int slice, int generation) {
   grants++;
   last_grant = g_now;
+  last_generation = generation;
   env_.last_grant = g_now;
   if (slice >= kSlices || pending_grants_[src][slice] <= 0) {
     fail("ring port %d grant to src %d from slice %d without an earlier retry", port_, src, slice);
@@ -327,7 +329,13 @@ void RingPort::grant(int src, int slice, int generation) {
     resend.allow_retry = false;
     resend.resend = true;
     resend.t_grant = g_now;
-    resend.not_before = g_now + resend_delay;
+    uint64_t delay = resend_delay;
+    if (!resend_delays.empty()) {
+      delay = resend_delays.front();
+      resend_delays.pop_front();
+    }
+    resend.not_before = g_now + delay;
+    resend.held = delay > 0;
     resend.txn = -1;
     resend.generation = generation;
     resend.bad = kRingGood;
@@ -344,6 +352,19 @@ void RingPort::grant(int src, int slice, int generation) {
       if (choice == 1) resend.bad = env_.part_count < kParts ? kRingBadPart : kRingBadDataParity;
       if (choice == 2) resend.bad = kRingBadHdrParity;
       if (resend.bad == kRingBadPart) resend.part = rng_.range(env_.part_count, kParts - 1);
+    }
+
+    // a resend of the other generation finds no reservation, and its own one times out
+    if (flip_generation > 0) {
+      flip_generation--;
+      resend.generation ^= 1;
+      if (flip_refused && resend.bad == kRingGood) {
+        resend.bad = kRingNoReservation;
+        env_.timeouts_expected++;
+        env_.timeouts_by_slice[slice]++;
+        env_.link_errors_expected++;
+        env_.settle_until = std::max(env_.settle_until, g_now + env_.rsv_timeout + 200);
+      }
     }
     resends++;
     const bool follow = resend.req.follow_read && resend.req.op != Op::Read && resend.bad == kRingGood;

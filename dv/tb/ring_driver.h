@@ -38,8 +38,12 @@ class RingPort : public PortDriver {
   int refuse_kind = -1;
   int refuse_next = 0;
   std::deque<int> refuse_plan;
-  // cycles a resend is held back after its grant
+  // cycles a resend is held back after its grant, taken from resend_delays first
   uint64_t resend_delay = 0;
+  std::deque<uint64_t> resend_delays;
+  // the next resends carry the other generation than their grant's and, with flip_refused, expect a refusal
+  int flip_generation = 0;
+  bool flip_refused = true;
   // resends are held until this many have been granted, then sent back to back in grant order
   int resend_group = 0;
   bool group_reversed = false;
@@ -57,6 +61,8 @@ class RingPort : public PortDriver {
   uint64_t dropped = 0;
   uint64_t late_resends = 0;
   uint64_t last_grant = 0;
+  int last_generation = -1;
+  uint64_t last_resend_sent = 0;
   uint64_t last_lost_grant = 0;
 
  private:
@@ -73,6 +79,7 @@ class RingPort : public PortDriver {
     bool allow_retry = true;
     int bad = kRingGood;
     bool resend = false;
+    bool held = false;
     uint64_t t_grant = 0;
     uint64_t not_before = 0;
     uint64_t t_issue = 0;
