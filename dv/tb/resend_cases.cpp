@@ -255,6 +255,218 @@ void test_resend_pair(Env& env) {
   if (shown < rounds * 3 / 4) fail("only %d of %d rounds retried both requests of the source as planned", shown, rounds);
 }
 
+namespace {
+
+constexpr uint64_t kLateTimeout = 256;
+constexpr int kLateSrc = 2;
+
+struct Answer {
+  int count = 0;
+  Done done;
+};
+
+std::function<void(const Done&)> record(std::shared_ptr<Answer> answer) {
+  return [answer](const Done& done) {
+    answer->count++;
+    answer->done = done;
+  };
+}
+
+// Two requests of one source are retried at a tracker limit of 1. The first resend is held until its reservation
+// has expired, and the response credits run out with the first grant, so the second grant waits in the slice when
+// the first resend arrives.
+void late_round(Env& env, int round) {
+  Rng& rng = env.rng;
+  const int port_index = round % kPorts;
+  RingPort& port = ring(env, port_index);
+  const int slice = (2 + 3 * round) % kSlices;
+  const std::string what = strf("round %d, port %d, slice %d", round, port_index, slice);
+
+  // known data in the line of the second request
+  const Req known = write_req(rng, fresh_line(slice, int(rng.below(kSets))));
+  env.request((port_index + 1) % kPorts, known);
+  wait_idle(env);
+
+  // four credits are left for the two retries, the holder's data and the first grant
+  port.stall_responses = true;
+  for (int k = 0; port.response_credits() > 4 && !g_stop; k++) {
+    env.request(port_index, read_req(fresh_line((slice + 1 + k % (kSlices - 1)) % kSlices, int(rng.below(kSets)))));
+  }
+  if (port.response_credits() != 4) {
+    fail("%s: the block holds %d response credits, 4 were planned", what.c_str(), port.response_credits());
+    port.stall_responses = false;
+    wait_idle(env);
+    return;
+  }
+
+  const uint32_t timeouts = env.slice_reg(slice, kSregRsvTimeoutCount);
+  const uint32_t links = env.apb_read(kRegLinkErrCount);
+  const uint64_t retries = port.retries;
+  const uint64_t grants = port.grants;
+  port.resend_delays = {kLateTimeout + 80, kLateTimeout - 64};
+  Req holder = read_req(fresh_line(slice, int(rng.below(kSets))));
+  holder.src = 1;
+  Req first = read_req(fresh_line(slice, int(rng.below(kSets))));
+  first.src = kLateSrc;
+  Req second = read_req(known.line);
+  second.src = kLateSrc;
+  auto first_answer = std::make_shared<Answer>();
+  auto second_answer = std::make_shared<Answer>();
+  env.offer(port_index, holder);
+  env.offer(port_index, first, record(first_answer));
+  env.offer(port_index, second, record(second_answer));
+
+  env.wait_until([&] { return port.grants > grants; }, 2000);
+  const uint64_t first_grant = port.last_grant;
+  const int first_generation = port.last_generation;
+  if (port.retries - retries != 2 || port.grants - grants != 1) {
+    fail("%s: %llu retries and %llu grants before the credits ran out, expected 2 and 1", what.c_str(),
+         (unsigned long long)(port.retries - retries), (unsigned long long)(port.grants - grants));
+  }
+
+  // the first resend enters 80 cycles after its reservation may have expired, the credits come back 100 cycles later
+  env.wait_until([&] { return port.last_resend_sent > first_grant; }, kLateTimeout + 200);
+  const uint64_t first_sent = port.last_resend_sent;
+  env.run(100);
+  if (port.grants - grants != 1) fail("%s: the second grant reached the port without a response credit", what.c_str());
+  const uint64_t released = g_now;
+  port.stall_responses = false;
+  env.wait_until([&] { return port.grants - grants >= 2; }, 400);
+  const uint64_t second_grant = port.last_grant;
+  const int second_generation = port.last_generation;
+  env.wait_until([&] { return first_answer->count && second_answer->count; }, kLateTimeout + 400);
+  port.resend_delays.clear();
+
+  // the later reservation, if released early, would be counted by now
+  if (second_grant + kLateTimeout + 64 > g_now) env.run(second_grant + kLateTimeout + 64 - g_now);
+  wait_idle(env);
+  const uint32_t counted = env.slice_reg(slice, kSregRsvTimeoutCount) - timeouts;
+  const uint32_t logged = env.apb_read(kRegLinkErrCount) - links;
+  note("%s: grants of generation %d and %d at cycles %llu and %llu, first resend sent at %llu, credits back at %llu, "
+       "second resend sent at %llu, time-out count %u, link error count %u",
+       what.c_str(), first_generation, second_generation, (unsigned long long)first_grant,
+       (unsigned long long)second_grant, (unsigned long long)first_sent, (unsigned long long)released,
+       (unsigned long long)second_answer->done.t_issue, counted, logged);
+
+  if (port.grants - grants != 2) {
+    fail("%s: %llu grants, expected 2", what.c_str(), (unsigned long long)(port.grants - grants));
+    return;
+  }
+  if (first_sent != first_grant + kLateTimeout + 80) {
+    fail("%s: first resend left %lld cycles after its grant, %llu were planned", what.c_str(),
+         (long long)(first_sent - first_grant), (unsigned long long)(kLateTimeout + 80));
+  }
+  if (second_answer->count == 1 && second_answer->done.t_issue != second_grant + kLateTimeout - 64) {
+    fail("%s: second resend left %lld cycles after its grant, %llu were planned", what.c_str(),
+         (long long)(second_answer->done.t_issue - second_grant), (unsigned long long)(kLateTimeout - 64));
+  }
+
+  // the expired resend is refused, the later one is admitted with the line's data
+  if (first_answer->count != 1 || second_answer->count != 1) {
+    fail("%s: the resends were answered %d and %d times, expected once each", what.c_str(), first_answer->count,
+         second_answer->count);
+    return;
+  }
+  expect_status(first_answer->done, Status::Err, (what + ", resend after its reservation expired").c_str());
+  expect_status(second_answer->done, Status::Ok, (what + ", resend of the later grant").c_str());
+  expect_poison(second_answer->done, false, (what + ", resend of the later grant").c_str());
+  if (std::memcmp(second_answer->done.data.data(), known.data.data(), kLineBytes) != 0) {
+    fail("%s: the resend of the later grant read line %012llx wrong\n    got      %s\n    expected %s", what.c_str(),
+         (unsigned long long)known.line, hex_line(second_answer->done.data.data(), kAllBytes).c_str(),
+         hex_line(known.data.data(), kAllBytes).c_str());
+  }
+  if (counted != 1 || logged != 2) {
+    fail("%s: slice %d counted %u reservation time-outs and %u link errors, expected 1 and 2", what.c_str(), slice,
+         counted, logged);
+  }
+}
+
+// a resend of the wrong generation for the only reservation of its source
+void wrong_gen_round(Env& env, int round) {
+  Rng& rng = env.rng;
+  const int port_index = round / 2;
+  RingPort& port = ring(env, port_index);
+  const int slice = (1 + 2 * port_index) % kSlices;
+  const std::string what = strf("round %d, port %d, slice %d", round, port_index, slice);
+
+  const Req known = write_req(rng, fresh_line(slice, int(rng.below(kSets))));
+  env.request((port_index + 1) % kPorts, known);
+  wait_idle(env);
+
+  const uint32_t timeouts = env.slice_reg(slice, kSregRsvTimeoutCount);
+  const uint32_t links = env.apb_read(kRegLinkErrCount);
+  const uint64_t retries = port.retries;
+  const uint64_t grants = port.grants;
+  port.flip_generation = 1;
+  Req holder = read_req(fresh_line(slice, int(rng.below(kSets))));
+  holder.src = 1;
+  Req retried = read_req(known.line);
+  retried.src = kLateSrc;
+  auto answer = std::make_shared<Answer>();
+  env.offer(port_index, holder);
+  env.offer(port_index, retried, record(answer));
+  env.wait_until([&] { return port.grants > grants; }, 2000);
+  const uint64_t granted = port.last_grant;
+  const int generation = port.last_generation;
+  env.wait_until([&] { return answer->count > 0; }, 2000);
+  port.flip_generation = 0;
+  if (port.retries - retries != 1 || port.grants - grants != 1) {
+    fail("%s: %llu retries and %llu grants at a tracker limit of 1, expected 1 and 1", what.c_str(),
+         (unsigned long long)(port.retries - retries), (unsigned long long)(port.grants - grants));
+    wait_idle(env);
+    return;
+  }
+
+  // the refusal leaves the reservation in place until its time-out
+  uint32_t counted = 0;
+  while (g_now < granted + kLateTimeout - 16 && !g_stop) counted = env.slice_reg(slice, kSregRsvTimeoutCount) - timeouts;
+  if (counted != 0) {
+    fail("%s: the reservation was counted as timed out %llu cycles after its grant reached the port", what.c_str(),
+         (unsigned long long)(g_now - granted));
+  }
+  while (g_now < granted + kLateTimeout + 64 && !g_stop) counted = env.slice_reg(slice, kSregRsvTimeoutCount) - timeouts;
+  wait_idle(env);
+  const uint32_t logged = env.apb_read(kRegLinkErrCount) - links;
+  note("%s: grant of generation %d at cycle %llu, resend of generation %d sent at %llu, time-out count %u, "
+       "link error count %u", what.c_str(), generation, (unsigned long long)granted, generation ^ 1,
+       (unsigned long long)answer->done.t_issue, counted, logged);
+  if (answer->count != 1) fail("%s: the resend was answered %d times", what.c_str(), answer->count);
+  expect_status(answer->done, Status::Err, (what + ", resend of the wrong generation").c_str());
+  if (counted != 1 || logged != 2) {
+    fail("%s: slice %d counted %u reservation time-outs and %u link errors, expected 1 and 2", what.c_str(), slice,
+         counted, logged);
+  }
+
+  // the refused read changed nothing
+  const Done check = env.request((port_index + 2) % kPorts, read_req(known.line));
+  if (std::memcmp(check.data.data(), known.data.data(), kLineBytes) != 0) {
+    fail("%s: line %012llx changed after a refused resend", what.c_str(), (unsigned long long)known.line);
+  }
+}
+
+void set_retry_limits(Env& env, uint64_t timeout, int limit) {
+  env.apb_write(kRegRsvTimeout, uint32_t(timeout));
+  env.rsv_timeout = timeout;
+  env.apb_write(kRegTrkLimit, uint32_t(limit));
+  env.trk_limit = limit;
+}
+
+}  // namespace
+
+// a resend after its reservation expired, while a later grant of its source waits in the slice
+void test_late_resend(Env& env) {
+  set_retry_limits(env, kLateTimeout, 1);
+  for (int round = 0; round < 4 && !g_stop; round++) late_round(env, round);
+  set_retry_limits(env, kLateTimeout, DORL_TRK_LIMIT_RESET);
+}
+
+// two rounds per port, so both generations are resent wrong
+void test_resend_wrong_gen(Env& env) {
+  set_retry_limits(env, kLateTimeout, 1);
+  for (int round = 0; round < 2 * kPorts && !g_stop; round++) wrong_gen_round(env, round);
+  set_retry_limits(env, kLateTimeout, DORL_TRK_LIMIT_RESET);
+}
+
 #endif
 
 }  // namespace tb

@@ -268,6 +268,8 @@ const Case kCases[] = {
     {"retry_overtake", test_retry_overtake, true},
     {"resend_read", test_resend_read, false},
     {"resend_pair", test_resend_pair, false},
+    {"late_resend", test_late_resend, false},
+    {"resend_wrong_gen", test_resend_wrong_gen, false},
     {"rsv_grant_held", test_rsv_grant_held, false},
     {"rsv_grant_late", test_rsv_grant_late, false},
 #endif

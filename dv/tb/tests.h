@@ -105,6 +105,8 @@ void test_rsp_last_credit(Env& env);
 #ifdef DORL_VARIANT_RING
 void test_resend_read(Env& env);
 void test_resend_pair(Env& env);
+void test_late_resend(Env& env);
+void test_resend_wrong_gen(Env& env);
 #endif
 void test_held_rsp_others(Env& env);
 
