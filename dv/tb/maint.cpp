@@ -1868,7 +1868,9 @@ void test_part_sweep_mask(Env& env) {
 
 #ifdef DORL_VARIANT_RING
 
-// a resend or a release takes the oldest reservation of its source, so the younger one is the one that times out
+// A source loses its first resend, so its second resend or release takes the oldest reservation of its own
+// generation. With the second grant's generation that is its own one and the lost one times out, and with the
+// first grant's generation it is the lost one and the younger one times out.
 void test_resend_oldest(Env& env) {
   Rng& rng = env.rng;
   const uint32_t timeout = 512;
@@ -1878,8 +1880,10 @@ void test_resend_oldest(Env& env) {
   env.apb_write(kRegTrkLimit, 2);
   env.trk_limit = 2;
 
-  // the second resend is admitted in the first round and refused for data parity in the second
-  for (int second_kind : {3, 0}) {
+  // the second resend is admitted or refused for data parity, with either generation
+  for (int round = 0; round < 4 && !g_stop; round++) {
+    const int second_kind = round % 2 == 0 ? 3 : 0;
+    const bool lost_generation = round >= 2;
     const int slice = int(rng.below(kSlices));
     const uint64_t hit = fresh_line(slice, int(rng.below(kSets)));
     env.request(0, write_req(rng, hit));
@@ -1890,6 +1894,7 @@ void test_resend_oldest(Env& env) {
 
     // the hit frees its tracker long before the miss, so the two grants are far apart
     port.refuse_plan = {2, second_kind};
+    port.flip_refused = false;
     Req first = read_req(hit);
     first.src = 0;
     Req miss = read_req(fresh_line(slice, int(rng.below(kSets))));
@@ -1903,30 +1908,35 @@ void test_resend_oldest(Env& env) {
     }
     env.wait_until([&] { return port.grants >= grants + 1; }, 2000);
     const uint64_t t_first = g_now;
+    if (lost_generation) port.flip_generation = 1;
     env.wait_until([&] { return port.grants >= grants + 2; }, 2000);
     const uint64_t t_second = g_now;
+    port.flip_generation = 0;
     if (port.grants != grants + 2 || t_second < t_first + 100 || t_second + 64 > t_first + timeout) {
       fail("grants at %llu and %llu do not bracket the test window (%llu grants)", (unsigned long long)t_first,
            (unsigned long long)t_second, (unsigned long long)(port.grants - grants));
+      port.flip_refused = true;
       return;
     }
 
-    // the first resend was lost, and the second used or released one reservation, so the other times out
+    // one reservation was used or released, so exactly the other one times out
     const char* what = second_kind == 0 ? "release" : "resend";
+    const char* taken = lost_generation ? "the first grant's" : "its own";
     uint32_t counted = 0;
     while (g_now < t_first + timeout + 64 && !g_stop) counted = env.slice_reg(slice, kSregRsvTimeoutCount) - before;
-    if (counted != 0) {
-      fail("a reservation timed out %llu cycles after the first grant, so the %s took the younger one",
-           (unsigned long long)(g_now - t_first), what);
+    if (counted != (lost_generation ? 0u : 1u)) {
+      fail("%u reservations timed out %llu cycles after the first grant with the %s of %s generation", counted,
+           (unsigned long long)(g_now - t_first), what, taken);
     }
     while (g_now < t_second + timeout + 64 && !g_stop) counted = env.slice_reg(slice, kSregRsvTimeoutCount) - before;
     if (counted != 1) {
-      fail("%u reservations timed out by %llu cycles after the second grant and the %s, expected 1", counted,
-           (unsigned long long)(g_now - t_second), what);
+      fail("%u reservations timed out by %llu cycles after the second grant and the %s of %s generation, expected 1",
+           counted, (unsigned long long)(g_now - t_second), what, taken);
     }
     wait_idle(env);
     env.memory->latency = env.opt.mem_lat;
     port.refuse_plan.clear();
+    port.flip_refused = true;
   }
 }
 
