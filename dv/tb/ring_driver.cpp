@@ -64,9 +64,11 @@ void RingPort::reset() {
 
 size_t RingPort::pending() const { return queue_.size() + outstanding_.size() + retried_.size() + grouped_.size(); }
 
-int RingPort::alloc_txn(int src) {
+// a resend keeps bit 7 of its txn for the generation of its grant
+int RingPort::alloc_txn(int src, int generation) {
   for (int i = 0; i < 256; i++) {
     const int txn = (txn_next_[src] + i) & 255;
+    if (generation >= 0 && (txn >> 7) != generation) continue;
     if (txn_busy_until_[src][txn] <= g_now) {
       txn_next_[src] = (txn + 1) & 255;
       txn_busy_until_[src][txn] = ~0ull;
@@ -183,7 +185,7 @@ void RingPort::drive() {
   if (!env_.in_reset && !queue_.empty() && !env_.bp_rng.chance(env_.opt.bp)) {
     Pending& head = queue_.front();
     const bool credit_ok = (head.bad == kRingNoCredit ? credits_ == 0 : credits_ > 0) && g_now >= head.not_before;
-    if (credit_ok && (head.txn >= 0 || (head.txn = alloc_txn(head.src)) >= 0)) send = true;
+    if (credit_ok && (head.txn >= 0 || (head.txn = alloc_txn(head.src, head.generation)) >= 0)) send = true;
   }
 
   if (send) {
@@ -193,7 +195,7 @@ void RingPort::drive() {
 
     // a resend held back on purpose past its time-out, with no other reservation of its source left, is refused
     // and logged twice
-    if (resend_delay > 0 && pending.resend && pending.bad == kRingGood &&
+    if (pending.held && pending.resend && pending.bad == kRingGood &&
         g_now > pending.t_grant + env_.rsv_timeout + kResendMargin) {
       pending.bad = kRingNoReservation;
       env_.timeouts_expected++;
@@ -234,6 +236,7 @@ void RingPort::drive() {
     sig_set_bytes(top->ring_req_data_i, port_ * kLineBits, data.data(), kLineBytes);
     sig_set(top->ring_req_valid_i, port_, 1, 1);
     if (pending.bad != kRingNoCredit) credits_--;
+    if (pending.resend) last_resend_sent = g_now;
     issue(pending);
     debug("ring send %s mask %016llx poison %d data %s", describe(pending).c_str(), (unsigned long long)mask,
           req.poison, g_verbose ? hex_line(data.data(), kAllBytes).c_str() : "");
@@ -309,9 +312,10 @@ void RingPort::response_phase() {
   }
 }
 
-void RingPort::grant(int src, int slice) {
+void RingPort::grant(int src, int slice, int generation) {
   grants++;
   last_grant = g_now;
+  last_generation = generation;
   env_.last_grant = g_now;
   if (slice >= kSlices || pending_grants_[src][slice] <= 0) {
     fail("ring port %d grant to src %d from slice %d without an earlier retry", port_, src, slice);
@@ -325,8 +329,15 @@ void RingPort::grant(int src, int slice) {
     resend.allow_retry = false;
     resend.resend = true;
     resend.t_grant = g_now;
-    resend.not_before = g_now + resend_delay;
+    uint64_t delay = resend_delay;
+    if (!resend_delays.empty()) {
+      delay = resend_delays.front();
+      resend_delays.pop_front();
+    }
+    resend.not_before = g_now + delay;
+    resend.held = delay > 0;
     resend.txn = -1;
+    resend.generation = generation;
     resend.bad = kRingGood;
     const bool planned = !refuse_plan.empty();
     const bool forced = refuse_next > 0;
@@ -341,6 +352,19 @@ void RingPort::grant(int src, int slice) {
       if (choice == 1) resend.bad = env_.part_count < kParts ? kRingBadPart : kRingBadDataParity;
       if (choice == 2) resend.bad = kRingBadHdrParity;
       if (resend.bad == kRingBadPart) resend.part = rng_.range(env_.part_count, kParts - 1);
+    }
+
+    // a resend of the other generation finds no reservation, and its own one times out
+    if (flip_generation > 0) {
+      flip_generation--;
+      resend.generation ^= 1;
+      if (flip_refused && resend.bad == kRingGood) {
+        resend.bad = kRingNoReservation;
+        env_.timeouts_expected++;
+        env_.timeouts_by_slice[slice]++;
+        env_.link_errors_expected++;
+        env_.settle_until = std::max(env_.settle_until, g_now + env_.rsv_timeout + 200);
+      }
     }
     resends++;
     const bool follow = resend.req.follow_read && resend.req.op != Op::Read && resend.bad == kRingGood;
@@ -394,8 +418,17 @@ void RingPort::respond(uint32_t header, const uint8_t* data) {
   env_.progress();
 
   if (kind == kKindGrant) {
-    if (txn != 0 || poison || !all_zero(data)) fail("ring port %d grant %06x carries txn, poison or data", port_, header);
-    grant(src, slice);
+    if ((txn & 0x7f) != 0 || poison || !all_zero(data)) {
+      fail("ring port %d grant %06x carries txn bits besides the generation, poison or data", port_, header);
+    }
+    if (slice < kSlices) {
+      const int expected = env_.model.grant_generation(port_, src, slice);
+      if ((txn >> 7) != expected) {
+        fail("ring port %d grant %d to src %d from slice %d carries generation %d, expected %d", port_,
+             int(grants) + 1, src, slice, txn >> 7, expected);
+      }
+    }
+    grant(src, slice, txn >> 7);
     return;
   }
   auto found = outstanding_.find(src * 256 + txn);
