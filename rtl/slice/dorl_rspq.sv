@@ -156,11 +156,11 @@ module dorl_rspq
     end
 
     // A grant carries its tracker number in the txn field up to here. The number is kept beside
-    // the output register and the field leaves as zero.
+    // the output register, and only the generation in the top bit leaves.
     always_comb begin
       out_d = head_valid ? head_data : push_data;
       if (out_d.kind == RspGrant) begin
-        out_d.txn = '0;
+        out_d.txn[TxnW-2:0] = '0;
       end
     end
 
@@ -207,9 +207,9 @@ module dorl_rspq
   assign grant_sent_o = sent_q;
   assign grant_sent_trk_o = sent_trk_q;
 
-  // a grant's txn field holds a tracker number inside the slice
-  if (TxnW < TrkW) begin : gen_txn_check
-    $error("TxnW must hold a tracker number");
+  // a grant's txn field holds a tracker number below its generation bit inside the slice
+  if (TxnW - 1 < TrkW) begin : gen_txn_check
+    $error("TxnW must hold a tracker number below the generation bit");
   end
 
   `DORL_ASSERT(one_push, $onehot0(push_hit))

@@ -99,7 +99,8 @@ module dorl_trk_adm
   logic adm_clear;
 
   assign adm_new = adm_new_of(req_valid_i, req_i.op, req_i.admit, req_i.port, adm_flags_i);
-  assign adm_rsv = adm_rsv_of(req_valid_i, req_i.op, req_i.admit, req_i.port, req_i.src, adm_flags_i);
+  assign adm_rsv = adm_rsv_of(req_valid_i, req_i.op, req_i.admit, req_i.port, req_i.src,
+                        req_i.txn[TxnW-1], adm_flags_i);
   assign adm_sel = (adm_new ? adm_flags_i.next : '0) | adm_rsv;
   assign adm_valid = adm_new || (|adm_rsv);
   assign adm_trk = (|adm_rsv) ? index_of(adm_rsv) : adm_flags_i.next_idx;

@@ -19,6 +19,7 @@ module dorl_trk_ctrlq
     input logic [NumPorts-1:0] grant_push_i,
     input logic [SrcW-1:0] grant_src_i,
     input trk_id_t grant_trk_i,
+    input logic grant_gen_i,
 
     output logic [NumPorts-1:0][RoomW-1:0] room_o,
 
@@ -59,12 +60,12 @@ module dorl_trk_ctrlq
       };
 
   // A grant carries its tracker number in the txn field as far as the response queue, which
-  // arms the reservation when the grant leaves the slice and sends the field as zero.
+  // arms the reservation when the grant leaves the slice and sends only the generation bit.
   assign grant_entry = '{
           kind: RspGrant,
           status: StsOk,
           src: grant_src_i,
-          txn: TxnW'(grant_trk_i)
+          txn: {grant_gen_i, (TxnW - 1)'(grant_trk_i)}
       };
 
   // the refusal is written ahead of a grant in the same cycle

@@ -107,7 +107,8 @@ module dorl_trk_ent
   logic [NumTrk-1:0] adm_rsv;
 
   assign adm_new = adm_new_of(req_valid_i, req_i.op, req_i.admit, req_i.port, adm_flags_i);
-  assign adm_rsv = adm_rsv_of(req_valid_i, req_i.op, req_i.admit, req_i.port, req_i.src, adm_flags_i);
+  assign adm_rsv = adm_rsv_of(req_valid_i, req_i.op, req_i.admit, req_i.port, req_i.src,
+                        req_i.txn[TxnW-1], adm_flags_i);
   assign adm_sel = (adm_new ? adm_flags_i.next : '0) | adm_rsv;
 
   // event routing

@@ -262,6 +262,7 @@ package dorl_trk_entry_pkg;
     logic pend_any;
     logic [NumTrk-1:0] oldest;
     logic [NumTrk-1:0][SourceW-1:0] rsv_src;
+    logic [NumTrk-1:0] rsv_gen;
   } adm_flags_t;
 
   // a new request takes the next free tracker
@@ -279,14 +280,14 @@ package dorl_trk_entry_pkg;
     return take;
   endfunction
 
-  // a resend takes the oldest reservation of its source
+  // a resend takes the oldest sent reservation of its source and generation
   function automatic logic [NumTrk-1:0] adm_rsv_of(logic valid, line_op_e op, admit_e admit,
                                                    logic [PortW-1:0] port, logic [SrcW-1:0] src,
-                                                   adm_flags_t flags);
+                                                   logic gen, adm_flags_t flags);
     logic [NumTrk-1:0] take;
     for (int k = 0; k < NumTrk; k++) begin
       take[k] = valid && op != OpRelease && admit == AdmitReserved && flags.oldest[k] &&
-          flags.rsv_src[k] == {port, src};
+          flags.rsv_src[k] == {port, src} && flags.rsv_gen[k] == gen;
     end
     return take;
   endfunction

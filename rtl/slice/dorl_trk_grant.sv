@@ -23,6 +23,7 @@ module dorl_trk_grant
     output logic pend_any_o,
     output logic grant_o,
     output logic [SrcIdxW-1:0] grant_src_o,
+    output logic grant_gen_o,
     output logic [NumPorts-1:0] grant_push_o
 );
 
@@ -159,6 +160,19 @@ module dorl_trk_grant
   end
 
   assign grant_src_o = pick_src_q;
+
+  // generation of each source's next grant
+  logic [NumSrc-1:0] gen_q;
+
+  assign grant_gen_o = gen_q[pick_src_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gen_q <= '0;
+    end else begin
+      gen_q <= gen_q ^ src_granted;
+    end
+  end
 
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin

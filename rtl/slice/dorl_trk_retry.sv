@@ -55,7 +55,7 @@ module dorl_trk_retry
   logic [NumTrk-1:0] rsv_hit;
   logic [NumTrk-1:0] rsv_oldest;
   logic [NumTrk-1:0][SrcIdxW-1:0] rsv_src;
-  logic [NumSrc-1:0] has_rsv;
+  logic [NumTrk-1:0] rsv_gen;
   trk_id_t oldest_idx;
   logic expire;
   logic [PortW-1:0] expire_port;
@@ -83,6 +83,7 @@ module dorl_trk_retry
 
   logic grant_go;
   logic [SrcIdxW-1:0] grant_src;
+  logic grant_gen;
   logic [NumPorts-1:0] grant_push;
 
 `ifdef DORL_ASSERT_ON
@@ -121,7 +122,8 @@ module dorl_trk_retry
           port_ok: port_below,
           pend_any: pend_any,
           oldest: rsv_oldest,
-          rsv_src: rsv_src
+          rsv_src: rsv_src,
+          rsv_gen: rsv_gen
       };
   assign adm_flags_o = flags;
 
@@ -144,13 +146,12 @@ module dorl_trk_retry
 
   // limit and reservation flags are registered, the request only selects one
   assign port_ok = port_lt_q[req_port_i][0];
-  assign req_has_rsv = has_rsv[req_source];
 
   // admission decision
   assign is_release = (req_op_i == OpRelease);
 
   // The other blocks find a resend's tracker from the oldest flags, which select exactly the
-  // row of a source whose per-source flag is set, so the retry unit uses that flag here.
+  // row of a source and generation whose flag is set, so the retry unit uses that flag here.
   logic req_kept;
 
   assign req_kept = req_valid_i && !is_release;
@@ -325,6 +326,7 @@ module dorl_trk_retry
       .pend_any_o(pend_any),
       .grant_o(grant_go),
       .grant_src_o(grant_src),
+      .grant_gen_o(grant_gen),
       .grant_push_o(grant_push)
   );
 
@@ -333,10 +335,12 @@ module dorl_trk_retry
       .rst_ni(rst_ni),
       .timeout_i(cfg_i.rsv_timeout),
       .req_source_i(req_source),
+      .req_gen_i(req_txn_i[TxnW-1]),
       .use_i(use_rsv),
       .use_kind_i(req_use_kind),
       .grant_i(grant_go),
       .grant_src_i(grant_src),
+      .grant_gen_i(grant_gen),
       .grant_trk_i(free_high),
       .grant_row_i(grant_vec),
       .arm_i(grant_sent_i),
@@ -346,7 +350,8 @@ module dorl_trk_retry
       .rsv_hit_o(rsv_hit),
       .rsv_oldest_o(rsv_oldest),
       .rsv_src_o(rsv_src),
-      .has_rsv_o(has_rsv),
+      .rsv_gen_o(rsv_gen),
+      .req_has_rsv_o(req_has_rsv),
       .oldest_o(oldest_idx),
       .expire_o(expire),
       .expire_port_o(expire_port),
@@ -367,6 +372,7 @@ module dorl_trk_retry
       .grant_push_i(grant_push),
       .grant_src_i(grant_src[SrcW-1:0]),
       .grant_trk_i(free_high),
+      .grant_gen_i(grant_gen),
       .room_o(ctrl_room),
       .ctrl_valid_o(ctrl_valid_o),
       .ctrl_o(ctrl_o),

@@ -4,6 +4,8 @@ module dorl_trk_rsv
   import dorl_pkg::*;
 #(
     localparam int unsigned SrcIdxW = PortW + SrcW,
+    localparam int unsigned KeyW = SrcIdxW + 1,
+    localparam int unsigned NumKeys = 2 * NumSrc,
     localparam int unsigned CntW = TrkW + 1
 ) (
     input logic clk_i,
@@ -11,11 +13,13 @@ module dorl_trk_rsv
     input logic [15:0] timeout_i,
 
     input logic [SrcIdxW-1:0] req_source_i,
+    input logic req_gen_i,
     input logic use_i,
     input logic use_kind_i,
 
     input logic grant_i,
     input logic [SrcIdxW-1:0] grant_src_i,
+    input logic grant_gen_i,
     input trk_id_t grant_trk_i,
     input logic [NumTrk-1:0] grant_row_i,
 
@@ -27,7 +31,8 @@ module dorl_trk_rsv
     output logic [NumTrk-1:0] rsv_hit_o,
     output logic [NumTrk-1:0] rsv_oldest_o,
     output logic [NumTrk-1:0][SrcIdxW-1:0] rsv_src_o,
-    output logic [NumSrc-1:0] has_rsv_o,
+    output logic [NumTrk-1:0] rsv_gen_o,
+    output logic req_has_rsv_o,
     output trk_id_t oldest_o,
     output logic expire_o,
     output logic [PortW-1:0] expire_port_o,
@@ -42,14 +47,15 @@ module dorl_trk_rsv
 
   logic [NumTrk-1:0] rsv_q;
   logic [NumTrk-1:0][SrcIdxW-1:0] rsv_src_q;
+  logic [NumTrk-1:0] rsv_gen_q;
   logic [NumTrk-1:0] rsv_armed_q;
   logic [NumTrk-1:0] rsv_sent_q;
   logic [NumTrk-1:0][SentW-1:0] sent_time_q;
   logic [NumTrk-1:0][CntW-1:0] rsv_rank_q;
   logic [NumTrk-1:0] rsv_oldest_q;
-  logic [NumSrc-1:0][CntW-1:0] rsv_count_q;
-  logic [NumSrc-1:0][2:0] src_held_q;
-  logic [NumSrc-1:0] has_rsv_q;
+  logic [NumKeys-1:0][CntW-1:0] rsv_count_q;
+  logic [NumKeys-1:0][CntW-1:0] rsv_sent_count_q;
+  logic [NumKeys-1:0] has_rsv_q;
   logic timeout_q;
   logic [31:0] timeout_count_q;
 
@@ -64,22 +70,32 @@ module dorl_trk_rsv
   trk_id_t grant_trk_q;
   logic [NumTrk-1:0] grant_row_q;
   logic [SrcIdxW-1:0] grant_src_q;
+  logic grant_gen_q;
 
+  // Rows, counts and ranks are kept per key of source and generation.
+  logic [KeyW-1:0] req_key;
+  logic [NumTrk-1:0][KeyW-1:0] row_key;
+  logic req_has_rsv;
   logic [NumTrk-1:0] rsv_match;
   logic [NumTrk-1:0] rsv_oldest;
   logic [NumTrk-1:0] rsv_clear;
-  logic [NumSrc-1:0] src_used;
-  logic [NumSrc-1:0] src_expired;
+  logic [NumKeys-1:0] key_used;
+  logic [NumKeys-1:0] key_expired;
+  logic [NumKeys-1:0] key_armed;
   logic expire;
-  logic [SrcIdxW-1:0] expire_src;
+  logic [KeyW-1:0] expire_key;
   logic [CntW-1:0] expire_rank;
 
-  // The oldest reservation of the requesting source is the row whose registered oldest flag is
+  assign req_key = {req_source_i, req_gen_i};
+  assign req_has_rsv = has_rsv_q[req_key];
+
+  // The oldest sent reservation of the request's key is the row whose registered oldest flag is
   // set, so the rank compare is not in front of the match.
   always_comb begin
     for (int k = 0; k < NumTrk; k++) begin
-      rsv_match[k]  = rsv_q[k] && (rsv_src_q[k] == req_source_i);
-      rsv_oldest[k] = rsv_oldest_q[k] && (rsv_src_q[k] == req_source_i);
+      row_key[k] = {rsv_src_q[k], rsv_gen_q[k]};
+      rsv_match[k] = rsv_q[k] && (row_key[k] == req_key);
+      rsv_oldest[k] = rsv_oldest_q[k] && (row_key[k] == req_key);
     end
   end
 
@@ -126,6 +142,16 @@ module dorl_trk_rsv
     end
   end
 
+  // A key belongs to one port, so each key is armed at most once per cycle.
+  always_comb begin
+    key_armed = '0;
+    for (int p = 0; p < NumPorts; p++) begin
+      if (arm_i[p]) begin
+        key_armed[row_key[arm_trk_i[p]]] = 1'b1;
+      end
+    end
+  end
+
   // the event arrives a cycle after the grant left
   assign sent_time = SentW'(now_q) - 1'b1;
 
@@ -144,8 +170,11 @@ module dorl_trk_rsv
   );
 
   // The age is compared in the cycle after the read and the expiry acts one cycle later. A row
-  // is written in its expiry cycle, after its read, so no check sees a write in flight.
+  // is written in its expiry cycle, after its read. At one or two trackers the next read of the
+  // row comes no later than that write and returns the old arm time, so an age counts only if the
+  // row was already armed when it was read.
   logic aged_q;
+  logic check_armed_q;
   logic expire_due;
   logic due_used;
 
@@ -158,9 +187,9 @@ module dorl_trk_rsv
   // reservation is the rank 0 of the request's source, so one compare against the due row does,
   // and the request kind stands in for use_i, whose fanout is too slow for the counters.
   assign expire_due = aged_q && rsv_q[due_trk_q] && rsv_armed_q[due_trk_q];
-  assign due_used = use_kind_i && rsv_rank_q[due_trk_q] == '0 && rsv_src_q[due_trk_q] == req_source_i;
+  assign due_used = use_kind_i && rsv_rank_q[due_trk_q] == '0 && row_key[due_trk_q] == req_key;
   assign expire = expire_due && !due_used;
-  assign expire_src = rsv_src_q[due_trk_q];
+  assign expire_key = row_key[due_trk_q];
   assign expire_rank = rsv_rank_q[due_trk_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -168,6 +197,7 @@ module dorl_trk_rsv
       now_q <= '0;
       sweep_q <= '0;
       check_q <= '0;
+      check_armed_q <= 1'b0;
       aged_q <= 1'b0;
       due_trk_q <= '0;
       due_onehot_q <= NumTrk'(1);
@@ -175,7 +205,8 @@ module dorl_trk_rsv
       now_q <= now_q + 1'b1;
       sweep_q <= (sweep_q == trk_id_t'(SweepLast)) ? '0 : sweep_q + 1'b1;
       check_q <= sweep_q;
-      aged_q <= check_age >= StampW'(timeout_limit_q);
+      check_armed_q <= rsv_armed_q[sweep_q];
+      aged_q <= check_armed_q && check_age >= StampW'(timeout_limit_q);
       due_trk_q <= check_q;
       due_onehot_q <= NumTrk'(1) << check_q;
     end
@@ -193,45 +224,48 @@ module dorl_trk_rsv
 
   assign timeout_count_next = timeout_count_q + 32'(timeout_count_q != '1);
 
-  // clears per source
-  logic [NumSrc-1:0][CntW-1:0] count_next;
+  // Only a key with a sent reservation is used, so a refused resend changes no count or rank.
+  logic [KeyW-1:0] grant_key;
+  logic [NumKeys-1:0][CntW-1:0] count_next;
+  logic [NumKeys-1:0][CntW-1:0] sent_next;
+
+  assign grant_key = {grant_src_i, grant_gen_i};
 
   always_comb begin
-    for (int s = 0; s < NumSrc; s++) begin
-      src_used[s] = use_kind_i && has_rsv_q[s] && (req_source_i == SrcIdxW'(s));
-      src_expired[s] = expire && (expire_src == SrcIdxW'(s));
-      count_next[s] = rsv_count_q[s] + CntW'(grant_i && grant_src_i == SrcIdxW'(s)) -
-          CntW'(src_used[s]) - CntW'(src_expired[s]);
+    for (int g = 0; g < NumKeys; g++) begin
+      key_used[g] = use_kind_i && has_rsv_q[g] && (req_key == KeyW'(g));
+      key_expired[g] = expire && (expire_key == KeyW'(g));
+      count_next[g] = rsv_count_q[g] + CntW'(grant_i && grant_key == KeyW'(g)) -
+          CntW'(key_used[g]) - CntW'(key_expired[g]);
+      sent_next[g] = rsv_sent_count_q[g] + CntW'(key_armed[g]) - CntW'(key_used[g]) -
+          CntW'(key_expired[g]);
     end
   end
 
-  // The rank of a late grant is the count of its source, which already holds it, less one and
-  // less the clears of its source in the cycle of the write.
+  // The rank of a late grant is the count of its key, which already holds it, less one and
+  // less the clears of its key in the cycle of the write.
+  logic [KeyW-1:0] grant_key_q;
   logic [CntW-1:0] grant_rank;
-  logic [1:0] grant_src_clears;
+  logic [1:0] grant_key_clears;
 
   // the count less one is formed from flops, and the clears of the cycle only select
   logic [CntW-1:0] grant_base;
 
-  assign grant_base = rsv_count_q[grant_src_q] - CntW'(1);
+  assign grant_key_q = {grant_src_q, grant_gen_q};
+  assign grant_base = rsv_count_q[grant_key_q] - CntW'(1);
+  assign grant_key_clears = 2'(key_used[grant_key_q]) + 2'(key_expired[grant_key_q]);
 
   always_comb begin
-    unique case (grant_src_clears)
+    unique case (grant_key_clears)
       2'd0: grant_rank = grant_base;
       2'd1: grant_rank = grant_base - CntW'(1);
       default: grant_rank = grant_base - CntW'(2);
     endcase
   end
 
-  // The late grant has rank 0 when its source holds one reservation and none is cleared, two
-  // and one is cleared, or three and two are, which the held flags give without the adder.
-  logic grant_first;
-
-  assign grant_src_clears = 2'(src_used[grant_src_q]) + 2'(src_expired[grant_src_q]);
-  assign grant_first = src_held_q[grant_src_q][grant_src_clears];
-
   // Ranks drop by the use and the expiry of the cycle. Both lower values are formed from the
-  // register alone, so the request only selects one.
+  // register alone, so the request only selects one. A row is flagged once its grant has left,
+  // and a late grant's row never has, so it starts unflagged.
   logic [NumTrk-1:0] dec_use;
   logic [NumTrk-1:0] dec_expire;
   logic [NumTrk-1:0][CntW-1:0] rank_next;
@@ -239,8 +273,8 @@ module dorl_trk_rsv
 
   always_comb begin
     for (int k = 0; k < NumTrk; k++) begin
-      dec_use[k] = use_kind_i && rsv_match[k] && rsv_rank_q[k] != '0;
-      dec_expire[k] = expire && rsv_src_q[k] == expire_src && rsv_rank_q[k] > expire_rank;
+      dec_use[k] = use_kind_i && req_has_rsv && rsv_match[k] && rsv_rank_q[k] != '0;
+      dec_expire[k] = expire && row_key[k] == expire_key && rsv_rank_q[k] > expire_rank;
       if (dec_use[k] && dec_expire[k]) begin
         rank_next[k] = rsv_rank_q[k] - CntW'(2);
       end else if (dec_use[k] || dec_expire[k]) begin
@@ -248,14 +282,14 @@ module dorl_trk_rsv
       end else begin
         rank_next[k] = rsv_rank_q[k];
       end
-      oldest_next[k] = rsv_q[k] && !rsv_clear[k] &&
+      oldest_next[k] = rsv_q[k] && !rsv_clear[k] && (rsv_sent_q[k] || arm_hit[k]) &&
           (rsv_rank_q[k] == '0 ||
            (rsv_rank_q[k] == CntW'(1) && (dec_use[k] || dec_expire[k])) ||
            (rsv_rank_q[k] == CntW'(2) && dec_use[k] && dec_expire[k]));
     end
     if (grant_q) begin
       rank_next[grant_trk_q]   = grant_rank;
-      oldest_next[grant_trk_q] = grant_first;
+      oldest_next[grant_trk_q] = 1'b0;
     end
   end
 
@@ -265,11 +299,13 @@ module dorl_trk_rsv
       grant_trk_q <= '0;
       grant_row_q <= '0;
       grant_src_q <= '0;
+      grant_gen_q <= 1'b0;
     end else begin
       grant_q <= grant_i;
       grant_trk_q <= grant_trk_i;
       grant_row_q <= grant_row_i;
       grant_src_q <= grant_src_i;
+      grant_gen_q <= grant_gen_i;
     end
   end
 
@@ -278,13 +314,14 @@ module dorl_trk_rsv
     if (!rst_ni) begin
       rsv_q <= '0;
       rsv_src_q <= '0;
+      rsv_gen_q <= '0;
       rsv_armed_q <= '0;
       rsv_sent_q <= '0;
       sent_time_q <= '0;
       rsv_rank_q <= '0;
       rsv_oldest_q <= '0;
       rsv_count_q <= '0;
-      src_held_q <= '0;
+      rsv_sent_count_q <= '0;
       has_rsv_q <= '0;
       timeout_q <= 1'b0;
       timeout_count_q <= '0;
@@ -305,22 +342,21 @@ module dorl_trk_rsv
       end
       rsv_rank_q <= rank_next;
       rsv_oldest_q <= oldest_next;
-      for (int s = 0; s < NumSrc; s++) begin
-        rsv_count_q[s] <= count_next[s];
-        has_rsv_q[s] <= (rsv_count_q[s] - CntW'(src_used[s]) - CntW'(src_expired[s])) != '0;
-        for (int h = 0; h < 3; h++) begin
-          src_held_q[s][h] <= count_next[s] == CntW'(h + 1);
-        end
+      rsv_count_q <= count_next;
+      rsv_sent_count_q <= sent_next;
+      for (int g = 0; g < NumKeys; g++) begin
+        has_rsv_q[g] <= sent_next[g] != '0;
       end
       rsv_q <= rsv_q & ~rsv_clear;
       if (stamp_we) begin
         rsv_armed_q[due_trk_q] <= 1'b1;
       end
 
-      // The source is written with the decision, into a tracker that is free and unreserved, so
+      // The key is written with the decision, into a tracker that is free and unreserved, so
       // the row's other fields do not depend on it.
       if (grant_i) begin
         rsv_src_q[grant_trk_i] <= grant_src_i;
+        rsv_gen_q[grant_trk_i] <= grant_gen_i;
       end
       if (grant_q) begin
         rsv_q[grant_trk_q] <= 1'b1;
@@ -337,17 +373,18 @@ module dorl_trk_rsv
   assign rsv_hit_o = rsv_oldest;
   assign rsv_oldest_o = rsv_oldest_q;
   assign rsv_src_o = rsv_src_q;
-  assign has_rsv_o = has_rsv_q;
+  assign rsv_gen_o = rsv_gen_q;
+  assign req_has_rsv_o = req_has_rsv;
   assign expire_o = expire;
-  assign expire_port_o = expire_src[SrcIdxW-1-:PortW];
+  assign expire_port_o = expire_key[KeyW-1-:PortW];
   assign timeout_o = ~timeout_n_q;
   assign timeout_count_o = ~timeout_count_n_q;
 
   // checks
   `DORL_ASSERT(oldest_unique, $onehot0(rsv_oldest))
-  `DORL_ASSERT(oldest_exists, |rsv_match |-> |rsv_oldest)
-  `DORL_ASSERT(has_rsv_is_match, has_rsv_q[req_source_i] == |rsv_oldest)
-  `DORL_ASSERT(use_has_rsv, use_i |-> has_rsv_q[req_source_i])
+  `DORL_ASSERT(oldest_exists, |(rsv_match & rsv_sent_q) |-> |rsv_oldest)
+  `DORL_ASSERT(has_rsv_is_match, req_has_rsv == |rsv_oldest)
+  `DORL_ASSERT(use_has_rsv, use_i |-> req_has_rsv)
   `DORL_ASSERT(due_used_is_use, due_used && expire_due |-> use_i && rsv_oldest[due_trk_q])
   `DORL_ASSERT(grant_into_free_row, grant_i |-> !rsv_o[grant_trk_i])
   `DORL_ASSERT(grant_row_is_grant, grant_row_q == (grant_q ? NumTrk'(1) << grant_trk_q : '0))
@@ -356,28 +393,36 @@ module dorl_trk_rsv
                $countones(rsv_clear) == 32'(use_i) + 32'(expire) && (!use_i || |(rsv_clear & rsv_oldest)))
   `DORL_ASSERT(due_onehot_matches, due_onehot_q == NumTrk'(1) << due_trk_q)
   `DORL_ASSERT(due_vec_is_expiry, (|due_vec) == expire_due)
-  `DORL_ASSERT(used_source_held, (|src_used) == use_i)
+  `DORL_ASSERT(used_key_held, (|key_used) == use_i)
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_arm_chk
+    `DORL_ASSERT(arm_into_unsent_row, arm_i[p] |-> rsv_q[arm_trk_i[p]] && !rsv_sent_q[arm_trk_i[p]])
+  end
 
 `ifdef DORL_ASSERT_ON
-  logic [NumSrc-1:0][CntW-1:0] src_pop;
-  logic [NumSrc-1:0][CntW-1:0] src_oldest;
+  logic [NumKeys-1:0][CntW-1:0] key_pop;
+  logic [NumKeys-1:0][CntW-1:0] key_sent_pop;
+  logic [NumKeys-1:0][CntW-1:0] key_oldest;
   logic [NumTrk-1:0] rank_zero;
   logic oldest_count_wrong;
   logic rank_clash;
   logic rank_arm_order;
 
   always_comb begin
-    src_pop = '0;
-    src_oldest = '0;
+    key_pop = '0;
+    key_sent_pop = '0;
+    key_oldest = '0;
     rank_clash = 1'b0;
     for (int k = 0; k < NumTrk; k++) begin
-      rank_zero[k] = rsv_q[k] && rsv_rank_q[k] == '0;
-      for (int s = 0; s < NumSrc; s++) begin
-        src_pop[s] = src_pop[s] + CntW'(rsv_o[k] && rsv_src_q[k] == SrcIdxW'(s));
-        src_oldest[s] = src_oldest[s] + CntW'(rsv_oldest_q[k] && rsv_src_q[k] == SrcIdxW'(s));
+      rank_zero[k] = rsv_q[k] && rsv_sent_q[k] && rsv_rank_q[k] == '0;
+      for (int g = 0; g < NumKeys; g++) begin
+        key_pop[g] = key_pop[g] + CntW'(rsv_o[k] && row_key[k] == KeyW'(g));
+        key_sent_pop[g] = key_sent_pop[g] +
+            CntW'(rsv_q[k] && rsv_sent_q[k] && row_key[k] == KeyW'(g));
+        key_oldest[g] = key_oldest[g] + CntW'(rsv_oldest_q[k] && row_key[k] == KeyW'(g));
       end
       for (int m = k + 1; m < NumTrk; m++) begin
-        if (rsv_q[k] && rsv_q[m] && rsv_src_q[k] == rsv_src_q[m] &&
+        if (rsv_q[k] && rsv_q[m] && row_key[k] == row_key[m] &&
             rsv_rank_q[k] == rsv_rank_q[m]) begin
           rank_clash = 1'b1;
         end
@@ -385,22 +430,22 @@ module dorl_trk_rsv
     end
   end
 
-  // a source with reservations in the table has exactly one flagged row
+  // a key with a sent reservation has exactly one flagged row
   always_comb begin
     oldest_count_wrong = 1'b0;
-    for (int s = 0; s < NumSrc; s++) begin
-      if (src_oldest[s] != CntW'(has_rsv_q[s])) begin
+    for (int g = 0; g < NumKeys; g++) begin
+      if (key_oldest[g] != CntW'(has_rsv_q[g])) begin
         oldest_count_wrong = 1'b1;
       end
     end
   end
 
-  // the grants of one source leave in grant order, so the oldest rank is sent first
+  // the grants of one key leave in grant order, so its sent rows are its lowest ranks
   always_comb begin
     rank_arm_order = 1'b1;
     for (int k = 0; k < NumTrk; k++) begin
       for (int m = 0; m < NumTrk; m++) begin
-        if (rsv_q[k] && rsv_q[m] && rsv_src_q[k] == rsv_src_q[m] &&
+        if (rsv_q[k] && rsv_q[m] && row_key[k] == row_key[m] &&
             rsv_rank_q[k] < rsv_rank_q[m] && rsv_sent_q[m] && !rsv_sent_q[k]) begin
           rank_arm_order = 1'b0;
         end
@@ -408,10 +453,13 @@ module dorl_trk_rsv
     end
   end
 
-  // full send times, to check the arm time rebuilt from its low bits
+  // full send times, to check the arm time rebuilt from its low bits and the earliest expiry
   logic [NumTrk-1:0][StampW-1:0] sent_full_q;
+  logic [15:0] timeout_used_q;
+  logic [StampW-1:0] expire_age;
 
   always_ff @(posedge clk_i) begin
+    timeout_used_q <= timeout_limit_q;
     for (int k = 0; k < NumTrk; k++) begin
       if (arm_hit[k] && rsv_q[k]) begin
         sent_full_q[k] <= now_q - 1'b1;
@@ -419,10 +467,14 @@ module dorl_trk_rsv
     end
   end
 
+  assign expire_age = now_q - sent_full_q[due_trk_q];
+
   `DORL_ASSERT(stamp_is_send_time, stamp_we |-> stamp_time == sent_full_q[due_trk_q])
-  `DORL_ASSERT(rsv_count_exact, rsv_count_q == src_pop)
+  `DORL_ASSERT(expire_not_early, expire |-> expire_age > StampW'(timeout_used_q))
+  `DORL_ASSERT(rsv_count_exact, rsv_count_q == key_pop)
+  `DORL_ASSERT(sent_count_exact, rsv_sent_count_q == key_sent_pop)
   `DORL_ASSERT(oldest_is_rank_zero, rsv_oldest_q == rank_zero)
-  `DORL_ASSERT(one_oldest_per_source, !oldest_count_wrong)
+  `DORL_ASSERT(one_oldest_per_key, !oldest_count_wrong)
 
   `DORL_ASSERT(rank_distinct, !rank_clash)
   `DORL_ASSERT(rank_follows_arm_order, rank_arm_order)

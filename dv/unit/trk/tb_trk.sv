@@ -52,6 +52,7 @@ module tb_trk;
   int pct_refuse;
   int pct_drop_resend;
   int pct_late_resend;
+  int stall_period;
   int pct_bogus;
   int trk_limit;
   int rsv_timeout;
@@ -226,6 +227,7 @@ module tb_trk;
   int late_resends;
   int late_refused;
   int late_taken;
+  int stale_refused;
   int err_comps;
   int hit_decisions;
   int hit_latency_n;
@@ -754,9 +756,10 @@ module tb_trk;
 
   // A reservation expires between rsv_timeout + 1 and rsv_timeout + 48 cycles after its grant
   // left, one cycle before the testbench sees the grant. Two cycles of margin cover the
-  // testbench's view of the admission cycle.
+  // testbench's view of the admission cycle. The sent report reaches the table at the end of the
+  // cycle in which the testbench delivers the grant, so a resend in that cycle cannot take it.
   function automatic bit rsv_alive(rsv_rec_t e);
-    return !e.unsure && (rsv_timeout >= 60000 || cycle - e.sent <= rsv_timeout - 2);
+    return !e.unsure && cycle > e.sent && (rsv_timeout >= 60000 || cycle - e.sent <= rsv_timeout - 2);
   endfunction
 
   function automatic bit rsv_gone(rsv_rec_t e);
@@ -795,6 +798,9 @@ module tb_trk;
       fail($sformatf("resend %0d of source %0d generation %0d took tracker %0d without a sent reservation there",
                      r.id, source, gen, n));
       return;
+    end
+    if (rsv_list[hit].sent >= cycle) begin
+      fail($sformatf("resend %0d took tracker %0d in the cycle its grant was reported sent", r.id, n));
     end
     for (int i = hit - 1; i >= 0; i--) begin
       if (rsv_list[i].source == source && rsv_list[i].gen == gen) begin
@@ -1756,6 +1762,11 @@ module tb_trk;
     for (int p = 0; p < NumPorts; p++) begin
       bit stopped;
       stopped = (p == stop_port) && cycle >= stop_from && cycle < stop_until;
+
+      // port 0 takes no response in the last 40 % of each stall period, so grants pile up unsent
+      if (stall_period > 0 && p == 0 && cycle % stall_period >= stall_period * 6 / 10) begin
+        stopped = 1;
+      end
       if (rsp_q[p].size() != 0 && !stopped && chance(pct_pop)) begin
         pq_t e;
         e = rsp_q[p].pop_front();
@@ -2085,6 +2096,11 @@ module tb_trk;
     update_merges();
     check_busy();
     check_sop();
+    // a resend refused while its key holds reservations whose grants have not left
+    if (dut.u_retry.u_rsv.use_kind_i && !dut.u_retry.u_rsv.req_has_rsv &&
+        |dut.u_retry.u_rsv.rsv_match) begin
+      stale_refused++;
+    end
     rsv_prune();
     while (late_q.size() != 0 && late_q[0].due <= cycle) begin
       late_t e;
@@ -2131,6 +2147,7 @@ module tb_trk;
     pct_refuse = 0;
     pct_drop_resend = 0;
     pct_late_resend = 0;
+    stall_period = 0;
     pct_bogus = 0;
     trk_limit = 32;
     rsv_timeout = 60000;
@@ -2220,6 +2237,7 @@ module tb_trk;
         pct_issue = 95;
         pct_drop_resend = 10;
         pct_late_resend = 25;
+        stall_period = 1000;
         rsv_timeout = 300;
         mem_lat_min = 20;
         mem_lat_max = 80;
@@ -2427,17 +2445,19 @@ module tb_trk;
     if (test_name == "resend" && lost_resends > 0 && rsv_timeout_count == 0) begin
       fail("lost resends but no reservation timed out");
     end
-    if (test_name == "late" && (late_refused == 0 || int'(rsv_timeout_count) < late_refused)) begin
-      fail($sformatf("%0d late resends, %0d refused, %0d took a later reservation, %0d time-outs",
-                     late_resends, late_refused, late_taken, rsv_timeout_count));
+    if (test_name == "late" && (late_refused == 0 || late_taken == 0 || stale_refused == 0 ||
+                                int'(rsv_timeout_count) < late_refused)) begin
+      fail($sformatf(
+           "%0d late resends, %0d refused, %0d took a later reservation, %0d refused beside unsent reservations, %0d time-outs",
+           late_resends, late_refused, late_taken, stale_refused, rsv_timeout_count));
     end
     if (late_q.size() != 0) begin
       fail($sformatf("%0d late resends never sent", late_q.size()));
     end
     $display(
-        "%s seed %0d: %0d cycles, %0d admitted, %0d retries, %0d grants, %0d releases, %0d time-outs, %0d of %0d read hits next cycle, %0d errors",
+        "%s seed %0d: %0d cycles, %0d admitted, %0d retries, %0d grants, %0d releases, %0d time-outs, %0d of %0d read hits next cycle, %0d late resends (%0d refused, %0d on a later grant, %0d beside unsent reservations), %0d errors",
         test_name, seed, cycle, admitted_count, retries, grants, releases, rsv_timeout_count,
-        hit_latency_n, hit_decisions, errors);
+        hit_latency_n, hit_decisions, late_resends, late_refused, late_taken, stale_refused, errors);
     if (errors == 0) begin
       $display("PASS %s", test_name);
     end else begin
