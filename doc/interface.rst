@@ -494,14 +494,14 @@ A grant carries its generation in bit 7 of its txn, and the other txn bits of a 
 
 A source that receives a grant from slice ``s`` resends one request that it was retried for, with ``allow_retry`` clear, to an address whose home slice is ``s``, and sets bit 7 of the resend's txn to the grant's generation. The source chooses the other seven bits, and the responses to the resend carry its whole txn as for any request. The block does not check that the resend matches a retried request. A source may have several grants outstanding at one slice, and each is used by one resend.
 
-A resend takes the oldest reservation of its source at that slice whose grant has left the slice and whose generation equals bit 7 of the resend's txn, and that reserved tracker admits it. A source that resends in grant order therefore uses the reservation of its own grant. A resend whose reservation has expired finds none and is answered with an error completion, unless a later grant of the same generation to that source has already left the slice, in which case it takes that grant's reservation. A reservation whose grant has not left the slice is never taken. The pending-grant count saturates at 255 per source and slice, so a source must not keep more than 255 requests waiting for grants from one slice.
+A resend takes the oldest reservation of its source at that slice whose grant has left the slice and whose generation equals bit 7 of the resend's txn, and that reserved tracker admits it. A source that resends in grant order therefore uses the reservation of its own grant as long as every earlier resend of that generation reached the slice. When one was lost, the next resend of the generation takes the lost one's reservation, and the reservation left over to time out is that of the youngest grant of the generation, so the time-out window counts from that grant. A resend whose reservation has expired finds none and is answered with an error completion, unless a later grant of the same generation to that source has already left the slice, in which case it takes that grant's reservation and the resend of that later grant is refused in turn. A reservation whose grant has not left the slice is never taken. The pending-grant count saturates at 255 per source and slice, so a source must not keep more than 255 requests waiting for grants from one slice.
 
 A reservation is released without a tracker being used in two cases.
 
 * The ingress refuses a resend whose header parity is good (bad data parity or a failed field check). The source gets an error completion, and the ingress sends a release for that source to the home slice of the address, which frees the reservation that the resend would have taken (the oldest of that source there whose grant has left the slice and whose generation equals bit 7 of the resend's txn). A release that finds no such reservation does nothing.
 * A reservation is not used within ``RegRsvTimeout`` cycles after its grant left the slice. The grant leaves the slice in the cycle in which the response crossbar takes it from the slice's output register, however long it waited in the slice for response credits. The reservation is released between ``RegRsvTimeout`` + 1 and ``RegRsvTimeout`` + 48 cycles after that cycle, counted in ``SregRsvTimeoutCount`` and logged as a link error. This covers a resend dropped for bad header parity and a source that does not resend.
 
-A resend that enters the port no later than ``RegRsvTimeout`` − 64 cycles after the grant appeared on the response link is admitted on its reservation, as long as the port keeps returning response credits. A resend that arrives after its reservation was released is answered with an error completion. This also holds when the reservation times out while the grant or the resend is still on its way, so a well-formed resend can be refused, and a release that arrives after the time-out finds no reservation and is dropped. A reservation counts toward its port's tracker limit from the grant on.
+A resend that enters the port no later than ``RegRsvTimeout`` − 64 cycles after the grant appeared on the response link is admitted on its reservation, as long as the port keeps returning response credits and no earlier resend of the same source and generation took that reservation. A resend that arrives after its reservation was released is answered with an error completion. This also holds when the reservation times out while the grant or the resend is still on its way, so a well-formed resend can be refused, and a release that arrives after the time-out finds no reservation and is dropped. A reservation counts toward its port's tracker limit from the grant on.
 
 The handshake above and the slice's tag and data ordering are model-checked at their smallest colliding sizes (``make model``, described in doc/models.rst). The models show that each of these rules is needed: the level-triggered grant, skipping a port at its limit, the reservation time-out, the retry ahead of its grant on one response queue, the per-set hazard, busy ways kept out of victim choice, a read miss waiting for an older write of its line, the victim read ahead of any write into its way, a parked miss closing its set, the ordering of two memory writes of one line, victim choice among every usable way, and the release of line and set order by a request whose response cannot leave.
 

@@ -983,7 +983,7 @@ The reservation table takes a grant in two steps, so the grant decision does not
 
 Each row holds an oldest flag (``rsv_oldest_q``), registered from the next state of the row: the row stays reserved, its next rank is 0 and its grant has left the slice (the sent flag is set or the sent event of the cycle names the row). A resend enters the tracker whose oldest flag is set, whose source equals the request's port and source, and whose generation equals bit 7 of the request's ``txn``. Every admitting block makes this compare against ``rsv_src_q`` and ``rsv_gen_q`` of all 48 rows itself (``adm_rsv_of``). One key has at most one row of rank 0, so a resend enters at most one tracker. When a resend uses rank 0 of a key in cycle ``t``, the next row of the key drops to rank 0 in the next state, and if its grant has left, its flag is set in ``t`` + 1. The flag of a row that stays reserved is formed from its rank (0, 1 or 2), the decrements of the cycle and the sent flag or event, so the rank adder is not in front of it. The row written by a grant always gets a clear flag, because its grant cannot have left the slice within a cycle of the decision.
 
-``dorl_trk_retry`` decides whether a resend or a release finds a reservation from a registered flag per key (``has_rsv_q``), selected by the request's port, source and ``txn`` bit 7. The flag is set when the sent count of the key in the next state is not zero. The sent count goes up by the sent event of a row of the key and down by a use, a release or an expiry of the key, because only a row whose grant has left can be used, released or armed. The key of a sent event is read from the row that the event names, and the four ports can report at most one event per key in a cycle, since a key belongs to one port. A resend that finds no reservation is refused with an error completion, and a release that finds none does nothing. Neither changes a reservation, a rank or a count.
+``dorl_trk_retry`` decides whether a resend or a release finds a reservation from a registered flag per key (``has_rsv_q``), selected by the request's port, source and ``txn`` bit 7. The flag is set when the sent count of the key in the next state is not zero. The sent count goes up by the sent event of a row of the key and down by a use, a release or an expiry of the key, because only a row whose grant has left can be used, released or armed. A use counts only when ``has_rsv_q`` of the request's key is set. This holds for the key count, the sent count and the rank decrement of the rows above the used one, which takes the flag selected by the request in parallel with the row compare. A key can hold rows whose grants are all still in the slice, and a resend of that key must leave their ranks alone, or two rows of the key would reach rank 0. The key of a sent event is read from the row that the event names, and the four ports can report at most one event per key in a cycle, since a key belongs to one port. A resend that finds no reservation is refused with an error completion, and a release that finds none does nothing. Neither changes a reservation, a rank or a count.
 
 In the admission cycle a resend reads flops only: ``rsv_oldest_q``, ``rsv_src_q`` and ``rsv_gen_q`` in every admitting block and ``has_rsv_q`` in ``dorl_trk_retry``, as the admission flags table lists. The generation adds one bit to the row compare (six bits instead of five) and one level to the select of ``has_rsv_q`` (64 keys instead of 32). The sent flags, sent counts and ranks are not read in the admission cycle. The grant's generation is selected from ``gen_q`` by the pick register, so it does not depend on the grant decision, and it reaches only the control queue entry and the row write.
 
@@ -993,7 +993,7 @@ A grant carries its tracker number and generation in the ``txn`` field of the co
 
 The oldest flag of a row is set two cycles after the take of its grant (the event register, then the flag register). The source sees the grant on its ring port no earlier than the cycle of the take, and its resend passes the ingress output register and the crossbar register before it reaches the slice, so it cannot reach the admission before the flag is set.
 
-A resend whose own reservation expired while the grant or the resend was on its way finds the next reservation of its key whose grant has left, which is the reservation of a later grant of the same generation, or is refused. A reservation whose grant is still in the slice is never used or released, and it cannot expire because it is not armed. A tracker therefore holds its reservation until its grant has left, and can never be granted a second time while an earlier grant into it is still in the slice. An assertion checks that every sent event names a reserved row whose sent flag is clear.
+A resend takes the oldest sent reservation of its key, which is the reservation of its own grant when every earlier resend of that generation reached the slice. After a resend is lost (dropped for bad header parity, or never sent), the next resend of the generation takes the lost one's reservation, so the reservation that is left over and times out is that of the youngest grant of the generation. A resend whose own reservation expired while the grant or the resend was on its way finds the next reservation of its key whose grant has left, which is the reservation of a later grant of the same generation, or is refused. A reservation whose grant is still in the slice is never used or released, and it cannot expire because it is not armed. A tracker therefore holds its reservation until its grant has left, and can never be granted a second time while an earlier grant into it is still in the slice. An assertion checks that every sent event names a reserved row whose sent flag is clear.
 
 One tracker per cycle is checked in turn. The arm time of the tracker is read from the register file together with its armed flag, the age is compared in the next cycle, and a reserved, armed tracker that was already armed at its read and whose age has reached ``rsv_timeout`` expires one cycle later. It is counted in ``rsv_timeout_count_o``, so a reservation expires between ``rsv_timeout`` + 1 and ``rsv_timeout`` + 48 cycles after its grant left the slice. A row's arm time is written in the cycle in which that row is due, after its read. With three or more trackers the next read of the row comes after that write. At one or two trackers the check returns to the row every cycle or every second cycle, so its next read comes in the cycle of the write or before it and returns the previous arm time, while the row is already armed when that read reaches its due cycle. The armed flag taken at the read (``check_armed_q``) is clear for such a read, which keeps the stale age from expiring the row, and the row expires from a later read. An assertion (``expire_not_early``) compares every expiry with the full send cycle kept in simulation and checks that at least ``rsv_timeout`` + 1 cycles have passed.
 
