@@ -1,7 +1,7 @@
 Dorab-LLC design review
 =======================
 
-The architecture was reviewed before design work by working concrete cases through it step by step: requests that meet on the same state, full queues, errors and resets in mid-operation, and a recount of its budgets. Each row below is a fault shown with a failing case, together with the fix that the design now carries and the test or run that covers it. Rows 14 to 19 came from a second pass over the revised plan. Tests are the named cases of ``dv/tests/tests.txt``, run by ``make test``, and the models run by ``make model``. Row 20 was found by the slice pipeline model. Rows 21 to 25 came from the review of the area, timing and layout revision, rows 26 to 30 from the review of the revised tracker and datapath structure written before it was built, rows 31 and 32 from the review of the pipelined set step, rows 35 to 37 from the review of the registered-boundary revision before it was built, rows 38 to 41 from a review of the boundaries as built, row 42 from the tracker proofs, rows 43 to 46 from the review of the pipelined maintenance step written before it was built, rows 47 to 49 from the review of the admission and ring ingress revision, and rows 50 to 53 from the review of the admission manual text written before it was built.
+The architecture was reviewed before design work by working concrete cases through it step by step: requests that meet on the same state, full queues, errors and resets in mid-operation, and a recount of its budgets. Each row below is a fault shown with a failing case, together with the fix that the design now carries and the test or run that covers it. Rows 14 to 19 came from a second pass over the revised plan. Tests are the named cases of ``dv/tests/tests.txt``, run by ``make test``, and the models run by ``make model``. Row 20 was found by the slice pipeline model. Rows 21 to 25 came from the review of the area, timing and layout revision, rows 26 to 30 from the review of the revised tracker and datapath structure written before it was built, rows 31 and 32 from the review of the pipelined set step, rows 35 to 37 from the review of the registered-boundary revision before it was built, rows 38 to 41 from a review of the boundaries as built, row 42 from the tracker proofs, rows 43 to 46 from the review of the pipelined maintenance step written before it was built, rows 47 to 49 from the review of the admission and ring ingress revision, rows 50 to 53 from the review of the admission manual text written before it was built, and rows 54 to 58 from the review of the grant generation written before it was built.
 
 .. list-table::
    :header-rows: 1
@@ -251,7 +251,7 @@ The architecture was reviewed before design work by working concrete cases throu
      - Source s has two reservations (trackers 47 and 46) from two retried requests. Its first resend matches every entry reserved for s, so two entries go active for one request, two responses return, and the second resend later overwrites a live tracker.
      - data corruption
      - Each reservation row holds an oldest flag registered from the next-state ranks, and an entry takes a resend only when its flag is set and the source matches. A source has at most one flagged row, and the next row is flagged in the cycle after the first is used.
-     - Top-level case resend_pair (ring). Assertions ``one_oldest_per_source``, ``oldest_is_rank_zero`` and ``admitted_entry_counted`` in every test, the tracker unit testbench (resend) and the formal tasks port_count and alloc_once
+     - Top-level case resend_pair (ring). Assertions ``one_oldest_per_key``, ``oldest_is_rank_zero`` and ``admitted_entry_counted`` in every test, the tracker unit testbench (resend) and the formal tasks port_count and alloc_once
    * - 49
      - The one-hot next free tracker is formed from the next state of the entries in one block and of the reservations in another, so one of the two vectors crosses the boundary through logic into a find-first before the flop.
      - missed target (timing, boundary rule)
@@ -270,10 +270,35 @@ The architecture was reviewed before design work by working concrete cases throu
    * - 52
      - A grant to a source with no reservation is written into its row in the next cycle with rank 0. The row was unreserved, so its own rank flags cannot give the new oldest flag, and the manual claimed the rank adder was not in front of it.
      - wrong statement (timing claim)
-     - Registered per-source flags for one, two and three reservations give the new row's oldest flag from the clears of that cycle, without the count adder.
+     - Registered per-source flags for one, two and three reservations gave the new row's oldest flag from the clears of that cycle, without the count adder. Since the flag waits for the grant to leave the slice (row 54), the new row starts unflagged and the held flags are gone.
      - Assertion ``oldest_is_rank_zero`` in every test, formal task trk_count (proved), ``bash syn/synth.sh pnr dorl_trk``
    * - 53
      - The tracker blocks table still gave ``dorl_trk_retry`` the lowest free tracker, and the line buffer section named the registered admission without its ``_q`` suffix.
      - wrong statement
      - Both places use the names of Admission, counters and grants.
      - Review of the manual
+   * - 54
+     - Grants G2 and G4 of source s with generation 0 wait in the slice while the late resend of G0 (generation 0, reservation expired) arrives. It finds no sent reservation and is refused, but a rank decrement formed from the request kind and the key compare moves G4's row to rank 0 beside G2's. Once both grants have left, the next resend of generation 0 matches two flagged rows, two trackers take one request, and the key count stays one too high.
+     - data corruption
+     - A use counts only when the registered flag of the request's key (``has_rsv_q``) is set, for the rank decrement of the rows above the used one, the key count and the sent count alike. The flag of the request's key is selected in parallel with the row compare.
+     - Tracker unit testbench case late (two seeds), which holds port 0's responses for 400 of every 1,000 cycles and delays a quarter of the resends past the time-out, and requires resends refused beside unsent reservations of their key (18 and 28 such cycles). Assertions ``rank_distinct`` and ``one_oldest_per_key`` in every test. The decrement without the flag, applied to a copy, fails ``rank_distinct`` in late seed 1
+   * - 55
+     - The count task of the tracker proofs checks the table per source: the oldest flag against rank 0 alone, distinct ranks per source, per-source counts and the per-source held flags. With ranks, counts and flags per source and generation, and the flag waiting for the grant to leave, its first grant already breaks the flag check, and the harness no longer elaborates without the held flags.
+     - missed check
+     - The harness checks must be written per key (``{rsv_src_q, rsv_gen_q}``): the oldest flag against rank 0 and the sent flag, ``rsv_count_q``, ``rsv_sent_count_q`` and ``has_rsv_q`` against their populations, and no held flags. The same checks run as assertions of ``dorl_trk_rsv`` in every simulation.
+     - Assertions ``oldest_is_rank_zero``, ``rsv_count_exact``, ``sent_count_exact`` and ``one_oldest_per_key`` in the tracker unit testbench and the ring cases. The formal count task was not changed or run on this RTL
+   * - 56
+     - The formal harness numbers its resends from a 4-bit counter, so bit 7 of every resend is 0. At two trackers, grants A (generation 0) and B (generation 1) leave, the first resend takes A, the second finds no reservation of generation 0, and B expires. No proof ever admits a resend on a row of generation 1, so a row compare that ignores the generation passes every task.
+     - missed check
+     - The harness must keep the generations of the sent grants of each port, taken from bit 7 of the grant as it leaves, and give each resend either generation, with covers of an admission on a generation 1 row and of a resend refused while its generation has only unsent rows.
+     - Tracker unit testbench (its sources return the grant's generation, and the check of every admission and refusal follows the generation) and the ring cases with the generation in the ring driver. The harness was not changed or run on this RTL
+   * - 57
+     - The rumur retry model matches a resend or release with any reservation of its source and lets a reservation time out while its grant is still in the response queue. The stale resend that takes a later, unsent reservation is therefore a legal step of the model, which cannot show that the new rule removes it.
+     - missed check
+     - Each reservation of the model carries its generation and a sent flag set when the grant leaves, a per-source generation flips at each grant, a resend or release matches the oldest sent reservation of its generation, and only a sent reservation times out.
+     - Rumur retry model with generations and sent flags, in which the rule holds every property and the old match fails at one source. It is not part of this tree and was not run here
+   * - 58
+     - The interface said that a source resending in grant order uses its own grant's reservation. After the resend of G0 (generation 0) is lost to bad header parity, the resend of G2 takes G0's reservation, and G2's reservation is the one that times out, counted from G2 and not from G0. A stale resend that takes a later grant's reservation also leaves that grant's own resend refused, though it came within ``RegRsvTimeout`` − 64 cycles.
+     - wrong statement
+     - The interface and the manual say that a resend takes the oldest sent reservation of its generation, that the reservation left over by a lost resend is the youngest of its generation, so its time-out counts from that grant, and that the resend of a grant whose reservation a stale resend took is refused.
+     - Review of the manual. Top-level cases refused_resend, rsv_timeout and late_resend (ring)

@@ -98,6 +98,35 @@ for size in $sizes; do
   done
 done
 
+# The reservation table alone at two trackers (the formal size), where the time-out check returns
+# to a row every second cycle, and at the full size.
+if [ "${DORL_SIM_ONLY:-0}" != 1 ]; then
+  for rsv_size in small full; do
+    defines=""
+    [ "$rsv_size" = small ] && defines="+define+DORL_FORMAL_SMALL"
+    mkdir -p "$out/rsv_$rsv_size"
+    if ! verilator --binary --timing --timescale 1ns/1ps --assert -Wno-fatal -Wno-lint -Wno-style -O1 \
+      --build-jobs 2 -Irtl/lib +define+DORL_ASSERT_ON $defines -Mdir "$out/rsv_$rsv_size/obj" \
+      --top-module tb_rsv -o ../tb_rsv rtl/pkg/dorl_pkg.sv rtl/lib/dorl_ram_1r1w.sv rtl/slice/dorl_trk_rsv.sv \
+      dv/unit/trk/tb_rsv.sv >"$out/rsv_$rsv_size/build.log" 2>&1; then
+      echo "build rsv_$rsv_size failed, see $out/rsv_$rsv_size/build.log"
+      no_build=1
+      continue
+    fi
+    for s in $seeds; do
+      log="$out/rsv_$rsv_size/rsv.$s.log"
+      if "$out/rsv_$rsv_size/tb_rsv" +seed="$s" +verilator+seed+"$s" >"$log" 2>&1 && grep -q "^PASS" "$log" &&
+        ! grep -q "%Error\|assertion" "$log"; then
+        passed=$((passed + 1))
+        echo "pass rsv_$rsv_size $s"
+      else
+        failed=$((failed + 1))
+        echo "FAIL rsv_$rsv_size $s ($log)"
+      fi
+    done
+  done
+fi
+
 echo "$passed passed, $failed failed"
 [ "$no_build" -eq 0 ] || exit 3
 [ "$failed" -eq 0 ] || exit 1

@@ -161,8 +161,8 @@ At that CPU time a two-core machine would need at least 4,049 s, which is inside
 - The rumur models finish within five minutes only after cuts: the two-port pipeline checks run with three requests, which leaves out a later request of the running port behind the stalled one (`doc/models.rst`).
 - The miss-stream memory bandwidth is below the 32 B/cycle per slice of the memory port. A fill or tag update reads the tag row before writing it, so a miss takes four tag-RAM slots instead of three, and the memory port checks a read's line one cycle before it decides it. On the axi build the four 32-byte subordinate ports shared by eight slices bound the figure at 16 B/cycle per slice.
 - A maintenance set step with N covered lines holds its set for at most 32 + 2 × N cycles (64 for a full set) only while it is the only step of its slice with covered lines. Steps that stream together share one marker release and one line read every two cycles, so four full sets swept together are held for up to 160 cycles (`doc/interface.rst`, Maintenance operations). `maint_step_hold` times four full sets swept together, but no case times a step alone against its 64 cycles.
-- A resend can take a later reservation of its source whose grant has not yet left the slice, when the source's earlier reservation expired while the resend was on its way. If that tracker is granted again before the first grant leaves, the new reservation is armed early. A generation bit in a spare `txn` bit of the grant would close it. The proof task `trk_rsv_once_small` reaches this case in cycle 25 at two trackers, where the reservation table expires a reservation early (`doc/implementation.rst`, Formal proofs).
+- A resend takes only a reservation whose grant has left the slice and whose generation equals bit 7 of its `txn`, so a tracker can no longer be granted again while an earlier grant into it is still in the slice (`doc/microarch.rst`, Reservations). The proof harness and the rumur retry model of this tree still match a resend with any reservation of its source and check the table per source, so `make formal` and `make model` were not rerun on this RTL, and `trk_rsv_once_small` stays listed as a known failure until the harness resends both generations.
 - Mutants (`dv/mutants/mutants.tsv`, deliberate test bugs applied to copies only): rows 23 and 34 left the table because their lines are gone, and row 42 was drawn for the stash unit in their place, so 30 rows stand. Row 42 is caught by `stash`, row 30 is waived with its reason, row 4 is proved equivalent by eqy, and row 28 is caught by `axi_turn`.
 - The rumur retry model (`dv/model/retry.m`) still refuses a retried request whenever any grant is pending, while the RTL holds retried requests off only while a pending source's port is below its limit with control queue room (`doc/interface.rst`, Retry and credit grant). The model was not rerun.
-- At one or two trackers (the formal configuration) the reservation table reads a row's arm time in the cycle in which it writes it, so a reservation can expire 4 cycles after its grant left instead of `rsv_timeout` + 1. No property checks the earliest expiry, and the 48-tracker build was not shown to be affected (`doc/implementation.rst`, Formal proofs).
+- At one or two trackers (the formal configuration) the time-out check reads a row's arm time in the cycle in which it writes it. The age of such a read no longer counts, because the row was not yet armed when it was read, so no reservation expires before `rsv_timeout` + 1 cycles after its grant left at any tracker count. The assertion `expire_not_early` checks this in every simulation, and the reservation table's own testbench (`dv/unit/trk/tb_rsv.sv`) times 400 expiries against the window at two trackers and at 48. The 48-tracker build was never affected, because there the check returns to a row only 48 cycles after its write.
 - The `ecc_words` counts come from the RTL before the tracker blocks and were not rerun, because each ring case takes about 50 minutes. `make measure` itself was not run on this RTL.
