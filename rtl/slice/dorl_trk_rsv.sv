@@ -184,7 +184,7 @@ module dorl_trk_rsv
   assign stamp_time = now_q - StampW'(stamp_lag);
 
   // A reservation used or released in the cycle it falls due is used, not expired. The used
-  // reservation is the rank 0 of the request's source, so one compare against the due row does,
+  // reservation is the rank 0 of the request's key, so one compare against the due row does,
   // and the request kind stands in for use_i, whose fanout is too slow for the counters.
   assign expire_due = aged_q && rsv_q[due_trk_q] && rsv_armed_q[due_trk_q];
   assign due_used = use_kind_i && rsv_rank_q[due_trk_q] == '0 && row_key[due_trk_q] == req_key;
@@ -244,16 +244,16 @@ module dorl_trk_rsv
 
   // The rank of a late grant is the count of its key, which already holds it, less one and
   // less the clears of its key in the cycle of the write.
-  logic [KeyW-1:0] grant_key_q;
+  logic [KeyW-1:0] late_key;
   logic [CntW-1:0] grant_rank;
   logic [1:0] grant_key_clears;
 
   // the count less one is formed from flops, and the clears of the cycle only select
   logic [CntW-1:0] grant_base;
 
-  assign grant_key_q = {grant_src_q, grant_gen_q};
-  assign grant_base = rsv_count_q[grant_key_q] - CntW'(1);
-  assign grant_key_clears = 2'(key_used[grant_key_q]) + 2'(key_expired[grant_key_q]);
+  assign late_key = {grant_src_q, grant_gen_q};
+  assign grant_base = rsv_count_q[late_key] - CntW'(1);
+  assign grant_key_clears = 2'(key_used[late_key]) + 2'(key_expired[late_key]);
 
   always_comb begin
     unique case (grant_key_clears)

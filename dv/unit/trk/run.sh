@@ -99,8 +99,8 @@ for size in $sizes; do
 done
 
 # The reservation table alone at two trackers (the formal size), where the time-out check returns
-# to a row every second cycle, and at the full size.
-if [ "${DORL_SIM_ONLY:-0}" != 1 ]; then
+# to a row every second cycle, and at the full size. It runs with the full size of the tracker.
+if [ "${DORL_SIM_ONLY:-0}" != 1 ] && [[ " $sizes " == *" full "* ]]; then
   for rsv_size in small full; do
     defines=""
     [ "$rsv_size" = small ] && defines="+define+DORL_FORMAL_SMALL"

@@ -164,5 +164,5 @@ At that CPU time a two-core machine would need at least 4,049 s, which is inside
 - A resend takes only a reservation whose grant has left the slice and whose generation equals bit 7 of its `txn`, so a tracker can no longer be granted again while an earlier grant into it is still in the slice (`doc/microarch.rst`, Reservations). The proof harness and the rumur retry model of this tree still match a resend with any reservation of its source and check the table per source, so `make formal` and `make model` were not rerun on this RTL, and `trk_rsv_once_small` stays listed as a known failure until the harness resends both generations.
 - Mutants (`dv/mutants/mutants.tsv`, deliberate test bugs applied to copies only): rows 23 and 34 left the table because their lines are gone, and row 42 was drawn for the stash unit in their place, so 30 rows stand. Row 42 is caught by `stash`, row 30 is waived with its reason, row 4 is proved equivalent by eqy, and row 28 is caught by `axi_turn`.
 - The rumur retry model (`dv/model/retry.m`) still refuses a retried request whenever any grant is pending, while the RTL holds retried requests off only while a pending source's port is below its limit with control queue room (`doc/interface.rst`, Retry and credit grant). The model was not rerun.
-- At one or two trackers (the formal configuration) the time-out check reads a row's arm time in the cycle in which it writes it. The age of such a read no longer counts, because the row was not yet armed when it was read, so no reservation expires before `rsv_timeout` + 1 cycles after its grant left at any tracker count. The assertion `expire_not_early` checks this in every simulation, and the reservation table's own testbench (`dv/unit/trk/tb_rsv.sv`) times 400 expiries against the window at two trackers and at 48. The 48-tracker build was never affected, because there the check returns to a row only 48 cycles after its write.
+- At one or two trackers (the formal configuration) the time-out check reads a row's arm time in the cycle in which it writes it. The age of such a read no longer counts, because the row was not yet armed when it was read, so no reservation expires before `rsv_timeout` + 1 cycles after its grant left at any tracker count. The assertion `expire_not_early` checks this in every simulation, and the reservation table's own testbench (`dv/unit/trk/tb_rsv.sv`, run by `dv/unit/trk/run.sh`) times 255 to 267 expiries per seed against the window at two trackers and at 48. Without the fix it fails at two trackers on an expiry 5 cycles after the grant left. The 48-tracker build was never affected, because there the next read of a row comes 46 cycles after its write.
 - The `ecc_words` counts come from the RTL before the tracker blocks and were not rerun, because each ring case takes about 50 minutes. `make measure` itself was not run on this RTL.
