@@ -899,7 +899,7 @@ The free count and the per-port counts used by admission and grants are register
      - new admission, grant to a source of ``p``
      - tracker of ``p`` released, reservation of ``p`` released or expired
    * - ``rsv_count_q[g]`` (reservations of key ``g``, a source and a generation)
-     - grant to the source of ``g`` with the generation of ``g``
+     - grant to the source of ``g`` with the generation of ``g``, a cycle after the decision
      - reservation of ``g`` used, released or expired
    * - ``rsv_sent_count_q[g]`` (reservations of key ``g`` whose grant has left)
      - sent event of a row of ``g``
@@ -975,17 +975,17 @@ The wake of parked misses compares every tracker's set with the set of the relea
 Reservations
 ~~~~~~~~~~~~
 
-A grant reserves the highest free unreserved tracker for its source and generation. ``dorl_trk_grant`` holds one generation bit per source (``gen_q``, 32 flops reset to 0). A grant takes the bit of its source from ``gen_q`` of the pick register's source (``grant_gen_o``) and flips that bit in the cycle of the decision. The bit goes with the grant into the control queue entry, whose ``txn`` holds the tracker number in its low ``TrkW`` bits and the generation in bit 7, and into the reservation row, which is written with the source in the cycle of the decision. An elaboration check keeps ``TrkW`` below 8, so the tracker number never reaches bit 7.
+A grant reserves the highest free unreserved tracker for its source and generation. ``dorl_trk_grant`` holds one generation bit per source (``gen_q``, 32 flops reset to 0). A grant takes the bit of its source from ``gen_q`` of the pick register's source (``grant_gen_o``). The bit flips in the cycle after the grant, from a register of the grant and its source, so the decision reaches one flop, and a grant to the same source in that cycle takes the bit already flipped. The bit goes with the grant into the control queue entry, whose ``txn`` holds the tracker number in its low ``TrkW`` bits and the generation in bit 7, and into the reservation row, which is written with the source in the cycle of the decision. An elaboration check keeps ``TrkW`` below 8, so the tracker number never reaches bit 7.
 
 A reservation belongs to the key of its source and generation (``{rsv_src_q, rsv_gen_q}``, 64 keys), and its rank counts within that key. A grant gives its row the rank of the next reservation of its key. When a reservation of a key is cleared, every reservation of that key with a higher rank drops by one for each clear below it, so rank 0 is always the oldest of the key. Grants of one source pass through one control queue and one response queue in order, so the reservations of a key whose grant has left the slice are exactly those of ranks 0 to n − 1, where n is the sent count of the key (``rsv_sent_count_q``). No grant is dropped after its decision, so the grants of a source leave the slice with alternating generations.
 
-The reservation table takes a grant in two steps, so the grant decision does not reach the enables of the 48 rows. The source and generation are written into the tracker's row in the cycle of the decision, and the key's count (``rsv_count_q``) counts the grant. In the next cycle the valid flag and the rank are written and the sent and armed flags are cleared, and the rank is ``rsv_count_q`` of the key less one and less the reservations of the key cleared in that cycle. In between, the tracker is kept out of the free vector.
+The reservation table takes a grant in two steps, so the grant decision does not reach the enables of the 48 rows. The source and generation are written into the tracker's row in the cycle of the decision. In the next cycle the valid flag and the rank are written, the sent and armed flags are cleared and the key's count (``rsv_count_q``) counts the grant. The rank is ``rsv_count_q`` of the key less the reservations of the key cleared in that cycle. In between, the tracker is kept out of the free vector.
 
 Each row holds an oldest flag (``rsv_oldest_q``), registered from the next state of the row: the row stays reserved, its next rank is 0 and its grant has left the slice (the sent flag is set or the sent event of the cycle names the row). A resend enters the tracker whose oldest flag is set, whose source equals the request's port and source, and whose generation equals bit 7 of the request's ``txn``. Every admitting block makes this compare against ``rsv_src_q`` and ``rsv_gen_q`` of all 48 rows itself (``adm_rsv_of``). One key has at most one row of rank 0, so a resend enters at most one tracker. When a resend uses rank 0 of a key in cycle ``t``, the next row of the key drops to rank 0 in the next state, and if its grant has left, its flag is set in ``t`` + 1. The flag of a row that stays reserved is formed from its rank (0, 1 or 2), the decrements of the cycle and the sent flag or event, so the rank adder is not in front of it. The row written by a grant always gets a clear flag, because its grant cannot have left the slice within a cycle of the decision.
 
 ``dorl_trk_retry`` decides whether a resend or a release finds a reservation from a registered flag per key (``has_rsv_q``), selected by the request's port, source and ``txn`` bit 7. The flag is set when the sent count of the key in the next state is not zero. The sent count goes up by the sent event of a row of the key and down by a use, a release or an expiry of the key, because only a row whose grant has left can be used, released or armed. A use counts only when ``has_rsv_q`` of the request's key is set. This holds for the key count, the sent count and the rank decrement of the rows above the used one, which takes the flag selected by the request in parallel with the row compare. A key can hold rows whose grants are all still in the slice, and a resend of that key must leave their ranks alone, or two rows of the key would reach rank 0. The key of a sent event is read from the row that the event names, and the four ports can report at most one event per key in a cycle, since a key belongs to one port. A resend that finds no reservation is refused with an error completion, and a release that finds none does nothing. Neither changes a reservation, a rank or a count.
 
-In the admission cycle a resend reads flops only: ``rsv_oldest_q``, ``rsv_src_q`` and ``rsv_gen_q`` in every admitting block and ``has_rsv_q`` in ``dorl_trk_retry``, as the admission flags table lists. The generation adds one bit to the row compare (six bits instead of five) and one level to the select of ``has_rsv_q`` (64 keys instead of 32). The sent flags, sent counts and ranks are not read in the admission cycle. The grant's generation is selected from ``gen_q`` by the pick register, so it does not depend on the grant decision, and it reaches only the control queue entry and the row write.
+In the admission cycle a resend reads flops only: ``rsv_oldest_q``, ``rsv_src_q`` and ``rsv_gen_q`` in every admitting block and ``has_rsv_q`` in ``dorl_trk_retry``, as the admission flags table lists. The generation adds one bit to the row compare (six bits instead of five) and one level to the select of ``has_rsv_q`` (64 keys instead of 32). The sent flags, sent counts and ranks are not read in the admission cycle. The source and generation of each row leave ``dorl_trk_retry`` from inverted copies that drive nothing else, as the ready vectors do, so the table's own compare, due select and arm loads are not in front of the block outputs. The grant's generation is selected from ``gen_q`` by the pick register, so it does not depend on the grant decision, and it reaches only the control queue entry and the row write.
 
 A release (``OpRelease``) carries the ``txn`` of the refused resend, because the ring ingress loads the flit's ``txn`` into the request for a release as for any request. The release therefore selects the same key and clears the same flagged row that the resend would have taken, through the same clear vector as a use.
 
@@ -997,7 +997,7 @@ A resend takes the oldest sent reservation of its key, which is the reservation 
 
 One tracker per cycle is checked in turn. The arm time of the tracker is read from the register file together with its armed flag, the age is compared in the next cycle, and a reserved, armed tracker that was already armed at its read and whose age has reached ``rsv_timeout`` expires one cycle later. It is counted in ``rsv_timeout_count_o``, so a reservation expires between ``rsv_timeout`` + 1 and ``rsv_timeout`` + 48 cycles after its grant left the slice. A row's arm time is written in the cycle in which that row is due, after its read. With three or more trackers the next read of the row comes after that write. At one or two trackers the check returns to the row every cycle or every second cycle, so its next read comes in the cycle of the write or before it and returns the previous arm time, while the row is already armed when that read reaches its due cycle. The armed flag taken at the read (``check_armed_q``) is clear for such a read, which keeps the stale age from expiring the row, and the row expires from a later read. An assertion (``expire_not_early``) compares every expiry with the full send cycle kept in simulation and checks that at least ``rsv_timeout`` + 1 cycles have passed.
 
-The sent flag is set only while the row is reserved, and a grant into the row clears both flags. A reservation that is used by its resend or released in the cycle in which it would expire is used or released and not expired, and the counters and the time-out count see exactly one clear. The used reservation is the rank 0 of the request's key, so that case is found from the request kind, its source and ``txn`` bit 7 and the key and rank of the expiring row alone. The row itself is cleared from registered flags in either case (the due row's one-hot register, its valid and armed flags and the age compare with the armed flag of the read), and only the counters and the time-out count tell a use from an expiry.
+The sent flag is set only while the row is reserved, and a grant into the row clears both flags. A reservation that is used by its resend or released in the cycle in which it would expire is used or released and not expired, and the counters and the time-out count see exactly one clear. The used reservation is the rank 0 of the request's key, so that case is found from the request kind, its source and ``txn`` bit 7 and the key and rank of the expiring row alone. The row itself is cleared from registered flags in either case (the due row's one-hot register, its valid and armed flags and the age compare with the armed flag of the read), and only the counters and the time-out count tell a use from an expiry. The due row's key and rank are selected with the one-hot register (an AND-OR over the rows). The expiry of each key and the rank decrement of each row are formed from the due row and the key's or row's own use instead of from the expiry signal, so the expiry reaches the port counters through a handful of loads rather than through a buffer tree over 64 keys and 48 rows.
 
 Assertions check that a key has at most one flagged row, that the flag equals the rank 0 test of the table together with the sent flag, that a key has a flagged row exactly when its registered flag is set, that the sent count equals the sent rows of the key, and that the sent rows of a key are its lowest ranks.
 

@@ -161,16 +161,25 @@ module dorl_trk_grant
 
   assign grant_src_o = pick_src_q;
 
-  // generation of each source's next grant
+  // The generation of each source flips a cycle after its grant, to keep the decision off the
+  // 32 flops, so a grant to the source of the previous cycle's grant takes the flipped bit.
   logic [NumSrc-1:0] gen_q;
+  logic granted_q;
+  logic [SrcIdxW-1:0] granted_src_q;
 
-  assign grant_gen_o = gen_q[pick_src_q];
+  assign grant_gen_o = gen_q[pick_src_q] ^ (granted_q && granted_src_q == pick_src_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       gen_q <= '0;
+      granted_q <= 1'b0;
+      granted_src_q <= '0;
     end else begin
-      gen_q <= gen_q ^ src_granted;
+      granted_q <= grant_o;
+      granted_src_q <= pick_src_q;
+      if (granted_q) begin
+        gen_q[granted_src_q] <= !gen_q[granted_src_q];
+      end
     end
   end
 

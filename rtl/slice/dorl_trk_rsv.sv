@@ -175,6 +175,7 @@ module dorl_trk_rsv
   // row was already armed when it was read.
   logic aged_q;
   logic check_armed_q;
+  logic [NumTrk-1:0] due_vec;
   logic expire_due;
   logic due_used;
 
@@ -186,11 +187,27 @@ module dorl_trk_rsv
   // A reservation used or released in the cycle it falls due is used, not expired. The used
   // reservation is the rank 0 of the request's key, so one compare against the due row does,
   // and the request kind stands in for use_i, whose fanout is too slow for the counters.
-  assign expire_due = aged_q && rsv_q[due_trk_q] && rsv_armed_q[due_trk_q];
-  assign due_used = use_kind_i && rsv_rank_q[due_trk_q] == '0 && row_key[due_trk_q] == req_key;
+  logic due_rank_zero;
+  logic [KeyW-1:0] due_key;
+  logic [CntW-1:0] due_rank;
+
+  // The due row's fields are selected by its one-hot register, an AND-OR that keeps the fanout
+  // of the index off the expiry.
+  always_comb begin
+    due_key  = '0;
+    due_rank = '0;
+    for (int k = 0; k < NumTrk; k++) begin
+      due_key  = due_key | (due_onehot_q[k] ? row_key[k] : '0);
+      due_rank = due_rank | (due_onehot_q[k] ? rsv_rank_q[k] : '0);
+    end
+  end
+
+  assign expire_due = |due_vec;
+  assign due_rank_zero = due_rank == '0;
+  assign due_used = use_kind_i && due_rank_zero && due_key == req_key;
   assign expire = expire_due && !due_used;
-  assign expire_key = row_key[due_trk_q];
-  assign expire_rank = rsv_rank_q[due_trk_q];
+  assign expire_key = due_key;
+  assign expire_rank = due_rank;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -214,8 +231,6 @@ module dorl_trk_rsv
 
   // A due row is cleared whether it expires or is used in that cycle, so the clear needs
   // neither the use decision nor the due row's fields, and only the counters tell the two apart.
-  logic [NumTrk-1:0] due_vec;
-
   assign due_vec = aged_q ? (due_onehot_q & rsv_q & rsv_armed_q) : '0;
   assign rsv_clear = (use_kind_i ? rsv_oldest : '0) | due_vec;
 
@@ -225,34 +240,36 @@ module dorl_trk_rsv
   assign timeout_count_next = timeout_count_q + 32'(timeout_count_q != '1);
 
   // Only a key with a sent reservation is used, so a refused resend changes no count or rank.
-  logic [KeyW-1:0] grant_key;
+  // The expiry of a key is formed from the due row and that key's own use rather than from
+  // expire, whose fanout over the keys and rows would sit in front of the port counters. A due
+  // row is sent, so its key always has a sent reservation when it falls due.
+  logic [KeyW-1:0] late_key;
+  logic [NumKeys-1:0] key_due;
   logic [NumKeys-1:0][CntW-1:0] count_next;
   logic [NumKeys-1:0][CntW-1:0] sent_next;
 
-  assign grant_key = {grant_src_i, grant_gen_i};
+  assign late_key = {grant_src_q, grant_gen_q};
 
   always_comb begin
     for (int g = 0; g < NumKeys; g++) begin
       key_used[g] = use_kind_i && has_rsv_q[g] && (req_key == KeyW'(g));
-      key_expired[g] = expire && (expire_key == KeyW'(g));
-      count_next[g] = rsv_count_q[g] + CntW'(grant_i && grant_key == KeyW'(g)) -
+      key_due[g] = expire_due && (expire_key == KeyW'(g));
+      key_expired[g] = key_due[g] && !(key_used[g] && due_rank_zero);
+      count_next[g] = rsv_count_q[g] + CntW'(grant_q && late_key == KeyW'(g)) -
           CntW'(key_used[g]) - CntW'(key_expired[g]);
       sent_next[g] = rsv_sent_count_q[g] + CntW'(key_armed[g]) - CntW'(key_used[g]) -
           CntW'(key_expired[g]);
     end
   end
 
-  // The rank of a late grant is the count of its key, which already holds it, less one and
-  // less the clears of its key in the cycle of the write.
-  logic [KeyW-1:0] late_key;
+  // A grant is counted when its row is written, a cycle after the decision, to keep the decision
+  // off the key counters. Its rank is the count of its key less the clears of the key in that
+  // cycle.
   logic [CntW-1:0] grant_rank;
   logic [1:0] grant_key_clears;
-
-  // the count less one is formed from flops, and the clears of the cycle only select
   logic [CntW-1:0] grant_base;
 
-  assign late_key = {grant_src_q, grant_gen_q};
-  assign grant_base = rsv_count_q[late_key] - CntW'(1);
+  assign grant_base = rsv_count_q[late_key];
   assign grant_key_clears = 2'(key_used[late_key]) + 2'(key_expired[late_key]);
 
   always_comb begin
@@ -274,7 +291,8 @@ module dorl_trk_rsv
   always_comb begin
     for (int k = 0; k < NumTrk; k++) begin
       dec_use[k] = use_kind_i && req_has_rsv && rsv_match[k] && rsv_rank_q[k] != '0;
-      dec_expire[k] = expire && row_key[k] == expire_key && rsv_rank_q[k] > expire_rank;
+      dec_expire[k] = expire_due && row_key[k] == expire_key && rsv_rank_q[k] > expire_rank &&
+          !(use_kind_i && due_rank_zero && rsv_match[k]);
       if (dec_use[k] && dec_expire[k]) begin
         rank_next[k] = rsv_rank_q[k] - CntW'(2);
       end else if (dec_use[k] || dec_expire[k]) begin
@@ -366,14 +384,29 @@ module dorl_trk_rsv
     end
   end
 
+  // The admitting blocks read each row's key from inverted copies that drive nothing else, so
+  // the loads of the table's own compares stay off the block outputs.
+  logic [NumTrk-1:0][SrcIdxW-1:0] rsv_src_n_q;
+  logic [NumTrk-1:0] rsv_gen_n_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsv_src_n_q <= '1;
+      rsv_gen_n_q <= '1;
+    end else if (grant_i) begin
+      rsv_src_n_q[grant_trk_i] <= ~grant_src_i;
+      rsv_gen_n_q[grant_trk_i] <= ~grant_gen_i;
+    end
+  end
+
   // The late grant's row comes from the decision's own one-hot, to keep a decode off rsv_o.
   assign rsv_o = rsv_q | grant_row_q;
 
   assign rsv_clear_o = rsv_clear;
   assign rsv_hit_o = rsv_oldest;
   assign rsv_oldest_o = rsv_oldest_q;
-  assign rsv_src_o = rsv_src_q;
-  assign rsv_gen_o = rsv_gen_q;
+  assign rsv_src_o = ~rsv_src_n_q;
+  assign rsv_gen_o = ~rsv_gen_n_q;
   assign req_has_rsv_o = req_has_rsv;
   assign expire_o = expire;
   assign expire_port_o = expire_key[KeyW-1-:PortW];
@@ -382,6 +415,7 @@ module dorl_trk_rsv
 
   // checks
   `DORL_ASSERT(oldest_unique, $onehot0(rsv_oldest))
+  `DORL_ASSERT(key_copies_match, rsv_src_o == rsv_src_q && rsv_gen_o == rsv_gen_q)
   `DORL_ASSERT(oldest_exists, |(rsv_match & rsv_sent_q) |-> |rsv_oldest)
   `DORL_ASSERT(has_rsv_is_match, req_has_rsv == |rsv_oldest)
   `DORL_ASSERT(use_has_rsv, use_i |-> req_has_rsv)
@@ -392,8 +426,11 @@ module dorl_trk_rsv
   `DORL_ASSERT(clear_is_use_or_expiry,
                $countones(rsv_clear) == 32'(use_i) + 32'(expire) && (!use_i || |(rsv_clear & rsv_oldest)))
   `DORL_ASSERT(due_onehot_matches, due_onehot_q == NumTrk'(1) << due_trk_q)
-  `DORL_ASSERT(due_vec_is_expiry, (|due_vec) == expire_due)
+  `DORL_ASSERT(due_fields_match, due_key == row_key[due_trk_q] && due_rank == rsv_rank_q[due_trk_q])
+  `DORL_ASSERT(due_vec_is_expiry,
+               expire_due == (aged_q && rsv_q[due_trk_q] && rsv_armed_q[due_trk_q]))
   `DORL_ASSERT(used_key_held, (|key_used) == use_i)
+  `DORL_ASSERT(key_expired_is_expire, key_expired == (expire ? NumKeys'(1) << expire_key : '0))
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_arm_chk
     `DORL_ASSERT(arm_into_unsent_row, arm_i[p] |-> rsv_q[arm_trk_i[p]] && !rsv_sent_q[arm_trk_i[p]])
@@ -416,7 +453,7 @@ module dorl_trk_rsv
     for (int k = 0; k < NumTrk; k++) begin
       rank_zero[k] = rsv_q[k] && rsv_sent_q[k] && rsv_rank_q[k] == '0;
       for (int g = 0; g < NumKeys; g++) begin
-        key_pop[g] = key_pop[g] + CntW'(rsv_o[k] && row_key[k] == KeyW'(g));
+        key_pop[g] = key_pop[g] + CntW'(rsv_q[k] && row_key[k] == KeyW'(g));
         key_sent_pop[g] = key_sent_pop[g] +
             CntW'(rsv_q[k] && rsv_sent_q[k] && row_key[k] == KeyW'(g));
         key_oldest[g] = key_oldest[g] + CntW'(rsv_oldest_q[k] && row_key[k] == KeyW'(g));
@@ -469,6 +506,16 @@ module dorl_trk_rsv
 
   assign expire_age = now_q - sent_full_q[due_trk_q];
 
+  // the decrement of an expiry as expire itself would give it
+  logic [NumTrk-1:0] dec_expire_plain;
+
+  always_comb begin
+    for (int k = 0; k < NumTrk; k++) begin
+      dec_expire_plain[k] = expire && row_key[k] == expire_key && rsv_rank_q[k] > expire_rank;
+    end
+  end
+
+  `DORL_ASSERT(dec_expire_is_expiry, (dec_expire & rsv_q) == (dec_expire_plain & rsv_q))
   `DORL_ASSERT(stamp_is_send_time, stamp_we |-> stamp_time == sent_full_q[due_trk_q])
   `DORL_ASSERT(expire_not_early, expire |-> expire_age > StampW'(timeout_used_q))
   `DORL_ASSERT(rsv_count_exact, rsv_count_q == key_pop)
