@@ -281,7 +281,7 @@ The architecture was reviewed before design work by working concrete cases throu
      - Grants G2 and G4 of source s with generation 0 wait in the slice while the late resend of G0 (generation 0, reservation expired) arrives. It finds no sent reservation and is refused, but a rank decrement formed from the request kind and the key compare moves G4's row to rank 0 beside G2's. Once both grants have left, the next resend of generation 0 matches two flagged rows, two trackers take one request, and the key count stays one too high.
      - data corruption
      - A use counts only when the registered flag of the request's key (``has_rsv_q``) is set, for the rank decrement of the rows above the used one, the key count and the sent count alike. The flag of the request's key is selected in parallel with the row compare.
-     - Tracker unit testbench case late (two seeds), which holds port 0's responses for 400 of every 1,000 cycles and delays a quarter of the resends past the time-out, and requires resends refused beside unsent reservations of their key (18 and 28 such cycles). Assertions ``rank_distinct`` and ``one_oldest_per_key`` in every test. The decrement without the flag, applied to a copy, fails ``rank_distinct`` in late seed 1
+     - Tracker unit testbench case late (two seeds), which holds port 0's responses for 400 of every 1,000 cycles and delays a quarter of the resends past the time-out, and requires resends refused beside unsent reservations of their key (18 to 28 such cycles per run at both sizes). Assertions ``rank_distinct`` and ``one_oldest_per_key`` in every test. The decrement without the flag, applied to a copy, fails ``rank_distinct`` in late seed 1
    * - 55
      - The count task of the tracker proofs checks the table per source: the oldest flag against rank 0 alone, distinct ranks per source, per-source counts and the per-source held flags. With ranks, counts and flags per source and generation, and the flag waiting for the grant to leave, its first grant already breaks the flag check, and the harness no longer elaborates without the held flags.
      - missed check

@@ -153,7 +153,7 @@ At that CPU time a two-core machine would need at least 4,049 s, which is inside
 
 ## Known issues
 
-- Timing at 575 MHz misses its 150 ps margin on both builds at the pnr size and fails in the slice alone at the full size. The whole ring design at the pnr size (`bash syn/synth.sh pnr`, commit a5c97d8) has 135.7 ps at one endpoint, from the reservation table's expiry row register into a port count flag of `dorl_trk_count`, and the whole axi design 136.0 ps, from a control queue count into the next free register of `dorl_trk_retry`. The slice alone at the full size (`bash syn/synth.sh full dorl_slice`, commit a5c97d8) fails by 31.6 ps on 10 endpoints from `req_i` into the next free register of `dorl_trk_retry`, under the input budget of the constraint file, where commit 2af8bbb had 39.8 ps on the same path, so a resend's use of its reservation must come off the path of the next free search. The output ports of a unit timed alone miss the margin where they are driven straight from a register file macro (about 80 ps against the 300 ps flop-side budget), because the macro's clock-to-output is 218 ps. The admission from registered flags is the first attempt at these paths.
+- Timing at 575 MHz misses its 150 ps margin on both builds at the pnr size and fails in the slice alone at the full size. The whole ring design at the pnr size (`bash syn/synth.sh pnr`, commit a5c97d8) has 135.7 ps at one endpoint, from the reservation table's expiry row register into a port count flag of `dorl_trk_count`, and the whole axi design 136.0 ps, from a control queue count into the next free register of `dorl_trk_retry`. The slice alone at the full size (`bash syn/synth.sh full dorl_slice`, commit a5c97d8) fails by 31.6 ps on 10 endpoints from `req_i` into the next free register of `dorl_trk_retry`, under the input budget of the constraint file, where commit 2af8bbb had 39.8 ps on the same path, so a resend's use of its reservation must come off the path of the next free search. The output ports of a unit timed alone miss the margin where they are driven straight from a register file macro (about 80 ps against the 300 ps flop-side budget), because the macro's clock-to-output is 218 ps. The admission from registered flags is the first attempt at these paths. The retry block alone with the grant generation (`bash syn/synth.sh pnr dorl_trk_retry`, commit 22341d5) has 9.8 ps at the next free register, from `req_op_i` through the grant decision into the search, and 31 endpoints below 150 ps, all of them next free registers, where commit 8bdb150 gave 72.7 ps and 10 such endpoints in the same run. Its reservation table, grant, control queue and counter units and its output ports have at least 158.8 ps.
 - Layout: `dorl_evict` misses hold at BC by 0.2 ps (commit 9f89746), the run of `dorl_rspq` was stopped in detailed routing, the detailed routing of `dorl_ingress_ring_port` has not finished, and the other blocks except `dorl_stash`, `dorl_ras`, `dorl_notice_arb`, `dorl_mem` and `dorl_cfg` have not been through the flow on this RTL (`doc/implementation.rst`, Layout). `make gl_check` was not run on the present RTL.
 - The whole-design cell count at the pnr size rose to 396,297 (ring build, commit a5c97d8), of which the ring ingress has 122,422 since its request FIFOs moved from macros into flops (6 × 656 bits per port). The cell budgets of the area revision stay missed and are not worked on for their own sake (`doc/implementation.rst`).
 - Yosys maps each module with ABC on its own, so a path that crosses several modules of a unit can come out more than 100 ps apart in a run of the unit and in the whole design (142 ps on the axi port's offer path on commit 9f89746). A unit's own figure is therefore only a guide, and the whole-design runs of `make synth` and `make synth-pnr` decide.
