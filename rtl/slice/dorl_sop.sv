@@ -304,8 +304,10 @@ module dorl_sop
 
   // Slot tag requests. The request is registered whole, so that the tag pipeline sees a flop on
   // every bit, and a slot keeps its fields while it waits for the result.
+  // A way stream goes ahead of the scans and updates of other slots, because a sweep keeps the
+  // other slots scanning empty sets and each scan would otherwise stretch the stream's hold.
   assign tp_load   = req_empty_q || sop_req_ready_i;
-  assign tp_pick   = tp_load ? first_slot(tp_want) : '0;
+  assign tp_pick   = tp_load ? first_slot((stream_want != '0) ? stream_want : tp_want) : '0;
 
   always_comb begin
     req_next = '0;
@@ -717,6 +719,7 @@ module dorl_sop
   `DORL_ASSERT(req_empty_copy, req_empty_q == !sop_req_valid_o)
   `DORL_ASSERT(set_copy, sop_set_o == set_q)
   `DORL_ASSERT(update_after_stream, (update_early & tp_pick) == '0)
+  `DORL_ASSERT(stream_ahead, tp_load && stream_want != '0 |-> (tp_pick & stream_want) != '0)
   `DORL_ASSERT(in_stable, in_valid_q && !open_free |=> in_valid_q && $stable(in_step_q))
   `DORL_ASSERT_KNOWN(req_valid_known, sop_req_valid_o)
   `DORL_ASSERT_KNOWN(done_valid_known, step_done_valid_o)
