@@ -358,7 +358,7 @@ module dorl_sop
 
   // A stream op takes its queue entry when it is picked. Slot requests keep their order through
   // both request registers, so each stream result belongs to the oldest entry still waiting.
-  assign queue_alloc = (tp_pick & stream_want) != '0;
+  assign queue_alloc = tp_load && (stream_want != '0);
   assign alloc_slot  = slot_index(tp_pick);
   assign alloc_way   = way_index(first_way(ways_q[alloc_slot]));
   assign queue_rsp   = (rsp_hit_q & ~tp_wait) != '0;
