@@ -1,7 +1,7 @@
 Dorab-LLC design review
 =======================
 
-The architecture was reviewed before design work by working concrete cases through it step by step: requests that meet on the same state, full queues, errors and resets in mid-operation, and a recount of its budgets. Each row below is a fault shown with a failing case, together with the fix that the design now carries and the test or run that covers it. Rows 14 to 19 came from a second pass over the revised plan. Tests are the named cases of ``dv/tests/tests.txt``, run by ``make test``, and the models run by ``make model``. Row 20 was found by the slice pipeline model. Rows 21 to 25 came from the review of the area, timing and layout revision, rows 26 to 30 from the review of the revised tracker and datapath structure written before it was built, rows 31 and 32 from the review of the pipelined set step, rows 35 to 37 from the review of the registered-boundary revision before it was built, rows 38 to 41 from a review of the boundaries as built, row 42 from the tracker proofs, rows 43 to 46 from the review of the pipelined maintenance step written before it was built, rows 47 to 49 from the review of the admission and ring ingress revision, and rows 50 to 53 from the review of the admission manual text written before it was built.
+The architecture was reviewed before design work by working concrete cases through it step by step: requests that meet on the same state, full queues, errors and resets in mid-operation, and a recount of its budgets. Each row below is a fault shown with a failing case, together with the fix that the design now carries and the test or run that covers it. Rows 14 to 19 came from a second pass over the revised plan. Tests are the named cases of ``dv/tests/tests.txt``, run by ``make test``, and the models run by ``make model``. Row 20 was found by the slice pipeline model. Rows 21 to 25 came from the review of the area, timing and layout revision, rows 26 to 30 from the review of the revised tracker and datapath structure written before it was built, rows 31 and 32 from the review of the pipelined set step, rows 35 to 37 from the review of the registered-boundary revision before it was built, rows 38 to 41 from a review of the boundaries as built, row 42 from the tracker proofs, rows 43 to 46 from the review of the pipelined maintenance step written before it was built, rows 47 to 49 from the review of the admission and ring ingress revision, and rows 50 to 53 from the review of the admission manual text written before it was built. Row 73 was found by a top-level case that times a maintenance step alone.
 
 .. list-table::
    :header-rows: 1
@@ -277,3 +277,8 @@ The architecture was reviewed before design work by working concrete cases throu
      - wrong statement
      - Both places use the names of Admission, counters and grants.
      - Review of the manual
+   * - 73
+     - A partition clean covers one full set of one slice (4 dirty and 12 clean lines) and nothing else. The other three slots sweep the empty sets that follow, and their scans take the tag request register between the ``TpSetWay`` ops of the full set. A read of the set admitted just after the step opens waits 65 cycles beyond its unloaded latency, above the 32 + 2 × 16 cycles that a step alone may hold its set.
+     - missed target (set hold)
+     - The stream ops of a slot go into the tag request register ahead of the scans and updates of other slots, so scans wait for the streams of the slice. The same read waits 57 cycles beyond its unloaded latency.
+     - Top-level case maint_step_alone (both builds), maint_step_hold for the sweep time that the priority adds (129 of 160 cycles), assertion ``stream_ahead`` of ``dorl_sop`` in every test

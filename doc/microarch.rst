@@ -444,6 +444,8 @@ A clean keeps its lines valid, so its read is a ``DoRdKeep``, which writes the w
 
 The ``TpSetWay`` ops of a step are pipelined. The slot sends them lowest way first, one each time the tag request register takes a request, without waiting for the results, as long as the way queue has room. The tag pipeline accepts the ops of one set every second cycle as a chain (Tag pipeline, Chained set-way ops), so a stream of 16 ways enters T0 in 32 cycles. Each op is written to the way queue (``dorl_sop_queue``) when it is picked, and its result fills the queue entry when it arrives.
 
+The ops of a stream go into the tag request register ahead of the scans and ``TpUpdate`` ops of other slots, and of two streams the lower slot goes first. During a sweep the slots behind a full set keep opening steps on the empty sets that follow, and a scan that takes the register between two ops of the stream delays every later op. With scans and stream ops at equal priority, those scans delayed the last op of a full set's stream by 8 cycles, so a partition clean whose only covered lines were one full set with four dirty lines added 65 cycles to a read of that set (``maint_step_alone``, ring build), above the 32 + 2 × 16 cycles that the interface manual allows a step alone (Maintenance operations). The dirty lines matter because the read of the last one and its data event end the step after its last result, while a clean line leaves the way queue at once. With streams first the same read waits 57 cycles. A scan waits for the streams of its slice instead, which lengthens only a step that shares the slice with a step that has covered lines, and four full sets swept together add 129 cycles to a sweep where they added 90.
+
 .. list-table:: Way queue entry
    :header-rows: 1
 
@@ -562,7 +564,7 @@ Step sources and slots
 
 The correctable-error table is held in flops with an age matrix for the replacement order. A corrected word is registered and applied in the next cycle, so the two words of one line update the table in consecutive cycles. An entry that reaches the threshold is marked retired with a pending flag, and the lowest pending entry is offered to the step register. ``SregRetireCount`` counts when the retirement step reports finished.
 
-``dorl_sop`` opens a step when a slot is free and no slot that is not idle holds the step's set, and takes the lowest free slot. Steps enter through a one-entry input register whose ready (``in_ready_q``) is a flop, high while the register is empty. A step that arrives at an empty register and can open does so in its arrival cycle. Otherwise it is kept and opens from the register, and the ready stays low until then. The active flags (``sop_active_o``) are registered from the open and finish decisions, which is the decode of the next phase, so they rise with the open event and cost no cycle. Tag results and data events are registered together with the slot they belong to before a slot acts on them. The tag request, data op, marker release and finish report are each given to the lowest slot that wants them. Every slot forms its tag request and its data op from its own fields in parallel, and the pick selects one of each into a register that holds the whole ``tp_req_t`` or ``data_op_t``. A scrub slot keeps its fields while it waits for its tag result. The victim read and the marker release of a maintenance or retirement slot are formed from the oldest entry of the way queue. The data op register is split into ``dorl_sop_dop`` together with the kept scan row, and the marker releases into ``dorl_sop_rel``. The scrub walker has at most one step outstanding, so one kept row serves every scrub step, which an assertion checks.
+``dorl_sop`` opens a step when a slot is free and no slot that is not idle holds the step's set, and takes the lowest free slot. Steps enter through a one-entry input register whose ready (``in_ready_q``) is a flop, high while the register is empty. A step that arrives at an empty register and can open does so in its arrival cycle. Otherwise it is kept and opens from the register, and the ready stays low until then. The active flags (``sop_active_o``) are registered from the open and finish decisions, which is the decode of the next phase, so they rise with the open event and cost no cycle. Tag results and data events are registered together with the slot they belong to before a slot acts on them. The data op, marker release and finish report are each given to the lowest slot that wants them, and the tag request to the lowest slot with a stream op or, when no slot has one, to the lowest slot that wants a request. Every slot forms its tag request and its data op from its own fields in parallel, and the pick selects one of each into a register that holds the whole ``tp_req_t`` or ``data_op_t``. A scrub slot keeps its fields while it waits for its tag result. The victim read and the marker release of a maintenance or retirement slot are formed from the oldest entry of the way queue. The data op register is split into ``dorl_sop_dop`` together with the kept scan row, and the marker releases into ``dorl_sop_rel``. The scrub walker has at most one step outstanding, so one kept row serves every scrub step, which an assertion checks.
 
 .. list-table:: Slot phases
    :header-rows: 1

@@ -83,11 +83,11 @@ Measured on both builds with seed 1 by the measurement cases (`latency`, `bandwi
 | injected 3-bit data errors at 1e-3 per word over 12,000 cycles (`correction_3bit`) | all detected | 29 words injected, 16 uncorrectable reads counted, none counted corrected or returned as good data | 22 words injected, 12 uncorrectable reads counted, none counted corrected or returned as good data |
 | words injected at 1e-3 per word written over 600,000 (ring 1-bit), 700,000 (ring 2- and 3-bit) and 450,000 (axi) cycles of random traffic, then read back (`ecc_words_1bit`, `_2bit`, `_3bit`) | at least 1,000 of each weight across both builds, all 1- and 2-bit words corrected, all 3-bit words detected | 858, 950 and 960 words; none left uncorrected, no 3-bit word counted corrected, 1,267 uncorrectable words counted in 566 poisoned lines | 496, 466 and 466 words; none left uncorrected, no 3-bit word counted corrected, 609 uncorrectable words counted in 315 poisoned lines |
 | added wait of a read of a full 16-way set under patrol scrub (`hot_set_sweep`) | 64 cycles or less | 57 cycles (105 with scrub, 48 without) | 56 cycles (105 with scrub, 49 without) |
-| cycles added to a partition clean by four neighbouring full 16-way sets of one slice (`maint_step_hold`) | 160 cycles or less (32 + 2 × 64) | 90 cycles | 90 cycles |
-| added wait of a read of those sets during the cleans (`maint_step_hold`) | 416 cycles or less (160 and 4 for each covered line) | 130 cycles (173 with cleans, 43 without) | 130 cycles (174 with cleans, 44 without) |
-| added wait of a read of one full 16-way set (4 dirty and 12 clean lines) during a partition clean that covers only that set (`maint_step_alone`) | 64 cycles or less (32 + 2 × 16) | 65 cycles (79 with the clean, 14 without) | 64 cycles (78 with the clean, 14 without) |
+| cycles added to a partition clean by four neighbouring full 16-way sets of one slice (`maint_step_hold`) | 160 cycles or less (32 + 2 × 64) | 129 cycles | 129 cycles |
+| added wait of a read of those sets during the cleans (`maint_step_hold`) | 416 cycles or less (160 and 4 for each covered line) | 118 cycles (161 with cleans, 43 without) | 132 cycles (175 with cleans, 43 without) |
+| added wait of a read of one full 16-way set (4 dirty and 12 clean lines) during a partition clean that covers only that set (`maint_step_alone`) | 64 cycles or less (32 + 2 × 16) | 57 cycles (71 with the clean, 14 without) | 57 cycles (71 with the clean, 14 without) |
 
-The rows above come from the `.ci/run` of commit a5c97d8, except the `ecc_words` counts, which come from the RTL before the tracker blocks, and the `maint_step_alone` row, which comes from `dv/tests/run_tests.sh VARIANT 1 maint_step_alone` on RTL commit d12d072. A read of a poisoned line no longer counts its uncorrectable word again, so `correction_3bit` counts fewer uncorrectable reads than on earlier RTL. The `ecc_words` cases were started on that commit and stopped before they finished, so their counts are still those of the earlier RTL. Together the two builds injected 1,354, 1,416 and 1,426 words of weight 1, 2 and 3 in those earlier runs.
+The rows above come from the `.ci/run` of commit a5c97d8, except the `ecc_words` counts, which come from the RTL before the tracker blocks, and the `hot_set_sweep`, `maint_step_hold` and `maint_step_alone` rows, which come from `dv/tests/run_tests.sh VARIANT 1 CASE` on RTL commit b488035, where the way streams of a slice go ahead of the scans of other steps (`doc/microarch.rst`, Maintenance and retirement stream). A read of a poisoned line no longer counts its uncorrectable word again, so `correction_3bit` counts fewer uncorrectable reads than on earlier RTL. The `ecc_words` cases were started on that commit and stopped before they finished, so their counts are still those of the earlier RTL. Together the two builds injected 1,354, 1,416 and 1,426 words of weight 1, 2 and 3 in those earlier runs.
 
 Synthesis of each unit alone (`bash syn/synth.sh SIZE MODULE`, Yosys with OpenSTA at the WC corner, no wire parasitics) at 575 MHz has no failing endpoint in any layout block. Cells are those of the unit in `make synth-pnr` on commit 1e005f6. The slack inside a unit is that of its paths between its own flops and macros, measured on each unit's change before it was merged into that commit (`dorl_mem` on commit be82518, whose RTL it shares, and `dorl_trk_req` on commit fbad85c). Every unit keeps the 150 ps margin inside. The worst path of `dorl_trk_req` at the full size runs from the request input, on the flop side of its boundary, straight into the write data of its payload RAMs. `dorl_hash` and `dorl_ingress_axi_port` were timed alone at the full size on commit 3fe47db. Their worst slack is at output ports driven from a flop (173.7 ps at `slice_rsp_ready_o` and 157.3 ps at `rvalid_o`), and inside they keep 455.2 ps (the request crossbar's slice register) and 264.8 ps (the initialization flag from its input). At the full size `dorl_hash` has 78,683 cells and `dorl_ingress_axi_port` 25,475 cells and 14 macros. The full size of `dorl_ingress_ring` was not run on this RTL.
 
@@ -103,7 +103,7 @@ Synthesis of each unit alone (`bash syn/synth.sh SIZE MODULE`, Yosys with OpenST
 | `dorl_rspq` | 25,100 | 229.6 / 229.6 ps |
 | `dorl_evict` | 20,094 | 229.6 / 229.6 ps |
 | `dorl_lbuf` | 12,025 | 182.3 / 182.3 ps |
-| `dorl_sop` | 8,625 | 834.2 / 541.6 ps |
+| `dorl_sop` | 8,625 | 479.9 (commit b488035) / 541.6 ps |
 | `dorl_ras` | 6,399 | 184.5 / 184.7 ps |
 | `dorl_mem` | 2,684 | 279.6 / 279.6 ps |
 | `dorl_stash` | 584 | 214.8 / 214.8 ps |
@@ -161,7 +161,7 @@ At that CPU time a two-core machine would need at least 4,049 s, which is inside
 - Formal proofs (`make formal`): the ring credit properties and the tracker count invariants are proved. At two trackers a full round of retry, grant, resend, fill and answer was covered on commit 118dffa, ending in cycle 30 and taking 22 cycles from its retry. With the grant rule of commit e3ef0cb the round ends about three cycles later and its answer is not reached within depth 31, so `trk_cover_round` is a listed known failure. No tracker task is bounded at two rounds (about 60 cycles). The ordering tasks reach 28 to 34 cycles with no retry in their environment, and the tasks with retries, the set order among them, reach 18 to 28 cycles, inside the first round. `abc pdr` closed none of `trk_order_line_write` (in 600 s at four trackers and in five minutes at two), `trk_alloc_once` or `trk_port_count` (in ten minutes at two trackers) (`doc/implementation.rst`, Formal proofs).
 - The rumur models finish within five minutes only after cuts: the two-port pipeline checks run with three requests, which leaves out a later request of the running port behind the stalled one (`doc/models.rst`).
 - The miss-stream memory bandwidth is below the 32 B/cycle per slice of the memory port. A fill or tag update reads the tag row before writing it, so a miss takes four tag-RAM slots instead of three, and the memory port checks a read's line one cycle before it decides it. On the axi build the four 32-byte subordinate ports shared by eight slices bound the figure at 16 B/cycle per slice.
-- A maintenance set step with N covered lines holds its set for at most 32 + 2 × N cycles (64 for a full set) only while it is the only step of its slice with covered lines. Steps that stream together share one marker release and one line read every two cycles, so four full sets swept together are held for up to 160 cycles (`doc/interface.rst`, Maintenance operations). `maint_step_hold` times four full sets swept together, and `maint_step_alone` times a step alone on one full set with four dirty lines. At seed 97 a read of that set on the ring build waits 65 cycles beyond its unloaded latency, one above the 64 cycles of a step alone, so the case is a listed known failure, and the axi build reaches the bound exactly. Seeds 98 and 99, which place the dirty lines in other ways, give 51 to 54 cycles on the two builds, and with all 16 lines clean the ring build gave at most 59 cycles at seed 97 over 16 read phases. The specification lets a write-back that waits for a free write buffer entry add that wait but does not give the number of entries, so it does not settle whether four write-backs from an idle slice may wait.
+- A maintenance set step with N covered lines holds its set for at most 32 + 2 × N cycles (64 for a full set) only while it is the only step of its slice with covered lines. Steps that stream together share one marker release and one line read every two cycles, so four full sets swept together are held for up to 160 cycles (`doc/interface.rst`, Maintenance operations). The way streams of a slice go ahead of the scans of other steps, so a scan waits until the streams have sent their ops. Four full sets swept together therefore add 129 cycles to a partition clean (`maint_step_hold`), 31 cycles inside the bound, where equal priority gave 90. A step alone on one full set with four dirty lines adds 57 cycles to a read of its set (`maint_step_alone`), where equal priority gave 65, one above its bound. The specification lets a write-back that waits for a free write buffer entry add that wait but does not give the number of entries. A slice holds 32 (`VbEntries`), so four write-backs of an otherwise idle slice never wait.
 - A resend can take a later reservation of its source whose grant has not yet left the slice, when the source's earlier reservation expired while the resend was on its way. If that tracker is granted again before the first grant leaves, the new reservation is armed early. A generation bit in a spare `txn` bit of the grant would close it. The proof task `trk_rsv_once_small` reaches this case in cycle 25 at two trackers, where the reservation table expires a reservation early (`doc/implementation.rst`, Formal proofs).
 - Mutants (`dv/mutants/mutants.tsv`, deliberate test bugs applied to copies only): rows 23 and 34 left the table because their lines are gone, and row 42 was drawn for the stash unit in their place, so 30 rows stand. Row 42 is caught by `stash`, row 30 is waived with its reason, row 4 is proved equivalent by eqy, and row 28 is caught by `axi_turn`.
 - The rumur retry model (`dv/model/retry.m`) still refuses a retried request whenever any grant is pending, while the RTL holds retried requests off only while a pending source's port is below its limit with control queue room (`doc/interface.rst`, Retry and credit grant). The model was not rerun.
