@@ -208,8 +208,10 @@ module dorl_trk_formal
   logic [TxnSlotW-1:0] next_txn_q;
 
   // reservations held by each port (one source per port)
+  localparam int unsigned HeldSlots = 2;
   logic [NumPorts-1:0][CountW-1:0] pending_q;
   logic [NumPorts-1:0][CountW-1:0] rsv_q;
+  logic [NumPorts-1:0][HeldSlots-1:0] held_gen_q;
   logic [NumPorts-1:0][AgeW-1:0] grant_wait_q;
   logic [CountW-1:0] rsv_total;
 
@@ -278,6 +280,10 @@ module dorl_trk_formal
         xreg_q.poison <= poison_i[pick_port];
         xreg_q.port <= pick_port;
         xreg_q.txn <= TxnW'(next_txn_q);
+        // a resend returns the generation of the oldest grant its port holds
+        if (admit_i[pick_port] == AdmitReserved) begin
+          xreg_q.txn[TxnW-1] <= held_gen_q[pick_port][resend_sent[pick_port]];
+        end
         next_txn_q <= next_txn_q + 1'b1;
       end
     end
@@ -774,7 +780,12 @@ module dorl_trk_formal
 
   logic [NumPorts-1:0][GrantSlots-1:0] gq_valid_q;
   trk_id_t [NumPorts-1:0][GrantSlots-1:0] gq_trk_q;
+  logic [NumPorts-1:0][GrantSlots-1:0] gq_gen_q;
   logic [NumPorts-1:0][GrantSlots-1:0][CountW-1:0] gq_ahead_q;
+
+  // The generation is counted here from the order of the grants, as the source sees it on the
+  // link, and not read from the slice's internal response.
+  logic [NumPorts-1:0] grant_gen_q;
 
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
@@ -787,19 +798,24 @@ module dorl_trk_formal
     if (!rst_ni) begin
       gq_valid_q <= '0;
       gq_trk_q <= '0;
+      gq_gen_q <= '0;
       gq_ahead_q <= '0;
+      grant_gen_q <= '0;
     end else begin
       for (int p = 0; p < NumPorts; p++) begin
         logic [GrantSlots-1:0] valid;
         trk_id_t [GrantSlots-1:0] trk;
+        logic [GrantSlots-1:0] gen;
         logic [GrantSlots-1:0][CountW-1:0] ahead;
         valid = gq_valid_q[p];
         trk = gq_trk_q[p];
+        gen = gq_gen_q[p];
         ahead = gq_ahead_q[p];
         if (grant_sent[p]) begin
           for (int g = 0; g + 1 < GrantSlots; g++) begin
             valid[g] = valid[g+1];
             trk[g] = trk[g+1];
+            gen[g] = gen[g+1];
             ahead[g] = ahead[g+1];
           end
           valid[GrantSlots-1] = 1'b0;
@@ -812,12 +828,15 @@ module dorl_trk_formal
             if (!valid[g] && (g == 0 || valid[g-1])) begin
               valid[g] = 1'b1;
               trk[g] = trk_id_t'(crsp.txn);
+              gen[g] = grant_gen_q[p];
               ahead[g] = rspq_q[p] - CountW'(rsp_free[p]);
             end
           end
+          grant_gen_q[p] <= !grant_gen_q[p];
         end
         gq_valid_q[p] <= valid;
         gq_trk_q[p] <= trk;
+        gq_gen_q[p] <= gen;
         gq_ahead_q[p] <= ahead;
       end
     end
@@ -852,23 +871,39 @@ module dorl_trk_formal
     end
   end
 
+  // expiry is not told per source, so it is taken from the first port that holds one
+  logic [NumPorts-1:0] rsv_used;
+  logic [NumPorts-1:0] rsv_expired;
+  always_comb begin
+    logic found;
+    found = 1'b0;
+    for (int p = 0; p < NumPorts; p++) begin
+      rsv_used[p] = adm_reserved && req.port == PortW'(p);
+      rsv_expired[p] = rsv_timeout && !found && rsv_q[p] > CountW'(rsv_used[p]);
+      found = found || rsv_expired[p];
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending_q <= '0;
       rsv_q <= '0;
+      held_gen_q <= '0;
       grant_wait_q <= '0;
     end else begin
       for (int p = 0; p < NumPorts; p++) begin
+        logic [HeldSlots-1:0] gens;
+        logic [CountW-1:0] kept;
+        gens = held_gen_q[p];
+        if (rsv_used[p]) gens = gens >> 1;
+        if (rsv_expired[p]) gens = gens >> 1;
+        kept = rsv_q[p] - CountW'(rsv_used[p]) - CountW'(rsv_expired[p]);
+        if (grant_sent[p] && kept < CountW'(HeldSlots)) gens[kept] = gq_gen_q[p][0];
+        held_gen_q[p] <= gens;
+        rsv_q[p] <= kept + CountW'(grant_sent[p]);
         pending_q[p] <= pending_q[p] + CountW'(crsp_retry && crsp.port == PortW'(p))
             - CountW'(crsp_grant && crsp.port == PortW'(p));
-        rsv_q[p] <= rsv_q[p] + CountW'(grant_sent[p])
-            - CountW'(adm_reserved && req.port == PortW'(p));
         grant_wait_q[p] <= (pending_q[p] != '0 && port_room[p]) ? grant_wait_q[p] + 1'b1 : '0;
-      end
-      // expiry is not told per source, so it is taken from the first port that holds one
-      if (rsv_timeout) begin
-        if (rsv_q[0] != '0 && !(adm_reserved && req.port == '0)) rsv_q[0] <= rsv_q[0] - 1'b1;
-        else rsv_q[1] <= rsv_q[1] - 1'b1;
       end
     end
   end
@@ -964,9 +999,9 @@ module dorl_trk_formal
   end
 
   // Every ready stays high, every response leaves at once, every lookup that misses allocates
-  // and only resends are sent after the first few cycles. This keeps the fastest rounds and
-  // leaves the cover search few choices.
-  localparam int unsigned RoundSends = 8;
+  // and only port 0 sends, reads only, and only resends after the first few cycles. This keeps
+  // the fastest rounds and leaves the cover search few choices.
+  localparam int unsigned RoundSends = 3;
   always_comb begin
     if (rst_ni) begin
       assume (tp_ready_i && dop_ready_i && hop_ready_i && mreq_ready_i && nreq_ready_i);
@@ -977,6 +1012,8 @@ module dorl_trk_formal
       assume (tp_alloc_i);
       assume (!fevt_fail_i);
       for (int p = 0; p < NumPorts; p++) begin
+        if (p != 0) assume (!want_i[p]);
+        assume (op_i[p] == OpRead && !poison_i[p]);
         if (cycle_q >= AgeW'(RoundSends)) assume (!want_i[p] || admit_i[p] == AdmitReserved);
       end
     end

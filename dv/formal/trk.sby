@@ -1,7 +1,7 @@
 [tasks]
 cover_events covers depth18
 cover_fill covers depth19
-cover_round covers depth31
+cover_round covers depth36
 order_line_write proofs depth34
 order_line_read proofs depth34
 order_set proofs depth32
@@ -26,9 +26,9 @@ depth19: depth 19
 depth24: depth 24
 depth25: depth 25
 depth28: depth 28
-depth31: depth 31
 depth32: depth 32
 depth34: depth 34
+depth36: depth 36
 depth40: depth 40
 depth48: depth 48
 timeout 1200
