@@ -970,37 +970,10 @@ module dorl_trk_formal
   end
 `endif
 
-`ifdef COVER_ROUND
-  // the steps of a round of retry, grant, resend, fill and answer
-  logic [NumTrk-1:0] resend_q;
-  logic [NumTrk-1:0] alloc_q;
-  logic [NumTrk-1:0] filled_q;
-  logic retry_seen_q;
-  logic round_end;
-
-  assign round_end = (freed & resend_q & filled_q) != '0;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      resend_q <= '0;
-      alloc_q <= '0;
-      filled_q <= '0;
-      retry_seen_q <= 1'b0;
-    end else begin
-      if (decide && tp_rsp.result == TpMissAlloc) alloc_q[decide_trk] <= 1'b1;
-      if (fevt_valid && fevt.status == FillOk && alloc_q[fevt.trk]) filled_q[fevt.trk] <= 1'b1;
-      if (adm_valid) begin
-        resend_q[adm_trk] <= adm_reserved && retry_seen_q;
-        alloc_q[adm_trk]  <= 1'b0;
-        filled_q[adm_trk] <= 1'b0;
-      end
-      if (crsp_retry) retry_seen_q <= 1'b1;
-    end
-  end
-
+`ifdef ROUND_ENV
   // Every ready stays high, every response leaves at once, every lookup that misses allocates
-  // and only port 0 sends, reads only, and only resends after the first few cycles. This keeps
-  // the fastest rounds and leaves the cover search few choices.
+  // and only resends are sent after the first few cycles. This keeps the fastest rounds and
+  // leaves the search few choices.
   localparam int unsigned RoundSends = 3;
   always_comb begin
     if (rst_ni) begin
@@ -1012,18 +985,62 @@ module dorl_trk_formal
       assume (tp_alloc_i);
       assume (!fevt_fail_i);
       for (int p = 0; p < NumPorts; p++) begin
+        if (cycle_q >= AgeW'(RoundSends)) assume (!want_i[p] || admit_i[p] == AdmitReserved);
+      end
+    end
+  end
+`endif
+
+`ifdef COVER_ROUND
+  // the steps of a round of retry, grant, resend, fill and answer
+  logic [NumTrk-1:0] resend_q;
+  logic [NumTrk-1:0] alloc_q;
+  logic [NumTrk-1:0] filled_q;
+  logic retry_seen_q;
+  logic round_end;
+  logic round_done_q;
+
+  assign round_end = (freed & resend_q & filled_q) != '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resend_q <= '0;
+      alloc_q <= '0;
+      filled_q <= '0;
+      retry_seen_q <= 1'b0;
+      round_done_q <= 1'b0;
+    end else begin
+      if (decide && tp_rsp.result == TpMissAlloc) alloc_q[decide_trk] <= 1'b1;
+      if (fevt_valid && fevt.status == FillOk && alloc_q[fevt.trk]) filled_q[fevt.trk] <= 1'b1;
+      if (adm_valid) begin
+        resend_q[adm_trk] <= adm_reserved && retry_seen_q;
+        alloc_q[adm_trk]  <= 1'b0;
+        filled_q[adm_trk] <= 1'b0;
+      end
+      if (crsp_retry) retry_seen_q <= 1'b1;
+      if (round_end) round_done_q <= 1'b1;
+    end
+  end
+
+  // reads from port 0 only
+  always_comb begin
+    if (rst_ni) begin
+      for (int p = 0; p < NumPorts; p++) begin
         if (p != 0) assume (!want_i[p]);
         assume (op_i[p] == OpRead && !poison_i[p]);
-        if (cycle_q >= AgeW'(RoundSends)) assume (!want_i[p] || admit_i[p] == AdmitReserved);
       end
     end
   end
 
   always_comb begin
     if (rst_ni) begin
+`ifdef TWO_ROUNDS
+      cover (round_end && round_done_q);
+`else
       cover (crsp_grant && retry_seen_q);
       cover (adm_reserved && retry_seen_q);
       cover (round_end);
+`endif
     end
   end
 `endif

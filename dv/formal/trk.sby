@@ -41,7 +41,7 @@ invariants: smtbmc yices
 [script]
 cover_events: read_slang -DDORL_FORMAL -DDORL_FORMAL_SMALL -DCOVER_EVENTS -DWITH_SOP -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
 cover_fill: read_slang -DDORL_FORMAL -DDORL_FORMAL_SMALL -DCOVER_FILL -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
-cover_round: read_slang -DDORL_FORMAL -DDORL_FORMAL_SMALL -DCOVER_ROUND -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
+cover_round: read_slang -DDORL_FORMAL -DDORL_FORMAL_SMALL -DCOVER_ROUND -DROUND_ENV -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
 order_line_write: read_slang -DDORL_FORMAL -DDORL_FORMAL_SMALL -DCHECK_ORDER_LINE_WRITE -DWAIT_ONLY -DONE_SET -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
 order_line_read: read_slang -DDORL_FORMAL -DDORL_FORMAL_SMALL -DCHECK_ORDER_LINE_READ -DWAIT_ONLY -DONE_SET -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
 order_set: read_slang -DDORL_FORMAL -DDORL_FORMAL_SMALL -DCHECK_ORDER_SET -DWAIT_ONLY -DONE_SET -DWITH_SOP -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
