@@ -1050,12 +1050,17 @@ module dorl_trk_formal
   // reached by name, all in this one place.
   localparam int unsigned CntW = TrkW + 1;
   localparam int unsigned SrcIdxW = PortW + SrcW;
+  localparam int unsigned KeyW = SrcIdxW + 1;
+  localparam int unsigned NumKeys = 2 * NumSrc;
   logic [NumTrk-1:0] trk_active;
   logic [NumTrk-1:0][PortW-1:0] trk_port;
   logic [NumTrk-1:0] trk_reserved;
   logic [NumTrk-1:0][SrcIdxW-1:0] trk_rsv_src;
+  logic [NumTrk-1:0][KeyW-1:0] trk_rsv_key;
+  logic [NumTrk-1:0] trk_sent;
   logic [NumTrk-1:0][CntW-1:0] trk_rsv_rank;
-  logic [NumSrc-1:0][CntW-1:0] src_rsv_count;
+  logic [NumKeys-1:0][CntW-1:0] key_rsv_count;
+  logic [NumKeys-1:0][CntW-1:0] key_sent_count;
   logic [CntW-1:0] free_count;
   logic [NumPorts-1:0][CntW-1:0] port_count;
   logic [CntW-1:0] free_release;
@@ -1072,15 +1077,24 @@ module dorl_trk_formal
     trk_late = '0;
     trk_reserved = u_dut.u_retry.u_rsv.rsv_q;
     trk_rsv_src = u_dut.u_retry.u_rsv.rsv_src_q;
+    trk_sent = u_dut.u_retry.u_rsv.rsv_sent_q & u_dut.u_retry.u_rsv.rsv_q;
+    for (int n = 0; n < NumTrk; n++) begin
+      trk_rsv_key[n] = {u_dut.u_retry.u_rsv.rsv_src_q[n], u_dut.u_retry.u_rsv.rsv_gen_q[n]};
+    end
     if (u_dut.u_retry.u_rsv.grant_q) begin
       trk_late[u_dut.u_retry.u_rsv.grant_trk_q] = 1'b1;
       trk_reserved[u_dut.u_retry.u_rsv.grant_trk_q] = 1'b1;
       trk_rsv_src[u_dut.u_retry.u_rsv.grant_trk_q] = u_dut.u_retry.u_rsv.grant_src_q;
+      trk_rsv_key[u_dut.u_retry.u_rsv.grant_trk_q] = {
+        u_dut.u_retry.u_rsv.grant_src_q, u_dut.u_retry.u_rsv.grant_gen_q
+      };
+      trk_sent[u_dut.u_retry.u_rsv.grant_trk_q] = 1'b0;
     end
   end
 
   assign trk_rsv_rank = u_dut.u_retry.u_rsv.rsv_rank_q;
-  assign src_rsv_count = u_dut.u_retry.u_rsv.rsv_count_q;
+  assign key_rsv_count = u_dut.u_retry.u_rsv.rsv_count_q;
+  assign key_sent_count = u_dut.u_retry.u_rsv.rsv_sent_count_q;
   assign free_count = u_dut.u_retry.free_count;
   assign port_count = u_dut.u_retry.port_count;
   assign free_release = u_dut.u_retry.release_q;
@@ -1090,14 +1104,17 @@ module dorl_trk_formal
 
   logic [CntW-1:0] free_pop;
   logic [NumPorts-1:0][CntW-1:0] port_pop;
-  logic [NumSrc-1:0][CntW-1:0] src_pop;
+  logic [NumKeys-1:0][CntW-1:0] key_pop;
+  logic [NumKeys-1:0][CntW-1:0] key_sent_pop;
   logic rank_wrong;
   logic flags_wrong;
 
+  // ranks count the older reservations of one source and generation, whose grants leave first
   always_comb begin
     free_pop = '0;
     port_pop = '0;
-    src_pop = '0;
+    key_pop = '0;
+    key_sent_pop = '0;
     rank_wrong = 1'b0;
     for (int n = 0; n < NumTrk; n++) begin
       free_pop = free_pop + CntW'(!trk_active[n] && !trk_reserved[n]);
@@ -1105,16 +1122,18 @@ module dorl_trk_formal
         port_pop[p] = port_pop[p] + CntW'(trk_active[n] && trk_port[n] == PortW'(p)) +
             CntW'(trk_reserved[n] && trk_rsv_src[n][SrcIdxW-1-:PortW] == PortW'(p));
       end
-      for (int k = 0; k < NumSrc; k++) begin
-        src_pop[k] = src_pop[k] + CntW'(trk_reserved[n] && trk_rsv_src[n] == SrcIdxW'(k));
+      for (int k = 0; k < NumKeys; k++) begin
+        key_pop[k] = key_pop[k] + CntW'(trk_reserved[n] && trk_rsv_key[n] == KeyW'(k));
+        key_sent_pop[k] = key_sent_pop[k] + CntW'(trk_sent[n] && trk_rsv_key[n] == KeyW'(k));
       end
-      if (trk_reserved[n] && !trk_late[n] && trk_rsv_rank[n] >= src_rsv_count[trk_rsv_src[n]]) begin
+      if (trk_reserved[n] && !trk_late[n] && trk_rsv_rank[n] >= key_rsv_count[trk_rsv_key[n]]) begin
         rank_wrong = 1'b1;
       end
-      for (int m = n + 1; m < NumTrk; m++) begin
-        if (trk_reserved[n] && trk_reserved[m] && !trk_late[n] && !trk_late[m] &&
-            trk_rsv_src[n] == trk_rsv_src[m] &&
-            trk_rsv_rank[n] == trk_rsv_rank[m]) begin
+      for (int m = 0; m < NumTrk; m++) begin
+        if (m != n && trk_reserved[n] && trk_reserved[m] && !trk_late[n] && !trk_late[m] &&
+            trk_rsv_key[n] == trk_rsv_key[m] &&
+            (trk_rsv_rank[n] == trk_rsv_rank[m] ||
+             !trk_sent[n] && trk_sent[m] && trk_rsv_rank[n] < trk_rsv_rank[m])) begin
           rank_wrong = 1'b1;
         end
       end
@@ -1137,17 +1156,12 @@ module dorl_trk_formal
       adm_state_wrong = 1'b1;
     end
     for (int n = 0; n < NumTrk; n++) begin
-      if (u_dut.u_retry.u_rsv.rsv_oldest_q[n] !=
-          (u_dut.u_retry.u_rsv.rsv_q[n] && trk_rsv_rank[n] == '0)) begin
+      if (u_dut.u_retry.u_rsv.rsv_oldest_q[n] != (trk_sent[n] && trk_rsv_rank[n] == '0)) begin
         adm_state_wrong = 1'b1;
       end
     end
-    for (int s = 0; s < NumPorts * NumSrcPerPort; s++) begin
-      for (int h = 0; h < 3; h++) begin
-        if (u_dut.u_retry.u_rsv.src_held_q[s][h] != (src_rsv_count[s] == CntW'(h + 1))) begin
-          adm_state_wrong = 1'b1;
-        end
-      end
+    for (int k = 0; k < NumKeys; k++) begin
+      if (u_dut.u_retry.u_rsv.has_rsv_q[k] != (key_sent_count[k] != '0)) adm_state_wrong = 1'b1;
     end
   end
 
@@ -1238,7 +1252,8 @@ module dorl_trk_formal
       assert (free_count == free_pop);
       assert (port_count == port_pop);
       assert ((trk_reserved & trk_active) == '0);
-      assert (src_rsv_count == src_pop);
+      assert (key_rsv_count == key_pop);
+      assert (key_sent_count == key_sent_pop);
       assert (!rank_wrong);
       assert (!flags_wrong);
       assert (!adm_state_wrong);
