@@ -7,11 +7,12 @@ RUMUR_PIPE := RUMUR_DEADLOCK=off $(RUMUR_RUN) $(RUMUR_DIR)/pipe.m
 model:
 	$(RUMUR_RUN) $(RUMUR_DIR)/retry.m retry pass STOPPING_SOURCES=1
 	$(RUMUR_RUN) $(RUMUR_DIR)/retry.m retry_release_delay 'cover "grant pick dropped" not hit' RELEASE_DELAY=1 STALE_PENDING=0 STOPPING_SOURCES=1
-	$(RUMUR_RUN) $(RUMUR_DIR)/retry.m retry_event_grant deadlock LEVEL_GRANT=0
+	$(RUMUR_RUN) $(RUMUR_DIR)/retry.m retry_event_grant deadlock LEVEL_GRANT=0 SOURCES=3 TRANSACTIONS=1 STOPPING_SOURCES=3
 	$(RUMUR_RUN) $(RUMUR_DIR)/retry.m retry_no_skip "port over its tracker limit" SKIP_AT_LIMIT=0
 	$(RUMUR_RUN) $(RUMUR_DIR)/retry.m retry_no_timeout deadlock RESERVATION_TIMEOUT=0
 	$(RUMUR_RUN) $(RUMUR_DIR)/retry.m retry_no_release 'cover "release without a reservation" not hit' RESEND_RELEASE=0
 	$(RUMUR_RUN) $(RUMUR_DIR)/retry.m retry_unordered_queue "grant with no retried request" ORDERED_QUEUE=0
+	$(RUMUR_RUN) $(RUMUR_DIR)/retry.m retry_old_match "grant is in the slice" GENERATION_MATCH=0
 	$(RUMUR_PIPE) pipe pass REQUESTS=5
 	$(RUMUR_PIPE) pipe_proposed pass CHOSEN_WAY_WAIT=1 ORDER_AT_QUEUE=1 REQUESTS=5
 	$(RUMUR_PIPE) pipe_no_busy "one tracker per reserved way" EXCLUDE_BUSY=0

@@ -13,6 +13,7 @@ const
   RESERVATION_TIMEOUT: 1;
   RESEND_RELEASE: 1;
   ORDERED_QUEUE: 1;
+  GENERATION_MATCH: 1;
 
   -- cycle timing of the trackers, each abstracted to an extra step that other rules can pass
   GRANT_PICK: 1;
@@ -22,6 +23,7 @@ const
 type
   source_t: 0 .. SOURCES - 1;
   transaction_t: scalarset(TRANSACTIONS);
+  generation_t: 0 .. 1;
   fifo_index_t: 0 .. FIFO_DEPTH - 1;
   tracker_t: 0 .. TRACKERS - 1;
   queue_index_t: 0 .. QUEUE_DEPTH - 1;
@@ -58,6 +60,7 @@ type
     kind: message_kind_t;
     transaction: transaction_t;
     tracker: tracker_t;
+    generation: generation_t;
   end;
 
   request_kind_t: enum {
@@ -69,12 +72,15 @@ type
   request_t: record
     kind: request_kind_t;
     transaction: transaction_t;
+    generation: generation_t;
   end;
 
   tracker_entry_t: record
     state: tracker_state_t;
     source: source_t;
     transaction: transaction_t;
+    generation: generation_t;
+    left: boolean;
   end;
 
 var
@@ -94,12 +100,15 @@ var
 
 -- request path and response queue
 
-procedure push_request(s: source_t; kind: request_kind_t; t: transaction_t);
+procedure push_request(s: source_t; kind: request_kind_t; t: transaction_t; g: generation_t);
 begin
   assert "request fifo overflow" request_count[s] < FIFO_DEPTH;
   request_fifo[s][request_count[s]].kind := kind;
   if kind != request_release then
     request_fifo[s][request_count[s]].transaction := t;
+  end;
+  if kind != request_new then
+    request_fifo[s][request_count[s]].generation := g;
   end;
   request_count[s] := request_count[s] + 1;
 end;
@@ -115,10 +124,11 @@ begin
   response_count[s] := response_count[s] + 1;
 end;
 
-procedure push_grant(s: source_t);
+procedure push_grant(s: source_t; g: generation_t);
 begin
   assert "response queue overflow" response_count[s] < QUEUE_DEPTH;
   response_queue[s][response_count[s]].kind := message_grant;
+  response_queue[s][response_count[s]].generation := g;
   response_count[s] := response_count[s] + 1;
 end;
 
@@ -143,6 +153,11 @@ end;
 function free_tracker_exists(): boolean;
 begin
   return exists k: tracker_t do tracker[k].state = tracker_free end;
+end;
+
+function reserved(k: tracker_t): boolean;
+begin
+  return tracker[k].state = tracker_reserved | tracker[k].state = tracker_expired;
 end;
 
 function eligible(s: source_t): boolean;
@@ -181,6 +196,31 @@ begin
   grant_pointer := (chosen + 1) % SOURCES;
 end;
 
+-- Generations are kept relative to the next one that the source will be granted, which is
+-- therefore always 0 and needs no variable. Every grant flips the rest of the source's.
+procedure flip_generations(s: source_t);
+begin
+  for k: tracker_t do
+    if reserved(k) & tracker[k].source = s then
+      tracker[k].generation := 1 - tracker[k].generation;
+    end;
+  end;
+  for i: queue_index_t do
+    if i < response_count[s] then
+      if response_queue[s][i].kind = message_grant then
+        response_queue[s][i].generation := 1 - response_queue[s][i].generation;
+      end;
+    end;
+  end;
+  for i: fifo_index_t do
+    if i < request_count[s] then
+      if request_fifo[s][i].kind != request_new then
+        request_fifo[s][i].generation := 1 - request_fifo[s][i].generation;
+      end;
+    end;
+  end;
+end;
+
 procedure reserve_for(chosen: source_t);
 var
   found: boolean;
@@ -193,12 +233,14 @@ begin
       found := true;
     end;
   end;
+  flip_generations(chosen);
   tracker[slot].state := tracker_reserved;
   tracker[slot].source := chosen;
+  tracker[slot].generation := 1;
+  tracker[slot].left := false;
   port_trackers[chosen] := port_trackers[chosen] + 1;
   assert "port over its tracker limit" port_trackers[chosen] <= PORT_LIMIT;
   pending_grants[chosen] := pending_grants[chosen] - 1;
-  push_grant(chosen);
 end;
 
 procedure send_grant();
@@ -222,23 +264,23 @@ begin
   end;
 end;
 
-function reserved(k: tracker_t): boolean;
-begin
-  return tracker[k].state = tracker_reserved | tracker[k].state = tracker_expired;
-end;
-
+-- a pending source at its limit does not hold off new requests
 function pending_any(): boolean;
 begin
-  return exists p: source_t do pending_grants[p] > 0 end;
+  return exists p: source_t do
+    pending_grants[p] > 0 & port_trackers[p] < PORT_LIMIT
+  end;
 end;
 
-function reservation_of(s: source_t): 0 .. TRACKERS;
+-- at a limit of one a source holds at most one reservation, so it is also the oldest
+function reservation_of(s: source_t; g: generation_t): 0 .. TRACKERS;
 var
   result: 0 .. TRACKERS;
 begin
   result := TRACKERS;
   for k: tracker_t do
-    if reserved(k) & tracker[k].source = s then
+    if reserved(k) & tracker[k].source = s
+       & (GENERATION_MATCH = 0 | tracker[k].left & tracker[k].generation = g) then
       result := k;
     end;
   end;
@@ -285,7 +327,7 @@ ruleset s: source_t do
     ==>
     begin
       transaction[s][t] := request_sent;
-      push_request(s, request_new, t);
+      push_request(s, request_new, t, 0);
     end;
   end;
 
@@ -334,19 +376,22 @@ ruleset s: source_t do
         & (transaction[s][chosen] = request_retried
            | !exists t: transaction_t do transaction[s][t] = request_retried end)
       ==>
+      var
+        g: generation_t;
       begin
+        g := response_queue[s][position].generation;
         pop_response(s, position);
         assert "grant with no retried request" transaction[s][chosen] = request_retried;
 
         switch outcome
         case resend_forwarded:
           transaction[s][chosen] := request_resent;
-          push_request(s, request_resend, chosen);
+          push_request(s, request_resend, chosen, g);
         case resend_refused:
           -- the ingress completes it with an error and releases the reservation
           transaction[s][chosen] := request_idle;
           if RESEND_RELEASE = 1 then
-            push_request(s, request_release, chosen);
+            push_request(s, request_release, chosen, g);
           end;
         case resend_lost:
           -- bad header parity, so nothing reaches the slice
@@ -405,17 +450,25 @@ ruleset s: source_t do
       end;
 
     case request_resend:
-      slot := reservation_of(s);
+      slot := reservation_of(s, request.generation);
+      if exists k: tracker_t do
+           reserved(k) & tracker[k].source = s & k != slot
+         end then
+        cover "resend passes a reservation of its source" true;
+      end;
       if slot < TRACKERS then
+        assert "resend takes a reservation whose grant is in the slice" tracker[slot].left;
         tracker[slot].state := tracker_busy;
         tracker[slot].transaction := request.transaction;
+        undefine tracker[slot].generation;
+        undefine tracker[slot].left;
       else
         cover "resend without a reservation" true;
         push_response(s, message_error, request.transaction, 0);
       end;
 
     case request_release:
-      slot := reservation_of(s);
+      slot := reservation_of(s, request.generation);
       if slot < TRACKERS then
         free_tracker(slot);
       else
@@ -435,8 +488,18 @@ ruleset k: tracker_t do
     push_response(tracker[k].source, message_data, tracker[k].transaction, k);
   end;
 
+  -- the grant waits in the slice's output register for the response path
+  rule "grant leaves slice"
+    tracker[k].state = tracker_reserved & !tracker[k].left
+  ==>
+  begin
+    tracker[k].left := true;
+    push_grant(tracker[k].source, tracker[k].generation);
+  end;
+
+  -- armed when the grant leaves, and it may fire while the grant or the resend is on its way
   rule "reservation times out"
-    RESERVATION_TIMEOUT = 1 & tracker[k].state = tracker_reserved
+    RESERVATION_TIMEOUT = 1 & tracker[k].state = tracker_reserved & tracker[k].left
   ==>
   begin
     if RELEASE_DELAY = 1 then
@@ -556,9 +619,22 @@ invariant "one tracker per request"
     end
   end;
 
+function in_slice(s: source_t): 0 .. TRACKERS;
+var
+  count: 0 .. TRACKERS;
+begin
+  count := 0;
+  for k: tracker_t do
+    if tracker[k].state = tracker_reserved & tracker[k].source = s & !tracker[k].left then
+      count := count + 1;
+    end;
+  end;
+  return count;
+end;
+
 invariant "every grant has a retried request"
   forall s: source_t do
-    pending_grants[s] + queued(s, message_grant)
+    pending_grants[s] + in_slice(s) + queued(s, message_grant)
       = queued(s, message_retry) + retried(s)
   end;
 
