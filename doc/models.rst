@@ -42,24 +42,34 @@ Contents
 Two sources, each on its own port, send requests to one slice with two
 trackers and a tracker limit of one per port. Each source has two request
 slots. A new request carries allow-retry. The slice admits it if a free,
-unreserved tracker exists, the port is below its limit and no grant is pending
-at the slice. Otherwise it queues a retry and counts one pending grant for the
-source. While a free, unreserved tracker exists and a source below its limit
-has a pending grant, the slice reserves the tracker and queues a grant for the
-next such source in round-robin order. Each port has one ordered response
-queue, so a retry always leaves ahead of its grant.
+unreserved tracker exists, the port is below its limit and no source whose
+port is below its limit has a pending grant. Otherwise it queues a retry and
+counts one pending grant for the source. While a free, unreserved tracker
+exists and a source below its limit has a pending grant, the slice reserves
+the tracker for the next such source in round-robin order. The grant carries
+the source's generation bit, which the slice then flips. It waits in the slice
+and leaves later into the port's ordered response queue, so a retry always
+leaves ahead of its grant. The reservation's time-out is armed when the grant
+leaves.
 
 On a grant the ingress does one of three things with the resend. It forwards
 it with allow-retry clear, it refuses it with good header parity (error
 completion to the source and a release to the slice), or it loses it to bad
-header parity (nothing reaches the slice). The reserved tracker admits a
-resend, and a resend without a reservation is answered with an error
-completion. A reservation can time out at any time. Trackers complete in any
-order, and a tracker is freed when its response leaves the queue. One port may
-stop taking responses for good.
+header parity (nothing reaches the slice). The resend and the release carry
+the generation of their grant. A resend takes the reservation of its source
+whose grant has left the slice and whose generation matches, and a release
+frees the same one. A resend that finds none is answered with an error
+completion. A reservation can time out at any time after its grant has left,
+also while the grant or the resend is still on its way. Trackers complete in
+any order, and a tracker is freed when its response leaves the queue. One port
+may stop taking responses for good.
 
 The two request slots of a source are a scalarset, so states that differ only
-in the numbering of a source's requests are stored once.
+in the numbering of a source's requests are stored once. Generations are
+stored relative to the next generation of their source. A grant flips the
+stored generations of its source instead of a generation register, which
+leaves out no behaviour because only equal and unequal generations are
+compared, and cuts the states of the main check to a quarter.
 
 Three points of the trackers' cycle timing are each kept as an extra step
 that other rules can pass.
@@ -69,8 +79,9 @@ that other rules can pass.
   sent only if that source still has a pending grant, its port is still below
   its limit and a free tracker remains, and otherwise the pick is dropped and
   the source waits for its next turn.
-* Admission judges pending grants from a registered copy of the count, which
-  a separate rule brings up to date. A new request can therefore take the
+* Admission judges pending grants from a registered flag, set while a source
+  below its limit has a pending grant, which a separate rule brings up to
+  date. A new request can therefore take the
   last free tracker between a pick and its grant, which is how a pick is
   dropped.
 * A reservation that times out is first marked expired and released by a
@@ -90,6 +101,9 @@ The architecture leaves these points open. The model decides them as follows.
   grant can take a port past its limit (check ``retry_no_skip``).
 * A grant is not tied to a request. The source resends any one of its
   retried requests.
+* At a limit of one per port a source holds at most one reservation, so the
+  oldest of several matching reservations is never chosen between. The
+  generation and the departure of the grant are what the match decides on.
 * The release enters the port's request path behind that port's earlier
   flits. On a path of its own the number of releases in flight has no bound,
   because a source can refuse and reuse its request slots faster than the
@@ -101,7 +115,11 @@ The architecture leaves these points open. The model decides them as follows.
 * The time-out has no fixed value, so it can fire while the grant or the
   resend is still in flight. This stands for a programmed value shorter than
   the time a grant spends in a slow port's queue.
-* The registered pending-grant copy can lag by more than one cycle, because
+* A grant can wait in the slice for any number of steps, which stands for a
+  response path without credits. A grant of one source can wait only while
+  its reservation holds the port at its limit, so at most one grant of a
+  source waits at a time.
+* The registered pending-grant flag can lag by more than one cycle, because
   the rule that updates it can be passed any number of times. This admits
   more orders than the trackers do, so an invariant or assertion that holds
   here also holds with a lag of exactly one cycle.
@@ -120,9 +138,12 @@ Properties
      - invariant
    * - one tracker per request
      - invariant
-   * - pending grants plus queued grants equal queued retries plus retried
-       requests, per source
+   * - pending grants plus grants waiting in the slice plus queued grants
+       equal queued retries plus retried requests, per source (no grant and
+       no reservation is lost or doubled)
      - invariant
+   * - no resend takes a reservation whose grant is still in the slice
+     - assertion
    * - no grant passes over an eligible source twice
      - assertion
    * - every message is expected by its receiver, no counter or queue
@@ -143,7 +164,9 @@ first request (it never reaches a slice), the data path, more than one slice
 and more than two sources are not modelled. The crossbar's ready flags are not
 modelled either, so the retry ready that is withheld for a cycle at a tracker
 limit of 1 is outside the model, as is the request that the crossbar may pick
-in the cycle of a grant pick. The model has no cycle count, so the time-out
+in the cycle of a grant pick. More than one reservation per source, and with
+it the choice of the oldest matching reservation, is not modelled. The model
+has no cycle count, so the time-out
 value, the release 1 to 48 cycles after it and the 64-cycle margin for a
 resend are not checked, only that every order of these events is handled.
 
@@ -384,9 +407,8 @@ error.
 
 #. Source 0 sends two requests. The first takes a tracker and the second is
    retried, because port 0 is at its limit.
-#. Source 1 sends a request, which is retried because a grant is pending.
-#. The slice reserves the free tracker for source 1 and sends its grant, and
-   source 1 resends.
+#. The first completes and frees its tracker, and the slice reserves it for
+   source 0. The grant leaves the slice, and source 0 resends.
 #. The reservation times out before the resend arrives.
 #. The resend finds no reservation and is answered with an error completion.
 
@@ -397,7 +419,7 @@ a release that finds no reservation.
 #. Source 0 sends two requests. The first takes a tracker and the second is
    retried.
 #. The first completes and frees its tracker, and the slice reserves it for
-   source 0 and sends the grant.
+   source 0. The grant leaves the slice.
 #. The ingress refuses the resend with good header parity, completes it with
    an error and sends a release.
 #. The reservation times out before the release arrives.
@@ -407,6 +429,43 @@ These two traces were printed by a copy of the model in which the cover point
 was turned into an assertion. Both become directed top-level tests with a
 reservation time-out of a few cycles and the responses of the port held
 back.
+
+A resend must not take a reservation whose grant is in the slice
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With the earlier match, in which a resend takes the oldest reservation of its
+source whatever its generation and whether or not its grant has left, a late
+resend takes the reservation of a grant that has not yet been sent (check
+``retry_old_match``). One source is enough.
+
+#. Source 0 sends request A, which takes tracker 1 and holds port 0 at its
+   limit. Tracker 1 completes.
+#. Source 0 sends request B, which is retried because port 0 is at its limit.
+#. Port 0 takes A's data, which frees tracker 1, and source 0 sends A again.
+#. The slice reserves tracker 0 for source 0 with generation 0, and the grant
+   leaves the slice. Port 0 takes the retry of B and then the grant, and
+   source 0 resends B with generation 0.
+#. The slice takes the new A ahead of the resend and retries it, because the
+   reservation holds port 0 at its limit.
+#. The reservation times out while the resend is on its way.
+#. The slice reserves tracker 0 for source 0 again, with generation 1, and the
+   grant waits in the slice.
+#. The resend of B arrives and takes that reservation.
+
+The grant of generation 1 then leaves for a reservation that is already used,
+and the resend of A on it is refused, although it arrives in time. With the
+match of the specification the resend of B finds no reservation of generation
+0 whose grant has left and is answered with an error completion, and A's
+resend takes the reservation of its own grant. The case becomes a directed
+test with a reservation time-out of a few cycles, one source and the request
+path of its port held back after the first resend.
+
+A resend whose reservation expired can still take the reservation of a later
+grant of the same generation once that grant has left, as the specification
+states. The grant's own resend is then refused, even if it arrives within the
+time the specification gives for a resend. Because the requests of one port
+reach the slice in order, this needs the reservation of the grant in between
+to expire as well while the first resend is on its way.
 
 The release is not needed by any property of the model. With it removed
 every property still holds, and only the cover point of a release without a
@@ -419,8 +478,10 @@ Rule checks
 
 Each rule below was switched off in turn, and the check found the
 counterexample shown. Each trace is also a directed test for the rule. The
-retry traces were printed before the grant pick and the registered pending
-count were added, and the checks still end in the same property.
+traces of ``retry_event_grant`` and ``retry_old_match`` were printed by the
+present model. The other retry traces were printed before the grant pick, the
+registered pending flag and the generation were added, and those checks still
+end in the same property.
 
 .. list-table::
    :header-rows: 1
@@ -431,13 +492,17 @@ count were added, and the checks still end in the same property.
      - counterexample
    * - ``retry_event_grant``
      - grant on a level condition (a grant is sent only when a tracker is
-       freed)
-     - Each source sends a request and both take trackers. Port 0 stops.
-       Source 0 sends a second request, which is retried. Source 1's tracker
-       is freed while source 0 is at its limit, so no grant is sent. Source
-       1's next two requests are retried because a grant is pending, and no
-       tracker is ever freed again. One tracker stays free and source 1 is
-       never admitted (deadlock).
+       freed), checked with three sources of one request each
+     - Sources 0 and 1 take trackers 0 and 1, and port 1 stops. Source 2's
+       request is retried and the registered pending flag is set. Tracker 0
+       is freed and reserved for source 2, whose ingress refuses the resend
+       and sends a release. The release frees tracker 0 while no grant is
+       pending, so no grant is sent. Source 0's next request is retried on the
+       flag that is still set, and tracker 0 stays free with no tracker ever
+       freed again (deadlock). At two sources a source below its limit always
+       finds a free tracker, so this check needs three. The flag stays set
+       here for longer than the trackers' one cycle, and in the trackers the
+       same deadlock needs the request in the cycle of the grant.
    * - ``retry_no_skip``
      - skip a source at its limit
      - Source 1's request takes a tracker and port 1 stops. Its second request
@@ -449,6 +514,12 @@ count were added, and the checks still end in the same property.
        the slice reserves the free tracker for source 1 and the resend is
        lost to bad header parity. The reservation is never returned and every
        later request is retried (deadlock).
+   * - ``retry_old_match``
+     - a resend matches only a reservation of its generation whose grant has
+       left
+     - A resend of generation 0 whose reservation timed out takes the next
+       reservation of its source while that grant is still in the slice (A
+       resend must not take a reservation whose grant is in the slice).
    * - ``retry_unordered_queue``
      - retry ahead of its grant
      - Source 1's first request takes a tracker and its second is retried.
@@ -498,32 +569,36 @@ state count of a check that ends in a counterexample depends on thread timing.
      - states
      - seconds
    * - ``retry``
-     - architecture, grant pick and registered pending count, only source 0 stops
-     - 955,932
-     - 261
+     - architecture, grant pick, registered pending flag and generation, only source 0 stops
+     - 1,243,208
+     - 176
    * - ``retry_release_delay``
-     - architecture, grant pick and release after the time-out, pending count not registered, only source 0 stops
-     - 826,664
-     - 150
+     - architecture, grant pick and release after the time-out, pending flag not registered, only source 0 stops
+     - 1,144,148
+     - 99
    * - ``retry_event_grant``
-     - no level grant
-     - 3,626
-     - 0
+     - no level grant, three sources of one request each
+     - 78,692
+     - 4
    * - ``retry_no_skip``
      - no skip at limit
-     - 234
+     - 83
      - 0
    * - ``retry_no_timeout``
      - no time-out
-     - 48,134
-     - 7
+     - 4,202
+     - 0
    * - ``retry_no_release``
      - no release
-     - 688,032
-     - 133
+     - 904,134
+     - 65
    * - ``retry_unordered_queue``
      - unordered response queue
-     - 1,205
+     - 555
+     - 0
+   * - ``retry_old_match``
+     - resend takes the oldest reservation of its source
+     - 10,102
      - 1
    * - ``pipe``
      - architecture, five requests
@@ -578,12 +653,20 @@ state count of a check that ends in a counterexample depends on thread timing.
      - 115,460
      - 13
 
-Every check gave its expected result. The rows of the retry checks and of
-the two-port runs are from runs of each check alone after the cuts below, at a
-load average of about 30 on eight cores. The other rows are from one run of the
-whole of ``make model``, which took about 53 minutes at a load average between
-20 and 35. The times are therefore several times those of a lightly loaded
-machine.
+Every check gave its expected result. The rows of the retry checks are from
+one run of the retry lines of ``make model``, two checks at a time, at a load
+average between 8 and 19 on eight cores. ``retry`` alone took 83 seconds at a
+load average of about 8. The rows of the two-port runs are from runs of each
+check alone after the cuts below, at a load average of about 30. The other rows
+are from one run of the whole of ``make model``, which took about 53 minutes at
+a load average between 20 and 35. The times are therefore several times those
+of a lightly loaded machine. The pipeline checks were not rerun with the present
+retry model, which they do not share.
+
+Before the generation was added, ``retry`` had 955,932 states. With the
+generation stored as a register per source it had 4,972,832 states and took
+290 seconds at a load average of about 8, so the model stores generations
+relative to the next one (Contents).
 
 Before these cuts, at the same load, ``retry`` took 419 seconds for 1,909,312
 states, ``retry_release_delay`` 486 seconds for 1,650,480 states,
@@ -596,6 +679,6 @@ six requests ran into the ten-minute limit of an earlier ``run.sh``, so
 ``pipe`` and ``pipe_proposed`` admit five.
 
 ``retry_release_delay`` expects its cover point of a dropped grant pick to stay
-unreached. Without the registered pending count no request can be admitted
+unreached. Without the registered pending flag no request can be admitted
 between a pick and its grant, so every pick becomes a grant, and the drop is
 reached in ``retry`` only through that register.
