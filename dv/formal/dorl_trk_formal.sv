@@ -842,6 +842,27 @@ module dorl_trk_formal
     end
   end
 
+  // A grant leaves for a reserved row of its own port whose grant has not yet left, and the
+  // grants of one source and generation leave in the order of their ranks.
+  logic [NumPorts-1:0] sent_row_ok;
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      trk_id_t row;
+      row = grant_sent_trk[p];
+      sent_row_ok[p] = u_dut.u_retry.u_rsv.rsv_q[row] && !u_dut.u_retry.u_rsv.rsv_sent_q[row] &&
+          u_dut.u_retry.u_rsv.rsv_src_q[row][PortW+SrcW-1-:PortW] == PortW'(p);
+      for (int n = 0; n < NumTrk; n++) begin
+        if (u_dut.u_retry.u_rsv.rsv_q[n] && !u_dut.u_retry.u_rsv.rsv_sent_q[n] &&
+            !(u_dut.u_retry.u_rsv.grant_q && u_dut.u_retry.u_rsv.grant_trk_q == trk_id_t'(n)) &&
+            u_dut.u_retry.u_rsv.rsv_src_q[n] == u_dut.u_retry.u_rsv.rsv_src_q[row] &&
+            u_dut.u_retry.u_rsv.rsv_gen_q[n] == u_dut.u_retry.u_rsv.rsv_gen_q[row] &&
+            u_dut.u_retry.u_rsv.rsv_rank_q[n] < u_dut.u_retry.u_rsv.rsv_rank_q[row]) begin
+          sent_row_ok[p] = 1'b0;
+        end
+      end
+    end
+  end
+
   // reservations and pending grants of each port
   // a grant still in a response queue holds its tracker toward the limits as well
   logic [CountW-1:0] held_total;
@@ -1163,6 +1184,12 @@ module dorl_trk_formal
     for (int k = 0; k < NumKeys; k++) begin
       if (u_dut.u_retry.u_rsv.has_rsv_q[k] != (key_sent_count[k] != '0)) adm_state_wrong = 1'b1;
     end
+    for (int n = 0; n < NumTrk; n++) begin
+      if (u_dut.u_retry.u_rsv.rsv_q[n] && u_dut.u_retry.u_rsv.rsv_armed_q[n] &&
+          !u_dut.u_retry.u_rsv.rsv_sent_q[n]) begin
+        adm_state_wrong = 1'b1;
+      end
+    end
   end
 
   // the port flags take the limit a cycle after reset
@@ -1239,13 +1266,18 @@ module dorl_trk_formal
 `ifdef CHECK_RSV_ONCE
       assert (32'(adm_reserved) + 32'(rsv_timeout) <= 32'(rsv_total));
 `endif
-      // The grant queue of the harness is checked for room in the bounded runs. The induction of
-      // the count invariants assumes it, because it starts from states no bounded run reaches.
+      // The grant queue of the harness is checked for room in the bounded runs, and a grant that
+      // leaves it for an unsent reservation of its port in the reservation tasks. The induction of
+      // the count invariants assumes both, because it starts from states no bounded run reaches.
       for (int p = 0; p < NumPorts; p++) begin
 `ifdef CHECK_COUNT
         if (crsp_grant && crsp.port == PortW'(p) && !grant_sent[p]) assume (!gq_valid_q[p][GrantSlots-1]);
+        if (grant_sent[p]) assume (sent_row_ok[p]);
 `else
         if (crsp_grant && crsp.port == PortW'(p) && !grant_sent[p]) assert (!gq_valid_q[p][GrantSlots-1]);
+`endif
+`ifdef CHECK_RSV_ONCE
+        if (grant_sent[p]) assert (sent_row_ok[p]);
 `endif
       end
 `ifdef CHECK_COUNT
