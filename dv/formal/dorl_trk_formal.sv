@@ -994,8 +994,13 @@ module dorl_trk_formal
 `ifdef ROUND_ENV
   // Every ready stays high, every response leaves at once, every lookup that misses allocates
   // and only resends are sent after the first few cycles. This keeps the fastest rounds and
-  // leaves the search few choices.
+  // leaves the search few choices. Two rounds need a third request, which the crossbar can
+  // take only from cycle 4.
+`ifdef TWO_ROUNDS
+  localparam int unsigned RoundSends = 5;
+`else
   localparam int unsigned RoundSends = 3;
+`endif
   always_comb begin
     if (rst_ni) begin
       assume (tp_ready_i && dop_ready_i && hop_ready_i && mreq_ready_i && nreq_ready_i);
