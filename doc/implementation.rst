@@ -604,7 +604,7 @@ Formal proofs
 
 ``make formal`` runs the SymbiYosys tasks of ``dv/formal`` on the small configuration selected by ``DORL_FORMAL`` in ``dorl_pkg``, which has 2 slices, 4 sets, 2 ways, 4 trackers, 2 ports and 2 sources per port. The tracker tasks other than ``trk_count``, ``trk_rsv_once``, ``trk_answer_bound`` and ``trk_grant_bound`` also define ``DORL_FORMAL_SMALL``, which cuts the trackers to 2. That is the smallest number at which a full retry round takes place, since one port's request must hold a tracker while another request is retried. The sources stay at 2 per port because the tracker indexes a source by its port and source numbers side by side, and one source per port would leave the source field without bits. The harness sends from one source per port. Each harness instantiates one unit, drives its inputs from a model of the units around it and states one property per task as immediate assertions. The design's own assertions are not compiled (``DORL_ASSERT_ON`` is left undefined), because Yosys reads only immediate assertions.
 
-The tasks run in parallel, one per core (``FORMAL_JOBS`` overrides the count), and each is stopped after 1,200 s. ``dv/formal/run.sh`` prints one line per task with its result and run time: proved (k-induction), bounded at depth N (no failure in the first N cycles after reset), every cover reached within depth N, or FAILED with the solver status. The run fails on any failure, undecided result, error or time-out. A task listed in ``dv/formal/known_failures.txt`` with its reason prints KNOWN and does not fail the run, and a listed task that passes fails it, so the list stays current. The list holds ``trk_rsv_once_small``.
+The tasks run in parallel, one per core (``FORMAL_JOBS`` overrides the count), and each is stopped after 1,200 s. ``dv/formal/run.sh`` prints one line per task with its result and run time: proved (k-induction), bounded at depth N (no failure in the first N cycles after reset), every cover reached within depth N, or FAILED with the solver status. The run fails on any failure, undecided result, error or time-out. A task listed in ``dv/formal/known_failures.txt`` with its reason prints KNOWN and does not fail the run, and a listed task that passes fails it, so the list stays current. The list is empty on commit 13faaea.
 
 .. list-table:: Properties
    :header-rows: 1
@@ -616,88 +616,88 @@ The tasks run in parallel, one per core (``FORMAL_JOBS`` overrides the count), a
    * - ``ring_credit_req_credits``
      - On each port, the request credits held by the sender, the flits in the request FIFO, the credits owed and the credit pulse on its way sum to ``RingFifoDepth``, and the sender never holds more.
      - proved
-     - 31 s
+     - 6 s
    * - ``ring_credit_rsp_credits``
      - On each port, the response credits held by the receiver, the flits it holds, the flit on the link and the credits held by the block sum to 8, and the block never holds more than 8.
      - proved
-     - 13 s
+     - 3 s
    * - ``tagpipe_tag_once``
      - No row written to the tag array holds one tag in two ways that are valid or pending. Rows change only through writes and initialization writes every row invalid, so no set holds a tag twice.
      - bounded at depth 28
-     - 383 s
+     - 81 s
    * - ``trk_order_line_write``
      - Write-class requests to one line are decided (a tag result other than ``TpPark`` or ``TpReplay``) in admission order.
      - bounded at depth 34
-     - 214 s
+     - 436 s
    * - ``trk_order_line_read``
      - A read is never decided while an older write-class request to its line is undecided.
      - bounded at depth 34
-     - 166 s
+     - 502 s
    * - ``trk_order_set``
      - Requests to one set are decided in admission order, and a request admitted while a set-level step holds its set is not decided until the step ends (Dorab-LLC microarchitecture, Line and set order).
      - bounded at depth 32
-     - 158 s
+     - 234 s
    * - ``trk_sop_older``
      - ``sop_older_o`` of a step is low only when every tracker that was live in its set at the open event, the one admitted in that cycle included, has been answered.
      - bounded at depth 28
-     - 213 s
+     - 475 s
    * - ``trk_order_set_retry``
      - The property of ``trk_order_set`` with retries, grants and resends.
      - bounded at depth 28
-     - 209 s
+     - 1,178 s
    * - ``trk_one_response``
      - Every answer on the control and line-buffer channels, every read answered by the data array and every read hit op of the tag pipeline belongs to a waiting request and ends it, a retry goes only to a request that allowed one, a completion goes to a live tracker unless the request was refused, and each decision is for a live undecided tracker.
      - bounded at depth 18
-     - 108 s
+     - 333 s
    * - ``trk_alloc_once``
      - A tracker is never allocated while its request is still unanswered.
      - bounded at depth 25
-     - 151 s
+     - 967 s
    * - ``trk_port_count``
      - A new request is admitted only while its port holds fewer trackers than ``trk_limit`` and at least one tracker of the slice is neither live nor reserved.
      - bounded at depth 24
-     - 182 s
+     - 396 s
    * - ``trk_count``
      - The registered free count and per-port counts of ``dorl_trk_retry`` equal the population counts of the entries and reservations in every cycle.
      - proved
-     - 24 s
+     - 277 s
    * - ``trk_rsv_once``
-     - Resends admitted on reservations and expiries never outnumber the grants that have left the response queues before them, so no reservation is used twice, both used and expired in one cycle, or expired before its grant has left.
+     - Resends admitted on reservations and expiries never outnumber the grants that have left the response queues before them, so no reservation is used twice, both used and expired in one cycle, or expired before its grant has left. A grant leaves only for an unsent reservation of its own port that no unsent reservation of its source and generation precedes.
      - bounded at depth 25
-     - 26 s
+     - 91 s
    * - ``trk_rsv_once_small``
      - The property of ``trk_rsv_once`` at two trackers.
-     - FAILED in cycle 25 (depth 28), listed as a known failure
-     - 25 s
+     - bounded at depth 28
+     - 49 s
    * - ``trk_answer_bound``
      - With every ready high, lookups never allocated, hit, parked or replayed, memory answering after two cycles and no new request after cycle 8, every admitted request is answered within 28 cycles.
      - bounded at depth 48
-     - 181 s
+     - 470 s
    * - ``trk_grant_bound``
      - Under the same environment, a port with a pending grant, no tracker or reservation of its own and two trackers free receives its grant within 16 cycles.
      - bounded at depth 40
-     - 246 s
+     - 188 s
    * - ``trk_cover_events``
      - Two write-class requests of one line, a read behind a write, a step opened on a busy set, a request admitted behind an open step, a retry, a grant, a hit, a merge, a victim read, a read answered by the data array and a read hit op of the tag pipeline, taken at once and after a wait, all occur within 18 cycles.
      - every cover reached within depth 18
-     - 17 s
+     - 29 s
    * - ``trk_cover_fill``
      - A line-buffer answer and a fill written valid occur within 19 cycles.
      - every cover reached within depth 19
-     - 9 s
+     - 18 s
    * - ``trk_cover_round``
-     - A grant that follows a retry, the admission of the resend on it, and the answer of that resend after an allocating miss and an OK fill occur within 31 cycles.
-     - the grant and the admission reached (cycles 17 and 20), the answer not reached within depth 31, listed as a known failure (commit a5c97d8)
-     - 232 s
+     - A grant that follows a retry, the admission of the resend on it, and the answer of that resend after an allocating miss and an OK fill occur within 36 cycles.
+     - every cover reached within depth 36 (cycles 17, 21 and 34)
+     - 42 s
 
-The times of the tracker tasks other than ``trk_answer_bound`` and ``trk_grant_bound`` are from ``dv/formal/run.sh`` with one or two tasks at a time on eight cores shared with other jobs at a load average between 8 and 17. The other times are from one ``make formal`` with ``FORMAL_JOBS=2`` at a load average between 37 and 43, which makes every task several times slower than in an unloaded run. Reading and preparing the design takes one to two minutes of each time. Every cover of ``trk_cover_events`` is reached by cycle 14, the read hit op in cycle 7 and the one that waited in cycle 8.
+Every result is from commit 13faaea, which carries the grant generation, with ``dv/formal/run.sh`` running one or two tasks at a time on eight cores shared with other jobs. The tracker tasks ran at a load average between 13 and 20, which makes every task several times slower than in an unloaded run, and the ring credit and tag pipeline tasks at about 9. At that load ``trk_order_set_retry`` and ``trk_alloc_once`` came close to the task limit of 1,200 s, where commit a5c97d8 had taken 209 s and 151 s at a load average between 8 and 17, so a busier run can stop them. Reading and preparing the design takes one to two minutes of each time. The last cover of ``trk_cover_events`` to be reached on commit 13faaea is the grant, in cycle 17.
 
 Harness environments
 ~~~~~~~~~~~~~~~~~~~~
 
 ``dorl_ring_credit_formal`` drives ``dorl_ingress_ring`` with unconstrained flits, headers, data, ready and configuration inputs. The sender model counts the credits returned and discards a flit sent without one, as the link rules do. The receiver holds 8 response credits at reset, gives one whenever it holds a free slot and frees the slots of received flits at will. The crossbar presents a response only in the cycle after ``rsp_ready_o``, with the port number of the ingress port. The request property needs supporting invariants to be inductive: the sender count equals the ingress credit mirror, the count of flits behind the head register equals the pointer distance, the FIFO count is that count plus the head and stays within the depth, no flit waits behind an empty head, the empty flags match the counts, and the head is valid while the encoder is busy. These are asserted in the same tasks.
 
-``dorl_trk_formal`` drives ``dorl_trk`` through its ports only, except in ``trk_count``. Requests come through a crossbar register that picks a port with ``acc_trk_o`` or ``acc_rsp_o`` and presents the request in the next cycle. Each port uses one source. The ops are read, full-line write, one-byte write, clean, clean-invalidate and invalidate, on four lines in two sets, and every waiting request has its own transaction number. A resend is sent only for a grant that its port has received and not yet used, and no release or stash is sent.
+``dorl_trk_formal`` drives ``dorl_trk`` through its ports only, except in ``trk_count``. Requests come through a crossbar register that picks a port with ``acc_trk_o`` or ``acc_rsp_o`` and presents the request in the next cycle. Each port uses one source. The ops are read, full-line write, one-byte write, clean, clean-invalidate and invalidate, on four lines in two sets, and every waiting request has its own transaction number. A resend is sent only for a grant that its port has received and not yet used, and no release or stash is sent. The harness counts the generation of each port's grants in grant order, as a source sees them on the link, and keeps the generations of the grants that a port holds, oldest first. A resend returns the generation of the oldest one in bit 7 of its txn, and an expiry drops the oldest.
 
 The tag pipeline model answers every accepted request three cycles later and holds a tag array of the two sets and two ways, in which the lines of a set differ only in their top tag bit. The array starts with valid, dirty or invalid ways chosen at will, as if the slice had run before, with the two ways of a set holding different lines, so that hits and dirty victims occur within a few cycles of reset. A lookup is decided from the array as it stands when the lookup leaves the pipeline, and fills and updates write the array in that same cycle, so decisions and writes take effect in pipeline order. The decisions are these.
 
@@ -744,15 +744,15 @@ The answer bound is counted from the registered stages that a request passes und
 
 A request that waits for nothing is therefore answered in cycle 14. Each port holds at most one tracker or reservation and no request is sent after cycle 8, so a request waits for at most one older request of its line or set, admitted a cycle before it at the latest. That request is answered in cycle 13, the younger lookup leaves two cycles after that answer instead of in cycle 1, and the younger request is answered in cycle 28. The bound is 28 cycles. With 27 the task fails in cycle 32, in exactly this case. A tracker's age is checked only while it is live, because the age register is cleared in the cycle after the answer.
 
-``trk_count`` reads the count registers of ``dorl_trk_retry`` and the entry fields they count by hierarchical name, all in one block of the harness. It is proved by k-induction at depth 3 with these supporting invariants, asserted in the same task: no tracker is both live and reserved, each source's reservation count equals its reservations, the ranks of one source's reservations are distinct and below that count, the free and per-port flags agree with the counts, and the admission state of ``dorl_trk_retry`` agrees with what it is formed from (the free vector with the entries, the next free register with the free vector, the reservations and the lowest free-count flag, the oldest flags with the ranks, the per-source held flags with the counts, the pending flag with the pending counters and the due row register with its index). The port flags are compared from the second cycle on, because they take ``trk_limit`` a cycle after reset.
+``trk_count`` reads the count registers of ``dorl_trk_retry`` and the entry fields they count by hierarchical name, all in one block of the harness. It is proved by k-induction at depth 3 with these supporting invariants, asserted in the same task: no tracker is both live and reserved, the reservation count of each source and generation equals its reservations and its count of sent reservations equals those whose grant has left, the ranks of one source and generation are distinct and below that count with every sent reservation ranked ahead of every unsent one, a reserved row that is armed has been sent, the free and per-port flags agree with the counts, and the admission state of ``dorl_trk_retry`` agrees with what it is formed from (the free vector with the entries, the next free register with the free vector, the reservations and the lowest free-count flag, the oldest flags with the sent reservations of rank 0, the held flag of each source and generation with its sent count, the pending flag with the pending counters and the due row register with its index). The port flags are compared from the second cycle on, because they take ``trk_limit`` a cycle after reset. The induction also assumes that a grant leaves the harness's response queue only for an unsent reservation of its own port that no unsent reservation of its source and generation precedes in rank, because the harness's queue and the control queue of ``dorl_trk`` hold no invariant of their own. ``trk_rsv_once`` and ``trk_rsv_once_small`` assert the same condition.
 
 The harness learns of an expiry from ``rsv_timeout_o``, a cycle after the reservation was cleared, so ``trk_port_count`` takes a reservation whose expiry shows in the same cycle as free.
 
-At two trackers the reservation table of ``dorl_trk_rsv`` reads a row's arm time in the cycle in which it writes that time, because the sweep comes back to a row every second cycle. The check then uses the row's previous content, and a reservation can expire 4 cycles after its grant left the slice instead of ``rsv_timeout`` + 1 or more. This cannot happen at three or more trackers. No task checks the earliest expiry, so the tasks at two trackers also see these early expiries.
+At two trackers the reservation table of ``dorl_trk_rsv`` reads a row's arm time in the cycle in which it writes that time, because the sweep comes back to a row every second cycle. Up to commit a5c97d8 the check then used the row's previous content, and a reservation could expire 4 cycles after its grant left the slice instead of ``rsv_timeout`` + 1 or more. Since commit 13faaea an age counts only if the row was already armed when it was read. No task checks the earliest expiry.
 
-``trk_cover_round`` follows the steps of a round. A round begins with a retry and ends with the answer of a resend that was admitted after that retry, missed with allocation and received an OK fill. The cover holds every ready high, lets every response leave its queue at once, allocates every miss, never parks or replays and sends nothing but resends from cycle 8 on. This keeps the fastest rounds and leaves the search few choices. On commit 118dffa, in the trace found, the retry is answered in cycle 8, the grant leaves in cycle 14, the resend is admitted in cycle 17 and answered in cycle 30. A round therefore took 22 cycles from its retry, and the first one ended in cycle 30, so two rounds need a depth of 60. Since commit e3ef0cb a grant goes only in a cycle in which the registered pending flag is set, and on commit a5c97d8 the grant leaves in cycle 17 and the resend is admitted in cycle 20, so the round ends about three cycles later. The answer is not reached within depth 31, and a run at depth 34 had not finished after 10 minutes, so the task is a listed known failure at depth 31 (``dv/formal/known_failures.txt``).
+``trk_cover_round`` follows the steps of a round. A round begins with a retry and ends with the answer of a resend that was admitted after that retry, missed with allocation and received an OK fill. The cover and the round environment (``ROUND_ENV``) hold every ready high, let every response leave its queue at once, allocate every miss, never park or replay and send nothing but resends from cycle 3 on, and the cover sends reads from port 0 only. This keeps the fastest rounds and leaves the search few choices. On commit 13faaea the first read is admitted in cycle 3 and hits, the second is retried in cycle 8, the grant leaves the control channel in cycle 17 and the slice in cycle 18, the resend is admitted in cycle 21, misses, is filled in cycle 29 and is answered in cycle 34. A round therefore takes 26 cycles from its retry and the first one ends in cycle 34. With ``TWO_ROUNDS`` defined the round environment lets new requests through until cycle 5 and the cover asks for the end of a second round. Run by hand at depth 72 on commit 13faaea, it reached the second end in cycle 65 in 664 s. The second grant leaves 15 cycles after the first round's answer, and the second round takes 30 cycles from that answer, so two rounds need a depth of 66. This cover is not a task of ``make formal``, because at CI load it would come close to the task limit.
 
-No bounded tracker task reaches two rounds. The ordering tasks with ``AdmitWait`` only reach 28 to 34 cycles, about one round, but contain no retry. ``trk_order_set_retry`` checks the set order, which with ``ONE_SET`` contains both line orders, under retries, grants and resends. It and the other tasks with retries stop inside the first round. A retry, a grant and the admission of the resend fit within their depths, but the answer of the resend does not. At these depths each further cycle of a task with retries takes at least twice as long as the one before. ``trk_rsv_once`` stays at four trackers, where it holds to depth 25. At two trackers the same property (``trk_rsv_once_small``) fails in cycle 25, so the task runs to depth 28. There an early expiry clears a port's reservation while its resend is on its way, and the resend is admitted on the port's next reservation, whose grant has not yet left the slice (README, Known issues). At two trackers ``abc pdr`` closed none of the tasks it was tried on: ``trk_order_line_write`` within five minutes, with or without signal correspondence applied to the model first, and ``trk_alloc_once`` and ``trk_port_count`` within ten.
+No bounded tracker task reaches two rounds, which need 66 cycles. The ordering tasks with ``AdmitWait`` only reach 28 to 34 cycles, about one round, but contain no retry. ``trk_order_set_retry`` checks the set order, which with ``ONE_SET`` contains both line orders, under retries, grants and resends. It and the other tasks with retries stop inside the first round. A retry, a grant and the admission of the resend fit within their depths, but the answer of the resend does not. At these depths each further cycle of a task with retries takes at least twice as long as the one before. Cutting the environment to that of the round cover does not bring two rounds within the limit either. The property of ``trk_one_response`` with ``ROUND_ENV`` and ``TWO_ROUNDS`` defined, run by hand with ``abc bmc3`` on commit 13faaea, held for the first 38 cycles when it was stopped at 1,200 s at a load average of 18. ``trk_rsv_once`` runs at four trackers to depth 25 and ``trk_rsv_once_small`` at two trackers to depth 28. Up to commit a5c97d8 the latter failed in cycle 25, where an early expiry cleared a port's reservation while its resend was on its way and the resend was admitted on the port's next reservation, whose grant had not yet left the slice. At two trackers ``abc pdr`` closed none of the tasks it was tried on: ``trk_order_line_write`` within five minutes, with or without signal correspondence applied to the model first, and ``trk_alloc_once`` and ``trk_port_count`` within ten.
 
 ``dorl_tagpipe_formal`` drives ``dorl_tagpipe`` from four tracker models. A model sends a lookup (read or full-line write, two tags in two sets) only when no tracker of its set waits for a result, holds the way of a ``TpMissAlloc`` busy and later fills it valid with the same tag. Partition writes, set-level requests and victim-buffer releases are not driven. The row check is the function ``tag_twice`` of ``dorl_formal_pkg``, which the tag array checker ``dorl_tag_check`` also uses.
 
@@ -789,11 +789,11 @@ The tracker tasks other than ``trk_count`` are bounded. Their properties are not
 
 Each bounded task therefore runs at the depth that a limit of 420 s allowed on a loaded machine, before the reservation arming at the grant's take added state to the tracker and its harness. ``trk_answer_bound`` then took 568 s at depth 48 on a loaded machine, so the limit is now 1,200 s. Each further cycle more than doubles the solver time and reading the design takes one to two minutes. With one set the line order tasks reach 19 cycles, ``trk_order_set`` 17 and ``trk_sop_older`` 18, against 15 with two sets. One set does not speed up ``trk_one_response``, which keeps two sets and reaches 15 cycles. ``trk_alloc_once`` stays at 18 cycles and ``trk_port_count`` is raised to 17.
 
-A round of retry, grant, resend, fill and answer is longer than these depths. ``trk_cover_round`` reaches a grant that follows a retry in cycle 14 and the admission of the resend on it in cycle 17. With ``COVER_ROUND_END`` defined the task also covers the answer of a resend that missed with allocation and was filled, and a run of 20 minutes found no such answer within 25 cycles. A round therefore takes more than 25 cycles and two rounds more than 50, well beyond the deepest bound of an ordering or nothing-lost task (19 cycles). The bounded tasks see the retry, the grant and the resend of one round but not its fill and answer. The ordering tasks admit with ``AdmitWait`` only, so they contain no retry.
+A round of retry, grant, resend, fill and answer takes 26 cycles from its retry and ends in cycle 34 at the earliest (``trk_cover_round``), which is beyond the deepest bound of a nothing-lost task and about the bound of the ordering tasks. The bounded tasks with retries see the retry, the grant and the admission of the resend of the first round but not its fill and answer. The ordering tasks with ``AdmitWait`` only contain no retry.
 
 The progress tasks keep a tag pipeline without allocation or hits, so fills, merges and data-array ops are checked only within the bounds above. ``trk_port_count`` checks the counts only by their effect at admission, and ``trk_count`` checks the counts themselves. ``trk_sop_older`` and ``trk_grant_bound`` have no concurrent counterpart, because a tracker's release and the slice's free trackers are not visible at ``dorl_trk``'s ports in the full design.
 
 Known failures
 ~~~~~~~~~~~~~~
 
-No task fails. ``trk_rsv_once`` failed while a reservation was armed when its grant left the control queue, because ``crsp_ready_i`` could hold the grant in ``dorl_trk`` until the reservation expired. The harness now models the response queues with the grants in them, reports a grant to ``dorl_trk`` and to its source only when the grant leaves its queue, and lets the source resend only after that. The task passes on the present RTL, and a copy of ``dorl_trk_rsv`` that arms the reservation at the grant fails it at step 19.
+No task fails on commit 13faaea. ``trk_rsv_once_small`` failed in cycle 25 on commit a5c97d8, where a resend took a reservation whose grant had not left the slice, and ``trk_cover_round`` did not reach the end of its round within depth 31 before the round environment was cut to reads from one port. ``trk_rsv_once`` failed earlier while a reservation was armed when its grant left the control queue, because ``crsp_ready_i`` could hold the grant in ``dorl_trk`` until the reservation expired. The harness models the response queues with the grants in them, reports a grant to ``dorl_trk`` and to its source only when the grant leaves its queue, and lets the source resend only after that.

@@ -157,11 +157,11 @@ At that CPU time a two-core machine would need at least 4,049 s, which is inside
 - Layout: `dorl_evict` misses hold at BC by 0.2 ps (commit 9f89746), the run of `dorl_rspq` was stopped in detailed routing, the detailed routing of `dorl_ingress_ring_port` has not finished, and the other blocks except `dorl_stash`, `dorl_ras`, `dorl_notice_arb`, `dorl_mem` and `dorl_cfg` have not been through the flow on this RTL (`doc/implementation.rst`, Layout). `make gl_check` was not run on the present RTL.
 - The whole-design cell count at the pnr size rose to 396,297 (ring build, commit a5c97d8), of which the ring ingress has 122,422 since its request FIFOs moved from macros into flops (6 × 656 bits per port). The cell budgets of the area revision stay missed and are not worked on for their own sake (`doc/implementation.rst`).
 - Yosys maps each module with ABC on its own, so a path that crosses several modules of a unit can come out more than 100 ps apart in a run of the unit and in the whole design (142 ps on the axi port's offer path on commit 9f89746). A unit's own figure is therefore only a guide, and the whole-design runs of `make synth` and `make synth-pnr` decide.
-- Formal proofs (`make formal`): the ring credit properties and the tracker count invariants are proved. At two trackers a full round of retry, grant, resend, fill and answer was covered on commit 118dffa, ending in cycle 30 and taking 22 cycles from its retry. With the grant rule of commit e3ef0cb the round ends about three cycles later and its answer is not reached within depth 31, so `trk_cover_round` is a listed known failure. No tracker task is bounded at two rounds (about 60 cycles). The ordering tasks reach 28 to 34 cycles with no retry in their environment, and the tasks with retries, the set order among them, reach 18 to 28 cycles, inside the first round. `abc pdr` closed none of `trk_order_line_write` (in 600 s at four trackers and in five minutes at two), `trk_alloc_once` or `trk_port_count` (in ten minutes at two trackers) (`doc/implementation.rst`, Formal proofs).
+- Formal proofs (`make formal`): the ring credit properties and the tracker count invariants are proved, and on commit 13faaea, which carries the grant generation, every tracker task passes. With reads from one port and every ready high, a full round of retry, grant, resend, fill and answer at two trackers is covered, ending in cycle 34 and taking 26 cycles from its retry. No tracker task is bounded at two rounds, which need 66 cycles. The ordering tasks reach 28 to 34 cycles with no retry in their environment, the tasks with retries, the set order among them, reach 18 to 28 cycles, inside the first round, and the one-response property in the round environment held for 38 cycles when stopped at the 1,200 s limit. `trk_order_set_retry` took 1,178 s and `trk_alloc_once` 967 s at a load average of 13 to 20, close to the task limit. `abc pdr` closed none of `trk_order_line_write` (in 600 s at four trackers and in five minutes at two), `trk_alloc_once` or `trk_port_count` (in ten minutes at two trackers) (`doc/implementation.rst`, Formal proofs).
 - The rumur models finish within five minutes only after cuts: the two-port pipeline checks run with three requests, which leaves out a later request of the running port behind the stalled one, and the retry model holds at most one reservation per source, so the choice of the oldest of several matching reservations is not model-checked (`doc/models.rst`).
 - The miss-stream memory bandwidth is below the 32 B/cycle per slice of the memory port. A fill or tag update reads the tag row before writing it, so a miss takes four tag-RAM slots instead of three, and the memory port checks a read's line one cycle before it decides it. On the axi build the four 32-byte subordinate ports shared by eight slices bound the figure at 16 B/cycle per slice.
 - A maintenance set step with N covered lines holds its set for at most 32 + 2 × N cycles (64 for a full set) only while it is the only step of its slice with covered lines. Steps that stream together share one marker release and one line read every two cycles, so four full sets swept together are held for up to 160 cycles (`doc/interface.rst`, Maintenance operations). `maint_step_hold` times four full sets swept together, but no case times a step alone against its 64 cycles.
-- A resend can take a later reservation of its source whose grant has not yet left the slice, when the source's earlier reservation expired while the resend was on its way. If that tracker is granted again before the first grant leaves, the new reservation is armed early. A generation bit in a spare `txn` bit of the grant would close it. The proof task `trk_rsv_once_small` reaches this case in cycle 25 at two trackers, where the reservation table expires a reservation early (`doc/implementation.rst`, Formal proofs).
+- A resend can take a later reservation of its source whose grant has not yet left the slice, when the source's earlier reservation expired while the resend was on its way. If that tracker is granted again before the first grant leaves, the new reservation is armed early. The proof task `trk_rsv_once_small` reached this case in cycle 25 at two trackers on commit a5c97d8 and passes on commit 13faaea, whose grants carry a generation and whose resends take only a reservation of their generation whose grant has left (`doc/implementation.rst`, Formal proofs).
 - Mutants (`dv/mutants/mutants.tsv`, deliberate test bugs applied to copies only): rows 23 and 34 left the table because their lines are gone, and row 42 was drawn for the stash unit in their place, so 30 rows stand. Row 42 is caught by `stash`, row 30 is waived with its reason, row 4 is proved equivalent by eqy, and row 28 is caught by `axi_turn`.
-- At one or two trackers (the formal configuration) the reservation table reads a row's arm time in the cycle in which it writes it, so a reservation can expire 4 cycles after its grant left instead of `rsv_timeout` + 1. No property checks the earliest expiry, and the 48-tracker build was not shown to be affected (`doc/implementation.rst`, Formal proofs).
+- At one or two trackers (the formal configuration) the reservation table reads a row's arm time in the cycle in which it writes it, so a reservation can expire 4 cycles after its grant left instead of `rsv_timeout` + 1. Commit 13faaea counts an age only if the row was armed when it was read. No property checks the earliest expiry (`doc/implementation.rst`, Formal proofs).
 - The `ecc_words` counts come from the RTL before the tracker blocks and were not rerun, because each ring case takes about 50 minutes. `make measure` itself was not run on this RTL.
