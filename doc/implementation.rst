@@ -668,7 +668,7 @@ The tasks run in parallel, one per core (``FORMAL_JOBS`` overrides the count), a
    * - ``trk_rsv_once_small``
      - The property of ``trk_rsv_once`` at two trackers.
      - bounded at depth 28
-     - 49 s
+     - 500 s
    * - ``trk_answer_bound``
      - With every ready high, lookups never allocated, hit, parked or replayed, memory answering after two cycles and no new request after cycle 8, every admitted request is answered within 28 cycles.
      - bounded at depth 48
@@ -688,7 +688,7 @@ The tasks run in parallel, one per core (``FORMAL_JOBS`` overrides the count), a
    * - ``trk_cover_round``
      - A grant that follows a retry, the admission of the resend on it, and the answer of that resend after an allocating miss and an OK fill occur within 36 cycles.
      - every cover reached within depth 36 (cycles 17, 21 and 34)
-     - 42 s
+     - 35 s
 
 Every result is from commit 13faaea, which carries the grant generation, with ``dv/formal/run.sh`` running one or two tasks at a time on eight cores shared with other jobs. The tracker tasks ran at a load average between 13 and 20, which makes every task several times slower than in an unloaded run, and the ring credit and tag pipeline tasks at about 9. At that load ``trk_order_set_retry`` and ``trk_alloc_once`` came close to the task limit of 1,200 s, where commit a5c97d8 had taken 209 s and 151 s at a load average between 8 and 17, so a busier run can stop them. Reading and preparing the design takes one to two minutes of each time. The last cover of ``trk_cover_events`` to be reached on commit 13faaea is the grant, in cycle 17.
 
