@@ -208,8 +208,10 @@ module dorl_trk_formal
   logic [TxnSlotW-1:0] next_txn_q;
 
   // reservations held by each port (one source per port)
+  localparam int unsigned HeldSlots = 2;
   logic [NumPorts-1:0][CountW-1:0] pending_q;
   logic [NumPorts-1:0][CountW-1:0] rsv_q;
+  logic [NumPorts-1:0][HeldSlots-1:0] held_gen_q;
   logic [NumPorts-1:0][AgeW-1:0] grant_wait_q;
   logic [CountW-1:0] rsv_total;
 
@@ -278,6 +280,10 @@ module dorl_trk_formal
         xreg_q.poison <= poison_i[pick_port];
         xreg_q.port <= pick_port;
         xreg_q.txn <= TxnW'(next_txn_q);
+        // a resend returns the generation of the oldest grant its port holds
+        if (admit_i[pick_port] == AdmitReserved) begin
+          xreg_q.txn[TxnW-1] <= held_gen_q[pick_port][resend_sent[pick_port]];
+        end
         next_txn_q <= next_txn_q + 1'b1;
       end
     end
@@ -774,7 +780,12 @@ module dorl_trk_formal
 
   logic [NumPorts-1:0][GrantSlots-1:0] gq_valid_q;
   trk_id_t [NumPorts-1:0][GrantSlots-1:0] gq_trk_q;
+  logic [NumPorts-1:0][GrantSlots-1:0] gq_gen_q;
   logic [NumPorts-1:0][GrantSlots-1:0][CountW-1:0] gq_ahead_q;
+
+  // The generation is counted here from the order of the grants, as the source sees it on the
+  // link, and not read from the slice's internal response.
+  logic [NumPorts-1:0] grant_gen_q;
 
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
@@ -787,19 +798,24 @@ module dorl_trk_formal
     if (!rst_ni) begin
       gq_valid_q <= '0;
       gq_trk_q <= '0;
+      gq_gen_q <= '0;
       gq_ahead_q <= '0;
+      grant_gen_q <= '0;
     end else begin
       for (int p = 0; p < NumPorts; p++) begin
         logic [GrantSlots-1:0] valid;
         trk_id_t [GrantSlots-1:0] trk;
+        logic [GrantSlots-1:0] gen;
         logic [GrantSlots-1:0][CountW-1:0] ahead;
         valid = gq_valid_q[p];
         trk = gq_trk_q[p];
+        gen = gq_gen_q[p];
         ahead = gq_ahead_q[p];
         if (grant_sent[p]) begin
           for (int g = 0; g + 1 < GrantSlots; g++) begin
             valid[g] = valid[g+1];
             trk[g] = trk[g+1];
+            gen[g] = gen[g+1];
             ahead[g] = ahead[g+1];
           end
           valid[GrantSlots-1] = 1'b0;
@@ -812,13 +828,37 @@ module dorl_trk_formal
             if (!valid[g] && (g == 0 || valid[g-1])) begin
               valid[g] = 1'b1;
               trk[g] = trk_id_t'(crsp.txn);
+              gen[g] = grant_gen_q[p];
               ahead[g] = rspq_q[p] - CountW'(rsp_free[p]);
             end
           end
+          grant_gen_q[p] <= !grant_gen_q[p];
         end
         gq_valid_q[p] <= valid;
         gq_trk_q[p] <= trk;
+        gq_gen_q[p] <= gen;
         gq_ahead_q[p] <= ahead;
+      end
+    end
+  end
+
+  // A grant leaves for a reserved row of its own port whose grant has not yet left, and the
+  // grants of one source and generation leave in the order of their ranks.
+  logic [NumPorts-1:0] sent_row_ok;
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      trk_id_t row;
+      row = grant_sent_trk[p];
+      sent_row_ok[p] = u_dut.u_retry.u_rsv.rsv_q[row] && !u_dut.u_retry.u_rsv.rsv_sent_q[row] &&
+          u_dut.u_retry.u_rsv.rsv_src_q[row][PortW+SrcW-1-:PortW] == PortW'(p);
+      for (int n = 0; n < NumTrk; n++) begin
+        if (u_dut.u_retry.u_rsv.rsv_q[n] && !u_dut.u_retry.u_rsv.rsv_sent_q[n] &&
+            !(u_dut.u_retry.u_rsv.grant_q && u_dut.u_retry.u_rsv.grant_trk_q == trk_id_t'(n)) &&
+            u_dut.u_retry.u_rsv.rsv_src_q[n] == u_dut.u_retry.u_rsv.rsv_src_q[row] &&
+            u_dut.u_retry.u_rsv.rsv_gen_q[n] == u_dut.u_retry.u_rsv.rsv_gen_q[row] &&
+            u_dut.u_retry.u_rsv.rsv_rank_q[n] < u_dut.u_retry.u_rsv.rsv_rank_q[row]) begin
+          sent_row_ok[p] = 1'b0;
+        end
       end
     end
   end
@@ -852,23 +892,39 @@ module dorl_trk_formal
     end
   end
 
+  // expiry is not told per source, so it is taken from the first port that holds one
+  logic [NumPorts-1:0] rsv_used;
+  logic [NumPorts-1:0] rsv_expired;
+  always_comb begin
+    logic found;
+    found = 1'b0;
+    for (int p = 0; p < NumPorts; p++) begin
+      rsv_used[p] = adm_reserved && req.port == PortW'(p);
+      rsv_expired[p] = rsv_timeout && !found && rsv_q[p] > CountW'(rsv_used[p]);
+      found = found || rsv_expired[p];
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending_q <= '0;
       rsv_q <= '0;
+      held_gen_q <= '0;
       grant_wait_q <= '0;
     end else begin
       for (int p = 0; p < NumPorts; p++) begin
+        logic [HeldSlots-1:0] gens;
+        logic [CountW-1:0] kept;
+        gens = held_gen_q[p];
+        if (rsv_used[p]) gens = gens >> 1;
+        if (rsv_expired[p]) gens = gens >> 1;
+        kept = rsv_q[p] - CountW'(rsv_used[p]) - CountW'(rsv_expired[p]);
+        if (grant_sent[p] && kept < CountW'(HeldSlots)) gens[kept] = gq_gen_q[p][0];
+        held_gen_q[p] <= gens;
+        rsv_q[p] <= kept + CountW'(grant_sent[p]);
         pending_q[p] <= pending_q[p] + CountW'(crsp_retry && crsp.port == PortW'(p))
             - CountW'(crsp_grant && crsp.port == PortW'(p));
-        rsv_q[p] <= rsv_q[p] + CountW'(grant_sent[p])
-            - CountW'(adm_reserved && req.port == PortW'(p));
         grant_wait_q[p] <= (pending_q[p] != '0 && port_room[p]) ? grant_wait_q[p] + 1'b1 : '0;
-      end
-      // expiry is not told per source, so it is taken from the first port that holds one
-      if (rsv_timeout) begin
-        if (rsv_q[0] != '0 && !(adm_reserved && req.port == '0)) rsv_q[0] <= rsv_q[0] - 1'b1;
-        else rsv_q[1] <= rsv_q[1] - 1'b1;
       end
     end
   end
@@ -935,38 +991,16 @@ module dorl_trk_formal
   end
 `endif
 
-`ifdef COVER_ROUND
-  // the steps of a round of retry, grant, resend, fill and answer
-  logic [NumTrk-1:0] resend_q;
-  logic [NumTrk-1:0] alloc_q;
-  logic [NumTrk-1:0] filled_q;
-  logic retry_seen_q;
-  logic round_end;
-
-  assign round_end = (freed & resend_q & filled_q) != '0;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      resend_q <= '0;
-      alloc_q <= '0;
-      filled_q <= '0;
-      retry_seen_q <= 1'b0;
-    end else begin
-      if (decide && tp_rsp.result == TpMissAlloc) alloc_q[decide_trk] <= 1'b1;
-      if (fevt_valid && fevt.status == FillOk && alloc_q[fevt.trk]) filled_q[fevt.trk] <= 1'b1;
-      if (adm_valid) begin
-        resend_q[adm_trk] <= adm_reserved && retry_seen_q;
-        alloc_q[adm_trk]  <= 1'b0;
-        filled_q[adm_trk] <= 1'b0;
-      end
-      if (crsp_retry) retry_seen_q <= 1'b1;
-    end
-  end
-
+`ifdef ROUND_ENV
   // Every ready stays high, every response leaves at once, every lookup that misses allocates
   // and only resends are sent after the first few cycles. This keeps the fastest rounds and
-  // leaves the cover search few choices.
-  localparam int unsigned RoundSends = 8;
+  // leaves the search few choices. Two rounds need a third request, which the crossbar can
+  // take only from cycle 4.
+`ifdef TWO_ROUNDS
+  localparam int unsigned RoundSends = 5;
+`else
+  localparam int unsigned RoundSends = 3;
+`endif
   always_comb begin
     if (rst_ni) begin
       assume (tp_ready_i && dop_ready_i && hop_ready_i && mreq_ready_i && nreq_ready_i);
@@ -981,12 +1015,58 @@ module dorl_trk_formal
       end
     end
   end
+`endif
+
+`ifdef COVER_ROUND
+  // the steps of a round of retry, grant, resend, fill and answer
+  logic [NumTrk-1:0] resend_q;
+  logic [NumTrk-1:0] alloc_q;
+  logic [NumTrk-1:0] filled_q;
+  logic retry_seen_q;
+  logic round_end;
+  logic round_done_q;
+
+  assign round_end = (freed & resend_q & filled_q) != '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resend_q <= '0;
+      alloc_q <= '0;
+      filled_q <= '0;
+      retry_seen_q <= 1'b0;
+      round_done_q <= 1'b0;
+    end else begin
+      if (decide && tp_rsp.result == TpMissAlloc) alloc_q[decide_trk] <= 1'b1;
+      if (fevt_valid && fevt.status == FillOk && alloc_q[fevt.trk]) filled_q[fevt.trk] <= 1'b1;
+      if (adm_valid) begin
+        resend_q[adm_trk] <= adm_reserved && retry_seen_q;
+        alloc_q[adm_trk]  <= 1'b0;
+        filled_q[adm_trk] <= 1'b0;
+      end
+      if (crsp_retry) retry_seen_q <= 1'b1;
+      if (round_end) round_done_q <= 1'b1;
+    end
+  end
+
+  // reads from port 0 only
+  always_comb begin
+    if (rst_ni) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        if (p != 0) assume (!want_i[p]);
+        assume (op_i[p] == OpRead && !poison_i[p]);
+      end
+    end
+  end
 
   always_comb begin
     if (rst_ni) begin
+`ifdef TWO_ROUNDS
+      cover (round_end && round_done_q);
+`else
       cover (crsp_grant && retry_seen_q);
       cover (adm_reserved && retry_seen_q);
       cover (round_end);
+`endif
     end
   end
 `endif
@@ -996,12 +1076,17 @@ module dorl_trk_formal
   // reached by name, all in this one place.
   localparam int unsigned CntW = TrkW + 1;
   localparam int unsigned SrcIdxW = PortW + SrcW;
+  localparam int unsigned KeyW = SrcIdxW + 1;
+  localparam int unsigned NumKeys = 2 * NumSrc;
   logic [NumTrk-1:0] trk_active;
   logic [NumTrk-1:0][PortW-1:0] trk_port;
   logic [NumTrk-1:0] trk_reserved;
   logic [NumTrk-1:0][SrcIdxW-1:0] trk_rsv_src;
+  logic [NumTrk-1:0][KeyW-1:0] trk_rsv_key;
+  logic [NumTrk-1:0] trk_sent;
   logic [NumTrk-1:0][CntW-1:0] trk_rsv_rank;
-  logic [NumSrc-1:0][CntW-1:0] src_rsv_count;
+  logic [NumKeys-1:0][CntW-1:0] key_rsv_count;
+  logic [NumKeys-1:0][CntW-1:0] key_sent_count;
   logic [CntW-1:0] free_count;
   logic [NumPorts-1:0][CntW-1:0] port_count;
   logic [CntW-1:0] free_release;
@@ -1018,15 +1103,24 @@ module dorl_trk_formal
     trk_late = '0;
     trk_reserved = u_dut.u_retry.u_rsv.rsv_q;
     trk_rsv_src = u_dut.u_retry.u_rsv.rsv_src_q;
+    trk_sent = u_dut.u_retry.u_rsv.rsv_sent_q & u_dut.u_retry.u_rsv.rsv_q;
+    for (int n = 0; n < NumTrk; n++) begin
+      trk_rsv_key[n] = {u_dut.u_retry.u_rsv.rsv_src_q[n], u_dut.u_retry.u_rsv.rsv_gen_q[n]};
+    end
     if (u_dut.u_retry.u_rsv.grant_q) begin
       trk_late[u_dut.u_retry.u_rsv.grant_trk_q] = 1'b1;
       trk_reserved[u_dut.u_retry.u_rsv.grant_trk_q] = 1'b1;
       trk_rsv_src[u_dut.u_retry.u_rsv.grant_trk_q] = u_dut.u_retry.u_rsv.grant_src_q;
+      trk_rsv_key[u_dut.u_retry.u_rsv.grant_trk_q] = {
+        u_dut.u_retry.u_rsv.grant_src_q, u_dut.u_retry.u_rsv.grant_gen_q
+      };
+      trk_sent[u_dut.u_retry.u_rsv.grant_trk_q] = 1'b0;
     end
   end
 
   assign trk_rsv_rank = u_dut.u_retry.u_rsv.rsv_rank_q;
-  assign src_rsv_count = u_dut.u_retry.u_rsv.rsv_count_q;
+  assign key_rsv_count = u_dut.u_retry.u_rsv.rsv_count_q;
+  assign key_sent_count = u_dut.u_retry.u_rsv.rsv_sent_count_q;
   assign free_count = u_dut.u_retry.free_count;
   assign port_count = u_dut.u_retry.port_count;
   assign free_release = u_dut.u_retry.release_q;
@@ -1036,14 +1130,17 @@ module dorl_trk_formal
 
   logic [CntW-1:0] free_pop;
   logic [NumPorts-1:0][CntW-1:0] port_pop;
-  logic [NumSrc-1:0][CntW-1:0] src_pop;
+  logic [NumKeys-1:0][CntW-1:0] key_pop;
+  logic [NumKeys-1:0][CntW-1:0] key_sent_pop;
   logic rank_wrong;
   logic flags_wrong;
 
+  // ranks count the older reservations of one source and generation, whose grants leave first
   always_comb begin
     free_pop = '0;
     port_pop = '0;
-    src_pop = '0;
+    key_pop = '0;
+    key_sent_pop = '0;
     rank_wrong = 1'b0;
     for (int n = 0; n < NumTrk; n++) begin
       free_pop = free_pop + CntW'(!trk_active[n] && !trk_reserved[n]);
@@ -1051,16 +1148,18 @@ module dorl_trk_formal
         port_pop[p] = port_pop[p] + CntW'(trk_active[n] && trk_port[n] == PortW'(p)) +
             CntW'(trk_reserved[n] && trk_rsv_src[n][SrcIdxW-1-:PortW] == PortW'(p));
       end
-      for (int k = 0; k < NumSrc; k++) begin
-        src_pop[k] = src_pop[k] + CntW'(trk_reserved[n] && trk_rsv_src[n] == SrcIdxW'(k));
+      for (int k = 0; k < NumKeys; k++) begin
+        key_pop[k] = key_pop[k] + CntW'(trk_reserved[n] && trk_rsv_key[n] == KeyW'(k));
+        key_sent_pop[k] = key_sent_pop[k] + CntW'(trk_sent[n] && trk_rsv_key[n] == KeyW'(k));
       end
-      if (trk_reserved[n] && !trk_late[n] && trk_rsv_rank[n] >= src_rsv_count[trk_rsv_src[n]]) begin
+      if (trk_reserved[n] && !trk_late[n] && trk_rsv_rank[n] >= key_rsv_count[trk_rsv_key[n]]) begin
         rank_wrong = 1'b1;
       end
-      for (int m = n + 1; m < NumTrk; m++) begin
-        if (trk_reserved[n] && trk_reserved[m] && !trk_late[n] && !trk_late[m] &&
-            trk_rsv_src[n] == trk_rsv_src[m] &&
-            trk_rsv_rank[n] == trk_rsv_rank[m]) begin
+      for (int m = 0; m < NumTrk; m++) begin
+        if (m != n && trk_reserved[n] && trk_reserved[m] && !trk_late[n] && !trk_late[m] &&
+            trk_rsv_key[n] == trk_rsv_key[m] &&
+            (trk_rsv_rank[n] == trk_rsv_rank[m] ||
+             !trk_sent[n] && trk_sent[m] && trk_rsv_rank[n] < trk_rsv_rank[m])) begin
           rank_wrong = 1'b1;
         end
       end
@@ -1083,16 +1182,17 @@ module dorl_trk_formal
       adm_state_wrong = 1'b1;
     end
     for (int n = 0; n < NumTrk; n++) begin
-      if (u_dut.u_retry.u_rsv.rsv_oldest_q[n] !=
-          (u_dut.u_retry.u_rsv.rsv_q[n] && trk_rsv_rank[n] == '0)) begin
+      if (u_dut.u_retry.u_rsv.rsv_oldest_q[n] != (trk_sent[n] && trk_rsv_rank[n] == '0)) begin
         adm_state_wrong = 1'b1;
       end
     end
-    for (int s = 0; s < NumPorts * NumSrcPerPort; s++) begin
-      for (int h = 0; h < 3; h++) begin
-        if (u_dut.u_retry.u_rsv.src_held_q[s][h] != (src_rsv_count[s] == CntW'(h + 1))) begin
-          adm_state_wrong = 1'b1;
-        end
+    for (int k = 0; k < NumKeys; k++) begin
+      if (u_dut.u_retry.u_rsv.has_rsv_q[k] != (key_sent_count[k] != '0)) adm_state_wrong = 1'b1;
+    end
+    for (int n = 0; n < NumTrk; n++) begin
+      if (u_dut.u_retry.u_rsv.rsv_q[n] && u_dut.u_retry.u_rsv.rsv_armed_q[n] &&
+          !u_dut.u_retry.u_rsv.rsv_sent_q[n]) begin
+        adm_state_wrong = 1'b1;
       end
     end
   end
@@ -1171,20 +1271,26 @@ module dorl_trk_formal
 `ifdef CHECK_RSV_ONCE
       assert (32'(adm_reserved) + 32'(rsv_timeout) <= 32'(rsv_total));
 `endif
-      // The grant queue of the harness is checked for room in the bounded runs. The induction of
-      // the count invariants assumes it, because it starts from states no bounded run reaches.
+      // The grant queue of the harness is checked for room in the bounded runs, and a grant that
+      // leaves it for an unsent reservation of its port in the reservation tasks. The induction of
+      // the count invariants assumes both, because it starts from states no bounded run reaches.
       for (int p = 0; p < NumPorts; p++) begin
 `ifdef CHECK_COUNT
         if (crsp_grant && crsp.port == PortW'(p) && !grant_sent[p]) assume (!gq_valid_q[p][GrantSlots-1]);
+        if (grant_sent[p]) assume (sent_row_ok[p]);
 `else
         if (crsp_grant && crsp.port == PortW'(p) && !grant_sent[p]) assert (!gq_valid_q[p][GrantSlots-1]);
+`endif
+`ifdef CHECK_RSV_ONCE
+        if (grant_sent[p]) assert (sent_row_ok[p]);
 `endif
       end
 `ifdef CHECK_COUNT
       assert (free_count == free_pop);
       assert (port_count == port_pop);
       assert ((trk_reserved & trk_active) == '0);
-      assert (src_rsv_count == src_pop);
+      assert (key_rsv_count == key_pop);
+      assert (key_sent_count == key_sent_pop);
       assert (!rank_wrong);
       assert (!flags_wrong);
       assert (!adm_state_wrong);

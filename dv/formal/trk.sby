@@ -1,7 +1,7 @@
 [tasks]
 cover_events covers depth18
 cover_fill covers depth19
-cover_round covers depth31
+cover_round covers depth36
 order_line_write proofs depth34
 order_line_read proofs depth34
 order_set proofs depth32
@@ -26,9 +26,9 @@ depth19: depth 19
 depth24: depth 24
 depth25: depth 25
 depth28: depth 28
-depth31: depth 31
 depth32: depth 32
 depth34: depth 34
+depth36: depth 36
 depth40: depth 40
 depth48: depth 48
 timeout 1200
@@ -41,7 +41,7 @@ invariants: smtbmc yices
 [script]
 cover_events: read_slang -DDORL_FORMAL -DDORL_FORMAL_SMALL -DCOVER_EVENTS -DWITH_SOP -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
 cover_fill: read_slang -DDORL_FORMAL -DDORL_FORMAL_SMALL -DCOVER_FILL -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
-cover_round: read_slang -DDORL_FORMAL -DDORL_FORMAL_SMALL -DCOVER_ROUND -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
+cover_round: read_slang -DDORL_FORMAL -DDORL_FORMAL_SMALL -DCOVER_ROUND -DROUND_ENV -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
 order_line_write: read_slang -DDORL_FORMAL -DDORL_FORMAL_SMALL -DCHECK_ORDER_LINE_WRITE -DWAIT_ONLY -DONE_SET -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
 order_line_read: read_slang -DDORL_FORMAL -DDORL_FORMAL_SMALL -DCHECK_ORDER_LINE_READ -DWAIT_ONLY -DONE_SET -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
 order_set: read_slang -DDORL_FORMAL -DDORL_FORMAL_SMALL -DCHECK_ORDER_SET -DWAIT_ONLY -DONE_SET -DWITH_SOP -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
