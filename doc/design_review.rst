@@ -286,17 +286,17 @@ The architecture was reviewed before design work by working concrete cases throu
      - The count task of the tracker proofs checks the table per source: the oldest flag against rank 0 alone, distinct ranks per source, per-source counts and the per-source held flags. With ranks, counts and flags per source and generation, and the flag waiting for the grant to leave, its first grant already breaks the flag check, and the harness no longer elaborates without the held flags.
      - missed check
      - The harness checks must be written per key (``{rsv_src_q, rsv_gen_q}``): the oldest flag against rank 0 and the sent flag, ``rsv_count_q``, ``rsv_sent_count_q`` and ``has_rsv_q`` against their populations, and no held flags. The same checks run as assertions of ``dorl_trk_rsv`` in every simulation.
-     - Assertions ``oldest_is_rank_zero``, ``rsv_count_exact``, ``sent_count_exact`` and ``one_oldest_per_key`` in the tracker unit testbench and the ring cases. The formal count task was not changed or run on this RTL
+     - Assertions ``oldest_is_rank_zero``, ``rsv_count_exact``, ``sent_count_exact`` and ``one_oldest_per_key`` in the tracker unit testbench and the ring cases. The supporting invariants of the formal count task are written per key, and ``trk_count`` is proved on commit 13faaea
    * - 56
      - The formal harness numbers its resends from a 4-bit counter, so bit 7 of every resend is 0. At two trackers, grants A (generation 0) and B (generation 1) leave, the first resend takes A, the second finds no reservation of generation 0, and B expires. No proof ever admits a resend on a row of generation 1, so a row compare that ignores the generation passes every task.
      - missed check
-     - The harness must keep the generations of the sent grants of each port, taken from bit 7 of the grant as it leaves, and give each resend either generation, with covers of an admission on a generation 1 row and of a resend refused while its generation has only unsent rows.
-     - Tracker unit testbench (its sources return the grant's generation, and the check of every admission and refusal follows the generation) and the ring cases with the generation in the ring driver. The harness was not changed or run on this RTL
+     - The harness counts the generations of each port's grants in the order they leave, and every resend returns in ``txn`` bit 7 the generation of the oldest grant that its port holds.
+     - Tracker unit testbench (its sources return the grant's generation, and the check of every admission and refusal follows the generation) and the ring cases with the generation in the ring driver. Every tracker proof task passes with this harness on commit 13faaea, ``trk_rsv_once_small`` included. The harness does not send a resend of the wrong generation, which the ring case resend_wrong_gen does
    * - 57
      - The rumur retry model matches a resend or release with any reservation of its source and lets a reservation time out while its grant is still in the response queue. The stale resend that takes a later, unsent reservation is therefore a legal step of the model, which cannot show that the new rule removes it.
      - missed check
      - Each reservation of the model carries its generation and a sent flag set when the grant leaves, a per-source generation flips at each grant, a resend or release matches the oldest sent reservation of its generation, and only a sent reservation times out.
-     - Rumur retry model with generations and sent flags, in which the rule holds every property and the old match fails at one source. It is not part of this tree and was not run here
+     - Rumur retry model with generations and sent flags, (``dv/model/retry.m``), in which the rule holds every property and the old match (check ``retry_old_match``) fails at one source
    * - 58
      - The interface said that a source resending in grant order uses its own grant's reservation. After the resend of G0 (generation 0) is lost to bad header parity, the resend of G2 takes G0's reservation, and G2's reservation is the one that times out, counted from G2 and not from G0. A stale resend that takes a later grant's reservation also leaves that grant's own resend refused, though it came within ``RegRsvTimeout`` − 64 cycles.
      - wrong statement
