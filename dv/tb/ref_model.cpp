@@ -621,6 +621,13 @@ void RefModel::reset() {
   t_reset_ = g_now;
   for (bool& flag : overflow_) flag = false;
   std::memset(grant_generations_, 0, sizeof(grant_generations_));
+  for (auto& port : reservations_) {
+    for (auto& src : port) {
+      for (auto& slice : src) {
+        for (Reservations& queue : slice) queue = Reservations();
+      }
+    }
+  }
 }
 
 int RefModel::grant_generation(int port, int src, int slice) {
@@ -628,6 +635,39 @@ int RefModel::grant_generation(int port, int src, int slice) {
   const int expected = bit;
   bit ^= 1;
   return expected;
+}
+
+void RefModel::grant_arrived(int port, int src, int slice, int generation) {
+  reservations_[port][src][slice][generation & 1].arrivals.push_back(g_now);
+}
+
+RefModel::Take RefModel::take_reservation(int port, int src, int slice, int generation, uint64_t timeout) {
+  constexpr uint64_t kReleaseSpan = 48;
+  constexpr uint64_t kResendMargin = 64;
+  Reservations& queue = reservations_[port][src][slice][generation & 1];
+  while (!queue.arrivals.empty() && g_now > queue.arrivals.front() + timeout + kReleaseSpan) queue.arrivals.pop_front();
+  if (queue.arrivals.empty()) {
+    queue.uncertain = false;
+    return Take::None;
+  }
+  const uint64_t arrival = queue.arrivals.front();
+  queue.arrivals.pop_front();
+  if (queue.uncertain) return Take::Maybe;
+  if (g_now + kResendMargin > arrival + timeout) {
+    queue.uncertain = true;
+    return Take::Maybe;
+  }
+  return Take::Sure;
+}
+
+bool RefModel::claim_reservation(int port, int src, int slice, int generation, uint64_t t_sent) {
+  std::deque<uint64_t>& arrivals = reservations_[port][src][slice][generation & 1].arrivals;
+  for (auto it = arrivals.begin(); it != arrivals.end(); ++it) {
+    if (*it + 2 < t_sent) continue;
+    arrivals.erase(it);
+    return true;
+  }
+  return false;
 }
 
 size_t RefModel::writes_open() const {

@@ -121,6 +121,15 @@ class RefModel {
   // generation that the next grant to a ring source from a slice must carry, flipped by each call
   int grant_generation(int port, int src, int slice);
 
+  // reservations of a ring source at a slice, queued per generation in the order their grants arrived
+  enum class Take { None, Maybe, Sure };
+  void grant_arrived(int port, int src, int slice, int generation);
+  // a flit without allow_retry and with good header parity takes or releases the oldest live reservation of its
+  // generation, which is certain only while it is younger than RegRsvTimeout - 64 cycles
+  Take take_reservation(int port, int src, int slice, int generation, uint64_t timeout);
+  // a flit judged to find none was admitted, which only a grant still on its way when it was sent explains
+  bool claim_reservation(int port, int src, int slice, int generation, uint64_t t_sent);
+
   // a maintenance sweep or set-and-way operation, which is not a line request
   // exact: lines it removes for certain, maybe: lines that it may remove, nothing else changes
   uint64_t maint_begin(Op op, const std::vector<uint64_t>& exact, const std::vector<uint64_t>& maybe);
@@ -226,6 +235,14 @@ class RefModel {
   uint64_t next_id_ = 1;
   uint64_t checked_reads_ = 0;
   uint8_t grant_generations_[kPorts][kSrcPerPort][kSlices] = {};
+
+  // uncertain once a reservation that may have expired was taken, as the block may have taken the next one, and
+  // certain again when none is left
+  struct Reservations {
+    std::deque<uint64_t> arrivals;
+    bool uncertain = false;
+  };
+  Reservations reservations_[kPorts][kSrcPerPort][kSlices][2];
 };
 
 }  // namespace tb

@@ -193,9 +193,13 @@ void RingPort::drive() {
     queue_.pop_front();
     const Req& req = pending.req;
 
+    if (!pending.allow_retry && pending.bad != kRingBadHdrParity && pending.bad != kRingNoCredit) {
+      pending.take = env_.model.take_reservation(port_, pending.src, pending.home, pending.txn >> 7, env_.rsv_timeout);
+    }
+
     // a resend held back on purpose past its time-out, with no other reservation of its source left, is refused
     // and logged twice
-    if (pending.held && pending.resend && pending.bad == kRingGood &&
+    if (pending.held && pending.resend && pending.bad == kRingGood && pending.take == RefModel::Take::None &&
         g_now > pending.t_grant + env_.rsv_timeout + kResendMargin) {
       pending.bad = kRingNoReservation;
       env_.timeouts_expected++;
@@ -428,6 +432,7 @@ void RingPort::respond(uint32_t header, const uint8_t* data) {
              int(grants) + 1, src, slice, txn >> 7, expected);
       }
     }
+    if (slice < kSlices) env_.model.grant_arrived(port_, src, slice, txn >> 7);
     grant(src, slice, txn >> 7);
     return;
   }
@@ -460,6 +465,13 @@ void RingPort::respond(uint32_t header, const uint8_t* data) {
     return;
   }
 
+  // a resend that found no reservation of its generation may only have met a grant on its way
+  const bool refused = kind == kKindComp && status == kStsErr;
+  if (pending.resend && pending.bad == kRingGood && pending.take == RefModel::Take::None && !refused &&
+      !env_.model.claim_reservation(port_, pending.src, pending.home, pending.txn >> 7, pending.t_issue)) {
+    fail("ring port %d %s was admitted with no reservation of its generation left", port_, describe(pending).c_str());
+  }
+
   Done done;
   done.req = &pending.req;
   done.tag = req.tag;
@@ -473,7 +485,7 @@ void RingPort::respond(uint32_t header, const uint8_t* data) {
     if (status == kStsErr) {
       done.status = Status::Err;
       bool expected = pending.bad != kRingGood;
-      if (pending.resend && pending.t_issue - pending.t_grant + kResendMargin > env_.rsv_timeout) {
+      if (pending.resend && pending.take != RefModel::Take::Sure) {
         late_resends++;
         env_.counters_exact = false;
         expected = true;

@@ -80,6 +80,7 @@ class RingPort : public PortDriver {
     int bad = kRingGood;
     bool resend = false;
     bool held = false;
+    RefModel::Take take = RefModel::Take::None;
     uint64_t t_grant = 0;
     uint64_t not_before = 0;
     uint64_t t_issue = 0;
