@@ -466,8 +466,8 @@ void RingPort::respond(uint32_t header, const uint8_t* data) {
   }
 
   // a resend that found no reservation of its generation may only have met a grant on its way
-  const bool refused = kind == kKindComp && status == kStsErr;
-  if (pending.resend && pending.bad == kRingGood && pending.take == RefModel::Take::None && !refused &&
+  const bool refusal = kind == kKindComp && status == kStsErr;
+  if (pending.resend && pending.bad == kRingGood && pending.take == RefModel::Take::None && !refusal &&
       !env_.model.claim_reservation(port_, pending.src, pending.home, pending.txn >> 7, pending.t_issue)) {
     fail("ring port %d %s was admitted with no reservation of its generation left", port_, describe(pending).c_str());
   }
