@@ -444,6 +444,96 @@ void wrong_gen_round(Env& env, int round) {
   }
 }
 
+// Three requests of one source are retried at a tracker limit of 1. The first resend is held until its reservation
+// has expired and the third grant, of the same generation, has reached the port, so it takes that grant's
+// reservation and the third resend is refused.
+void later_grant_round(Env& env, int round) {
+  Rng& rng = env.rng;
+  const int port_index = round % kPorts;
+  RingPort& port = ring(env, port_index);
+  const int slice = (5 + 3 * round) % kSlices;
+  const std::string what = strf("round %d, port %d, slice %d", round, port_index, slice);
+  const bool exact = env.counters_exact;
+
+  std::vector<Req> known;
+  for (int i = 0; i < 3; i++) {
+    known.push_back(write_req(rng, fresh_line(slice, int(rng.below(kSets)))));
+    env.request((port_index + 1) % kPorts, known.back());
+  }
+  wait_idle(env);
+
+  const uint32_t timeouts = env.slice_reg(slice, kSregRsvTimeoutCount);
+  const uint32_t links = env.apb_read(kRegLinkErrCount);
+  const uint64_t retries = port.retries;
+  const uint64_t grants = port.grants;
+  port.resend_delays = {kLateTimeout + 200, 0, 180};
+  Req holder = read_req(fresh_line(slice, int(rng.below(kSets))));
+  holder.src = 1;
+  env.offer(port_index, holder);
+  std::vector<std::shared_ptr<Answer>> answers;
+  for (const Req& line : known) {
+    Req read = read_req(line.line);
+    read.src = kLateSrc;
+    answers.push_back(std::make_shared<Answer>());
+    env.offer(port_index, read, record(answers.back()));
+  }
+
+  // the third grant must reach the port before the first resend leaves
+  env.wait_until([&] { return port.grants - grants >= 3; }, 2 * kLateTimeout + 400);
+  const uint64_t third_grant = port.last_grant;
+  const int third_generation = port.last_generation;
+  env.wait_until([&] { return answers[0]->count && answers[1]->count && answers[2]->count; }, 2 * kLateTimeout + 800);
+  port.resend_delays.clear();
+  if (third_grant + kLateTimeout + 64 > g_now) env.run(third_grant + kLateTimeout + 64 - g_now);
+  wait_idle(env);
+  const uint32_t counted = env.slice_reg(slice, kSregRsvTimeoutCount) - timeouts;
+  const uint32_t logged = env.apb_read(kRegLinkErrCount) - links;
+  note("%s: third grant of generation %d at cycle %llu, resends sent at %llu, %llu and %llu, time-out count %u, "
+       "link error count %u", what.c_str(), third_generation, (unsigned long long)third_grant,
+       (unsigned long long)answers[0]->done.t_issue, (unsigned long long)answers[1]->done.t_issue,
+       (unsigned long long)answers[2]->done.t_issue, counted, logged);
+
+  // the first reservation timed out, and the third resend's refusal was caused here
+  env.timeouts_expected++;
+  env.timeouts_by_slice[slice]++;
+  env.link_errors_expected += 2;
+  env.counters_exact = exact;
+
+  if (port.retries - retries != 3 || port.grants - grants != 3) {
+    fail("%s: %llu retries and %llu grants, expected 3 and 3", what.c_str(),
+         (unsigned long long)(port.retries - retries), (unsigned long long)(port.grants - grants));
+    return;
+  }
+  if (answers[0]->done.t_issue <= third_grant) {
+    fail("%s: the first resend left at cycle %llu, before the third grant arrived at %llu", what.c_str(),
+         (unsigned long long)answers[0]->done.t_issue, (unsigned long long)third_grant);
+  }
+  for (int i = 0; i < 3; i++) {
+    if (answers[size_t(i)]->count != 1) {
+      fail("%s: resend %d answered %d times", what.c_str(), i + 1, answers[size_t(i)]->count);
+      return;
+    }
+  }
+
+  // the late resend and the second are admitted with their own data, the third is refused
+  for (int i = 0; i < 2; i++) {
+    const Done& done = answers[size_t(i)]->done;
+    const std::string which = strf("%s, resend %d", what.c_str(), i + 1);
+    expect_status(done, Status::Ok, which.c_str());
+    expect_poison(done, false, which.c_str());
+    if (std::memcmp(done.data.data(), known[size_t(i)].data.data(), kLineBytes) != 0) {
+      fail("%s read line %012llx wrong\n    got      %s\n    expected %s", which.c_str(),
+           (unsigned long long)known[size_t(i)].line, hex_line(done.data.data(), kAllBytes).c_str(),
+           hex_line(known[size_t(i)].data.data(), kAllBytes).c_str());
+    }
+  }
+  expect_status(answers[2]->done, Status::Err, (what + ", resend of the grant whose reservation was taken").c_str());
+  if (counted != 1 || logged != 2) {
+    fail("%s: slice %d counted %u reservation time-outs and %u link errors, expected 1 and 2", what.c_str(), slice,
+         counted, logged);
+  }
+}
+
 void set_retry_limits(Env& env, uint64_t timeout, int limit) {
   env.apb_write(kRegRsvTimeout, uint32_t(timeout));
   env.rsv_timeout = timeout;
@@ -457,6 +547,13 @@ void set_retry_limits(Env& env, uint64_t timeout, int limit) {
 void test_late_resend(Env& env) {
   set_retry_limits(env, kLateTimeout, 1);
   for (int round = 0; round < 4 && !g_stop; round++) late_round(env, round);
+  set_retry_limits(env, kLateTimeout, DORL_TRK_LIMIT_RESET);
+}
+
+// a resend after its reservation expired takes that of a later grant of its generation, whose own resend is refused
+void test_late_resend_taken(Env& env) {
+  set_retry_limits(env, kLateTimeout, 1);
+  for (int round = 0; round < kPorts && !g_stop; round++) later_grant_round(env, round);
   set_retry_limits(env, kLateTimeout, DORL_TRK_LIMIT_RESET);
 }
 
