@@ -466,7 +466,7 @@ void later_grant_round(Env& env, int round) {
   const uint32_t links = env.apb_read(kRegLinkErrCount);
   const uint64_t retries = port.retries;
   const uint64_t grants = port.grants;
-  port.resend_delays = {kLateTimeout + 200, 0, 180};
+  port.resend_delays = {kLateTimeout + 200, 0, kLateTimeout - 64};
   Req holder = read_req(fresh_line(slice, int(rng.below(kSets))));
   holder.src = 1;
   env.offer(port_index, holder);
@@ -504,8 +504,8 @@ void later_grant_round(Env& env, int round) {
          (unsigned long long)(port.retries - retries), (unsigned long long)(port.grants - grants));
     return;
   }
-  if (answers[0]->done.t_issue <= third_grant) {
-    fail("%s: the first resend left at cycle %llu, before the third grant arrived at %llu", what.c_str(),
+  if (answers[0]->done.t_issue <= third_grant || answers[2]->done.t_issue <= answers[0]->done.t_issue) {
+    fail("%s: the first resend left at cycle %llu, not between the third grant at %llu and its resend", what.c_str(),
          (unsigned long long)answers[0]->done.t_issue, (unsigned long long)third_grant);
   }
   for (int i = 0; i < 3; i++) {
