@@ -382,12 +382,16 @@ void RingPort::grant(int src, int slice, int generation) {
       if (int(grouped_.size()) >= resend_group) release_group();
       return;
     }
-    queue_.push_front(std::move(resend));
+    // resends at the head stay in the order they are due, so a long hold does not block a later grant's resend
+    auto place = queue_.begin();
+    while (place != queue_.end() && place->resend && place->not_before <= resend.not_before) ++place;
+    place = queue_.insert(place, std::move(resend));
     if (follow) {
+      const size_t index = size_t(place - queue_.begin());
       push(read, follow_done);
       Pending next = std::move(queue_.back());
       queue_.pop_back();
-      queue_.insert(queue_.begin() + 1, std::move(next));
+      queue_.insert(queue_.begin() + long(index) + 1, std::move(next));
     }
     return;
   }
