@@ -435,8 +435,8 @@ void RingPort::respond(uint32_t header, const uint8_t* data) {
         fail("ring port %d grant %d to src %d from slice %d carries generation %d, expected %d", port_,
              int(grants) + 1, src, slice, txn >> 7, expected);
       }
+      env_.model.grant_arrived(port_, src, slice, txn >> 7);
     }
-    if (slice < kSlices) env_.model.grant_arrived(port_, src, slice, txn >> 7);
     grant(src, slice, txn >> 7);
     return;
   }
