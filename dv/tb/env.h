@@ -48,6 +48,8 @@ struct Req {
   int size = 6;
   int offset = 0;
   int src = -1;
+  // ring txn bit 7 of a request sent without allow_retry
+  int generation = -1;
   int axi_id = -1;
   bool allow_retry = true;
   int bad = 0;

@@ -534,6 +534,127 @@ void later_grant_round(Env& env, int round) {
   }
 }
 
+// At a tracker limit of 1 the first grant's resend is held past its time-out. The limit is raised to 2 once the
+// response credits have run out, so the next two grants, one of each generation, are made while the first
+// reservation is live and after it expires, and wait in the slice when the late resend arrives.
+void held_pair_round(Env& env, int round) {
+  Rng& rng = env.rng;
+  const int port_index = round % kPorts;
+  RingPort& port = ring(env, port_index);
+  const int slice = (3 + 3 * round) % kSlices;
+  const std::string what = strf("round %d, port %d, slice %d", round, port_index, slice);
+  env.apb_write(kRegTrkLimit, 1);
+  env.trk_limit = 1;
+
+  std::vector<Req> known;
+  for (int i = 0; i < 3; i++) {
+    known.push_back(write_req(rng, fresh_line(slice, int(rng.below(kSets)))));
+    env.request((port_index + 1) % kPorts, known.back());
+  }
+  wait_idle(env);
+
+  // five credits are left for the three retries, the holder's data and the first grant
+  port.stall_responses = true;
+  for (int k = 0; port.response_credits() > 5 && !g_stop; k++) {
+    env.request(port_index, read_req(fresh_line((slice + 1 + k % (kSlices - 1)) % kSlices, int(rng.below(kSets)))));
+  }
+  if (port.response_credits() != 5) {
+    fail("%s: the block holds %d response credits, 5 were planned", what.c_str(), port.response_credits());
+    port.stall_responses = false;
+    wait_idle(env);
+    return;
+  }
+
+  const uint32_t timeouts = env.slice_reg(slice, kSregRsvTimeoutCount);
+  const uint32_t links = env.apb_read(kRegLinkErrCount);
+  const uint64_t retries = port.retries;
+  const uint64_t grants = port.grants;
+  port.resend_delays = {kLateTimeout + 80, kLateTimeout - 64, kLateTimeout - 64};
+  Req holder = read_req(fresh_line(slice, int(rng.below(kSets))));
+  holder.src = 1;
+  env.offer(port_index, holder);
+  std::vector<std::shared_ptr<Answer>> answers;
+  for (const Req& line : known) {
+    Req read = read_req(line.line);
+    read.src = kLateSrc;
+    answers.push_back(std::make_shared<Answer>());
+    env.offer(port_index, read, record(answers.back()));
+  }
+
+  env.wait_until([&] { return port.grants > grants; }, 2000);
+  const uint64_t first_grant = port.last_grant;
+  env.apb_write(kRegTrkLimit, 2);
+  env.trk_limit = 2;
+  if (port.retries - retries != 3 || port.grants - grants != 1) {
+    fail("%s: %llu retries and %llu grants before the credits ran out, expected 3 and 1", what.c_str(),
+         (unsigned long long)(port.retries - retries), (unsigned long long)(port.grants - grants));
+  }
+
+  // the late resend enters, and the credits come back 100 cycles later
+  env.wait_until([&] { return port.last_resend_sent > first_grant; }, kLateTimeout + 200);
+  const uint64_t late_sent = port.last_resend_sent;
+  env.run(100);
+  if (port.grants - grants != 1) fail("%s: a grant reached the port without a response credit", what.c_str());
+  const uint64_t released = g_now;
+  port.stall_responses = false;
+  env.wait_until([&] { return port.grants - grants >= 3; }, 2 * kLateTimeout);
+  const uint64_t last_grant = port.last_grant;
+  env.wait_until([&] { return answers[0]->count && answers[1]->count && answers[2]->count; }, 2 * kLateTimeout);
+  port.resend_delays.clear();
+
+  // requests without allow_retry of either generation find no reservation left
+  int strays_refused = 0;
+  for (int generation = 0; generation < 2; generation++) {
+    Req stray = read_req(known[0].line);
+    stray.src = kLateSrc;
+    stray.allow_retry = false;
+    stray.generation = generation;
+    strays_refused += env.request(port_index, stray).status == Status::Err;
+  }
+  if (last_grant + kLateTimeout + 64 > g_now) env.run(last_grant + kLateTimeout + 64 - g_now);
+  wait_idle(env);
+  const uint32_t counted = env.slice_reg(slice, kSregRsvTimeoutCount) - timeouts;
+  const uint32_t logged = env.apb_read(kRegLinkErrCount) - links;
+  note("%s: late resend sent at %llu, credits back at %llu, last grant at %llu, resends sent at %llu and %llu, "
+       "time-out count %u, link error count %u", what.c_str(), (unsigned long long)late_sent,
+       (unsigned long long)released, (unsigned long long)last_grant, (unsigned long long)answers[1]->done.t_issue,
+       (unsigned long long)answers[2]->done.t_issue, counted, logged);
+  if (last_grant > released + 32) {
+    note("%s: the third grant was made after the credits came back, so only one grant waited in the slice",
+         what.c_str());
+  }
+
+  if (port.grants - grants != 3) {
+    fail("%s: %llu grants, expected 3", what.c_str(), (unsigned long long)(port.grants - grants));
+    return;
+  }
+  for (int i = 0; i < 3; i++) {
+    if (answers[size_t(i)]->count != 1) {
+      fail("%s: resend %d answered %d times", what.c_str(), i + 1, answers[size_t(i)]->count);
+      return;
+    }
+  }
+
+  // the late resend is refused, the others read their own lines
+  expect_status(answers[0]->done, Status::Err, (what + ", resend after its reservation expired").c_str());
+  for (int i = 1; i < 3; i++) {
+    const Done& done = answers[size_t(i)]->done;
+    const std::string which = strf("%s, resend %d", what.c_str(), i + 1);
+    expect_status(done, Status::Ok, which.c_str());
+    expect_poison(done, false, which.c_str());
+    if (std::memcmp(done.data.data(), known[size_t(i)].data.data(), kLineBytes) != 0) {
+      fail("%s read line %012llx wrong\n    got      %s\n    expected %s", which.c_str(),
+           (unsigned long long)known[size_t(i)].line, hex_line(done.data.data(), kAllBytes).c_str(),
+           hex_line(known[size_t(i)].data.data(), kAllBytes).c_str());
+    }
+  }
+  if (strays_refused != 2) fail("%s: %d of 2 requests without a reservation refused", what.c_str(), strays_refused);
+  if (counted != 1 || logged != 4) {
+    fail("%s: slice %d counted %u reservation time-outs and %u link errors, expected 1 and 4", what.c_str(), slice,
+         counted, logged);
+  }
+}
+
 void set_retry_limits(Env& env, uint64_t timeout, int limit) {
   env.apb_write(kRegRsvTimeout, uint32_t(timeout));
   env.rsv_timeout = timeout;
@@ -554,6 +675,13 @@ void test_late_resend(Env& env) {
 void test_late_resend_taken(Env& env) {
   set_retry_limits(env, kLateTimeout, 1);
   for (int round = 0; round < kPorts && !g_stop; round++) later_grant_round(env, round);
+  set_retry_limits(env, kLateTimeout, DORL_TRK_LIMIT_RESET);
+}
+
+// a resend after its reservation expired, while a grant of each generation waits in the slice
+void test_late_resend_pair(Env& env) {
+  set_retry_limits(env, kLateTimeout, 1);
+  for (int round = 0; round < kPorts && !g_stop; round++) held_pair_round(env, round);
   set_retry_limits(env, kLateTimeout, DORL_TRK_LIMIT_RESET);
 }
 

@@ -103,6 +103,7 @@ void RingPort::push(const Req& req, std::function<void(const Done&)> callback) {
   pending.callback = std::move(callback);
   pending.src = req.src >= 0 ? (req.src & 7) : int(rng_.below(kSrcPerPort));
   pending.allow_retry = req.allow_retry;
+  if (!req.allow_retry) pending.generation = req.generation;
   pending.bad = req.bad;
   pending.part = req.part;
   pending.home = slice_of(req.line);

@@ -271,6 +271,7 @@ const Case kCases[] = {
     {"late_resend", test_late_resend, false},
     {"resend_wrong_gen", test_resend_wrong_gen, false},
     {"late_resend_taken", test_late_resend_taken, false},
+    {"late_resend_pair", test_late_resend_pair, false},
     {"rsv_grant_held", test_rsv_grant_held, false},
     {"rsv_grant_late", test_rsv_grant_late, false},
 #endif

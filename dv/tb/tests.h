@@ -108,6 +108,7 @@ void test_resend_pair(Env& env);
 void test_late_resend(Env& env);
 void test_resend_wrong_gen(Env& env);
 void test_late_resend_taken(Env& env);
+void test_late_resend_pair(Env& env);
 #endif
 void test_held_rsp_others(Env& env);
 
