@@ -103,6 +103,7 @@ void RingPort::push(const Req& req, std::function<void(const Done&)> callback) {
   pending.callback = std::move(callback);
   pending.src = req.src >= 0 ? (req.src & 7) : int(rng_.below(kSrcPerPort));
   pending.allow_retry = req.allow_retry;
+  if (!req.allow_retry) pending.generation = req.generation;
   pending.bad = req.bad;
   pending.part = req.part;
   pending.home = slice_of(req.line);
@@ -193,9 +194,13 @@ void RingPort::drive() {
     queue_.pop_front();
     const Req& req = pending.req;
 
+    if (!pending.allow_retry && pending.bad != kRingBadHdrParity && pending.bad != kRingNoCredit) {
+      pending.take = env_.model.take_reservation(port_, pending.src, pending.home, pending.txn >> 7, env_.rsv_timeout);
+    }
+
     // a resend held back on purpose past its time-out, with no other reservation of its source left, is refused
     // and logged twice
-    if (pending.held && pending.resend && pending.bad == kRingGood &&
+    if (pending.held && pending.resend && pending.bad == kRingGood && pending.take == RefModel::Take::None &&
         g_now > pending.t_grant + env_.rsv_timeout + kResendMargin) {
       pending.bad = kRingNoReservation;
       env_.timeouts_expected++;
@@ -378,12 +383,16 @@ void RingPort::grant(int src, int slice, int generation) {
       if (int(grouped_.size()) >= resend_group) release_group();
       return;
     }
-    queue_.push_front(std::move(resend));
+    // resends at the head stay in the order they are due, so a long hold does not block a later grant's resend
+    auto place = queue_.begin();
+    while (place != queue_.end() && place->resend && place->not_before <= resend.not_before) ++place;
+    place = queue_.insert(place, std::move(resend));
     if (follow) {
+      const size_t index = size_t(place - queue_.begin());
       push(read, follow_done);
       Pending next = std::move(queue_.back());
       queue_.pop_back();
-      queue_.insert(queue_.begin() + 1, std::move(next));
+      queue_.insert(queue_.begin() + long(index) + 1, std::move(next));
     }
     return;
   }
@@ -427,6 +436,7 @@ void RingPort::respond(uint32_t header, const uint8_t* data) {
         fail("ring port %d grant %d to src %d from slice %d carries generation %d, expected %d", port_,
              int(grants) + 1, src, slice, txn >> 7, expected);
       }
+      env_.model.grant_arrived(port_, src, slice, txn >> 7);
     }
     grant(src, slice, txn >> 7);
     return;
@@ -460,6 +470,13 @@ void RingPort::respond(uint32_t header, const uint8_t* data) {
     return;
   }
 
+  // a resend that found no reservation of its generation may only have met a grant on its way
+  const bool refusal = kind == kKindComp && status == kStsErr;
+  if (pending.resend && pending.bad == kRingGood && pending.take == RefModel::Take::None && !refusal &&
+      !env_.model.claim_reservation(port_, pending.src, pending.home, pending.txn >> 7, pending.t_issue)) {
+    fail("ring port %d %s was admitted with no reservation of its generation left", port_, describe(pending).c_str());
+  }
+
   Done done;
   done.req = &pending.req;
   done.tag = req.tag;
@@ -473,7 +490,7 @@ void RingPort::respond(uint32_t header, const uint8_t* data) {
     if (status == kStsErr) {
       done.status = Status::Err;
       bool expected = pending.bad != kRingGood;
-      if (pending.resend && pending.t_issue - pending.t_grant + kResendMargin > env_.rsv_timeout) {
+      if (pending.resend && pending.take != RefModel::Take::Sure) {
         late_resends++;
         env_.counters_exact = false;
         expected = true;
