@@ -78,6 +78,21 @@ while read -r name variants command; do
   done
 done <"$list"
 
+# a named case that the list does not hold for this build cannot run
+missing=0
+for wanted in "${only[@]}"; do
+  found=0
+  for run_name in "${names[@]}"; do [ "${run_name%@*}" == "$wanted" ] && found=1; done
+  if [ $found -eq 0 ]; then
+    echo "FAIL   $wanted ($variant, not in $list for this build)"
+    missing=$((missing + 1))
+  fi
+done
+if [ $missing -gt 0 ]; then
+  echo "0 passed, $missing failed"
+  exit 1
+fi
+
 if [ "${CASE_LIST:-0}" = 1 ]; then
   printf '%s\n' "${names[@]}"
   exit 0
