@@ -343,26 +343,35 @@ On commit 5b6fd83 the next free register is searched from flops for each outcome
    * - run
      - commit a5c97d8
      - commit 5b6fd83
+     - commit 1c3cb0c
    * - ``bash syn/synth.sh full dorl_slice``, worst endpoint
      - -31.6 (10 endpoints fail), ``req_i`` to ``next_q``
      - 157.2, ``init_done_o`` output
+     - 157.6, ``init_done_o`` output
    * - same run, next free register
      - -31.6
      - 380.8
+     - 398.2 or more
    * - ``bash syn/synth.sh pnr``, worst endpoint
      - 135.7, ``u_rsv/due_trk_q`` to ``u_count/port_lt_q[3]``
+     - 167.2, ``ring_req_crd_o`` outputs
      - 167.2, ``ring_req_crd_o`` outputs
    * - same run, next free register and port count flags
      - 135.7 (port count flag), 244.1 (next free register)
      - 423.7 and 439.3
+     - 575.2 and 374.9
    * - ``bash syn/synth.sh pnr dorl_top axi``, worst endpoint
      - 136.0, ``u_ctrlq/ctrl_count_q`` to ``next_idx_q[0]``
+     - 156.8, ``sub_rvalid_o`` outputs
      - 156.8, ``sub_rvalid_o`` outputs
    * - same run, next free register and free count flags
      - 136.0
      - 404.4 and 391.1
+     - 370.3 (port counters)
 
 On commit 5b6fd83 the whole ring design has 395,799 cells and 174 macros (the trackers 115,383) and the whole axi design 374,979 cells and 230 macros (the trackers 114,839, the axi ingress 102,344). No endpoint fails in either. In the ring design the slice has 184.6 ps (the scrub pass count of ``dorl_ras``) and the trackers 292.6 ps (a mask register of the control response arbiter in ``dorl_trk_rsp``). In the axi design the slice has 184.6 ps and the trackers 216.2 ps, into the oldest flags of the reservation table. The slice alone at the full size has 280,052 cells and 281 macros, 223.1 ps in the trackers (into the per-source held flags of the reservation table) and 184.6 ps in ``dorl_ras``.
+
+Commit 1c3cb0c adds the grant generation (the reservation table keyed by source and generation, the microarchitecture manual, Reservations) and the stream priority of ``dorl_sop``. The whole ring design then has 402,286 cells and 174 macros (the trackers 122,265) and the whole axi design 383,349 cells and 230 macros (the trackers 123,362). No endpoint fails in either, and the worst endpoints are the same output ports as on commit 5b6fd83. The trackers have 292.6 ps in both (the mask register of the control response arbiter). The slice alone at the full size has 287,762 cells and 281 macros and 192.3 ps in the trackers, into the generation copies of the reservation rows. The retry block alone (``bash syn/synth.sh pnr dorl_trk_retry``) had 9.8 ps at its next free register on the branch of the generation before the next free search of commit 5b6fd83 was merged, and that search keeps the resend's match off the path. The boundary checks of both netlists of commit 1c3cb0c find no port bus with logic at both ends.
 
 The boundary check of the ring netlist of commit 5b6fd83 (``syn/boundary.sh ring``) finds none of the 585 port buses between the 21 block instances with logic at both ends, as on commit a5c97d8. The ring netlist of commit 1e005f6 had 4 such buses, against 51 on commit 3fdb8c6 and 97 on commit d890674, all four in the admission of a new request (design review row 40), as listed below.
 
@@ -467,7 +476,7 @@ The table below was produced by ``make pnr BLOCK=NAME PNR_STAGE=finish`` through
 
 On commit fc0d8b5 ``dorl_stash`` failed hold at BC by 3.8 ps, because its notice input went straight into the write data of the notice queue's register file macro, which needs 50 ps of hold (``notice_i[51]`` into ``wdata_in[5]``). Every input of ``dorl_stash`` now enters a flop that loads in every cycle, and the queue is written from that register, so the block passes on commit 1e005f6.
 
-``dorl_ingress_ring`` on commit be82518, with registers on both sides of its FIFO macros, passed clock tree synthesis and was stopped in global routing to leave the machine to other runs. Its clock tree has an insertion delay of about 520 ps on the pin-bound die, hold repair still found 3,182 endpoints short, nearly all write data pins of the request FIFO macros (worst -128.8 ps before repair), and inserted 10,010 hold buffers, and the worst setup slack after clock tree synthesis was -22.6 ps. Its RTL changed after that commit (the initialization flag is registered at its input). On commit fbad85c the block stopped in clock tree synthesis. Hold repair found 2,199 endpoints short (worst -152.5 ps, again the write data of the request FIFO macros), inserted 7,632 hold buffers, and detailed placement could not place them at 30 % utilization. Setup repair left -63.3 ps on 1,181 endpoints into the same macros. After these two attempts the ring ingress was split into four copies of one port block, ``dorl_ingress_ring_port``, with its request FIFO in flops (the microarchitecture manual, Ring ingress), so no path ends at a macro write pin and the die is sized by the pins of one port. ``bash syn/synth.sh pnr dorl_ingress_ring_port`` on commit c07c54c gives 32,187 cells (5,014 um2) and 3,837 ports, with 482.9 ps of worst slack inside the block and 167.2 ps at its output ports. At the full size the slack is 563.6 ps inside and 167.2 ps at the outputs. ``make pnr BLOCK=dorl_ingress_ring_port PNR_STAGE=finish`` on commit e6f291b passed clock tree synthesis with no hold violation and so no hold buffer (332 clock buffers, 104.1 ps of setup and 16.7 ps of hold slack) and global routing (58.3 ps of setup and 23.9 ps of hold slack). Its detailed routing was restarted once after the run had been stopped and had not finished when these results were taken, so the block has no row in the table. ``dorl_evict`` on commit 9f89746, whose RTL of the block is the present one, routed every net with no DRC violation and 73.2 ps of setup slack at WC (188.1 ps at BC), but its worst hold slack at BC is -0.2 ps, so the block fails. Its hold slack at WC is 10.6 ps. This is the first run of the block, and no setting or RTL change has been tried on it. ``dorl_rspq`` on commit 9f89746 reached detailed routing and was stopped there to free memory for other runs. The other blocks were not run on the present RTL, except ``dorl_cfg``.
+``dorl_ingress_ring`` on commit be82518, with registers on both sides of its FIFO macros, passed clock tree synthesis and was stopped in global routing to leave the machine to other runs. Its clock tree has an insertion delay of about 520 ps on the pin-bound die, hold repair still found 3,182 endpoints short, nearly all write data pins of the request FIFO macros (worst -128.8 ps before repair), and inserted 10,010 hold buffers, and the worst setup slack after clock tree synthesis was -22.6 ps. Its RTL changed after that commit (the initialization flag is registered at its input). On commit fbad85c the block stopped in clock tree synthesis. Hold repair found 2,199 endpoints short (worst -152.5 ps, again the write data of the request FIFO macros), inserted 7,632 hold buffers, and detailed placement could not place them at 30 % utilization. Setup repair left -63.3 ps on 1,181 endpoints into the same macros. After these two attempts the ring ingress was split into four copies of one port block, ``dorl_ingress_ring_port``, with its request FIFO in flops (the microarchitecture manual, Ring ingress), so no path ends at a macro write pin and the die is sized by the pins of one port. ``bash syn/synth.sh pnr dorl_ingress_ring_port`` on commit c07c54c gives 32,187 cells (5,014 um2) and 3,837 ports, with 482.9 ps of worst slack inside the block and 167.2 ps at its output ports. At the full size the slack is 563.6 ps inside and 167.2 ps at the outputs. ``make pnr BLOCK=dorl_ingress_ring_port PNR_STAGE=finish`` on commit e6f291b passed clock tree synthesis with no hold violation and so no hold buffer (332 clock buffers, 104.1 ps of setup and 16.7 ps of hold slack) and global routing (58.3 ps of setup and 23.9 ps of hold slack). Its detailed routing was restarted once after the run had been stopped and had not finished when these results were taken, so the block has no row in the table. ``dorl_evict`` on commit 9f89746, whose RTL of the block is the present one, routed every net with no DRC violation and 73.2 ps of setup slack at WC (188.1 ps at BC), but its worst hold slack at BC was -0.2 ps, with 10.6 ps at WC. The flow repairs hold at WC only, so commit d328760 asks the repair for 20 ps of hold slack there (Flow settings). With that setting the block passes on commit d328760 (20,726 synthesized cells, 22.4 ps of hold slack at BC, 70.0 ps of setup slack at WC). The detailed routing of ``dorl_ingress_ring_port`` was restarted from the global routing of commit e6f291b and was stopped by the kernel for want of memory after 55 minutes, in its second iteration, with 5,121 violations left after the first, while the run of ``dorl_evict`` and eight other jobs shared the 23 GB of the machine. The block therefore still has no result. ``dorl_rspq`` on commit 9f89746 reached detailed routing and was stopped there to free memory for other runs. The other blocks were not run on the present RTL, except ``dorl_cfg``.
 
 .. list-table:: Layout results (``make pnr BLOCK=NAME PNR_STAGE=finish``)
    :header-rows: 1
@@ -549,6 +558,17 @@ On commit fc0d8b5 ``dorl_stash`` failed hold at BC by 3.8 ps, because its notice
      - 5,037
      - 42.5 %
      - fail (hold at BC)
+   * - ``dorl_evict``
+     - d328760
+     - 26,676 of 26,676
+     - 0
+     - 70.0
+     - 0.0
+     - 22.4
+     - 25,944
+     - 5,133
+     - 43.3 %
+     - pass
 
 In the run of commit fc0d8b5 the worst hold slack of ``dorl_mem`` at WC is 11.0 ps and its worst setup slack at BC is 162.2 ps. With the constraints and settings of commit d82b5f5, three blocks stopped before routing. ``dorl_mem`` stopped in clock tree synthesis because its hold repair reached the flow's buffer limit. Its 352 hold violations (worst -69 ps) were inputs that go straight into flops (``mem_rdata_i`` into the read data register), whose port delays were referred to the ideal clock edge while the flops saw the insertion delay. The fix is in the constraints (port delays referred to a flop's clock pin). ``dorl_ingress_ring`` (9,830 ports) and ``dorl_hash`` (8,012 ports) stopped in pin placement for want of positions on the die edge. The fix is in the floorplan settings of ``syn/config.mk`` (pins on every track and a lower utilization). No fix is needed in the RTL for these stops.
 

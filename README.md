@@ -115,13 +115,13 @@ Synthesis of each unit alone (`bash syn/synth.sh SIZE MODULE`, Yosys with OpenST
 
 The output ports of a unit are on the flop side of their boundary, which the constraint file gives 300 ps. A port driven from the library's reset flop through its output buffer has about 150 to 170 ps there, and a port driven straight from the read data of a register file macro, whose clock-to-output is 218 ps, about 80 ps. Those unit figures are set by the port budget, not by a path, and the whole-design run below times every such path with its neighbour.
 
-The whole ring design at the pnr size (`bash syn/synth.sh pnr`, the first run of `make synth-pnr`, on commit 5b6fd83) has 395,799 cells and 174 macros, the ring ingress 122,422 and the trackers 115,383 of them. No endpoint fails, and every endpoint keeps the 150 ps margin. The worst slack is 167.2 ps, at the `ring_req_crd_o` outputs, which each ring port drives from a flop. The slice has 184.6 ps (the scrub pass count of `dorl_ras`), the trackers 292.6 ps (a mask register of the control response arbiter in `dorl_trk_rsp`), the next free register of `dorl_trk_retry` 423.7 ps and the port count flags of `dorl_trk_count` 439.3 ps. On commit a5c97d8 the same run had 135.7 ps from the reservation table's expiry row register into a port count flag. `syn/boundary.sh ring` on the netlist of commit 5b6fd83 finds none of its 585 port buses with logic at both ends (`doc/implementation.rst`, Results). On commit 2af8bbb, before the next free tracker was searched per group of eight, the same run failed by 165.3 ps on 35 endpoints of that search, which ABC had mapped into a chain of about twelve OR gates while the tracker alone met with 172 ps.
+The whole ring design at the pnr size (`bash syn/synth.sh pnr`, the first run of `make synth-pnr`, on commit 1c3cb0c, whose RTL is the present one) has 402,286 cells and 174 macros, the trackers 122,265 of them. No endpoint fails, and every endpoint keeps the 150 ps margin. The worst slack is 167.2 ps, at the `ring_req_crd_o` outputs, which each ring port drives from a flop. The slice has 184.6 ps (the scrub pass count of `dorl_ras`), the trackers 292.6 ps (a mask register of the control response arbiter in `dorl_trk_rsp`), the port counters of `dorl_trk_count` 374.9 ps and the next free register of `dorl_trk_retry` 575.2 ps. On commit a5c97d8 the same run had 135.7 ps from the reservation table's expiry row register into a port count flag, and on commit 5b6fd83, before the grant generation, 167.2 ps. `syn/boundary.sh ring` on the netlist of commit 1c3cb0c finds none of its 585 port buses with logic at both ends (`doc/implementation.rst`, Results). On commit 2af8bbb, before the next free tracker was searched per group of eight, the same run failed by 165.3 ps on 35 endpoints of that search, which ABC had mapped into a chain of about twelve OR gates while the tracker alone met with 172 ps.
 
-The whole axi design at the pnr size (`bash syn/synth.sh pnr dorl_top axi`, commit 5b6fd83) has 374,979 cells and 230 macros, the axi ingress 102,344 of them. No endpoint fails, and every endpoint keeps the 150 ps margin. The worst slack is 156.8 ps, at the `sub_rvalid_o` outputs, driven from the R register of each port. The slice has 184.6 ps, the trackers 216.2 ps (into the oldest flags of the reservation table), the next free register 404.4 ps and the ingress 374.6 ps. On commit a5c97d8 the same run had 136.0 ps, from a control queue count of `dorl_trk_retry` into its next free register. The offer path of each axi port, from the read splitter's burst register into the offer register, had 120.0 ps on commit 9f89746 because each module is mapped on its own and the path crossed three of them, and has 630.6 ps since commit 3fe47db. `syn/boundary.sh axi` on the netlist of commit 5b6fd83 finds none of its 681 port buses with logic at both ends (`doc/implementation.rst`, Results).
+The whole axi design at the pnr size (`bash syn/synth.sh pnr dorl_top axi`, commit 1c3cb0c) has 383,349 cells and 230 macros, the trackers 123,362 of them. No endpoint fails, and every endpoint keeps the 150 ps margin. The worst slack is 156.8 ps, at the `sub_rvalid_o` outputs, driven from the R register of each port. The slice has 184.6 ps, the trackers 292.6 ps, the port counters 370.3 ps and the ingress 374.6 ps. On commit a5c97d8 the same run had 136.0 ps, from a control queue count of `dorl_trk_retry` into its next free register. The offer path of each axi port, from the read splitter's burst register into the offer register, had 120.0 ps on commit 9f89746 because each module is mapped on its own and the path crossed three of them, and has 630.6 ps since commit 3fe47db. `syn/boundary.sh axi` on the netlist of commit 1c3cb0c finds none of its 681 port buses with logic at both ends (`doc/implementation.rst`, Results).
 
-`make synth` was run on commit 2af8bbb and stopped after the ring port and the axi port had been timed alone, before `dorl_hash`. The whole ring design at the full size (2,457,073 cells and 2,248 macros) and the whole axi design (2,433,050 cells and 2,304 macros), each with the slice timing model, have no failing endpoint, with worst slacks of 167.2 ps (ring, at the `ring_req_crd_o` outputs) and 153.1 ps (axi, at the `sub_rvalid_o` outputs), and 182.7 ps at the slices' `req_i`. The slice alone has no failing endpoint but only 39.8 ps, from its `req_i` input through the resend's use of its reservation into the next free register of `dorl_trk_retry`, the path that the grouped search of commit a5c97d8 shortened. On commit 5b6fd83 the slice alone at the full size (`bash syn/synth.sh full dorl_slice`, 280,052 cells and 281 macros) has no endpoint below 150 ps. Its worst slack is 157.2 ps, at the `init_done_o` output, driven from a flop, and the trackers have 223.1 ps and the next free register 380.8 ps, where commit a5c97d8 failed by 31.6 ps on 10 endpoints from `req_i` into the next free register. Timed alone at the full size, `dorl_ingress_ring_port` (32,180 cells) has 167.2 ps at its output ports and 527.1 ps inside, and `dorl_ingress_axi_port` (25,498 cells, 14 macros) 157.3 ps at `rvalid_o` and 286.5 ps inside (commit 2af8bbb). `dorl_hash` alone at the full size has 173.7 ps (commit 3fe47db, whose hash RTL is the present one).
+`make synth` was run on commit 2af8bbb and stopped after the ring port and the axi port had been timed alone, before `dorl_hash`. The whole ring design at the full size (2,457,073 cells and 2,248 macros) and the whole axi design (2,433,050 cells and 2,304 macros), each with the slice timing model, have no failing endpoint, with worst slacks of 167.2 ps (ring, at the `ring_req_crd_o` outputs) and 153.1 ps (axi, at the `sub_rvalid_o` outputs), and 182.7 ps at the slices' `req_i`. The slice alone has no failing endpoint but only 39.8 ps, from its `req_i` input through the resend's use of its reservation into the next free register of `dorl_trk_retry`, the path that the grouped search of commit a5c97d8 shortened. On commit 1c3cb0c the slice alone at the full size (`bash syn/synth.sh full dorl_slice`, 287,762 cells and 281 macros) has no endpoint below 150 ps. Its worst slack is 157.6 ps, at the `init_done_o` output, driven from a flop, the trackers have 192.3 ps (into the generation copies of the reservation table's rows) and the next free register at least 398 ps, where commit a5c97d8 failed by 31.6 ps on 10 endpoints from `req_i` into the next free register. Timed alone at the full size, `dorl_ingress_ring_port` (32,180 cells) has 167.2 ps at its output ports and 527.1 ps inside, and `dorl_ingress_axi_port` (25,498 cells, 14 macros) 157.3 ps at `rvalid_o` and 286.5 ps inside (commit 2af8bbb). `dorl_hash` alone at the full size has 173.7 ps (commit 3fe47db, whose hash RTL is the present one).
 
-`make pnr BLOCK=NAME PNR_STAGE=finish` took `dorl_stash` and `dorl_ras` (commit 1e005f6), `dorl_notice_arb` (commit bba67d4), `dorl_mem` (commit be82518) and `dorl_cfg` (commit fbad85c) through the whole flow with every net routed, no router DRC violation and positive setup slack at WC and hold slack at BC (`doc/implementation.rst`, Layout). `dorl_evict` on commit 9f89746, whose RTL of the block is the present one, routed all 25,362 nets with no DRC violation and 73.2 ps of setup slack at WC, but missed hold at BC by 0.2 ps, so it fails. `dorl_ingress_ring_port` on commit e6f291b, whose RTL of the block is the present one, passed clock tree synthesis without a hold buffer (104.1 ps of setup slack) and global routing (58.3 ps of setup and 23.9 ps of hold slack), and its detailed routing had not finished when these results were taken. The run of `dorl_rspq` was stopped in detailed routing to free memory, and the other blocks were not run on this RTL. `syn/gl_check.sh` passed on the ring netlist of commit 5b6fd83 from `bash syn/synth.sh pnr` (every RAM wrapper size reads the same with and without the macros, every control output is known after reset from unknown state, and a ring write and its read-back are answered correctly), as `make gl_check` had on commit 1e005f6.
+`make pnr BLOCK=NAME PNR_STAGE=finish` took `dorl_stash` and `dorl_ras` (commit 1e005f6), `dorl_notice_arb` (commit bba67d4), `dorl_mem` (commit be82518) and `dorl_cfg` (commit fbad85c) through the whole flow with every net routed, no router DRC violation and positive setup slack at WC and hold slack at BC (`doc/implementation.rst`, Layout). `dorl_evict` on commit d328760, whose RTL of the block is the present one, passes with 20,726 synthesized cells, all 26,676 nets routed, no DRC violation, 70.0 ps of setup slack at WC and 22.4 ps of hold slack at BC, since hold is repaired at WC to 20 ps of slack. On commit 9f89746, without that margin, it had missed hold at BC by 0.2 ps. `dorl_ingress_ring_port` on commit e6f291b, whose RTL of the block is the present one, passed clock tree synthesis without a hold buffer (104.1 ps of setup slack) and global routing (58.3 ps of setup and 23.9 ps of hold slack). Its detailed routing was restarted from global routing and was stopped by the kernel for want of memory after 55 minutes, in its second iteration with 5,121 violations left after the first, while another layout and eight other jobs shared the machine, so the block has no result. The run of `dorl_rspq` was stopped in detailed routing to free memory, and the other blocks were not run on this RTL. `syn/gl_check.sh` passed on the ring netlist of commit 5b6fd83 from `bash syn/synth.sh pnr` (every RAM wrapper size reads the same with and without the macros, every control output is known after reset from unknown state, and a ring write and its read-back are answered correctly), as `make gl_check` had on commit 1e005f6.
 
 ## Continuous integration
 
@@ -154,9 +154,9 @@ At that CPU time a two-core machine would need at least 4,049 s, which is inside
 
 ## Known issues
 
-- Timing at 575 MHz keeps its 150 ps margin at every endpoint in the whole ring and axi designs at the pnr size and in the slice alone at the full size (commit 5b6fd83, Measured results), where commit a5c97d8 missed it in all three runs, in the admission of `dorl_trk_retry` and its counters. The whole designs at the full size (`make synth`) were last timed on commit 2af8bbb. The output ports of a unit timed alone miss the margin where they are driven straight from a register file macro (about 80 ps against the 300 ps flop-side budget), because the macro's clock-to-output is 218 ps.
-- Layout: `dorl_evict` misses hold at BC by 0.2 ps (commit 9f89746), the run of `dorl_rspq` was stopped in detailed routing, the detailed routing of `dorl_ingress_ring_port` has not finished, and the other blocks except `dorl_stash`, `dorl_ras`, `dorl_notice_arb`, `dorl_mem` and `dorl_cfg` have not been through the flow on this RTL (`doc/implementation.rst`, Layout). `make gl_check` passed on the ring netlist of commit 5b6fd83 (`doc/implementation.rst`, Layout).
-- The whole-design cell count at the pnr size rose to 395,799 (ring build, commit 5b6fd83), of which the ring ingress has 122,422 since its request FIFOs moved from macros into flops (6 × 656 bits per port). The cell budgets of the area revision stay missed and are not worked on for their own sake (`doc/implementation.rst`).
+- The whole designs at the full size (`make synth`) were last timed on commit 2af8bbb, before the grant generation and the present next free search, so their figures (167.2 ps ring, 153.1 ps axi) are not of the present RTL. On commit 1c3cb0c the slice alone at the full size and both whole designs at the pnr size keep the 150 ps margin at every endpoint (Measured results), and `make synth-pnr` as one target was not run on it. The output ports of a unit timed alone miss the margin where they are driven straight from a register file macro (about 80 ps against the 300 ps flop-side budget), because the macro's clock-to-output is 218 ps.
+- Layout: `dorl_evict` (commit d328760), `dorl_stash` and `dorl_ras` (commit 1e005f6), `dorl_notice_arb` (commit bba67d4) and `dorl_mem` (commit be82518) pass on RTL that is the present one of their blocks. `dorl_cfg` passed on commit fbad85c, and its RTL has changed since (the initialization flag is registered once there). The detailed routing of `dorl_ingress_ring_port` was stopped by the kernel for want of memory, `dorl_rspq` was stopped in detailed routing on earlier RTL, and the other blocks have not been through the flow on the present RTL (`doc/implementation.rst`, Layout).
+- The whole-design cell count at the pnr size rose to 402,286 (ring build, commit 1c3cb0c), of which the ring ingress has 122,422 since its request FIFOs moved from macros into flops (6 × 656 bits per port) and the trackers 122,265. The cell budgets of the area revision stay missed and are not worked on for their own sake (`doc/implementation.rst`).
 - Yosys maps each module with ABC on its own, so a path that crosses several modules of a unit can come out more than 100 ps apart in a run of the unit and in the whole design (142 ps on the axi port's offer path on commit 9f89746). A unit's own figure is therefore only a guide, and the whole-design runs of `make synth` and `make synth-pnr` decide.
 - Formal proofs (`make formal`): the ring credit properties and the tracker count invariants are proved, and on commit 13faaea, which carries the grant generation, every tracker task passes. With reads from one port and every ready high, a full round of retry, grant, resend, fill and answer at two trackers is covered, ending in cycle 34 and taking 26 cycles from its retry. No tracker task is bounded at two rounds, which need 66 cycles. The ordering tasks reach 28 to 34 cycles with no retry in their environment, the tasks with retries, the set order among them, reach 18 to 28 cycles, inside the first round, and the one-response property in the round environment held for 38 cycles when stopped at the 1,200 s limit. `trk_order_set_retry` took 1,178 s and `trk_alloc_once` 967 s at a load average of 13 to 20, close to the task limit. `abc pdr` closed none of `trk_order_line_write` (in 600 s at four trackers and in five minutes at two), `trk_alloc_once` or `trk_port_count` (in ten minutes at two trackers) (`doc/implementation.rst`, Formal proofs).
 - The rumur models finish within five minutes only after cuts: the two-port pipeline checks run with three requests, which leaves out a later request of the running port behind the stalled one, and the retry model holds at most one reservation per source, so the choice of the oldest of several matching reservations is not model-checked (`doc/models.rst`).
