@@ -503,7 +503,7 @@ A reservation is released without a tracker being used in two cases.
 
 A resend that enters the port no later than ``RegRsvTimeout`` − 64 cycles after the grant appeared on the response link is admitted on its reservation, as long as the port keeps returning response credits and no earlier resend of the same source and generation took that reservation. A resend that arrives after its reservation was released is answered with an error completion. This also holds when the reservation times out while the grant or the resend is still on its way, so a well-formed resend can be refused, and a release that arrives after the time-out finds no reservation and is dropped. A reservation counts toward its port's tracker limit from the grant on.
 
-The handshake above and the slice's tag and data ordering are model-checked at their smallest colliding sizes (``make model``, described in doc/models.rst). The models show that each of these rules is needed: the level-triggered grant, skipping a port at its limit, the reservation time-out, the retry ahead of its grant on one response queue, the per-set hazard, busy ways kept out of victim choice, a read miss waiting for an older write of its line, the victim read ahead of any write into its way, a parked miss closing its set, the ordering of two memory writes of one line, victim choice among every usable way, and the release of line and set order by a request whose response cannot leave.
+The handshake above and the slice's tag and data ordering are model-checked at their smallest colliding sizes (``make model``, described in doc/models.rst). The models show that each of these rules is needed: the level-triggered grant, skipping a port at its limit, the reservation time-out, the match of a resend on a reservation of its generation whose grant has left the slice, the retry ahead of its grant on one response queue, the per-set hazard, busy ways kept out of victim choice, a read miss waiting for an older write of its line, the victim read ahead of any write into its way, a parked miss closing its set, the ordering of two memory writes of one line, victim choice among every usable way, and the release of line and set order by a request whose response cannot leave.
 
 AXI protocol
 ------------
