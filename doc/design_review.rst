@@ -301,7 +301,7 @@ The architecture was reviewed before design work by working concrete cases throu
      - The interface said that a source resending in grant order uses its own grant's reservation. After the resend of G0 (generation 0) is lost to bad header parity, the resend of G2 takes G0's reservation, and G2's reservation is the one that times out, counted from G2 and not from G0. A stale resend that takes a later grant's reservation also leaves that grant's own resend refused, though it came within ``RegRsvTimeout`` − 64 cycles.
      - wrong statement
      - The interface and the manual say that a resend takes the oldest sent reservation of its generation, that the reservation left over by a lost resend is the youngest of its generation, so its time-out counts from that grant, and that the resend of a grant whose reservation a stale resend took is refused.
-     - Review of the manual. Top-level cases refused_resend, rsv_timeout and late_resend (ring)
+     - Review of the manual. Top-level cases refused_resend, rsv_timeout, late_resend and late_resend_taken (ring)
    * - 59
      - A partition clean covers one full set of one slice (4 dirty and 12 clean lines) and nothing else. The other three slots sweep the empty sets that follow, and their scans take the tag request register between the ``TpSetWay`` ops of the full set. A read of the set admitted just after the step opens waits 65 cycles beyond its unloaded latency, above the 32 + 2 × 16 cycles that a step alone may hold its set.
      - missed target (set hold)
