@@ -299,7 +299,7 @@ Gate-level check
 
 ``syn/gl_check.sh`` first compares each wrapper size used by the design, with and without ``DORL_MACROS``, over 20,000 cycles of random requests in Icarus. The two read-data traces must be identical cycle by cycle. It then simulates the whole-design netlist of ``make synth-pnr`` (``build/syn/pnr/dorl_top.v``, synthesized first if it is missing) with the ASAP7 RVT cell models and the macro models. Every flop and macro starts unknown, reset is asserted for 8 cycles with the inputs idle, and the testbench ``syn/dorl_gl_tb.sv`` checks for 1200 cycles after the release that every control output is known (``ring_req_crd_o``, ``ring_rsp_valid_o``, the AXI valid and ready outputs, ``apb_pready_o``, ``apb_pslverr_o``, ``notice_valid_o`` and the three interrupts) and that each ring port returns exactly ``RingFifoDepth`` credits after initialization. It then gives port 0 eight response credits, sends a full-line write unique of a line pattern, which allocates without memory traffic, and a read of the same line, and checks that the write is answered with an ok completion and the read with the written data, no poison and an ok status, each within 200 cycles. The run prints ``gate-level reset check`` and ``gate-level transaction check`` lines with their error counts, and both must be zero.
 
-``make gl_check`` passed on the ``make synth-pnr`` netlist of commit 1e005f6: every one of the eleven wrapper sizes gave the same read data with and without the macros, no control output was unknown after reset, the write was answered after 39 cycles and the read-back with the written data after 13 cycles. ``bash syn/gl_check.sh`` passed on the ring netlist of commit 5b6fd83 (``bash syn/synth.sh pnr``) in the same way, with the write answered after 37 cycles and the read-back after 13 cycles.
+``make gl_check`` passed on the ``make synth-pnr`` netlist of commit 1e005f6: every one of the eleven wrapper sizes gave the same read data with and without the macros, no control output was unknown after reset, the write was answered after 39 cycles and the read-back with the written data after 13 cycles. ``bash syn/gl_check.sh`` passed on the ring netlist of commit 5b6fd83 (``bash syn/synth.sh pnr``) in the same way, with the write answered after 37 cycles and the read-back after 13 cycles, and so did it on the ring netlist of commit 1c3cb0c, whose RTL is the present one, with the same cycle counts.
 
 Results
 -------

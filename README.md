@@ -121,7 +121,7 @@ The whole axi design at the pnr size (`bash syn/synth.sh pnr dorl_top axi`, comm
 
 `make synth` was run on commit 2af8bbb and stopped after the ring port and the axi port had been timed alone, before `dorl_hash`. The whole ring design at the full size (2,457,073 cells and 2,248 macros) and the whole axi design (2,433,050 cells and 2,304 macros), each with the slice timing model, have no failing endpoint, with worst slacks of 167.2 ps (ring, at the `ring_req_crd_o` outputs) and 153.1 ps (axi, at the `sub_rvalid_o` outputs), and 182.7 ps at the slices' `req_i`. The slice alone has no failing endpoint but only 39.8 ps, from its `req_i` input through the resend's use of its reservation into the next free register of `dorl_trk_retry`, the path that the grouped search of commit a5c97d8 shortened. On commit 1c3cb0c the slice alone at the full size (`bash syn/synth.sh full dorl_slice`, 287,762 cells and 281 macros) has no endpoint below 150 ps. Its worst slack is 157.6 ps, at the `init_done_o` output, driven from a flop, the trackers have 192.3 ps (into the generation copies of the reservation table's rows) and the next free register at least 398 ps, where commit a5c97d8 failed by 31.6 ps on 10 endpoints from `req_i` into the next free register. Timed alone at the full size, `dorl_ingress_ring_port` (32,180 cells) has 167.2 ps at its output ports and 527.1 ps inside, and `dorl_ingress_axi_port` (25,498 cells, 14 macros) 157.3 ps at `rvalid_o` and 286.5 ps inside (commit 2af8bbb). `dorl_hash` alone at the full size has 173.7 ps (commit 3fe47db, whose hash RTL is the present one).
 
-`make pnr BLOCK=NAME PNR_STAGE=finish` took `dorl_stash` and `dorl_ras` (commit 1e005f6), `dorl_notice_arb` (commit bba67d4), `dorl_mem` (commit be82518) and `dorl_cfg` (commit fbad85c) through the whole flow with every net routed, no router DRC violation and positive setup slack at WC and hold slack at BC (`doc/implementation.rst`, Layout). `dorl_evict` on commit d328760, whose RTL of the block is the present one, passes with 20,726 synthesized cells, all 26,676 nets routed, no DRC violation, 70.0 ps of setup slack at WC and 22.4 ps of hold slack at BC, since hold is repaired at WC to 20 ps of slack. On commit 9f89746, without that margin, it had missed hold at BC by 0.2 ps. `dorl_ingress_ring_port` on commit e6f291b, whose RTL of the block is the present one, passed clock tree synthesis without a hold buffer (104.1 ps of setup slack) and global routing (58.3 ps of setup and 23.9 ps of hold slack). Its detailed routing was restarted from global routing and was stopped by the kernel for want of memory after 55 minutes, in its second iteration with 5,121 violations left after the first, while another layout and eight other jobs shared the machine, so the block has no result. The run of `dorl_rspq` was stopped in detailed routing to free memory, and the other blocks were not run on this RTL. `syn/gl_check.sh` passed on the ring netlist of commit 5b6fd83 from `bash syn/synth.sh pnr` (every RAM wrapper size reads the same with and without the macros, every control output is known after reset from unknown state, and a ring write and its read-back are answered correctly), as `make gl_check` had on commit 1e005f6.
+`make pnr BLOCK=NAME PNR_STAGE=finish` took `dorl_stash` and `dorl_ras` (commit 1e005f6), `dorl_notice_arb` (commit bba67d4), `dorl_mem` (commit be82518) and `dorl_cfg` (commit fbad85c) through the whole flow with every net routed, no router DRC violation and positive setup slack at WC and hold slack at BC (`doc/implementation.rst`, Layout). `dorl_evict` on commit d328760, whose RTL of the block is the present one, passes with 20,726 synthesized cells, all 26,676 nets routed, no DRC violation, 70.0 ps of setup slack at WC and 22.4 ps of hold slack at BC, since hold is repaired at WC to 20 ps of slack. On commit 9f89746, without that margin, it had missed hold at BC by 0.2 ps. `dorl_ingress_ring_port` on commit e6f291b, whose RTL of the block is the present one, passed clock tree synthesis without a hold buffer (104.1 ps of setup slack) and global routing (58.3 ps of setup and 23.9 ps of hold slack). Its detailed routing was restarted from global routing and was stopped by the kernel for want of memory after 55 minutes, in its second iteration with 5,121 violations left after the first, while another layout and eight other jobs shared the machine, so the block has no result. The run of `dorl_rspq` was stopped in detailed routing to free memory, and the other blocks were not run on this RTL. `syn/gl_check.sh` passed on the ring netlist of commit 1c3cb0c (the present RTL) from `bash syn/synth.sh pnr` (every RAM wrapper size reads the same with and without the macros, every control output is known after reset from unknown state, and a ring write and its read-back are answered correctly), as `make gl_check` had on commit 1e005f6.
 
 ## Continuous integration
 
