@@ -373,6 +373,8 @@ On commit 5b6fd83 the whole ring design has 395,799 cells and 174 macros (the tr
 
 Commit 1c3cb0c adds the grant generation (the reservation table keyed by source and generation, the microarchitecture manual, Reservations) and the stream priority of ``dorl_sop``. The whole ring design then has 402,286 cells and 174 macros (the trackers 122,265) and the whole axi design 383,349 cells and 230 macros (the trackers 123,362). No endpoint fails in either, and the worst endpoints are the same output ports as on commit 5b6fd83. The trackers have 292.6 ps in both (the mask register of the control response arbiter). The slice alone at the full size has 287,762 cells and 281 macros and 192.3 ps in the trackers, into the generation copies of the reservation rows. The retry block alone (``bash syn/synth.sh pnr dorl_trk_retry``) had 9.8 ps at its next free register on the branch of the generation before the next free search of commit 5b6fd83 was merged, and that search keeps the resend's match off the path. The boundary checks of both netlists of commit 1c3cb0c find no port bus with logic at both ends.
 
+At the full size the two whole-design runs of ``make synth`` were made on commit ebd046b, whose RTL is that of commit 1c3cb0c, with the slice model of that RTL: the ring design has 2,526,297 cells and 2,248 macros and a worst slack of 167.2 ps (``ring_req_crd_o``), the axi design 2,502,274 cells and 2,304 macros and 153.1 ps (``sub_rvalid_o``), and the slices' ``req_i`` 330.6 ps in both. No endpoint fails. The front blocks alone were not timed again in that run.
+
 The boundary check of the ring netlist of commit 5b6fd83 (``syn/boundary.sh ring``) finds none of the 585 port buses between the 21 block instances with logic at both ends, as on commit a5c97d8. The ring netlist of commit 1e005f6 had 4 such buses, against 51 on commit 3fdb8c6 and 97 on commit d890674, all four in the admission of a new request (design review row 40), as listed below.
 
 The whole axi design at the pnr size (``bash syn/synth.sh pnr dorl_top axi``) on commit a5c97d8 had 375,909 cells and 230 macros, no failing endpoint and a worst slack of 136.0 ps, from ``u_ctrlq/ctrl_count_q`` of the retry block into ``next_idx_q[0]``, with 149.0 ps at the next endpoint. On commit 5b6fd83 it has the figures given above, and ``syn/boundary.sh axi`` on its netlist finds none of its 681 port buses with logic at both ends, as on commit a5c97d8. ``make synth-pnr`` as one target, with its budget report, was not run on commit a5c97d8 or 5b6fd83, and its first run on commit 2af8bbb was stopped after the ring build.
