@@ -478,7 +478,7 @@ The table below was produced by ``make pnr BLOCK=NAME PNR_STAGE=finish`` through
 
 On commit fc0d8b5 ``dorl_stash`` failed hold at BC by 3.8 ps, because its notice input went straight into the write data of the notice queue's register file macro, which needs 50 ps of hold (``notice_i[51]`` into ``wdata_in[5]``). Every input of ``dorl_stash`` now enters a flop that loads in every cycle, and the queue is written from that register, so the block passes on commit 1e005f6.
 
-``dorl_ingress_ring`` on commit be82518, with registers on both sides of its FIFO macros, passed clock tree synthesis and was stopped in global routing to leave the machine to other runs. Its clock tree has an insertion delay of about 520 ps on the pin-bound die, hold repair still found 3,182 endpoints short, nearly all write data pins of the request FIFO macros (worst -128.8 ps before repair), and inserted 10,010 hold buffers, and the worst setup slack after clock tree synthesis was -22.6 ps. Its RTL changed after that commit (the initialization flag is registered at its input). On commit fbad85c the block stopped in clock tree synthesis. Hold repair found 2,199 endpoints short (worst -152.5 ps, again the write data of the request FIFO macros), inserted 7,632 hold buffers, and detailed placement could not place them at 30 % utilization. Setup repair left -63.3 ps on 1,181 endpoints into the same macros. After these two attempts the ring ingress was split into four copies of one port block, ``dorl_ingress_ring_port``, with its request FIFO in flops (the microarchitecture manual, Ring ingress), so no path ends at a macro write pin and the die is sized by the pins of one port. ``bash syn/synth.sh pnr dorl_ingress_ring_port`` on commit c07c54c gives 32,187 cells (5,014 um2) and 3,837 ports, with 482.9 ps of worst slack inside the block and 167.2 ps at its output ports. At the full size the slack is 563.6 ps inside and 167.2 ps at the outputs. ``make pnr BLOCK=dorl_ingress_ring_port PNR_STAGE=finish`` on commit e6f291b passed clock tree synthesis with no hold violation and so no hold buffer (332 clock buffers, 104.1 ps of setup and 16.7 ps of hold slack) and global routing (58.3 ps of setup and 23.9 ps of hold slack). Its detailed routing was restarted once after the run had been stopped and had not finished when these results were taken, so the block has no row in the table. ``dorl_evict`` on commit 9f89746, whose RTL of the block is the present one, routed every net with no DRC violation and 73.2 ps of setup slack at WC (188.1 ps at BC), but its worst hold slack at BC was -0.2 ps, with 10.6 ps at WC. The flow repairs hold at WC only, so commit d328760 asks the repair for 20 ps of hold slack there (Flow settings). With that setting the block passes on commit d328760 (20,726 synthesized cells, 22.4 ps of hold slack at BC, 70.0 ps of setup slack at WC). The detailed routing of ``dorl_ingress_ring_port`` was restarted from the global routing of commit e6f291b and was stopped by the kernel for want of memory after 55 minutes, in its second iteration, with 5,121 violations left after the first, while the run of ``dorl_evict`` and eight other jobs shared the 23 GB of the machine. The block therefore still has no result. ``dorl_rspq`` on commit 9f89746 reached detailed routing and was stopped there to free memory for other runs. The other blocks were not run on the present RTL, except ``dorl_cfg``.
+``dorl_ingress_ring`` on commit be82518, with registers on both sides of its FIFO macros, passed clock tree synthesis and was stopped in global routing to leave the machine to other runs. Its clock tree has an insertion delay of about 520 ps on the pin-bound die, hold repair still found 3,182 endpoints short, nearly all write data pins of the request FIFO macros (worst -128.8 ps before repair), and inserted 10,010 hold buffers, and the worst setup slack after clock tree synthesis was -22.6 ps. Its RTL changed after that commit (the initialization flag is registered at its input). On commit fbad85c the block stopped in clock tree synthesis. Hold repair found 2,199 endpoints short (worst -152.5 ps, again the write data of the request FIFO macros), inserted 7,632 hold buffers, and detailed placement could not place them at 30 % utilization. Setup repair left -63.3 ps on 1,181 endpoints into the same macros. After these two attempts the ring ingress was split into four copies of one port block, ``dorl_ingress_ring_port``, with its request FIFO in flops (the microarchitecture manual, Ring ingress), so no path ends at a macro write pin and the die is sized by the pins of one port. ``bash syn/synth.sh pnr dorl_ingress_ring_port`` on commit c07c54c gives 32,187 cells (5,014 um2) and 3,837 ports, with 482.9 ps of worst slack inside the block and 167.2 ps at its output ports. At the full size the slack is 563.6 ps inside and 167.2 ps at the outputs. ``make pnr BLOCK=dorl_ingress_ring_port PNR_STAGE=finish`` on commit e6f291b passed clock tree synthesis with no hold violation and so no hold buffer (332 clock buffers, 104.1 ps of setup and 16.7 ps of hold slack) and global routing (58.3 ps of setup and 23.9 ps of hold slack). Its detailed routing was restarted once after the run had been stopped and had not finished when these results were taken, so the block has no row in the table. ``dorl_evict`` on commit 9f89746, whose RTL of the block is the present one, routed every net with no DRC violation and 73.2 ps of setup slack at WC (188.1 ps at BC), but its worst hold slack at BC was -0.2 ps, with 10.6 ps at WC. The flow repairs hold at WC only, so commit d328760 asks the repair for 20 ps of hold slack there (Flow settings). With that setting the block passes on commit d328760 (20,726 synthesized cells, 22.4 ps of hold slack at BC, 70.0 ps of setup slack at WC). The detailed routing of ``dorl_ingress_ring_port`` was restarted from the global routing of commit e6f291b and was stopped by the kernel for want of memory after 55 minutes, in its second iteration, with 5,121 violations left after the first, while the run of ``dorl_evict`` and eight other jobs shared the 23 GB of the machine. The block therefore still has no result. ``dorl_cfg``, whose initialization flag register changed after its run on commit fbad85c, and ``dorl_sop``, whose stream priority is new, pass on commit 37e5078 with 10,257 and 11,344 synthesized cells, both run with the hold margin above. ``dorl_rspq`` on commit 9f89746 reached detailed routing and was stopped there to free memory for other runs. The other blocks were not run on the present RTL, except ``dorl_cfg``.
 
 .. list-table:: Layout results (``make pnr BLOCK=NAME PNR_STAGE=finish``)
    :header-rows: 1
@@ -549,6 +549,17 @@ On commit fc0d8b5 ``dorl_stash`` failed hold at BC by 3.8 ps, because its notice
      - 1,571
      - 44.4 %
      - pass
+   * - ``dorl_cfg``
+     - 37e5078
+     - 12,026 of 12,026
+     - 0
+     - 100.1
+     - 0.0
+     - 20.3
+     - 12,669
+     - 1,576
+     - 44.5 %
+     - pass
    * - ``dorl_evict``
      - 9f89746
      - 25,362 of 25,362
@@ -570,6 +581,17 @@ On commit fc0d8b5 ``dorl_stash`` failed hold at BC by 3.8 ps, because its notice
      - 25,944
      - 5,133
      - 43.3 %
+     - pass
+   * - ``dorl_sop``
+     - 37e5078
+     - 13,096 of 13,096
+     - 0
+     - 131.4
+     - 0.0
+     - 26.1
+     - 13,378
+     - 1,550
+     - 43.4 %
      - pass
 
 In the run of commit fc0d8b5 the worst hold slack of ``dorl_mem`` at WC is 11.0 ps and its worst setup slack at BC is 162.2 ps. With the constraints and settings of commit d82b5f5, three blocks stopped before routing. ``dorl_mem`` stopped in clock tree synthesis because its hold repair reached the flow's buffer limit. Its 352 hold violations (worst -69 ps) were inputs that go straight into flops (``mem_rdata_i`` into the read data register), whose port delays were referred to the ideal clock edge while the flops saw the insertion delay. The fix is in the constraints (port delays referred to a flop's clock pin). ``dorl_ingress_ring`` (9,830 ports) and ``dorl_hash`` (8,012 ports) stopped in pin placement for want of positions on the die edge. The fix is in the floorplan settings of ``syn/config.mk`` (pins on every track and a lower utilization). No fix is needed in the RTL for these stops.

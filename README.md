@@ -123,7 +123,7 @@ The whole designs at the full size were timed again on commit ebd046b, whose RTL
 
 `make synth` was run on commit 2af8bbb and stopped after the ring port and the axi port had been timed alone, before `dorl_hash`. The whole ring design at the full size (2,457,073 cells and 2,248 macros) and the whole axi design (2,433,050 cells and 2,304 macros), each with the slice timing model, have no failing endpoint, with worst slacks of 167.2 ps (ring, at the `ring_req_crd_o` outputs) and 153.1 ps (axi, at the `sub_rvalid_o` outputs), and 182.7 ps at the slices' `req_i`. The slice alone has no failing endpoint but only 39.8 ps, from its `req_i` input through the resend's use of its reservation into the next free register of `dorl_trk_retry`, the path that the grouped search of commit a5c97d8 shortened. On commit 1c3cb0c the slice alone at the full size (`bash syn/synth.sh full dorl_slice`, 287,762 cells and 281 macros) has no endpoint below 150 ps. Its worst slack is 157.6 ps, at the `init_done_o` output, driven from a flop, the trackers have 192.3 ps (into the generation copies of the reservation table's rows) and the next free register at least 398 ps, where commit a5c97d8 failed by 31.6 ps on 10 endpoints from `req_i` into the next free register. Timed alone at the full size, `dorl_ingress_ring_port` (32,180 cells) has 167.2 ps at its output ports and 527.1 ps inside, and `dorl_ingress_axi_port` (25,498 cells, 14 macros) 157.3 ps at `rvalid_o` and 286.5 ps inside (commit 2af8bbb). `dorl_hash` alone at the full size has 173.7 ps (commit 3fe47db, whose hash RTL is the present one).
 
-`make pnr BLOCK=NAME PNR_STAGE=finish` took `dorl_stash` and `dorl_ras` (commit 1e005f6), `dorl_notice_arb` (commit bba67d4), `dorl_mem` (commit be82518) and `dorl_cfg` (commit fbad85c) through the whole flow with every net routed, no router DRC violation and positive setup slack at WC and hold slack at BC (`doc/implementation.rst`, Layout). `dorl_evict` on commit d328760, whose RTL of the block is the present one, passes with 20,726 synthesized cells, all 26,676 nets routed, no DRC violation, 70.0 ps of setup slack at WC and 22.4 ps of hold slack at BC, since hold is repaired at WC to 20 ps of slack. On commit 9f89746, without that margin, it had missed hold at BC by 0.2 ps. `dorl_ingress_ring_port` on commit e6f291b, whose RTL of the block is the present one, passed clock tree synthesis without a hold buffer (104.1 ps of setup slack) and global routing (58.3 ps of setup and 23.9 ps of hold slack). Its detailed routing was restarted from global routing and was stopped by the kernel for want of memory after 55 minutes, in its second iteration with 5,121 violations left after the first, while another layout and eight other jobs shared the machine, so the block has no result. The run of `dorl_rspq` was stopped in detailed routing to free memory, and the other blocks were not run on this RTL. `syn/gl_check.sh` passed on the ring netlist of commit 1c3cb0c (the present RTL) from `bash syn/synth.sh pnr` (every RAM wrapper size reads the same with and without the macros, every control output is known after reset from unknown state, and a ring write and its read-back are answered correctly), as `make gl_check` had on commit 1e005f6.
+`make pnr BLOCK=NAME PNR_STAGE=finish` took `dorl_stash` and `dorl_ras` (commit 1e005f6), `dorl_notice_arb` (commit bba67d4), `dorl_mem` (commit be82518) and `dorl_cfg` (commit fbad85c, before its RTL changed) through the whole flow with every net routed, no router DRC violation and positive setup slack at WC and hold slack at BC (`doc/implementation.rst`, Layout). `dorl_cfg` and `dorl_sop` pass on commit 37e5078 (10,257 and 11,344 synthesized cells, 100.1 and 131.4 ps of setup slack at WC, 20.3 and 26.1 ps of hold slack at BC). `dorl_evict` on commit d328760, whose RTL of the block is the present one, passes with 20,726 synthesized cells, all 26,676 nets routed, no DRC violation, 70.0 ps of setup slack at WC and 22.4 ps of hold slack at BC, since hold is repaired at WC to 20 ps of slack. On commit 9f89746, without that margin, it had missed hold at BC by 0.2 ps. `dorl_ingress_ring_port` on commit e6f291b, whose RTL of the block is the present one, passed clock tree synthesis without a hold buffer (104.1 ps of setup slack) and global routing (58.3 ps of setup and 23.9 ps of hold slack). Its detailed routing was restarted from global routing and was stopped by the kernel for want of memory after 55 minutes, in its second iteration with 5,121 violations left after the first, while another layout and eight other jobs shared the machine, so the block has no result. The run of `dorl_rspq` was stopped in detailed routing to free memory, and the other blocks were not run on this RTL. `syn/gl_check.sh` passed on the ring netlist of commit 1c3cb0c (the present RTL) from `bash syn/synth.sh pnr` (every RAM wrapper size reads the same with and without the macros, every control output is known after reset from unknown state, and a ring write and its read-back are answered correctly), as `make gl_check` had on commit 1e005f6.
 
 ## Continuous integration
 
@@ -157,7 +157,7 @@ At that CPU time a two-core machine would need at least 4,049 s, which is inside
 ## Known issues
 
 - Timing at 575 MHz keeps its 150 ps margin at every endpoint of the slice alone and of both whole designs, at the full size and at the pnr size, on the present RTL (Measured results). `make synth` and `make synth-pnr` were not run as whole targets on it: their whole-design and slice runs were made one by one, the front blocks alone at the full size were last timed on commits 2af8bbb and 3fe47db, whose front RTL is the present one, and the budget report of `make synth-pnr` was not made. The output ports of a unit timed alone miss the margin where they are driven straight from a register file macro (about 80 ps against the 300 ps flop-side budget), because the macro's clock-to-output is 218 ps.
-- Layout: `dorl_evict` (commit d328760), `dorl_stash` and `dorl_ras` (commit 1e005f6), `dorl_notice_arb` (commit bba67d4) and `dorl_mem` (commit be82518) pass on RTL that is the present one of their blocks. `dorl_cfg` passed on commit fbad85c, and its RTL has changed since (the initialization flag is registered once there). The detailed routing of `dorl_ingress_ring_port` was stopped by the kernel for want of memory, `dorl_rspq` was stopped in detailed routing on earlier RTL, and the other blocks have not been through the flow on the present RTL (`doc/implementation.rst`, Layout).
+- Layout: `dorl_cfg` and `dorl_sop` (commit 37e5078), `dorl_evict` (commit d328760), `dorl_stash` and `dorl_ras` (commit 1e005f6), `dorl_notice_arb` (commit bba67d4) and `dorl_mem` (commit be82518) pass on RTL that is the present one of their blocks. The detailed routing of `dorl_ingress_ring_port` was stopped by the kernel for want of memory, `dorl_rspq` was stopped in detailed routing on earlier RTL, and the other blocks have not been through the flow on the present RTL (`doc/implementation.rst`, Layout).
 - The whole-design cell count at the pnr size rose to 402,286 (ring build, commit 1c3cb0c), of which the ring ingress has 122,422 since its request FIFOs moved from macros into flops (6 × 656 bits per port) and the trackers 122,265. The cell budgets of the area revision stay missed and are not worked on for their own sake (`doc/implementation.rst`).
 - Yosys maps each module with ABC on its own, so a path that crosses several modules of a unit can come out more than 100 ps apart in a run of the unit and in the whole design (142 ps on the axi port's offer path on commit 9f89746). A unit's own figure is therefore only a guide, and the whole-design runs of `make synth` and `make synth-pnr` decide.
 - Formal proofs (`make formal`): the ring credit properties and the tracker count invariants are proved, and on commit 13faaea, which carries the grant generation, every tracker task passes. With reads from one port and every ready high, a full round of retry, grant, resend, fill and answer at two trackers is covered, ending in cycle 34 and taking 26 cycles from its retry. No tracker task is bounded at two rounds, which need 66 cycles. The ordering tasks reach 28 to 34 cycles with no retry in their environment, the tasks with retries, the set order among them, reach 18 to 28 cycles, inside the first round, and the one-response property in the round environment held for 38 cycles when stopped at the 1,200 s limit. `trk_order_set_retry` took 1,178 s and `trk_alloc_once` 967 s at a load average of 13 to 20, close to the task limit. `abc pdr` closed none of `trk_order_line_write` (in 600 s at four trackers and in five minutes at two), `trk_alloc_once` or `trk_port_count` (in ten minutes at two trackers) (`doc/implementation.rst`, Formal proofs).
