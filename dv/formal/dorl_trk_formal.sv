@@ -1149,7 +1149,7 @@ module dorl_trk_formal
             CntW'(trk_reserved[n] && trk_rsv_src[n][SrcIdxW-1-:PortW] == PortW'(p));
       end
       for (int k = 0; k < NumKeys; k++) begin
-        key_pop[k] = key_pop[k] + CntW'(trk_reserved[n] && trk_rsv_key[n] == KeyW'(k));
+        key_pop[k] = key_pop[k] + CntW'(trk_reserved[n] && !trk_late[n] && trk_rsv_key[n] == KeyW'(k));
         key_sent_pop[k] = key_sent_pop[k] + CntW'(trk_sent[n] && trk_rsv_key[n] == KeyW'(k));
       end
       if (trk_reserved[n] && !trk_late[n] && trk_rsv_rank[n] >= key_rsv_count[trk_rsv_key[n]]) begin
@@ -1294,6 +1294,8 @@ module dorl_trk_formal
       assert (!rank_wrong);
       assert (!flags_wrong);
       assert (!adm_state_wrong);
+      assert (u_dut.u_retry.u_rsv.rsv_src_n_q == ~u_dut.u_retry.u_rsv.rsv_src_q);
+      assert (u_dut.u_retry.u_rsv.rsv_gen_n_q == ~u_dut.u_retry.u_rsv.rsv_gen_q);
       assert (!(u_dut.u_retry.grant_go && req_valid && adm_valid && req.admit == AdmitRetry));
 `endif
 `ifdef CHECK_ANSWER_BOUND
