@@ -733,7 +733,7 @@ The tasks run in parallel, one per core (``FORMAL_JOBS`` overrides the count), a
    * - ``trk_count``
      - The registered free count and per-port counts of ``dorl_trk_retry`` equal the population counts of the entries and reservations in every cycle.
      - proved
-     - 277 s
+     - 308 s
    * - ``trk_rsv_once``
      - Resends admitted on reservations and expiries never outnumber the grants that have left the response queues before them, so no reservation is used twice, both used and expired in one cycle, or expired before its grant has left. A grant leaves only for an unsent reservation of its own port that no unsent reservation of its source and generation precedes.
      - bounded at depth 25
@@ -763,7 +763,7 @@ The tasks run in parallel, one per core (``FORMAL_JOBS`` overrides the count), a
      - every cover reached within depth 36 (cycles 17, 21 and 34)
      - 35 s
 
-Every result is from commit 13faaea, which carries the grant generation, with ``dv/formal/run.sh`` running one or two tasks at a time on eight cores shared with other jobs. The tracker tasks ran at a load average between 13 and 20, which makes every task several times slower than in an unloaded run, and the ring credit and tag pipeline tasks at about 9. At that load ``trk_order_set_retry`` and ``trk_alloc_once`` came close to the task limit of 1,200 s, where commit a5c97d8 had taken 209 s and 151 s at a load average between 8 and 17, so a busier run can stop them. Reading and preparing the design takes one to two minutes of each time. The last cover of ``trk_cover_events`` to be reached on commit 13faaea is the grant, in cycle 17.
+``trk_count`` was proved again on commit da43e2f, whose harness states the delayed key count and the key copies of the reservation table of the present RTL, in 308 s on an otherwise idle machine. The CI run of commit c84ffb6 gave the same results as below for every other task. Every result is from commit 13faaea, which carries the grant generation, with ``dv/formal/run.sh`` running one or two tasks at a time on eight cores shared with other jobs. The tracker tasks ran at a load average between 13 and 20, which makes every task several times slower than in an unloaded run, and the ring credit and tag pipeline tasks at about 9. At that load ``trk_order_set_retry`` and ``trk_alloc_once`` came close to the task limit of 1,200 s, where commit a5c97d8 had taken 209 s and 151 s at a load average between 8 and 17, so a busier run can stop them. Reading and preparing the design takes one to two minutes of each time. The last cover of ``trk_cover_events`` to be reached on commit 13faaea is the grant, in cycle 17.
 
 Harness environments
 ~~~~~~~~~~~~~~~~~~~~
@@ -817,7 +817,7 @@ The answer bound is counted from the registered stages that a request passes und
 
 A request that waits for nothing is therefore answered in cycle 14. Each port holds at most one tracker or reservation and no request is sent after cycle 8, so a request waits for at most one older request of its line or set, admitted a cycle before it at the latest. That request is answered in cycle 13, the younger lookup leaves two cycles after that answer instead of in cycle 1, and the younger request is answered in cycle 28. The bound is 28 cycles. With 27 the task fails in cycle 32, in exactly this case. A tracker's age is checked only while it is live, because the age register is cleared in the cycle after the answer.
 
-``trk_count`` reads the count registers of ``dorl_trk_retry`` and the entry fields they count by hierarchical name, all in one block of the harness. It is proved by k-induction at depth 3 with these supporting invariants, asserted in the same task: no tracker is both live and reserved, the reservation count of each source and generation equals its reservations and its count of sent reservations equals those whose grant has left, the ranks of one source and generation are distinct and below that count with every sent reservation ranked ahead of every unsent one, a reserved row that is armed has been sent, the free and per-port flags agree with the counts, and the admission state of ``dorl_trk_retry`` agrees with what it is formed from (the free vector with the entries, the next free register with the free vector, the reservations and the lowest free-count flag, the oldest flags with the sent reservations of rank 0, the held flag of each source and generation with its sent count, the pending flag with the pending counters and the due row register with its index). The port flags are compared from the second cycle on, because they take ``trk_limit`` a cycle after reset. The induction also assumes that a grant leaves the harness's response queue only for an unsent reservation of its own port that no unsent reservation of its source and generation precedes in rank, because the harness's queue and the control queue of ``dorl_trk`` hold no invariant of their own. ``trk_rsv_once`` and ``trk_rsv_once_small`` assert the same condition.
+``trk_count`` reads the count registers of ``dorl_trk_retry`` and the entry fields they count by hierarchical name, all in one block of the harness. It is proved by k-induction at depth 3 with these supporting invariants, asserted in the same task: no tracker is both live and reserved, the reservation count of each source and generation equals its reservations and its count of sent reservations equals those whose grant has left, the ranks of one source and generation are distinct and below that count with every sent reservation ranked ahead of every unsent one, a reserved row that is armed has been sent, the free and per-port flags agree with the counts, and the admission state of ``dorl_trk_retry`` agrees with what it is formed from (the free vector with the entries, the next free register with the free vector, the reservations and the lowest free-count flag, the oldest flags with the sent reservations of rank 0, the held flag of each source and generation with its sent count, the pending flag with the pending counters and the due row register with its index), and the copies of the row keys that the admitting blocks read equal the rows. A grant's row is counted in the population of its source and generation from the cycle in which the key counter takes it, one cycle after the decision. The port flags are compared from the second cycle on, because they take ``trk_limit`` a cycle after reset. The induction also assumes that a grant leaves the harness's response queue only for an unsent reservation of its own port that no unsent reservation of its source and generation precedes in rank, because the harness's queue and the control queue of ``dorl_trk`` hold no invariant of their own. ``trk_rsv_once`` and ``trk_rsv_once_small`` assert the same condition.
 
 The harness learns of an expiry from ``rsv_timeout_o``, a cycle after the reservation was cleared, so ``trk_port_count`` takes a reservation whose expiry shows in the same cycle as free.
 

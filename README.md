@@ -141,18 +141,18 @@ The whole designs at the full size were timed again on commit ebd046b, whose RTL
 
 Items start in order of their own cost plus that of the longest item that waits for them, so the builds and the unit testbenches lead. The costs are read from `.ci/costs.txt`, which `.ci/costs.sh` generates from the status files of a run and which is used for nothing but this order. Every item writes `build/ci/ITEM.log` and `build/ci/ITEM.status` (exit code, wall time and CPU time). After the pool the case, mutant and proof verdicts are collected, a case, row or task that left no result fails, and `coverage` reads the data of the same builds and unit runs. A top-level case may run 1,200 s (2,400 s inside a mutant row), a mutant row 2,400 s and a proof task 1,260 s. A mutant row stops at the first case that fails, and a kill needs that case's own FAIL summary.
 
-`.ci/run` of commit a5c97d8 in a clean clone with an empty HOME, on the eight-core machine while two synthesis runs and one layout run shared it, took 1,178 s with 8,098 s of CPU time. Every item passed except `formal-trk_cover_round`, whose round had moved about three cycles later with the grant rule of that commit and no longer ended within depth 31. A run at depth 34 did not finish within 10 minutes, so the task is now a listed known failure (`doc/implementation.rst`, Formal proofs). The run held 150 top-level cases (79 ring, 71 axi), every proof task as listed in `doc/implementation.rst`, the five unit testbench items and the 30 mutant rows (28 caught, row 4 proved equivalent and row 30 waived). `coverage` found 99.2 % of lines and 99.1 % of branches and 145 cover points hit, none missed.
+`.ci/run` of commit c84ffb6, whose RTL is the present one, in a clean clone with an empty HOME on the eight-core machine with nothing else running, took 1,553 s with 12,148 s of CPU time, inside the 30 minutes. Every item passed except `formal-trk_count`, whose induction failed because its supporting invariants did not yet follow two changes of the reservation table: the key counter takes a grant a cycle after its decision, and the admitting blocks read the row keys from copies. Commit da43e2f states both in the harness, and the task then proved in 308 s on its own. The run held 156 top-level cases (84 ring, 72 axi), every proof task as listed in `doc/implementation.rst`, the five unit testbench items and the 30 mutant rows (28 caught, row 4 proved equivalent and row 30 waived). `coverage` found 99.2 % of lines and 99.1 % of branches and 145 cover points hit, none missed.
 
-| kind | items | CPU time |
-|---|---|---|
-| build | 2 | 508 s |
-| case | 150 | 2,480 s |
-| mutant | 30 | 1,657 s |
-| unit | 5 | 827 s |
-| formal | 19 | 2,067 s |
-| lint, slang and elab | 10 | 542 s |
+| kind | items | CPU time | longest item |
+|---|---|---|---|
+| build | 2 | 617 s | 174 s |
+| case | 156 | 3,216 s | 212 s |
+| mutant | 30 | 2,334 s | 193 s |
+| unit | 5 | 1,032 s | 396 s |
+| formal | 19 | 4,223 s | 855 s (`trk_order_set_retry`) |
+| lint, slang and elab | 10 | 694 s | 169 s |
 
-At that CPU time a two-core machine would need at least 4,049 s, which is inside the 120 minutes, but no run was made on two cores. The run of commit a392f44 on an otherwise idle machine had taken 2,154 s and 16,691 s of CPU time. Since then the tracker and tag pipeline testbenches are built with their functions out of line (`-fno-inline-funcs`), because inlined into the main loop they made coroutines of 65,000 to 82,000 lines that took most of each build, and the top-level model is built without output groups, so a mutant build compiles only the files that its fault changes. Every run of both testbenches at both sizes printed the same log with and without inlining. `.ci/costs.txt` holds the costs of the run of commit a5c97d8, and `.ci/catches.txt` the case that caught each mutant row, which `dv/mutants/run_mutants.sh` runs first.
+The items of all kinds share one pool, so a kind has no wall time of its own. At that CPU time a two-core machine would need at least 6,074 s, which is inside the 120 minutes, but no run was made on two cores. The proof tasks grew from 2,067 s to 4,223 s of CPU time with the generation in the reservation table and the round environment. The run of commit a5c97d8, on the same machine while two synthesis runs and one layout shared it, had taken 1,178 s with 8,098 s of CPU time, and the run of commit a392f44 on an otherwise idle machine 2,154 s and 16,691 s. Since then the tracker and tag pipeline testbenches are built with their functions out of line (`-fno-inline-funcs`), because inlined into the main loop they made coroutines of 65,000 to 82,000 lines that took most of each build, and the top-level model is built without output groups, so a mutant build compiles only the files that its fault changes. Every run of both testbenches at both sizes printed the same log with and without inlining. `.ci/costs.txt` holds the costs of the run of commit c84ffb6, and `.ci/catches.txt` the case that caught each mutant row, which `dv/mutants/run_mutants.sh` runs first.
 
 ## Known issues
 
@@ -160,7 +160,7 @@ At that CPU time a two-core machine would need at least 4,049 s, which is inside
 - Layout: `dorl_cfg` and `dorl_sop` (commit 37e5078), `dorl_evict` (commit d328760), `dorl_stash` and `dorl_ras` (commit 1e005f6), `dorl_notice_arb` (commit bba67d4) and `dorl_mem` (commit be82518) pass on RTL that is the present one of their blocks. The detailed routing of `dorl_ingress_ring_port` was stopped by the kernel for want of memory, `dorl_rspq` was stopped in detailed routing on earlier RTL, and the other blocks have not been through the flow on the present RTL (`doc/implementation.rst`, Layout).
 - The whole-design cell count at the pnr size rose to 402,286 (ring build, commit 1c3cb0c), of which the ring ingress has 122,422 since its request FIFOs moved from macros into flops (6 × 656 bits per port) and the trackers 122,265. The cell budgets of the area revision stay missed and are not worked on for their own sake (`doc/implementation.rst`).
 - Yosys maps each module with ABC on its own, so a path that crosses several modules of a unit can come out more than 100 ps apart in a run of the unit and in the whole design (142 ps on the axi port's offer path on commit 9f89746). A unit's own figure is therefore only a guide, and the whole-design runs of `make synth` and `make synth-pnr` decide.
-- Formal proofs (`make formal`): the ring credit properties and the tracker count invariants are proved, and on commit 13faaea, which carries the grant generation, every tracker task passes. With reads from one port and every ready high, a full round of retry, grant, resend, fill and answer at two trackers is covered, ending in cycle 34 and taking 26 cycles from its retry. No tracker task is bounded at two rounds, which need 66 cycles. The ordering tasks reach 28 to 34 cycles with no retry in their environment, the tasks with retries, the set order among them, reach 18 to 28 cycles, inside the first round, and the one-response property in the round environment held for 38 cycles when stopped at the 1,200 s limit. `trk_order_set_retry` took 1,178 s and `trk_alloc_once` 967 s at a load average of 13 to 20, close to the task limit. `abc pdr` closed none of `trk_order_line_write` (in 600 s at four trackers and in five minutes at two), `trk_alloc_once` or `trk_port_count` (in ten minutes at two trackers) (`doc/implementation.rst`, Formal proofs).
+- Formal proofs (`make formal`): the ring credit properties and the tracker count invariants are proved (the count task on commit da43e2f), and every tracker task passes in the CI run of commit c84ffb6 and on commit 13faaea, except the count task there, whose harness had not yet followed the delayed key count. With reads from one port and every ready high, a full round of retry, grant, resend, fill and answer at two trackers is covered, ending in cycle 34 and taking 26 cycles from its retry. No tracker task is bounded at two rounds, which need 66 cycles. The ordering tasks reach 28 to 34 cycles with no retry in their environment, the tasks with retries, the set order among them, reach 18 to 28 cycles, inside the first round, and the one-response property in the round environment held for 38 cycles when stopped at the 1,200 s limit. `trk_order_set_retry` took 1,178 s and `trk_alloc_once` 967 s at a load average of 13 to 20, close to the task limit. `abc pdr` closed none of `trk_order_line_write` (in 600 s at four trackers and in five minutes at two), `trk_alloc_once` or `trk_port_count` (in ten minutes at two trackers) (`doc/implementation.rst`, Formal proofs).
 - The rumur models finish within five minutes only after cuts: the two-port pipeline checks run with three requests, which leaves out a later request of the running port behind the stalled one, and the retry model holds at most one reservation per source, so the choice of the oldest of several matching reservations is not model-checked (`doc/models.rst`).
 - The miss-stream memory bandwidth is below the 32 B/cycle per slice of the memory port. A fill or tag update reads the tag row before writing it, so a miss takes four tag-RAM slots instead of three, and the memory port checks a read's line one cycle before it decides it. On the axi build the four 32-byte subordinate ports shared by eight slices bound the figure at 16 B/cycle per slice.
 - A maintenance set step with N covered lines holds its set for at most 32 + 2 × N cycles (64 for a full set) only while it is the only step of its slice with covered lines. Steps that stream together share one marker release and one line read every two cycles, so four full sets swept together are held for up to 160 cycles (`doc/interface.rst`, Maintenance operations). The way streams of a slice go ahead of the scans of other steps, so a scan waits until the streams have sent their ops. Four full sets swept together therefore add 129 cycles to a partition clean (`maint_step_hold`), 31 cycles inside the bound, where equal priority gave 90. A step alone on one full set with four dirty lines adds 57 cycles to a read of its set (`maint_step_alone`), where equal priority gave 65, one above its bound. The specification lets a write-back that waits for a free write buffer entry add that wait but does not give the number of entries. A slice holds 32 (`VbEntries`), so four write-backs of an otherwise idle slice never wait.
