@@ -167,3 +167,7 @@ The items of all kinds share one pool, so a kind has no wall time of its own. At
 - A resend takes only a reservation whose grant has left the slice and whose generation equals bit 7 of its `txn`, so a tracker can no longer be granted again while an earlier grant into it is still in the slice (`doc/microarch.rst`, Reservations). A resend whose own reservation expired can still take the reservation of a later grant of the same generation once that grant has left, and that grant's own resend is then refused (`doc/interface.rst`, Retry and credit grant, and case `late_resend_taken`). The rumur retry model holds at most one reservation per source, so the choice of the oldest of several matching reservations is checked by the tracker proofs and the top-level cases, not by the model. The tracker proofs with a harness that resends both generations, `trk_rsv_once_small` included, pass on commit 13faaea, whose reservation table is the present one.
 - Mutants (`dv/mutants/mutants.tsv`, deliberate test bugs applied to copies only): rows 23 and 34 left the table because their lines are gone, and row 42 was drawn for the stash unit in their place, so 30 rows stand. Row 42 is caught by `stash`, row 30 is waived with its reason, row 4 is proved equivalent by eqy, and row 28 is caught by `axi_turn`.
 - At one or two trackers (the formal configuration) the time-out check reads a row's arm time in the cycle in which it writes it. The age of such a read no longer counts, because the row was not yet armed when it was read, so no reservation expires before `rsv_timeout` + 1 cycles after its grant left at any tracker count. The assertion `expire_not_early` checks this in every simulation, and the reservation table's own testbench (`dv/unit/trk/tb_rsv.sv`, run by `dv/unit/trk/run.sh`) times 255 to 267 expiries per seed against the window at two trackers and at 48. Without the fix it fails at two trackers on an expiry 5 cycles after the grant left. The 48-tracker build was never affected, because there the next read of a row comes 46 cycles after its write.
+- The reference model of the ring testbench cannot tell which reservation a late resend takes once that reservation may have expired. From then on it accepts any refusal for that source and generation until the reservations it models for them are used, it stops checking the time-out and link error counters of that slice exactly for the rest of the run, and it accepts an admission without a modelled reservation only when a grant of the same generation reached the port at most 2 cycles before or after the resend. The case of two unsent grants of one generation waiting in the slice when a late resend arrives (design review row 54) is run only by the tracker unit testbench, not at the top level.
+- `trk_order_set_retry` and `trk_alloc_once` took 855 s and 687 s in the CI run of commit c84ffb6, against the proof time limit of 1,260 s, so a slower machine can stop them.
+- No case times a set step on a full set of 16 dirty lines, or a clean-invalidate step on a full set, which need a marker release and a line read for every line. The step times above come from sets with 4 dirty lines. The interface specification does not give the write buffer depth (32 entries per slice, `VbEntries`), on which the exception for a write-back that waits for a free entry rests.
+- In `ecc_words_3bit` on the axi build the count of 3-bit patterns in place rose from 88 before the read-back to 89 after it. The case passed, and the cause was not looked into.
