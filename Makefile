@@ -28,14 +28,20 @@ BIND_SRCS := $(wildcard dv/formal/*.sv) $(wildcard dv/cover/*.sv) $(wildcard dv/
 
 all: lint test elab
 
+# The hierarchical build has twice compiled a generated C++ file of the slice block cut short,
+# and a second build of the same tree succeeded, so a failed build is run once more. An error in
+# the sources fails both.
+model_build = $(VERILATOR) $(VL_FLAGS) -Mdir $(BUILD)/$(1)/obj --top-module dorl_top \
+	-CFLAGS "-DDORL_VARIANT_$(shell echo $(1) | tr a-z A-Z)" \
+	dv/lib/dorl_ram_fault_pkg.sv -f rtl/$(1).f $(addprefix -f ,$(BIND_LISTS)) -f dv/cover/$(1).f \
+	$(abspath $(TB_SRCS)) -o ../Vdorl_top
+
 $(BUILD)/%/Vdorl_top: $(RTL_SRCS) $(TB_SRCS) $(TB_HDRS) $(BIND_LISTS) $(BIND_SRCS) dv/lib/dorl_ram_fault_pkg.sv dv/tb/hier.vlt
 	@mkdir -p $(BUILD)/$*
 	@echo "build $@ (log $(BUILD)/$*/build.log)"
-	@$(VERILATOR) $(VL_FLAGS) -Mdir $(BUILD)/$*/obj --top-module dorl_top \
-		-CFLAGS "-DDORL_VARIANT_$(shell echo $* | tr a-z A-Z)" \
-		dv/lib/dorl_ram_fault_pkg.sv -f rtl/$*.f $(addprefix -f ,$(BIND_LISTS)) -f dv/cover/$*.f \
-		$(abspath $(TB_SRCS)) -o ../Vdorl_top \
-		>$(BUILD)/$*/build.log 2>&1 || { tail -40 $(BUILD)/$*/build.log; exit 1; }
+	@$(call model_build,$*) >$(BUILD)/$*/build.log 2>&1 || \
+		{ echo "build $@ failed, building it once more"; $(call model_build,$*) >>$(BUILD)/$*/build.log 2>&1; } || \
+		{ tail -40 $(BUILD)/$*/build.log; exit 1; }
 
 build: $(BUILD)/$(VARIANT)/Vdorl_top
 
