@@ -172,3 +172,4 @@ The items of all kinds share one pool, so a kind has no wall time of its own. At
 - No case times a set step on a full set of 16 dirty lines, or a clean-invalidate step on a full set, which need a marker release and a line read for every line. The step times above come from sets with 4 dirty lines. The interface specification does not give the write buffer depth (32 entries per slice, `VbEntries`), on which the exception for a write-back that waits for a free entry rests.
 - In `ecc_words_3bit` on the axi build the count of 3-bit patterns in place rose from 88 before the read-back to 89 after it. The case passed, and the cause was not looked into.
 - Verilator's hierarchical build of the top-level model twice compiled a generated C++ file of the slice block cut short, once in the build of mutant row 20 in the CI run of commit 1e973c6, which therefore failed that row as not building, and once in an axi build. A second build of the same tree succeeded both times, so `make build` now runs a failed build once more. The cause in Verilator was not found.
+- A second `.ci/run`, of commit 1e973c6, took 1,874 s and 12,939 s of CPU time, past the 30 minutes, while a one-minute model build shared the machine near its end, against 1,553 s for the idle run of commit c84ffb6. The proof tasks lead the time (`trk_order_set_retry` alone took 903 s), so the run time has little room below 30 minutes.
