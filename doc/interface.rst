@@ -911,7 +911,7 @@ On a cache without other traffic, a range or partition operation that covers no 
 
 The lines of a set step are handled back to back. On a slice without other traffic, a set step with N covered lines and no error found that is the only step of its slice with covered lines holds its set, counted from the cycle in which the last request admitted to the set before it has retired, for at most 32 + 2 × N cycles. A full set of 16 covered lines is then held for at most 64 cycles. This holds for every op and scope and for a retirement step (N = 1).
 
-Up to four steps of a slice can be open at once, and the covered lines of all of them share one marker release and one line read every two cycles. A step therefore holds its set for at most 32 + 2 × M cycles, where M counts the covered lines of every step of the slice that is open while it holds its set, its own included. Four full sets swept together are held for up to 160 cycles. Requests to other sets delay a step but cannot hold it off. They delay each covered line by at most 4 cycles at the tag pipeline, and they delay the step's line reads as they delay those of a scrub step. A line whose write-back has to wait for a free write buffer entry adds that wait. A request to the set admitted after the step waits for at most this time beyond the requests ahead of it.
+Up to four steps of a slice can be open at once, and the covered lines of all of them share one marker release and one line read every two cycles. A step therefore holds its set for at most 32 + 2 × M cycles, where M counts the covered lines of every step of the slice that is open while it holds its set, its own included. Four full sets swept together are held for up to 160 cycles. Requests to other sets delay a step but cannot hold it off. They delay each covered line by at most 4 cycles at the tag pipeline, and they delay the step's line reads as they delay those of a scrub step. A line whose write-back has to wait for a free write buffer entry adds that wait. Each slice has 32 write buffer entries, and an entry is held from the time its line is taken for write-back until the B response of its memory write, so a write-back waits only while 32 memory writes of its slice are unanswered. A request to the set admitted after the step waits for at most this time beyond the requests ahead of it.
 
 A command written during initialization is accepted, busy reads 1 from the write on, and the operation starts when initialization ends. A reset abandons a running operation. No further step is performed, the memory writes it issued are abandoned with the cache contents, and ``RegMaintStatus`` reads 0 after the reset. Reset also clears ``RegScrubCtrl``, so scrub stays off until software enables it again, and sets the scrub position and pass count to zero.
 
