@@ -21,9 +21,14 @@ block.dorl_stash := stash ring fakeregfile_32x46
 block.dorl_ras := ras ring
 block.dorl_sop := sop ring
 
-# Blocks with thousands of ports and little logic are bound by their pins, not their cells, so
-# they are given a lower utilization to reach the perimeter that the pins need.
-utilization.dorl_hash := 10
+# Blocks with thousands of ports and little logic are bound by their pins, not their cells. They
+# get the utilization at which the die edge has three pin positions on M4 and M5 for every port,
+# because at 40 % the pins of these blocks would take most of the edge tracks.
+utilization.dorl_hash := 3
+utilization.dorl_trk_adm := 20
+utilization.dorl_trk_ent := 7
+utilization.dorl_trk_req := 6
+utilization.dorl_trk_rsp := 7
 
 BLOCK ?= dorl_trk_adm
 DORL_BLOCK := $(block.$(BLOCK))
