@@ -21,14 +21,17 @@ block.dorl_stash := stash ring fakeregfile_32x46
 block.dorl_ras := ras ring
 block.dorl_sop := sop ring
 
-# Blocks with thousands of ports and little logic are bound by their pins, not their cells. They
-# get the utilization at which the die edge has three pin positions on M4 and M5 for every port,
-# because at 40 % the pins of these blocks would take most of the edge tracks.
-utilization.dorl_hash := 3
-utilization.dorl_trk_adm := 20
-utilization.dorl_trk_ent := 7
-utilization.dorl_trk_req := 6
-utilization.dorl_trk_rsp := 7
+# Blocks with thousands of ports and little logic are bound by their pins, not their cells. Their
+# pins go on every second track of M4 and M6 (horizontal) and M5 and M7 (vertical), because pins
+# on every track of M4 and M5 outnumber the tracks that global routing leaves on those layers at
+# the die edge, and that overflow is never removed. Their utilization gives about 1.5 pin
+# positions per port.
+pin_bound := dorl_hash dorl_trk_adm dorl_trk_ent dorl_trk_req dorl_trk_rsp
+utilization.dorl_hash := 10
+utilization.dorl_trk_adm := 30
+utilization.dorl_trk_ent := 20
+utilization.dorl_trk_req := 20
+utilization.dorl_trk_rsp := 20
 
 BLOCK ?= dorl_trk_adm
 DORL_BLOCK := $(block.$(BLOCK))
@@ -83,7 +86,13 @@ export MACRO_ROWS_HALO_X = 3
 export MACRO_ROWS_HALO_Y = 3
 export PLACE_DENSITY = 0.55
 
-# pins on every track of M4 and M5
+# pins on every track of M4 and M5, or every second track of M4 to M7 for a pin-bound block
+ifneq ($(filter $(BLOCK),$(pin_bound)),)
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+export PLACE_PINS_ARGS = -min_distance 2 -min_distance_in_tracks
+else
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
 
 export NUM_CORES ?= 4
