@@ -260,9 +260,9 @@ The flow's slang front end is used with ``SYNTH_ARGS = -noabc`` so that the only
    * - hold repair
      - at WC to a slack of 20 ps (``HOLD_SLACK_MARGIN``), so that the BC corner, which is analysed but not repaired, keeps positive hold slack. ``dorl_evict`` missed hold at BC by 0.2 ps with no margin (commit 9f89746). The blocks that passed before this setting (``dorl_stash``, ``dorl_ras``, ``dorl_notice_arb``, ``dorl_mem``, ``dorl_cfg``) were run without it
    * - floorplan
-     - 40 % core utilization (10 % for ``dorl_hash``), aspect ratio 1, macros placed by the flow with a 2 um halo and rows kept 3 um from a macro
+     - 40 % core utilization, except the pin-bound blocks (``dorl_hash`` 10 %, ``dorl_trk_adm`` 30 %, ``dorl_trk_ent``, ``dorl_trk_req`` and ``dorl_trk_rsp`` 20 %), aspect ratio 1, macros placed by the flow with a 2 um halo and rows kept 3 um from a macro
    * - pins
-     - on every track of M4 and M5 (``PLACE_PINS_ARGS``)
+     - on every track of M4 and M5 (``PLACE_PINS_ARGS``), and for the pin-bound blocks on every second track of M4 and M6 (horizontal) and M5 and M7 (vertical) (``IO_PLACER_H``, ``IO_PLACER_V``)
    * - placement density
      - 0.55
    * - adder mapping
@@ -270,7 +270,7 @@ The flow's slang front end is used with ``SYNTH_ARGS = -noabc`` so that the only
    * - GDS
      - the fakeram and fakeregfile macros have no layout (``GDS_ALLOW_EMPTY``)
 
-``dorl_hash`` (8,012 ports) has far more pins than its cells need perimeter. At two tracks between pins and 40 % utilization the flow's pin placement stops for want of positions, so pins go on every track and the block has a lower utilization. The ring ingress was laid out whole with 9,830 ports at 30 % before it was split. One ring port (``dorl_ingress_ring_port``) has 3,837 ports and about 5,000 um2 of cells, which at 40 % gives a perimeter with more than twice as many track positions as pins, so it keeps the default.
+A block is pin-bound when its ports need more of the die edge than its cells give it. ``dorl_hash`` (8,020 ports), ``dorl_trk_ent`` (6,952), ``dorl_trk_req`` (5,348), ``dorl_trk_rsp`` (4,773) and ``dorl_trk_adm`` (4,000) have 2,100 to 4,800 um2 of cells and macros each. With pins on every track of M4 and M5, ``dorl_trk_req`` did not pass global routing at 6 % utilization (commit 188b7fd), and at 40 % it was stopped after 20 minutes of the router's extra iterations. The pin placer puts each pin next to the cells it connects, so the pins fill every track of a stretch of the edge, and the router, which derates M4 and M5 by a quarter, has fewer tracks there than pins. The overflow lay within 20 um of the die edge, beside the macros and cells that placement had put in one corner of the larger die. The pin-bound blocks therefore place their pins on every second track of two layers in each direction, and their utilization gives about 1.5 pin positions per port. At 40 % the ring port (``dorl_ingress_ring_port``, 2,465 ports and about 4,800 um2) has 3.6 positions per port on every track of M4 and M5, and the axi port (2,004 ports) 4.6, so both keep the default. The ring ingress was laid out whole with 9,830 ports at 30 % before it was split.
 
 At the ``finish`` stage, ``syn/signoff.tcl`` is run on each block's final database, and ``syn/pnr_report.py`` then reads the block's reports and fails the block if any value is missing or cannot be parsed, if the block has more than 60,000 synthesized cells, if any net with two or more pins has no routed wire, if the detailed router reports a DRC violation, or if the worst setup or hold slack at WC or BC is negative. The sign-off log of a block is removed before its run, so a block whose flow stops with an error has no result in the table and fails. After the last block the table of all blocks is written to ``build/pnr/signoff.txt``, and ``make gl_check`` follows. The target fails if any block fails or the gate-level check fails.
 
