@@ -948,6 +948,290 @@ void test_maint_step_alone(Env& env) {
   }
 }
 
+namespace {
+
+// the model's single value of a line, or memory's for a line that the model holds no value of
+bool model_value(Env& env, uint64_t line, LineData& data, bool& poison) {
+  if (env.model.settled_value(line, data, poison)) return true;
+  const MemVersion memory = env.mem.current(line);
+  data = memory.data;
+  poison = memory.poison;
+  return false;
+}
+
+// Port 0 reads the lines in turn with one read outstanding, as alone_reads does, and every answer is compared with
+// the model's value of its line when it arrives.
+AloneWait set_reads(Env& env, const std::vector<uint64_t>& lines, int part, uint64_t delay,
+                    const std::function<bool()>& done) {
+  auto wait = std::make_shared<AloneWait>();
+  auto busy = std::make_shared<bool>(false);
+  const uint64_t first = g_now + delay;
+  size_t next = 0;
+  while (!g_stop && !done()) {
+    if (!*busy && g_now >= first) {
+      const uint64_t line = lines[next++ % lines.size()];
+      *busy = true;
+      env.offer(0, read_req(line, part), [&env, wait, busy, line](const Done& answer) {
+        *busy = false;
+        const uint64_t latency = answer.t_first - answer.t_issue;
+        wait->reads++;
+        wait->shortest = std::min(wait->shortest, latency);
+        if (latency > wait->longest) {
+          wait->longest = latency;
+          wait->sent_at = answer.t_issue;
+        }
+        LineData data{};
+        bool poison = false;
+        model_value(env, line, data, poison);
+        if (answer.status != Status::Ok || answer.poison != poison || answer.data != data) {
+          fail("read of line %012llx sent at cycle %llu returned status %d poison %d data %s, the model has poison %d "
+               "data %s", (unsigned long long)line, (unsigned long long)answer.t_issue, int(answer.status),
+               answer.poison, hex_line(answer.data.data(), kAllBytes).c_str(), poison,
+               hex_line(data.data(), kAllBytes).c_str());
+        }
+      });
+    }
+    env.step();
+  }
+  if (!env.wait_until([&] { return !*busy; }, kDrainLimit)) fail("the last read of the set was not answered");
+  return *wait;
+}
+
+bool only_set_of_part(Env& env, int slice, int part, const char* when) {
+  bool ok = true;
+  for (int other = 0; other < kSlices; other++) {
+    const uint32_t owned = occupancy(env, other, part);
+    const uint32_t want = other == slice ? uint32_t(kWays) : 0;
+    if (owned != want) {
+      fail("slice %d holds %u lines of partition %d %s, expected %u, so the step does not cover exactly one full set",
+           other, owned, part, when, want);
+      ok = false;
+    }
+  }
+  return ok;
+}
+
+// Every way of one set holds a dirty line of one partition, and each round writes all of them again and runs one
+// operation of the scope whose only covered lines they are. A clean is timed by hits of the lines. The lines that
+// a clean-invalidate removes would miss behind their own write-backs, so it is timed by reads of absent lines of the
+// set by a partition without ways, which miss and allocate nothing.
+void full_dirty_set(Env& env, uint32_t scope, const std::vector<uint32_t>& ops) {
+  constexpr int kAbsentLines = 4;
+  Rng& rng = env.rng;
+  const int part = 17;
+  const int slice = int(rng.below(kSlices));
+  const int set = kSweepLead + int(rng.below(kSets - kSweepLead));
+  const char* scope_name = scope == DORL_MAINT_RANGE ? "range" : "partition";
+  no_ways_partition(env);
+  env.set_mask(part, (1u << kWays) - 1);
+  env.apb_write(kRegIrqEnable, DORL_IRQ_MAINT);
+
+  // full-line writes allocate without a fill and leave every way dirty
+  std::vector<uint64_t> lines;
+  for (int way = 0; way < kWays; way++) {
+    lines.push_back(fresh_line(slice, set));
+    env.request(way & 3, write_req(rng, lines.back(), kAllBytes, false, part));
+  }
+  std::vector<uint64_t> absent;
+  for (int i = 0; i < kAbsentLines; i++) absent.push_back(fresh_line(slice, set));
+  wait_idle(env);
+  if (!only_set_of_part(env, slice, part, "after the fill")) return;
+
+  // a range from the lowest to the highest of the lines covers exactly the set only while nothing else is cached
+  if (scope == DORL_MAINT_RANGE) {
+    uint32_t cached = 0;
+    for (int other = 0; other < kSlices; other++) {
+      for (int owner = 0; owner < kParts; owner++) cached += occupancy(env, other, owner);
+    }
+    if (cached != uint32_t(kWays)) {
+      fail("the cache holds %u lines after the fill of one set, expected %d, so the range covers more than the set",
+           cached, kWays);
+      return;
+    }
+  }
+  MaintCmd cmd;
+  cmd.scope = scope;
+  cmd.part = part;
+  cmd.first = *std::min_element(lines.begin(), lines.end());
+  cmd.last = *std::max_element(lines.begin(), lines.end());
+  for (uint64_t line : absent) {
+    if (line >= cmd.first && line <= cmd.last) fail("absent line %012llx lies inside the range", (unsigned long long)line);
+  }
+
+  // reads without a step
+  const uint64_t clean_rounds = uint64_t(std::count(ops.begin(), ops.end(), DORL_MAINT_CLEAN));
+  const uint64_t inv_rounds = uint64_t(std::count(ops.begin(), ops.end(), DORL_MAINT_CLEAN_INV));
+  const bool timed_clean = clean_rounds > 0;
+  const bool timed_inv = inv_rounds > 0;
+  AloneWait quiet_hits;
+  AloneWait quiet_misses;
+  if (timed_clean) {
+    const uint64_t start = g_now;
+    quiet_hits = set_reads(env, lines, part, 0, [&] { return g_now - start >= 4 * uint64_t(kSets); });
+  }
+  if (timed_inv) {
+    const uint64_t start = g_now;
+    quiet_misses = set_reads(env, absent, kNoWays, 0, [&] { return g_now - start >= 4 * uint64_t(kSets); });
+  }
+
+  // The first read of each round starts later than in the last round of its kind, so that the rounds of a kind
+  // spread the step over one unloaded read time.
+  const uint64_t hit_phase = timed_clean ? (quiet_hits.longest + clean_rounds - 1) / clean_rounds : 0;
+  const uint64_t miss_phase = timed_inv ? (quiet_misses.longest + inv_rounds - 1) / inv_rounds : 0;
+  uint64_t hit_rounds_done = 0;
+  uint64_t miss_rounds_done = 0;
+
+  AloneWait swept_hits;
+  AloneWait swept_misses;
+  for (size_t round = 0; round < ops.size() && !g_stop; round++) {
+    const uint32_t op = ops[round];
+    const bool keeps = op == DORL_MAINT_CLEAN;
+    const char* what = op_name(model_op(op));
+
+    // all sixteen lines dirty with new data
+    for (uint64_t line : lines) env.request(1, write_req(rng, line, kAllBytes, false, part));
+    wait_idle(env);
+    if (!only_set_of_part(env, slice, part, "before the step")) return;
+    std::vector<int> written;
+    for (uint64_t line : lines) written.push_back(writes_of(env, line));
+
+    // step under reads
+    const uint64_t delay = keeps ? hit_phase * hit_rounds_done++ : miss_phase * miss_rounds_done++;
+    cmd.op = op;
+    const uint64_t command_at = g_now;
+    if (!maint_start(env, cmd)) return;
+    const uint64_t model_id = env.model.maint_begin(model_op(op), lines, {});
+    const AloneWait round_wait =
+        set_reads(env, keeps ? lines : absent, keeps ? part : kNoWays, delay,
+                  [&] { return env.top->irq_maint_o || g_now - command_at > kSweepLimit; });
+    const uint64_t sweep_cycles = g_now - command_at;
+    const int64_t taken = maint_wait(env, kSweepLimit);
+    env.model.maint_end(model_id);
+    if (taken < 0) return;
+    std::printf("%s %s %zu: done %llu cycles after the command, reads from %llu cycles on, longest %s %llu cycles "
+                "(%llu reads)\n", scope_name, what, round + 1, (unsigned long long)sweep_cycles,
+                (unsigned long long)delay, keeps ? "hit" : "miss", (unsigned long long)round_wait.longest,
+                (unsigned long long)round_wait.reads);
+    AloneWait& swept = keeps ? swept_hits : swept_misses;
+    if (round_wait.longest > swept.longest) {
+      swept.longest = round_wait.longest;
+      swept.sent_at = round_wait.sent_at;
+    }
+    swept.reads += round_wait.reads;
+    wait_idle(env);
+
+    // one write-back of each line with the model's value
+    for (size_t i = 0; i < lines.size(); i++) {
+      const int writes = writes_of(env, lines[i]) - written[i];
+      if (writes != 1) {
+        fail("%s %s %zu wrote dirty line %012llx to memory %d times, expected once", scope_name, what, round + 1,
+             (unsigned long long)lines[i], writes);
+      }
+      LineData data{};
+      bool poison = false;
+      if (!model_value(env, lines[i], data, poison)) {
+        fail("the model holds no single value of line %012llx after %s %zu", (unsigned long long)lines[i], what,
+             round + 1);
+        continue;
+      }
+      const MemVersion memory = env.mem.current(lines[i]);
+      if (memory.data != data || memory.poison != poison) {
+        fail("%s %s %zu left %s poison %d in memory for line %012llx, the model has %s poison %d", scope_name, what,
+             round + 1, hex_line(memory.data.data(), kAllBytes).c_str(), memory.poison, (unsigned long long)lines[i],
+             hex_line(data.data(), kAllBytes).c_str(), poison);
+      }
+    }
+    const uint32_t left = occupancy(env, slice, part);
+    if (left != (keeps ? uint32_t(kWays) : 0)) {
+      fail("slice %d holds %u lines of partition %d after %s %zu, expected %d", slice, left, part, what, round + 1,
+           keeps ? kWays : 0);
+    }
+
+    // a clean keeps every line and a clean-invalidate leaves memory's value to be read
+    for (size_t i = 0; i < lines.size(); i++) {
+      const int before = reads_of(env, lines[i]);
+      const Done answer = env.request(int(i & 3), read_req(lines[i], kNoWays));
+      const bool fetched = reads_of(env, lines[i]) != before;
+      if (fetched == keeps) {
+        fail("line %012llx %s after %s %zu", (unsigned long long)lines[i], keeps ? "not held" : "still held", what,
+             round + 1);
+      }
+      const MemVersion memory = env.mem.current(lines[i]);
+      LineData data{};
+      bool poison = false;
+      model_value(env, lines[i], data, poison);
+      if (answer.status != Status::Ok || answer.poison != poison || answer.data != data ||
+          (!keeps && (memory.data != data || memory.poison != poison))) {
+        fail("read of line %012llx after %s %zu returned status %d poison %d data %s, the model has poison %d data %s "
+             "and memory poison %d data %s", (unsigned long long)lines[i], what, round + 1, int(answer.status),
+             answer.poison, hex_line(answer.data.data(), kAllBytes).c_str(), poison,
+             hex_line(data.data(), kAllBytes).c_str(), memory.poison, hex_line(memory.data.data(), kAllBytes).c_str());
+      }
+    }
+  }
+
+  // lines kept clean give a last clean nothing to write
+  if (ops.back() == DORL_MAINT_CLEAN && !g_stop) {
+    std::vector<int> written;
+    for (uint64_t line : lines) written.push_back(writes_of(env, line));
+    cmd.op = DORL_MAINT_CLEAN;
+    if (maint_run(env, cmd, lines, {}) < 0) return;
+    wait_idle(env);
+    for (size_t i = 0; i < lines.size(); i++) {
+      if (writes_of(env, lines[i]) != written[i]) {
+        fail("line %012llx written to memory again by a clean after it was cleaned", (unsigned long long)lines[i]);
+      }
+    }
+  }
+
+  // The bound is that of a step alone with 16 covered lines. A slice has 32 write buffer entries and is idle at
+  // each command, so no write-back waits for an entry.
+  const uint64_t bound = kStepFixedCycles + kStreamLineCycles * kWays;
+  auto judge = [&](const char* kind, const char* what, const AloneWait& quiet, const AloneWait& swept) {
+    const uint64_t added = swept.longest > quiet.longest ? swept.longest - quiet.longest : 0;
+    std::printf("full dirty set %s reads: unloaded %llu to %llu cycles (%llu reads), longest %llu cycles during %s %s "
+                "steps (%llu reads), %llu added by the step\n",
+                kind, (unsigned long long)quiet.shortest, (unsigned long long)quiet.longest,
+                (unsigned long long)quiet.reads, (unsigned long long)swept.longest, scope_name, what,
+                (unsigned long long)swept.reads, (unsigned long long)added);
+    if (quiet.reads == 0 || swept.reads == 0) {
+      fail("no %s read of the set completed, so no wait was measured", kind);
+      return;
+    }
+    // a step streams 32 words through the data array, so a read that met it waits longer than this
+    if (added < uint64_t(kWays)) {
+      fail("the longest %s read during the %s steps waited only %llu cycles beyond an unloaded one, so no read met a "
+           "step", kind, what, (unsigned long long)added);
+    }
+    if (added > bound) {
+      fail("a %s %s whose only covered lines are one full set of dirty lines adds %llu cycles to a %s read of the set "
+           "(read sent at cycle %llu), above the %llu cycles its step may hold the set", scope_name, what,
+           (unsigned long long)added, kind, (unsigned long long)swept.sent_at, (unsigned long long)bound);
+    }
+  };
+  if (timed_clean) judge("hit", "clean", quiet_hits, swept_hits);
+  if (timed_inv) judge("miss", "clean-invalidate", quiet_misses, swept_misses);
+}
+
+}  // namespace
+
+// partition cleans of one full set of dirty lines
+void test_maint_step_dirty_clean(Env& env) {
+  full_dirty_set(env, DORL_MAINT_PART, std::vector<uint32_t>(8, DORL_MAINT_CLEAN));
+}
+
+// partition clean-invalidates of one full set of dirty lines
+void test_maint_step_dirty_inv(Env& env) {
+  full_dirty_set(env, DORL_MAINT_PART, std::vector<uint32_t>(8, DORL_MAINT_CLEAN_INV));
+}
+
+// range cleans and clean-invalidates in turn over one full set of dirty lines
+void test_maint_step_dirty_range(Env& env) {
+  std::vector<uint32_t> ops;
+  for (int round = 0; round < 8; round++) ops.push_back(round % 2 ? DORL_MAINT_CLEAN_INV : DORL_MAINT_CLEAN);
+  full_dirty_set(env, DORL_MAINT_RANGE, ops);
+}
+
 // scrub finds errors in lines that demand reads also find, and leaves a dirty line dirty
 void test_scrub_ce_demand(Env& env) {
   Rng& rng = env.rng;
@@ -2151,6 +2435,9 @@ const RasCase kRasCases[] = {
     {"hot_set_sweep", test_hot_set_sweep, true},
     {"maint_step_hold", test_maint_step_hold, true},
     {"maint_step_alone", test_maint_step_alone, true},
+    {"maint_step_dirty_clean", test_maint_step_dirty_clean, true},
+    {"maint_step_dirty_inv", test_maint_step_dirty_inv, true},
+    {"maint_step_dirty_range", test_maint_step_dirty_range, true},
     {"scrub_ce_demand", test_scrub_ce_demand, false},
     {"ce_retire", test_ce_retire, false},
     {"lost_entry_setway", test_lost_entry_setway, false},

@@ -163,13 +163,13 @@ The items of all kinds share one pool, so a kind has no wall time of its own. At
 - Formal proofs (`make formal`): the ring credit properties and the tracker count invariants are proved (the count task on commit da43e2f), and every tracker task passes in the CI run of commit c84ffb6 and on commit 13faaea, except the count task there, whose harness had not yet followed the delayed key count. With reads from one port and every ready high, a full round of retry, grant, resend, fill and answer at two trackers is covered, ending in cycle 34 and taking 26 cycles from its retry. No tracker task is bounded at two rounds, which need 66 cycles. The ordering tasks reach 28 to 34 cycles with no retry in their environment, the tasks with retries, the set order among them, reach 18 to 28 cycles, inside the first round, and the one-response property in the round environment held for 38 cycles when stopped at the 1,200 s limit. `trk_order_set_retry` took 1,178 s and `trk_alloc_once` 967 s at a load average of 13 to 20, close to the task limit. `abc pdr` closed none of `trk_order_line_write` (in 600 s at four trackers and in five minutes at two), `trk_alloc_once` or `trk_port_count` (in ten minutes at two trackers) (`doc/implementation.rst`, Formal proofs).
 - The rumur models finish within five minutes only after cuts: the two-port pipeline checks run with three requests, which leaves out a later request of the running port behind the stalled one, and the retry model holds at most one reservation per source, so the choice of the oldest of several matching reservations is not model-checked (`doc/models.rst`).
 - The miss-stream memory bandwidth is below the 32 B/cycle per slice of the memory port. A fill or tag update reads the tag row before writing it, so a miss takes four tag-RAM slots instead of three, and the memory port checks a read's line one cycle before it decides it. On the axi build the four 32-byte subordinate ports shared by eight slices bound the figure at 16 B/cycle per slice.
-- A maintenance set step with N covered lines holds its set for at most 32 + 2 × N cycles (64 for a full set) only while it is the only step of its slice with covered lines. Steps that stream together share one marker release and one line read every two cycles, so four full sets swept together are held for up to 160 cycles (`doc/interface.rst`, Maintenance operations). The way streams of a slice go ahead of the scans of other steps, so a scan waits until the streams have sent their ops. Four full sets swept together therefore add 129 cycles to a partition clean (`maint_step_hold`), 31 cycles inside the bound, where equal priority gave 90. A step alone on one full set with four dirty lines adds 57 cycles to a read of its set (`maint_step_alone`), where equal priority gave 65, one above its bound. The specification lets a write-back that waits for a free write buffer entry add that wait but does not give the number of entries. A slice holds 32 (`VbEntries`), so four write-backs of an otherwise idle slice never wait.
+- A maintenance set step with N covered lines holds its set for at most 32 + 2 × N cycles (64 for a full set) only while it is the only step of its slice with covered lines. Steps that stream together share one marker release and one line read every two cycles, so four full sets swept together are held for up to 160 cycles (`doc/interface.rst`, Maintenance operations). The way streams of a slice go ahead of the scans of other steps, so a scan waits until the streams have sent their ops. Four full sets swept together therefore add 129 cycles to a partition clean (`maint_step_hold`), 31 cycles inside the bound, where equal priority gave 90. A step alone on one full set with four dirty lines adds 57 cycles to a read of its set (`maint_step_alone`), where equal priority gave 65, one above its bound. A write-back that waits for a free write buffer entry may add that wait. A slice has 32 entries, one for each AWID (`doc/interface.rst`, Memory ports), so the 4 or 16 write-backs of a step on an otherwise idle slice never wait.
 - A resend takes only a reservation whose grant has left the slice and whose generation equals bit 7 of its `txn`, so a tracker can no longer be granted again while an earlier grant into it is still in the slice (`doc/microarch.rst`, Reservations). A resend whose own reservation expired can still take the reservation of a later grant of the same generation once that grant has left, and that grant's own resend is then refused (`doc/interface.rst`, Retry and credit grant, and case `late_resend_taken`). The rumur retry model holds at most one reservation per source, so the choice of the oldest of several matching reservations is checked by the tracker proofs and the top-level cases, not by the model. The tracker proofs with a harness that resends both generations, `trk_rsv_once_small` included, pass on commit 13faaea, whose reservation table is the present one.
 - Mutants (`dv/mutants/mutants.tsv`, deliberate test bugs applied to copies only): rows 23 and 34 left the table because their lines are gone, and row 42 was drawn for the stash unit in their place, so 30 rows stand. Row 42 is caught by `stash`, row 30 is waived with its reason, row 4 is proved equivalent by eqy, and row 28 is caught by `axi_turn`.
 - At one or two trackers (the formal configuration) the time-out check reads a row's arm time in the cycle in which it writes it. The age of such a read no longer counts, because the row was not yet armed when it was read, so no reservation expires before `rsv_timeout` + 1 cycles after its grant left at any tracker count. The assertion `expire_not_early` checks this in every simulation, and the reservation table's own testbench (`dv/unit/trk/tb_rsv.sv`, run by `dv/unit/trk/run.sh`) times 255 to 267 expiries per seed against the window at two trackers and at 48. Without the fix it fails at two trackers on an expiry 5 cycles after the grant left. The 48-tracker build was never affected, because there the next read of a row comes 46 cycles after its write.
 - The reference model of the ring testbench cannot tell which reservation a late resend takes once that reservation may have expired. From then on it accepts any refusal for that source and generation until the reservations it models for them are used, it stops checking the time-out and link error counters of that slice exactly for the rest of the run, and it accepts an admission without a modelled reservation only when a grant of the same generation reached the port at most 2 cycles before or after the resend. The case of two unsent grants of one generation waiting in the slice when a late resend arrives (design review row 54) is run only by the tracker unit testbench, not at the top level.
 - `trk_order_set_retry` and `trk_alloc_once` took 855 s and 687 s in the CI run of commit c84ffb6, against the proof time limit of 1,260 s, so a slower machine can stop them.
-- No case times a set step on a full set of 16 dirty lines, or a clean-invalidate step on a full set, which need a marker release and a line read for every line. The step times above come from sets with 4 dirty lines. The interface specification does not give the write buffer depth (32 entries per slice, `VbEntries`), on which the exception for a write-back that waits for a free entry rests.
+- The step of a full set of 16 dirty lines alone on its slice is timed by three cases over eight steps each, run with `dv/tests/run_tests.sh VARIANT 1 CASE` on RTL commit 1c3cb0c. Partition cleans add at most 58 cycles (ring) and 57 (axi) to a hit of their set (`maint_step_dirty_clean`), and partition clean-invalidates add at most 59 and 53 cycles to a read of a line of the set that is not cached (`maint_step_dirty_inv`). Range cleans and clean-invalidates in turn (`maint_step_dirty_range`) add at most 59 and 58 cycles to a hit and 53 and 52 to such a read. Every figure is inside the 64 cycles, and seeds 2 and 3 gave at most 60 cycles (ring) and 58 (axi). A clean-invalidate is timed by reads of lines that are not cached, because a removed line read after the step waits for its own write-back. Each figure is the longest wait seen less the longest unloaded read, so it is a lower estimate of the hold. No case fills the write buffer, so a step whose write-backs wait for a free entry is not timed. A set-and-way operation covers one entry and has no full-set case.
 - In `ecc_words_3bit` on the axi build the count of 3-bit patterns in place rose from 88 before the read-back to 89 after it. The case passed, and the cause was not looked into.
 - Verilator's hierarchical build of the top-level model twice compiled a generated C++ file of the slice block cut short, once in the build of mutant row 20 in the CI run of commit 1e973c6, which therefore failed that row as not building, and once in an axi build. A second build of the same tree succeeded both times, so `make build` now runs a failed build once more. The cause in Verilator was not found.
 - A second `.ci/run`, of commit 1e973c6, took 1,874 s and 12,939 s of CPU time, past the 30 minutes, while a one-minute model build shared the machine near its end, against 1,553 s for the idle run of commit c84ffb6. The proof tasks lead the time (`trk_order_set_retry` alone took 903 s), so the run time has little room below 30 minutes.
