@@ -86,8 +86,11 @@ Measured on both builds with seed 1 by the measurement cases (`latency`, `bandwi
 | cycles added to a partition clean by four neighbouring full 16-way sets of one slice (`maint_step_hold`) | 160 cycles or less (32 + 2 × 64) | 129 cycles | 129 cycles |
 | added wait of a read of those sets during the cleans (`maint_step_hold`) | 416 cycles or less (160 and 4 for each covered line) | 118 cycles (161 with cleans, 43 without) | 132 cycles (175 with cleans, 43 without) |
 | added wait of a read of one full 16-way set (4 dirty and 12 clean lines) during a partition clean that covers only that set (`maint_step_alone`) | 64 cycles or less (32 + 2 × 16) | 57 cycles (71 with the clean, 14 without) | 57 cycles (71 with the clean, 14 without) |
+| added wait of a hit on one full set of 16 dirty lines during each of eight partition cleans that cover only that set (`maint_step_dirty_clean`) | 64 cycles or less | 58 cycles | 57 cycles |
+| the same for partition clean-invalidates, timed by reads of lines of the set that are not cached (`maint_step_dirty_inv`) | 64 cycles or less | 59 cycles | 53 cycles |
+| the same for range cleans and clean-invalidates in turn, hit and uncached read (`maint_step_dirty_range`) | 64 cycles or less | 59 and 53 cycles | 58 and 52 cycles |
 
-The rows above come from the `.ci/run` of commit a5c97d8, except the `ecc_words` rows, which come from `dv/tests/run_tests.sh VARIANT 1 CASE` on RTL commit d12d072, and the `hot_set_sweep`, `maint_step_hold` and `maint_step_alone` rows, which come from the same script on RTL commit b488035, where the way streams of a slice go ahead of the scans of other steps (`doc/microarch.rst`, Maintenance and retirement stream). The six `ecc_words` runs were made with `CASE_TIMEOUT=0`, which turns off the time limit of the script, at most three at a time on a shared machine, and took 1,085 to 1,292 s of CPU time on the ring build and 884 to 894 s on the axi build. Together the two builds injected 1,890, 2,061 and 2,098 words of weight 1, 2 and 3, and every case met its own minimum. `make measure` as one target was not run on this RTL. A read of a poisoned line no longer counts its uncorrectable word again, so `correction_3bit` counts fewer uncorrectable reads than on earlier RTL.
+The rows above come from the `.ci/run` of commit a5c97d8, except the `ecc_words` rows, which come from `dv/tests/run_tests.sh VARIANT 1 CASE` on RTL commit d12d072, and the `hot_set_sweep`, `maint_step_hold` and `maint_step_alone` rows, which come from the same script on RTL commit b488035, and the three `maint_step_dirty` rows, which come from it on RTL commit 1c3cb0c (seeds 2 and 3 of those cases gave at most 60 cycles on the ring build and 58 on the axi build), where the way streams of a slice go ahead of the scans of other steps (`doc/microarch.rst`, Maintenance and retirement stream). The six `ecc_words` runs were made with `CASE_TIMEOUT=0`, which turns off the time limit of the script, at most three at a time on a shared machine, and took 1,085 to 1,292 s of CPU time on the ring build and 884 to 894 s on the axi build. Together the two builds injected 1,890, 2,061 and 2,098 words of weight 1, 2 and 3, and every case met its own minimum. `make measure` as one target was not run on this RTL. A read of a poisoned line no longer counts its uncorrectable word again, so `correction_3bit` counts fewer uncorrectable reads than on earlier RTL.
 
 Synthesis of each unit alone (`bash syn/synth.sh SIZE MODULE`, Yosys with OpenSTA at the WC corner, no wire parasitics) at 575 MHz has no failing endpoint in any layout block. Cells are those of the unit in `make synth-pnr` on commit 1e005f6. The slack inside a unit is that of its paths between its own flops and macros, measured on each unit's change before it was merged into that commit (`dorl_mem` on commit be82518, whose RTL it shares, and `dorl_trk_req` on commit fbad85c). Every unit keeps the 150 ps margin inside. The worst path of `dorl_trk_req` at the full size runs from the request input, on the flop side of its boundary, straight into the write data of its payload RAMs. `dorl_hash` and `dorl_ingress_axi_port` were timed alone at the full size on commit 3fe47db. Their worst slack is at output ports driven from a flop (173.7 ps at `slice_rsp_ready_o` and 157.3 ps at `rvalid_o`), and inside they keep 455.2 ps (the request crossbar's slice register) and 264.8 ps (the initialization flag from its input). At the full size `dorl_hash` has 78,683 cells and `dorl_ingress_axi_port` 25,475 cells and 14 macros. The full size of `dorl_ingress_ring` was not run on this RTL.
 
@@ -163,13 +166,13 @@ The items of all kinds share one pool, so a kind has no wall time of its own. At
 - Formal proofs (`make formal`): the ring credit properties and the tracker count invariants are proved (the count task on commit da43e2f), and every tracker task passes in the CI run of commit c84ffb6 and on commit 13faaea, except the count task there, whose harness had not yet followed the delayed key count. With reads from one port and every ready high, a full round of retry, grant, resend, fill and answer at two trackers is covered, ending in cycle 34 and taking 26 cycles from its retry. No tracker task is bounded at two rounds, which need 66 cycles. The ordering tasks reach 28 to 34 cycles with no retry in their environment, the tasks with retries, the set order among them, reach 18 to 28 cycles, inside the first round, and the one-response property in the round environment held for 38 cycles when stopped at the 1,200 s limit. `trk_order_set_retry` took 1,178 s and `trk_alloc_once` 967 s at a load average of 13 to 20, close to the task limit. `abc pdr` closed none of `trk_order_line_write` (in 600 s at four trackers and in five minutes at two), `trk_alloc_once` or `trk_port_count` (in ten minutes at two trackers) (`doc/implementation.rst`, Formal proofs).
 - The rumur models finish within five minutes only after cuts: the two-port pipeline checks run with three requests, which leaves out a later request of the running port behind the stalled one, and the retry model holds at most one reservation per source, so the choice of the oldest of several matching reservations is not model-checked (`doc/models.rst`).
 - The miss-stream memory bandwidth is below the 32 B/cycle per slice of the memory port. A fill or tag update reads the tag row before writing it, so a miss takes four tag-RAM slots instead of three, and the memory port checks a read's line one cycle before it decides it. On the axi build the four 32-byte subordinate ports shared by eight slices bound the figure at 16 B/cycle per slice.
-- A maintenance set step with N covered lines holds its set for at most 32 + 2 × N cycles (64 for a full set) only while it is the only step of its slice with covered lines. Steps that stream together share one marker release and one line read every two cycles, so four full sets swept together are held for up to 160 cycles (`doc/interface.rst`, Maintenance operations). The way streams of a slice go ahead of the scans of other steps, so a scan waits until the streams have sent their ops. Four full sets swept together therefore add 129 cycles to a partition clean (`maint_step_hold`), 31 cycles inside the bound, where equal priority gave 90. A step alone on one full set with four dirty lines adds 57 cycles to a read of its set (`maint_step_alone`), where equal priority gave 65, one above its bound. A write-back waits for a write buffer entry only while 32 memory writes of its slice are unanswered, so four write-backs of an otherwise idle slice never wait.
+- A maintenance set step with N covered lines holds its set for at most 32 + 2 × N cycles (64 for a full set) only while it is the only step of its slice with covered lines. Steps that stream together share one marker release and one line read every two cycles, so four full sets swept together are held for up to 160 cycles (`doc/interface.rst`, Maintenance operations). The way streams of a slice go ahead of the scans of other steps, so a scan waits until the streams have sent their ops. Four full sets swept together therefore add 129 cycles to a partition clean (`maint_step_hold`), 31 cycles inside the bound, where equal priority gave 90. A step alone on one full set with four dirty lines adds 57 cycles to a read of its set (`maint_step_alone`), where equal priority gave 65, one above its bound. A write-back waits for a write buffer entry only while 32 memory writes of its slice are unanswered, so the 4 or 16 write-backs of a step on an otherwise idle slice never wait (`doc/interface.rst`, Maintenance operations).
 - A resend takes only a reservation whose grant has left the slice and whose generation equals bit 7 of its `txn`, so a tracker can no longer be granted again while an earlier grant into it is still in the slice (`doc/microarch.rst`, Reservations). A resend whose own reservation expired can still take the reservation of a later grant of the same generation once that grant has left, and that grant's own resend is then refused (`doc/interface.rst`, Retry and credit grant, and case `late_resend_taken`). The rumur retry model holds at most one reservation per source, so the choice of the oldest of several matching reservations is checked by the tracker proofs and the top-level cases, not by the model. The tracker proofs with a harness that resends both generations, `trk_rsv_once_small` included, pass on commit 13faaea, whose reservation table is the present one.
 - Mutants (`dv/mutants/mutants.tsv`, deliberate test bugs applied to copies only): rows 23 and 34 left the table because their lines are gone, and row 42 was drawn for the stash unit in their place, so 30 rows stand. Row 42 is caught by `stash`, row 30 is waived with its reason, row 4 is proved equivalent by eqy, and row 28 is caught by `axi_turn`.
 - At one or two trackers (the formal configuration) the time-out check reads a row's arm time in the cycle in which it writes it. The age of such a read no longer counts, because the row was not yet armed when it was read, so no reservation expires before `rsv_timeout` + 1 cycles after its grant left at any tracker count. The assertion `expire_not_early` checks this in every simulation, and the reservation table's own testbench (`dv/unit/trk/tb_rsv.sv`, run by `dv/unit/trk/run.sh`) times 255 to 267 expiries per seed against the window at two trackers and at 48. Without the fix it fails at two trackers on an expiry 5 cycles after the grant left. The 48-tracker build was never affected, because there the next read of a row comes 46 cycles after its write.
 - The reference model of the ring testbench cannot tell which reservation a late resend takes once that reservation may have expired. From then on it accepts any refusal for that source and generation until the reservations it models for them are used, it stops checking the time-out and link error counters of that slice exactly for the rest of the run, and it accepts an admission without a modelled reservation only when a grant of the same generation reached the port at most 2 cycles before or after the resend. The case of two unsent grants of one generation waiting in the slice when a late resend arrives (design review row 54) is run only by the tracker unit testbench, not at the top level.
 - `trk_order_set_retry` and `trk_alloc_once` took 855 s and 687 s in the CI run of commit c84ffb6, against the proof time limit of 1,260 s, so a slower machine can stop them.
-- No case times a set step on a full set of 16 dirty lines, or a clean-invalidate step on a full set, which need a marker release and a line read for every line. The step times above come from sets with 4 dirty lines. The interface specification does not give the write buffer depth (32 entries per slice, `VbEntries`), on which the exception for a write-back that waits for a free entry rests.
+- The step times of the measured results are the longest waits seen, so they are lower estimates of the hold, not bounds. No case fills the write buffer, so a step whose write-backs wait for a free entry is not timed, and a set-and-way operation, which covers one entry, has no full-set case.
 - In `ecc_words_3bit` on the axi build the count of 3-bit patterns in place rose from 88 before the read-back to 89 after it. The case passed, and the cause was not looked into.
 - Verilator's hierarchical build of the top-level model twice compiled a generated C++ file of the slice block cut short, once in the build of mutant row 20 in the CI run of commit 1e973c6, which therefore failed that row as not building, and once in an axi build. A second build of the same tree succeeded both times, so `make build` now runs a failed build once more. The cause in Verilator was not found.
 - A second `.ci/run`, of commit 1e973c6, took 1,874 s and 12,939 s of CPU time, past the 30 minutes, while a one-minute model build shared the machine near its end, against 1,553 s for the idle run of commit c84ffb6. The proof tasks lead the time (`trk_order_set_retry` alone took 903 s), so the run time has little room below 30 minutes.
