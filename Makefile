@@ -11,12 +11,12 @@ SLANG ?= slang
 LINT_FLAGS := --lint-only -Wall -Irtl/lib +define+DORL_ASSERT_ON rtl/lint/waivers.vlt
 # The slow half of the generated code runs only while the model is constructed and settled, so it is compiled
 # without optimization to save build time. An optimization level in -CFLAGS would override both.
-VL_OPT := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O2"
+VL_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O2
 # Output groups are off, so a mutant build recompiles only the files that its fault changed, whatever
 # the job count, instead of the whole group that holds them.
-VL_FLAGS := --cc --exe --build --hierarchical --assert -O2 --x-assign unique --x-initial unique \
+VL_FLAGS := --cc --exe --hierarchical --assert -O2 --x-assign unique --x-initial unique \
 	-Wno-fatal -Irtl/lib +define+DORL_ASSERT_ON +define+DORL_RAM_FAULTS \
-	--build-jobs $(JOBS) --output-groups 0 -CFLAGS "-std=c++17" $(VL_OPT) rtl/lint/waivers.vlt dv/tb/hier.vlt \
+	--verilate-jobs $(JOBS) --output-groups 0 -CFLAGS "-std=c++17" rtl/lint/waivers.vlt dv/tb/hier.vlt \
 	--coverage-line --coverage-user
 TB_SRCS := $(wildcard dv/tb/*.cpp)
 TB_HDRS := $(wildcard dv/tb/*.h)
@@ -28,19 +28,21 @@ BIND_SRCS := $(wildcard dv/formal/*.sv) $(wildcard dv/cover/*.sv) $(wildcard dv/
 
 all: lint test elab
 
-# The hierarchical build has twice compiled a generated C++ file of the slice block cut short,
-# and a second build of the same tree succeeded, so a failed build is run once more. An error in
-# the sources fails both.
-model_build = $(VERILATOR) $(VL_FLAGS) -Mdir $(BUILD)/$(1)/obj --top-module dorl_top \
-	-CFLAGS "-DDORL_VARIANT_$(shell echo $(1) | tr a-z A-Z)" \
-	dv/lib/dorl_ram_fault_pkg.sv -f rtl/$(1).f $(addprefix -f ,$(BIND_LISTS)) -f dv/cover/$(1).f \
-	$(abspath $(TB_SRCS)) -o ../Vdorl_top
-
+# The model is verilated and compiled in steps instead of with --build. The makefile that --build runs
+# with -j gives the two outputs of the slice verilation as separate targets, so make ran two verilations
+# of the slice at once into one folder, and a compile could read a file the second was still rewriting.
+# The serial make of Vdorl_top.mk finishes the verilation of a build that was stopped part way, which a
+# rerun of Verilator skips when its inputs are unchanged.
 $(BUILD)/%/Vdorl_top: $(RTL_SRCS) $(TB_SRCS) $(TB_HDRS) $(BIND_LISTS) $(BIND_SRCS) dv/lib/dorl_ram_fault_pkg.sv dv/tb/hier.vlt
 	@mkdir -p $(BUILD)/$*
 	@echo "build $@ (log $(BUILD)/$*/build.log)"
-	@$(call model_build,$*) >$(BUILD)/$*/build.log 2>&1 || \
-		{ echo "build $@ failed, building it once more"; $(call model_build,$*) >>$(BUILD)/$*/build.log 2>&1; } || \
+	@$(VERILATOR) $(VL_FLAGS) -Mdir $(BUILD)/$*/obj --top-module dorl_top \
+		-CFLAGS "-DDORL_VARIANT_$(shell echo $* | tr a-z A-Z)" \
+		dv/lib/dorl_ram_fault_pkg.sv -f rtl/$*.f $(addprefix -f ,$(BIND_LISTS)) -f dv/cover/$*.f \
+		$(abspath $(TB_SRCS)) -o ../Vdorl_top \
+		>$(BUILD)/$*/build.log 2>&1 || { tail -40 $(BUILD)/$*/build.log; exit 1; }
+	@$(MAKE) -C $(BUILD)/$*/obj -f Vdorl_top_hier.mk -j1 Vdorl_top.mk >>$(BUILD)/$*/build.log 2>&1 && \
+		$(MAKE) -C $(BUILD)/$*/obj -f Vdorl_top.mk -j $(JOBS) $(VL_OPT) >>$(BUILD)/$*/build.log 2>&1 || \
 		{ tail -40 $(BUILD)/$*/build.log; exit 1; }
 
 build: $(BUILD)/$(VARIANT)/Vdorl_top
