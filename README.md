@@ -130,7 +130,7 @@ The whole designs at the full size were timed again on commit ebd046b, whose RTL
 
 ## Continuous integration
 
-`.ci/run` installs the Debian and Python packages, checks that the tools are present and hands every check to `.ci/pool` as one pool of items, with as many items at a time as `nproc` gives cores. Nothing is kept under HOME, and ccache keeps its objects under `build`. The top-level model and the tracker testbench are built without output groups, so a mutant build compiles only the files that its fault changed.
+`.ci/run` installs the Debian and Python packages, checks that the tools are present and hands every check to `.ci/pool` as one pool of items, with as many items at a time as `nproc` gives cores. Nothing is kept under HOME, and ccache keeps its objects under `build`. The top-level model and the tracker testbench are built without output groups, so a mutant build compiles only the files that its fault changed. `make build` verilates the model without Verilator's `--build` and then compiles it, because the makefile that `--build` runs with `-j` started two verilations of the slice block into one folder at once, and a compile could read a generated file that the second was still writing (this cut short the build of one mutant row in the CI run of commit 1e973c6).
 
 | item | command | waits for |
 |---|---|---|
@@ -174,6 +174,5 @@ The items of all kinds share one pool, so a kind has no wall time of its own. At
 - `trk_order_set_retry` and `trk_alloc_once` took 855 s and 687 s in the CI run of commit c84ffb6, against the proof time limit of 1,260 s, so a slower machine can stop them.
 - The step times of the measured results are the longest waits seen, so they are lower estimates of the hold, not bounds. No case fills the write buffer, so a step whose write-backs wait for a free entry is not timed, and a set-and-way operation, which covers one entry, has no full-set case.
 - In `ecc_words_3bit` on the axi build the count of 3-bit patterns in place rose from 88 before the read-back to 89 after it. The case passed, and the cause was not looked into.
-- Verilator's `--build` of the hierarchical top-level model ran two verilations of the slice block at once into the same folder. Its generated `Vdorl_top_hier.mk` gives `Vdorl_slice/dorl_slice.sv` and `Vdorl_slice/Vdorl_slice.mk` as independent targets of one recipe, which `make -j` runs once for each (GNU Make manual, Multiple Targets in a Rule), and Verilator opens its output files with truncation and writes them in place. A compile that started when the first verilation ended could therefore read a file that the second was still writing. This matches both builds that compiled a generated C++ file of the slice block cut short, that of mutant row 20 in the CI run of commit 1e973c6 and an axi build, whose logs were not kept. A mutant build is the most exposed, because most of its compiles are ccache hits and pass through the slice's files quickly. `make build` now runs Verilator without `--build`, brings `Vdorl_top.mk` up to date without `-j` and only then compiles with `-j`, so the slice is verilated once and a failed build is not run again.
 - Each of the eight runs of `make build VARIANT=ring JOBS=2` with the makefile of commit c10b4a8 verilated the slice twice side by side. Three of them ran with ccache filled and nothing else changed. All three built, but in one ccache counted an input file modified during its compile. In the run with ccache filled and `VM_HIER_VERILATOR` pointing at a wrapper that delayed every write of the second verilation by 30 ms to stand in for a loaded machine, the compile failed on `Vdorl_slice___024root__4__Slow.cpp` ending inside an expression. The second build that followed stopped at a missing `Vdorl_top.mk`, because Verilator skipped the unchanged verilation, so the retry did not cover a failure before the top was verilated. On commit ea29978 the ring build with the same wrapper and delay and a plain `make build VARIANT=axi JOBS=2` each verilated the slice once and built, and mutant row 20 (`dv/mutants/run_mutants.sh --row 20` with ccache, as in CI) built and was caught by `stuck_port`. `.ci/run` was not run on it. The project's own scripts were ruled out. Every build and every mutant copy has its own object folder. A mutant copy leaves out `build`, so it is verilated from nothing whatever file times the copy keeps, and it is made only after its variant's build has ended. ccache keys an object on the contents of its source and headers and stores none whose input changed during the compile.
 - A second `.ci/run`, of commit 1e973c6, took 1,874 s and 12,939 s of CPU time, past the 30 minutes, while a one-minute model build shared the machine near its end, against 1,553 s for the idle run of commit c84ffb6. The proof tasks lead the time (`trk_order_set_retry` alone took 903 s), so the run time has little room below 30 minutes.
