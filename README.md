@@ -130,7 +130,7 @@ The whole designs at the full size were timed again on commit ebd046b, whose RTL
 
 ## Continuous integration
 
-`.ci/run` installs the Debian and Python packages, checks that the tools are present and hands every check to `.ci/pool` as one pool of items, with as many items at a time as `nproc` gives cores. Nothing is kept under HOME, and ccache keeps its objects under `build`. The top-level model and the tracker testbench are built without output groups, so a mutant build compiles only the files that its fault changed. `make build` verilates the model without Verilator's `--build` and then compiles it, because the makefile that `--build` runs with `-j` started two verilations of the slice block into one folder at once, and a compile could read a generated file that the second was still writing (this cut short the build of one mutant row in the CI run of commit 1e973c6).
+`.ci/run` installs the Debian and Python packages, checks that the tools are present and hands every check to `.ci/pool` as one pool of items, with as many items at a time as `nproc` gives cores. Nothing is kept under HOME, and ccache keeps its objects under `build`. The top-level model and the tracker testbench are built without output groups, so a mutant build compiles only the files that its fault changed. `make build` verilates the model without Verilator's `--build` and then compiles it, because the makefile that `--build` runs with `-j` started two verilations of the slice block into one folder at once, and a compile could read a generated file that the second was still writing (the build of mutant row 20 in the CI run of commit 1e973c6 failed on such a file, whose log was not kept, and the race was reproduced with the old makefile).
 
 | item | command | waits for |
 |---|---|---|
