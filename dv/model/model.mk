@@ -2,6 +2,8 @@ RUMUR_DIR := dv/model
 RUMUR_BUILD := build/model
 RUMUR_RUN := RUMUR_BUILD=$(RUMUR_BUILD) $(RUMUR_DIR)/run.sh
 RUMUR_PIPE := RUMUR_DEADLOCK=off $(RUMUR_RUN) $(RUMUR_DIR)/pipe.m
+# two reservations per source, and no port stops because at this size one port can hold every tracker
+RETRY_TWO := PORT_LIMIT=2 TRACKERS=2 STOPPING_SOURCES=0
 
 .PHONY: model
 model:
@@ -13,6 +15,12 @@ model:
 	$(RUMUR_RUN) $(RUMUR_DIR)/retry.m retry_no_release 'cover "release without a reservation" not hit' RESEND_RELEASE=0
 	$(RUMUR_RUN) $(RUMUR_DIR)/retry.m retry_unordered_queue "grant with no retried request" ORDERED_QUEUE=0
 	$(RUMUR_RUN) $(RUMUR_DIR)/retry.m retry_old_match "grant is in the slice" GENERATION_MATCH=0
+	$(RUMUR_RUN) $(RUMUR_DIR)/retry.m retry_two 'cover "grant skips a port at its limit" not hit' $(RETRY_TWO) RELEASE_DELAY=1
+	$(RUMUR_RUN) $(RUMUR_DIR)/retry.m retry_two_youngest "later reservation of its key" $(RETRY_TWO) OLDEST_MATCH=0
+	$(RUMUR_RUN) $(RUMUR_DIR)/retry.m retry_two_no_rank "two trackers take one request" $(RETRY_TWO) RESERVATION_RANK=0
+	$(RUMUR_RUN) $(RUMUR_DIR)/retry.m retry_two_no_rank_drop "misses a sent reservation of its key" $(RETRY_TWO) RANK_DROP=0
+	$(RUMUR_RUN) $(RUMUR_DIR)/retry.m retry_two_unordered_grants "misses a sent reservation of its key" $(RETRY_TWO) GRANT_ORDER=0
+	$(RUMUR_RUN) $(RUMUR_DIR)/retry.m retry_two_stale_flag "used after it was cleared" $(RETRY_TWO) FLAG_NEXT_STATE=0
 	$(RUMUR_PIPE) pipe pass REQUESTS=5
 	$(RUMUR_PIPE) pipe_proposed pass CHOSEN_WAY_WAIT=1 ORDER_AT_QUEUE=1 REQUESTS=5
 	$(RUMUR_PIPE) pipe_no_busy "one tracker per reserved way" EXCLUDE_BUSY=0

@@ -14,6 +14,11 @@ const
   RESEND_RELEASE: 1;
   ORDERED_QUEUE: 1;
   GENERATION_MATCH: 1;
+  GRANT_ORDER: 1;
+  OLDEST_MATCH: 1;
+  RESERVATION_RANK: 1;
+  RANK_DROP: 1;
+  FLAG_NEXT_STATE: 1;
 
   -- cycle timing of the trackers, each abstracted to an extra step that other rules can pass
   GRANT_PICK: 1;
@@ -25,7 +30,8 @@ type
   transaction_t: scalarset(TRANSACTIONS);
   generation_t: 0 .. 1;
   fifo_index_t: 0 .. FIFO_DEPTH - 1;
-  tracker_t: 0 .. TRACKERS - 1;
+  tracker_t: scalarset(TRACKERS);
+  rank_t: 0 .. TRACKERS - 1;
   queue_index_t: 0 .. QUEUE_DEPTH - 1;
 
   transaction_state_t: enum {
@@ -81,6 +87,14 @@ type
     transaction: transaction_t;
     generation: generation_t;
     left: boolean;
+    rank: rank_t;
+    older: array [tracker_t] of boolean;
+  end;
+
+  oldest_flag_t: record
+    set: boolean;
+    source: source_t;
+    generation: generation_t;
   end;
 
 var
@@ -90,6 +104,7 @@ var
   response_count: array [source_t] of 0 .. QUEUE_DEPTH;
   response_queue: array [source_t] of array [queue_index_t] of message_t;
   tracker: array [tracker_t] of tracker_entry_t;
+  oldest_flag: array [tracker_t] of oldest_flag_t;
   pending_grants: array [source_t] of 0 .. TRANSACTIONS;
   port_trackers: array [source_t] of 0 .. TRACKERS;
   overtaken: array [source_t] of 0 .. SOURCES - 1;
@@ -113,15 +128,18 @@ begin
   request_count[s] := request_count[s] + 1;
 end;
 
-procedure push_response(s: source_t; kind: message_kind_t; t: transaction_t; k: tracker_t);
+procedure push_response(s: source_t; kind: message_kind_t; t: transaction_t);
 begin
   assert "response queue overflow" response_count[s] < QUEUE_DEPTH;
   response_queue[s][response_count[s]].kind := kind;
   response_queue[s][response_count[s]].transaction := t;
-  if kind = message_data then
-    response_queue[s][response_count[s]].tracker := k;
-  end;
   response_count[s] := response_count[s] + 1;
+end;
+
+procedure push_data(s: source_t; t: transaction_t; k: tracker_t);
+begin
+  push_response(s, message_data, t);
+  response_queue[s][response_count[s] - 1].tracker := k;
 end;
 
 procedure push_grant(s: source_t; g: generation_t);
@@ -219,12 +237,18 @@ begin
       end;
     end;
   end;
+  for k: tracker_t do
+    if oldest_flag[k].set & oldest_flag[k].source = s then
+      oldest_flag[k].generation := 1 - oldest_flag[k].generation;
+    end;
+  end;
 end;
 
 procedure reserve_for(chosen: source_t);
 var
   found: boolean;
   slot: tracker_t;
+  rank: 0 .. TRACKERS;
 begin
   found := false;
   for k: tracker_t do
@@ -234,10 +258,24 @@ begin
     end;
   end;
   flip_generations(chosen);
+
+  -- after the flip the key of the new row holds the rows of generation 1
+  rank := 0;
+  for k: tracker_t do
+    if reserved(k) & tracker[k].source = chosen & tracker[k].generation = 1 then
+      rank := rank + 1;
+    end;
+  end;
+
   tracker[slot].state := tracker_reserved;
   tracker[slot].source := chosen;
   tracker[slot].generation := 1;
   tracker[slot].left := false;
+  tracker[slot].rank := RESERVATION_RANK * rank;
+  for k: tracker_t do
+    tracker[slot].older[k] := k != slot & reserved(k) & tracker[k].source = chosen
+      & (tracker[k].generation = 1 | !tracker[k].left | GENERATION_MATCH = 0);
+  end;
   port_trackers[chosen] := port_trackers[chosen] + 1;
   assert "port over its tracker limit" port_trackers[chosen] <= PORT_LIMIT;
   pending_grants[chosen] := pending_grants[chosen] - 1;
@@ -251,8 +289,27 @@ begin
   reserve_for(chosen);
 end;
 
+-- later rows of the key drop one rank, and the row leaves the grant order of its source
+procedure clear_reservation(k: tracker_t);
+begin
+  for j: tracker_t do
+    if j != k & reserved(j) then
+      tracker[j].older[k] := false;
+      if RANK_DROP = 1
+         & tracker[j].source = tracker[k].source
+         & tracker[j].generation = tracker[k].generation
+         & tracker[j].rank > tracker[k].rank then
+        tracker[j].rank := tracker[j].rank - 1;
+      end;
+    end;
+  end;
+end;
+
 procedure free_tracker(k: tracker_t);
 begin
+  if reserved(k) then
+    clear_reservation(k);
+  end;
   assert "port tracker count underflow" port_trackers[tracker[k].source] > 0;
   port_trackers[tracker[k].source] := port_trackers[tracker[k].source] - 1;
   undefine tracker[k];
@@ -272,19 +329,91 @@ begin
   end;
 end;
 
--- at a limit of one a source holds at most one reservation, so it is also the oldest
-function reservation_of(s: source_t; g: generation_t): 0 .. TRACKERS;
+function sent_rows(s: source_t; g: generation_t): 0 .. TRACKERS;
 var
-  result: 0 .. TRACKERS;
+  count: 0 .. TRACKERS;
 begin
-  result := TRACKERS;
+  count := 0;
   for k: tracker_t do
-    if reserved(k) & tracker[k].source = s
-       & (GENERATION_MATCH = 0 | tracker[k].left & tracker[k].generation = g) then
-      result := k;
+    if reserved(k) & tracker[k].source = s & tracker[k].left & tracker[k].generation = g then
+      count := count + 1;
     end;
   end;
-  return result;
+  return count;
+end;
+
+function oldest_now(k: tracker_t): boolean;
+begin
+  return reserved(k) & tracker[k].left & tracker[k].rank = 0;
+end;
+
+function flag_current(k: tracker_t): boolean;
+begin
+  return oldest_flag[k].set = oldest_now(k)
+       & (!oldest_now(k)
+          | oldest_flag[k].source = tracker[k].source
+            & oldest_flag[k].generation = tracker[k].generation);
+end;
+
+procedure register_flags();
+begin
+  for k: tracker_t do
+    undefine oldest_flag[k];
+    oldest_flag[k].set := oldest_now(k);
+    if oldest_now(k) then
+      oldest_flag[k].source := tracker[k].source;
+      oldest_flag[k].generation := tracker[k].generation;
+    end;
+  end;
+end;
+
+-- The table picks rank 0 of the key among the rows whose grant has left. The checks below
+-- judge that pick by the grant order alone, which the ranks do not read.
+procedure match_reservation(s: source_t; g: generation_t; var found: boolean; var slot: tracker_t);
+var
+  matches: 0 .. TRACKERS;
+  sent: 0 .. TRACKERS;
+begin
+  found := false;
+  matches := 0;
+  sent := sent_rows(s, g);
+  for k: tracker_t do
+    -- a stale flag register may still name a row that is no longer reserved
+    if FLAG_NEXT_STATE = 0 & GENERATION_MATCH = 1 then
+      if oldest_flag[k].set & oldest_flag[k].source = s & oldest_flag[k].generation = g then
+        slot := k;
+        found := true;
+        matches := matches + 1;
+      end;
+    elsif reserved(k) & tracker[k].source = s then
+      if GENERATION_MATCH = 0 then
+        if !exists j: tracker_t do tracker[k].older[j] end then
+          slot := k;
+          found := true;
+          matches := matches + 1;
+        end;
+      elsif tracker[k].left & tracker[k].generation = g
+            & (OLDEST_MATCH = 1 & tracker[k].rank = 0
+               | OLDEST_MATCH = 0 & tracker[k].rank + 1 = sent) then
+        slot := k;
+        found := true;
+        matches := matches + 1;
+      end;
+    end;
+  end;
+
+  assert "two trackers take one request" matches <= 1;
+  if found then
+    assert "reservation used after it was cleared" reserved(slot);
+    assert "match takes a later reservation of its key"
+      !exists j: tracker_t do
+        tracker[slot].older[j]
+        & tracker[j].generation = tracker[slot].generation
+        & tracker[j].left
+      end;
+  else
+    assert "match misses a sent reservation of its key" sent = 0 | GENERATION_MATCH = 0;
+  end;
 end;
 
 -- reset
@@ -311,6 +440,8 @@ begin
   for k: tracker_t do
     undefine tracker[k];
     tracker[k].state := tracker_free;
+    undefine oldest_flag[k];
+    oldest_flag[k].set := false;
   end;
   grant_pointer := 0;
   grant_pick := SOURCES;
@@ -416,7 +547,8 @@ ruleset s: source_t do
   ==>
   var
     request: request_t;
-    slot: 0 .. TRACKERS;
+    found: boolean;
+    slot: tracker_t;
   begin
     request := request_fifo[s][0];
     for i: fifo_index_t do
@@ -429,14 +561,15 @@ ruleset s: source_t do
 
     switch request.kind
     case request_new:
-      slot := TRACKERS;
+      found := false;
       for k: tracker_t do
         if tracker[k].state = tracker_free then
           slot := k;
+          found := true;
         end;
       end;
       -- admission may judge pending grants from the count registered in the previous cycle
-      if slot < TRACKERS
+      if found
          & port_trackers[s] < PORT_LIMIT
          & (STALE_PENDING = 1 & !pending_seen | STALE_PENDING = 0 & !pending_any()) then
         tracker[slot].state := tracker_busy;
@@ -446,30 +579,33 @@ ruleset s: source_t do
       else
         assert "pending grant counter overflow" pending_grants[s] < TRANSACTIONS;
         pending_grants[s] := pending_grants[s] + 1;
-        push_response(s, message_retry, request.transaction, 0);
+        push_response(s, message_retry, request.transaction);
       end;
 
     case request_resend:
-      slot := reservation_of(s, request.generation);
+      match_reservation(s, request.generation, found, slot);
       if exists k: tracker_t do
-           reserved(k) & tracker[k].source = s & k != slot
+           reserved(k) & tracker[k].source = s & (!found | k != slot)
          end then
         cover "resend passes a reservation of its source" true;
       end;
-      if slot < TRACKERS then
+      if found then
         assert "resend takes a reservation whose grant is in the slice" tracker[slot].left;
+        clear_reservation(slot);
         tracker[slot].state := tracker_busy;
         tracker[slot].transaction := request.transaction;
         undefine tracker[slot].generation;
         undefine tracker[slot].left;
+        undefine tracker[slot].rank;
+        undefine tracker[slot].older;
       else
         cover "resend without a reservation" true;
-        push_response(s, message_error, request.transaction, 0);
+        push_response(s, message_error, request.transaction);
       end;
 
     case request_release:
-      slot := reservation_of(s, request.generation);
-      if slot < TRACKERS then
+      match_reservation(s, request.generation, found, slot);
+      if found then
         free_tracker(slot);
       else
         -- the time-out got there first
@@ -485,16 +621,33 @@ ruleset k: tracker_t do
   ==>
   begin
     tracker[k].state := tracker_responding;
-    push_response(tracker[k].source, message_data, tracker[k].transaction, k);
+    push_data(tracker[k].source, tracker[k].transaction, k);
   end;
 
-  -- the grant waits in the slice's output register for the response path
+  -- the grants of a source wait in the slice for the response path and leave in grant order
   rule "grant leaves slice"
     tracker[k].state = tracker_reserved & !tracker[k].left
+    & (GRANT_ORDER = 0 | !exists j: tracker_t do tracker[k].older[j] & !tracker[j].left end)
   ==>
   begin
     tracker[k].left := true;
     push_grant(tracker[k].source, tracker[k].generation);
+
+    -- the resend reaches the slice only after the flag of its grant's row is set
+    if FLAG_NEXT_STATE = 0 then
+      register_flags();
+    end;
+
+    -- only the age within a key is needed once a grant has left
+    if GENERATION_MATCH = 1 then
+      for j: tracker_t do
+        if j != k & reserved(j)
+           & tracker[j].source = tracker[k].source
+           & tracker[j].generation != tracker[k].generation then
+          tracker[j].older[k] := false;
+        end;
+      end;
+    end;
   end;
 
   -- armed when the grant leaves, and it may fire while the grant or the resend is on its way
@@ -546,6 +699,14 @@ begin
     cover "grant pick dropped" true;
   end;
   grant_pick := SOURCES;
+end;
+
+-- the flags are registered from the present state and may lag any number of steps
+rule "slice registers oldest flags"
+  FLAG_NEXT_STATE = 0 & exists k: tracker_t do !flag_current(k) end
+==>
+begin
+  register_flags();
 end;
 
 rule "slice registers pending grants"
@@ -603,8 +764,8 @@ end;
 invariant "port tracker count matches trackers"
   forall s: source_t do port_trackers[s] = held_by(s, false) end;
 
-invariant "one tracker per reservation"
-  forall s: source_t do held_by(s, true) <= 1 end;
+invariant "reservations within the port limit"
+  forall s: source_t do held_by(s, true) <= PORT_LIMIT end;
 
 invariant "one tracker per request"
   forall k: tracker_t do
@@ -617,6 +778,14 @@ invariant "one tracker per request"
       | tracker[k].source != tracker[j].source
       | tracker[k].transaction != tracker[j].transaction
     end
+  end;
+
+invariant "tracker holds a waiting request"
+  forall k: tracker_t do
+    tracker[k].state = tracker_free
+    | reserved(k)
+    | transaction[tracker[k].source][tracker[k].transaction] = request_sent
+    | transaction[tracker[k].source][tracker[k].transaction] = request_resent
   end;
 
 function in_slice(s: source_t): 0 .. TRACKERS;

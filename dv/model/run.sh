@@ -15,6 +15,7 @@ build=${RUMUR_BUILD:-build/model}
 deadlock=${RUMUR_DEADLOCK:-stuttering}
 symmetry=${RUMUR_SYMMETRY:-heuristic}
 limit=${RUMUR_TIME_LIMIT:-300}
+memory=${RUMUR_MEMORY_MB:-2048}
 mkdir -p "$build"
 
 if ! command -v rumur > /dev/null; then
@@ -42,7 +43,8 @@ cc -O2 -mcx16 -pthread -o "$build/$name" "$build/$name.c"
 log=$build/$name.log
 start=$(date +%s)
 status=0
-timeout "$limit" "$build/$name" > "$log" 2>&1 || status=$?
+# the address space limit keeps a checker from crowding out other jobs on the machine
+( ulimit -v $(( memory * 1024 )) && exec timeout "$limit" "$build/$name" ) > "$log" 2>&1 || status=$?
 seconds=$(( $(date +%s) - start ))
 states=$(grep -Eo '^[[:space:]]*[0-9]+ states' "$log" | tail -n 1 | tr -dc '0-9' || true)
 summary="$name: ${states:-?} states, ${seconds} s"
@@ -53,12 +55,25 @@ if [ "$status" -eq 124 ]; then
   exit 1
 fi
 
+# a checker that ran out of memory or crashed ends without its summary
+if ! grep -q "State Space Explored" "$log"; then
+  echo "$summary, FAIL (stopped with status $status under a $memory MiB limit, see $log)"
+  exit 1
+fi
+
 if [ "$expect" = pass ]; then
   if [ "$status" -eq 0 ] && grep -q "No error found" "$log"; then
     echo "$summary, pass"
     exit 0
   fi
   echo "$summary, FAIL (see $log)"
+  exit 1
+fi
+
+# a cover that is expected to stay unreached must not hide another error
+if [ "${expect#cover }" != "$expect" ] \
+   && { grep -q "error trace" "$log" || [ "$(grep -c ' not hit$' "$log")" -ne 1 ]; }; then
+  echo "$summary, FAIL (an error other than \"$expect\", see $log)"
   exit 1
 fi
 
