@@ -7,8 +7,8 @@ RETRY_TWO := PORT_LIMIT=2 TRACKERS=2 STOPPING_SOURCES=0
 
 .PHONY: model
 model:
-	$(RUMUR_RUN) $(RUMUR_DIR)/retry.m retry pass STOPPING_SOURCES=1
-	$(RUMUR_RUN) $(RUMUR_DIR)/retry.m retry_release_delay 'cover "grant pick dropped" not hit' RELEASE_DELAY=1 STALE_PENDING=0 STOPPING_SOURCES=1
+	$(RUMUR_RUN) $(RUMUR_DIR)/retry.m retry pass RELEASE_DELAY=1
+	$(RUMUR_RUN) $(RUMUR_DIR)/retry.m retry_release_delay 'cover "grant pick dropped" not hit' RELEASE_DELAY=1 STALE_PENDING=0
 	$(RUMUR_RUN) $(RUMUR_DIR)/retry.m retry_event_grant deadlock LEVEL_GRANT=0 SOURCES=3 TRANSACTIONS=1 STOPPING_SOURCES=3
 	$(RUMUR_RUN) $(RUMUR_DIR)/retry.m retry_no_skip "port over its tracker limit" SKIP_AT_LIMIT=0
 	$(RUMUR_RUN) $(RUMUR_DIR)/retry.m retry_no_timeout deadlock RESERVATION_TIMEOUT=0
