@@ -17,10 +17,14 @@ Running the models
 not give its expected result. It runs outside CI. Each check is made by
 ``dv/model/run.sh``, which copies a model into ``build/model`` with some of its
 constants changed, generates the checker with rumur (two threads), compiles it
-with ``cc -O2 -mcx16 -pthread`` and runs it. A check expects either a pass or a
-counterexample whose report contains a given text. A check that runs for more
-than five minutes fails, and the largest checks are cut to fewer states (see
-Left out and Results).
+with ``cc -O2 -mcx16 -pthread`` and runs it with its address space limited to
+2 GiB (``RUMUR_MEMORY_MB``), so that a check never needs the machine's lock for
+large jobs. A check expects either a pass or a counterexample whose report
+contains a given text. A check that expects a cover point to stay unreached
+also fails when rumur reports an error trace or a second unreached cover point.
+A check that runs for more than five minutes, or whose checker stops without
+its summary (for example at the memory limit), fails, and the largest checks
+are cut to fewer states (see Left out and Results).
 
 Both models carry constants that switch one rule of the architecture off. A
 check with such a switch expects the counterexample that shows why the rule is
@@ -40,36 +44,59 @@ Contents
 ~~~~~~~~
 
 Two sources, each on its own port, send requests to one slice with two
-trackers and a tracker limit of one per port. Each source has two request
-slots. A new request carries allow-retry. The slice admits it if a free,
-unreserved tracker exists, the port is below its limit and no source whose
-port is below its limit has a pending grant. Otherwise it queues a retry and
-counts one pending grant for the source. While a free, unreserved tracker
-exists and a source below its limit has a pending grant, the slice reserves
-the tracker for the next such source in round-robin order. The grant carries
-the source's generation bit, which the slice then flips. It waits in the slice
-and leaves later into the port's ordered response queue, so a retry always
-leaves ahead of its grant. The reservation's time-out is armed when the grant
-leaves.
+trackers. Each source has two request slots. A new request carries
+allow-retry. The slice admits it if a free, unreserved tracker exists, the
+port is below its tracker limit and no source whose port is below its limit
+has a pending grant. Otherwise it queues a retry and counts one pending grant
+for the source. While a free, unreserved tracker exists and a source below its
+limit has a pending grant, the slice reserves the tracker for the next such
+source in round-robin order. The grant carries the source's generation bit,
+which the slice then flips. It waits in the slice and leaves later into the
+port's ordered response queue, so a retry always leaves ahead of its grant.
+The grants of one source leave the slice in the order in which they were
+reserved. The reservation's time-out is armed when the grant leaves.
 
 On a grant the ingress does one of three things with the resend. It forwards
 it with allow-retry clear, it refuses it with good header parity (error
 completion to the source and a release to the slice), or it loses it to bad
 header parity (nothing reaches the slice). The resend and the release carry
-the generation of their grant. A resend takes the reservation of its source
-whose grant has left the slice and whose generation matches, and a release
-frees the same one. A resend that finds none is answered with an error
-completion. A reservation can time out at any time after its grant has left,
-also while the grant or the resend is still on its way. Trackers complete in
-any order, and a tracker is freed when its response leaves the queue. One port
-may stop taking responses for good.
+the generation of their grant. A resend takes the oldest reservation of its
+source whose grant has left the slice and whose generation matches, and a
+release frees the same one. A resend that finds none is answered with an
+error completion. A reservation can time out at any time after its grant has
+left, also while the grant or the resend is still on its way. Trackers
+complete in any order, and a tracker is freed when its response leaves the
+queue. One port may stop taking responses for good.
 
-The two request slots of a source are a scalarset, so states that differ only
-in the numbering of a source's requests are stored once. Generations are
-stored relative to the next generation of their source. A grant flips the
-stored generations of its source instead of a generation register, which
-leaves out no behaviour because only equal and unequal generations are
-compared, and cuts the states of the main check to a quarter.
+The model is checked at two tracker limits per port. At a limit of one a
+source holds at most one reservation. At a limit of two a source can hold both
+trackers as reservations, so it can hold two reservations of one generation
+whose grants have both left the slice. That is the smallest case in which a
+resend or a release has to choose between several matching reservations.
+
+The reservations follow the reservation table of the trackers (Dorab-LLC
+microarchitecture, Reservations). A reservation belongs to the key of its
+source and generation and holds a rank within that key. A grant gives its row
+the number of reservations that its key already holds, and when a row of a key
+is used, released or released after its time-out, every later row of the key
+drops one rank. A resend or a release takes the row of rank 0 of its key once
+that row's grant has left the slice, as the oldest flag of the table does.
+Beside the ranks the model keeps the grant order of every source's
+reservations, which the ranks do not read. The grant order decides which
+grant leaves the slice next, and the properties judge the table's pick by it.
+Once a grant has left, its order is kept only against the reservations of its
+own key, because the departures need no more.
+
+The two request slots of a source are a scalarset, and so are the trackers,
+so states that differ only in the numbering of a source's requests or of the
+trackers are stored once. A free tracker holds no fields, so taking the first
+free tracker in the numbering is a free choice among equal trackers. The one
+exception is ``retry_two_stale_flag``, in which a stale flag can still name a
+free tracker, and that check is only expected to find its counterexample.
+Generations are stored relative to the next generation of their source. A
+grant flips the stored generations of its source instead of a generation
+register, which leaves out no behaviour because only equal and unequal
+generations are compared, and cuts the states of the main check to a quarter.
 
 Three points of the trackers' cycle timing are each kept as an extra step
 that other rules can pass.
@@ -81,16 +108,15 @@ that other rules can pass.
   the source waits for its next turn.
 * Admission judges pending grants from a registered flag, set while a source
   below its limit has a pending grant, which a separate rule brings up to
-  date. A new request can therefore take the
-  last free tracker between a pick and its grant, which is how a pick is
-  dropped.
+  date. A new request can therefore take the last free tracker between a pick
+  and its grant, which is how a pick is dropped.
 * A reservation that times out is first marked expired and released by a
-  later rule. A resend or a release that arrives in between still finds it.
-  This step is switched on only in ``retry_release_delay``, because together
-  with the other two it takes the check past five minutes.
+  later rule. A resend or a release that arrives in between still finds it,
+  and the row keeps its rank until it is released.
 
 A message that its receiver does not expect fails an assertion, as does a
-counter that would leave its range.
+counter that would leave its range. Every field that a state does not use is
+undefined, and rumur stops with an error on a read of an undefined field.
 
 Decisions
 ~~~~~~~~~
@@ -101,9 +127,21 @@ The architecture leaves these points open. The model decides them as follows.
   grant can take a port past its limit (check ``retry_no_skip``).
 * A grant is not tied to a request. The source resends any one of its
   retried requests.
-* At a limit of one per port a source holds at most one reservation, so the
-  oldest of several matching reservations is never chosen between. The
-  generation and the departure of the grant are what the match decides on.
+* The oldest reservation is the one whose grant was reserved first. The
+  grants of one source leave the slice in that order, as they do through the
+  control queue of the trackers, so it is also the order in which they leave
+  and reach the source. The interface specification does not state this
+  order. If the grants of one source could leave out of order, the rank 0 row
+  of a key could still be in the slice while a later row of the key has left,
+  and a resend would be refused although a sent reservation of its key exists
+  (check ``retry_two_unordered_grants``).
+* A reservation that has timed out but is not yet released keeps its rank, so
+  a resend or a release in that window takes it ahead of a later reservation
+  of its key.
+* The oldest flag of a row is formed from the next state of the table, so a
+  use, release or expiry is seen by the next resend. With the flag formed from
+  the present state a resend can take a row that was cleared a step before
+  (check ``retry_two_stale_flag``).
 * The release enters the port's request path behind that port's earlier
   flits. On a path of its own the number of releases in flight has no bound,
   because a source can refuse and reuse its request slots faster than the
@@ -116,9 +154,8 @@ The architecture leaves these points open. The model decides them as follows.
   resend is still in flight. This stands for a programmed value shorter than
   the time a grant spends in a slow port's queue.
 * A grant can wait in the slice for any number of steps, which stands for a
-  response path without credits. A grant of one source can wait only while
-  its reservation holds the port at its limit, so at most one grant of a
-  source waits at a time.
+  response path without credits. At a limit of one at most one grant of a
+  source waits, and at a limit of two both can.
 * The registered pending-grant flag can lag by more than one cycle, because
   the rule that updates it can be passed any number of times. This admits
   more orders than the trackers do, so an invariant or assertion that holds
@@ -134,15 +171,29 @@ Properties
      - kind
    * - port tracker count matches the trackers held for it
      - invariant
-   * - one tracker per reservation (at most one reserved tracker per source)
+   * - reservations of a source within the port limit
      - invariant
    * - one tracker per request
+     - invariant
+   * - every busy tracker holds a request that its source is waiting for
      - invariant
    * - pending grants plus grants waiting in the slice plus queued grants
        equal queued retries plus retried requests, per source (no grant and
        no reservation is lost or doubled)
      - invariant
    * - no resend takes a reservation whose grant is still in the slice
+     - assertion
+   * - a resend or release matches at most one reservation (two trackers
+       never take one request)
+     - assertion
+   * - the matched reservation is still reserved (a reservation is never used
+       twice, nor after its release or time-out)
+     - assertion
+   * - no older reservation of the key whose grant has left remains when a
+       resend or release takes a reservation (it takes the oldest sent one)
+     - assertion
+   * - a resend or release finds a reservation whenever its key has one whose
+       grant has left
      - assertion
    * - no grant passes over an eligible source twice
      - assertion
@@ -156,6 +207,14 @@ Properties
    * - no deadlock
      - rumur deadlock detection
 
+The properties of the oldest sent reservation and of a found reservation read
+the grant order and the departure of each grant, not the ranks, so they judge
+the reservation table against the rule of the interface specification. A
+resend matches two reservations only when the ranks are wrong, and takes a
+cleared one only when the oldest flags are stale (checks ``retry_two_no_rank``
+and ``retry_two_stale_flag``). At a limit of one a source holds at most one
+reservation, so the match has a single candidate there.
+
 Left out
 ~~~~~~~~
 
@@ -164,9 +223,7 @@ first request (it never reaches a slice), the data path, more than one slice
 and more than two sources are not modelled. The crossbar's ready flags are not
 modelled either, so the retry ready that is withheld for a cycle at a tracker
 limit of 1 is outside the model, as is the request that the crossbar may pick
-in the cycle of a grant pick. More than one reservation per source, and with
-it the choice of the oldest matching reservation, is not modelled. The model
-has no cycle count, so the time-out
+in the cycle of a grant pick. The model has no cycle count, so the time-out
 value, the release 1 to 48 cycles after it and the 64-cycle margin for a
 resend are not checked, only that every order of these events is handled.
 
@@ -175,10 +232,18 @@ more cycles, while the model drops it at once and the source waits for its
 next turn. The picks that the model drops therefore include some that the
 trackers turn into grants a cycle or two later.
 
-``retry`` and ``retry_release_delay`` let only source 0's port stop taking
-responses, because with both they run past five minutes. A stop of source 1's
-port, with its round-robin position and its own tracker, is checked only by
-the rule checks, which keep both.
+The checks at a limit of two (``retry_two`` and its rule checks) keep two
+trackers, so a port at its limit holds every tracker. No port stops in them,
+because a stopped port would then hold both trackers for good, and the cover
+point of a grant that skips a port at its limit while a tracker is free is
+not reached (``retry_two`` expects it unreached). Three trackers at a limit of
+two with one port stopping run past the five-minute limit of ``make model``
+(Results). A key holds at most two rows at this size. Two rows of a key whose
+grants are both still in the slice need three reservations of one source, so
+the case of a refused resend that must leave the ranks of such rows alone is
+not reached. The table's two-step write of
+a grant (source and generation in the decision cycle, rank and valid flag in
+the next) is one step in the model.
 
 Pipeline model
 --------------
@@ -400,8 +465,10 @@ same line and reads another line of the set.
 A well-formed resend can get an error completion
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The retry model meets every property with the rules of the architecture
-(check ``retry``). Its cover points show two outcomes that the specification
+The retry model meets every property with the rules of the architecture, at a
+limit of one (check ``retry``) and with two reservations per source (check
+``retry_two``), where no counterexample to the oldest-first match was found.
+Its cover points show two outcomes that the specification
 must state. The first is an error completion for a resend whose link had no
 error.
 
@@ -478,10 +545,12 @@ Rule checks
 
 Each rule below was switched off in turn, and the check found the
 counterexample shown. Each trace is also a directed test for the rule. The
-traces of ``retry_event_grant`` and ``retry_old_match`` were printed by the
-present model. The other retry traces were printed before the grant pick, the
-registered pending flag and the generation were added, and those checks still
-end in the same property.
+traces of the checks at a limit of two (``retry_two_``) were printed by the
+model of commit cd81dfe with ``RUMUR_SYMMETRY=off``. The traces of
+``retry_event_grant`` and ``retry_old_match`` were printed by the model before
+the trackers became a scalarset and the ranks were added. The other retry
+traces were printed before the grant pick, the registered pending flag and the
+generation were added, and those checks still end in the same property.
 
 .. list-table::
    :header-rows: 1
@@ -526,6 +595,53 @@ end in the same property.
        The first completes and its response leaves ahead of the retry. The
        grant is taken before the retry, and source 1 has no retried request
        to resend.
+   * - ``retry_two_youngest``
+     - a resend takes the oldest sent reservation of its key (it takes the
+       youngest instead)
+     - Source 0 holds both trackers while source 1's requests B and A are
+       retried. Both trackers are freed. Grant 1 (generation 0) reserves
+       tracker 0 and leaves, and B's resend on it is lost. B is sent again, grant 2 (generation 1)
+       reserves the other tracker, and B is retried because port 1 is at its
+       limit. Grant 2 leaves, B's resend on it is refused, and the release frees grant 2's reservation. Grant 3
+       (generation 0) leaves and A is resent on it. Grants 1 and 3 both hold
+       sent reservations of generation 0, and the resend takes grant 3's
+       (tracker 1).
+   * - ``retry_two_no_rank``
+     - ranks within a key (every row gets rank 0)
+     - Source 1's request and source 0's request A take both trackers, and
+       source 0's request B is retried. A's response frees its tracker, which
+       grant 1 (generation 0) reserves for source 0, and A, sent again, is
+       retried. The steps of ``retry_two_youngest`` then follow with the
+       sources swapped. A's resend on grant 3 finds the reservations of grants
+       1 and 3 both at rank 0 and matches two trackers.
+   * - ``retry_two_no_rank_drop``
+     - later rows of a key drop one rank when a row is cleared
+     - Source 1 holds both trackers while source 0's requests B and A are
+       retried. The steps of ``retry_two_youngest`` then follow with the
+       sources swapped, up to A's resend on grant 3, which holds rank 1. Grant 1's reservation times out before the resend
+       arrives and grant 3's keeps rank 1, so the resend finds no row of rank
+       0 and is refused although grant 3's reservation has left the slice.
+   * - ``retry_two_unordered_grants``
+     - the grants of one source leave the slice in grant order
+     - Source 0's request and source 1's request A take both trackers, and
+       source 1's request B is retried. A's response frees its tracker, which
+       grant 1 (generation 0) reserves for source 1, and A, sent again, is
+       retried. The other tracker is freed and reserved by grant 2
+       (generation 1). Grant 2 leaves first, B's resend on it is lost, and B
+       is sent again and retried. Grant 2's reservation times out, and grant
+       3 (generation 0) reserves that tracker and leaves while grant 1 still
+       waits in the slice. B's resend on grant 3 finds rank 0 of generation 0
+       still in the slice and is refused although grant 3's reservation has
+       left.
+   * - ``retry_two_stale_flag``
+     - the oldest flag is formed from the next state (formed from the present
+       state, and registered by a rule of its own except when a grant leaves)
+     - Source 0's request A and source 1's request take both trackers, and
+       source 0's request B is retried. A's response frees its tracker, which
+       is reserved for source 0. The grant leaves and sets the flag of the row,
+       and B is resent. The reservation times out before the resend arrives,
+       while the flag still names the row, and the resend takes the released
+       tracker.
    * - ``pipe_no_hazard``
      - per-set hazard at T0
      - Write A, read B and read B start on three consecutive cycles. The
@@ -569,37 +685,61 @@ state count of a check that ends in a counterexample depends on thread timing.
      - states
      - seconds
    * - ``retry``
-     - architecture, grant pick, registered pending flag and generation, only source 0 stops
-     - 1,243,208
-     - 176
+     - architecture, limit of one, grant pick, registered pending flag, release after the time-out
+     - 1,843,440
+     - 124
    * - ``retry_release_delay``
-     - architecture, grant pick and release after the time-out, pending flag not registered, only source 0 stops
-     - 1,144,148
-     - 99
+     - limit of one, grant pick and release after the time-out, pending flag not registered
+     - 927,342
+     - 39
    * - ``retry_event_grant``
      - no level grant, three sources of one request each
-     - 78,692
-     - 4
+     - 6,063
+     - 0
    * - ``retry_no_skip``
      - no skip at limit
-     - 83
+     - 177
      - 0
    * - ``retry_no_timeout``
      - no time-out
-     - 4,202
+     - 9,720
      - 0
    * - ``retry_no_release``
      - no release
-     - 904,134
-     - 65
+     - 509,712
+     - 27
    * - ``retry_unordered_queue``
      - unordered response queue
-     - 555
+     - 488
      - 0
    * - ``retry_old_match``
      - resend takes the oldest reservation of its source
-     - 10,102
-     - 1
+     - 4,051
+     - 0
+   * - ``retry_two``
+     - architecture, limit of two, two trackers, no port stops, all three timing steps
+     - 1,907,418
+     - 131
+   * - ``retry_two_youngest``
+     - limit of two, resend takes the youngest sent reservation of its key
+     - 354,442
+     - 23
+   * - ``retry_two_no_rank``
+     - limit of two, no ranks
+     - 317,805
+     - 18
+   * - ``retry_two_no_rank_drop``
+     - limit of two, ranks do not drop
+     - 371,263
+     - 21
+   * - ``retry_two_unordered_grants``
+     - limit of two, grants of a source leave in any order
+     - 268,166
+     - 16
+   * - ``retry_two_stale_flag``
+     - limit of two, oldest flag from the present state
+     - 2,418
+     - 0
    * - ``pipe``
      - architecture, five requests
      - 625,359
@@ -654,14 +794,30 @@ state count of a check that ends in a counterexample depends on thread timing.
      - 13
 
 Every check gave its expected result. The rows of the retry checks are from
-one run of the retry lines of ``make model``, two checks at a time, at a load
-average between 8 and 19 on eight cores. ``retry`` alone took 83 seconds at a
-load average of about 8. The rows of the two-port runs are from runs of each
-check alone after the cuts below, at a load average of about 30. The other rows
-are from one run of the whole of ``make model``, which took about 53 minutes at
-a load average between 20 and 35. The times are therefore several times those
-of a lightly loaded machine. The pipeline checks were not rerun with the present
-retry model, which they do not share.
+one run of the retry lines of ``make model`` on commit cd81dfe, one check at a
+time, which took 7 minutes 55 seconds at a load average between 15 and 22 on
+eight cores while layout and synthesis runs shared the machine. The rows of the
+two-port runs are from runs of each check alone after the cuts below, at a load
+average of about 30. The other rows are from one run of the whole of ``make
+model``, which took about 53 minutes at a load average between 20 and 35. The
+times are therefore several times those of a lightly loaded machine. The
+pipeline checks were not rerun with the present retry model, which they do not
+share. Of them only ``pipe_open_park`` was run under the memory limit of
+``run.sh``, on commit cd81dfe, and it found its counterexample after 1,076,136
+states in 30 seconds with a resident size of 143 MB.
+
+With only source 0's port stopping, ``retry`` had 1,243,208 states on commit
+c10b4a8 and 704,496 states (64 seconds at a load average of about 16) on
+commit 4f23374, which made the trackers a scalarset. ``retry`` therefore now
+lets both ports stop and takes the release after the time-out as well.
+
+Three trackers at a limit of two, with source 0's port stopping and without
+the release after the time-out, passed on commit cd81dfe with 4,262,812 states
+in 519 seconds at a load average of about 17 (``RUMUR_TIME_LIMIT=900 bash
+dv/model/run.sh dv/model/retry.m retry_two_three_trackers pass PORT_LIMIT=2
+TRACKERS=3 STOPPING_SOURCES=1``). The search took 369 seconds and the liveness
+proof the rest, and the checker's resident size peaked at 272 MB. It is past
+the five-minute limit, so ``make model`` does not run it.
 
 Before the generation was added, ``retry`` had 955,932 states. With the
 generation stored as a register per source it had 4,972,832 states and took
