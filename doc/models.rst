@@ -18,8 +18,8 @@ not give its expected result. It runs outside CI. Each check is made by
 ``dv/model/run.sh``, which copies a model into ``build/model`` with some of its
 constants changed, generates the checker with rumur (two threads), compiles it
 with ``cc -O2 -mcx16 -pthread`` and runs it with its address space limited to
-2 GiB (``RUMUR_MEMORY_MB``), so that a check never needs the machine's lock for
-large jobs. A check expects either a pass or a counterexample whose report
+2 GiB (``RUMUR_MEMORY_MB``), so that it cannot crowd out other jobs on a
+shared machine. A check expects either a pass or a counterexample whose report
 contains a given text. A check that expects a cover point to stay unreached
 also fails when rumur reports an error trace or a second unreached cover point.
 A check that runs for more than five minutes, or whose checker stops without
@@ -133,8 +133,9 @@ The architecture leaves these points open. The model decides them as follows.
   and reach the source. The interface specification does not state this
   order. If the grants of one source could leave out of order, the rank 0 row
   of a key could still be in the slice while a later row of the key has left,
-  and a resend would be refused although a sent reservation of its key exists
-  (check ``retry_two_unordered_grants``).
+  and the table would refuse a resend that the rule of the interface
+  specification admits on the later row (check
+  ``retry_two_unordered_grants``).
 * A reservation that has timed out but is not yet released keeps its rank, so
   a resend or a release in that window takes it ahead of a later reservation
   of its key.
