@@ -490,11 +490,11 @@ A request with ``allow_retry`` set is admitted by its home slice if the slice ha
 
 Whenever the slice has a free unreserved tracker and grants are pending, it reserves the tracker and sends a grant to the next pending source in round-robin order over the 32 sources of the four ports. It skips a source whose port is at its tracker limit at that slice or whose response path is full. This is a level condition and does not wait for a tracker to be freed. Each retry from a slice is followed by exactly one grant from that slice to the same source, on the same port and after the retry.
 
-A grant carries its generation in bit 7 of its txn, and the other txn bits of a grant are zero. The slice keeps one generation bit per source (port and ``src``) and flips it with every grant that it sends to that source, so the grants of one source from one slice alternate between generation 0 and generation 1, starting with 0 after reset.
+A grant carries its generation in bit 7 of its txn, and the other txn bits of a grant are zero. The slice keeps one generation bit per source (port and ``src``) and flips it with every grant that it sends to that source, so the grants of one source from one slice alternate between generation 0 and generation 1, starting with 0 after reset. A slice sends the grants of one source in the order in which it makes them.
 
 A source that receives a grant from slice ``s`` resends one request that it was retried for, with ``allow_retry`` clear, to an address whose home slice is ``s``, and sets bit 7 of the resend's txn to the grant's generation. The source chooses the other seven bits, and the responses to the resend carry its whole txn as for any request. The block does not check that the resend matches a retried request. A source may have several grants outstanding at one slice, and each is used by one resend.
 
-A resend takes the oldest reservation of its source at that slice whose grant has left the slice and whose generation equals bit 7 of the resend's txn, and that reserved tracker admits it. A source that resends in grant order therefore uses the reservation of its own grant as long as every earlier resend of that generation reached the slice. When one was lost, the next resend of the generation takes the lost one's reservation, and the reservation left over to time out is that of the youngest grant of the generation, so the time-out window counts from that grant. A resend whose reservation has expired finds none and is answered with an error completion, unless a later grant of the same generation to that source has already left the slice, in which case it takes that grant's reservation and the resend of that later grant is refused in turn. A reservation whose grant has not left the slice is never taken. The pending-grant count saturates at 255 per source and slice, so a source must not keep more than 255 requests waiting for grants from one slice.
+A resend takes the oldest reservation (the one whose grant was made first) of its source at that slice whose grant has left the slice and whose generation equals bit 7 of the resend's txn, and that reserved tracker admits it. A source that resends in grant order therefore uses the reservation of its own grant as long as every earlier resend of that generation reached the slice. When one was lost, the next resend of the generation takes the lost one's reservation, and the reservation left over to time out is that of the youngest grant of the generation, so the time-out window counts from that grant. A resend whose reservation has expired finds none and is answered with an error completion, unless a later grant of the same generation to that source has already left the slice, in which case it takes that grant's reservation and the resend of that later grant is refused in turn. A reservation whose grant has not left the slice is never taken. The pending-grant count saturates at 255 per source and slice, so a source must not keep more than 255 requests waiting for grants from one slice.
 
 A reservation is released without a tracker being used in two cases.
 
