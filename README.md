@@ -159,8 +159,8 @@ The items of all kinds share one pool, so a kind has no wall time of its own. At
 
 ## Known issues
 
-- Timing at 575 MHz keeps its 150 ps margin at every endpoint of the slice alone and of both whole designs, at the full size and at the pnr size, on the present RTL (Measured results). `make synth` and `make synth-pnr` were not run as whole targets on it: their whole-design and slice runs were made one by one, the front blocks alone at the full size were last timed on commits 2af8bbb and 3fe47db, whose front RTL is the present one, and the budget report of `make synth-pnr` was not made. The output ports of a unit timed alone miss the margin where they are driven straight from a register file macro (about 80 ps against the 300 ps flop-side budget), because the macro's clock-to-output is 218 ps.
-- Layout: `dorl_cfg` and `dorl_sop` (commit 37e5078), `dorl_evict` (commit d328760), `dorl_stash` and `dorl_ras` (commit 1e005f6), `dorl_notice_arb` (commit bba67d4) and `dorl_mem` (commit be82518) pass on RTL that is the present one of their blocks. The detailed routing of `dorl_ingress_ring_port` was stopped by the kernel for want of memory, `dorl_rspq` was stopped in detailed routing on earlier RTL, and the other blocks have not been through the flow on the present RTL (`doc/implementation.rst`, Layout).
+- Timing at 575 MHz keeps its 150 ps margin at every endpoint of the slice alone and of both whole designs, at the full size and at the pnr size, on the present RTL (Measured results). `make synth` (2,842 s) and `make synth-pnr` (2,120 s, with the boundary check) passed as whole targets on commit c10b4a8, whose RTL is that of 1c3cb0c, with the figures above, and `make gl_check` passed on that `make synth-pnr` netlist. The output ports of a unit timed alone miss the margin where they are driven straight from a register file macro (about 80 ps against the 300 ps flop-side budget), because the macro's clock-to-output is 218 ps.
+- Layout: `dorl_ingress_ring_port`, `dorl_ingress_axi_port`, `dorl_trk_adm`, `dorl_trk_retry` and `dorl_trk_rsp` pass on commit 1c3cb0c, and `dorl_cfg`, `dorl_sop`, `dorl_evict`, `dorl_stash`, `dorl_ras`, `dorl_notice_arb` and `dorl_mem` on earlier commits with their present RTL. `dorl_trk_req`, `dorl_rspq` and `dorl_data` fail global routing with overflow, `dorl_lbuf` fails hold repair at its macro write data (-133.3 ps), `dorl_tagpipe` and `dorl_hash` ran out of memory in detailed routing, and `dorl_trk_ent` stopped with an error that was not read. The flow reuses earlier stages after a setting changes, so a block must be rerun from a clean work folder (`doc/implementation.rst`, Layout).
 - The whole-design cell count at the pnr size rose to 402,286 (ring build, commit 1c3cb0c), of which the ring ingress has 122,422 since its request FIFOs moved from macros into flops (6 × 656 bits per port) and the trackers 122,265. The cell budgets of the area revision stay missed and are not worked on for their own sake (`doc/implementation.rst`).
 - Yosys maps each module with ABC on its own, so a path that crosses several modules of a unit can come out more than 100 ps apart in a run of the unit and in the whole design (142 ps on the axi port's offer path on commit 9f89746). A unit's own figure is therefore only a guide, and the whole-design runs of `make synth` and `make synth-pnr` decide.
 - Formal proofs (`make formal`): the ring credit properties and the tracker count invariants are proved (the count task on commit da43e2f), and every tracker task passes in the CI run of commit c84ffb6 and on commit 13faaea, except the count task there, whose harness had not yet followed the delayed key count. With reads from one port and every ready high, a full round of retry, grant, resend, fill and answer at two trackers is covered, ending in cycle 34 and taking 26 cycles from its retry. No tracker task is bounded at two rounds, which need 66 cycles. The ordering tasks reach 28 to 34 cycles with no retry in their environment, the tasks with retries, the set order among them, reach 18 to 28 cycles, inside the first round, and the one-response property in the round environment held for 38 cycles when stopped at the 1,200 s limit. `trk_order_set_retry` took 1,178 s and `trk_alloc_once` 967 s at a load average of 13 to 20, close to the task limit. `abc pdr` closed none of `trk_order_line_write` (in 600 s at four trackers and in five minutes at two), `trk_alloc_once` or `trk_port_count` (in ten minutes at two trackers) (`doc/implementation.rst`, Formal proofs).
