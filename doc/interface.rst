@@ -357,7 +357,7 @@ data_parity    [1]      even parity over the 512 data bits
 hdr_parity     [0]      even parity over the whole header
 =============  =======  ========================================================
 
-The data of a completion, retry or grant is zero. The data of a poisoned response is undefined and must not be compared.
+The data of a completion, retry or grant is zero. A retry or grant has status ``RingStsOk`` and poison clear. The data of a poisoned response is undefined and must not be compared.
 
 Opcodes
 ~~~~~~~
@@ -419,7 +419,7 @@ Response kinds
      - sent for
    * - ``RingRspData``
      - 0
-     - a read, with status ``RingStsOk`` and the poison bit of the line
+     - a read, with status ``RingStsOk`` and the poison bit of the line, which is set when the fill of the read failed
    * - ``RingRspComp``
      - 1
      - a write, stash or maintenance request, or any refused request
@@ -444,7 +444,7 @@ Response kinds
      - refused by a check, no effect on the cache
    * - ``RingStsMemErr``
      - 2
-     - memory answered SLVERR or DECERR to the fill or to the no-allocate write that the request needed
+     - memory answered SLVERR or DECERR to the fill that a write needed or to a no-allocate write
 
 Value 3 is not sent. Every request flit that enters the FIFO with good header parity gets exactly one response (data, completion or retry). Responses on one port may be returned in any order, except that a retry always precedes the grant it causes.
 
@@ -527,7 +527,7 @@ part         [5:0]    partition
 Bursts and line requests
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-INCR bursts of 1 to 256 beats and WRAP bursts of 2, 4, 8 or 16 beats are supported with ``AxSIZE`` of 0 to 5 (1 to 32 bytes per beat). Narrow transfers and unaligned INCR start addresses follow AXI4, so each beat carries only the bytes of its own address range on their lanes, and the other lanes of a read beat are undefined. A burst is split into one line request per line that it touches. A WRAP burst longer than a line that starts inside a line comes back to that line at its end, and both visits are served by one line request (a read returns both visits from the same line data, and a write gathers both into one line write). A write gathers the beats of each line into one line write whose byte mask is the union of the strobes of those beats within their lanes, and strobes outside a beat's lanes are ignored. A line whose mask is all ones is a full-line write. Write beats are accepted only after their AW has been accepted, and the beat count is taken from ``AWLEN``.
+INCR bursts of 1 to 256 beats and WRAP bursts of 2, 4, 8 or 16 beats are supported with ``AxSIZE`` of 0 to 5 (1 to 32 bytes per beat). Narrow transfers and unaligned INCR start addresses follow AXI4, so each beat carries only the bytes of its own address range on their lanes, and the other lanes of a read beat are undefined. A burst is split into one line request per line that it touches. A WRAP burst longer than a line that starts inside a line comes back to that line at its end, and both visits are served by one line request (a read returns both visits from the same line data, and a write gathers both into one line write). A write gathers the beats of each line into one line write whose byte mask is the union of the strobes of those beats within their lanes, and strobes outside a beat's lanes are ignored. A line whose mask is all ones is a full-line write. Write beats are accepted only in a cycle after the one in which their AW was accepted, and the beat count is taken from ``AWLEN``.
 
 A read with ``op`` normal and ``stash`` clear reads each line. A write with ``op`` normal writes each line, and with ``stash`` set each line it writes completely becomes a stash into ``part`` with a notice to ``stash_tgt``, while a line it writes partially becomes an ordinary write into ``part`` with no notice. A write with a maintenance ``op`` applies it to every line it touches. Its W beats must still be sent, and their data, strobes and ``WUSER`` are ignored.
 
@@ -596,7 +596,7 @@ The memory subordinate is expected to keep poison per line in the same way as th
 Stash notice port
 -----------------
 
-When a stash completes, its slice queues a notice (``notice_t``: target, line address, partition) in its four-entry notice queue (``NoticeDepth``). Behind the queue, each slice has two registers on the way to the shared port, so a slice holds up to six notices that the port has not yet taken. The queues of all slices share the notice port, which is a valid and ready handshake with a round-robin arbiter over the slices. The payload is held stable while ``notice_valid_o`` is high and ``notice_ready_i`` is low. A notice is queued only after the stash data is in the cache, so a read sent after the notice is received sees it. Notices from one slice leave in completion order, and notices from different slices in any order.
+When a stash completes, its slice queues a notice (``notice_t``: target, line address, and the partition that the stash names) in its four-entry notice queue (``NoticeDepth``). Behind the queue, each slice has two registers on the way to the shared port, so a slice holds up to six notices that the port has not yet taken. The queues of all slices share the notice port, which is a valid and ready handshake with a round-robin arbiter over the slices. The payload is held stable while ``notice_valid_o`` is high and ``notice_ready_i`` is low. A notice is queued only after the stash data is in the cache, so a read sent after the notice is received sees it. Notices from one slice leave in completion order, and notices from different slices in any order.
 
 A notice that finds its slice's queue full is discarded and counted in ``SregNoticeDrop``. While ``notice_ready_i`` is held low, a slice keeps at least four and at most six of its notices, so of ``n`` notices that one slice queues during the stall, at least ``n`` − 6 and at most ``n`` − 4 are discarded. A target agent that holds ``notice_ready_i`` low therefore loses notices but does not stall the cache.
 
@@ -832,7 +832,7 @@ A scrub step is a set-level operation. It closes its set as it arrives at admiss
 #. Both words of every valid line are read through the ECC path, with the corrections, counts, table updates, logs and interrupts given under Data protection. A line found uncorrectable becomes poisoned and dirty, and a line that is already poisoned is left as it is.
 #. Nothing else changes. Scrub never writes memory, changes a dirty bit only for an uncorrectable word, and changes neither replacement state nor occupancy. A retirement caused by a word that scrub corrected is a step of its own, described below.
 
-``SregScrubPos`` shows the set of the running step, or of the next step when none runs, and ``SregScrubPasses`` counts completed walks. Both change when a step finishes. The valid lines of a set are read back to back. On a slice without other traffic a step holds its set, counted from the cycle in which the last request admitted to the set before it has retired, for at most 20 cycles plus 2 cycles for each valid line in the set and 12 more cycles for each line in which it finds a corrected or uncorrectable word. A full set of 16 valid lines with no error found is held for at most 64 cycles. A request to the set admitted after the step waits for at most this time beyond the requests ahead of it. A pass takes at most ``NumSets`` × (``RegScrubInterval`` + 20) cycles plus these per-line cycles for every valid line in the slice. Requests to other sets delay a step but cannot hold it off, because it waits only for requests admitted before it to its own set. Reads of other sets add at most 8 cycles to a step and one read of 2 cycles in every 18 cycles of its own reads.
+``SregScrubPos`` shows the set of the running step, or of the next step when none runs, and ``SregScrubPasses`` counts completed walks. Both change when a step finishes. The valid lines of a set are read back to back. On a slice without other traffic a step holds its set, counted from the cycle in which the last request admitted to the set before it has retired, for at most 32 cycles plus 2 cycles for each valid line in the set and 12 more cycles for each line in which it finds a corrected or uncorrectable word. A full set of 16 valid lines with no error found is held for at most 64 cycles. A request to the set admitted after the step waits for at most this time beyond the requests ahead of it. A pass takes at most ``NumSets`` × (``RegScrubInterval`` + 20) cycles plus these per-line cycles for every valid line in the slice. Requests to other sets delay a step but cannot hold it off, because it waits only for requests admitted before it to its own set. Reads of other sets add at most 8 cycles to a step and one read of 2 cycles in every 18 cycles of its own reads.
 
 Correctable-error table and retirement
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -925,7 +925,7 @@ A stash target that stops taking notices loses notices and does not stall the ca
 Registers
 ---------
 
-The APB port is a 32-bit APB subordinate with a 16-bit byte address. Accesses must be word-aligned. An access completes with at most eight wait states, including one started in the first cycle after reset. An access to an address not listed below, an access with ``apb_paddr_i[1:0]`` nonzero, or a write of a value outside a field's range is answered with ``apb_pslverr_o`` set and changes nothing, and its read data is zero. Writes to read-only registers are ignored without an error. Unused bits read as zero.
+The APB port is a 32-bit APB subordinate with a 16-bit byte address. Accesses must be word-aligned. An access completes with at most eight wait states, including one started in the first cycle after reset. An access to an address not listed below, an access with ``apb_paddr_i[1:0]`` nonzero, or a write of a value outside a field's range is answered with ``apb_pslverr_o`` set and changes nothing, and its read data is zero. Writes to read-only registers are ignored without an error. Unused bits read as zero. Written bits outside every field are ignored.
 
 .. list-table:: Access types
    :header-rows: 1
