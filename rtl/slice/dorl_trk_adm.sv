@@ -113,7 +113,7 @@ module dorl_trk_adm
     for (int m = 0; m < NumTrk; m++) begin
       line_match[m] = live[m] && (addr_q[m] == adm_addr);
       set_match[m]  = live[m] && (set_of(addr_q[m]) == adm_set);
-      open_match[m] = live[m] && (set_of(addr_q[m]) == sop_open_set_i);
+      open_match[m] = hold_i[m] && (set_of(addr_q[m]) == sop_open_set_i);
     end
   end
 
@@ -322,7 +322,9 @@ module dorl_trk_adm
   assign merge_owner_hits_o = ~merge_hits_n_q;
   assign merge_owner_o = ~merge_owner_n_q;
 
-  // trackers older than each set-level step, a request admitted with the open counts
+  // A set-level step is ordered only after the trackers of its set that still hold their line,
+  // and drops each as it lets go. A tracker that has let go has finished every tag and data
+  // access, so one whose response waits for a credit does not hold up the step.
   logic [NumTrk-1:0] open_older;
 
   always_comb begin
@@ -340,7 +342,7 @@ module dorl_trk_adm
       if (sop_open_valid_i && sop_open_slot_i == SopW'(s)) begin
         sop_older_d[s] = open_older;
       end else begin
-        sop_older_d[s] = sop_older_q[s] & ~free_i;
+        sop_older_d[s] = sop_older_q[s] & hold_i;
       end
     end
   end
@@ -441,6 +443,53 @@ module dorl_trk_adm
   `DORL_ASSERT(owner_matches, merge_q |-> owner_hits == ref_owner)
   `DORL_ASSERT(wake_covers_older, (ref_wake & ~wake_o) == '0)
   `DORL_ASSERT(free_is_open, (free_i & (hold_i | set_closed)) == '0)
+
+  // A step is checked against a record kept by the live rule, cleared only when a tracker is
+  // freed. Every recorded tracker that still holds its line must hold the step back.
+  logic [NumSop-1:0][NumTrk-1:0] ref_sop_older_q;
+  logic [NumTrk-1:0] hold_prev_q;
+  logic [NumTrk-1:0] active_prev_q;
+  logic sop_older_lost;
+  logic sop_older_extra;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_sop_older_q <= '0;
+      hold_prev_q <= '0;
+      active_prev_q <= '0;
+    end else begin
+      for (int s = 0; s < NumSop; s++) begin
+        if (sop_open_valid_i && sop_open_slot_i == SopW'(s)) begin
+          for (int m = 0; m < NumTrk; m++) begin
+            ref_sop_older_q[s][m] <= (live[m] && set_of(addr_q[m]) == sop_open_set_i) ||
+                (adm_sel[m] && adm_set == sop_open_set_i);
+          end
+        end else begin
+          ref_sop_older_q[s] <= ref_sop_older_q[s] & ~free_i;
+        end
+      end
+      hold_prev_q <= hold_i;
+      active_prev_q <= active_i;
+    end
+  end
+
+  always_comb begin
+    sop_older_lost = 1'b0;
+    sop_older_extra = 1'b0;
+    for (int s = 0; s < NumSop; s++) begin
+      if ((ref_sop_older_q[s] & hold_i & ~sop_older_q[s]) != '0) begin
+        sop_older_lost = 1'b1;
+      end
+      if ((sop_older_q[s] & ~ref_sop_older_q[s]) != '0) begin
+        sop_older_extra = 1'b1;
+      end
+    end
+  end
+
+  `DORL_ASSERT(sop_older_keeps_holders, !sop_older_lost)
+  `DORL_ASSERT(sop_older_from_open, !sop_older_extra)
+  `DORL_ASSERT(line_not_held_again, (hold_i & ~hold_prev_q & active_prev_q) == '0)
+  `DORL_ASSERT(let_go_is_decided, (active_i & ~hold_i & set_closed) == '0)
 `endif
 
   logic unused_rsp;
