@@ -657,20 +657,46 @@ module dorl_trk_formal
     end
   end
 
-  // trackers of the set that are older than each step, the same-cycle admission included
+  // Accesses of each tracker seen at the ports: undecided, a tag op in the pipeline, a data op
+  // before its event, a memory read or no-allocate write before its answer, or an op taken now.
+  logic [NumTrk-1:0] trk_access;
+  logic [NumTrk-1:0] adm_now;
+
+  always_comb begin
+    for (int n = 0; n < NumTrk; n++) begin
+      adm_now[n] = adm_valid && adm_trk == trk_id_t'(n);
+      trk_access[n] = (live_q[n] && undecided_q[n]) || mem_wait_q[n] || nal_wait_q[n] ||
+          (hop_valid_q && hop_trk_q == trk_id_t'(n)) ||
+          (tp_take && tp_req.trk == trk_id_t'(n)) || (dop_take && dop.trk == trk_id_t'(n)) ||
+          (hop_take && hop_trk == trk_id_t'(n)) ||
+          (mreq_valid && mreq_ready_i && mreq.trk == trk_id_t'(n)) ||
+          (nreq_valid && nreq_ready_i && nreq.trk == trk_id_t'(n));
+      for (int i = 0; i < TpLatency; i++) begin
+        if (tp_valid_q[i] && tp_slot_q[i].trk == trk_id_t'(n)) trk_access[n] = 1'b1;
+      end
+      for (int i = 0; i < DataLatency; i++) begin
+        if (data_valid_q[i] && data_trk_q[i] == trk_id_t'(n)) trk_access[n] = 1'b1;
+      end
+    end
+  end
+
+  // Trackers whose last request is of the step's set are older than the step, the same-cycle
+  // admission included. Each stays recorded until it is admitted again.
+  logic [NumTrk-1:0] seen_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       at_open_q <= '0;
+      seen_q <= '0;
     end else begin
+      seen_q <= seen_q | adm_now;
       for (int k = 0; k < NumSop; k++) begin
-        for (int n = 0; n < NumTrk; n++) begin
-          if (freed[n]) at_open_q[k][n] <= 1'b0;
-        end
+        at_open_q[k] <= at_open_q[k] & ~adm_now;
       end
       if (sop_open_valid) begin
         for (int n = 0; n < NumTrk; n++) begin
-          at_open_q[sop_slot_i][n] <= (live_q[n] && !freed[n] && set_of(line_q[n]) == sop_set_i) ||
-              (adm_valid && adm_trk == trk_id_t'(n) && set_of(req.addr) == sop_set_i);
+          at_open_q[sop_slot_i][n] <= adm_now[n] ? (set_of(req.addr) == sop_set_i) :
+              (seen_q[n] && set_of(line_q[n]) == sop_set_i);
         end
       end
     end
@@ -1241,8 +1267,11 @@ module dorl_trk_formal
       end
 `endif
 `ifdef CHECK_SOP_OLDER
+      // a started step meets no tag, data or memory access of a tracker older than it
       for (int k = 0; k < NumSop; k++) begin
-        if (slot_q[k] == SlotOlder && !sop_older[k]) assert (at_open_q[k] == '0);
+        if ((slot_q[k] == SlotOlder && !sop_older[k]) || slot_q[k] == SlotRun) begin
+          assert ((at_open_q[k] & trk_access & ~adm_now) == '0);
+        end
       end
 `endif
 `ifdef CHECK_ONE_RESPONSE
