@@ -312,6 +312,7 @@ module tb_trk;
   int sop_steps;
   int sop_waited;
   int sop_blocked;
+  int sop_passed;
 
   // Reservations whose grant has left, in the order they left. A record is unsure once a release
   // may have cleared it or a later one of its key, because the testbench cannot see which.
@@ -559,6 +560,11 @@ module tb_trk;
     return t_decided[n] && !(e_vic[n] || e_mreq[n] || e_fwait[n] || e_wr[n] || e_tpf[n] ||
                              e_tpu[n] || e_rd[n] || e_merge[n] || e_nreq[n] || e_nwait[n]) &&
         t_dop_out[n] == 0 && t_tp_out[n] == 0;
+  endfunction
+
+  // a tracker holds its line until its accesses are done and its marker release has left
+  function automatic bit trk_holds(int n);
+    return t_req[n] >= 0 && (!trk_access_done(n) || e_mrel[n]);
   endfunction
 
   // a poison update after a write's own read-modify-write may trail its completion
@@ -2027,6 +2033,7 @@ module tb_trk;
   function automatic void check_sop();
     for (int k = 0; k < NumSop; k++) begin
       bit live;
+      bit allocated;
       if (slot_phase[k] == SlotFree) begin
         continue;
       end
@@ -2041,10 +2048,15 @@ module tb_trk;
         end
         continue;
       end
+      // an older tracker holds the step back until it lets go of its line, not until it is freed
       live = 0;
+      allocated = 0;
       foreach (slot_older_trk[k][i]) begin
         if (t_req[slot_older_trk[k][i]] == slot_older_req[k][i]) begin
-          live = 1;
+          allocated = 1;
+          if (trk_holds(slot_older_trk[k][i])) begin
+            live = 1;
+          end
         end
       end
       if (live) begin
@@ -2052,14 +2064,18 @@ module tb_trk;
       end
       if (slot_phase[k] == SlotWait) begin
         if (!sop_older[k] && live) begin
-          fail($sformatf("slot %0d lost sop_older while an older tracker is active", k));
+          fail($sformatf("slot %0d lost sop_older while an older tracker holds its line", k));
         end
         if (sop_older[k] && cycle > slot_last_live[k] + int'(FreeSlack) + 2) begin
-          fail($sformatf("slot %0d kept sop_older after its older trackers retired", k));
+          fail($sformatf("slot %0d kept sop_older after its older trackers let go of their lines",
+                         k));
         end
         if (!sop_older[k]) begin
           if (slot_older_trk[k].size() != 0) begin
             sop_waited++;
+          end
+          if (allocated) begin
+            sop_passed++;
           end
           slot_phase[k] = SlotRun;
           slot_end[k]   = cycle + $urandom_range(2, 40);
@@ -2431,11 +2447,16 @@ module tb_trk;
              ));
       end
     end
-    if (test_name == "sop" && (sop_waited < 20 || sop_blocked < 20)) begin
+    if (test_name == "sop") begin
+      $display("sop: %0d steps, %0d waited, %0d started before an older tracker was freed, %0d requests behind a step",
+               sop_steps, sop_waited, sop_passed, sop_blocked);
+    end
+    if (test_name == "sop" && (sop_waited < 20 || sop_blocked < 20 || sop_passed == 0)) begin
       fail($sformatf(
-           "%0d steps, %0d waited for older trackers, %0d requests waited behind a step",
+           "%0d steps, %0d waited for older trackers, %0d started before an older tracker was freed, %0d requests waited behind a step",
            sop_steps,
            sop_waited,
+           sop_passed,
            sop_blocked
            ));
     end
