@@ -403,7 +403,7 @@ Patrol scrub, maintenance by set and way, every set step of a range or partition
 
 ``dorl_ras`` produces the steps. Its scrub walker issues one step per set at the programmed interval while ``cfg_i.scrub_en`` is set, its sweeper issues one step per set of the slice for a range or partition command and one step for a set-and-way command that names the slice, and its correctable-error table issues a retirement step when a location reaches ``cfg_i.retire_threshold``. ``dorl_cfg`` broadcasts the command (``maint_cmd_t``) with a start pulse after initialization, and each slice answers with a done level once every step has finished and every memory write that a step caused has its B response.
 
-A step arrives at admission in the cycle in which ``dorl_sop`` opens it. ``dorl_trk`` records which active trackers hold the step's set at that point, counting a request admitted in the same cycle as older, and reports per slot whether any of them is still active. The step starts when none is. A request admitted while a slot is open on its set waits in its tracker until that slot closes, and it then keeps its place among the other requests of the set. Two open slots never hold the same set, because ``dorl_sop`` opens a step only when no slot holds its set.
+A step arrives at admission in the cycle in which ``dorl_sop`` opens it. ``dorl_trk`` records which trackers of the step's set still hold their line at that point, counting a request admitted in the same cycle as older, and reports per slot whether any of them still holds it. The step starts when none does, so a tracker whose response waits only for a credit does not hold it back. A request admitted while a slot is open on its set waits in its tracker until that slot closes, and it then keeps its place among the other requests of the set. Two open slots never hold the same set, because ``dorl_sop`` opens a step only when no slot holds its set.
 
 A step first sends ``TpSetScan`` for its set. The tag pipeline reads and checks the row (tag errors are repaired and the scan comes back as ``TpReplay``, as for a lookup), and answers in ``tp_rsp_t.ways`` with the ways that need an action. With the result it presents the checked entries of the row on ``scan_row_o``, which ``dorl_sop`` keeps for a scrub step.
 
@@ -514,7 +514,7 @@ The scan and the ``TpUpdate`` ops of a step have one request in flight. ``TpRepl
    * - older requests
      - ``dorl_trk`` to ``dorl_sop``
      - ``sop_older`` per slot
-     - level, set while a tracker that was active in the slot's set at its open event is still active
+     - level, set while a tracker that held its line in the slot's set at the open event still holds it
    * - slot tag request
      - ``dorl_sop`` to ``dorl_tagpipe``
      - ``tp_req_t``
@@ -553,7 +553,7 @@ The waiting state is kept as chains rather than as older-than matrices. Each tra
 
 The chains are exact because a tracker decides only after every older tracker of its set has decided, and a write-class tracker leaves its line only after every older tracker of the line has left it. A tracker that has decided never closes its set again and one that has left its line never holds it again, so each link is dropped in the cycle after its tracker clears and never points to a tracker that has been freed and admitted again. A tail whose tracker is freed is not replaced, since every older tracker of its set or line is then clear. In simulation the older-than matrices are kept as a reference, and assertions compare the blocking of both forms every cycle.
 
-A request admitted while an active slot holds its set records the slot and issues nothing until the slot's ``sop_active`` falls or the slot is opened again, since a new open means the earlier step has finished. A step opened in the previous cycle is matched as well, in case ``sop_active`` follows the open a cycle late. The trackers live in the step's set at its open, and the tracker admitted in the same cycle if it is of that set, are recorded per slot and dropped as they are freed, and ``sop_older`` is the registered OR of that record.
+A request admitted while an active slot holds its set records the slot and issues nothing until the slot's ``sop_active`` falls or the slot is opened again, since a new open means the earlier step has finished. A step opened in the previous cycle is matched as well, in case ``sop_active`` follows the open a cycle late. The trackers of the step's set that hold their line at its open, and the tracker admitted in the same cycle if it is of that set, are recorded per slot and dropped as they let go of their line, and ``sop_older`` is the registered OR of that record. A tracker lets go of its line only after every tag and data op it issued has reported, so its writes are in the array and its victim data has reached the victim buffer, and it is decided and never takes the line again.
 
 A parked miss is woken when a busy way is released in its set. The set of the lowest released tracker is broadcast in the next cycle, and when more than one way is released in one cycle every parked tracker is woken and replays.
 
