@@ -280,6 +280,7 @@ const Case kCases[] = {
     {"ecc_rmw_2bit", test_ecc_rmw_2bit, false},
     {"rsp_last_credit", test_rsp_last_credit, false},
     {"held_rsp_others", test_held_rsp_others, false},
+    {"stall_set_ops", test_stall_set_ops, true},
 };
 
 }  // namespace

@@ -111,6 +111,7 @@ void test_late_resend_taken(Env& env);
 void test_late_resend_pair(Env& env);
 #endif
 void test_held_rsp_others(Env& env);
+void test_stall_set_ops(Env& env);
 
 void check_counter_writes(Env& env);
 bool run_ras_case(Env& env, const std::string& name);
