@@ -277,6 +277,7 @@ void stall_round(Env& env, int round, int slice, uint32_t op) {
 // only when they have retired. The requests of the running ports are allowed the same for every request ahead
 // of them, their own included.
 void test_stall_set_ops(Env& env) {
+  // a grant held behind the withheld credits must not time out
   write_reg(env, kRegRsvTimeout, DORL_RSV_TIMEOUT_MAX, "RegRsvTimeout");
   env.rsv_timeout = DORL_RSV_TIMEOUT_MAX;
   env.set_mask(kEmptyPart, 0);
