@@ -804,7 +804,7 @@ Each slice keeps a table of 16 line addresses (``MarkerEntries``) whose memory w
 
 A release compares its line, or its range, with every marker of the slice at once. The marker is gone two cycles after the slice issues the release, whatever the number of markers held, and a read miss of that line decided in between waits for it.
 
-A failure that finds the table full sets the overflow state of the slice. The line is not recorded, but the UE interrupt is raised and the failure is counted in ``SregDataUeCount``. While the overflow state holds, every fill of that slice is treated as poisoned, as for a marked line. It ends when the last marker is released. ``SregMarkerCount`` shows the count and the overflow state.
+A failure that finds the table full sets the overflow state of the slice. The line is not recorded, but the UE interrupt is raised and the failure is counted in ``SregDataUeCount``. While the overflow state holds, every fill of that slice is treated as poisoned, as for a marked line. The state holds until reset or until software writes 1 to bit 8 of ``SregMarkerCount``, which it does once it has dealt with the lines whose writes may have failed, for example by invalidating them. Releasing markers does not end it, and a failure that finds the table full while the write takes effect leaves it set. ``SregMarkerCount`` shows the count and the overflow state.
 
 Tag errors
 ~~~~~~~~~~
@@ -1160,9 +1160,9 @@ Offsets are from the slice base 0x1000 + 0x200 ``s``.
      - reservations released by time-out
    * - 0x02C
      - ``SregMarkerCount``
-     - RO
+     - RO, W1C
      - 0
-     - [4:0] markers held, 0 to 16, [8] overflow state
+     - [4:0] markers held, 0 to 16, [8] overflow state (W1C)
    * - 0x030
      - ``SregScrubPos``
      - RO

@@ -394,7 +394,7 @@ A clean or clean-invalidate that hits a dirty line reads it into the victim buff
 
 Data ops to one set and way are performed in the order ``dorl_data`` accepts them. A tracker sends a write into a reserved way only after the victim read of that way has been accepted. A read that has no response credit is sent with ``DoRdLbuf``, which puts the line in the tracker's line buffer, so the tracker can drop its way and line ordering and answer later from the line buffer.
 
-Memory reads issue in ``dorl_mem`` only when no older victim-buffer entry for the same line waits for its write response. A read miss of a line held in the poison marker table completes at once with ``FillMarked``, which installs nothing. Merged reads then return poison, and a merged partial write installs the line poisoned and dirty. Failed write-backs leave the victim buffer and go to the marker table. While the table is in its overflow state, every later read miss of the slice completes the same way until the last marker is released. A clean whose write-back fails leaves its line cached, unpoisoned and marked, so a full-line write or stash that hits sends a marker release just as one that allocates does.
+Memory reads issue in ``dorl_mem`` only when no older victim-buffer entry for the same line waits for its write response. A read miss of a line held in the poison marker table completes at once with ``FillMarked``, which installs nothing. Merged reads then return poison, and a merged partial write installs the line poisoned and dirty. Failed write-backs leave the victim buffer and go to the marker table. While the table is in its overflow state, every later read miss of the slice completes the same way until software clears the state through ``SregMarkerCount``. A clean whose write-back fails leaves its line cached, unpoisoned and marked, so a full-line write or stash that hits sends a marker release just as one that allocates does.
 
 Set-level operations
 ~~~~~~~~~~~~~~~~~~~~
@@ -1490,7 +1490,7 @@ The same-line check is answered in the cycle after ``dorl_mem`` presents an addr
 
 ``maint_wr_busy_o`` is registered from the entry state of the next cycle. It is the OR of the valid entries written with ``victim_t.maint`` set, so it rises in the cycle after the victim write and falls in the cycle after the entry's B response. ``maint_wr_err_o`` is a one-cycle event, one cycle after a B response with SLVERR or DECERR for such an entry. The entry's line also enters the marker table as any failed write-back does.
 
-The marker table sits in ``dorl_evict_mark`` and holds its addresses in flops. A single-line release (``mrel``) and a range release (``mrange_valid_i``) are registered and compared with all ``MarkerEntries`` markers in the next cycle, and the cleared markers are invalid from the second cycle after the event. A release can arrive in every cycle. A range release clears each marker that was held at its event and whose line address is from ``mrange_first_i`` to ``mrange_last_i``, both included. A marker written in the event cycle is outside the range's mask and is kept. A slot cleared by a range is reused only from the next cycle. The overflow state ends with a release that leaves the table empty.
+The marker table sits in ``dorl_evict_mark`` and holds its addresses in flops. A single-line release (``mrel``) and a range release (``mrange_valid_i``) are registered and compared with all ``MarkerEntries`` markers in the next cycle, and the cleared markers are invalid from the second cycle after the event. A release can arrive in every cycle. A range release clears each marker that was held at its event and whose line address is from ``mrange_first_i`` to ``mrange_last_i``, both included. A marker written in the event cycle is outside the range's mask and is kept. A slot cleared by a range is reused only from the next cycle. The overflow flag is set by an insertion that finds the table full and cleared only by ``marker_overflow_clear``, which ``dorl_ras`` registers from a write of 1 to bit 8 of ``SregMarkerCount``, so the flag falls two cycles after that write. An insertion that finds the table full in the cycle of the clear keeps the flag set. Releases leave the flag as it is.
 
 The same-line check compares the address from ``dorl_mem`` with the markers on comparators of its own, so that this address reaches only the registered check result and never the table update. The check answers busy in both cycles of a release, so no read miss is decided on a marker that is about to be released. The range bounds from ``dorl_sop`` are selected there through logic, and the marker table loads them into its release registers in every cycle without an enable.
 
@@ -1535,6 +1535,9 @@ The victim buffer's boundaries are registered as follows. Where the table names 
    * - ``dorl_evict`` to ``dorl_ras``
      - ``maint_wr_busy``, ``maint_wr_err``, ``wb_ue_valid``, ``wb_ue_addr``, marker count
      - ``dorl_evict``, and ``dorl_ras`` for the marker count
+   * - ``dorl_ras`` to ``dorl_evict``
+     - ``marker_overflow_clear``
+     - ``dorl_ras`` (clear register)
    * - ``dorl_evict`` to memory
      - AW, W, ``mem_bready_o``
      - ``dorl_evict`` (AW register, W register, ready register)

@@ -228,7 +228,7 @@
 #define DORL_UE_ADDR_HI_W 16u
 #define DORL_UE_ADDR_VALID (1u << 31)
 
-// SregMarkerCount fields
+// SregMarkerCount fields, the overflow bit is write-1-to-clear
 #define DORL_MARKER_COUNT_LSB 0u
 #define DORL_MARKER_COUNT_W 5u
 #define DORL_MARKER_OVERFLOW (1u << 8)

@@ -64,7 +64,8 @@ module dorl_evict
     output line_addr_t wb_ue_addr_o,
 
     output logic [31:0] marker_count_o,
-    output logic marker_overflow_o
+    output logic marker_overflow_o,
+    input logic marker_overflow_clear_i
 );
 
   localparam int unsigned EntryW = CodeBits + WordBytes;
@@ -492,6 +493,7 @@ module dorl_evict
       .mrange_valid_i(mrange_valid_i),
       .mrange_first_i(mrange_first_i),
       .mrange_last_i(mrange_last_i),
+      .overflow_clear_i(marker_overflow_clear_i),
       .lchk_addr_i(lchk_addr_i),
       .lchk_changing_o(mark_changing),
       .lchk_marked_o(lchk_marked_o),

@@ -16,6 +16,8 @@ module dorl_evict_mark
     input line_addr_t mrange_first_i,
     input line_addr_t mrange_last_i,
 
+    input logic overflow_clear_i,
+
     input line_addr_t lchk_addr_i,
     output logic lchk_changing_o,
     output logic lchk_marked_o,
@@ -45,6 +47,7 @@ module dorl_evict_mark
   logic mk_has_free;
   logic [MarkerW-1:0] mk_free_idx;
   logic mk_fill;
+  logic mk_overflow;
   logic [MarkerW:0] mk_count;
 
   // line check
@@ -98,9 +101,10 @@ module dorl_evict_mark
 
   assign mk_left = mk_kept & ~range_clear;
   assign mk_fill = insert_valid_i && mk_has_free;
+  assign mk_overflow = insert_valid_i && !mk_has_free;
 
-  // a failure that finds the table full sets the overflow flag, and the release that empties the
-  // table clears it
+  // A failure that finds the table full sets the overflow flag, which only a register write
+  // clears. The failure wins over a clear in the same cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mk_valid_q <= '0;
@@ -110,9 +114,9 @@ module dorl_evict_mark
       if (mk_fill) begin
         mk_valid_q[mk_free_idx] <= 1'b1;
       end
-      if (insert_valid_i && !mk_has_free) begin
+      if (mk_overflow) begin
         overflow_q <= 1'b1;
-      end else if ((mrel_valid_q || range_valid_q) && (mk_left == '0) && !insert_valid_i) begin
+      end else if (overflow_clear_i) begin
         overflow_q <= 1'b0;
       end
     end
@@ -156,9 +160,13 @@ module dorl_evict_mark
   `DORL_ASSERT_KNOWN(insert_valid_known, insert_valid_i)
   `DORL_ASSERT_KNOWN(mrel_valid_known, mrel_valid_i)
   `DORL_ASSERT_KNOWN(mrange_valid_known, mrange_valid_i)
+  `DORL_ASSERT_KNOWN(overflow_clear_known, overflow_clear_i)
   `DORL_ASSERT(marker_count_in_range, 32'(mk_count) <= MarkerEntries)
   `DORL_ASSERT(range_mask_held, range_valid_q |-> (range_mask_q & ~mk_valid_q) == '0)
   `DORL_ASSERT(range_cleared, range_valid_q |=> (mk_valid_q & $past(range_clear & mk_kept)) == '0)
   `DORL_ASSERT(overflow_when_full, $rose(overflow_q) |-> $past(insert_valid_i && (&mk_kept)))
+  `DORL_ASSERT(overflow_falls_on_clear, $fell(overflow_q) |-> $past(overflow_clear_i))
+  `DORL_ASSERT(overflow_set_on_failure, mk_overflow |=> overflow_q)
+  `DORL_ASSERT(overflow_cleared, overflow_clear_i && !mk_overflow |=> !overflow_q)
 
 endmodule

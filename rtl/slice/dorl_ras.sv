@@ -23,6 +23,7 @@ module dorl_ras
     input logic [31:0] notice_drop_count_i,
     input logic [31:0] marker_count_i,
     input logic marker_overflow_i,
+    output logic marker_overflow_clear_o,
 
     input logic maint_start_i,
     input maint_cmd_t maint_cmd_i,
@@ -107,6 +108,9 @@ module dorl_ras
   logic log_overflow_q;
   err_evt_t log_q;
   logic log_held;
+
+  logic marker_overflow_clear;
+  logic marker_overflow_clear_q;
 
   logic ue_clear;
   logic ue_valid_q;
@@ -284,6 +288,21 @@ module dorl_ras
       end
     end
   end
+
+  // The marker overflow state is kept in dorl_evict, which is another layout block, so its clear
+  // leaves from a flop.
+  assign marker_overflow_clear = wr && (sreg_i.addr == SregMarkerCount)
+      && sreg_i.wdata[MarkerOverflowBit];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      marker_overflow_clear_q <= 1'b0;
+    end else begin
+      marker_overflow_clear_q <= marker_overflow_clear;
+    end
+  end
+
+  assign marker_overflow_clear_o = marker_overflow_clear_q;
 
   // scrub walker, maintenance sweeper and the step register
   dorl_ras_walk u_walk (
@@ -463,5 +482,6 @@ module dorl_ras
   `DORL_ASSERT_KNOWN(tag_err_valid_known, tag_err_valid_i)
   `DORL_ASSERT_KNOWN(ue_valid_known, ue_valid_i)
   `DORL_ASSERT_KNOWN(irq_known, irq_o)
+  `DORL_ASSERT_KNOWN(marker_overflow_clear_known, marker_overflow_clear_o)
 
 endmodule

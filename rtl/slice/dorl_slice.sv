@@ -170,6 +170,7 @@ module dorl_slice
   line_addr_t wb_ue_addr;
   logic [31:0] marker_count;
   logic marker_overflow;
+  logic marker_overflow_clear;
 
   // stash and counters
   logic stash_notice_valid;
@@ -480,7 +481,8 @@ module dorl_slice
       .wb_ue_valid_o(wb_ue_valid),
       .wb_ue_addr_o(wb_ue_addr),
       .marker_count_o(marker_count),
-      .marker_overflow_o(marker_overflow)
+      .marker_overflow_o(marker_overflow),
+      .marker_overflow_clear_i(marker_overflow_clear)
   );
 
   dorl_stash u_stash (
@@ -549,6 +551,7 @@ module dorl_slice
       .notice_drop_count_i(notice_drop_count),
       .marker_count_i(marker_count),
       .marker_overflow_i(marker_overflow),
+      .marker_overflow_clear_o(marker_overflow_clear),
       .maint_start_i(maint_start_i),
       .maint_cmd_i(maint_cmd_i),
       .maint_wr_busy_i(maint_wr_busy),
