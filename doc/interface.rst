@@ -587,7 +587,7 @@ Memory ports
 Slice ``s`` uses element ``s`` of the ``mem_*`` ports for the lines whose home slice is ``s``. Each transfer is one line as a two-beat INCR burst of 32-byte beats. ``mem_araddr_o`` and ``mem_awaddr_o`` are line-aligned byte addresses.
 
 * A read uses the tracker number as ARID, so a slice has at most 48 reads outstanding. The two beats of one ID are in order, and beats of different IDs may be interleaved. ``mem_rlast_i`` must be set on the second beat. SLVERR or DECERR on either beat fails the fill, and EXOKAY is treated as SLVERR. ``mem_ruser_i`` set on either beat of a fill that did not fail makes the line poisoned.
-* A write uses its write-buffer entry (0 to 31) as AWID, so a slice has at most 32 writes outstanding and no AWID is reused before its B response. W beats follow AW order, two per write with ``mem_wlast_o`` on the second. ``mem_wstrb_o`` is all ones for a write-back of a victim or a clean and carries the byte mask for a partial no-allocate write. ``mem_wuser_o`` is the poison of the line on both beats.
+* A write uses its write-buffer entry (0 to 31) as AWID, so a slice has at most 32 writes outstanding and no AWID is reused before its B response. W beats follow AW order, two per write with ``mem_wlast_o`` on the second. ``mem_wstrb_o`` is all ones for a write-back of a victim or a clean and carries the byte mask for a partial no-allocate write. ``mem_wuser_o`` is the poison of the line on both beats. SLVERR, DECERR or EXOKAY on B fails the write, and EXOKAY is treated as SLVERR.
 * A write of a line is not issued while an older write of the same line waits for its B response, and a read of a line is not issued while a write of that line waits for its B response. Reads of one line may be outstanding together.
 * ``mem_awuser_o`` is the owner partition for a write-back (including one caused by maintenance or retirement) and the requesting partition for a no-allocate write. ``mem_aruser_o`` is the requesting partition.
 

@@ -1488,7 +1488,7 @@ A no-allocate write is taken into an input register while ``nreq_ready_o`` is hi
 
 The same-line check is answered in the cycle after ``dorl_mem`` presents an address. The answer is busy when a valid entry or the waiting no-allocate write has the same fold of the line address (12 bits), when an entry with that fold is allocated in the cycle of the check, and whenever the marker table changes in that cycle or the next (insertion, single-line release, range release). ``dorl_mem`` presents the address from a register in the cycle before it decides that read, so the answer arrives in the cycle of the decision.
 
-``maint_wr_busy_o`` is registered from the entry state of the next cycle. It is the OR of the valid entries written with ``victim_t.maint`` set, so it rises in the cycle after the victim write and falls in the cycle after the entry's B response. ``maint_wr_err_o`` is a one-cycle event, one cycle after a B response with SLVERR or DECERR for such an entry. The entry's line also enters the marker table as any failed write-back does.
+``maint_wr_busy_o`` is registered from the entry state of the next cycle. It is the OR of the valid entries written with ``victim_t.maint`` set, so it rises in the cycle after the victim write and falls in the cycle after the entry's B response. ``maint_wr_err_o`` is a one-cycle event, one cycle after a B response other than OKAY for such an entry. The entry's line also enters the marker table as any failed write-back does.
 
 The marker table sits in ``dorl_evict_mark`` and holds its addresses in flops. A single-line release (``mrel``) and a range release (``mrange_valid_i``) are registered and compared with all ``MarkerEntries`` markers in the next cycle, and the cleared markers are invalid from the second cycle after the event. A release can arrive in every cycle. A range release clears each marker that was held at its event and whose line address is from ``mrange_first_i`` to ``mrange_last_i``, both included. A marker written in the event cycle is outside the range's mask and is kept. A slot cleared by a range is reused only from the next cycle. The overflow flag is set by an insertion that finds the table full and cleared only by ``marker_overflow_clear``, which ``dorl_ras`` registers from a write of 1 to bit 8 of ``SregMarkerCount``, so the flag falls two cycles after that write. An insertion that finds the table full in the cycle of the clear keeps the flag set. Releases leave the flag as it is.
 

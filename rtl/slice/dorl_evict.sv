@@ -418,7 +418,7 @@ module dorl_evict
   assign unused_checks = ^{mem_bid_i[MemIdW-1:VbW]};
   assign b_fire = mem_bvalid_i && bready_q;
   assign b_idx = vb_idx_t'(mem_bid_i);
-  assign b_err = (mem_bresp_i == AxiSlvErr) || (mem_bresp_i == AxiDecErr);
+  assign b_err = (mem_bresp_i != AxiOkay);
 
   always_comb begin
     b_free = '0;
@@ -455,9 +455,9 @@ module dorl_evict
   always_ff @(posedge clk_i) begin
     if (b_fire) begin
       unique case (mem_bresp_i)
-        AxiSlvErr: b_status_q <= StsSlvErr;
+        AxiOkay:   b_status_q <= StsOk;
         AxiDecErr: b_status_q <= StsDecErr;
-        default:   b_status_q <= StsOk;
+        default:   b_status_q <= StsSlvErr;
       endcase
     end
   end

@@ -217,7 +217,7 @@ module dorl_mem
   assign unused_rlast = mem_rlast_i;
   assign r_word = beat_q[r_trk];
   assign r_poison = mem_ruser_i || beat_poison_q[r_trk];
-  assign r_err = (mem_rresp_i == AxiSlvErr) || (mem_rresp_i == AxiDecErr) || beat_err_q[r_trk];
+  assign r_err = (mem_rresp_i != AxiOkay) || beat_err_q[r_trk];
   assign r_dec_err = (mem_rresp_i == AxiDecErr) || beat_dec_err_q[r_trk];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
