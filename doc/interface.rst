@@ -587,7 +587,7 @@ Memory ports
 Slice ``s`` uses element ``s`` of the ``mem_*`` ports for the lines whose home slice is ``s``. Each transfer is one line as a two-beat INCR burst of 32-byte beats. ``mem_araddr_o`` and ``mem_awaddr_o`` are line-aligned byte addresses.
 
 * A read uses the tracker number as ARID, so a slice has at most 48 reads outstanding. The two beats of one ID are in order, and beats of different IDs may be interleaved. ``mem_rlast_i`` must be set on the second beat. SLVERR or DECERR on either beat fails the fill, and EXOKAY is treated as SLVERR. ``mem_ruser_i`` set on either beat of a fill that did not fail makes the line poisoned.
-* A write uses its write-buffer entry (0 to 31) as AWID, so a slice has at most 32 writes outstanding and no AWID is reused before its B response. W beats follow AW order, two per write with ``mem_wlast_o`` on the second. ``mem_wstrb_o`` is all ones for a write-back of a victim or a clean and carries the byte mask for a partial no-allocate write. ``mem_wuser_o`` is the poison of the line on both beats.
+* A write uses its write-buffer entry (0 to 31) as AWID, so a slice has at most 32 writes outstanding and no AWID is reused before its B response. W beats follow AW order, two per write with ``mem_wlast_o`` on the second. ``mem_wstrb_o`` is all ones for a write-back of a victim or a clean and carries the byte mask for a partial no-allocate write. ``mem_wuser_o`` is the poison of the line on both beats. SLVERR, DECERR or EXOKAY on B fails the write, and EXOKAY is treated as SLVERR.
 * A write of a line is not issued while an older write of the same line waits for its B response, and a read of a line is not issued while a write of that line waits for its B response. Reads of one line may be outstanding together.
 * ``mem_awuser_o`` is the owner partition for a write-back (including one caused by maintenance or retirement) and the requesting partition for a no-allocate write. ``mem_aruser_o`` is the requesting partition.
 
@@ -804,7 +804,7 @@ Each slice keeps a table of 16 line addresses (``MarkerEntries``) whose memory w
 
 A release compares its line, or its range, with every marker of the slice at once. The marker is gone two cycles after the slice issues the release, whatever the number of markers held, and a read miss of that line decided in between waits for it.
 
-A failure that finds the table full sets the overflow state of the slice. The line is not recorded, but the UE interrupt is raised and the failure is counted in ``SregDataUeCount``. While the overflow state holds, every fill of that slice is treated as poisoned, as for a marked line. It ends when the last marker is released. ``SregMarkerCount`` shows the count and the overflow state.
+A failure that finds the table full sets the overflow state of the slice. The line is not recorded, but the UE interrupt is raised and the failure is counted in ``SregDataUeCount``. While the overflow state holds, every fill of that slice is treated as poisoned, as for a marked line. The state holds until reset or until software writes 1 to bit 8 of ``SregMarkerCount``, which it does once it has dealt with the lines whose writes may have failed, for example by invalidating them. Releasing markers does not end it, and a failure that finds the table full while the write takes effect leaves it set. ``SregMarkerCount`` shows the count and the overflow state.
 
 Tag errors
 ~~~~~~~~~~
@@ -1160,9 +1160,9 @@ Offsets are from the slice base 0x1000 + 0x200 ``s``.
      - reservations released by time-out
    * - 0x02C
      - ``SregMarkerCount``
-     - RO
+     - RO, W1C
      - 0
-     - [4:0] markers held, 0 to 16, [8] overflow state
+     - [4:0] markers held, 0 to 16, [8] overflow state (W1C)
    * - 0x030
      - ``SregScrubPos``
      - RO

@@ -64,7 +64,8 @@ module dorl_evict
     output line_addr_t wb_ue_addr_o,
 
     output logic [31:0] marker_count_o,
-    output logic marker_overflow_o
+    output logic marker_overflow_o,
+    input logic marker_overflow_clear_i
 );
 
   localparam int unsigned EntryW = CodeBits + WordBytes;
@@ -417,7 +418,7 @@ module dorl_evict
   assign unused_checks = ^{mem_bid_i[MemIdW-1:VbW]};
   assign b_fire = mem_bvalid_i && bready_q;
   assign b_idx = vb_idx_t'(mem_bid_i);
-  assign b_err = (mem_bresp_i == AxiSlvErr) || (mem_bresp_i == AxiDecErr);
+  assign b_err = (mem_bresp_i != AxiOkay);
 
   always_comb begin
     b_free = '0;
@@ -454,9 +455,9 @@ module dorl_evict
   always_ff @(posedge clk_i) begin
     if (b_fire) begin
       unique case (mem_bresp_i)
-        AxiSlvErr: b_status_q <= StsSlvErr;
+        AxiOkay:   b_status_q <= StsOk;
         AxiDecErr: b_status_q <= StsDecErr;
-        default:   b_status_q <= StsOk;
+        default:   b_status_q <= StsSlvErr;
       endcase
     end
   end
@@ -492,6 +493,7 @@ module dorl_evict
       .mrange_valid_i(mrange_valid_i),
       .mrange_first_i(mrange_first_i),
       .mrange_last_i(mrange_last_i),
+      .overflow_clear_i(marker_overflow_clear_i),
       .lchk_addr_i(lchk_addr_i),
       .lchk_changing_o(mark_changing),
       .lchk_marked_o(lchk_marked_o),
