@@ -328,6 +328,7 @@ void AxiPort::on_ar(const BurstPtr& burst) {
   if (burst->shape.bad == kAxiGood) {
     for (LinePart& part : burst->lines) {
       part.model_id = env_.model.read_begin(part.line, 8 + port_, burst->seq);
+      env_.model.note_owner(part.line, burst->shape.part);
       env_.part_begin(part.line, burst->shape.part);
     }
   }
@@ -366,6 +367,7 @@ void AxiPort::on_aw(const BurstPtr& burst) {
       info.seq = b.seq;
       info.part = b.shape.part;
       if (part.op == Op::Write || part.op == Op::Stash) {
+        env_.model.note_owner(part.line, b.shape.part);
         info.mask = part.need;
         info.data = part.data.data();
         info.poison = part.poison;
@@ -498,7 +500,6 @@ void AxiPort::on_b(int id, int resp) {
       LinePart& part = b.lines[i];
       env_.part_end(part.line, b.shape.part);
       if (part.op == Op::Stash) env_.stash_completed++;
-      if (part.op == Op::CleanInv && env_.model.degraded(part.line)) env_.model.maybe_memory(part.line, b.t_issue);
       if (part.op == Op::Write || part.op == Op::Stash) {
         env_.model.write_end(part.model_id, resp != kRespOkay && failed[i]);
         env_.count_good(part.line, popcount64(part.need));

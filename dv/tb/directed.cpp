@@ -388,6 +388,8 @@ void test_wb_error(Env& env) {
 void test_marker_overflow(Env& env) {
   Rng& rng = env.rng;
   const int slice = int(rng.below(kSlices));
+  const uint16_t marker_reg = uint16_t(kRegSliceBase + kRegSliceStride * slice + kSregMarkerCount);
+  MarkerTable table;
   std::vector<uint64_t> lines;
   for (int i = 0; i < 24; i++) {
     lines.push_back(fresh_line(slice, int(rng.below(kSets))));
@@ -397,15 +399,37 @@ void test_marker_overflow(Env& env) {
   for (uint64_t line : lines) env.request(0, op_req(Op::Clean, line));
   wait_idle(env);
   env.memory->err_write = 0;
-  const uint32_t markers = env.slice_reg(slice, kSregMarkerCount);
-  if (DORL_FIELD(markers, DORL_MARKER_COUNT_LSB, DORL_MARKER_COUNT_W) != kMarkerEntries || !(markers & DORL_MARKER_OVERFLOW)) fail("SregMarkerCount %08x after 24 failed writes, expected 16 and overflow", markers);
-  for (int i = 0; i < 8; i++) env.request(i & 3, read_req(fresh_line(slice, int(rng.below(kSets)))));
-  for (uint64_t line : lines) env.request(1, write_req(rng, line));
+  for (uint64_t line : lines) table.fail(line);
+  uint32_t markers = env.slice_reg(slice, kSregMarkerCount);
+  if (markers != table.count_reg()) fail("SregMarkerCount %08x after 24 failed writes, expected %08x", markers, table.count_reg());
+  for (int i = 0; i < 8; i++) {
+    const uint64_t line = fresh_line(slice, int(rng.below(kSets)));
+    expect_poison(env.request(i & 3, read_req(line)), table.poisons(line), "read miss in a slice whose marker table overflowed");
+  }
+
+  // releasing every marker leaves the overflow state, which only a write of 1 to its bit ends
+  for (uint64_t line : lines) {
+    env.request(1, write_req(rng, line));
+    table.release(line);
+  }
   for (uint64_t line : lines) env.request(2, op_req(Op::CleanInv, line));
   wait_idle(env);
-  const uint32_t after = env.slice_reg(slice, kSregMarkerCount);
-  if (after != 0) fail("SregMarkerCount %08x after every marked line was written and cleaned", after);
-  for (uint64_t line : lines) env.request(3, read_req(line));
+  markers = env.slice_reg(slice, kSregMarkerCount);
+  if (markers != table.count_reg()) {
+    fail("SregMarkerCount %08x after every marked line was written and clean-invalidated, expected %08x", markers,
+         table.count_reg());
+  }
+  env.apb_write(marker_reg, 0);
+  markers = env.slice_reg(slice, kSregMarkerCount);
+  if (markers != table.count_reg()) fail("SregMarkerCount %08x after a write of 0, expected %08x", markers, table.count_reg());
+  env.apb_write(marker_reg, DORL_MARKER_OVERFLOW);
+  table.clear_overflow();
+  env.model.clear_overflow(slice);
+  markers = env.slice_reg(slice, kSregMarkerCount);
+  if (markers != table.count_reg()) {
+    fail("SregMarkerCount %08x after a write of 1 to the overflow bit, expected %08x", markers, table.count_reg());
+  }
+  for (uint64_t line : lines) expect_poison(env.request(3, read_req(line)), false, "read after the overflow state ended");
 }
 
 void test_fill_error(Env& env) {

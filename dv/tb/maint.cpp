@@ -1509,7 +1509,8 @@ void test_lost_entry_setway(Env& env) {
   }
 }
 
-// a range operation covering a marked line releases its marker, and a clean by range does not
+// an invalidate by range covering a marked line that is not cached releases its marker, and a clean or
+// clean-invalidate by range, which writes nothing back, does not
 void test_range_marker(Env& env) {
   Rng& rng = env.rng;
   const int slice = int(rng.below(kSlices));
@@ -1525,7 +1526,7 @@ void test_range_marker(Env& env) {
   if (markers < 2) fail("slice %d holds %u markers after two failed write-backs", slice, markers);
   for (uint64_t line : marked) expect_poison(env.request(2, read_req(line)), true, "read of a marked line");
 
-  // clean by range keeps the marker, clean-invalidate by range releases it
+  // clean and clean-invalidate by range keep the marker, invalidate by range releases it
   MaintCmd cmd;
   cmd.scope = DORL_MAINT_RANGE;
   cmd.op = DORL_MAINT_CLEAN;
@@ -1537,9 +1538,14 @@ void test_range_marker(Env& env) {
   expect_poison(env.request(3, read_req(marked[0])), true, "marked line after a clean by range");
   cmd.op = DORL_MAINT_CLEAN_INV;
   maint_run(env, cmd, covered, {});
-  const uint32_t left = DORL_FIELD(env.slice_reg(slice, kSregMarkerCount), DORL_MARKER_COUNT_LSB, DORL_MARKER_COUNT_W);
-  if (left != markers - 1) fail("SregMarkerCount %u after a range covering one of %u marked lines", left, markers);
-  expect_poison(env.request(0, read_req(marked[0])), false, "marked line after a clean-invalidate by range");
+  uint32_t left = DORL_FIELD(env.slice_reg(slice, kSregMarkerCount), DORL_MARKER_COUNT_LSB, DORL_MARKER_COUNT_W);
+  if (left != markers) fail("SregMarkerCount %u after a clean-invalidate by range of a marked line, expected %u", left, markers);
+  expect_poison(env.request(0, read_req(marked[0])), true, "marked line after a clean-invalidate by range");
+  cmd.op = DORL_MAINT_INV;
+  maint_run(env, cmd, covered, {});
+  left = DORL_FIELD(env.slice_reg(slice, kSregMarkerCount), DORL_MARKER_COUNT_LSB, DORL_MARKER_COUNT_W);
+  if (left != markers - 1) fail("SregMarkerCount %u after an invalidate by range covering one of %u marked lines", left, markers);
+  expect_poison(env.request(0, read_req(marked[0])), false, "marked line after an invalidate by range");
   expect_poison(env.request(1, read_req(marked[1])), true, "marked line outside the range");
   cmd.op = DORL_MAINT_INV;
   cmd.first = marked[1];
@@ -2052,7 +2058,8 @@ void test_maint_wb_error(Env& env) {
     env.run(2);
     if (!env.top->irq_ue_o) fail("irq_ue_o low with the UE interrupt pending and enabled");
 
-    // a removed line reads as poison from its marker, and a kept line is removed to release it
+    // a removed line reads as poison from its marker, and a kept line is removed, which writes nothing and so
+    // keeps the marker until the full write releases it
     if (removes) {
       expect_poison(env.request((round + 1) & 3, read_req(line.line, kNoWays)), true, "read of a line whose maintenance write failed");
     } else {

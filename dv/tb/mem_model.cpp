@@ -3,17 +3,22 @@
 namespace tb {
 
 namespace {
+constexpr int kAxiExOkay = 1;
 constexpr int kAxiSlvErr = 2;
 constexpr int kAxiDecErr = 3;
 // reads admitted shortly after a failed fill may still have merged onto it
 constexpr uint64_t kFillErrorWindow = 64;
+
+// the block takes EXOKAY as SLVERR, so that is the status it may report
+int failure_status(int resp) { return resp == kAxiExOkay ? kAxiSlvErr : resp; }
 }  // namespace
 
 MemModel::MemModel(Env& env) : env_(env), rng_(env.opt.seed ^ 0x3E3E3E3Eull) {}
 
 void MemModel::reset() {
   for (SliceState& st : s_) st = SliceState();
-  for (int& count : write_failures_) count = 0;
+  read_resp_of_line.clear();
+  write_resp_of_line.clear();
 }
 
 bool MemModel::busy() const {
@@ -162,7 +167,7 @@ void MemModel::process() {
       ReadJob& job = st.reads[st.r_job];
       read_bytes += 32;
       if (job.resp[job.beat] != 0 && (job.beat == 1 || job.resp[1] == 0)) {
-        env_.mem.log_error(job.line, false, std::max(job.resp[0], job.resp[1]));
+        env_.mem.log_error(job.line, false, failure_status(std::max(job.resp[0], job.resp[1])));
       }
       if (job.beat == 0 && (job.resp[0] | job.resp[1]) != 0) env_.model.fill_error(job.line, kFillErrorWindow);
       if (job.beat == 0) {
@@ -181,9 +186,8 @@ void MemModel::process() {
       st.write_ids &= ~(1ull << job.id);
       if (--st.write_lines[job.line] <= 0) st.write_lines.erase(job.line);
       if (job.resp != 0) {
-        env_.mem.log_error(job.line, true, job.resp);
-        env_.model.maybe_poison(job.line);
-        if (++write_failures_[s] >= kMarkerEntries) env_.model.slice_overflow(s);
+        env_.mem.log_error(job.line, true, failure_status(job.resp));
+        env_.model.write_failed(job.line);
       }
     }
   }
@@ -216,7 +220,13 @@ void MemModel::accept_ar(int slice) {
   const MemVersion memory = env_.mem.current(line);
   job.data = memory.data;
   job.poison = memory.poison;
-  if (rng_.chance(err_read)) {
+  auto scripted = read_resp_of_line.find(line);
+  if (scripted != read_resp_of_line.end()) {
+    job.resp[0] = scripted->second[0];
+    job.resp[1] = scripted->second[1];
+    read_resp_of_line.erase(scripted);
+    if (job.resp[0] || job.resp[1]) read_errors++;
+  } else if (rng_.chance(err_read)) {
     const int resp = error_resp ? error_resp : rng_.chance(0.5) ? kAxiSlvErr : kAxiDecErr;
     const int which = int(rng_.below(3));
     job.resp[0] = which != 1 ? resp : 0;
@@ -245,8 +255,13 @@ void MemModel::accept_aw(int slice) {
     fail("slice %d write of line %llx issued while an older write of it waits for its B response", slice,
          (unsigned long long)line);
   }
+  if (!env_.model.owner_possible(line, st.aw_user)) {
+    fail("slice %d write of line %llx carries AWUSER %d, but the owner or requester is one of: %s", slice,
+         (unsigned long long)line, st.aw_user, env_.model.owners_of(line).c_str());
+  }
   st.write_ids |= 1ull << (st.aw_id & 63);
   st.write_lines[line]++;
+  awuser_of_line[line] = st.aw_user;
 
   WriteJob job;
   job.id = st.aw_id;
@@ -312,8 +327,14 @@ void MemModel::finish_write(int slice, WriteJob& job) {
   BJob b;
   b.id = job.id;
   b.line = job.line;
-  if (rng_.chance(err_write)) {
+  auto scripted = write_resp_of_line.find(job.line);
+  if (scripted != write_resp_of_line.end()) {
+    b.resp = scripted->second;
+    write_resp_of_line.erase(scripted);
+  } else if (rng_.chance(err_write)) {
     b.resp = error_resp ? error_resp : rng_.chance(0.5) ? kAxiSlvErr : kAxiDecErr;
+  }
+  if (b.resp) {
     write_errors++;
   } else {
     env_.mem.write(job.line, job.data.data(), job.mask, poison);

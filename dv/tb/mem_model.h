@@ -22,6 +22,9 @@ class MemModel {
   double bp = 0;
   // error response of a failed read or write, or 0 for SLVERR and DECERR at random
   int error_resp = 0;
+  // responses for the next read of a line (one per beat) and the next write of a line, in place of the random ones
+  std::unordered_map<uint64_t, std::array<int, 2>> read_resp_of_line;
+  std::unordered_map<uint64_t, int> write_resp_of_line;
 
   uint64_t reads_by_part[kParts] = {};
   uint64_t reads = 0;
@@ -33,6 +36,7 @@ class MemModel {
   uint64_t poison_writes = 0;
   std::unordered_map<uint64_t, int> reads_of_line;
   std::unordered_map<uint64_t, int> writes_of_line;
+  std::unordered_map<uint64_t, int> awuser_of_line;
 
  private:
   struct ReadJob {
@@ -103,7 +107,6 @@ class MemModel {
   Env& env_;
   Rng rng_;
   SliceState s_[kSlices];
-  int write_failures_[kSlices] = {};
 };
 
 }  // namespace tb

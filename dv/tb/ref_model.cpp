@@ -99,15 +99,6 @@ int MemImage::error_between(uint64_t line, uint64_t t_from, uint64_t t_to, bool*
   return worst;
 }
 
-bool MemImage::write_failed_since(uint64_t line, uint64_t t_from) const {
-  auto it = errors_.find(line);
-  if (it == errors_.end()) return false;
-  for (const MemError& error : it->second) {
-    if (error.write && error.time >= t_from) return true;
-  }
-  return false;
-}
-
 RefModel::LineState& RefModel::state(uint64_t line) {
   auto it = lines_.find(line);
   if (it != lines_.end()) return it->second;
@@ -549,7 +540,30 @@ bool RefModel::poison_seen(uint64_t line) {
   return it != lines_.end() && it->second.ever_poison;
 }
 
-bool RefModel::degraded(uint64_t line) const { return mem_.write_failed_since(line, t_reset_); }
+// The model cannot tell which markers were released, so it takes the overflow state as possible from the 16th
+// failure of a slice on. Only a write to the overflow bit ends it, and a later failure may set it again.
+void RefModel::write_failed(uint64_t line) {
+  maybe_poison(line);
+  const int slice = slice_of(line);
+  if (++write_failures_[slice] >= uint32_t(kMarkerEntries)) overflow_[slice] = true;
+}
+
+void RefModel::note_owner(uint64_t line, int part) { owners_[line] |= 1ull << (part & (kParts - 1)); }
+
+bool RefModel::owner_possible(uint64_t line, int part) const {
+  auto found = owners_.find(line);
+  return found != owners_.end() && ((found->second >> (part & (kParts - 1))) & 1);
+}
+
+std::string RefModel::owners_of(uint64_t line) const {
+  auto found = owners_.find(line);
+  if (found == owners_.end()) return "none";
+  std::string text;
+  for (int part = 0; part < kParts; part++) {
+    if ((found->second >> part) & 1) text += strf("%s%d", text.empty() ? "" : " ", part);
+  }
+  return text;
+}
 
 void RefModel::prune(uint64_t line) {
   LineState& ls = state(line);
@@ -572,8 +586,10 @@ void RefModel::prune(uint64_t line) {
 }
 
 // an invalidate by range removes each covered line, so reads after it return what memory holds
-// a set-and-way or partition operation covers lines that the model cannot name, so each line that it may cover
-// can also read back as memory from the start of the operation on, and a clean-invalidate keeps the data either way
+// a set-and-way or partition invalidate covers lines that the model cannot name, so each line that it may cover
+// can also read back as memory from the start of the operation on
+// A clean-invalidate changes no value a read may return, because a line it removes was either written back or
+// keeps its poison marker.
 uint64_t RefModel::maint_begin(Op op, const std::vector<uint64_t>& exact, const std::vector<uint64_t>& maybe) {
   MaintRec rec;
   rec.op = op;
@@ -583,10 +599,6 @@ uint64_t RefModel::maint_begin(Op op, const std::vector<uint64_t>& exact, const 
     WriteInfo info;
     info.mem_value = true;
     for (uint64_t line : exact) rec.writes.push_back(write_begin(line, info));
-  } else if (op == Op::CleanInv) {
-    for (uint64_t line : exact) {
-      if (degraded(line)) rec.maybe.push_back(line);
-    }
   }
   const uint64_t id = next_id_++;
   maints_[id] = std::move(rec);
@@ -600,7 +612,7 @@ void RefModel::maint_end(uint64_t id) {
   maints_.erase(found);
   for (uint64_t write_id : rec.writes) write_end(write_id, false);
   for (uint64_t line : rec.maybe) {
-    if (rec.op == Op::Inv || (rec.op == Op::CleanInv && degraded(line))) maybe_memory(line, rec.t_begin);
+    if (rec.op == Op::Inv) maybe_memory(line, rec.t_begin);
   }
 }
 
@@ -618,8 +630,9 @@ void RefModel::reset() {
   writes_.clear();
   reads_.clear();
   pending_notices_.clear();
-  t_reset_ = g_now;
   for (bool& flag : overflow_) flag = false;
+  for (uint32_t& count : write_failures_) count = 0;
+  owners_.clear();
   std::memset(grant_generations_, 0, sizeof(grant_generations_));
   for (auto& port : reservations_) {
     for (auto& src : port) {
@@ -757,6 +770,40 @@ uint32_t CeTable::info_reg() const {
     retired += entry.retired;
   }
   return valid << DORL_CE_INFO_VALID_LSB | retired << DORL_CE_INFO_RETIRED_LSB | (overflow_ ? DORL_CE_INFO_OVERFLOW : 0u);
+}
+
+bool MarkerTable::marked(uint64_t line) const { return std::find(lines_.begin(), lines_.end(), line) != lines_.end(); }
+
+// A line that fails again while it is marked keeps its one entry.
+bool MarkerTable::fail(uint64_t line) {
+  failures_++;
+  if (!logged_) {
+    logged_ = true;
+    first_ = line;
+  }
+  if (marked(line)) return true;
+  if (lines_.size() >= size_t(kMarkerEntries)) {
+    overflow_ = true;
+    return false;
+  }
+  lines_.push_back(line);
+  return true;
+}
+
+void MarkerTable::release(uint64_t line) { lines_.erase(std::remove(lines_.begin(), lines_.end(), line), lines_.end()); }
+
+void MarkerTable::release_range(uint64_t first, uint64_t last) {
+  lines_.erase(std::remove_if(lines_.begin(), lines_.end(), [&](uint64_t line) { return line >= first && line <= last; }),
+               lines_.end());
+}
+
+uint32_t MarkerTable::count_reg() const {
+  return uint32_t(lines_.size()) << DORL_MARKER_COUNT_LSB | (overflow_ ? DORL_MARKER_OVERFLOW : 0u);
+}
+
+bool MarkerTable::first_failed(uint64_t& line) const {
+  line = first_;
+  return logged_;
 }
 
 }  // namespace tb

@@ -28,7 +28,6 @@ class MemImage {
   void log_error(uint64_t line, bool write, int resp);
   // worst memory status seen for the line in the window, 0 if none
   int error_between(uint64_t line, uint64_t t_from, uint64_t t_to, bool* write_error = nullptr) const;
-  bool write_failed_since(uint64_t line, uint64_t t_from) const;
 
  private:
   std::unordered_map<uint64_t, std::vector<MemVersion>> lines_;
@@ -94,6 +93,32 @@ class CeTable {
   uint32_t retirements_ = 0;
 };
 
+// poison marker table of one slice, for cases that know which memory writes fail and which removals release
+class MarkerTable {
+ public:
+  // a failed memory write of the line, false when it finds the table full and sets the overflow state
+  bool fail(uint64_t line);
+  void release(uint64_t line);
+  void release_range(uint64_t first, uint64_t last);
+  // software writes 1 to the overflow bit
+  void clear_overflow() { overflow_ = false; }
+  bool marked(uint64_t line) const;
+  bool overflow() const { return overflow_; }
+  // a read miss of the line returns poison
+  bool poisons(uint64_t line) const { return overflow_ || marked(line); }
+  uint32_t count_reg() const;
+  // failures counted in SregDataUeCount, and the first failed line, which the UE address registers hold
+  uint32_t failures() const { return failures_; }
+  bool first_failed(uint64_t& line) const;
+
+ private:
+  std::vector<uint64_t> lines_;
+  bool overflow_ = false;
+  uint32_t failures_ = 0;
+  bool logged_ = false;
+  uint64_t first_ = 0;
+};
+
 class RefModel {
  public:
   explicit RefModel(MemImage& mem) : mem_(mem) {}
@@ -112,11 +137,18 @@ class RefModel {
   bool stash_notice(uint64_t line, int tgt, int part);
   void maybe_poison(uint64_t line);
   void fill_error(uint64_t line, uint64_t window);
-  void slice_overflow(int slice) { overflow_[slice] = true; }
+  // a write-back or no-allocate write answered with an error
+  void write_failed(uint64_t line);
+  // software ends the overflow state of a slice
+  void clear_overflow(int slice) { overflow_[slice] = false; }
   void maybe_memory(uint64_t line, uint64_t t_from);
   bool poison_possible(uint64_t line, uint64_t t_to, int port = -1);
   bool poison_seen(uint64_t line);
-  bool degraded(uint64_t line) const;
+
+  // partitions that may own a line (those that read, wrote or stashed it), which a memory write must carry
+  void note_owner(uint64_t line, int part);
+  bool owner_possible(uint64_t line, int part) const;
+  std::string owners_of(uint64_t line) const;
 
   // generation that the next grant to a ring source from a slice must carry, flipped by each call
   int grant_generation(int port, int src, int slice);
@@ -223,8 +255,9 @@ class RefModel {
   std::unordered_map<uint64_t, MaintRec> maints_;
   std::unordered_map<uint64_t, LineState> lines_;
   std::deque<PendingNotice> pending_notices_;
-  uint64_t t_reset_ = 0;
   bool overflow_[kSlices] = {};
+  uint32_t write_failures_[kSlices] = {};
+  std::unordered_map<uint64_t, uint64_t> owners_;
   std::unordered_map<uint64_t, WriteRec> writes_;
   std::unordered_map<uint64_t, ReadRec> reads_;
   std::unordered_map<uint64_t, DeferredRead> deferred_;

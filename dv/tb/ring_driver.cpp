@@ -160,6 +160,7 @@ void RingPort::issue(Pending& pending) {
   info.cls = port_;
   info.seq = pending.seq;
   info.part = pending.part;
+  if (req.op == Op::Read || req.op == Op::Write || req.op == Op::Stash) env_.model.note_owner(req.line, pending.part);
   switch (req.op) {
     case Op::Read: pending.read_id = env_.model.read_begin(req.line, port_, pending.seq); break;
     case Op::Write:
@@ -523,7 +524,6 @@ void RingPort::respond(uint32_t header, const uint8_t* data) {
       env_.model.write_fail(pending.write_id);
     } else {
       if (req.op == Op::Stash) env_.stash_completed++;
-      if (req.op == Op::CleanInv && env_.model.degraded(req.line)) env_.model.maybe_memory(req.line, pending.t_issue);
       env_.model.write_end(pending.write_id, false);
       if (req.op == Op::Write || req.op == Op::Stash) {
         env_.count_good(req.line, pending.opcode == kRingWriteUnique ? popcount64(req.mask) : kLineBytes);

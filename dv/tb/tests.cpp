@@ -280,6 +280,10 @@ const Case kCases[] = {
     {"ecc_rmw_2bit", test_ecc_rmw_2bit, false},
     {"rsp_last_credit", test_rsp_last_credit, false},
     {"held_rsp_others", test_held_rsp_others, false},
+    {"marker_overflow_hold", test_marker_overflow_hold, false},
+    {"marker_clean_inv", test_marker_clean_inv, false},
+    {"mem_exokay", test_mem_exokay, false},
+    {"wb_owner", test_wb_owner, false},
 };
 
 }  // namespace

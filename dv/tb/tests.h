@@ -111,6 +111,10 @@ void test_late_resend_taken(Env& env);
 void test_late_resend_pair(Env& env);
 #endif
 void test_held_rsp_others(Env& env);
+void test_marker_overflow_hold(Env& env);
+void test_marker_clean_inv(Env& env);
+void test_mem_exokay(Env& env);
+void test_wb_owner(Env& env);
 
 void check_counter_writes(Env& env);
 bool run_ras_case(Env& env, const std::string& name);

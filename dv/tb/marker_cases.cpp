@@ -1,0 +1,311 @@
+#include "apb_driver.h"
+#include "mem_model.h"
+#include "tests.h"
+
+namespace tb {
+
+namespace {
+
+constexpr int kExOkay = 1;
+constexpr int kSlvErr = 2;
+constexpr int kNoWays = 62;
+constexpr uint64_t kSweepLimit = 40ull * kSets + 40000;
+
+uint16_t slice_addr(int slice, uint16_t offset) { return uint16_t(kRegSliceBase + kRegSliceStride * slice + offset); }
+
+void expect_slice_reg(Env& env, int slice, uint16_t offset, uint32_t want, const char* name, const char* when) {
+  const uint32_t got = env.slice_reg(slice, offset);
+  if (got != want) fail("%s: slice %d %s reads %08x, expected %08x", when, slice, name, got, want);
+}
+
+// marker count, failure count and UE address of a slice against its table
+void expect_table(Env& env, int slice, const MarkerTable& table, const char* when) {
+  expect_slice_reg(env, slice, kSregMarkerCount, table.count_reg(), "SregMarkerCount", when);
+  expect_slice_reg(env, slice, kSregDataUeCount, table.failures(), "SregDataUeCount", when);
+  uint64_t first = 0;
+  if (!table.first_failed(first)) return;
+  const uint32_t hi = env.slice_reg(slice, kSregUeAddrHi);
+  const uint32_t lo = env.slice_reg(slice, kSregUeAddrLo);
+  const uint64_t logged = (uint64_t(DORL_FIELD(hi, DORL_UE_ADDR_HI_LSB, DORL_UE_ADDR_HI_W)) << 32) |
+                          (uint64_t(DORL_FIELD(lo, DORL_UE_ADDR_LO_LSB, DORL_UE_ADDR_LO_W)) << 6);
+  if (!(hi & DORL_UE_ADDR_VALID) || logged != (first << 6)) {
+    fail("%s: slice %d SregUeAddrHi %08x SregUeAddrLo %08x, expected the first failed line %012llx", when, slice, hi, lo,
+         (unsigned long long)(first << 6));
+  }
+  if (!(env.apb_read(kRegIrqStatus) & DORL_IRQ_UE)) fail("%s: UE status not set after a failed memory write", when);
+}
+
+struct Command {
+  uint32_t op = DORL_MAINT_CLEAN_INV;
+  uint32_t scope = DORL_MAINT_RANGE;
+  uint64_t first = 0;
+  uint64_t last = 0;
+  int part = 0;
+  uint64_t line = 0;
+  int way = 0;
+};
+
+// one maintenance command run to done, with its error bit checked and the done status cleared
+void run_command(Env& env, const Command& cmd, bool expect_error, const char* what) {
+  bool ok = true;
+  if (cmd.scope == DORL_MAINT_RANGE) {
+    ok &= env.apb_write(DORL_REG_MAINT_ADDR_LO, uint32_t(cmd.first << 6));
+    ok &= env.apb_write(DORL_REG_MAINT_ADDR_HI, uint32_t(cmd.first >> 26));
+    ok &= env.apb_write(DORL_REG_MAINT_LIMIT_LO, uint32_t(cmd.last << 6));
+    ok &= env.apb_write(DORL_REG_MAINT_LIMIT_HI, uint32_t(cmd.last >> 26));
+  } else if (cmd.scope == DORL_MAINT_PART) {
+    ok &= env.apb_write(DORL_REG_MAINT_PART, uint32_t(cmd.part));
+  } else {
+    ok &= env.apb_write(DORL_REG_MAINT_SET_WAY, DORL_SET_WAY(uint32_t(slice_of(cmd.line)), uint32_t(set_of(cmd.line)),
+                                                             uint32_t(cmd.way)));
+  }
+  ok &= env.apb_write(DORL_REG_MAINT_CMD, DORL_MAINT_CMD(cmd.op, cmd.scope));
+  if (!ok) {
+    fail("%s: maintenance register write refused", what);
+    return;
+  }
+  uint32_t status = DORL_MAINT_BUSY;
+  const uint64_t start = g_now;
+  while ((status & DORL_MAINT_BUSY) && g_now - start < kSweepLimit && !g_stop) status = env.apb_read(DORL_REG_MAINT_STATUS);
+  if (status & DORL_MAINT_BUSY) fail("%s: still busy %llu cycles after the command", what, (unsigned long long)(g_now - start));
+  if (!(status & DORL_MAINT_DONE) || bool(status & DORL_MAINT_ERROR) != expect_error) {
+    fail("%s: RegMaintStatus %08x, expected done with error %d", what, status, expect_error);
+  }
+  env.apb_write(DORL_REG_MAINT_STATUS, DORL_MAINT_DONE | DORL_MAINT_ERROR);
+  env.apb_write(kRegIrqStatus, DORL_IRQ_MAINT);
+}
+
+// a read with a partition that allocates nothing, so memory traffic shows whether the line was held
+bool kept(Env& env, int port, uint64_t line) {
+  const int before = reads_of(env, line);
+  env.request(port, read_req(line, kNoWays));
+  return reads_of(env, line) == before;
+}
+
+void expect_writes(Env& env, uint64_t line, int want, const char* what) {
+  const int got = writes_of(env, line);
+  if (got != want) fail("%s: line %012llx written to memory %d times, expected %d", what, (unsigned long long)line, got, want);
+}
+
+}  // namespace
+
+// 17 failed write-backs in one slice overflow its marker table, and the overflow state outlives the release of
+// every marker, poisoning fills of the slice until software writes 1 to the overflow bit
+void test_marker_overflow_hold(Env& env) {
+  Rng& rng = env.rng;
+  const int slice = int(rng.below(kSlices));
+  const int first_set = int(rng.below(kSets));
+  MarkerTable table;
+  std::vector<uint64_t> lines;
+  for (int i = 0; i <= kMarkerEntries; i++) {
+    const uint64_t line = fresh_line(slice, (first_set + 61 * i) % kSets);
+    lines.push_back(line);
+    expect_status(env.request(i & 3, write_req(rng, line)), Status::Ok, "full-line write");
+    env.memory->write_resp_of_line[line] = kSlvErr;
+    expect_status(env.request((i + 1) & 3, op_req(Op::CleanInv, line)), Status::Ok, "clean-invalidate of a dirty line");
+    wait_idle(env);
+    expect_writes(env, line, 1, "clean-invalidate of a dirty line");
+    table.fail(line);
+  }
+  expect_table(env, slice, table, "after 17 failed write-backs");
+
+  // releasing every marker leaves the overflow state
+  for (int i = 0; i < kMarkerEntries; i++) {
+    expect_status(env.request(i & 3, write_req(rng, lines[i])), Status::Ok, "full-line write of a marked line");
+    table.release(lines[i]);
+  }
+  expect_table(env, slice, table, "after full-line writes released every marker");
+  const uint64_t unmarked = lines[kMarkerEntries];
+  expect_poison(env.request(1, read_req(unmarked)), table.poisons(unmarked),
+                "read miss in an overflowed slice of the line whose failure found the table full");
+  const uint64_t untouched = fresh_line(slice, (first_set + 7) % kSets);
+  expect_poison(env.request(2, read_req(untouched)), table.poisons(untouched), "read miss of a new line in an overflowed slice");
+
+  // a write of 0 leaves the state, a write of 1 ends it
+  env.apb_write(slice_addr(slice, kSregMarkerCount), 0);
+  expect_table(env, slice, table, "after a write of 0 to SregMarkerCount");
+  env.apb_write(slice_addr(slice, kSregMarkerCount), DORL_MARKER_OVERFLOW);
+  table.clear_overflow();
+  env.model.clear_overflow(slice);
+  expect_table(env, slice, table, "after a write of 1 to the overflow bit");
+  const uint64_t after = fresh_line(slice, (first_set + 11) % kSets);
+  expect_poison(env.request(3, read_req(after)), table.poisons(after), "read miss of a new line after the overflow state ended");
+  expect_poison(env.request(0, read_req(lines[0])), false, "read hit of a rewritten line after the overflow state ended");
+}
+
+// a line whose clean failed is kept clean and marked, and a clean-invalidate of it by line request, range,
+// partition or set and way writes nothing and keeps the marker, so a later read returns poison, never the
+// stale data in memory
+void test_marker_clean_inv(Env& env) {
+  Rng& rng = env.rng;
+  constexpr int kPart = 7;
+  constexpr int kSweptPart = 8;
+  constexpr int kPlacedPart = 9;
+  env.set_mask(kNoWays, 0);
+  const int way = int(rng.below(kWays));
+  env.set_mask(kPlacedPart, 1u << way);
+
+  // c, d and b are consecutive, so one range cleans c and d and another clean-invalidates d and b
+  const uint64_t base = fresh_line(int(rng.below(kSlices)), int(rng.below(kSets - 1)));
+  struct Marked {
+    const char* name;
+    uint64_t line;
+    int part;
+    bool range_clean;
+  };
+  const Marked marked[] = {{"line clean, line clean-invalidate", fresh_line(rng), kPart, false},
+                           {"range clean, range clean-invalidate", base + 1, kPart, true},
+                           {"line clean, range clean-invalidate", base + 2, kPart, false},
+                           {"range clean, line clean-invalidate", base, kPart, true},
+                           {"line clean, partition clean-invalidate", fresh_line(rng), kSweptPart, false},
+                           {"line clean, set-and-way clean-invalidate", fresh_line(rng), kPlacedPart, false}};
+  MarkerTable tables[kSlices];
+  int port = 0;
+  for (const Marked& entry : marked) {
+    expect_status(env.request(port++ & 3, write_req(rng, entry.line, kAllBytes, false, entry.part)), Status::Ok, "full-line write");
+  }
+  wait_idle(env);
+
+  // cleans whose write-backs fail
+  for (const Marked& entry : marked) {
+    env.memory->write_resp_of_line[entry.line] = kSlvErr;
+    if (!entry.range_clean) {
+      expect_status(env.request(port++ & 3, op_req(Op::Clean, entry.line, entry.part)), Status::Ok, "clean of a dirty line");
+    }
+  }
+  Command clean;
+  clean.op = DORL_MAINT_CLEAN;
+  clean.first = base;
+  clean.last = base + 1;
+  run_command(env, clean, true, "range clean whose write-backs fail");
+  wait_idle(env);
+  for (const Marked& entry : marked) {
+    expect_writes(env, entry.line, 1, entry.name);
+    tables[slice_of(entry.line)].fail(entry.line);
+    if (!kept(env, port++ & 3, entry.line)) fail("%s: line %012llx not kept after its clean failed", entry.name, (unsigned long long)entry.line);
+  }
+  for (int slice = 0; slice < kSlices; slice++) {
+    expect_slice_reg(env, slice, kSregMarkerCount, tables[slice].count_reg(), "SregMarkerCount", "after the failed cleans");
+    expect_slice_reg(env, slice, kSregDataUeCount, tables[slice].failures(), "SregDataUeCount", "after the failed cleans");
+  }
+  if (!(env.apb_read(kRegIrqStatus) & DORL_IRQ_UE)) fail("UE status not set after failed cleans");
+
+  // clean-invalidates of the now clean lines, which write nothing and so release nothing
+  expect_status(env.request(port++ & 3, op_req(Op::CleanInv, marked[0].line, kPart)), Status::Ok, "clean-invalidate");
+  expect_status(env.request(port++ & 3, op_req(Op::CleanInv, marked[3].line, kPart)), Status::Ok, "clean-invalidate");
+  Command sweep;
+  sweep.first = base + 1;
+  sweep.last = base + 2;
+  uint64_t model_id = env.model.maint_begin(Op::CleanInv, {base + 1, base + 2}, {});
+  run_command(env, sweep, false, "range clean-invalidate of cleaned lines");
+  env.model.maint_end(model_id);
+  sweep.scope = DORL_MAINT_PART;
+  sweep.part = kSweptPart;
+  model_id = env.model.maint_begin(Op::CleanInv, {marked[4].line}, {});
+  run_command(env, sweep, false, "partition clean-invalidate of a cleaned line");
+  env.model.maint_end(model_id);
+  sweep.scope = DORL_MAINT_SET_WAY;
+  sweep.line = marked[5].line;
+  sweep.way = way;
+  model_id = env.model.maint_begin(Op::CleanInv, {marked[5].line}, {});
+  run_command(env, sweep, false, "set-and-way clean-invalidate of a cleaned line");
+  env.model.maint_end(model_id);
+  wait_idle(env);
+
+  for (const Marked& entry : marked) {
+    expect_writes(env, entry.line, 1, entry.name);
+    const Done read = env.request(port++ & 3, read_req(entry.line, kNoWays));
+    const MemVersion memory = env.mem.current(entry.line);
+    expect_poison(read, tables[slice_of(entry.line)].poisons(entry.line), strf("read after %s", entry.name).c_str());
+    if (!read.poison && read.data == memory.data) {
+      fail("%s: read of line %012llx returned the data memory holds, which its failed write-back left stale", entry.name,
+           (unsigned long long)entry.line);
+    }
+  }
+  for (int slice = 0; slice < kSlices; slice++) {
+    expect_slice_reg(env, slice, kSregMarkerCount, tables[slice].count_reg(), "SregMarkerCount", "after the clean-invalidates");
+  }
+}
+
+// memory answers EXOKAY, which fails a fill or a write as SLVERR does
+void test_mem_exokay(Env& env) {
+  Rng& rng = env.rng;
+  const int slice = int(rng.below(kSlices));
+  const int first_set = int(rng.below(kSets));
+  const std::array<int, 2> answers[] = {{kExOkay, 0}, {0, kExOkay}, {kExOkay, kExOkay}};
+  const char* beats[] = {"beat 0", "beat 1", "both beats"};
+  uint64_t written = 0;
+  for (int round = 0; round < 3; round++) {
+    const uint64_t read_line = fresh_line(slice, (first_set + 5 * round) % kSets);
+    env.memory->read_resp_of_line[read_line] = answers[round];
+    expect_poison(env.request(round & 3, read_req(read_line)), true,
+                  strf("read miss whose fill has EXOKAY on %s", beats[round]).c_str());
+
+    written = fresh_line(slice, (first_set + 5 * round + 1) % kSets);
+    env.memory->read_resp_of_line[written] = answers[round];
+    const Done write = env.request((round + 1) & 3, write_req(rng, written, 0x0000FFFF0000FFFFull));
+    expect_status(write, Status::MemErr, strf("partial write miss whose fill has EXOKAY on %s", beats[round]).c_str());
+#ifdef DORL_VARIANT_AXI
+    if (write.bresp != kSlvErr) fail("partial write miss whose fill has EXOKAY on %s: BRESP %d, expected SLVERR", beats[round], write.bresp);
+#endif
+    wait_idle(env);
+
+    // the failed write has no effect, so the line reads as memory holds it
+    const Done back = env.request((round + 2) & 3, read_req(written));
+    const MemVersion memory = env.mem.current(written);
+    expect_poison(back, memory.poison, "read after a partial write whose fill failed");
+    if (!back.poison && back.data != memory.data) {
+      fail("read after a partial write whose fill had EXOKAY on %s: line %012llx is %s, expected what memory holds %s",
+           beats[round], (unsigned long long)written, hex_line(back.data.data(), kAllBytes).c_str(),
+           hex_line(memory.data.data(), kAllBytes).c_str());
+    }
+  }
+
+  // a write-back answered EXOKAY marks its line
+  MarkerTable table;
+  expect_status(env.request(0, write_req(rng, written)), Status::Ok, "full-line write");
+  env.memory->write_resp_of_line[written] = kExOkay;
+  expect_status(env.request(1, op_req(Op::CleanInv, written)), Status::Ok, "clean-invalidate of a dirty line");
+  wait_idle(env);
+  expect_writes(env, written, 1, "clean-invalidate whose write-back has EXOKAY");
+  table.fail(written);
+  expect_table(env, slice, table, "after a write-back answered EXOKAY");
+  expect_poison(env.request(2, read_req(written)), table.poisons(written), "read miss of a line whose write-back had EXOKAY");
+}
+
+// a write-back caused by a clean or clean-invalidate of another partition carries the owner partition, and a
+// no-allocate write its requester
+void test_wb_owner(Env& env) {
+  Rng& rng = env.rng;
+  constexpr int kOwner = 5;
+  constexpr int kCleaner = 20;
+  constexpr int kNoAlloc = 21;
+  env.set_mask(kNoAlloc, 0);
+  for (int round = 0; round < 4; round++) {
+    const Op op = round & 1 ? Op::CleanInv : Op::Clean;
+    const uint64_t line = fresh_line(rng);
+    expect_status(env.request(round & 3, write_req(rng, line, kAllBytes, false, kOwner)), Status::Ok, "full-line write");
+    wait_idle(env);
+    expect_status(env.request((round + 1) & 3, op_req(op, line, kCleaner)), Status::Ok, op_name(op));
+    wait_idle(env);
+    expect_writes(env, line, 1, strf("%s of a dirty line by partition %d", op_name(op), kCleaner).c_str());
+    const int carried = env.memory->awuser_of_line[line];
+    if (!env.model.owner_possible(line, carried)) {
+      fail("write-back of line %012llx by a %s of partition %d carries AWUSER %d, expected the owner %s",
+           (unsigned long long)line, op_name(op), kCleaner, carried, env.model.owners_of(line).c_str());
+    }
+  }
+  for (uint64_t mask : {kAllBytes, uint64_t(0x00FF00FF00FF00FFull)}) {
+    const uint64_t line = fresh_line(rng);
+    expect_status(env.request(2, write_req(rng, line, mask, false, kNoAlloc)), Status::Ok, "no-allocate write");
+    wait_idle(env);
+    expect_writes(env, line, 1, "no-allocate write");
+    const int carried = env.memory->awuser_of_line[line];
+    if (!env.model.owner_possible(line, carried)) {
+      fail("no-allocate write of line %012llx carries AWUSER %d, expected the requester %s", (unsigned long long)line,
+           carried, env.model.owners_of(line).c_str());
+    }
+  }
+}
+
+}  // namespace tb
