@@ -281,6 +281,10 @@ const Case kCases[] = {
     {"rsp_last_credit", test_rsp_last_credit, false},
     {"held_rsp_others", test_held_rsp_others, false},
     {"stall_set_ops", test_stall_set_ops, true},
+    {"marker_overflow_hold", test_marker_overflow_hold, false},
+    {"marker_clean_inv", test_marker_clean_inv, false},
+    {"mem_exokay", test_mem_exokay, false},
+    {"wb_owner", test_wb_owner, false},
 };
 
 }  // namespace
