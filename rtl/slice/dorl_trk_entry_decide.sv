@@ -25,13 +25,11 @@ module dorl_trk_entry_decide
   logic is_write;
   logic is_stash;
   logic is_maint;
-  logic drops_marker;
 
   assign is_read = op_is_read(q.op);
   assign is_write = op_is_write(q.op);
   assign is_stash = q.op == OpStash;
   assign is_maint = op_is_maint(q.op);
-  assign drops_marker = op_drops_marker(q.op);
 
   always_comb begin
     entry_t d;
@@ -80,7 +78,7 @@ module dorl_trk_entry_decide
           end else begin
             d.vic_pend   = (q.op != OpInv) && tp_rsp_i.line_dirty;
             d.vic_poison = tp_rsp_i.line_poison;
-            d.mrel_pend  = drops_marker;
+            d.mrel_pend  = op_drops_marker(q.op, tp_rsp_i.line_dirty);
           end
         end
 
@@ -123,7 +121,7 @@ module dorl_trk_entry_decide
             d.tpf_pend   = 1'b1;
             d.fill_state = TagInvalid;
             d.fill_err   = 1'b1;
-            d.mrel_pend  = drops_marker;
+            d.mrel_pend  = op_drops_marker(q.op, 1'b0);
           end else begin
             d.mreq_pend = 1'b1;
             d.fill_wait = 1'b1;
@@ -154,7 +152,7 @@ module dorl_trk_entry_decide
             d.drop_pend = is_stash;
             d.wr_poison = q.poison || (tp_rsp_i.lost && !q.full);
           end else begin
-            d.mrel_pend = drops_marker;
+            d.mrel_pend = op_drops_marker(q.op, 1'b0);
           end
         end
 

@@ -137,8 +137,10 @@ package dorl_trk_entry_pkg;
     return op == OpClean || op == OpCleanInv || op == OpInv;
   endfunction
 
-  function automatic logic op_drops_marker(line_op_e op);
-    return op == OpCleanInv || op == OpInv;
+  // A clean-invalidate releases a marker only with a write-back, because a clean line can carry
+  // the marker of its own failed clean.
+  function automatic logic op_drops_marker(line_op_e op, logic written);
+    return op == OpInv || (op == OpCleanInv && written);
   endfunction
 
   function automatic logic op_keeps_line(line_op_e op);
