@@ -370,10 +370,12 @@ module dorl_sop
     end
   end
 
-  // a removed line releases its marker, except in a range operation, whose start released the range
-  assign queue_release = rsp_q.victim_valid
-      && !(rsp_maint && (maint_cmd_i.op == MaintClean || maint_cmd_i.scope == ScopeRange));
+  // An invalidate releases the marker of every line it removes, except in a range, whose start
+  // released the range. A clean-invalidate or retirement releases only a line it writes back.
   assign queue_read = rsp_q.victim_dirty && !(rsp_maint && maint_cmd_i.op == MaintInv);
+  assign queue_release = (rsp_maint && maint_cmd_i.op == MaintInv)
+      ? (rsp_q.victim_valid && maint_cmd_i.scope != ScopeRange)
+      : (queue_read && !(rsp_maint && maint_cmd_i.op == MaintClean));
 
   dorl_sop_queue u_queue (
       .clk_i(clk_i),

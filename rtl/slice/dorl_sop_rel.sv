@@ -43,11 +43,10 @@ module dorl_sop_rel
   line_addr_t release_first_q;
   line_addr_t release_last_q;
 
-  // Marker releases, the whole range of a range clean-invalidate or invalidate at its start. evict
-  // compares every marker at once and finishes a release in two cycles, so releases go every
-  // other cycle.
+  // Marker releases, the whole range of a range invalidate at its start. evict compares every
+  // marker at once and finishes a release in two cycles, so releases go every other cycle.
   assign range_start = maint_start_i && (maint_cmd_i.scope == ScopeRange)
-      && (maint_cmd_i.op != MaintClean);
+      && (maint_cmd_i.op == MaintInv);
   assign release_open = release_gap_q == '0;
   assign range_release = release_open && (range_pend_q || range_start);
   assign pick_o = (release_open && !range_release) ? first_slot(want_i) : '0;
