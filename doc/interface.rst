@@ -786,7 +786,7 @@ Poison is kept per line. Poisoned data is not returned as good data, and poison 
    * - write-back or no-allocate write answered SLVERR or DECERR
      - the line enters the poison marker table, described below
    * - clean-invalidate or invalidate
-     - dirty data written back first (clean-invalidate only, with ``WUSER`` set if poisoned), then the line removed and its marker released, so later reads return what memory holds
+     - dirty data written back first (clean-invalidate only, with ``WUSER`` set if poisoned), then the line removed. An invalidate releases the line's marker, and a clean-invalidate releases it only when it writes the line back
    * - eviction of a poisoned dirty line
      - written to memory with ``WUSER`` set
 
@@ -797,10 +797,12 @@ Poison marker table
 
 Each slice keeps a table of 16 line addresses (``MarkerEntries``) whose memory writes failed. A write-back or no-allocate write answered with SLVERR or DECERR puts its line there, increments ``SregDataUeCount``, raises the UE interrupt and logs the address in ``SregUeAddrLo`` and ``SregUeAddrHi``. A no-allocate write also returns the memory status in its completion.
 
-* A read of a marked line returns poison, and nothing is installed.
+* A read of a marked line that misses returns poison, and nothing is installed. A read that hits returns the cached line with its own poison bit.
+* A clean whose write-back failed keeps its line cached, clean and marked.
 * A partial write to a marked line that misses installs the line poisoned and dirty with its bytes merged.
 * A full-line write or stash of a marked line allocates normally (or goes to memory if it cannot allocate) and releases the marker.
-* A clean-invalidate or invalidate covering the line releases the marker.
+* An invalidate line request of the line releases the marker whether it hits or misses, and a range invalidate releases every marker of its range when it starts. A set-and-way or partition invalidate releases the marker of each line it removes.
+* A clean-invalidate of any scope and a retirement step release the marker of a line that they remove and write back, and of no other line. A clean releases no marker.
 
 A release compares its line, or its range, with every marker of the slice at once. The marker is gone two cycles after the slice issues the release, whatever the number of markers held, and a read miss of that line decided in between waits for it.
 
@@ -847,7 +849,7 @@ Each slice keeps a table of eight data-array locations, each a set and way with 
 
 When an increment brings a count to ``RegRetireThreshold`` or above, and the threshold is not zero, the entry is marked retired and the slice issues a retirement step for the location at once. The retirement step is a set-level operation. It arrives at admission after the request or scrub step that found the error and runs once every request to the set admitted before it has retired. That request or step has therefore finished before the way is touched, and a read that found the error has already returned the corrected data.
 
-The step cleans the line that the way holds when the step runs (dirty data is written to memory, with ``WUSER`` set if the line is poisoned) and removes it. The owner's occupancy drops by one, the tag entry is written retired, and then ``SregRetireCount`` is incremented. A request admitted before the step can still change the way. A write leaves its data in the line, which the step then writes back. An invalidate or a replacement leaves the way invalid or holding another line, and the step then retires an invalid way without a memory write or occupancy change, or cleans and removes the other line. On a slice without other traffic ``SregRetireCount`` is incremented within 64 cycles of the response to the read that found the error, or of the end of the scrub step that found it, and a dirty line adds its memory write. An error found by the step's own read is logged with source 2. The step releases the line's poison marker as a clean-invalidate does, and a failed write of the cleaned line enters the poison marker table as for any write-back.
+The step cleans the line that the way holds when the step runs (dirty data is written to memory, with ``WUSER`` set if the line is poisoned) and removes it. The owner's occupancy drops by one, the tag entry is written retired, and then ``SregRetireCount`` is incremented. A request admitted before the step can still change the way. A write leaves its data in the line, which the step then writes back. An invalidate or a replacement leaves the way invalid or holding another line, and the step then retires an invalid way without a memory write or occupancy change, or cleans and removes the other line. On a slice without other traffic ``SregRetireCount`` is incremented within 64 cycles of the response to the read that found the error, or of the end of the scrub step that found it, and a dirty line adds its memory write. An error found by the step's own read is logged with source 2. The step releases the line's poison marker only when it writes the line back, and a failed write of the cleaned line enters the poison marker table as for any write-back.
 
 A retired way is never a candidate for allocation, so every partition whose mask includes it has one way fewer in that set, and lines in the other ways of the set are not affected. A retired entry keeps its place in the table with its final count until a set-and-way clean-invalidate or invalidate of its location returns the way to invalid, or until reset. Such an operation frees the table entry of its location, retired or not, when its step finishes. A threshold of zero turns retirement off, and a new threshold applies from the next corrected word.
 
@@ -872,7 +874,7 @@ Software cleans and invalidates lines by set and way, by address range or by par
      - 3
      - removed, and dirty data is discarded
 
-Removing a line lowers its owner's occupancy and releases its poison marker if it has one, so later reads return what memory holds.
+Removing a line lowers its owner's occupancy. An invalidate releases the poison marker of each line it removes, and a clean-invalidate releases only the marker of a line that it writes back.
 
 A line is written to memory from a read of the data array, with the rules of Data protection. For a line that a clean keeps, a corrected word is written back into the array before the step finishes, so the word is counted once and later reads of the line return it without a correction. An uncorrectable word sends the line to memory with ``WUSER`` set and leaves the kept line poisoned and dirty, so later reads return poison and the word is not counted again. A line that a clean-invalidate or a retirement removes is not written back into the array.
 
@@ -889,12 +891,12 @@ A clean line request treats the dirty line that it keeps in the same way. A corr
      - the entry named by ``RegMaintSetWay``
    * - address range
      - 1
-     - every valid line from the address in ``RegMaintAddrLo`` and ``RegMaintAddrHi`` to the one in ``RegMaintLimitLo`` and ``RegMaintLimitHi``, both lines included, and every poison marker of such a line
+     - every valid line from the address in ``RegMaintAddrLo`` and ``RegMaintAddrHi`` to the one in ``RegMaintLimitLo`` and ``RegMaintLimitHi``, both lines included, and for an invalidate every poison marker of such a line
    * - partition
      - 2
      - every valid line owned by partition ``RegMaintPart``
 
-A range or partition operation sweeps every set of every slice and tests each way against the range or the owner, so its time does not depend on the size of the range. It leaves retired and lost entries alone. A set-and-way operation also acts on an entry that is not valid. Clean-invalidate and invalidate return a retired or lost entry to invalid with correct check bits, clean leaves it, and an invalid entry is left alone. A set-and-way clean-invalidate or invalidate also frees the correctable-error table entry of its location. A poison marker whose line is not in the cache is released only by a range clean-invalidate or invalidate that covers its address.
+A range or partition operation sweeps every set of every slice and tests each way against the range or the owner, so its time does not depend on the size of the range. It leaves retired and lost entries alone. A set-and-way operation also acts on an entry that is not valid. Clean-invalidate and invalidate return a retired or lost entry to invalid with correct check bits, clean leaves it, and an invalid entry is left alone. A set-and-way clean-invalidate or invalidate also frees the correctable-error table entry of its location. A poison marker whose line is not in the cache is released by an invalidate line request of the line or by a range invalidate that covers its address, and not by a clean-invalidate, a set-and-way or a partition operation.
 
 A partition operation selects lines by their owner, whatever the partition's way mask and limit, and any partition number is accepted. Writes to that partition's ``RegWayMask`` or ``RegCapLimit``, or to ``RegPartCount``, while the operation runs change neither the lines it removes nor the time it takes. A line that the owner holds outside a mask that was shrunk before or during the operation is removed like any other. Allocations after such a write follow the new values.
 

@@ -394,7 +394,7 @@ A clean or clean-invalidate that hits a dirty line reads it into the victim buff
 
 Data ops to one set and way are performed in the order ``dorl_data`` accepts them. A tracker sends a write into a reserved way only after the victim read of that way has been accepted. A read that has no response credit is sent with ``DoRdLbuf``, which puts the line in the tracker's line buffer, so the tracker can drop its way and line ordering and answer later from the line buffer.
 
-Memory reads issue in ``dorl_mem`` only when no older victim-buffer entry for the same line waits for its write response. A read miss of a line held in the poison marker table completes at once with ``FillMarked``, which installs nothing. Merged reads then return poison, and a merged partial write installs the line poisoned and dirty. Failed write-backs leave the victim buffer and go to the marker table. While the table is in its overflow state, every later read miss of the slice completes the same way until the last marker is released. A clean whose write-back fails leaves its line cached, unpoisoned and marked, so a full-line write or stash that hits sends a marker release just as one that allocates does.
+Memory reads issue in ``dorl_mem`` only when no older victim-buffer entry for the same line waits for its write response. A read miss of a line held in the poison marker table completes at once with ``FillMarked``, which installs nothing. Merged reads then return poison, and a merged partial write installs the line poisoned and dirty. Failed write-backs leave the victim buffer and go to the marker table. While the table is in its overflow state, every later read miss of the slice completes the same way until the last marker is released. A clean whose write-back fails leaves its line cached, unpoisoned and marked, so a full-line write or stash that hits sends a marker release just as one that allocates does. A clean-invalidate line request sends a release only when it hits a dirty line, whose write-back it takes, and an invalidate sends one whether it hits or misses.
 
 Set-level operations
 ~~~~~~~~~~~~~~~~~~~~
@@ -438,7 +438,7 @@ The error events of the reads go to ``dorl_ras`` as for a demand read, so a corr
 Maintenance and retirement stream
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-Every way of a maintenance step changes its tag entry and occupancy, so the tag stream sends a ``TpSetWay`` with the command's op for each returned way, and a retirement step sends one for its way without a scan. The result returns the entry as it was (tag, owner, dirty and poison), and a dirty line that must be written takes a victim-buffer entry in the same pass. A removed line then sends its marker release, and a line to be written sends its victim read with ``data_op_t.maint`` set (clear for retirement). The read goes through the syndrome unit and the corrector and writes the victim buffer with the corrected line, or with poison for an uncorrectable word. Set-and-way clean-invalidate and invalidate of a retired or lost entry write it invalid in the ``TpSetWay``.
+Every way of a maintenance step changes its tag entry and occupancy, so the tag stream sends a ``TpSetWay`` with the command's op for each returned way, and a retirement step sends one for its way without a scan. The result returns the entry as it was (tag, owner, dirty and poison), and a dirty line that must be written takes a victim-buffer entry in the same pass. A line removed by an invalidate, or removed and written back by a clean-invalidate or a retirement, then sends its marker release, and a line to be written sends its victim read with ``data_op_t.maint`` set (clear for retirement). The read goes through the syndrome unit and the corrector and writes the victim buffer with the corrected line, or with poison for an uncorrectable word. Set-and-way clean-invalidate and invalidate of a retired or lost entry write it invalid in the ``TpSetWay``.
 
 A clean keeps its lines valid, so its read is a ``DoRdKeep``, which writes the words that the corrector fixed back into the array at x+7 and x+8, as a scrub read does. A corrected word is therefore counted once, and the next read of the line finds it clean. A removed line is read with ``DoRdVictim``, which writes nothing back. When the slot picks the read of a kept line whose poison bit was clear in the ``TpSetWay`` result, it marks the way in a watch vector of its own. A data event whose class is uncorrectable for a watched way marks the way for an update, and the tag stream sends ``TpUpdate`` with poison and dirty for it, as the scrub stream does. The kept line is then returned poisoned to every later reader, while the line that the read wrote to the victim buffer reaches memory with ``WUSER`` set. The update waits until the slot has no way left to send and no way queue entry, because the result of a slot that waits for its own request is not taken as a stream result. The step does not finish before the update has its result.
 
@@ -464,7 +464,7 @@ The ops of a stream go into the tag request register ahead of the scans and ``Tp
    * - ``read``
      - a ``DoRdVictim`` is still to be sent
 
-The queue holds ``QueueDepth`` (8) entries and is shared by all slots. Slot tag requests pass one register in ``dorl_sop`` and one in ``dorl_tagpipe_in`` and come back in acceptance order, so the next ``TpSetWay`` result of any slot always belongs to the oldest entry without ``done``. ``TpDone`` sets ``marker`` when the line was removed (not for clean, nor for a range op, whose start released the markers of the range) and ``read`` when the line was dirty and is not invalidated. ``TpReplay`` and ``TpPark`` return the way to the slot's remaining ways and leave the entry with nothing to do.
+The queue holds ``QueueDepth`` (8) entries and is shared by all slots. Slot tag requests pass one register in ``dorl_sop`` and one in ``dorl_tagpipe_in`` and come back in acceptance order, so the next ``TpSetWay`` result of any slot always belongs to the oldest entry without ``done``. ``TpDone`` sets ``read`` when the line was dirty and is not invalidated. It sets ``marker`` when an invalidate removed the line (not in a range op, whose start released the markers of the range) or when a clean-invalidate or retirement sets ``read``. ``TpReplay`` and ``TpPark`` return the way to the slot's remaining ways and leave the entry with nothing to do.
 
 The oldest entry drives both the release register and the op register. Its release is offered first and its read from the next cycle on, and the entry leaves the queue in the cycle in which its last action is taken, or at once if it has none. The release of a line is therefore always taken before its victim read, and a marker that a failed write of the line enters later is never released by its own step. Releases go at most every other cycle, because ``dorl_evict`` compares every marker at once and finishes a release in two cycles, and set-level reads of one set start every second cycle. One entry thus leaves every two cycles, which matches the rate of the chain. The queue is shared, so steps that stream at the same time share this rate, and a step waits for the entries of other slots ahead of its own.
 
@@ -604,7 +604,7 @@ The correctable-error table is held in flops with an age matrix for the replacem
 
 In ``SlotStream`` of a maintenance or retirement step the tag stream stays in ``TagIdle`` or ``TagPark``, and the slot offers a ``TpSetWay`` for its lowest remaining way whenever the way queue has a free entry and the slot is not parked.
 
-A range clean-invalidate or invalidate releases the markers of its whole range at the start pulse and sends no release per line. Marker releases are spaced by two cycles, the time ``dorl_evict`` takes to finish one. A retirement step carries ``SrcMaint`` and its victim read is sent without ``data_op_t.maint``, so a failed write of a retired line does not set ``maint_err_o``.
+A range invalidate releases the markers of its whole range at the start pulse and sends no release per line. A range clean-invalidate releases no range and sends a release for each line that it writes back. Marker releases are spaced by two cycles, the time ``dorl_evict`` takes to finish one. A retirement step carries ``SrcMaint`` and its victim read is sent without ``data_op_t.maint``, so a failed write of a retired line does not set ``maint_err_o``.
 
 A scrub step of a set with no error found holds its slot for a fixed part (open, wait for older trackers, scan, the first read start and the last read's event) plus 2 cycles per valid line when the read port is free. The bounds that verification uses are given in the interface specification (Patrol scrub). A sweep step whose scan returns no way holds its slot for about 10 cycles, so a sweep without covered lines runs at about 2.8 cycles per set with four slots. A maintenance or retirement step adds 2 cycles per covered line when the tag pipeline, the release register and the read port are free, since its ``TpSetWay`` ops, releases and reads each go every second cycle and overlap. Its fixed part is longer than that of a step without covered lines because the last result is followed by a release, a victim read and its data event, about 28 cycles in all from the open to the finish report for dirty lines. The bounds that verification uses are given in the interface specification (Maintenance operations).
 
