@@ -190,6 +190,8 @@ module dorl_tagpipe_cmp
             rsp.way = hit_way;
             rsp.line_dirty = old.dirty;
             rsp.line_poison = old.poison;
+            rsp.victim_tag = old.tag;
+            rsp.victim_part = old.owner;
             unique case (req_i.op)
               OpWrite, OpStash: begin
                 wr = !old.dirty || (old.poison != poison_new);

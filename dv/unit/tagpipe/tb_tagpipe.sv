@@ -344,6 +344,8 @@ module tb_tagpipe;
           e.way = WayW'(hit_way);
           e.line_dirty = ent.dirty;
           e.line_poison = ent.poison;
+          e.victim_tag = ent.tag;
+          e.victim_part = ent.owner;
           if (q.op == OpWrite || q.op == OpStash) begin
             model_tag[s][hit_way].poison = q.poison | (ent.poison & ~q.full & q.op != OpStash);
             model_tag[s][hit_way].dirty  = 1'b1;
@@ -573,7 +575,8 @@ module tb_tagpipe;
     tp_rsp_t x;
     g = got;
     x = exp;
-    if (!x.victim_valid) begin
+    // a hit names its own entry in the victim fields
+    if (!x.victim_valid && x.result != TpHit) begin
       g.victim_tag  = '0;
       g.victim_part = '0;
       x.victim_tag  = '0;
@@ -1470,6 +1473,24 @@ module tb_tagpipe;
     lookup(OpRead, s, tags[0], 0, got);
     expect_result(got, TpMissAlloc, "read after the clean-invalidate");
     expect_way(got, way[0], "read after the clean-invalidate");
+    release_vb(VbEntries);
+
+    // clean and clean-invalidate by another partition name the line's owner
+    lookup(OpWrite, s + 7, tags[6], 5, got);
+    expect_result(got, TpMissAlloc, "full-line write of partition 5");
+    fill(s + 7, int'(got.way), tags[6], TagValid, 1'b1, 1'b0);
+    lookup(OpClean, s + 7, tags[6], 20, got);
+    expect_result(got, TpHit, "clean by partition 20");
+    if (!got.line_dirty || got.victim_part != 5 || got.victim_tag != tags[6]) begin
+      fail($sformatf("clean by partition 20 named owner %0d", got.victim_part));
+    end
+    lookup(OpWrite, s + 7, tags[6], 5, got);
+    expect_result(got, TpHit, "second write of partition 5");
+    lookup(OpCleanInv, s + 7, tags[6], 20, got);
+    expect_result(got, TpHit, "clean-invalidate by partition 20");
+    if (!got.line_dirty || got.victim_part != 5 || got.victim_tag != tags[6]) begin
+      fail($sformatf("clean-invalidate by partition 20 named owner %0d", got.victim_part));
+    end
     release_vb(VbEntries);
     check_occ();
   endtask
