@@ -87,9 +87,11 @@ module dorl_trk_req
           txn: req_i.txn,
           stash_tgt: '0
       };
+  // A dirty hit is recorded too, because a clean or clean-invalidate writes its own line back
+  // with the owner of the entry, not with the requester's partition.
   assign adm_victim = '{tag: tp_rsp_i.victim_tag, part: tp_rsp_i.victim_part};
   assign victim_we = tp_rsp_valid_i && (32'(tp_rsp_i.trk) < NumTrk) &&
-      (tp_rsp_i.result == TpMissAlloc);
+      (tp_rsp_i.result == TpMissAlloc || (tp_rsp_i.result == TpHit && tp_rsp_i.line_dirty));
 
   // admission from the registered flags of the retry unit
   adm_t adm;
@@ -365,6 +367,7 @@ module dorl_trk_req
   logic dop_pick_poison;
   logic [PortW-1:0] dop_pick_port;
   logic dop_pick_victim;
+  logic dop_pick_writeback;
   trk_pay_t dop_pay;
   trk_victim_t dop_vic;
 
@@ -374,6 +377,7 @@ module dorl_trk_req
     dop_pick_poison = 1'b0;
     dop_pick_port = '0;
     dop_pick_victim = 1'b0;
+    dop_pick_writeback = 1'b0;
     for (int n = 0; n < NumTrk; n++) begin
       if (dop_gnt[n]) begin
         dop_pick_op = data_op_e'(dop_pick_op | ((dop_kind_i[n] == DoRdRsp && !credit_i[n]) ?
@@ -385,6 +389,8 @@ module dorl_trk_req
         // a victim address is rebuilt from its tag, a dirty maintenance hit writes its own line
         dop_pick_victim = dop_pick_victim | (dop_kind_i[n] == DoRdVictim &&
             (op_i[n] == OpRead || op_i[n] == OpWrite || op_i[n] == OpStash));
+        dop_pick_writeback = dop_pick_writeback | (dop_kind_i[n] == DoRdVictim) |
+            (dop_kind_i[n] == DoRdKeep);
       end
     end
   end
@@ -401,7 +407,7 @@ module dorl_trk_req
     dop_next.txn = dop_pay.txn;
     dop_next.addr = dop_pick_victim ? line_addr_of(slice_id_i, set_of(dop_pay.addr), dop_vic.tag) :
         dop_pay.addr;
-    dop_next.part = dop_pick_victim ? dop_vic.part : dop_pay.part;
+    dop_next.part = dop_pick_writeback ? dop_vic.part : dop_pay.part;
   end
 
   dorl_ram_1r1w #(
@@ -563,7 +569,7 @@ module dorl_trk_req
                            mreq_load_unused, nreq_load_unused, mreq_next_idx_unused,
                            mreq_pick_valid, nreq_pick_valid, tp_out_unused,
                            nreq_next_idx_unused,
-                           tp_rsp_i.line_dirty, tp_rsp_i.lost, tp_rsp_i.victim_valid,
+                           tp_rsp_i.lost, tp_rsp_i.victim_valid,
                            tp_rsp_i.victim_dirty, tp_rsp_i.victim_poison, tp_rsp_i.ways,
                            tp_rsp_i.way, tp_rsp_i.line_poison, tp_rsp_i.data_op, tp_rsp_i.credit,
                            tp_rsp_i.port};
@@ -593,5 +599,38 @@ module dorl_trk_req
   `DORL_ASSERT(nreq_pay_not_written, nreq_move && adm_valid |-> nreq_idx != adm_trk)
   `DORL_ASSERT(one_admission, $onehot0(adm_sel) && (|adm_sel) == adm_valid)
   `DORL_ASSERT(bypass_passes_issue_check, (fresh_take_q & ~issue_ok_i) == '0)
+
+`ifdef DORL_ASSERT_ON
+  // owner of the line each tracker writes back, kept apart from the victim RAM
+  logic [NumTrk-1:0] owner_seen_q;
+  logic [NumTrk-1:0][PartW-1:0] owner_q;
+  logic dop_writeback;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owner_seen_q <= '0;
+    end else begin
+      if (adm_valid) begin
+        owner_seen_q[adm_trk] <= 1'b0;
+      end
+      if (victim_we) begin
+        owner_seen_q[tp_rsp_i.trk] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (victim_we) begin
+      owner_q[tp_rsp_i.trk] <= tp_rsp_i.victim_part;
+    end
+  end
+
+  assign dop_writeback = dop_o.op == DoRdVictim || dop_o.op == DoRdKeep;
+
+  `DORL_ASSERT(writeback_owner_recorded, dop_valid_o && dop_writeback |->
+                                         owner_seen_q[dop_o.trk])
+  `DORL_ASSERT(writeback_takes_owner, dop_valid_o && dop_writeback |->
+                                      dop_o.part == owner_q[dop_o.trk])
+`endif
 
 endmodule
