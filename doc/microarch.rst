@@ -390,7 +390,7 @@ Tracker operation
 
 A tracker is allocated at admission and freed when every op it issued is finished and its last response has been handed to the response queue or, for a line response, read from the line buffer. The tag pipeline decides at T3 and, for a lookup, performs the tag write that goes with its decision in the same pass: a miss with allocation writes the victim entry pending with the new tag and owner, a write or stash hit sets dirty and updates poison, clean clears dirty, and clean-invalidate and invalidate write the entry invalid. A fill (``TpFill``) writes the reserved way valid, or invalid after a failed fill. An update (``TpUpdate``) sets poison and dirty after an uncorrectable data word. It acts only while the way still holds the valid line of the request's tag, except that an update of a maintenance step names the way alone, because the step holds its set and keeps no tags of its lines. The tracker holds the set and way busy (``busy_way_t``) from a hit or allocation until its last data op on that way is finished.
 
-A clean or clean-invalidate that hits a dirty line reads it into the victim buffer with its one data op, and an invalidate reads nothing. A clean keeps the line, so its read is a ``DoRdKeep``, which writes corrected words back into the array as a maintenance clean does, while clean-invalidate reads with ``DoRdVictim``. An uncorrectable status in the data event of a clean's read sends ``TpUpdate`` with poison and dirty, unless the lookup found the line poisoned already, and the tracker keeps the way busy until the update is done.
+A clean or clean-invalidate that hits a dirty line reads it into the victim buffer with its one data op, and an invalidate reads nothing. A clean keeps the line, so its read is a ``DoRdKeep``, which writes corrected words back into the array as a maintenance clean does, while clean-invalidate reads with ``DoRdVictim``. A hit returns the entry's tag and owner in ``victim_tag`` and ``victim_part`` with ``victim_valid`` clear, and the write-back of a clean or clean-invalidate carries that owner, not the partition of the request. An uncorrectable status in the data event of a clean's read sends ``TpUpdate`` with poison and dirty, unless the lookup found the line poisoned already, and the tracker keeps the way busy until the update is done.
 
 Data ops to one set and way are performed in the order ``dorl_data`` accepts them. A tracker sends a write into a reserved way only after the victim read of that way has been accepted. A read that has no response credit is sent with ``DoRdLbuf``, which puts the line in the tracker's line buffer, so the tracker can drop its way and line ordering and answer later from the line buffer.
 
@@ -611,7 +611,7 @@ A scrub step of a set with no error found holds its slot for a fixed part (open,
 Tracker storage
 ~~~~~~~~~~~~~~~
 
-Only state that is compared or decided every cycle is held in flops. Request fields that one output channel reads at a time are written once at admission into payload RAMs (``dorl_ram_1r1w``, one per reading channel), and the victim tag and owner are written into a victim RAM when ``TpMissAlloc`` arrives.
+Only state that is compared or decided every cycle is held in flops. Request fields that one output channel reads at a time are written once at admission into payload RAMs (``dorl_ram_1r1w``, one per reading channel), and the victim tag and owner are written into a victim RAM when ``TpMissAlloc`` or a hit of a dirty line arrives.
 
 .. list-table::
    :header-rows: 1
@@ -649,7 +649,7 @@ Only state that is compared or decided every cycle is held in flops. Request fie
 
 The tag request and data op channels read their RAMs when a tracker enters the pick register. The read address is the arbiter's choice and read enable is the load of the pick register, so the read data belongs to the tracker in the pick register and holds while it waits there. The move loads the payload into the output register together with the control fields, so ``tp_req_o`` and ``dop_o`` leave flops. The memory read and no-allocate write channels and the channels of ``dorl_trk_rsp`` read at the move instead. Their read data arrives one cycle later as the payload half of the output register and holds while read enable is low, so a stalled channel keeps a stable output. A lookup issued in its own admission cycle takes its set, tag, partition, source and transaction straight from the request into the output register.
 
-``dorl_trk_rsp`` writes its payload RAMs one cycle after the admission, from a capture register that loads the request in every cycle, at the registered admission of ``dorl_trk_retry`` (``adm_wr_valid_q``, ``adm_wr_trk_q``). A tracker cannot request any channel in its admission cycle, because every request of an idle entry is low, and it cannot request a response or event channel in the next cycle, because those wait for its tag result. Assertions check that no payload read meets the write of the same tracker and that the payload and victim fields of a tracker in the tag request or data op pick register are not written while it waits. A victim read (``DoRdVictim`` of a read, write or stash) takes its address from the slice number, its own set and the victim tag (``line_addr_of``) and its partition from the victim RAM.
+``dorl_trk_rsp`` writes its payload RAMs one cycle after the admission, from a capture register that loads the request in every cycle, at the registered admission of ``dorl_trk_retry`` (``adm_wr_valid_q``, ``adm_wr_trk_q``). A tracker cannot request any channel in its admission cycle, because every request of an idle entry is low, and it cannot request a response or event channel in the next cycle, because those wait for its tag result. Assertions check that no payload read meets the write of the same tracker and that the payload and victim fields of a tracker in the tag request or data op pick register are not written while it waits. Every write-back read (``DoRdVictim`` or ``DoRdKeep``) takes its partition from the victim RAM, and an assertion checks it against the owner of the tracker's last recorded result. A victim read of a read, write or stash takes its address from the slice number, its own set and the victim tag (``line_addr_of``), while a clean or clean-invalidate reads its own line.
 
 Tracker blocks
 ~~~~~~~~~~~~~~
