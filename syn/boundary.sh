@@ -12,11 +12,12 @@ mkdir -p build/syn
 
 status=0
 for build in $builds; do
-  out=build/syn/pnr
-  [ "$build" = ring ] || out=build/syn/pnr-$build
-  netlist=$out/dorl_top.v
-  [ -f "$netlist" ] || bash syn/synth.sh pnr dorl_top "$build" >/dev/null
-  log=$out/boundary.log
+  if ! netlist=$(bash syn/netlist.sh "$build"); then
+    echo "$build: no netlist of the present RTL" | tee -a "$report"
+    status=1
+    continue
+  fi
+  log=$(dirname "$netlist")/boundary.log
   TOP=dorl_top BLOCKS="$(echo $blocks)" MACROS="$(echo $(cat syn/ram_macros.list))" NETLIST=$netlist \
     sta -no_init -no_splash -exit syn/boundary.tcl >"$log" 2>&1 || true
   summary=$(grep '^boundary: ' "$log" || true)
