@@ -227,13 +227,18 @@ module dorl_gl_tb;
     $display("txn %h: no answer within %0d cycles", txn, AnswerCycles);
   endtask
 
-  // reset assertion alone must already make the outputs known
+  // every control output must be low from the fall of reset on, before any clock edge
   initial begin
     @(negedge rst_n);
-    repeat (2) @(negedge clk);
-    if ($isunknown(control)) begin
+    #100;
+    if (control !== '0) begin
       errors++;
-      $display("unknown control output during reset %b", control);
+      $display("control output not low at reset %b", control);
+    end
+    repeat (2) @(negedge clk);
+    if (control !== '0) begin
+      errors++;
+      $display("control output not low during reset %b", control);
     end
   end
 
