@@ -28,10 +28,17 @@ status=0
 for name in $blocks; do
   nickname=$(sed -n "s/^block\.$name := \([a-z_]*\).*/\1/p" syn/config.mk)
   log=$work/$name.log
-  signoff=$work/logs/asap7/$nickname/base/signoff.log
 
-  # a sign-off log left by an earlier run must not stand for this one
-  rm -f "$signoff"
+  # A stage target reuses every result that the flow finds up to date, and the flow does not see
+  # a changed setting of syn/config.mk. The block's folders are removed, so the run starts from
+  # synthesis and no earlier log or report can stand for it.
+  case $stage in
+    synth | floorplan | place | cts | grt | route | finish)
+      for folder in results logs objects reports; do
+        rm -rf "${work:?}/$folder/asap7/${nickname:?}"
+      done
+      ;;
+  esac
   echo "$name: $stage (log $log)"
   if ! flow "$name" "$stage" >"$log" 2>&1; then
     echo "$name: flow stopped with an error"
