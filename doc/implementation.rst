@@ -29,7 +29,7 @@ The design is synthesized with Yosys and laid out with the stock OpenROAD flow s
    * - ``make gl_check``
      - ``syn/gl_check.sh``
      - ``build/syn/gl/``
-     - RAM mapping check and the gate-level reset check of the ``make synth-pnr`` netlist in Icarus
+     - RAM mapping check and the gate-level check of the pnr-size netlists of both builds in Icarus
 
 ``syn/synth.sh SIZE MODULE`` synthesizes and times one module alone into ``build/syn/SIZE-MODULE/`` under the same port delays as a layout block. The flow is found through ``FLOW_HOME`` (default ``/opt/orfs/flow``) and uses ``NUM_CORES`` threads (default 4).
 
@@ -180,7 +180,7 @@ The budget groups of ``syn/cell_report.py --budget`` count a slice unit's submod
 Layout
 ------
 
-The pnr size is laid out unit by unit, because the whole design at that size is far past the 40,000 cells that the flow routes here. ``make pnr`` runs each block through the flow on its own. A block is one module at the pnr size, read with the defines ``DORL_PNR`` and ``DORL_MACROS`` from the file list of its build, and every unit of the pnr-size design falls in exactly one block. The refused-resend register of ``dorl_core`` (a few flops that log a refused resend as a link error) and the reset synchronizer ``dorl_rst_sync`` of ``dorl_top`` are the logic outside every block. ``make pnr`` with no arguments is the sign-off run. It takes every block through the whole flow, tabulates the sign-off values of all blocks and then runs the gate-level check. ``make pnr BLOCK=dorl_mem`` runs one block, and ``PNR_STAGE`` names the last flow stage (``synth``, ``floorplan``, ``place``, ``cts``, ``route`` or ``finish``, the default) for a partial run. Every boundary between blocks must be registered on at least one side, so that the port delays of the constraint file hold for the neighbour, and no block may exceed 60,000 cells. ``syn/pnr_report.py`` reads the cell count of the flow's own synthesis after every stage and fails a block over that limit.
+The pnr size is laid out unit by unit, because the whole design at that size is far past the 40,000 cells that the flow routes here. ``make pnr`` runs each block through the flow on its own. A block is one module at the pnr size, read with the defines ``DORL_PNR`` and ``DORL_MACROS`` from the file list of its build, and every unit of the pnr-size design falls in exactly one block. The refused-resend register of ``dorl_core`` (a few flops that log a refused resend as a link error) and the reset synchronizer ``dorl_rst_sync`` of ``dorl_top`` are the logic outside every block. ``make pnr`` with no arguments is the sign-off run. It takes every block through the whole flow, tabulates the sign-off values of all blocks and then runs the gate-level check. ``make pnr BLOCK=dorl_mem`` runs one block, and ``PNR_STAGE`` names the last flow stage (``synth``, ``floorplan``, ``place``, ``cts``, ``route`` or ``finish``, the default) for a partial run. Before a run to any of these stages, ``syn/pnr.sh`` removes the block's own folders under ``build/pnr`` (``results``, ``logs``, ``objects`` and ``reports`` of its nickname), so every run of a block starts from synthesis. The flow reuses every result that make finds up to date, and a changed setting in ``syn/config.mk`` is not among the inputs that it compares. Every boundary between blocks must be registered on at least one side, so that the port delays of the constraint file hold for the neighbour, and no block may exceed 60,000 cells. ``syn/pnr_report.py`` reads the cell count of the flow's own synthesis after every stage and fails a block over that limit.
 
 Each block is one line of ``syn/config.mk`` that gives the module, its flow nickname, its build and the macros it contains, for example ``block.dorl_stash := stash ring fakeregfile_32x46``. A block that is bound by its pins rather than its cells adds a line such as ``utilization.dorl_hash := 10``. The tracker is laid out as its five units, and each ingress as one port, laid out once for the four. ``dorl_trk``, ``dorl_ingress_ring`` and ``dorl_ingress_axi`` hold only instances and wiring.
 
@@ -272,7 +272,7 @@ The flow's slang front end is used with ``SYNTH_ARGS = -noabc`` so that the only
 
 A block is pin-bound when its ports need more of the die edge than its cells give it. ``dorl_hash`` (8,020 ports), ``dorl_trk_ent`` (6,952), ``dorl_trk_req`` (5,348), ``dorl_trk_rsp`` (4,773) and ``dorl_trk_adm`` (4,000) have 2,100 to 4,800 um2 of cells and macros each. With pins on every track of M4 and M5, ``dorl_trk_req`` did not pass global routing at 6 % utilization (commit 188b7fd), and at 40 % it was stopped after 20 minutes of the router's extra iterations. The pin placer puts each pin next to the cells it connects, so the pins fill every track of a stretch of the edge, and the router, which derates M4 and M5 by a quarter, has fewer tracks there than pins. The overflow lay within 20 um of the die edge, beside the macros and cells that placement had put in one corner of the larger die. The pin-bound blocks therefore place their pins on every second track of two layers in each direction, and their utilization gives about 1.5 pin positions per port. At 40 % the ring port (``dorl_ingress_ring_port``, 2,465 ports and about 4,800 um2) has 3.6 positions per port on every track of M4 and M5, and the axi port (2,004 ports) 4.6, so both keep the default. The ring ingress was laid out whole with 9,830 ports at 30 % before it was split.
 
-At the ``finish`` stage, ``syn/signoff.tcl`` is run on each block's final database, and ``syn/pnr_report.py`` then reads the block's reports and fails the block if any value is missing or cannot be parsed, if the block has more than 60,000 synthesized cells, if any net with two or more pins has no routed wire, if the detailed router reports a DRC violation, or if the worst setup or hold slack at WC or BC is negative. The sign-off log of a block is removed before its run, so a block whose flow stops with an error has no result in the table and fails. After the last block the table of all blocks is written to ``build/pnr/signoff.txt``, and ``make gl_check`` follows. The target fails if any block fails or the gate-level check fails.
+At the ``finish`` stage, ``syn/signoff.tcl`` is run on each block's final database, and ``syn/pnr_report.py`` then reads the block's reports and fails the block if any value is missing or cannot be parsed, if the block has more than 60,000 synthesized cells, if any net with two or more pins has no routed wire, if the detailed router reports a DRC violation, or if the worst setup or hold slack at WC or BC is negative. Because the block's folders are removed before its run, a block whose flow stops with an error has no result in the table and fails. After the last block the table of all blocks is written to ``build/pnr/signoff.txt``, and ``make gl_check`` follows. The target fails if any block fails or the gate-level check fails.
 
 .. list-table:: Sign-off values
    :header-rows: 1
@@ -292,14 +292,61 @@ At the ``finish`` stage, ``syn/signoff.tcl`` is run on each block's final databa
 
 The logs are in ``build/pnr/logs/asap7/NICKNAME/base/``, and the table of each block is written to ``build/pnr/BLOCK.report``. ``python3 syn/pnr_report.py --cell-limit 60000 build/pnr BLOCK...`` prints the table for several finished blocks.
 
-``make boundary`` reads the whole pnr-size netlist of each build (``build/syn/pnr/dorl_top.v`` and ``build/syn/pnr-axi/dorl_top.v``, synthesized first if missing) with OpenSTA, finds every instance of a layout block in it, and follows each output pin of a block through buffers and inverters in both directions. A pin whose first cell other than a buffer, inverter, tie cell, flop or macro lies on both sides has logic at both ends and is listed with the number of such bits in its bus and the neighbour block where the logic lies (``build/syn/boundary.txt``). An input pin whose first such cell lies outside every block is listed too, because that logic belongs to no layout. The check fails on any listed pin, so ``make synth-pnr``, which runs it last, fails as well. The per-block sides that the constraint file assigns are a separate matter: they only set each port's budget, and they hold for the neighbour only where this check finds nothing.
+``make boundary`` and ``make gl_check`` take the whole pnr-size netlist of each build (``build/syn/pnr/dorl_top.v`` and ``build/syn/pnr-axi/dorl_top.v``, as written by ``make synth-pnr``) through ``syn/netlist.sh``. A netlist that is missing, or older than any file under ``rtl`` or than ``syn/synth.sh`` or ``syn/ram_macros.list``, is synthesized again with ``syn/synth.sh pnr dorl_top BUILD`` before it is used. A build whose synthesis fails, or whose netlist is still older than a source after it, fails the check. The comparison uses file times, so a source restored with an earlier time than the netlist is not seen.
+
+``make boundary`` reads these netlists with OpenSTA, finds every instance of a layout block in it, and follows each output pin of a block through buffers and inverters in both directions. A pin whose first cell other than a buffer, inverter, tie cell, flop or macro lies on both sides has logic at both ends and is listed with the number of such bits in its bus and the neighbour block where the logic lies (``build/syn/boundary.txt``). An input pin whose first such cell lies outside every block is listed too, because that logic belongs to no layout. The check fails on any listed pin, so ``make synth-pnr``, which runs it last, fails as well. The per-block sides that the constraint file assigns are a separate matter: they only set each port's budget, and they hold for the neighbour only where this check finds nothing.
 
 Gate-level check
 ----------------
 
-``syn/gl_check.sh`` first compares each wrapper size used by the design, with and without ``DORL_MACROS``, over 20,000 cycles of random requests in Icarus. The two read-data traces must be identical cycle by cycle. It then simulates the whole-design netlist of ``make synth-pnr`` (``build/syn/pnr/dorl_top.v``, synthesized first if it is missing) with the ASAP7 RVT cell models and the macro models. Every flop and macro starts unknown, reset is asserted for 8 cycles with the inputs idle, and the testbench ``syn/dorl_gl_tb.sv`` checks for 1200 cycles after the release that every control output is known (``ring_req_crd_o``, ``ring_rsp_valid_o``, the AXI valid and ready outputs, ``apb_pready_o``, ``apb_pslverr_o``, ``notice_valid_o`` and the three interrupts) and that each ring port returns exactly ``RingFifoDepth`` credits after initialization. It then gives port 0 eight response credits, sends a full-line write unique of a line pattern, which allocates without memory traffic, and a read of the same line, and checks that the write is answered with an ok completion and the read with the written data, no poison and an ok status, each within 200 cycles. The run prints ``gate-level reset check`` and ``gate-level transaction check`` lines with their error counts, and both must be zero.
+``syn/gl_check.sh`` first compares each wrapper size used by the design, with and without ``DORL_MACROS``, over 20,000 cycles of random requests in Icarus. The two read-data traces must be identical cycle by cycle. It then simulates the pnr-size netlist of each build with the ASAP7 RVT cell models and the macro models, the ring build with the testbench ``syn/dorl_gl_tb.sv`` and the axi build with ``syn/dorl_gl_axi_tb.sv``.
 
-``make gl_check`` passed on the ``make synth-pnr`` netlist of commit 1e005f6: every one of the eleven wrapper sizes gave the same read data with and without the macros, no control output was unknown after reset, the write was answered after 39 cycles and the read-back with the written data after 13 cycles. ``bash syn/gl_check.sh`` passed on the ring netlist of commit 5b6fd83 (``bash syn/synth.sh pnr``) in the same way, with the write answered after 37 cycles and the read-back after 13 cycles, and so did it on the ring netlist of commit 1c3cb0c, whose RTL is the present one, with the same cycle counts.
+Both testbenches start with every flop and macro unknown and assert reset for 8 cycles with the inputs idle. Every control output must be low 100 ps after ``rst_ni`` falls, before any clock edge, and again two cycles later. For 1200 cycles after the release, which covers the 1024 cycles of initialization at the pnr size, every control output must be known. The control outputs are the valid, ready and credit outputs of the request and memory ports, ``apb_pready_o``, ``apb_pslverr_o``, ``notice_valid_o`` and the four interrupt lines. Each testbench then writes one full line of a pattern of its own at byte address 0x1234_5640 on request port 0, which allocates without memory traffic, reads the line back and compares the answers with what it wrote. Each answer must arrive within 200 cycles. The memory ports are never ready, so a write or read that goes to memory also fails.
+
+.. list-table:: Gate-level tests
+   :header-rows: 1
+
+   * - build
+     - after reset
+     - transaction on port 0
+   * - ring
+     - each port returns exactly ``RingFifoDepth`` request credits
+     - ``RingFifoDepth`` response credits are given, a write unique is sent with txn 0x21 and a read with txn 0x22, and the write must be answered with an ok completion and the read with the written data, no poison and an ok status
+   * - axi
+     - no B or R response, memory request, stash notice or interrupt is raised
+     - an INCR burst of two 32-byte beats with every strobe set is written with AWID 0x21 and read with ARID 0x22. The write must be answered OKAY with its ID, and the two read beats must carry the written data with the read's ID, ``RRESP`` OKAY, ``RUSER`` clear and ``RLAST`` on the second beat. No further B or R may follow within 20 cycles
+
+Each testbench prints a ``gate-level reset check`` and a ``gate-level transaction check`` line with its error count, which the script prefixes with the build, and the script ends with one result line per build. A build fails when its netlist cannot be made, its simulation does not compile or stops with an error, or either line is missing or counts an error. ``make gl_check`` runs both builds and passes only if both pass. ``bash syn/gl_check.sh ring`` checks one build.
+
+.. list-table:: Gate-level check results
+   :header-rows: 1
+
+   * - commit
+     - command
+     - build
+     - result
+     - write answered (cycles)
+     - read answered (cycles)
+   * - 1e005f6
+     - ``make gl_check``
+     - ring
+     - passed
+     - 39
+     - 13
+   * - 5b6fd83
+     - ``bash syn/gl_check.sh``
+     - ring
+     - passed
+     - 37
+     - 13
+   * - 1c3cb0c
+     - ``bash syn/gl_check.sh``
+     - ring
+     - passed
+     - 37
+     - 13
+
+The runs in the table checked the ring build only, and they did not check that the control outputs are low during reset. In every run each of the eleven wrapper sizes gave the same read data with and without the macros.
 
 Results
 -------
