@@ -345,8 +345,20 @@ Each testbench prints a ``gate-level reset check`` and a ``gate-level transactio
      - passed
      - 37
      - 13
+   * - 44d0dda
+     - ``make gl_check``
+     - ring
+     - passed
+     - 37
+     - 13
+   * - 44d0dda
+     - ``make gl_check``
+     - axi
+     - passed
+     - 40
+     - 15, both beats
 
-The runs in the table checked the ring build only, and they did not check that the control outputs are low during reset. In every run each of the eleven wrapper sizes gave the same read data with and without the macros.
+The runs before commit 44d0dda checked the ring build only, and they did not check that the control outputs are low during reset. The netlists of commit 44d0dda were synthesized on commit 8a966f4 (``bash syn/synth.sh pnr`` and ``bash syn/synth.sh pnr dorl_top axi``), whose RTL and synthesis script are unchanged on commit 44d0dda. In every run each of the eleven wrapper sizes gave the same read data with and without the macros.
 
 Results
 -------
@@ -425,6 +437,8 @@ At the full size the two whole-design runs of ``make synth`` were made on commit
 The boundary check of the ring netlist of commit 5b6fd83 (``syn/boundary.sh ring``) finds none of the 585 port buses between the 21 block instances with logic at both ends, as on commit a5c97d8. The ring netlist of commit 1e005f6 had 4 such buses, against 51 on commit 3fdb8c6 and 97 on commit d890674, all four in the admission of a new request (design review row 40), as listed below.
 
 The whole axi design at the pnr size (``bash syn/synth.sh pnr dorl_top axi``) on commit a5c97d8 had 375,909 cells and 230 macros, no failing endpoint and a worst slack of 136.0 ps, from ``u_ctrlq/ctrl_count_q`` of the retry block into ``next_idx_q[0]``, with 149.0 ps at the next endpoint. On commit 5b6fd83 it has the figures given above, and ``syn/boundary.sh axi`` on its netlist finds none of its 681 port buses with logic at both ends, as on commit a5c97d8. ``make synth-pnr`` as one target, with its budget report, was not run on commit a5c97d8 or 5b6fd83, and its first run on commit 2af8bbb was stopped after the ring build.
+
+On the netlists of commit 8a966f4, ``bash syn/boundary.sh ring`` (commit 9c739c4) finds none of the 585 port buses of the ring build with logic at both ends, and ``bash syn/boundary.sh axi`` (commit 44d0dda) none of the 681 of the axi build. The boundary script is the same on both commits.
 
 .. list-table:: Ports with logic at both ends (``make boundary``, ring build, commit 1e005f6)
    :header-rows: 1
