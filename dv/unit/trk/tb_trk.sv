@@ -1167,7 +1167,7 @@ module tb_trk;
         end else begin
           e_vic[n] = (r.op != OpInv) && rsp.line_dirty;
           t_vaddr[n] = r.addr;
-          e_mrel[n] = (r.op != OpClean);
+          e_mrel[n] = (r.op == OpInv) || (r.op == OpCleanInv && rsp.line_dirty);
           e_rsp[n] = RouteCtl;
           e_kind[n] = RspComp;
           r.wr_outcome = (r.op == OpInv) ? WrInv : WrNone;
@@ -1234,7 +1234,7 @@ module tb_trk;
       TpDone: begin
         e_rsp[n] = RouteCtl;
         e_kind[n] = RspComp;
-        e_mrel[n] = (r.op != OpClean);
+        e_mrel[n] = (r.op == OpInv);
         r.wr_outcome = (r.op == OpInv) ? WrInv : WrNone;
       end
       default: ;
