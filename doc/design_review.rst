@@ -1,7 +1,7 @@
 Dorab-LLC design review
 =======================
 
-The architecture was reviewed before design work by working concrete cases through it step by step: requests that meet on the same state, full queues, errors and resets in mid-operation, and a recount of its budgets. Each row below is a fault shown with a failing case, together with the fix that the design now carries and the test or run that covers it. Rows 14 to 19 came from a second pass over the revised plan. Tests are the named cases of ``dv/tests/tests.txt``, run by ``make test``, and the models run by ``make model``. Row 20 was found by the slice pipeline model. Rows 21 to 25 came from the review of the area, timing and layout revision, rows 26 to 30 from the review of the revised tracker and datapath structure written before it was built, rows 31 and 32 from the review of the pipelined set step, rows 35 to 37 from the review of the registered-boundary revision before it was built, rows 38 to 41 from a review of the boundaries as built, row 42 from the tracker proofs, rows 43 to 46 from the review of the pipelined maintenance step written before it was built, rows 47 to 49 from the review of the admission and ring ingress revision, rows 50 to 53 from the review of the admission manual text written before it was built, and rows 54 to 58 from the review of the grant generation written before it was built. Row 59 was found by a top-level case that times a maintenance step alone.
+The architecture was reviewed before design work by working concrete cases through it step by step: requests that meet on the same state, full queues, errors and resets in mid-operation, and a recount of its budgets. Each row below is a fault shown with a failing case, together with the fix that the design now carries and the test or run that covers it. Rows 14 to 19 came from a second pass over the revised plan. Tests are the named cases of ``dv/tests/tests.txt``, run by ``make test``, and the models run by ``make model``. Row 20 was found by the slice pipeline model. Rows 21 to 25 came from the review of the area, timing and layout revision, rows 26 to 30 from the review of the revised tracker and datapath structure written before it was built, rows 31 and 32 from the review of the pipelined set step, rows 35 to 37 from the review of the registered-boundary revision before it was built, rows 38 to 41 from a review of the boundaries as built, row 42 from the tracker proofs, rows 43 to 46 from the review of the pipelined maintenance step written before it was built, rows 47 to 49 from the review of the admission and ring ingress revision, rows 50 to 53 from the review of the admission manual text written before it was built, and rows 54 to 58 from the review of the grant generation written before it was built. Row 59 was found by a top-level case that times a maintenance step alone. Rows 60 to 65 were found at the ports of both builds at the full size and in the gate-level check.
 
 .. list-table::
    :header-rows: 1
@@ -90,7 +90,7 @@ The architecture was reviewed before design work by working concrete cases throu
    * - 16
      - Thirty-two write-backs fail in a row. Each keeps its victim-buffer entry as a marker, the victim buffer fills, and the slice can evict nothing more.
      - hang
-     - Failed line addresses move to a 16-entry poison marker table and free their victim-buffer entries. When the table overflows, every fill of the slice returns poison until all markers are released.
+     - Failed line addresses move to a 16-entry poison marker table and free their victim-buffer entries. When the table overflows, every fill of the slice returns poison until software ends the overflow state.
      - Top-level test marker_overflow (both builds)
    * - 17
      - A tag RAM bit is stuck. Each lookup of the set finds the error, repairs the entry and replays, and the repair never holds, so the lookup replays forever.
@@ -307,3 +307,33 @@ The architecture was reviewed before design work by working concrete cases throu
      - missed target (set hold)
      - The stream ops of a slot go into the tag request register ahead of the scans and updates of other slots, so scans wait for the streams of the slice. The same read waits 57 cycles beyond its unloaded latency.
      - Top-level case maint_step_alone (both builds), maint_step_hold for the sweep time that the priority adds (129 of 160 cycles), assertion ``stream_ahead`` of ``dorl_sop`` in every test
+   * - 60
+     - Seventeen lines of one slice are written, and each clean-invalidate write-back is answered SLVERR. Sixteen enter the marker table and the seventeenth finds it full. Full-line writes to the sixteen release every marker, which ended the overflow state, and a read of the seventeenth line returns the stale data of memory with poison clear.
+     - data corruption
+     - Releases no longer end the overflow state. It holds until reset or until software writes 1 to bit 8 of ``SregMarkerCount``.
+     - Top-level cases marker_overflow_hold and marker_overflow (both builds), assertions ``overflow_falls_on_clear`` and ``overflow_set_on_failure`` of ``dorl_evict_mark`` in every test
+   * - 61
+     - A full-line write makes line L dirty, and the write-back of a clean of L is answered SLVERR, so L stays cached and clean and enters the marker table. A clean-invalidate of L by line request, range, partition or set and way writes nothing, removes L and released its marker, and a read of L returns the stale data of memory with poison clear.
+     - data corruption
+     - A clean-invalidate or retirement releases the marker of a line only when it writes that line back. An invalidate releases it, and a range clean-invalidate no longer releases the markers of its range.
+     - Top-level cases marker_clean_inv and range_marker (both builds), tracker unit testbench
+   * - 62
+     - A ring port stops returning response credits with 16 unanswered requests to set S. A scrub step or set-and-way operation on S took every live tracker of S as older and waited for them to be freed, so it and every later request of the other ports to S waited as long as the port stayed stopped.
+     - hang
+     - A set-level step is ordered only after the trackers of its set that still hold their line, and drops each one as it lets go. A tracker lets go only once every tag and data access of its request has been made.
+     - Top-level case stall_set_ops (both builds), assertions ``sop_older_keeps_holders`` and ``let_go_is_decided`` of ``dorl_trk_adm`` in every test, tracker unit testbench
+   * - 63
+     - A fill is answered EXOKAY on one or both beats, or a write-back is answered EXOKAY on B. Only SLVERR and DECERR were taken as failures, so a read returned the line as good data, a partial write miss merged into it, and the failed write-back left no marker.
+     - data corruption
+     - Any read or write response other than OKAY fails the fill or the write, and EXOKAY gives the status of SLVERR.
+     - Top-level case mem_exokay (both builds)
+   * - 64
+     - Partition 5 writes line L, which allocates dirty, and partition 20 cleans or clean-invalidates it. The write-back carried ``mem_awuser_o`` 20, because a hit returned no owner and the data op took the requester's partition.
+     - wrong output
+     - A lookup hit returns the entry's tag and owner, the tracker records them for a dirty hit, and every write-back data op takes its partition from that record.
+     - Top-level case wb_owner and the owner check of every memory write in the memory model (both builds), tag pipeline unit case maint, assertion ``writeback_takes_owner`` of ``dorl_trk_req`` in every test
+   * - 65
+     - The gate-level check used whatever pnr netlist was on disk and the ring build only, so a netlist of older RTL was checked and reported as passed, and the axi netlist was never checked.
+     - missed check
+     - The gate-level and boundary checks synthesize the netlist of each build again when it is missing or older than any file under ``rtl/`` or the synthesis script, and the gate-level check runs a reset check and one transaction on each build.
+     - ``make gl_check`` on both builds

@@ -534,7 +534,7 @@ The scan and the ``TpUpdate`` ops of a step have one request in flight. ``TpRepl
    * - maintenance writes
      - ``dorl_evict`` to ``dorl_sop``
      - ``maint_wr_busy``, ``maint_wr_err``
-     - level while a victim-buffer entry with ``maint`` set waits for its B response, and an event for each such entry answered SLVERR or DECERR
+     - level while a victim-buffer entry with ``maint`` set waits for its B response, and an event for each such entry answered with a response other than OKAY
    * - marker release by range
      - ``dorl_sop`` to ``dorl_evict``
      - ``mrange_valid``, ``mrange_first``, ``mrange_last``
@@ -1056,7 +1056,7 @@ Fill status
      - nothing installed, way written invalid, poisoned data with status OK
      - line installed poisoned and dirty with the bytes merged, completion OK
 
-``FillErr`` covers both error responses, and ``fill_evt_t.dec_err`` is set when either beat of the fill was answered DECERR. A partial write then completes with ``StsDecErr``, and otherwise with ``StsSlvErr``. ``FillMarked`` is the status of a fill of a line held in the poison marker table, and of every fill while the table is in its overflow state. A way freed after ``FillErr`` or a read with ``FillMarked`` is written invalid by ``TpFill`` with state ``TagInvalid``, which the tag pipeline counts as a failed fill in the occupancy counters. A full-line write never fetches, so it never sees a fill status.
+``FillErr`` covers every response other than OKAY, and ``fill_evt_t.dec_err`` is set when either beat of the fill was answered DECERR. A partial write then completes with ``StsDecErr``, and otherwise with ``StsSlvErr``. ``FillMarked`` is the status of a fill of a line held in the poison marker table, and of every fill while the table is in its overflow state. A way freed after ``FillErr`` or a read with ``FillMarked`` is written invalid by ``TpFill`` with state ``TagInvalid``, which the tag pipeline counts as a failed fill in the occupancy counters. A full-line write never fetches, so it never sees a fill status.
 
 Slice ports
 -----------
