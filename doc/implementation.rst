@@ -829,9 +829,9 @@ The tasks run in parallel, one per core (``FORMAL_JOBS`` overrides the count), a
      - bounded at depth 32
      - 234 s
    * - ``trk_sop_older``
-     - ``sop_older_o`` of a step is low only when every tracker that was live in its set at the open event, the one admitted in that cycle included, has been answered.
+     - Once a step has started, no tracker whose last request was to its set has a tag, data or memory access in flight, is undecided or is taken on a channel, until that tracker is admitted again.
      - bounded at depth 28
-     - 475 s
+     - 658 s
    * - ``trk_order_set_retry``
      - The property of ``trk_order_set`` with retries, grants and resends.
      - bounded at depth 28
@@ -881,7 +881,7 @@ The tasks run in parallel, one per core (``FORMAL_JOBS`` overrides the count), a
      - every cover reached within depth 36 (cycles 17, 21 and 34)
      - 35 s
 
-``trk_count`` was proved again on commit da43e2f, whose harness states the delayed key count and the key copies of the reservation table of the present RTL, in 308 s on an otherwise idle machine. The CI run of commit c84ffb6 gave the same results as below for every other task. Every result is from commit 13faaea, which carries the grant generation, with ``dv/formal/run.sh`` running one or two tasks at a time on eight cores shared with other jobs. The tracker tasks ran at a load average between 13 and 20, which makes every task several times slower than in an unloaded run, and the ring credit and tag pipeline tasks at about 9. At that load ``trk_order_set_retry`` and ``trk_alloc_once`` came close to the task limit of 1,200 s, where commit a5c97d8 had taken 209 s and 151 s at a load average between 8 and 17, so a busier run can stop them. Reading and preparing the design takes one to two minutes of each time. The last cover of ``trk_cover_events`` to be reached on commit 13faaea is the grant, in cycle 17.
+``trk_count`` was proved again on commit da43e2f, whose harness states the delayed key count and the key copies of the reservation table of the present RTL, in 308 s on an otherwise idle machine. The CI run of commit c84ffb6 gave the same results as below for every other task. Every result is from commit 13faaea, which carries the grant generation, with ``dv/formal/run.sh`` running one or two tasks at a time on eight cores shared with other jobs. The tracker tasks ran at a load average between 13 and 20, which makes every task several times slower than in an unloaded run, and the ring credit and tag pipeline tasks at about 9. At that load ``trk_order_set_retry`` and ``trk_alloc_once`` came close to the task limit of 1,200 s, where commit a5c97d8 had taken 209 s and 151 s at a load average between 8 and 17, so a busier run can stop them. Reading and preparing the design takes one to two minutes of each time. The last cover of ``trk_cover_events`` to be reached on commit 13faaea is the grant, in cycle 17. The row of ``trk_sop_older`` is from commit b2f3a9b, where a step is ordered only after the trackers of its set that still hold their line, and on that commit ``trk_order_set`` reached depth 32 in 330 s at a load average near 20, while ``trk_order_set_retry`` was stopped at the task limit near depth 23 without a counterexample.
 
 Harness environments
 ~~~~~~~~~~~~~~~~~~~~
