@@ -795,7 +795,7 @@ Formal proofs
 
 ``make formal`` runs the SymbiYosys tasks of ``dv/formal`` on the small configuration selected by ``DORL_FORMAL`` in ``dorl_pkg``, which has 2 slices, 4 sets, 2 ways, 4 trackers, 2 ports and 2 sources per port. The tracker tasks other than ``trk_count``, ``trk_rsv_once``, ``trk_answer_bound`` and ``trk_grant_bound`` also define ``DORL_FORMAL_SMALL``, which cuts the trackers to 2. That is the smallest number at which a full retry round takes place, since one port's request must hold a tracker while another request is retried. The sources stay at 2 per port because the tracker indexes a source by its port and source numbers side by side, and one source per port would leave the source field without bits. The harness sends from one source per port. Each harness instantiates one unit, drives its inputs from a model of the units around it and states one property per task as immediate assertions. The design's own assertions are not compiled (``DORL_ASSERT_ON`` is left undefined), because Yosys reads only immediate assertions.
 
-The tasks run in parallel, one per core (``FORMAL_JOBS`` overrides the count), and each is stopped after 1,200 s. ``dv/formal/run.sh`` prints one line per task with its result and run time: proved (k-induction), bounded at depth N (no failure in the first N cycles after reset), every cover reached within depth N, or FAILED with the solver status. The run fails on any failure, undecided result, error or time-out. A task listed in ``dv/formal/known_failures.txt`` with its reason prints KNOWN and does not fail the run, and a listed task that passes fails it, so the list stays current. The list is empty on commit 13faaea.
+The tasks run in parallel, one per core (``FORMAL_JOBS`` overrides the count), and each is stopped after 1,200 s. ``dv/formal/run.sh`` prints one line per task with its result and run time: proved (k-induction), bounded at depth N (no failure in the first N cycles after reset), every cover reached within depth N, or FAILED with the solver status. The run fails on any failure, undecided result, error or time-out. A task listed in ``dv/formal/known_failures.txt`` with its reason prints KNOWN and does not fail the run, and a listed task that passes fails it, so the list stays current. The list is empty on commit 13faaea. The bounded tracker tasks run ABC's ``bmc3`` with the CaDiCaL solver (``abc bmc3 -c``). With its default solver ``trk_order_set_retry`` was stopped at the task limit near depth 25 in a CI run of commit 998e671, and with CaDiCaL it reached its depth of 28 in 340 s on the same commit on the same loaded machine.
 
 .. list-table:: Properties
    :header-rows: 1

@@ -35,7 +35,7 @@ timeout 1200
 
 [engines]
 covers: smtbmc yices
-proofs: abc bmc3
+proofs: abc bmc3 -c
 invariants: smtbmc yices
 
 [script]
