@@ -357,8 +357,20 @@ Each testbench prints a ``gate-level reset check`` and a ``gate-level transactio
      - passed
      - 40
      - 15, both beats
+   * - b375dba
+     - ``make gl_check``
+     - ring
+     - passed
+     - 37
+     - 13
+   * - b375dba
+     - ``make gl_check``
+     - axi
+     - passed
+     - 40
+     - 15, both beats
 
-The runs before commit 44d0dda checked the ring build only, and they did not check that the control outputs are low during reset. The netlists of commit 44d0dda were synthesized on commit 8a966f4 (``bash syn/synth.sh pnr`` and ``bash syn/synth.sh pnr dorl_top axi``), whose RTL and synthesis script are unchanged on commit 44d0dda. In every run each of the eleven wrapper sizes gave the same read data with and without the macros.
+The runs before commit 44d0dda checked the ring build only, and they did not check that the control outputs are low during reset. The netlists of commit 44d0dda were synthesized on commit 8a966f4 (``bash syn/synth.sh pnr`` and ``bash syn/synth.sh pnr dorl_top axi``), whose RTL and synthesis script are unchanged on commit 44d0dda. In every run each of the eleven wrapper sizes gave the same read data with and without the macros. The netlists of commit b375dba were written by ``make synth-pnr`` on that commit, whose RTL is the present one.
 
 Results
 -------
@@ -541,7 +553,7 @@ On commit fc0d8b5 ``dorl_stash`` failed hold at BC by 3.8 ps, because its notice
 
 ``dorl_ingress_ring`` on commit be82518, with registers on both sides of its FIFO macros, passed clock tree synthesis and was stopped in global routing to leave the machine to other runs. Its clock tree has an insertion delay of about 520 ps on the pin-bound die, hold repair still found 3,182 endpoints short, nearly all write data pins of the request FIFO macros (worst -128.8 ps before repair), and inserted 10,010 hold buffers, and the worst setup slack after clock tree synthesis was -22.6 ps. Its RTL changed after that commit (the initialization flag is registered at its input). On commit fbad85c the block stopped in clock tree synthesis. Hold repair found 2,199 endpoints short (worst -152.5 ps, again the write data of the request FIFO macros), inserted 7,632 hold buffers, and detailed placement could not place them at 30 % utilization. Setup repair left -63.3 ps on 1,181 endpoints into the same macros. After these two attempts the ring ingress was split into four copies of one port block, ``dorl_ingress_ring_port``, with its request FIFO in flops (the microarchitecture manual, Ring ingress), so no path ends at a macro write pin and the die is sized by the pins of one port. ``bash syn/synth.sh pnr dorl_ingress_ring_port`` on commit c07c54c gives 32,187 cells (5,014 um2) and 3,837 ports, with 482.9 ps of worst slack inside the block and 167.2 ps at its output ports. At the full size the slack is 563.6 ps inside and 167.2 ps at the outputs. ``make pnr BLOCK=dorl_ingress_ring_port PNR_STAGE=finish`` on commit e6f291b passed clock tree synthesis with no hold violation and so no hold buffer (332 clock buffers, 104.1 ps of setup and 16.7 ps of hold slack) and global routing (58.3 ps of setup and 23.9 ps of hold slack). Its detailed routing was restarted once after the run had been stopped and had not finished when these results were taken, so the block has no row in the table. ``dorl_evict`` on commit 9f89746, whose RTL of the block is the present one, routed every net with no DRC violation and 73.2 ps of setup slack at WC (188.1 ps at BC), but its worst hold slack at BC was -0.2 ps, with 10.6 ps at WC. The flow repairs hold at WC only, so commit d328760 asks the repair for 20 ps of hold slack there (Flow settings). With that setting the block passes on commit d328760 (20,726 synthesized cells, 22.4 ps of hold slack at BC, 70.0 ps of setup slack at WC). The detailed routing of ``dorl_ingress_ring_port`` was restarted from the global routing of commit e6f291b and was stopped by the kernel for want of memory after 55 minutes, in its second iteration, with 5,121 violations left after the first, while the run of ``dorl_evict`` and eight other jobs shared the 23 GB of the machine. The block therefore still has no result. ``dorl_cfg``, whose initialization flag register changed after its run on commit fbad85c, and ``dorl_sop``, whose stream priority is new, pass on commit 37e5078 with 10,257 and 11,344 synthesized cells, both run with the hold margin above. ``dorl_rspq`` on commit 9f89746 reached detailed routing and was stopped there to free memory for other runs. The other blocks were not run on the present RTL, except ``dorl_cfg``.
 
-On the RTL of commit 1c3cb0c, ``dorl_ingress_ring_port``, ``dorl_ingress_axi_port``, ``dorl_trk_adm``, ``dorl_trk_retry`` and ``dorl_trk_rsp`` pass (table below, the pin-bound blocks with the settings of Flow settings). Seven blocks did not finish. ``dorl_trk_req`` stopped in global routing with overflow at the die edge at 6 % utilization, and its rerun with the pin-bound settings reused the placement of that run, because the flow does not see a changed setting, so it was not a run of those settings. ``dorl_rspq`` (40 %) and ``dorl_data`` stopped in global routing with overflow. ``dorl_lbuf`` stopped in clock tree synthesis when hold repair reached the flow's buffer limit, with 2,207 endpoints short of hold, the worst -133.3 ps at the write data pins of its register file macros, which are written from a capture register. ``dorl_tagpipe`` (14 GB) and ``dorl_hash`` (20 GB) were stopped by the kernel for want of memory in detailed routing while another layout shared the machine, and ``dorl_trk_ent`` stopped with an error whose cause was not read.
+On the RTL of commit 1c3cb0c, ``dorl_ingress_ring_port``, ``dorl_ingress_axi_port``, ``dorl_trk_adm``, ``dorl_trk_retry`` and ``dorl_trk_rsp`` pass (table below, the pin-bound blocks with the settings of Flow settings). Seven blocks did not finish. ``dorl_trk_req`` stopped in global routing with overflow at the die edge at 6 % utilization, and its rerun with the pin-bound settings reused the placement of that run, because the flow does not see a changed setting, so it was not a run of those settings. ``dorl_rspq`` (40 %) and ``dorl_data`` stopped in global routing with overflow. ``dorl_lbuf`` stopped in clock tree synthesis when hold repair reached the flow's buffer limit, with 2,207 endpoints short of hold, the worst -133.3 ps at the write data pins of its register file macros, which are written from a capture register. ``dorl_tagpipe`` (14 GB) and ``dorl_hash`` (20 GB) were stopped by the kernel for want of memory in detailed routing while another layout shared the machine, and ``dorl_trk_ent`` stopped with an error whose cause was not read. On commit 8063006, whose RTL is the present one, ``dorl_mem`` and ``dorl_ras`` pass. The RTL of ``dorl_trk_adm``, ``dorl_evict``, ``dorl_sop``, ``dorl_trk_ent``, ``dorl_trk_req`` and ``dorl_tagpipe`` changed after their rows or runs above and has no layout result. ``dorl_trk_adm`` on commit 2e3d924 (in detailed routing) and ``dorl_evict`` on commit 8063006 (in its first stages), both with the present RTL of the block, had no result when these figures were taken, and ``dorl_trk_ent`` on commit 8a966f4, before the marker release change, passed clock tree synthesis and global routing and was stopped in detailed routing.
 
 .. list-table:: Layout results (``make pnr BLOCK=NAME PNR_STAGE=finish``)
    :header-rows: 1
@@ -613,15 +625,15 @@ On the RTL of commit 1c3cb0c, ``dorl_ingress_ring_port``, ``dorl_ingress_axi_por
      - 23.8 %
      - pass
    * - ``dorl_mem``
-     - be82518
-     - 4,282 of 4,282
+     - 8063006
+     - 4,522 of 4,522
      - 0
-     - 62.9
+     - 61.7
      - 0.0
-     - 12.9
-     - 4,325
-     - 584
-     - 46.5 %
+     - 19.4
+     - 4,562
+     - 603
+     - 48.0 %
      - pass
    * - ``dorl_notice_arb``
      - bba67d4
@@ -635,15 +647,15 @@ On the RTL of commit 1c3cb0c, ``dorl_ingress_ring_port``, ``dorl_ingress_axi_por
      - 44.6 %
      - pass
    * - ``dorl_ras``
-     - 1e005f6
-     - 7,883 of 7,883
+     - 8063006
+     - 8,198 of 8,198
      - 0
-     - 112.1
+     - 128.7
      - 0.0
-     - 12.0
-     - 8,039
-     - 1,063
-     - 44.4 %
+     - 17.7
+     - 8,352
+     - 1,087
+     - 45.3 %
      - pass
    * - ``dorl_stash``
      - 1e005f6

@@ -52,8 +52,8 @@ The tools are Verilator 5.052, Yosys 0.69 with `read_slang`, slang, SymbiYosys w
 | `make synth-pnr` | the same for the pnr size of both builds and the axi ingress alone, with the cells per budget group and `make boundary` (outside CI) |
 | `make pnr` | the sign-off run: every block of `syn/config.mk` through the whole OpenROAD flow from one config and `syn/dorl.sdc`, a table of the sign-off values that fails on any block with an unrouted net, a router DRC violation, negative setup slack at WC or hold slack at BC, or more than 60,000 cells, then `make gl_check` (outside CI) |
 | `make pnr BLOCK=NAME PNR_STAGE=STAGE` | a partial run of one block, or of every block up to one flow stage (`synth`, `floorplan`, `place`, `cts`, `route` or `finish`) |
-| `make gl_check` | the RAM mapping check and the gate-level check of the `make synth-pnr` netlist in Icarus: every control output known after reset from unknown state, then a write and a read-back on a ring port (outside CI) |
-| `make boundary` | every block port with logic at both ends in the pnr-size netlists of both builds, failing on any (run by `make synth-pnr`, outside CI) |
+| `make gl_check` | the RAM mapping check and the gate-level check in Icarus of the pnr-size netlist of each build, synthesized again first when it is missing or older than any file under `rtl/` or the synthesis script: every control output known after reset from unknown state, then a write and a read-back on a ring port (ring) and on an AXI subordinate port (axi) (outside CI) |
+| `make boundary` | every block port with logic at both ends in the pnr-size netlists of both builds, synthesized again first when missing or older than the RTL, failing on any (run by `make synth-pnr`, outside CI) |
 
 The testbench binary runs a case directly, for example:
 
@@ -118,7 +118,9 @@ Synthesis of each unit alone (`bash syn/synth.sh SIZE MODULE`, Yosys with OpenST
 
 The output ports of a unit are on the flop side of their boundary, which the constraint file gives 300 ps. A port driven from the library's reset flop through its output buffer has about 150 to 170 ps there, and a port driven straight from the read data of a register file macro, whose clock-to-output is 218 ps, about 80 ps. Those unit figures are set by the port budget, not by a path, and the whole-design run below times every such path with its neighbour.
 
-The whole ring design at the pnr size (`bash syn/synth.sh pnr`, the first run of `make synth-pnr`, on commit 1c3cb0c, whose RTL is the present one) has 402,286 cells and 174 macros, the trackers 122,265 of them. No endpoint fails, and every endpoint keeps the 150 ps margin. The worst slack is 167.2 ps, at the `ring_req_crd_o` outputs, which each ring port drives from a flop. The slice has 184.6 ps (the scrub pass count of `dorl_ras`), the trackers 292.6 ps (a mask register of the control response arbiter in `dorl_trk_rsp`), the port counters of `dorl_trk_count` 374.9 ps and the next free register of `dorl_trk_retry` 575.2 ps. On commit a5c97d8 the same run had 135.7 ps from the reservation table's expiry row register into a port count flag, and on commit 5b6fd83, before the grant generation, 167.2 ps. `syn/boundary.sh ring` on the netlist of commit 1c3cb0c finds none of its 585 port buses with logic at both ends (`doc/implementation.rst`, Results). On commit 2af8bbb, before the next free tracker was searched per group of eight, the same run failed by 165.3 ps on 35 endpoints of that search, which ABC had mapped into a chain of about twelve OR gates while the tracker alone met with 172 ps.
+`make synth-pnr` passed as a whole target on commit b375dba, whose RTL is the present one. The ring design at the pnr size has 403,338 cells and 174 macros and the axi design 384,111 cells and 230 macros, with no endpoint below the 150 ps margin (167.2 ps at `ring_req_crd_o`, 156.8 ps at `sub_rvalid_o`, and 156.8 ps for the axi ingress alone), and `syn/boundary.sh` finds none of the 587 ring and 683 axi port buses with logic at both ends. On the same RTL the runs of `make synth` gave the slice alone at the full size (288,439 cells, 281 macros) 150.9 ps, from its `req_i` into the generation and source registers of the reservation table, the whole ring design (2,531,713 cells, 2,248 macros) 167.2 ps at `ring_req_crd_o`, the whole axi design (2,507,690 cells, 2,304 macros) 153.1 ps at `sub_rvalid_o`, and the ring and axi port blocks alone 167.2 and 157.3 ps. `dorl_hash` alone, the last run of `make synth`, had not finished its timing when this was written. The paragraphs below give the earlier runs.
+
+The whole ring design at the pnr size (`bash syn/synth.sh pnr`, the first run of `make synth-pnr`, on commit 1c3cb0c) has 402,286 cells and 174 macros, the trackers 122,265 of them. No endpoint fails, and every endpoint keeps the 150 ps margin. The worst slack is 167.2 ps, at the `ring_req_crd_o` outputs, which each ring port drives from a flop. The slice has 184.6 ps (the scrub pass count of `dorl_ras`), the trackers 292.6 ps (a mask register of the control response arbiter in `dorl_trk_rsp`), the port counters of `dorl_trk_count` 374.9 ps and the next free register of `dorl_trk_retry` 575.2 ps. On commit a5c97d8 the same run had 135.7 ps from the reservation table's expiry row register into a port count flag, and on commit 5b6fd83, before the grant generation, 167.2 ps. `syn/boundary.sh ring` on the netlist of commit 1c3cb0c finds none of its 585 port buses with logic at both ends (`doc/implementation.rst`, Results). On commit 2af8bbb, before the next free tracker was searched per group of eight, the same run failed by 165.3 ps on 35 endpoints of that search, which ABC had mapped into a chain of about twelve OR gates while the tracker alone met with 172 ps.
 
 The whole axi design at the pnr size (`bash syn/synth.sh pnr dorl_top axi`, commit 1c3cb0c) has 383,349 cells and 230 macros, the trackers 123,362 of them. No endpoint fails, and every endpoint keeps the 150 ps margin. The worst slack is 156.8 ps, at the `sub_rvalid_o` outputs, driven from the R register of each port. The slice has 184.6 ps, the trackers 292.6 ps, the port counters 370.3 ps and the ingress 374.6 ps. On commit a5c97d8 the same run had 136.0 ps, from a control queue count of `dorl_trk_retry` into its next free register. The offer path of each axi port, from the read splitter's burst register into the offer register, had 120.0 ps on commit 9f89746 because each module is mapped on its own and the path crossed three of them, and has 630.6 ps since commit 3fe47db. `syn/boundary.sh axi` on the netlist of commit 1c3cb0c finds none of its 681 port buses with logic at both ends (`doc/implementation.rst`, Results).
 
@@ -126,7 +128,7 @@ The whole designs at the full size were timed again on commit ebd046b, whose RTL
 
 `make synth` was run on commit 2af8bbb and stopped after the ring port and the axi port had been timed alone, before `dorl_hash`. The whole ring design at the full size (2,457,073 cells and 2,248 macros) and the whole axi design (2,433,050 cells and 2,304 macros), each with the slice timing model, have no failing endpoint, with worst slacks of 167.2 ps (ring, at the `ring_req_crd_o` outputs) and 153.1 ps (axi, at the `sub_rvalid_o` outputs), and 182.7 ps at the slices' `req_i`. The slice alone has no failing endpoint but only 39.8 ps, from its `req_i` input through the resend's use of its reservation into the next free register of `dorl_trk_retry`, the path that the grouped search of commit a5c97d8 shortened. On commit 1c3cb0c the slice alone at the full size (`bash syn/synth.sh full dorl_slice`, 287,762 cells and 281 macros) has no endpoint below 150 ps. Its worst slack is 157.6 ps, at the `init_done_o` output, driven from a flop, the trackers have 192.3 ps (into the generation copies of the reservation table's rows) and the next free register at least 398 ps, where commit a5c97d8 failed by 31.6 ps on 10 endpoints from `req_i` into the next free register. Timed alone at the full size, `dorl_ingress_ring_port` (32,180 cells) has 167.2 ps at its output ports and 527.1 ps inside, and `dorl_ingress_axi_port` (25,498 cells, 14 macros) 157.3 ps at `rvalid_o` and 286.5 ps inside (commit 2af8bbb). `dorl_hash` alone at the full size has 173.7 ps (commit 3fe47db, whose hash RTL is the present one).
 
-`make pnr BLOCK=NAME PNR_STAGE=finish` took `dorl_stash` and `dorl_ras` (commit 1e005f6), `dorl_notice_arb` (commit bba67d4), `dorl_mem` (commit be82518) and `dorl_cfg` (commit fbad85c, before its RTL changed) through the whole flow with every net routed, no router DRC violation and positive setup slack at WC and hold slack at BC (`doc/implementation.rst`, Layout). `dorl_cfg` and `dorl_sop` pass on commit 37e5078 (10,257 and 11,344 synthesized cells, 100.1 and 131.4 ps of setup slack at WC, 20.3 and 26.1 ps of hold slack at BC). `dorl_evict` on commit d328760, whose RTL of the block is the present one, passes with 20,726 synthesized cells, all 26,676 nets routed, no DRC violation, 70.0 ps of setup slack at WC and 22.4 ps of hold slack at BC, since hold is repaired at WC to 20 ps of slack. On commit 9f89746, without that margin, it had missed hold at BC by 0.2 ps. `dorl_ingress_ring_port` on commit e6f291b, whose RTL of the block is the present one, passed clock tree synthesis without a hold buffer (104.1 ps of setup slack) and global routing (58.3 ps of setup and 23.9 ps of hold slack). Its detailed routing was restarted from global routing and was stopped by the kernel for want of memory after 55 minutes, in its second iteration with 5,121 violations left after the first, while another layout and eight other jobs shared the machine, so the block has no result. The run of `dorl_rspq` was stopped in detailed routing to free memory, and the other blocks were not run on this RTL. `syn/gl_check.sh` passed on the ring netlist of commit 1c3cb0c (the present RTL) from `bash syn/synth.sh pnr` (every RAM wrapper size reads the same with and without the macros, every control output is known after reset from unknown state, and a ring write and its read-back are answered correctly), as `make gl_check` had on commit 1e005f6.
+`make pnr BLOCK=NAME PNR_STAGE=finish` took `dorl_stash` and `dorl_ras` (commit 1e005f6), `dorl_notice_arb` (commit bba67d4), `dorl_mem` (commit be82518) and `dorl_cfg` (commit fbad85c, before its RTL changed) through the whole flow with every net routed, no router DRC violation and positive setup slack at WC and hold slack at BC (`doc/implementation.rst`, Layout). `dorl_cfg` and `dorl_sop` pass on commit 37e5078 (10,257 and 11,344 synthesized cells, 100.1 and 131.4 ps of setup slack at WC, 20.3 and 26.1 ps of hold slack at BC). `dorl_evict` on commit d328760 passed with 20,726 synthesized cells, all 26,676 nets routed, no DRC violation, 70.0 ps of setup slack at WC and 22.4 ps of hold slack at BC, since hold is repaired at WC to 20 ps of slack. On commit 9f89746, without that margin, it had missed hold at BC by 0.2 ps. `dorl_ingress_ring_port` on commit e6f291b, whose RTL of the block is the present one, passed clock tree synthesis without a hold buffer (104.1 ps of setup slack) and global routing (58.3 ps of setup and 23.9 ps of hold slack). Its detailed routing was restarted from global routing and was stopped by the kernel for want of memory after 55 minutes, in its second iteration with 5,121 violations left after the first, while another layout and eight other jobs shared the machine, so the block has no result. The run of `dorl_rspq` was stopped in detailed routing to free memory, and the other blocks were not run on this RTL. `syn/gl_check.sh` passed on the ring netlist of commit 1c3cb0c (the present RTL) from `bash syn/synth.sh pnr` (every RAM wrapper size reads the same with and without the macros, every control output is known after reset from unknown state, and a ring write and its read-back are answered correctly), as `make gl_check` had on commit 1e005f6. On commit b375dba, whose RTL is the present one, `make gl_check` passed on the ring and the axi netlist of `make synth-pnr`.
 
 ## Continuous integration
 
@@ -144,7 +146,9 @@ The whole designs at the full size were timed again on commit ebd046b, whose RTL
 
 Items start in order of their own cost plus that of the longest item that waits for them, so the builds and the unit testbenches lead. The costs are read from `.ci/costs.txt`, which `.ci/costs.sh` generates from the status files of a run and which is used for nothing but this order. Every item writes `build/ci/ITEM.log` and `build/ci/ITEM.status` (exit code, wall time and CPU time). After the pool the case, mutant and proof verdicts are collected, a case, row or task that left no result fails, and `coverage` reads the data of the same builds and unit runs. A top-level case may run 1,200 s (2,400 s inside a mutant row), a mutant row 2,400 s and a proof task 1,260 s. A mutant row stops at the first case that fails, and a kill needs that case's own FAIL summary.
 
-`.ci/run` of commit c84ffb6, whose RTL is the present one, in a clean clone with an empty HOME on the eight-core machine with nothing else running, took 1,553 s with 12,148 s of CPU time, inside the 30 minutes. Every item passed except `formal-trk_count`, whose induction failed because its supporting invariants did not yet follow two changes of the reservation table: the key counter takes a grant a cycle after its decision, and the admitting blocks read the row keys from copies. Commit da43e2f states both in the harness, and the task then proved in 308 s on its own. The run held 156 top-level cases (84 ring, 72 axi), every proof task as listed in `doc/implementation.rst`, the five unit testbench items and the 30 mutant rows (28 caught, row 4 proved equivalent and row 30 waived). `coverage` found 99.2 % of lines and 99.1 % of branches and 145 cover points hit, none missed.
+`.ci/run` of commit 35c1dc2, whose RTL is the present one, passed every item in 2,181 s with 13,065 s of CPU time, in a clone with an empty HOME on the eight-core machine, which a synthesis, a gate-level check and two layouts shared for part of the run. The proof tasks took 2,351 s of CPU time together, the longest `trk_answer_bound` (295 s) and `trk_order_set_retry` (282 s), since the bounded tracker tasks run on CaDiCaL.
+
+`.ci/run` of commit c84ffb6, on earlier RTL, in a clean clone with an empty HOME on the eight-core machine with nothing else running, took 1,553 s with 12,148 s of CPU time, inside the 30 minutes. Every item passed except `formal-trk_count`, whose induction failed because its supporting invariants did not yet follow two changes of the reservation table: the key counter takes a grant a cycle after its decision, and the admitting blocks read the row keys from copies. Commit da43e2f states both in the harness, and the task then proved in 308 s on its own. The run held 156 top-level cases (84 ring, 72 axi), every proof task as listed in `doc/implementation.rst`, the five unit testbench items and the 30 mutant rows (28 caught, row 4 proved equivalent and row 30 waived). `coverage` found 99.2 % of lines and 99.1 % of branches and 145 cover points hit, none missed.
 
 | kind | items | CPU time | longest item |
 |---|---|---|---|
@@ -159,8 +163,8 @@ The items of all kinds share one pool, so a kind has no wall time of its own. At
 
 ## Known issues
 
-- Timing at 575 MHz keeps its 150 ps margin at every endpoint of the slice alone and of both whole designs, at the full size and at the pnr size, on the present RTL (Measured results). `make synth` (2,842 s) and `make synth-pnr` (2,120 s, with the boundary check) passed as whole targets on commit c10b4a8, whose RTL is that of 1c3cb0c, with the figures above, and `make gl_check` passed on that `make synth-pnr` netlist. The output ports of a unit timed alone miss the margin where they are driven straight from a register file macro (about 80 ps against the 300 ps flop-side budget), because the macro's clock-to-output is 218 ps.
-- Layout: `dorl_ingress_ring_port`, `dorl_ingress_axi_port`, `dorl_trk_adm`, `dorl_trk_retry` and `dorl_trk_rsp` pass on commit 1c3cb0c, and `dorl_cfg`, `dorl_sop`, `dorl_evict`, `dorl_stash`, `dorl_ras`, `dorl_notice_arb` and `dorl_mem` on earlier commits with their present RTL. `dorl_trk_req`, `dorl_rspq` and `dorl_data` fail global routing with overflow, `dorl_lbuf` fails hold repair at its macro write data (-133.3 ps), `dorl_tagpipe` and `dorl_hash` ran out of memory in detailed routing, and `dorl_trk_ent` stopped with an error that was not read. The flow reuses earlier stages after a setting changes, so a block must be rerun from a clean work folder (`doc/implementation.rst`, Layout).
+- Timing at 575 MHz keeps its 150 ps margin at every endpoint of the slice alone and of both whole designs, at the full size and at the pnr size, on the present RTL (Measured results). `make synth-pnr` passed as a whole target on commit b375dba, whose RTL is the present one. `make synth` timed the slice alone, both whole designs and both port blocks alone with no endpoint below the margin, and its last run, `dorl_hash` alone, had not finished, so it has not passed as a whole target on the present RTL. `make gl_check` passed on both of its netlists (every control output known after reset from unknown state, a ring write and read-back answered after 37 and 13 cycles, an AXI write and read-back after 40 and 15 cycles). The slice alone at the full size keeps only 0.9 ps above the margin there, on a path from `req_i` into the reservation table that the RTL change did not touch, so the mapping of another run can put it below. The output ports of a unit timed alone miss the margin where they are driven straight from a register file macro (about 80 ps against the 300 ps flop-side budget), because the macro's clock-to-output is 218 ps.
+- Layout: on the present RTL `dorl_mem` and `dorl_ras` pass (commit 8063006, `doc/implementation.rst`, Layout). The RTL of `dorl_trk_adm`, `dorl_evict`, `dorl_sop`, `dorl_trk_ent`, `dorl_trk_req` and `dorl_tagpipe` changed after their last runs, so none of them has a result on the present RTL, though the first three had passed on earlier RTL. `dorl_trk_adm` and `dorl_evict` were still running on the present RTL of the block when this was written, and `dorl_trk_ent` on the RTL before the marker release change (commit 8a966f4) passed global routing and was stopped in detailed routing. `dorl_ingress_ring_port`, `dorl_ingress_axi_port`, `dorl_trk_retry` and `dorl_trk_rsp` pass on commit 1c3cb0c, and `dorl_cfg`, `dorl_stash` and `dorl_notice_arb` on earlier commits with their present RTL. `dorl_rspq` and `dorl_data` fail global routing with overflow, `dorl_lbuf` fails hold repair at its macro write data (-133.3 ps), and `dorl_hash` ran out of memory in detailed routing. `syn/pnr.sh` removes a block's own work folders before every run, because the flow reuses earlier stages after a setting changes (`doc/implementation.rst`, Layout).
 - The whole-design cell count at the pnr size rose to 402,286 (ring build, commit 1c3cb0c), of which the ring ingress has 122,422 since its request FIFOs moved from macros into flops (6 × 656 bits per port) and the trackers 122,265. The cell budgets of the area revision stay missed and are not worked on for their own sake (`doc/implementation.rst`).
 - Yosys maps each module with ABC on its own, so a path that crosses several modules of a unit can come out more than 100 ps apart in a run of the unit and in the whole design (142 ps on the axi port's offer path on commit 9f89746). A unit's own figure is therefore only a guide, and the whole-design runs of `make synth` and `make synth-pnr` decide.
 - Formal proofs (`make formal`): the ring credit properties and the tracker count invariants are proved (the count task on commit da43e2f), and every tracker task passes in the CI run of commit c84ffb6 and on commit 13faaea, except the count task there, whose harness had not yet followed the delayed key count. With reads from one port and every ready high, a full round of retry, grant, resend, fill and answer at two trackers is covered, ending in cycle 34 and taking 26 cycles from its retry. No tracker task is bounded at two rounds, which need 66 cycles. The ordering tasks reach 28 to 34 cycles with no retry in their environment, the tasks with retries, the set order among them, reach 18 to 28 cycles, inside the first round, and the one-response property in the round environment held for 38 cycles when stopped at the 1,200 s limit. `trk_order_set_retry` took 1,178 s and `trk_alloc_once` 967 s at a load average of 13 to 20, close to the task limit. `abc pdr` closed none of `trk_order_line_write` (in 600 s at four trackers and in five minutes at two), `trk_alloc_once` or `trk_port_count` (in ten minutes at two trackers) (`doc/implementation.rst`, Formal proofs).
@@ -171,8 +175,11 @@ The items of all kinds share one pool, so a kind has no wall time of its own. At
 - Mutants (`dv/mutants/mutants.tsv`, deliberate test bugs applied to copies only): rows 23 and 34 left the table because their lines are gone, and row 42 was drawn for the stash unit in their place, so 30 rows stand. Row 42 is caught by `stash`, row 30 is waived with its reason, row 4 is proved equivalent by eqy, and row 28 is caught by `axi_turn`.
 - At one or two trackers (the formal configuration) the time-out check reads a row's arm time in the cycle in which it writes it. The age of such a read no longer counts, because the row was not yet armed when it was read, so no reservation expires before `rsv_timeout` + 1 cycles after its grant left at any tracker count. The assertion `expire_not_early` checks this in every simulation, and the reservation table's own testbench (`dv/unit/trk/tb_rsv.sv`, run by `dv/unit/trk/run.sh`) times 255 to 267 expiries per seed against the window at two trackers and at 48. Without the fix it fails at two trackers on an expiry 5 cycles after the grant left. The 48-tracker build was never affected, because there the next read of a row comes 46 cycles after its write.
 - The reference model of the ring testbench cannot tell which reservation a late resend takes once that reservation may have expired. From then on it accepts any refusal for that source and generation until the reservations it models for them are used, it stops checking the time-out and link error counters of that slice exactly for the rest of the run, and it accepts an admission without a modelled reservation only when a grant of the same generation reached the port at most 2 cycles before or after the resend. The case of two unsent grants of one generation waiting in the slice when a late resend arrives (design review row 54) is run only by the tracker unit testbench, not at the top level.
-- `trk_order_set_retry` and `trk_alloc_once` took 855 s and 687 s in the CI run of commit c84ffb6, against the proof time limit of 1,260 s, so a slower machine can stop them.
 - The step times of the measured results are the longest waits seen, so they are lower estimates of the hold, not bounds. No case fills the write buffer, so a step whose write-backs wait for a free entry is not timed, and a set-and-way operation, which covers one entry, has no full-set case.
+- After software ends the overflow state of the poison marker table, a line whose failed write was not recorded is read from memory as good data. The hardware cannot name such lines, so software has to invalidate every line whose write may have failed before it writes the overflow bit (`doc/interface.rst`, Poison marker table).
+- A clean releases no marker, even when its write-back succeeds. A line whose first clean failed and whose later clean succeeded keeps its marker, so a read miss after its eviction returns poison although memory holds its data.
+- The reference model of the top-level testbench accepts either the cached data or poison for a read hit of a marked line, allows poison from one failed write before the overflow state can be set, and checks `mem_awuser_o` of every memory write only against the partitions that have used the line. The exact owner of a write-back is checked by `wb_owner` alone.
+- `stall_set_ops` passes on the axi build also on the RTL before a set-level step was ordered only after trackers that still hold their line (commit 8a966f4), because an axi port takes its read data into its own reorder buffer and its write answers into the port, so only the ring half of the case shows a stalled port holding up a set.
 - In `ecc_words_3bit` on the axi build the count of 3-bit patterns in place rose from 88 before the read-back to 89 after it. The case passed, and the cause was not looked into.
 - Each of the eight runs of `make build VARIANT=ring JOBS=2` with the makefile of commit c10b4a8 verilated the slice twice side by side. Three of them ran with ccache filled and nothing else changed. All three built, but in one ccache counted an input file modified during its compile. In the run with ccache filled and `VM_HIER_VERILATOR` pointing at a wrapper that delayed every write of the second verilation by 30 ms to stand in for a loaded machine, the compile failed on `Vdorl_slice___024root__4__Slow.cpp` ending inside an expression. The second build that followed stopped at a missing `Vdorl_top.mk`, because Verilator skipped the unchanged verilation, so the retry did not cover a failure before the top was verilated. On commit ea29978 the ring build with the same wrapper and delay and a plain `make build VARIANT=axi JOBS=2` each verilated the slice once and built, and mutant row 20 (`dv/mutants/run_mutants.sh --row 20` with ccache, as in CI) built and was caught by `stuck_port`. `.ci/run` was not run on it. The project's own scripts were ruled out. Every build and every mutant copy has its own object folder. A mutant copy leaves out `build`, so it is verilated from nothing whatever file times the copy keeps, and it is made only after its variant's build has ended. ccache keys an object on the contents of its source and headers and stores none whose input changed during the compile.
-- A second `.ci/run`, of commit 1e973c6, took 1,874 s and 12,939 s of CPU time, past the 30 minutes, while a one-minute model build shared the machine near its end, against 1,553 s for the idle run of commit c84ffb6. The proof tasks lead the time (`trk_order_set_retry` alone took 903 s), so the run time has little room below 30 minutes.
+- A second `.ci/run`, of commit 1e973c6, took 1,874 s and 12,939 s of CPU time, past the 30 minutes, while a one-minute model build shared the machine near its end, against 1,553 s for the idle run of commit c84ffb6. The proof tasks led the time then (`trk_order_set_retry` alone took 903 s). The run of commit 35c1dc2 took 2,181 s on a machine that other jobs shared for part of it, and no run on an idle machine was made on the present RTL.
