@@ -375,6 +375,96 @@ The runs before commit 44d0dda checked the ring build only, and they did not che
 Results
 -------
 
+The RTL has not changed since commit b375dba. The table gives the sign-off targets on that RTL, and the paragraphs after it keep the runs of earlier commits.
+
+.. list-table:: Synthesis and gate-level results of the present RTL
+   :header-rows: 1
+
+   * - target
+     - commit
+     - run
+     - cells
+     - macros
+     - worst setup slack (ps)
+     - result
+   * - ``make synth``
+     - 998e671
+     - ``dorl_slice`` alone, full size
+     - 288,439
+     - 281
+     - 150.9, ``req_i`` into the reservation table
+     - pass
+   * - ``make synth``
+     - 998e671
+     - whole ring design, full size
+     - 2,531,713
+     - 2,248
+     - 167.2, ``ring_req_crd_o``
+     - pass
+   * - ``make synth``
+     - 998e671
+     - whole axi design, full size
+     - 2,507,690
+     - 2,304
+     - 153.1, ``sub_rvalid_o``
+     - pass
+   * - ``make synth``
+     - 998e671
+     - ``dorl_ingress_ring_port`` alone, full size
+     - 32,180
+     - 0
+     - 167.2, ``ring_req_crd_o``
+     - pass
+   * - ``make synth``
+     - 998e671
+     - ``dorl_ingress_axi_port`` alone, full size
+     - 25,498
+     - 14
+     - 157.3, ``rvalid_o``
+     - pass
+   * - ``make synth``
+     - 998e671
+     - ``dorl_hash`` alone, full size
+     - 78,683
+     - 0
+     - 173.7, ``slice_rsp_ready_o``
+     - pass
+   * - ``make synth-pnr``
+     - b375dba
+     - whole ring design, pnr size
+     - 403,338
+     - 174
+     - 167.2, ``ring_req_crd_o``
+     - pass
+   * - ``make synth-pnr``
+     - b375dba
+     - axi ingress alone, pnr size
+     - 101,984
+     - 56
+     - 156.8, ``sub_rvalid_o``
+     - pass
+   * - ``make synth-pnr``
+     - b375dba
+     - whole axi design, pnr size
+     - 384,111
+     - 230
+     - 156.8, ``sub_rvalid_o``
+     - pass
+   * - ``make synth-pnr``
+     - b375dba
+     - boundary check, ring and axi
+     - 
+     - 
+     - 0 of 587 and 0 of 683 port buses with logic at both ends
+     - pass
+   * - ``make gl_check``
+     - b375dba
+     - ring and axi netlists of ``make synth-pnr``
+     - 
+     - 
+     - write and read answered after 37 and 13 cycles (ring), 40 and 15 (axi)
+     - pass
+
 The figures below were measured by ``make synth-pnr`` (Yosys and ABC at the SS corner) on commit 4209de7, before the tracker blocks, the pipelined set step and the parallel marker release. The ring build had 224,224 cells and 235 macros at the pnr size. On the present RTL (commit f524cdd) the same target gives 235,182 cells and 234 macros, with the tracker units at 96,775 cells (``dorl_trk_adm`` 35,182, ``dorl_trk_ent`` 29,113, ``dorl_trk_retry`` 15,390, ``dorl_trk_rsp`` 10,226, ``dorl_trk_req`` 6,864), and a worst slack of -230.7 ps with 1,235 failing endpoints in the slice, from the tag pipeline's partition decode register through the tag result into tracker entry state. A group in the slice counts one slice. The axi ingress is synthesized by the same target from ``rtl/axi.f``.
 
 On commit 3fdb8c6, which registers the tag result, forms a read hit's data op in the tag pipeline, registers the tracker takes, the readies of the tag pipeline, data array, response queues, victim buffer, memory port, crossbar inputs and notice arbiter, and puts registers on both sides of the ring ingress FIFOs, ``make synth-pnr`` gives the ring build 280,769 cells and 234 macros (the trackers 104,250: ``dorl_trk_adm`` 35,238, ``dorl_trk_ent`` 33,860, ``dorl_trk_retry`` 16,915, ``dorl_trk_rsp`` 10,675, ``dorl_trk_req`` 7,562). The worst slack is -76.8 ps with 149 failing endpoints, all in the tracker, from an entry's state through its credit request into the credit arbiter of ``dorl_trk_rsp``. Every shared unit meets the clock with at least 265.2 ps, and the output ports of ``dorl_top`` have 108.9 ps. The axi ingress alone has 112,201 cells, 221.6 ps inside its ports and 105.3 ps at its outputs.

@@ -118,7 +118,7 @@ Synthesis of each unit alone (`bash syn/synth.sh SIZE MODULE`, Yosys with OpenST
 
 The output ports of a unit are on the flop side of their boundary, which the constraint file gives 300 ps. A port driven from the library's reset flop through its output buffer has about 150 to 170 ps there, and a port driven straight from the read data of a register file macro, whose clock-to-output is 218 ps, about 80 ps. Those unit figures are set by the port budget, not by a path, and the whole-design run below times every such path with its neighbour.
 
-`make synth-pnr` passed as a whole target on commit b375dba, whose RTL is the present one. The ring design at the pnr size has 403,338 cells and 174 macros and the axi design 384,111 cells and 230 macros, with no endpoint below the 150 ps margin (167.2 ps at `ring_req_crd_o`, 156.8 ps at `sub_rvalid_o`, and 156.8 ps for the axi ingress alone), and `syn/boundary.sh` finds none of the 587 ring and 683 axi port buses with logic at both ends. On the same RTL the runs of `make synth` gave the slice alone at the full size (288,439 cells, 281 macros) 150.9 ps, from its `req_i` into the generation and source registers of the reservation table, the whole ring design (2,531,713 cells, 2,248 macros) 167.2 ps at `ring_req_crd_o`, the whole axi design (2,507,690 cells, 2,304 macros) 153.1 ps at `sub_rvalid_o`, and the ring and axi port blocks alone 167.2 and 157.3 ps. `dorl_hash` alone, the last run of `make synth`, had not finished its timing when this was written. The paragraphs below give the earlier runs.
+`make synth-pnr` passed as a whole target on commit b375dba, whose RTL is the present one. The ring design at the pnr size has 403,338 cells and 174 macros and the axi design 384,111 cells and 230 macros, with no endpoint below the 150 ps margin (167.2 ps at `ring_req_crd_o`, 156.8 ps at `sub_rvalid_o`, and 156.8 ps for the axi ingress alone), and `syn/boundary.sh` finds none of the 587 ring and 683 axi port buses with logic at both ends. `make synth` passed as a whole target on commit 998e671, whose RTL is the present one, with no endpoint below the margin in any of its runs. The slice alone at the full size (288,439 cells, 281 macros) has 150.9 ps, from its `req_i` into the generation and source registers of the reservation table, the whole ring design (2,531,713 cells, 2,248 macros) 167.2 ps at `ring_req_crd_o`, the whole axi design (2,507,690 cells, 2,304 macros) 153.1 ps at `sub_rvalid_o`, the ring port block alone (32,180 cells) 167.2 ps, the axi port block alone (25,498 cells, 14 macros) 157.3 ps and `dorl_hash` alone (78,683 cells) 173.7 ps at `slice_rsp_ready_o`. The paragraphs below give the earlier runs.
 
 The whole ring design at the pnr size (`bash syn/synth.sh pnr`, the first run of `make synth-pnr`, on commit 1c3cb0c) has 402,286 cells and 174 macros, the trackers 122,265 of them. No endpoint fails, and every endpoint keeps the 150 ps margin. The worst slack is 167.2 ps, at the `ring_req_crd_o` outputs, which each ring port drives from a flop. The slice has 184.6 ps (the scrub pass count of `dorl_ras`), the trackers 292.6 ps (a mask register of the control response arbiter in `dorl_trk_rsp`), the port counters of `dorl_trk_count` 374.9 ps and the next free register of `dorl_trk_retry` 575.2 ps. On commit a5c97d8 the same run had 135.7 ps from the reservation table's expiry row register into a port count flag, and on commit 5b6fd83, before the grant generation, 167.2 ps. `syn/boundary.sh ring` on the netlist of commit 1c3cb0c finds none of its 585 port buses with logic at both ends (`doc/implementation.rst`, Results). On commit 2af8bbb, before the next free tracker was searched per group of eight, the same run failed by 165.3 ps on 35 endpoints of that search, which ABC had mapped into a chain of about twelve OR gates while the tracker alone met with 172 ps.
 
@@ -163,7 +163,7 @@ The items of all kinds share one pool, so a kind has no wall time of its own. At
 
 ## Known issues
 
-- Timing at 575 MHz keeps its 150 ps margin at every endpoint of the slice alone and of both whole designs, at the full size and at the pnr size, on the present RTL (Measured results). `make synth-pnr` passed as a whole target on commit b375dba, whose RTL is the present one. `make synth` timed the slice alone, both whole designs and both port blocks alone with no endpoint below the margin, and its last run, `dorl_hash` alone, had not finished, so it has not passed as a whole target on the present RTL. `make gl_check` passed on both of its netlists (every control output known after reset from unknown state, a ring write and read-back answered after 37 and 13 cycles, an AXI write and read-back after 40 and 15 cycles). The slice alone at the full size keeps only 0.9 ps above the margin there, on a path from `req_i` into the reservation table that the RTL change did not touch, so the mapping of another run can put it below. The output ports of a unit timed alone miss the margin where they are driven straight from a register file macro (about 80 ps against the 300 ps flop-side budget), because the macro's clock-to-output is 218 ps.
+- Timing at 575 MHz keeps its 150 ps margin at every endpoint of the slice alone and of both whole designs, at the full size and at the pnr size, on the present RTL (Measured results). `make synth-pnr` passed as a whole target on commit b375dba, whose RTL is the present one. `make synth` passed as a whole target on commit 998e671, whose RTL is the present one. `make gl_check` passed on both of its netlists (every control output known after reset from unknown state, a ring write and read-back answered after 37 and 13 cycles, an AXI write and read-back after 40 and 15 cycles). The slice alone at the full size keeps only 0.9 ps above the margin there, on a path from `req_i` into the reservation table that the RTL change did not touch, so the mapping of another run can put it below. The output ports of a unit timed alone miss the margin where they are driven straight from a register file macro (about 80 ps against the 300 ps flop-side budget), because the macro's clock-to-output is 218 ps.
 - Layout: on the present RTL `dorl_mem` and `dorl_ras` pass (commit 8063006, `doc/implementation.rst`, Layout). The RTL of `dorl_trk_adm`, `dorl_evict`, `dorl_sop`, `dorl_trk_ent`, `dorl_trk_req` and `dorl_tagpipe` changed after their last runs, so none of them has a result on the present RTL, though the first three had passed on earlier RTL. `dorl_trk_adm` and `dorl_evict` were still running on the present RTL of the block when this was written, and `dorl_trk_ent` on the RTL before the marker release change (commit 8a966f4) passed global routing and was stopped in detailed routing. `dorl_ingress_ring_port`, `dorl_ingress_axi_port`, `dorl_trk_retry` and `dorl_trk_rsp` pass on commit 1c3cb0c, and `dorl_cfg`, `dorl_stash` and `dorl_notice_arb` on earlier commits with their present RTL. `dorl_rspq` and `dorl_data` fail global routing with overflow, `dorl_lbuf` fails hold repair at its macro write data (-133.3 ps), and `dorl_hash` ran out of memory in detailed routing. `syn/pnr.sh` removes a block's own work folders before every run, because the flow reuses earlier stages after a setting changes (`doc/implementation.rst`, Layout).
 - The whole-design cell count at the pnr size rose to 402,286 (ring build, commit 1c3cb0c), of which the ring ingress has 122,422 since its request FIFOs moved from macros into flops (6 × 656 bits per port) and the trackers 122,265. The cell budgets of the area revision stay missed and are not worked on for their own sake (`doc/implementation.rst`).
 - Yosys maps each module with ABC on its own, so a path that crosses several modules of a unit can come out more than 100 ps apart in a run of the unit and in the whole design (142 ps on the axi port's offer path on commit 9f89746). A unit's own figure is therefore only a guide, and the whole-design runs of `make synth` and `make synth-pnr` decide.
