@@ -65,7 +65,7 @@ The macro mapping sits inside ``dorl_ram_sp`` and ``dorl_ram_1r1w`` and is compi
 
 The fakeram macros are single-port and return read data one cycle after the request. ``dorl_ram_sp`` therefore presents the request to the macro in the request cycle and keeps its own output register, which is loaded in the second cycle exactly as in the behavioural model. A fakeregfile has separate read and write ports with a bit write mask. ``dorl_ram_1r1w`` relies on the register file to keep its read data while ``ren_in`` is low and to return the old contents when a row is read and written at the same edge, as the behavioural model does. The Liberty views carry no function, so these two properties are assumptions about the macro. A narrow array deeper than 128 entries packs two or four entries into one macro word and writes its own lane through the mask, so the 512 x 16 RRIP array of the pnr size takes one macro.
 
-.. list-table:: Macros per build
+.. list-table:: Macros per build (ring build)
    :header-rows: 1
 
    * - array (wrapper)
@@ -74,6 +74,9 @@ The fakeram macros are single-port and return read data one cycle after the requ
    * - data bank (``dorl_ram_sp``)
      - 2048 x 275, 8 macros each, 32 in all
      - 8192 x 275, 32 macros each, 1024 in all
+   * - data array word hold (``dorl_ram_1r1w``)
+     - 2 x 256, 6 macros
+     - 48 macros
    * - tag bank (``dorl_ram_sp``)
      - 256 x 408, 2 macros each, 4 in all
      - 512 x 752, 6 macros each, 96 in all
@@ -89,18 +92,23 @@ The fakeram macros are single-port and return read data one cycle after the requ
    * - tracker line buffer (``dorl_ram_1r1w``)
      - 6 arrays of 48 x 307 or 48 x 275, 30 macros
      - 240 macros
+   * - line buffer response queue (``dorl_ram_queue``)
+     - 4 lines, 13 macros
+     - 104 macros
    * - victim buffer (``dorl_ram_1r1w``)
-     - 2 arrays of 32 x 307, 14 macros
-     - 112 macros
-   * - response queue (``dorl_ram_1r1w``)
+     - 2 arrays of 32 x 307 and 2 field arrays of 32 entries, 18 macros
+     - 144 macros
+   * - response queue (``dorl_ram_queue``)
      - 4 arrays of 8 x 569, 52 macros
      - 4 arrays of 8 x 571 per slice, 416 macros
-   * - ring request FIFO (``dorl_ram_1r1w``)
-     - 4 arrays of 8 x 656, 60 macros
-     - 60 macros
+   * - stash notice queue (``dorl_ram_queue``)
+     - 2 macros
+     - 16 macros
    * - total
-     - 209
-     - 2108
+     - 174
+     - 2248
+
+The counts are those of ``units.txt`` of ``make synth-pnr`` on commit b375dba and of ``make synth`` on commit 998e671. The ring ingress keeps its request FIFOs in flops. The axi build adds 14 macros in each of its four subordinate ports, 230 macros at the pnr size and 2304 at the full size.
 
 ``syn/ram_macros.list`` names the macros, and ``syn/config.mk`` and ``syn/synth.sh`` take their LEF and Liberty files from the platform. ``syn/fakeram_models.v`` holds simulation models of these macros that follow the Liberty pins, because the platform's own fakeregfile models have the single-port pins.
 
@@ -258,7 +266,7 @@ The flow's slang front end is used with ``SYNTH_ARGS = -noabc`` so that the only
    * - corners
      - WC (SS, 0.63 V, 100 C) for synthesis and repair, WC and BC (FF, 0.77 V, 25 C) for analysis, with the single fakeram Liberty view in both
    * - hold repair
-     - at WC to a slack of 20 ps (``HOLD_SLACK_MARGIN``), so that the BC corner, which is analysed but not repaired, keeps positive hold slack. ``dorl_evict`` missed hold at BC by 0.2 ps with no margin (commit 9f89746). The blocks that passed before this setting (``dorl_stash``, ``dorl_ras``, ``dorl_notice_arb``, ``dorl_mem``, ``dorl_cfg``) were run without it
+     - at WC to a slack of 20 ps (``HOLD_SLACK_MARGIN``, from commit d328760), so that the BC corner, which is analysed but not repaired, keeps positive hold slack. The layout results of earlier commits (``dorl_stash`` on 1e005f6, ``dorl_notice_arb`` on bba67d4, ``dorl_cfg`` on fbad85c and ``dorl_evict`` on 9f89746) were run without it
    * - floorplan
      - 40 % core utilization, except the pin-bound blocks (``dorl_hash`` 10 %, ``dorl_trk_adm`` 30 %, ``dorl_trk_ent``, ``dorl_trk_req`` and ``dorl_trk_rsp`` 20 %), aspect ratio 1, macros placed by the flow with a 2 um halo and rows kept 3 um from a macro
    * - pins
@@ -270,7 +278,7 @@ The flow's slang front end is used with ``SYNTH_ARGS = -noabc`` so that the only
    * - GDS
      - the fakeram and fakeregfile macros have no layout (``GDS_ALLOW_EMPTY``)
 
-A block is pin-bound when its ports need more of the die edge than its cells give it. ``dorl_hash`` (8,020 ports), ``dorl_trk_ent`` (6,952), ``dorl_trk_req`` (5,348), ``dorl_trk_rsp`` (4,773) and ``dorl_trk_adm`` (4,000) have 2,100 to 4,800 um2 of cells and macros each. With pins on every track of M4 and M5, ``dorl_trk_req`` did not pass global routing at 6 % utilization (commit 188b7fd), and at 40 % it was stopped after 20 minutes of the router's extra iterations. The pin placer puts each pin next to the cells it connects, so the pins fill every track of a stretch of the edge, and the router, which derates M4 and M5 by a quarter, has fewer tracks there than pins. The overflow lay within 20 um of the die edge, beside the macros and cells that placement had put in one corner of the larger die. The pin-bound blocks therefore place their pins on every second track of two layers in each direction, and their utilization gives about 1.5 pin positions per port. At 40 % the ring port (``dorl_ingress_ring_port``, 2,465 ports and about 4,800 um2) has 3.6 positions per port on every track of M4 and M5, and the axi port (2,004 ports) 4.6, so both keep the default. The ring ingress was laid out whole with 9,830 ports at 30 % before it was split.
+A block is pin-bound when its ports need more of the die edge than its cells give it. In the pnr-size netlist of ``make synth-pnr`` on commit b375dba, ``dorl_hash`` (8,020 ports), ``dorl_trk_ent`` (6,952), ``dorl_trk_req`` (5,348), ``dorl_trk_rsp`` (4,773) and ``dorl_trk_adm`` (4,000) have 2,100 to 4,800 um2 of cells and macros each. The pin placer puts each pin next to the cells it connects, so with pins on every track of M4 and M5 the pins fill every track of a stretch of the edge, and the router, which derates M4 and M5 by a quarter, has fewer tracks there than pins. The pin-bound blocks therefore place their pins on every second track of two layers in each direction, and their utilization gives about 1.5 pin positions per port. At 40 % the ring port (``dorl_ingress_ring_port``, 2,465 ports and about 4,800 um2 in the same netlist) has 3.6 positions per port on every track of M4 and M5, and the axi port (2,004 ports) 4.6, so both keep the default.
 
 At the ``finish`` stage, ``syn/signoff.tcl`` is run on each block's final database, and ``syn/pnr_report.py`` then reads the block's reports and fails the block if any value is missing or cannot be parsed, if the block has more than 60,000 synthesized cells, if any net with two or more pins has no routed wire, if the detailed router reports a DRC violation, or if the worst setup or hold slack at WC or BC is negative. Because the block's folders are removed before its run, a block whose flow stops with an error has no result in the table and fails. After the last block the table of all blocks is written to ``build/pnr/signoff.txt``, and ``make gl_check`` follows. The target fails if any block fails or the gate-level check fails.
 
@@ -465,11 +473,11 @@ The RTL has not changed since commit b375dba. The table gives the sign-off targe
      - write and read answered after 37 and 13 cycles (ring), 40 and 15 (axi)
      - pass
 
-The figures below were measured by ``make synth-pnr`` (Yosys and ABC at the SS corner) on commit 4209de7, before the tracker blocks, the pipelined set step and the parallel marker release. The ring build had 224,224 cells and 235 macros at the pnr size. On the present RTL (commit f524cdd) the same target gives 235,182 cells and 234 macros, with the tracker units at 96,775 cells (``dorl_trk_adm`` 35,182, ``dorl_trk_ent`` 29,113, ``dorl_trk_retry`` 15,390, ``dorl_trk_rsp`` 10,226, ``dorl_trk_req`` 6,864), and a worst slack of -230.7 ps with 1,235 failing endpoints in the slice, from the tag pipeline's partition decode register through the tag result into tracker entry state. A group in the slice counts one slice. The axi ingress is synthesized by the same target from ``rtl/axi.f``.
+The figures below were measured by ``make synth-pnr`` (Yosys and ABC at the SS corner) on commit 4209de7, before the tracker blocks, the pipelined set step and the parallel marker release. The ring build had 224,224 cells and 235 macros at the pnr size. On commit f524cdd the same target gave 235,182 cells and 234 macros, with the tracker units at 96,775 cells (``dorl_trk_adm`` 35,182, ``dorl_trk_ent`` 29,113, ``dorl_trk_retry`` 15,390, ``dorl_trk_rsp`` 10,226, ``dorl_trk_req`` 6,864), and a worst slack of -230.7 ps with 1,235 failing endpoints in the slice, from the tag pipeline's partition decode register through the tag result into tracker entry state. A group in the slice counts one slice. The axi ingress is synthesized by the same target from ``rtl/axi.f``.
 
 On commit 3fdb8c6, which registers the tag result, forms a read hit's data op in the tag pipeline, registers the tracker takes, the readies of the tag pipeline, data array, response queues, victim buffer, memory port, crossbar inputs and notice arbiter, and puts registers on both sides of the ring ingress FIFOs, ``make synth-pnr`` gives the ring build 280,769 cells and 234 macros (the trackers 104,250: ``dorl_trk_adm`` 35,238, ``dorl_trk_ent`` 33,860, ``dorl_trk_retry`` 16,915, ``dorl_trk_rsp`` 10,675, ``dorl_trk_req`` 7,562). The worst slack is -76.8 ps with 149 failing endpoints, all in the tracker, from an entry's state through its credit request into the credit arbiter of ``dorl_trk_rsp``. Every shared unit meets the clock with at least 265.2 ps, and the output ports of ``dorl_top`` have 108.9 ps. The axi ingress alone has 112,201 cells, 221.6 ps inside its ports and 105.3 ps at its outputs.
 
-On commit 1e005f6, which drives every output of the tracker entries from a register decoded from the next state, takes the tracker's channel payloads and takes from registers, drives the data array's outputs and the line buffer's readies from flops, gives each slice port an output register with a registered take in the response crossbar, and registers the set-level step input, the slot request, the slice register read and the stash inputs, ``make synth-pnr`` under a flop side of 300 ps (250 ps in the runs before) gives the ring build 298,598 cells and 234 macros (the trackers 110,177: ``dorl_trk_ent`` 37,992, ``dorl_trk_adm`` 35,571, ``dorl_trk_retry`` 17,075, ``dorl_trk_rsp`` 10,513, ``dorl_trk_req`` 9,026). No endpoint fails. The worst slack is 131.6 ps, inside the slice, from a tracker entry's state register through the credit candidates into the mask register of a credit arbiter in ``dorl_trk_rsp``, so the 150 ps margin is missed by 18.4 ps. The output ports of ``dorl_top`` have 158.9 ps, ``dorl_cfg`` 265.2 ps, the ring ingress 419.6 ps and ``dorl_hash`` 659.9 ps. The axi ingress alone has 112,430 cells, 221.6 ps inside its ports and 155.3 ps at its outputs. The axi build's whole design (``bash syn/synth.sh pnr dorl_top axi``) was stopped before it finished, to leave the machine to a CI run, so the axi netlist of this commit and its boundary check are missing.
+On commit 1e005f6, which drives every output of the tracker entries from a register decoded from the next state, takes the tracker's channel payloads and takes from registers, drives the data array's outputs and the line buffer's readies from flops, gives each slice port an output register with a registered take in the response crossbar, and registers the set-level step input, the slot request, the slice register read and the stash inputs, ``make synth-pnr`` under a flop side of 300 ps (250 ps in the runs before) gives the ring build 298,598 cells and 234 macros (the trackers 110,177: ``dorl_trk_ent`` 37,992, ``dorl_trk_adm`` 35,571, ``dorl_trk_retry`` 17,075, ``dorl_trk_rsp`` 10,513, ``dorl_trk_req`` 9,026). The other layout units had 21,646 (``dorl_tagpipe`` with ``dorl_part``), 28,912 (``dorl_data`` with the ECC units), 25,100 (``dorl_rspq``), 20,094 (``dorl_evict``), 12,025 (``dorl_lbuf``), 8,625 (``dorl_sop``), 6,399 (``dorl_ras``), 2,684 (``dorl_mem``), 584 (``dorl_stash``), 802 (``dorl_notice_arb``), 8,977 (``dorl_cfg``) and 16,354 (``dorl_hash``) cells. No endpoint fails. The worst slack is 131.6 ps, inside the slice, from a tracker entry's state register through the credit candidates into the mask register of a credit arbiter in ``dorl_trk_rsp``, so the 150 ps margin is missed by 18.4 ps. The output ports of ``dorl_top`` have 158.9 ps, ``dorl_cfg`` 265.2 ps, the ring ingress 419.6 ps and ``dorl_hash`` 659.9 ps. The axi ingress alone has 112,430 cells, 221.6 ps inside its ports and 155.3 ps at its outputs. The axi build's whole design (``bash syn/synth.sh pnr dorl_top axi``) was stopped before it finished, to leave the machine to a CI run, so the axi netlist of this commit and its boundary check are missing.
 
 The axi build's whole design at the pnr size (``bash syn/synth.sh pnr dorl_top axi``) was synthesized on commit 9f89746 and again on commit 3fe47db. On commit 9f89746 its worst path inside the ingress had 120.0 ps, from the burst register of each port's read splitter (``u_ar/cur_q``) into the port's offer register, while ``bash syn/synth.sh pnr dorl_ingress_axi`` gave 262.1 ps on the same path. Both netlists of the port were mapped from the same RTL, but the read splitter had 1,272 cells in the whole design and 1,283 alone, and the path ran through 32 cells of the splitter (the beat count of the line, the end of the burst and the load of the next one) before it reached the read path, the read/write choice and the buffer tree that spread that choice over all 700 bits of the offer register. The splitter's share of the path was 142 ps longer in the whole design. Three RTL changes take the path off the mapping of any one module: the last-item flag of a burst is a register formed from the next state, the data field of the offer follows the write side in every cycle so that the choice drives only the other fields, and the page-crossing check is one add. On commit 3fe47db the whole axi design has 370,773 cells and 230 macros and no failing endpoint. The path from ``u_ar/cur_q`` into the offer register has 630.6 ps, the worst path from any register into the offer register 408.8 ps (from the splitter's skid flag), and the worst into the offer register 248.9 ps, from the ``sub_arsize_i`` inputs through the burst checks. The design's worst slack is 156.8 ps, at the ``sub_rvalid_o`` outputs, driven from the R register of each port through its output buffer. The slice has 184.6 ps, ``dorl_cfg`` 265.2 ps and ``dorl_hash`` 653.1 ps.
 
@@ -492,9 +500,9 @@ The axi build's whole design at the pnr size (``bash syn/synth.sh pnr dorl_top a
      - 120.0
      - 156.8
 
-Timed alone at the full size on commit 3fe47db, ``dorl_ingress_axi_port`` (25,475 cells, 14 macros) has a worst slack of 157.3 ps at ``rvalid_o`` and ``dorl_hash`` (78,683 cells) 173.7 ps at ``slice_rsp_ready_o``, both outputs driven from a flop. No endpoint of either fails. The timing run of ``dorl_hash`` at that size took about 22 minutes on a shared machine.
+Timed alone at the full size on commit 3fe47db, ``dorl_ingress_axi_port`` (25,475 cells, 14 macros) has a worst slack of 157.3 ps at ``rvalid_o`` and ``dorl_hash`` (78,683 cells) 173.7 ps at ``slice_rsp_ready_o``, both outputs driven from a flop, and inside they keep 264.8 ps (the initialization flag from its input) and 455.2 ps (the request crossbar's slice register). No endpoint of either fails. The timing run of ``dorl_hash`` at that size took about 22 minutes on a shared machine.
 
-With admission decided in each tracker block from registered flags of ``dorl_trk_retry`` and the line buffer written from a capture register (design review rows 40, 48 and 49), the whole ring design at the pnr size (``bash syn/synth.sh pnr``) was synthesized on commits 2af8bbb and a5c97d8. On commit 2af8bbb it failed by 165.3 ps on 35 endpoints, all from the reservation table's grant register through the search for the lowest free tracker into the next free register (``next_q``, ``next_idx_q``). The search was written as a prefix of doubling shifts, and the tracker alone (``bash syn/synth.sh pnr dorl_trk``) met with 172 ps, but in the whole design ABC mapped it into a chain of about twelve OR gates. On commit a5c97d8 the search works on groups of eight trackers whose lowest and second lowest open trackers come from flops, and the reservation table keeps the granted row as a registered one-hot. The design then has 396,297 cells and 174 macros, no failing endpoint and a worst slack of 135.7 ps at one endpoint, from the expiry row register (``u_rsv/due_trk_q``) into the port count flag ``u_count/port_lt_q[3]``, with 162.2 ps at the next. The path of the next free register has 244.1 ps.
+With admission decided in each tracker block from registered flags of ``dorl_trk_retry`` and the line buffer written from a capture register (the microarchitecture manual, Admission, counters and grants), the whole ring design at the pnr size (``bash syn/synth.sh pnr``) was synthesized on commits 2af8bbb and a5c97d8. On commit 2af8bbb it failed by 165.3 ps on 35 endpoints, all from the reservation table's grant register through the search for the lowest free tracker into the next free register (``next_q``, ``next_idx_q``). The search was written as a prefix of doubling shifts, and the tracker alone (``bash syn/synth.sh pnr dorl_trk``) met with 172 ps, but in the whole design ABC mapped it into a chain of about twelve OR gates. On commit a5c97d8 the search works on groups of eight trackers whose lowest and second lowest open trackers come from flops, and the reservation table keeps the granted row as a registered one-hot. The design then has 396,297 cells and 174 macros, no failing endpoint and a worst slack of 135.7 ps at one endpoint, from the expiry row register (``u_rsv/due_trk_q``) into the port count flag ``u_count/port_lt_q[3]``, with 162.2 ps at the next. The path of the next free register has 244.1 ps.
 
 On commit 5b6fd83 the next free register is searched from flops for each outcome of the admission and the grant, a reservation returned in the cycle reaches only its last select, and the count flags take the grant and the expiry as late selects (the microarchitecture manual, Admission, counters and grants). The slice alone at the full size and both whole designs at the pnr size then keep the 150 ps margin at every endpoint.
 
@@ -532,11 +540,13 @@ On commit 5b6fd83 the next free register is searched from flops for each outcome
 
 On commit 5b6fd83 the whole ring design has 395,799 cells and 174 macros (the trackers 115,383) and the whole axi design 374,979 cells and 230 macros (the trackers 114,839, the axi ingress 102,344). No endpoint fails in either. In the ring design the slice has 184.6 ps (the scrub pass count of ``dorl_ras``) and the trackers 292.6 ps (a mask register of the control response arbiter in ``dorl_trk_rsp``). In the axi design the slice has 184.6 ps and the trackers 216.2 ps, into the oldest flags of the reservation table. The slice alone at the full size has 280,052 cells and 281 macros, 223.1 ps in the trackers (into the per-source held flags of the reservation table) and 184.6 ps in ``dorl_ras``.
 
-Commit 1c3cb0c adds the grant generation (the reservation table keyed by source and generation, the microarchitecture manual, Reservations) and the stream priority of ``dorl_sop``. The whole ring design then has 402,286 cells and 174 macros (the trackers 122,265) and the whole axi design 383,349 cells and 230 macros (the trackers 123,362). No endpoint fails in either, and the worst endpoints are the same output ports as on commit 5b6fd83. The trackers have 292.6 ps in both (the mask register of the control response arbiter). The slice alone at the full size has 287,762 cells and 281 macros and 192.3 ps in the trackers, into the generation copies of the reservation rows. The retry block alone (``bash syn/synth.sh pnr dorl_trk_retry``) had 9.8 ps at its next free register on the branch of the generation before the next free search of commit 5b6fd83 was merged, and that search keeps the resend's match off the path. The boundary checks of both netlists of commit 1c3cb0c find no port bus with logic at both ends.
+Commit 1c3cb0c adds the grant generation (the reservation table keyed by source and generation, the microarchitecture manual, Reservations) and the stream priority of ``dorl_sop``. The whole ring design then has 402,286 cells and 174 macros (the trackers 122,265) and the whole axi design 383,349 cells and 230 macros (the trackers 123,362). No endpoint fails in either, and the worst endpoints are the same output ports as on commit 5b6fd83. The trackers have 292.6 ps in both (the mask register of the control response arbiter). The slice alone at the full size has 287,762 cells and 281 macros and 192.3 ps in the trackers, into the generation copies of the reservation rows. The boundary checks of both netlists of commit 1c3cb0c find no port bus with logic at both ends.
 
 At the full size the two whole-design runs of ``make synth`` were made on commit ebd046b, whose RTL is that of commit 1c3cb0c, with the slice model of that RTL: the ring design has 2,526,297 cells and 2,248 macros and a worst slack of 167.2 ps (``ring_req_crd_o``), the axi design 2,502,274 cells and 2,304 macros and 153.1 ps (``sub_rvalid_o``), and the slices' ``req_i`` 330.6 ps in both. No endpoint fails. The front blocks alone were not timed again in that run.
 
-The boundary check of the ring netlist of commit 5b6fd83 (``syn/boundary.sh ring``) finds none of the 585 port buses between the 21 block instances with logic at both ends, as on commit a5c97d8. The ring netlist of commit 1e005f6 had 4 such buses, against 51 on commit 3fdb8c6 and 97 on commit d890674, all four in the admission of a new request (design review row 40), as listed below.
+``make synth`` on commit 2af8bbb was stopped after the ring port and the axi port had been timed alone, before ``dorl_hash``. The whole ring design at the full size had 2,457,073 cells and 2,248 macros and the whole axi design 2,433,050 cells and 2,304 macros, each with the slice timing model, with no failing endpoint, worst slacks of 167.2 ps (``ring_req_crd_o``) and 153.1 ps (``sub_rvalid_o``), and 182.7 ps at the slices' ``req_i``. The slice alone had no failing endpoint but only 39.8 ps, from its ``req_i`` through the resend's use of its reservation into the next free register of ``dorl_trk_retry``. Timed alone, ``dorl_ingress_ring_port`` (32,180 cells) had 167.2 ps at its output ports and 527.1 ps inside, and ``dorl_ingress_axi_port`` (25,498 cells, 14 macros) 157.3 ps at ``rvalid_o`` and 286.5 ps inside.
+
+The boundary check of the ring netlist of commit 5b6fd83 (``syn/boundary.sh ring``) finds none of the 585 port buses between the 21 block instances with logic at both ends, as on commit a5c97d8. The ring netlist of commit 1e005f6 had 4 such buses, against 51 on commit 3fdb8c6 and 97 on commit d890674, all four in the admission of a new request, as listed below.
 
 The whole axi design at the pnr size (``bash syn/synth.sh pnr dorl_top axi``) on commit a5c97d8 had 375,909 cells and 230 macros, no failing endpoint and a worst slack of 136.0 ps, from ``u_ctrlq/ctrl_count_q`` of the retry block into ``next_idx_q[0]``, with 149.0 ps at the next endpoint. On commit 5b6fd83 it has the figures given above, and ``syn/boundary.sh axi`` on its netlist finds none of its 681 port buses with logic at both ends, as on commit a5c97d8. ``make synth-pnr`` as one target, with its budget report, was not run on commit a5c97d8 or 5b6fd83, and its first run on commit 2af8bbb was stopped after the ring build.
 
@@ -561,7 +571,7 @@ On the netlists of commit 8a966f4, ``bash syn/boundary.sh ring`` (commit 9c739c4
      - ``adm_trk_o`` (6)
      - ``dorl_lbuf``
 
-.. list-table:: Cells per budget group at the pnr size
+.. list-table:: Cells per budget group at the pnr size (``make synth-pnr``, commit 4209de7)
    :header-rows: 1
 
    * - group
@@ -598,7 +608,7 @@ On the netlists of commit 8a966f4, ``bash syn/boundary.sh ring`` (commit 9c739c4
      - 101,491
      - 60,000 as a layout block
 
-.. list-table:: Cells of the slice units
+.. list-table:: Cells of the slice units (``make synth-pnr``, commit 4209de7)
    :header-rows: 1
 
    * - unit
@@ -820,7 +830,7 @@ With the constraints and settings of commit ae2d62d, ``dorl_ingress_ring`` passe
 
 The pnr-size figures above were measured with the earlier constraints, which gave every port 25 % of the cycle, so they are not directly comparable with the timing of the full size below.
 
-``make synth`` on commit be82518, whose RTL is that of commit a61f6ba, completed end to end in about 45 minutes on a machine shared with layout and simulation jobs. It gives the full size 2,135,578 cells and 2,308 macros. A slice has 250,324 cells and 281 macros, and the slice units below count all eight slices. The RTL changed after this run (the tracker entries, channels and admission, the data array outputs, the line buffer, the response port, the set-level step input and the stash inputs), and ``make synth`` was not run again.
+``make synth`` on commit be82518, whose RTL is that of commit a61f6ba, completed end to end in about 45 minutes on a machine shared with layout and simulation jobs. It gives the full size 2,135,578 cells and 2,308 macros. A slice has 250,324 cells and 281 macros, and the slice units below count all eight slices. The RTL changed after this run (the tracker entries, channels and admission, the data array outputs, the line buffer, the response port, the set-level step input and the stash inputs).
 
 .. list-table:: Cells of the full size (``make synth``, commit be82518)
    :header-rows: 1
@@ -897,7 +907,7 @@ Formal proofs
 
 ``make formal`` runs the SymbiYosys tasks of ``dv/formal`` on the small configuration selected by ``DORL_FORMAL`` in ``dorl_pkg``, which has 2 slices, 4 sets, 2 ways, 4 trackers, 2 ports and 2 sources per port. The tracker tasks other than ``trk_count``, ``trk_rsv_once``, ``trk_answer_bound`` and ``trk_grant_bound`` also define ``DORL_FORMAL_SMALL``, which cuts the trackers to 2. That is the smallest number at which a full retry round takes place, since one port's request must hold a tracker while another request is retried. The sources stay at 2 per port because the tracker indexes a source by its port and source numbers side by side, and one source per port would leave the source field without bits. The harness sends from one source per port. Each harness instantiates one unit, drives its inputs from a model of the units around it and states one property per task as immediate assertions. The design's own assertions are not compiled (``DORL_ASSERT_ON`` is left undefined), because Yosys reads only immediate assertions.
 
-The tasks run in parallel, one per core (``FORMAL_JOBS`` overrides the count), and each is stopped after 1,200 s. ``dv/formal/run.sh`` prints one line per task with its result and run time: proved (k-induction), bounded at depth N (no failure in the first N cycles after reset), every cover reached within depth N, or FAILED with the solver status. The run fails on any failure, undecided result, error or time-out. A task listed in ``dv/formal/known_failures.txt`` with its reason prints KNOWN and does not fail the run, and a listed task that passes fails it, so the list stays current. The list is empty on commit 13faaea. The bounded tracker tasks run ABC's ``bmc3`` with the CaDiCaL solver (``abc bmc3 -c``). With its default solver ``trk_order_set_retry`` was stopped at the task limit near depth 25 in a CI run of commit 998e671, and with CaDiCaL it reached its depth of 28 in 340 s on the same commit on the same loaded machine.
+The tasks run in parallel, one per core (``FORMAL_JOBS`` overrides the count), and each is stopped after 1,200 s. ``dv/formal/run.sh`` prints one line per task with its result and run time: proved (k-induction), bounded at depth N (no failure in the first N cycles after reset), every cover reached within depth N, or FAILED with the solver status. The run fails on any failure, undecided result, error or time-out. A task listed in ``dv/formal/known_failures.txt`` with its reason prints KNOWN and does not fail the run, and a listed task that passes fails it, so the list stays current. The list is empty. The bounded tracker tasks run ABC's ``bmc3`` with the CaDiCaL solver (``abc bmc3 -c``).
 
 .. list-table:: Properties
    :header-rows: 1
@@ -913,84 +923,84 @@ The tasks run in parallel, one per core (``FORMAL_JOBS`` overrides the count), a
    * - ``ring_credit_rsp_credits``
      - On each port, the response credits held by the receiver, the flits it holds, the flit on the link and the credits held by the block sum to 8, and the block never holds more than 8.
      - proved
-     - 3 s
+     - 4 s
    * - ``tagpipe_tag_once``
      - No row written to the tag array holds one tag in two ways that are valid or pending. Rows change only through writes and initialization writes every row invalid, so no set holds a tag twice.
      - bounded at depth 28
-     - 81 s
+     - 98 s
    * - ``trk_order_line_write``
      - Write-class requests to one line are decided (a tag result other than ``TpPark`` or ``TpReplay``) in admission order.
      - bounded at depth 34
-     - 436 s
+     - 157 s
    * - ``trk_order_line_read``
      - A read is never decided while an older write-class request to its line is undecided.
      - bounded at depth 34
-     - 502 s
+     - 187 s
    * - ``trk_order_set``
      - Requests to one set are decided in admission order, and a request admitted while a set-level step holds its set is not decided until the step ends (Dorab-LLC microarchitecture, Line and set order).
      - bounded at depth 32
-     - 234 s
+     - 147 s
    * - ``trk_sop_older``
      - Once a step has started, no tracker whose last request was to its set has a tag, data or memory access in flight, is undecided or is taken on a channel, until that tracker is admitted again.
      - bounded at depth 28
-     - 658 s
+     - 142 s
    * - ``trk_order_set_retry``
      - The property of ``trk_order_set`` with retries, grants and resends.
      - bounded at depth 28
-     - 1,178 s
+     - 281 s
    * - ``trk_one_response``
      - Every answer on the control and line-buffer channels, every read answered by the data array and every read hit op of the tag pipeline belongs to a waiting request and ends it, a retry goes only to a request that allowed one, a completion goes to a live tracker unless the request was refused, and each decision is for a live undecided tracker.
      - bounded at depth 18
-     - 333 s
+     - 170 s
    * - ``trk_alloc_once``
      - A tracker is never allocated while its request is still unanswered.
      - bounded at depth 25
-     - 967 s
+     - 205 s
    * - ``trk_port_count``
      - A new request is admitted only while its port holds fewer trackers than ``trk_limit`` and at least one tracker of the slice is neither live nor reserved.
      - bounded at depth 24
-     - 396 s
+     - 202 s
    * - ``trk_count``
      - The registered free count and per-port counts of ``dorl_trk_retry`` equal the population counts of the entries and reservations in every cycle.
      - proved
-     - 308 s
+     - 393 s
    * - ``trk_rsv_once``
      - Resends admitted on reservations and expiries never outnumber the grants that have left the response queues before them, so no reservation is used twice, both used and expired in one cycle, or expired before its grant has left. A grant leaves only for an unsent reservation of its own port that no unsent reservation of its source and generation precedes.
      - bounded at depth 25
-     - 91 s
+     - 82 s
    * - ``trk_rsv_once_small``
      - The property of ``trk_rsv_once`` at two trackers.
      - bounded at depth 28
-     - 500 s
+     - 212 s
    * - ``trk_answer_bound``
      - With every ready high, lookups never allocated, hit, parked or replayed, memory answering after two cycles and no new request after cycle 8, every admitted request is answered within 28 cycles.
      - bounded at depth 48
-     - 470 s
+     - 293 s
    * - ``trk_grant_bound``
      - Under the same environment, a port with a pending grant, no tracker or reservation of its own and two trackers free receives its grant within 16 cycles.
      - bounded at depth 40
-     - 188 s
+     - 166 s
    * - ``trk_cover_events``
      - Two write-class requests of one line, a read behind a write, a step opened on a busy set, a request admitted behind an open step, a retry, a grant, a hit, a merge, a victim read, a read answered by the data array and a read hit op of the tag pipeline, taken at once and after a wait, all occur within 18 cycles.
      - every cover reached within depth 18
-     - 29 s
+     - 71 s
    * - ``trk_cover_fill``
      - A line-buffer answer and a fill written valid occur within 19 cycles.
      - every cover reached within depth 19
-     - 18 s
+     - 26 s
    * - ``trk_cover_round``
      - A grant that follows a retry, the admission of the resend on it, and the answer of that resend after an allocating miss and an OK fill occur within 36 cycles.
      - every cover reached within depth 36 (cycles 17, 21 and 34)
-     - 35 s
+     - 63 s
 
-``trk_count`` was proved again on commit da43e2f, whose harness states the delayed key count and the key copies of the reservation table of the present RTL, in 308 s on an otherwise idle machine. The CI run of commit c84ffb6 gave the same results as below for every other task. Every result is from commit 13faaea, which carries the grant generation, with ``dv/formal/run.sh`` running one or two tasks at a time on eight cores shared with other jobs. The tracker tasks ran at a load average between 13 and 20, which makes every task several times slower than in an unloaded run, and the ring credit and tag pipeline tasks at about 9. At that load ``trk_order_set_retry`` and ``trk_alloc_once`` came close to the task limit of 1,200 s, where commit a5c97d8 had taken 209 s and 151 s at a load average between 8 and 17, so a busier run can stop them. Reading and preparing the design takes one to two minutes of each time. The last cover of ``trk_cover_events`` to be reached on commit 13faaea is the grant, in cycle 17. The row of ``trk_sop_older`` is from commit b2f3a9b, where a step is ordered only after the trackers of its set that still hold their line, and on that commit ``trk_order_set`` reached depth 32 in 330 s at a load average near 20, while ``trk_order_set_retry`` was stopped at the task limit near depth 23 without a counterexample.
+Every result and time is from the ``.ci/run`` of commit 35c1dc2, whose RTL is the present one, as ``dv/formal/run.sh`` printed it, on eight cores that other jobs shared for part of the run. The last cover of ``trk_cover_events`` to be reached there is the grant, in cycle 17.
 
 Harness environments
 ~~~~~~~~~~~~~~~~~~~~
 
 ``dorl_ring_credit_formal`` drives ``dorl_ingress_ring`` with unconstrained flits, headers, data, ready and configuration inputs. The sender model counts the credits returned and discards a flit sent without one, as the link rules do. The receiver holds 8 response credits at reset, gives one whenever it holds a free slot and frees the slots of received flits at will. The crossbar presents a response only in the cycle after ``rsp_ready_o``, with the port number of the ingress port. The request property needs supporting invariants to be inductive: the sender count equals the ingress credit mirror, the count of flits behind the head register equals the pointer distance, the FIFO count is that count plus the head and stays within the depth, no flit waits behind an empty head, the empty flags match the counts, and the head is valid while the encoder is busy. These are asserted in the same tasks.
 
-``dorl_trk_formal`` drives ``dorl_trk`` through its ports only, except in ``trk_count``. Requests come through a crossbar register that picks a port with ``acc_trk_o`` or ``acc_rsp_o`` and presents the request in the next cycle. Each port uses one source. The ops are read, full-line write, one-byte write, clean, clean-invalidate and invalidate, on four lines in two sets, and every waiting request has its own transaction number. A resend is sent only for a grant that its port has received and not yet used, and no release or stash is sent. The harness counts the generation of each port's grants in grant order, as a source sees them on the link, and keeps the generations of the grants that a port holds, oldest first. A resend returns the generation of the oldest one in bit 7 of its txn, and an expiry drops the oldest.
+``dorl_trk_formal`` drives ``dorl_trk`` through its ports only, except in ``trk_count``. Requests come through a crossbar register that picks a port with ``acc_trk_o`` or ``acc_rsp_o`` and presents the request in the next cycle. Each port uses one source. The ops are read, full-line write, one-byte write, clean, clean-invalidate and invalidate, on four lines in two sets, and every waiting request has its own transaction number. A resend is sent only for a grant that its port has received and not yet used, and no release or stash is sent. The harness counts the generation of each port's grants in grant order, as a source sees them on the link, and keeps the generations of the grants that a port holds, oldest first. A resend returns the generation of the oldest one in bit 7 of its txn, and an expiry drops the oldest. The harness models the response queues with the grants in them, reports a grant to ``dorl_trk`` and to its source only when the grant leaves its queue, and lets the source resend only after that.
 
 The tag pipeline model answers every accepted request three cycles later and holds a tag array of the two sets and two ways, in which the lines of a set differ only in their top tag bit. The array starts with valid, dirty or invalid ways chosen at will, as if the slice had run before, with the two ways of a set holding different lines, so that hits and dirty victims occur within a few cycles of reset. A lookup is decided from the array as it stands when the lookup leaves the pipeline, and fills and updates write the array in that same cycle, so decisions and writes take effect in pipeline order. The decisions are these.
 
@@ -1005,7 +1015,7 @@ Every result carries back the response credit flag and port of its request. A re
 
 The data array takes one op per cycle, a read hit op of the tag pipeline ahead of the tracker's op, so ``dop_ready_i`` is held low in a cycle in which a hit op is taken. Every op is reported with a clean status two cycles later. A read hit op or a ``DoRdRsp`` answers its request when it is taken and counts in its port's response queue. Memory reads and no-allocate writes are answered two cycles after acceptance, with an OK or error status chosen at will. At two trackers the tag pipeline and the memory take every request in the cycle it is offered, and memory answers one cycle after acceptance, so that the bounded tasks reach deeper. A response queue returns a credit at most three cycles after it takes a response. Set-level steps open on a free slot and a set that no open slot holds, wait for ``sop_older_o`` to fall from the second cycle after the open, and close at will.
 
-The ordering tasks other than ``trk_order_set_retry`` admit with ``AdmitWait`` only and a ``trk_limit`` of 2, and they send every request and every set-level step to set 0 (``ONE_SET``), so that the two lines of that set meet on every request. The other tasks also retry, grant and resend, with a ``trk_limit`` of 1 so that a second request of a port is retried at once, and ``rsv_timeout`` is 6 cycles. The two progress tasks hold every ready high, never allocate, hit, park or replay a lookup and send no request after cycle 8, so that every wait ends within the proof. The grant bound of 16 cycles is close to the worst case, and with 12 cycles ``trk_grant_bound`` fails.
+The ordering tasks other than ``trk_order_set_retry`` admit with ``AdmitWait`` only and a ``trk_limit`` of 2, and they send every request and every set-level step to set 0 (``ONE_SET``), so that the two lines of that set meet on every request. The other tasks also retry, grant and resend, with a ``trk_limit`` of 1 so that a second request of a port is retried at once, and ``rsv_timeout`` is 6 cycles. The two progress tasks hold every ready high, never allocate, hit, park or replay a lookup and send no request after cycle 8, so that every wait ends within the proof. The grant bound of 16 cycles is close to the worst case, and with 12 cycles ``trk_grant_bound`` failed on commit afc9ecb.
 
 The answer bound is counted from the registered stages that a request passes under this environment. A read miss and a no-allocate write take the same stages, through the memory read or the memory write channel.
 
@@ -1035,17 +1045,17 @@ The answer bound is counted from the registered stages that a request passes und
    * - 14
      - answer leaves the pick and output registers of the control channel
 
-A request that waits for nothing is therefore answered in cycle 14. Each port holds at most one tracker or reservation and no request is sent after cycle 8, so a request waits for at most one older request of its line or set, admitted a cycle before it at the latest. That request is answered in cycle 13, the younger lookup leaves two cycles after that answer instead of in cycle 1, and the younger request is answered in cycle 28. The bound is 28 cycles. With 27 the task fails in cycle 32, in exactly this case. A tracker's age is checked only while it is live, because the age register is cleared in the cycle after the answer.
+A request that waits for nothing is therefore answered in cycle 14. Each port holds at most one tracker or reservation and no request is sent after cycle 8, so a request waits for at most one older request of its line or set, admitted a cycle before it at the latest. That request is answered in cycle 13, the younger lookup leaves two cycles after that answer instead of in cycle 1, and the younger request is answered in cycle 28. The bound is 28 cycles. With 27 the task failed in cycle 32 on commit afc9ecb, in exactly this case. A tracker's age is checked only while it is live, because the age register is cleared in the cycle after the answer.
 
 ``trk_count`` reads the count registers of ``dorl_trk_retry`` and the entry fields they count by hierarchical name, all in one block of the harness. It is proved by k-induction at depth 3 with these supporting invariants, asserted in the same task: no tracker is both live and reserved, the reservation count of each source and generation equals its reservations and its count of sent reservations equals those whose grant has left, the ranks of one source and generation are distinct and below that count with every sent reservation ranked ahead of every unsent one, a reserved row that is armed has been sent, the free and per-port flags agree with the counts, and the admission state of ``dorl_trk_retry`` agrees with what it is formed from (the free vector with the entries, the next free register with the free vector, the reservations and the lowest free-count flag, the oldest flags with the sent reservations of rank 0, the held flag of each source and generation with its sent count, the pending flag with the pending counters and the due row register with its index), and the copies of the row keys that the admitting blocks read equal the rows. A grant's row is counted in the population of its source and generation from the cycle in which the key counter takes it, one cycle after the decision. The port flags are compared from the second cycle on, because they take ``trk_limit`` a cycle after reset. The induction also assumes that a grant leaves the harness's response queue only for an unsent reservation of its own port that no unsent reservation of its source and generation precedes in rank, because the harness's queue and the control queue of ``dorl_trk`` hold no invariant of their own. ``trk_rsv_once`` and ``trk_rsv_once_small`` assert the same condition.
 
 The harness learns of an expiry from ``rsv_timeout_o``, a cycle after the reservation was cleared, so ``trk_port_count`` takes a reservation whose expiry shows in the same cycle as free.
 
-At two trackers the reservation table of ``dorl_trk_rsv`` reads a row's arm time in the cycle in which it writes that time, because the sweep comes back to a row every second cycle. Up to commit a5c97d8 the check then used the row's previous content, and a reservation could expire 4 cycles after its grant left the slice instead of ``rsv_timeout`` + 1 or more. Since commit 13faaea an age counts only if the row was already armed when it was read. No task checks the earliest expiry.
+At two trackers the reservation table of ``dorl_trk_rsv`` reads a row's arm time in the cycle in which it writes that time, because the sweep comes back to a row every second cycle. An age therefore counts only if the row was already armed when it was read, so no reservation expires before ``rsv_timeout`` + 1 cycles after its grant left the slice. No task checks the earliest expiry, and the assertion ``expire_not_early`` of ``dorl_trk_rsv`` checks it in simulation.
 
-``trk_cover_round`` follows the steps of a round. A round begins with a retry and ends with the answer of a resend that was admitted after that retry, missed with allocation and received an OK fill. The cover and the round environment (``ROUND_ENV``) hold every ready high, let every response leave its queue at once, allocate every miss, never park or replay and send nothing but resends from cycle 3 on, and the cover sends reads from port 0 only. This keeps the fastest rounds and leaves the search few choices. On commit 13faaea the first read is admitted in cycle 3 and hits, the second is retried in cycle 8, the grant leaves the control channel in cycle 17 and the slice in cycle 18, the resend is admitted in cycle 21, misses, is filled in cycle 29 and is answered in cycle 34. A round therefore takes 26 cycles from its retry and the first one ends in cycle 34. With ``TWO_ROUNDS`` defined the round environment lets new requests through until cycle 5 and the cover asks for the end of a second round. Run by hand at depth 72 on commit 13faaea, it reached the second end in cycle 65 in 664 s. The second grant leaves 15 cycles after the first round's answer, and the second round takes 30 cycles from that answer, so two rounds need a depth of 66. This cover is not a task of ``make formal``, because at CI load it would come close to the task limit.
+``trk_cover_round`` follows the steps of a round. A round begins with a retry and ends with the answer of a resend that was admitted after that retry, missed with allocation and received an OK fill. The cover and the round environment (``ROUND_ENV``) hold every ready high, let every response leave its queue at once, allocate every miss, never park or replay and send nothing but resends from cycle 3 on, and the cover sends reads from port 0 only. This keeps the fastest rounds and leaves the search few choices. In the ``.ci/run`` of commit 35c1dc2 the grant that follows the retry, the admission of the resend and the end of the round are reached in cycles 17, 21 and 34. On commit 13faaea the first read is admitted in cycle 3 and hits, the second is retried in cycle 8, the grant leaves the control channel in cycle 17 and the slice in cycle 18, the resend is admitted in cycle 21, misses, is filled in cycle 29 and is answered in cycle 34. A round therefore takes 26 cycles from its retry and the first one ends in cycle 34. With ``TWO_ROUNDS`` defined the round environment lets new requests through until cycle 5 and the cover asks for the end of a second round. On commit 13faaea the second grant leaves 15 cycles after the first round's answer, and the second round takes 30 cycles from that answer, so two rounds need a depth of 66. This cover is not a task of ``make formal``, because at CI load it would come close to the task limit.
 
-No bounded tracker task reaches two rounds, which need 66 cycles. The ordering tasks with ``AdmitWait`` only reach 28 to 34 cycles, about one round, but contain no retry. ``trk_order_set_retry`` checks the set order, which with ``ONE_SET`` contains both line orders, under retries, grants and resends. It and the other tasks with retries stop inside the first round. A retry, a grant and the admission of the resend fit within their depths, but the answer of the resend does not. At these depths each further cycle of a task with retries takes at least twice as long as the one before. Cutting the environment to that of the round cover does not bring two rounds within the limit either. The property of ``trk_one_response`` with ``ROUND_ENV`` and ``TWO_ROUNDS`` defined, run by hand with ``abc bmc3`` on commit 13faaea, held for the first 38 cycles when it was stopped at 1,200 s at a load average of 18. ``trk_rsv_once`` runs at four trackers to depth 25 and ``trk_rsv_once_small`` at two trackers to depth 28. Up to commit a5c97d8 the latter failed in cycle 25, where an early expiry cleared a port's reservation while its resend was on its way and the resend was admitted on the port's next reservation, whose grant had not yet left the slice. At two trackers ``abc pdr`` closed none of the tasks it was tried on: ``trk_order_line_write`` within five minutes, with or without signal correspondence applied to the model first, and ``trk_alloc_once`` and ``trk_port_count`` within ten.
+No bounded tracker task reaches two rounds, which need 66 cycles. The ordering tasks with ``AdmitWait`` only reach 28 to 34 cycles, about one round, but contain no retry. ``trk_order_set_retry`` checks the set order, which with ``ONE_SET`` contains both line orders, under retries, grants and resends. It and the other tasks with retries, except the two progress tasks, stop inside the first round: a retry, a grant and the admission of the resend fit within their depths, but the answer of the resend does not. ``trk_answer_bound`` and ``trk_grant_bound`` reach 48 and 40 cycles in the progress environment, which sends no request after cycle 8. Cutting the environment to that of the round cover does not bring two rounds within the task limit either, because the property of ``trk_one_response`` with ``ROUND_ENV`` and ``TWO_ROUNDS`` held for only the first 38 cycles in 1,200 s on commit 13faaea. ``trk_rsv_once`` runs at four trackers to depth 25 and ``trk_rsv_once_small`` at two trackers to depth 28. At two trackers ``abc pdr`` closed none of the tasks it was tried on, all on earlier RTL: ``trk_order_line_write`` within five minutes, with or without signal correspondence applied to the model first, and ``trk_alloc_once`` and ``trk_port_count`` within ten.
 
 ``dorl_tagpipe_formal`` drives ``dorl_tagpipe`` from four tracker models. A model sends a lookup (read or full-line write, two tags in two sets) only when no tracker of its set waits for a result, holds the way of a ``TpMissAlloc`` busy and later fills it valid with the same tag. Partition writes, set-level requests and victim-buffer releases are not driven. The row check is the function ``tag_twice`` of ``dorl_formal_pkg``, which the tag array checker ``dorl_tag_check`` also uses.
 
@@ -1078,15 +1088,13 @@ In simulation the receiver of the ring responses is not visible, so the response
 Limits
 ~~~~~~
 
-The tracker tasks other than ``trk_count`` are bounded. Their properties are not k-inductive without invariants that tie the harness's shadow of each tracker to the entry's state and payload. ``abc pdr`` ran for 600 s on ``trk_order_line_write`` with one set and stopped in its frame 11 without closing the property. On the harness before the read hit op it closed none of ``trk_alloc_once``, ``trk_rsv_once``, ``trk_one_response`` and ``trk_order_line_write`` within 420 s.
+The tracker tasks other than ``trk_count`` are bounded, because their properties are not k-inductive without invariants that tie the harness's shadow of each tracker to the entry's state and payload. Each bounded task runs at the depth given in Properties within the task limit of 1,200 s.
 
-Each bounded task therefore runs at the depth that a limit of 420 s allowed on a loaded machine, before the reservation arming at the grant's take added state to the tracker and its harness. ``trk_answer_bound`` then took 568 s at depth 48 on a loaded machine, so the limit is now 1,200 s. Each further cycle more than doubles the solver time and reading the design takes one to two minutes. With one set the line order tasks reach 19 cycles, ``trk_order_set`` 17 and ``trk_sop_older`` 18, against 15 with two sets. One set does not speed up ``trk_one_response``, which keeps two sets and reaches 15 cycles. ``trk_alloc_once`` stays at 18 cycles and ``trk_port_count`` is raised to 17.
-
-A round of retry, grant, resend, fill and answer takes 26 cycles from its retry and ends in cycle 34 at the earliest (``trk_cover_round``), which is beyond the deepest bound of a nothing-lost task and about the bound of the ordering tasks. The bounded tasks with retries see the retry, the grant and the admission of the resend of the first round but not its fill and answer. The ordering tasks with ``AdmitWait`` only contain no retry.
+A round of retry, grant, resend, fill and answer takes 26 cycles from its retry and ends in cycle 34 at the earliest (``trk_cover_round``), which is beyond the deepest bound of a nothing-lost task and about the bound of the ordering tasks. The bounded tasks with retries other than the two progress tasks see the retry, the grant and the admission of the resend of the first round but not its fill and answer. The ordering tasks with ``AdmitWait`` only contain no retry.
 
 The progress tasks keep a tag pipeline without allocation or hits, so fills, merges and data-array ops are checked only within the bounds above. ``trk_port_count`` checks the counts only by their effect at admission, and ``trk_count`` checks the counts themselves. ``trk_sop_older`` and ``trk_grant_bound`` have no concurrent counterpart, because a tracker's release and the slice's free trackers are not visible at ``dorl_trk``'s ports in the full design.
 
 Known failures
 ~~~~~~~~~~~~~~
 
-No task fails on commit 13faaea. ``trk_rsv_once_small`` failed in cycle 25 on commit a5c97d8, where a resend took a reservation whose grant had not left the slice, and ``trk_cover_round`` did not reach the end of its round within depth 31 before the round environment was cut to reads from one port. ``trk_rsv_once`` failed earlier while a reservation was armed when its grant left the control queue, because ``crsp_ready_i`` could hold the grant in ``dorl_trk`` until the reservation expired. The harness models the response queues with the grants in them, reports a grant to ``dorl_trk`` and to its source only when the grant leaves its queue, and lets the source resend only after that.
+No task fails in the ``.ci/run`` of commit 35c1dc2, and ``dv/formal/known_failures.txt`` lists none.
