@@ -1,7 +1,7 @@
 Verification
 ============
 
-Dorab-LLC is verified by simulation of both builds of ``dorl_top`` under the C++ Verilator testbench in ``dv/tb``, by three unit testbenches (``dv/unit``) and by planted faults (``dv/mutants``). The testbench checks every response against the transaction-level reference model. The top-level cases are listed in ``dv/tests/tests.txt`` and run by ``make test``, and the assertions of the design and of the checkers bound to it are on in every run.
+Dorab-LLC is verified by simulation of both builds of ``dorl_top`` under the C++ Verilator testbench in ``dv/tb``, by the unit testbenches of the ECC units, the data array, the tag pipeline, the trackers and the reservation table (``dv/unit``) and by planted faults (``dv/mutants``). The testbench checks every response against the transaction-level reference model. The top-level cases are listed in ``dv/tests/tests.txt`` and run by ``make test``, and the assertions of the design and of the checkers bound to it are on in every run.
 
 Coverage
 --------
@@ -10,7 +10,7 @@ Each build of ``dorl_top`` is compiled once, with line coverage, branch coverage
 
 ``make coverage`` reads the data that the last ``make test`` left. It fails when a build or unit has no data. The data of every case of both builds and of the unit testbenches is merged with ``verilator_coverage``, and lines and branches are then counted per unit over the files in ``rtl/``. A line or branch is covered when any case of either build reached it. Code of one build only (the ring and axi ingress files) is therefore counted over the runs of its own build, and needs no exclusion.
 
-Coverage costs little run time. Three ring cases run side by side on the two models took 645 s in all without coverage and 689 s with it (``random`` 140 s and 154 s, ``hit_stream`` 154 s and 176 s, ``dirty_evict`` 351 s and 359 s), about 7 % more. A second build of each variant would cost more than that, so there is no model without coverage.
+Coverage adds little to the run time of a case, and a second build of each variant would cost more than it saves, so there is no model without coverage.
 
 The target is at least 90 % of lines and at least 90 % of branches over the whole RTL. A figure below the target does not fail ``make coverage``. It is printed, with the units below the target, and is carried in the known issues. Every line and branch never reached is written to ``build/coverage/missed.txt``.
 
@@ -34,7 +34,7 @@ No default arm, and no code of one build, is excluded. A default arm that no cas
 Results
 ~~~~~~~
 
-The figures below come from the ``make coverage`` stage of one ``.ci/run`` in a clean clone, over every case that ``make test`` takes from ``dv/tests/tests.txt`` on both builds (seed 1, 63 ring and 60 axi cases) and the unit testbenches of the data array, the tag pipeline and the trackers. Both targets are met, and every unit is at or above 90 %.
+The figures below come from the ``make coverage`` stage of the ``.ci/run`` of commit 35c1dc2, whose RTL is the present one, over every case that ``make test`` takes from ``dv/tests/tests.txt`` on both builds (seed 1, 92 ring and 80 axi cases) and the unit testbenches of the data array, the tag pipeline and the trackers. Both targets are met, and every unit except ``pkg`` is at or above 90 %.
 
 .. list-table:: Line and branch coverage
    :header-rows: 1
@@ -45,97 +45,97 @@ The figures below come from the ``make coverage`` stage of one ``.ci/run`` in a 
      - branches
      - branch %
    * - ``cfg``
-     - 333 of 337
+     - 337 of 341
      - 98.8
      - 88 of 91
      - 96.7
-   * - ``core``
-     - 8 of 8
-     - 100.0
-     - 4 of 4
-     - 100.0
    * - ``data``
-     - 306 of 306
+     - 403 of 403
      - 100.0
-     - 372 of 373
-     - 99.7
+     - 495 of 495
+     - 100.0
    * - ``ecc``
-     - 123 of 124
-     - 99.2
-     - 135 of 137
-     - 98.5
+     - 124 of 124
+     - 100.0
+     - 137 of 137
+     - 100.0
    * - ``egress``
      - 7 of 7
      - 100.0
      - 7 of 7
      - 100.0
    * - ``evict``
-     - 191 of 191
+     - 238 of 238
      - 100.0
-     - 79 of 79
+     - 95 of 95
      - 100.0
    * - ``hash``
-     - 45 of 47
-     - 95.7
-     - 18 of 20
-     - 90.0
+     - 69 of 71
+     - 97.2
+     - 38 of 40
+     - 95.0
    * - ``ingress``
-     - 612 of 612
+     - 653 of 653
      - 100.0
-     - 440 of 440
+     - 399 of 399
      - 100.0
    * - ``lbuf``
-     - 91 of 92
-     - 98.9
-     - 26 of 27
-     - 96.3
+     - 129 of 130
+     - 99.2
+     - 41 of 42
+     - 97.6
    * - ``lib``
      - 113 of 113
      - 100.0
      - 133 of 133
      - 100.0
    * - ``mem``
-     - 89 of 89
+     - 103 of 103
      - 100.0
-     - 38 of 38
+     - 39 of 39
      - 100.0
    * - ``part``
      - 164 of 166
      - 98.8
      - 189 of 193
      - 97.9
-   * - ``ras``
-     - 581 of 598
-     - 97.2
-     - 233 of 243
-     - 95.9
-   * - ``rspq``
-     - 43 of 43
+   * - ``pkg``
+     - 0 of 2
+     - 0.0
+     - 0 of 0
      - 100.0
-     - 16 of 16
+   * - ``ras``
+     - 689 of 708
+     - 97.3
+     - 274 of 289
+     - 94.8
+   * - ``rspq``
+     - 52 of 52
+     - 100.0
+     - 38 of 38
      - 100.0
    * - ``stash``
-     - 10 of 10
+     - 47 of 47
      - 100.0
-     - 8 of 8
+     - 22 of 22
      - 100.0
    * - ``tagpipe``
-     - 412 of 413
+     - 481 of 482
      - 99.8
-     - 474 of 475
+     - 565 of 566
      - 99.8
    * - ``trk``
-     - 1,134 of 1,139
-     - 99.6
-     - 1,311 of 1,319
+     - 1,142 of 1,149
      - 99.4
+     - 1,312 of 1,321
+     - 99.3
    * - total
-     - 4,262 of 4,295
+     - 4,751 of 4,789
      - 99.2
-     - 3,571 of 3,603
+     - 3,872 of 3,907
      - 99.1
 
-The ``pkg`` and ``slice`` files hold no procedural code, so they have no line or branch of their own. Of the 33 lines still missed, 12 are in ``dorl_sop``, where the tag pipeline replays or parks a set step and where a set-and-way clean or clean-invalidate would be issued. Branches are counted as ``verilator_coverage`` lists them, so a unit testbench model that numbers the branches of a file differently from ``dorl_top`` adds its own, which is why ``trk`` shows more branches than lines.
+The ``slice``, ``core`` and ``top`` files have no counted line or branch, and the two counted lines of ``pkg`` are the loop of the slice hash function ``slice_of``. Of the 38 lines still missed, 15 are in ``dorl_sop`` (counted in ``ras``): the three arms of its conversion of a maintenance op to a line op, its handling of a stream op that the tag pipeline replays or parks, and the default arm of its slot state. Branches are counted as ``verilator_coverage`` lists them, so a unit testbench model that numbers the branches of a file differently from ``dorl_top`` adds its own, which is why ``trk`` shows more branches than lines.
 
 Cover points
 ------------
@@ -161,12 +161,12 @@ The memory ports give no backpressure on responses, because ``mem_rready_o`` and
      - ``ecc_dirty_victim``
    * - stash lookup in a partition whose way mask is zero
      - ``dorl_tagpipe``
-     - ``stash``
-     - ``stash``
+     - ``noalloc_decerr``
+     - ``noalloc_decerr``
    * - way mask of a partition shrinks while a fill of that partition is in flight
      - ``dorl_tagpipe``
-     - ``random``
-     - ``random``
+     - ``mem_poison``
+     - ``malformed``
    * - partition-flush step in a set that took a stash during the same flush
      - ``dorl_tagpipe``
      - ``partition_flush_stash``
@@ -181,55 +181,55 @@ The memory ports give no backpressure on responses, because ``mem_rready_o`` and
      - ``tag_ue_hit``
    * - read data, OK, not poisoned
      - ``dorl_core``
-     - ``tag_ue_hit``
-     - ``poison_writeback``
+     - ``ecc_rmw``
+     - ``marker_read_miss``
    * - read data, poisoned
      - ``dorl_core``
-     - ``tag_ue_hit``
-     - ``poison_writeback``
+     - ``ecc_rmw``
+     - ``marker_read_miss``
    * - completion, OK
      - ``dorl_core``
-     - ``tag_ue_hit``
+     - ``ecc_rmw``
      - ``notice_stall``
    * - completion, SLVERR from memory
      - ``dorl_core``
-     - ``fill_error``
-     - ``fill_error``
+     - ``mem_exokay``
+     - ``mem_exokay``
    * - completion, DECERR from memory
      - ``dorl_core``
      - ``noalloc_decerr``
-     - ``noalloc_decerr``
+     - ``fill_decerr``
    * - ring data flit, not poisoned
      - ``dorl_ingress_ring``
-     - ``tag_ue_hit``
+     - ``ecc_rmw``
      - not in this build
    * - ring data flit, poisoned
      - ``dorl_ingress_ring``
-     - ``tag_ue_hit``
+     - ``ecc_rmw``
      - not in this build
    * - ring completion ``RingStsOk``
      - ``dorl_ingress_ring``
-     - ``tag_ue_hit``
+     - ``ecc_rmw``
      - not in this build
    * - ring error completion ``RingStsErr``
      - ``dorl_ingress_ring``
-     - ``resend_oldest``
+     - ``late_resend_taken``
      - not in this build
    * - ring completion ``RingStsMemErr``
      - ``dorl_ingress_ring``
-     - ``fill_error``
+     - ``mem_exokay``
      - not in this build
    * - ring retry flit
      - ``dorl_ingress_ring``
-     - ``resend_oldest``
+     - ``late_resend_taken``
      - not in this build
    * - ring credit grant flit
      - ``dorl_ingress_ring``
-     - ``resend_oldest``
+     - ``late_resend_taken``
      - not in this build
    * - request flit with an unknown opcode
      - ``dorl_ingress_ring``
-     - ``malformed``
+     - ``parity``
      - not in this build
    * - request flit with a partition at or above ``RegPartCount``
      - ``dorl_ingress_ring``
@@ -237,7 +237,7 @@ The memory ports give no backpressure on responses, because ``mem_rready_o`` and
      - not in this build
    * - request flit without ``allow_retry``
      - ``dorl_ingress_ring``
-     - ``resend_oldest``
+     - ``late_resend_taken``
      - not in this build
    * - link error cause 0, flit without a credit
      - ``dorl_ingress_ring``
@@ -257,11 +257,11 @@ The memory ports give no backpressure on responses, because ``mem_rready_o`` and
      - not in this build
    * - a source sends with its last request credit
      - ``dorl_ingress_ring``
-     - ``hit_stream``
+     - ``parity``
      - not in this build
    * - no response credit held while requests of the port are in flight
      - ``dorl_ingress_ring``
-     - ``link_errors``
+     - ``late_resend``
      - not in this build
    * - AW burst FIXED
      - ``dorl_ingress_axi``
@@ -274,7 +274,7 @@ The memory ports give no backpressure on responses, because ``mem_rready_o`` and
    * - AW burst WRAP
      - ``dorl_ingress_axi``
      - not in this build
-     - ``stash``
+     - ``limit_one``
    * - AR burst FIXED
      - ``dorl_ingress_axi``
      - not in this build
@@ -282,11 +282,11 @@ The memory ports give no backpressure on responses, because ``mem_rready_o`` and
    * - AR burst INCR
      - ``dorl_ingress_axi``
      - not in this build
-     - ``poison_writeback``
+     - ``marker_read_miss``
    * - AR burst WRAP
      - ``dorl_ingress_axi``
      - not in this build
-     - ``stash``
+     - ``limit_one``
    * - B response OKAY
      - ``dorl_ingress_axi``
      - not in this build
@@ -294,19 +294,19 @@ The memory ports give no backpressure on responses, because ``mem_rready_o`` and
    * - B response SLVERR
      - ``dorl_ingress_axi``
      - not in this build
-     - ``fill_error``
+     - ``mem_exokay``
    * - B response DECERR
      - ``dorl_ingress_axi``
      - not in this build
-     - ``noalloc_decerr``
+     - ``fill_decerr``
    * - R beat OKAY
      - ``dorl_ingress_axi``
      - not in this build
-     - ``poison_writeback``
+     - ``marker_read_miss``
    * - R beat SLVERR with RUSER (poison)
      - ``dorl_ingress_axi``
      - not in this build
-     - ``poison_writeback``
+     - ``marker_read_miss``
    * - R beat SLVERR without RUSER (refused burst)
      - ``dorl_ingress_axi``
      - not in this build
@@ -314,7 +314,7 @@ The memory ports give no backpressure on responses, because ``mem_rready_o`` and
    * - ``sub_awready_o`` low under AWVALID
      - ``dorl_ingress_axi``
      - not in this build
-     - ``tag_stuck_bit``
+     - ``limit_one``
    * - ``sub_wready_o`` low under WVALID
      - ``dorl_ingress_axi``
      - not in this build
@@ -322,46 +322,46 @@ The memory ports give no backpressure on responses, because ``mem_rready_o`` and
    * - ``sub_arready_o`` low under ARVALID
      - ``dorl_ingress_axi``
      - not in this build
-     - ``partition_flush_stash``
+     - ``limit_one``
    * - ``sub_bready_i`` low under BVALID
      - ``dorl_ingress_axi``
      - not in this build
-     - ``random``
+     - ``axi_slow_write``
    * - ``sub_rready_i`` low under RVALID
      - ``dorl_ingress_axi``
      - not in this build
-     - ``random``
+     - ``axi_slow_write``
    * - retry response
      - ``dorl_core``
-     - ``resend_oldest``
+     - ``late_resend_taken``
      - not in this build
    * - credit grant
      - ``dorl_core``
-     - ``resend_oldest``
+     - ``late_resend_taken``
      - not in this build
    * - resend admitted on its reservation path
      - ``dorl_core``
-     - ``resend_oldest``
+     - ``late_resend_taken``
      - not in this build
    * - resend refused (``StsRefused``)
      - ``dorl_core``
-     - ``link_errors``
+     - ``late_resend_taken``
      - not in this build
    * - reservation time-out
      - ``dorl_trk``
-     - ``resend_oldest``
+     - ``late_resend_taken``
      - not in this build
    * - demand read, clean line
      - ``dorl_data``
-     - ``tag_ue_hit``
-     - ``poison_writeback``
+     - ``ecc_rmw``
+     - ``marker_read_miss``
    * - demand read, word with a 1-bit error corrected
      - ``dorl_data``
-     - ``busy_way``
-     - ``busy_way``
+     - ``latency``
+     - ``regs``
    * - demand read, word with a 2-bit error corrected
      - ``dorl_data``
-     - ``busy_way``
+     - ``latency``
      - ``busy_way``
    * - demand read, uncorrectable word
      - ``dorl_data``
@@ -369,24 +369,24 @@ The memory ports give no backpressure on responses, because ``mem_rready_o`` and
      - ``ecc_rmw``
    * - victim read, clean line
      - ``dorl_data``
-     - ``poison_writeback``
-     - ``poison_writeback``
+     - ``marker_read_miss``
+     - ``marker_read_miss``
    * - victim read, word with a 1-bit error corrected
      - ``dorl_data``
-     - ``ecc_dirty_victim``
-     - ``ecc_dirty_victim``
+     - ``ring_clean_kept``
+     - ``maint_clean_ce``
    * - victim read, word with a 2-bit error corrected
      - ``dorl_data``
      - ``ecc_dirty_victim``
      - ``ecc_dirty_victim``
    * - victim read, uncorrectable word
      - ``dorl_data``
-     - ``ecc_dirty_victim``
-     - ``ecc_dirty_victim``
+     - ``ring_clean_kept``
+     - ``maint_clean_ue``
    * - scrub read, clean line
      - ``dorl_data``
-     - ``reset_sweep``
-     - ``reset_sweep``
+     - ``stall_set_ops``
+     - ``stall_set_ops``
    * - scrub read, word with a 1-bit error corrected
      - ``dorl_data``
      - ``ce_retire``
@@ -401,12 +401,12 @@ The memory ports give no backpressure on responses, because ``mem_rready_o`` and
      - ``scrub_ce_demand``
    * - read-modify-write, clean line
      - ``dorl_data``
-     - ``tag_ue_hit``
+     - ``ecc_rmw``
      - ``notice_stall``
    * - read-modify-write, word with a 1-bit error corrected
      - ``dorl_data``
-     - ``correction_1bit``
-     - ``correction_1bit``
+     - ``buffer_flip``
+     - ``buffer_flip``
    * - read-modify-write, word with a 2-bit error corrected
      - ``dorl_data``
      - ``ecc_rmw_2bit``
@@ -417,36 +417,36 @@ The memory ports give no backpressure on responses, because ``mem_rready_o`` and
      - ``ecc_rmw``
    * - maintenance by set and way, clean
      - ``dorl_cfg``
-     - ``marker_write_hit``
-     - ``marker_write_hit``
+     - ``maint_clean_ue``
+     - ``maint_clean_ue``
    * - maintenance by set and way, clean-invalidate
      - ``dorl_cfg``
      - ``setway_clean``
-     - ``setway_clean``
+     - ``maint_wb_error``
    * - maintenance by set and way, invalidate
      - ``dorl_cfg``
      - ``lost_entry_setway``
      - ``lost_entry_setway``
    * - maintenance by address range, clean
      - ``dorl_cfg``
-     - ``range_marker``
-     - ``range_marker``
+     - ``maint_wb_error``
+     - ``maint_wb_error``
    * - maintenance by address range, clean-invalidate
      - ``dorl_cfg``
-     - ``range_marker``
-     - ``range_marker``
+     - ``marker_clean_inv``
+     - ``marker_clean_inv``
    * - maintenance by address range, invalidate
      - ``dorl_cfg``
      - ``range_marker``
      - ``range_marker``
    * - maintenance by partition, clean
      - ``dorl_cfg``
-     - ``maint_second_cmd``
-     - ``maint_second_cmd``
+     - ``maint_wb_error``
+     - ``maint_wb_error``
    * - maintenance by partition, clean-invalidate
      - ``dorl_cfg``
      - ``maint_first_access``
-     - ``partition_flush_stash``
+     - ``maint_first_access``
    * - maintenance by partition, invalidate
      - ``dorl_cfg``
      - ``partition_flush_stash``
@@ -457,23 +457,23 @@ The memory ports give no backpressure on responses, because ``mem_rready_o`` and
      - ``marker_write_hit``
    * - line request held by the crossbar (``req_ready_o`` low)
      - ``dorl_core``
-     - ``merge``
-     - ``partition_flush_stash``
+     - ``tag_stuck_bit``
+     - ``wuser_empty_beat``
    * - line response held by the ring ingress (``rsp_ready_i`` low)
      - ``dorl_core``
-     - ``random``
+     - ``parity``
      - not in this build
    * - ``mem_awready_i`` low under AWVALID
      - ``dorl_core``
-     - ``random``
+     - ``stash_mix``
      - ``random``
    * - ``mem_wready_i`` low under WVALID
      - ``dorl_core``
-     - ``random``
+     - ``stash_mix``
      - ``random``
    * - ``mem_arready_i`` low under ARVALID
      - ``dorl_core``
-     - ``random``
+     - ``stash_mix``
      - ``random``
    * - ``notice_ready_i`` low under a notice
      - ``dorl_core``
@@ -481,20 +481,20 @@ The memory ports give no backpressure on responses, because ``mem_rready_o`` and
      - ``notice_stall``
    * - APB wait state
      - ``dorl_core``
-     - ``tag_ue_hit``
+     - ``ecc_rmw``
      - ``notice_stall``
    * - APB error response
      - ``dorl_core``
      - ``maint_first_access``
-     - ``partition_flush_stash``
+     - ``regs``
    * - fill beat SLVERR
      - ``dorl_core``
      - ``fill_error``
      - ``fill_error``
    * - fill beat DECERR
      - ``dorl_core``
-     - ``fill_error``
-     - ``fill_error``
+     - ``fill_decerr``
+     - ``fill_decerr``
    * - fill beat with RUSER poison
      - ``dorl_core``
      - ``poison_writeback``
@@ -513,25 +513,23 @@ The memory ports give no backpressure on responses, because ``mem_rready_o`` and
      - ``notice_stall``
    * - way mask written while any fill is in flight
      - ``dorl_tagpipe``
-     - ``random``
-     - ``random``
+     - ``mem_poison``
+     - ``malformed``
    * - reset while requests are in flight
      - ``dorl_core``
-     - ``reset_mid``
-     - ``reset_mid``
+     - ``reset_outputs``
+     - ``reset_outputs``
    * - stash dropped
      - ``dorl_trk``
-     - ``stash``
-     - ``stash``
+     - ``noalloc_decerr``
+     - ``noalloc_decerr``
 
 The first case is the shortest case of that build that hits the point. A cover point is counted per build, and a point of one build only is not instantiated in the other.
 
 Known issues
 ------------
 
-Every cover point is hit by a case of each build that has it, and ``dv/cover/known_issues.txt`` lists none.
-
-The run above was made with an earlier revision of the checkers, in which the partition-flush race was a single point that no case hit and the memory response ready signals had points that cannot be hit, and the held line response was also collected on the axi build, whose ingress never holds one. The present points were run on ``partition_flush_stash`` of both builds, where both flush points are hit, and on every ring case. The set-and-way clean, maintenance write error, DECERR and 2-bit read-modify-write points were hit on the present RTL by the cases named for them in the table. Those cases were run on both builds, and ``dv/cover/report.py`` was run over their data alone. Two of them fail on the present RTL (``marker_write_hit`` on both builds and ``fill_decerr`` on the axi build). They are listed in ``dv/tests/known_issues.txt``, and ``dv/tests/failures.md`` describes the failures.
+In the ``.ci/run`` of commit 35c1dc2 every cover point is hit by a case of each build that has it (145 points of the two builds), and ``dv/cover/known_issues.txt`` lists none. The first cases of the table are those of that run. No case of that run fails, and ``dv/tests/known_issues.txt`` lists none.
 
 Continuous integration
 ----------------------
