@@ -4,6 +4,12 @@ Each entry gives the command that reproduces the failure, the first wrong respon
 
 ## Open
 
+No failure is open.
+
+## Fixed
+
+The failures below were found on earlier RTL. Their listed cases pass in the `.ci/run` of commit 35c1dc2 and stay in the list.
+
 ### A read of a full set waits one cycle too long behind a partition clean step alone
 
     ./build/ring/Vdorl_top --seed 97 --test maint_step_alone
@@ -12,9 +18,7 @@ Partition 15 owns one full set of one slice (four lines written dirty, twelve fi
 
 The specification (Maintenance operations, Starting and completion) holds a step alone with N covered lines for at most 32 + 2 × N cycles, 64 for a full set, and a request admitted after it waits at most that long beyond the requests ahead of it. No request is ahead of the read, and every earlier memory write has had its B response, so the write buffer is empty when the step starts. The axi build reaches 64 cycles at the same seed, seeds 98 and 99 give 51 to 54 cycles on both builds, and with all sixteen lines clean the ring build stays at 59 cycles or less.
 
-## Fixed
-
-The failures below were found on earlier RTL, and their cases pass on the current RTL and stay in the list.
+The way streams of a slice now go ahead of the scans of other steps, and the read waits at most 57 cycles beyond the unloaded read on both builds (the `.ci/run` of commit 35c1dc2).
 
 ### A port that holds its responses with grants pending has every request of the other ports retried
 
@@ -67,7 +71,7 @@ A tracker with a line response is now released when the line buffer reports the 
 
 RegRsvTimeout is 128 and RegTrkLimit 1. Port 0 uses up its eight response credits and returns no more. At cycle 1681 it sends a read of a missing line of slice 1 from source 2 behind a read of another line of slice 1 from source 1, and the second read is retried. The retry and the grant wait in the block until the credits come back at cycle 2193, and the grant reaches the port at cycle 2199. The resend (byte address 0x18003f0580) is sent at cycle 2263, 64 cycles after the grant, and is answered at cycle 2275 with RingRspComp and RingStsErr, and SregRsvTimeoutCount of slice 1 rises by one and RegLinkErrCount by two. The specification (Retry and credit grant) starts the time-out when the grant leaves the slice and admits a resend that enters the port no later than RegRsvTimeout − 64 cycles after the grant appeared on the response link, so the resend must be admitted and answered with the line's data, and neither count may move. All four rounds fail this way, including the one whose resend is sent one cycle after its grant arrives.
 
-A grant now carries its tracker number through the response queue, and its reservation's time-out starts when the response crossbar takes it from the slice (design review, row 42).
+A grant now carries its tracker number through the response queue, and its reservation's time-out starts when the response crossbar takes it from the slice (Dorab-LLC microarchitecture, Reservations).
 
 ### A full-line write that hits a marked line leaves its marker
 
