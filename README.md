@@ -92,11 +92,11 @@ The figures are measured on both builds with seed 1 (`dv/tests/run_tests.sh VARI
 
 Every row except the `ecc_words` rows comes from the case logs of the `.ci/run` of commit 35c1dc2, whose RTL is the present one. The `ecc_words` rows come from `dv/tests/run_tests.sh VARIANT 1 CASE` with `CASE_TIMEOUT=0`, which turns off the time limit of the script, on commit d12d072, whose RTL is older than the present one. In that run the two builds together injected 1,890, 2,061 and 2,098 words of weight 1, 2 and 3, and every case met its own minimum. The `ecc_words` cases and `make measure` as one target were not run on the present RTL.
 
-`make synth-pnr` passed as a whole target on commit b375dba, whose RTL is the present one. The ring design at the pnr size has 403,338 cells and 174 macros and the axi design 384,111 cells and 230 macros, with no endpoint below the 150 ps margin (167.2 ps at `ring_req_crd_o`, 156.8 ps at `sub_rvalid_o`, and 156.8 ps for the axi ingress alone), and its boundary check finds none of the 587 ring and 683 axi port buses with logic at both ends. `make synth` passed as a whole target on commit 998e671, whose RTL is the present one, with no endpoint below the margin in any of its runs. The slice alone at the full size (288,439 cells, 281 macros) has 150.9 ps, from its `req_i` into the generation and source registers of the reservation table, the whole ring design (2,531,713 cells, 2,248 macros) 167.2 ps at `ring_req_crd_o`, the whole axi design (2,507,690 cells, 2,304 macros) 153.1 ps at `sub_rvalid_o`, the ring port block alone (32,180 cells) 167.2 ps, the axi port block alone (25,498 cells, 14 macros) 157.3 ps and `dorl_hash` alone (78,683 cells) 173.7 ps at `slice_rsp_ready_o`. `make gl_check` passed on the ring and axi netlists of `make synth-pnr` on commit b375dba. The units, the runs of earlier commits and the layout results are given in the implementation manual, Results and Layout.
+`make synth-pnr` passed as a whole target on commit b375dba, whose RTL is the present one. The ring design at the pnr size has 403,338 cells and 174 macros and the axi design 384,111 cells and 230 macros, with no endpoint below the 150 ps margin (167.2 ps at `ring_req_crd_o`, 156.8 ps at `sub_rvalid_o`, and 156.8 ps for the axi ingress alone), and its boundary check finds none of the 587 ring and 683 axi port buses with logic at both ends. `make synth` passed as a whole target on commit 998e671, whose RTL is the present one, with no endpoint below the margin in any of its runs. The slice alone at the full size (288,439 cells, 281 macros) has 150.9 ps, from its `req_i` into the generation and source registers of the reservation table, the whole ring design (2,531,713 cells, 2,248 macros) 167.2 ps at `ring_req_crd_o`, the whole axi design (2,507,690 cells, 2,304 macros) 153.1 ps at `sub_rvalid_o`, the ring port block alone (32,180 cells) 167.2 ps, the axi port block alone (25,498 cells, 14 macros) 157.3 ps and `dorl_hash` alone (78,683 cells) 173.7 ps at `slice_rsp_ready_o`. `make gl_check` passed on the ring and axi netlists of `make synth-pnr` on commit b375dba. The units, the runs of earlier commits and the layout results are given in the implementation manual, Results.
 
 ## Continuous integration
 
-`.ci/run` installs the Debian and Python packages, checks that the tools are present and hands every check to `.ci/pool` as one pool of items, with as many items at a time as `nproc` gives cores. Nothing is kept under HOME, and ccache keeps its objects under `build`. The top-level model and the tracker testbench are built without output groups, so a mutant build compiles only the files that its fault changed. `make build` verilates the model without Verilator's `--build` and then compiles it, because the makefile that `--build` runs with `-j` started two verilations of the slice block into one folder at once, and a compile could read a generated file that the second was still writing. The tracker and tag pipeline testbenches are built with their functions out of line (`-fno-inline-funcs`), because inlined into the main loop they make coroutines of 65,000 to 82,000 lines that take most of each build.
+`.ci/run` installs the Debian and Python packages, checks that the tools are present and hands every check to `.ci/pool` as one pool of items, with as many items at a time as `nproc` gives cores. Nothing is kept under HOME, and ccache keeps its objects under `build`. The top-level model and the tracker testbench are built without output groups, so a mutant build compiles only the files that its fault changed. `make build` verilates the model without Verilator's `--build` and then compiles it, because the makefile that `--build` runs with `-j` started two verilations of the slice block into one folder at once, and a compile could read a generated file that the second was still writing. The tracker and tag pipeline testbenches are built with their functions out of line (`-fno-inline-funcs`), because inlined into the main loop they make coroutines so large that they take most of each build.
 
 | item | command | waits for |
 |---|---|---|
