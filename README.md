@@ -129,7 +129,7 @@ The items of all kinds share one pool, so a kind has no wall time of its own. At
 - Layout: on the present RTL `dorl_mem` and `dorl_ras` pass (commit 8063006, `doc/implementation.rst`, Layout). The RTL of `dorl_trk_adm`, `dorl_evict`, `dorl_sop`, `dorl_trk_ent`, `dorl_trk_req` and `dorl_tagpipe` changed after their last runs, so none of them has a result on the present RTL, though the first three had passed on earlier RTL. `dorl_trk_adm` and `dorl_evict` were still running on the present RTL of the block when this was written, and `dorl_trk_ent` on the RTL before the marker release change (commit 8a966f4) passed global routing and was stopped in detailed routing. `dorl_ingress_ring_port`, `dorl_ingress_axi_port`, `dorl_trk_retry` and `dorl_trk_rsp` pass on commit 1c3cb0c, and `dorl_cfg`, `dorl_stash` and `dorl_notice_arb` on earlier commits with their present RTL. `dorl_rspq` and `dorl_data` fail global routing with overflow, `dorl_lbuf` fails hold repair at its macro write data (-133.3 ps), and `dorl_hash` ran out of memory in detailed routing. `syn/pnr.sh` removes a block's own work folders before every run, because the flow reuses earlier stages after a setting changes (`doc/implementation.rst`, Layout).
 - The whole ring design at the pnr size has 403,338 cells (`make synth-pnr`, commit b375dba), of which the ring ingress has 122,422, because each port keeps its request FIFO in flops (6 × 656 bits), and the trackers 123,097. The cell budgets of the implementation manual, Results are missed and are not worked on for their own sake.
 - Yosys maps each module with ABC on its own, so a path that crosses several modules of a unit can come out more than 100 ps apart in a run of the unit and in the whole design (142 ps on the axi port's offer path on commit 9f89746). A unit's own figure is therefore only a guide, and the whole-design runs of `make synth` and `make synth-pnr` decide.
-- Formal proofs (`make formal`): every task passed in the `.ci/run` of commit 35c1dc2, whose RTL is the present one. The ring credit properties and the tracker count invariants are proved, and every other task is bounded (the implementation manual, Formal proofs). With reads from one port and every ready high, a full round of retry, grant, resend, fill and answer at two trackers is covered by `trk_cover_round`, whose covers are reached in cycles 17, 21 and 34 in that run, and the round takes 26 cycles from its retry (commit 13faaea). No tracker task is bounded at two rounds, which need 66 cycles. The ordering tasks without retries reach 28 to 34 cycles, the tasks with retries other than the two progress tasks 18 to 28 cycles, inside the first round, and `trk_answer_bound` and `trk_grant_bound` 48 and 40 cycles. `abc pdr`, tried on earlier RTL, closed none of `trk_order_line_write`, `trk_alloc_once` and `trk_port_count`.
+- Formal proofs (`make formal`): every task passed in the `.ci/run` of commit 35c1dc2, whose RTL is the present one. The ring credit properties and the tracker count invariants are proved, the other property tasks are bounded, and the cover tasks reach every cover (the implementation manual, Formal proofs). With reads from one port and every ready high, a full round of retry, grant, resend, fill and answer at two trackers is covered by `trk_cover_round`, whose covers are reached in cycles 17, 21 and 34 in that run, and the round takes 26 cycles from its retry (commit 13faaea). No tracker task is bounded at two rounds, which need 66 cycles. The ordering tasks without retries reach 28 to 34 cycles, the tasks with retries other than the two progress tasks 18 to 28 cycles, inside the first round, and `trk_answer_bound` and `trk_grant_bound` 48 and 40 cycles. `abc pdr`, tried on earlier RTL, closed none of `trk_order_line_write`, `trk_alloc_once` and `trk_port_count`.
 - The rumur models finish within five minutes only after cuts. The two-port pipeline checks run with three requests, which leaves out a later request of the running port behind the stalled one. The retry model holds two reservations per source only with two trackers and no port that stops (`retry_two`), because at that size a stopped port holds every tracker and three trackers run past five minutes. A key therefore holds at most two reservations, and the refused resend that must leave the ranks of two unsent rows of its key alone is not reached (Protocol and pipeline models).
 - The miss-stream memory bandwidth is below the 32 B/cycle per slice of the memory port. A fill or tag update reads the tag row before writing it, so a miss takes four tag-RAM slots instead of three, and the memory port checks a read's line one cycle before it decides it. On the axi build the four 32-byte subordinate ports shared by eight slices bound the figure at 16 B/cycle per slice.
 - A maintenance set step with N covered lines holds its set for at most 32 + 2 × N cycles (64 for a full set) only while it is the only step of its slice with covered lines. Steps that stream together share one marker release and one line read every two cycles, so four full sets swept together are held for up to 160 cycles (the interface specification, Maintenance operations). The way streams of a slice go ahead of the scans of other steps, so a scan waits until the streams have sent their ops. Four full sets swept together therefore add 129 cycles to a partition clean (`maint_step_hold`, Measured results), 31 cycles inside the bound, and a step alone on one full set with four dirty lines adds 57 cycles to a read of its set (`maint_step_alone`), 7 inside its bound. A write-back waits for a write buffer entry only while 32 memory writes of its slice are unanswered, so the 4 or 16 write-backs of a step on an otherwise idle slice never wait (the interface specification, Maintenance operations).
