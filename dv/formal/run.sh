@@ -11,6 +11,8 @@ run_one() {
   local sby=$1 task=$2 dir=$3 limit=$4
   local start
   start=$(date +%s)
+  # sby leaves an older folder in place when it stops before clearing it
+  rm -rf "$dir"
   timeout "$limit" sby -f -d "$dir" "$sby" "$task" >"$dir.log" 2>&1
   echo "$(($(date +%s) - start))" >"$dir.time"
 }
@@ -26,10 +28,12 @@ esac
 
 tasks=()
 for sby in *.sby; do
-  for task in $(sby --dumptasks "$sby"); do
+  names=$(sby --dumptasks "$sby") || { echo "formal: cannot list the tasks of $sby"; exit 1; }
+  for task in $names; do
     tasks+=("$sby $task")
   done
 done
+[ ${#tasks[@]} -gt 0 ] || { echo "formal: no tasks"; exit 1; }
 
 # named tasks
 if [ $# -gt 0 ]; then
