@@ -79,6 +79,13 @@ for entry in "${tasks[@]}"; do
   depth=$(awk '$1 == "depth" {print $2}' "$dir/config.sby" 2>/dev/null)
   reason=$(awk -v n="$name" '$1 == n {$1 = ""; sub(/^ /, ""); print}' known_failures.txt)
 
+  # ABC's bmc3 passes as well when it stops at a resource limit, so its frame count must reach the depth
+  frames=$(sed -n 's/.*No output asserted in \([0-9]*\) frames.*/\1/p' "$dir.log" 2>/dev/null | tail -n 1)
+  if [[ $status == PASS && $mode == bmc && -n $frames && $frames -lt $depth ]] &&
+    ! grep -qF 'reachable states are visited' "$dir.log"; then
+    status="UNKNOWN after $frames of $depth frames"
+  fi
+
   if [[ $status == PASS && $mode == prove ]]; then
     result="proved"
   elif [[ $status == PASS && $mode == bmc ]]; then
