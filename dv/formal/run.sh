@@ -28,12 +28,12 @@ esac
 
 tasks=()
 for sby in *.sby; do
-  names=$(sby --dumptasks "$sby") || { echo "formal: cannot list the tasks of $sby"; exit 1; }
+  names=$(sby --dumptasks "$sby") || { echo "formal: cannot list the tasks of $sby" >&2; exit 1; }
   for task in $names; do
     tasks+=("$sby $task")
   done
 done
-[ ${#tasks[@]} -gt 0 ] || { echo "formal: no tasks"; exit 1; }
+[ ${#tasks[@]} -gt 0 ] || { echo "formal: no tasks" >&2; exit 1; }
 
 # named tasks
 if [ $# -gt 0 ]; then
