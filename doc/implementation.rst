@@ -909,7 +909,7 @@ Formal proofs
 
 The tasks run in parallel, one per core (``FORMAL_JOBS`` overrides the count), and each is stopped after 1,200 s. ``dv/formal/run.sh`` prints one line per task with its result and run time: proved (k-induction), bounded at depth N (no failure in the first N cycles after reset), every cover reached within depth N, or FAILED with the solver status. The run fails on any failure, undecided result, error or time-out. A task listed in ``dv/formal/known_failures.txt`` with its reason prints KNOWN and does not fail the run, and a listed task that passes fails it, so the list stays current. The list is empty. Each task starts from an empty folder, so no status of an earlier run can stand for it, and a run whose task list cannot be read fails. The bounded tracker tasks run ABC's ``bmc3`` with the CaDiCaL solver (``abc bmc3 -c``). ``bmc3`` also reports a pass when it stops at a resource limit, so a bounded task passes only when the last frame count that ``bmc3`` prints reaches the task's depth, and is reported as unknown otherwise.
 
-With that engine, two faults planted by hand in copies of ``dorl_trk_adm`` on commit a9f970a were found: a tracker that never waits for a set-level step (``sop_wait_q`` held low) fails ``trk_order_set_retry`` in step 10, and a step that does not take the admitted tracker as older (``open_older`` not updated) fails ``trk_sop_older`` in step 5. A third fault, which leaves the set-level block out of the admission's clear condition (``adm_clear``), passed ``trk_order_set_retry`` at depth 28 and was neither caught by a case nor proved equivalent.
+With that engine, two faults planted by hand in copies of the present ``dorl_trk_adm`` were found: a tracker that never waits for a set-level step (``sop_wait_q`` held low) fails ``trk_order_set_retry`` in step 10, and a step that does not take the admitted tracker as older (``open_older`` not updated) fails ``trk_sop_older`` in step 5. A third fault, which leaves the set-level block out of the admission's clear condition (``adm_clear``), passed ``trk_order_set_retry`` at depth 28 and was neither caught by a case nor proved equivalent.
 
 .. list-table:: Properties
    :header-rows: 1
