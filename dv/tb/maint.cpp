@@ -2114,6 +2114,93 @@ void test_marker_write_hit(Env& env) {
   }
 }
 
+// a line whose clean failed is kept clean and marked, and its corrected word is written back into the array with
+// a new 1-bit pattern. the read that finds the pattern retires the way, and the step removes the clean line
+// without a memory write, so the marker stays and a later read returns poison, never the stale data in memory
+void test_marker_retire(Env& env) {
+  Rng& rng = env.rng;
+  constexpr int kSlvErr = 2;
+  const int part = 14;
+  const int threshold = 2;
+  const int word = 0;
+  no_ways_partition(env);
+  must_write(env, kRegRetireThreshold, threshold, "RegRetireThreshold");
+  for (int round = 0; round < 2 && !g_stop; round++) {
+    const bool by_range = round == 1;
+    const int slice = (2 + 5 * round) % kSlices;
+    const int set = int(rng.below(kSets));
+    const int way = int(rng.below(kWays));
+    const Req dirty = write_req(rng, fresh_line(slice, set), kAllBytes, false, part);
+    const std::string what = strf("%s clean of line %012llx in set %d way %d of slice %d, then a retirement",
+                                  by_range ? "range" : "line", (unsigned long long)dirty.line, set, way, slice);
+    if (!dirty_with_pattern(env, round & 3, dirty, way, 1, word)) continue;
+    const uint32_t ce = env.slice_reg(slice, kSregDataCeCount);
+    const uint32_t occ = occupancy(env, slice, part);
+    CeTable table;
+    MarkerTable markers;
+
+    // clean whose memory write fails, with a pattern planted in the corrected word it writes back
+    const uint64_t injected = Faults::get().count(kFaultData, 1);
+    env.memory->write_resp_of_line[dirty.line] = kSlvErr;
+    Faults::get().arm_word(kFaultData, 1, slice, word);
+    if (by_range) {
+      MaintCmd cmd;
+      cmd.op = DORL_MAINT_CLEAN;
+      cmd.scope = DORL_MAINT_RANGE;
+      cmd.first = dirty.line;
+      cmd.last = dirty.line;
+      if (maint_start(env, cmd)) maint_wait(env, kSweepLimit, true);
+    } else {
+      expect_status(env.request((round + 1) & 3, op_req(Op::Clean, dirty.line, part)), Status::Ok, what.c_str());
+    }
+    wait_idle(env);
+    Faults::get().disarm();
+    table.record(set, way, threshold);
+    markers.fail(dirty.line);
+    if (Faults::get().count(kFaultData, 1) != injected + 1) {
+      fail("%s: no 1-bit pattern reached the corrected word written back by the clean", what.c_str());
+      continue;
+    }
+    if (env.slice_reg(slice, kSregDataCeCount) != ce + 1) {
+      fail("%s: SregDataCeCount rose by %u at the clean, expected 1", what.c_str(), env.slice_reg(slice, kSregDataCeCount) - ce);
+    }
+    compare_ce_table(env, slice, table, (what + ", after the clean").c_str());
+    if (writes_of(env, dirty.line) != 1) fail("%s: memory written %d times by the clean", what.c_str(), writes_of(env, dirty.line));
+    const uint32_t held_markers = env.slice_reg(slice, kSregMarkerCount);
+    if (held_markers != markers.count_reg()) {
+      fail("%s: SregMarkerCount %08x after the failed clean, expected %08x", what.c_str(), held_markers, markers.count_reg());
+    }
+
+    // the read hit finds the planted word, which reaches the threshold
+    const uint64_t retire_id = env.model.maint_begin(Op::CleanInv, {dirty.line}, {});
+    const Done hit = env.request((round + 2) & 3, read_req(dirty.line, kNoWays));
+    expect_poison(hit, false, (what + ", read that retires the way").c_str());
+    if (!hit.poison && std::memcmp(hit.data.data(), dirty.data.data(), kLineBytes) != 0) {
+      fail("%s: read that retires the way returned %s, expected %s", what.c_str(), hex_line(hit.data.data(), kAllBytes).c_str(),
+           hex_line(dirty.data.data(), kAllBytes).c_str());
+    }
+    if (!table.record(set, way, threshold)) fail("%s: the model does not retire the location at the threshold", what.c_str());
+    wait_retired(env, slice, table, hit.t_done);
+    wait_idle(env);
+    env.model.maint_end(retire_id);
+    compare_ce_table(env, slice, table, (what + ", after the retirement").c_str());
+    if (occupancy(env, slice, part) != occ - 1) {
+      fail("%s: partition %d occupancy %u after the retirement, expected %u", what.c_str(), part, occupancy(env, slice, part), occ - 1);
+    }
+
+    // the retirement wrote nothing, so it keeps the marker
+    if (writes_of(env, dirty.line) != 1) fail("%s: memory written %d times, expected only by the clean", what.c_str(), writes_of(env, dirty.line));
+    const uint32_t left = env.slice_reg(slice, kSregMarkerCount);
+    if (left != markers.count_reg()) fail("%s: SregMarkerCount %08x after the retirement, expected %08x", what.c_str(), left, markers.count_reg());
+    const Done after = env.request((round + 3) & 3, read_req(dirty.line, kNoWays));
+    expect_poison(after, markers.poisons(dirty.line), (what + ", read miss after the retirement").c_str());
+    if (!after.poison && after.data == env.mem.current(dirty.line).data) {
+      fail("%s: read of line %012llx returned the data memory holds, which its failed write-back left stale", what.c_str(),
+           (unsigned long long)dirty.line);
+    }
+  }
+}
+
 // a maintenance command written in the first cycle after reset waits for initialization
 void test_maint_first_access(Env& env) {
   Rng& rng = env.rng;
@@ -2456,6 +2543,7 @@ const RasCase kRasCases[] = {
     {"setway_clean", test_setway_clean, false},
     {"maint_wb_error", test_maint_wb_error, false},
     {"marker_write_hit", test_marker_write_hit, false},
+    {"marker_retire", test_marker_retire, false},
     {"maint_clean_ce", test_maint_clean_ce, false},
     {"maint_clean_ue", test_maint_clean_ue, false},
 #ifdef DORL_VARIANT_RING
