@@ -1522,9 +1522,16 @@ void test_range_marker(Env& env) {
   for (uint64_t line : marked) env.request(1, op_req(Op::CleanInv, line));
   wait_idle(env);
   env.memory->err_write = 0;
-  const uint32_t markers = DORL_FIELD(env.slice_reg(slice, kSregMarkerCount), DORL_MARKER_COUNT_LSB, DORL_MARKER_COUNT_W);
-  if (markers < 2) fail("slice %d holds %u markers after two failed write-backs", slice, markers);
-  for (uint64_t line : marked) expect_poison(env.request(2, read_req(line)), true, "read of a marked line");
+  MarkerTable table;
+  for (uint64_t line : marked) table.fail(line);
+  auto expect_markers = [&](const char* when) {
+    const uint32_t got = env.slice_reg(slice, kSregMarkerCount);
+    if (got != table.count_reg()) fail("slice %d SregMarkerCount %08x %s, expected %08x", slice, got, when, table.count_reg());
+    const uint32_t failures = env.slice_reg(slice, kSregDataUeCount);
+    if (failures != table.failures()) fail("slice %d SregDataUeCount %u %s, expected %u", slice, failures, when, table.failures());
+  };
+  expect_markers("after two failed write-backs");
+  for (uint64_t line : marked) expect_poison(env.request(2, read_req(line)), table.poisons(line), "read of a marked line");
 
   // clean and clean-invalidate by range keep the marker, invalidate by range releases it
   MaintCmd cmd;
@@ -1535,23 +1542,25 @@ void test_range_marker(Env& env) {
   std::vector<uint64_t> covered;
   for (uint64_t line = cmd.first; line <= cmd.last; line++) covered.push_back(line);
   maint_run(env, cmd, covered, {});
-  expect_poison(env.request(3, read_req(marked[0])), true, "marked line after a clean by range");
+  expect_markers("after a clean by range of a marked line");
+  expect_poison(env.request(3, read_req(marked[0])), table.poisons(marked[0]), "marked line after a clean by range");
   cmd.op = DORL_MAINT_CLEAN_INV;
   maint_run(env, cmd, covered, {});
-  uint32_t left = DORL_FIELD(env.slice_reg(slice, kSregMarkerCount), DORL_MARKER_COUNT_LSB, DORL_MARKER_COUNT_W);
-  if (left != markers) fail("SregMarkerCount %u after a clean-invalidate by range of a marked line, expected %u", left, markers);
-  expect_poison(env.request(0, read_req(marked[0])), true, "marked line after a clean-invalidate by range");
+  expect_markers("after a clean-invalidate by range of a marked line");
+  expect_poison(env.request(0, read_req(marked[0])), table.poisons(marked[0]), "marked line after a clean-invalidate by range");
   cmd.op = DORL_MAINT_INV;
   maint_run(env, cmd, covered, {});
-  left = DORL_FIELD(env.slice_reg(slice, kSregMarkerCount), DORL_MARKER_COUNT_LSB, DORL_MARKER_COUNT_W);
-  if (left != markers - 1) fail("SregMarkerCount %u after an invalidate by range covering one of %u marked lines", left, markers);
-  expect_poison(env.request(0, read_req(marked[0])), false, "marked line after an invalidate by range");
-  expect_poison(env.request(1, read_req(marked[1])), true, "marked line outside the range");
+  table.release_range(cmd.first, cmd.last);
+  expect_markers("after an invalidate by range covering one of the marked lines");
+  expect_poison(env.request(0, read_req(marked[0])), table.poisons(marked[0]), "marked line after an invalidate by range");
+  expect_poison(env.request(1, read_req(marked[1])), table.poisons(marked[1]), "marked line outside the range");
   cmd.op = DORL_MAINT_INV;
   cmd.first = marked[1];
   cmd.last = marked[1];
   maint_run(env, cmd, {marked[1]}, {});
-  expect_poison(env.request(2, read_req(marked[1])), false, "marked line after an invalidate by range");
+  table.release_range(cmd.first, cmd.last);
+  expect_markers("after an invalidate by range of the other marked line");
+  expect_poison(env.request(2, read_req(marked[1])), table.poisons(marked[1]), "marked line after an invalidate by range");
 
   // a range of one line and one of the whole address space take the same time on a clean cache
   cmd.op = DORL_MAINT_CLEAN;

@@ -792,6 +792,11 @@ bool MarkerTable::fail(uint64_t line) {
 
 void MarkerTable::release(uint64_t line) { lines_.erase(std::remove(lines_.begin(), lines_.end(), line), lines_.end()); }
 
+void MarkerTable::release_range(uint64_t first, uint64_t last) {
+  lines_.erase(std::remove_if(lines_.begin(), lines_.end(), [&](uint64_t line) { return line >= first && line <= last; }),
+               lines_.end());
+}
+
 uint32_t MarkerTable::count_reg() const {
   return uint32_t(lines_.size()) << DORL_MARKER_COUNT_LSB | (overflow_ ? DORL_MARKER_OVERFLOW : 0u);
 }

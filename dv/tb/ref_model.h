@@ -99,6 +99,7 @@ class MarkerTable {
   // a failed memory write of the line, false when it finds the table full and sets the overflow state
   bool fail(uint64_t line);
   void release(uint64_t line);
+  void release_range(uint64_t first, uint64_t last);
   // software writes 1 to the overflow bit
   void clear_overflow() { overflow_ = false; }
   bool marked(uint64_t line) const;
