@@ -402,6 +402,8 @@ void test_marker_overflow(Env& env) {
   for (uint64_t line : lines) table.fail(line);
   uint32_t markers = env.slice_reg(slice, kSregMarkerCount);
   if (markers != table.count_reg()) fail("SregMarkerCount %08x after 24 failed writes, expected %08x", markers, table.count_reg());
+  const uint32_t failures = env.slice_reg(slice, kSregDataUeCount);
+  if (failures != table.failures()) fail("SregDataUeCount %u after 24 failed writes, expected %u", failures, table.failures());
   for (int i = 0; i < 8; i++) {
     const uint64_t line = fresh_line(slice, int(rng.below(kSets)));
     expect_poison(env.request(i & 3, read_req(line)), table.poisons(line), "read miss in a slice whose marker table overflowed");
@@ -419,6 +421,8 @@ void test_marker_overflow(Env& env) {
     fail("SregMarkerCount %08x after every marked line was written and clean-invalidated, expected %08x", markers,
          table.count_reg());
   }
+  const uint64_t unmarked = fresh_line(slice, int(rng.below(kSets)));
+  expect_poison(env.request(0, read_req(unmarked)), table.poisons(unmarked), "read miss after every marker was released in an overflowed slice");
   env.apb_write(marker_reg, 0);
   markers = env.slice_reg(slice, kSregMarkerCount);
   if (markers != table.count_reg()) fail("SregMarkerCount %08x after a write of 0, expected %08x", markers, table.count_reg());
