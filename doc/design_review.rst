@@ -316,7 +316,7 @@ The architecture was reviewed before design work by working concrete cases throu
      - A full-line write makes line L dirty, and the write-back of a clean of L is answered SLVERR, so L stays cached and clean and enters the marker table. A clean-invalidate of L by line request, range, partition or set and way writes nothing, removes L and released its marker, and a read of L returns the stale data of memory with poison clear.
      - data corruption
      - A clean-invalidate or retirement releases the marker of a line only when it writes that line back. An invalidate releases it, and a range clean-invalidate no longer releases the markers of its range.
-     - Top-level cases marker_clean_inv and range_marker (both builds), tracker unit testbench
+     - Top-level cases marker_clean_inv, marker_retire and range_marker (both builds), tracker unit testbench
    * - 62
      - A ring port stops returning response credits with 16 unanswered requests to set S. A scrub step or set-and-way operation on S took every live tracker of S as older and waited for them to be freed, so it and every later request of the other ports to S waited as long as the port stayed stopped.
      - hang
