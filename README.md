@@ -140,6 +140,7 @@ The items of all kinds share one pool, so a kind has no wall time of its own. At
 - A fault planted by hand that leaves the set-level block out of the admission's clear condition in `dorl_trk_adm` passed `trk_order_set_retry` at depth 28. The term looks redundant, because a held tracker is already blocked by its registered wait flag in the cycle it could move, but no equivalence check was run on it (the implementation manual, Formal proofs).
 - The step times of the measured results are the longest waits seen, so they are lower estimates of the hold, not bounds. No case fills the write buffer, so a step whose write-backs wait for a free entry is not timed, and a set-and-way operation, which covers one entry, has no full-set case.
 - After software ends the overflow state of the poison marker table, a line whose failed write was not recorded is read from memory as good data. The hardware cannot name such lines, so software has to invalidate every line whose write may have failed before it writes the overflow bit (the interface specification, Poison marker table).
+- No case checks that reset ends the overflow state of the poison marker table, that a failure which finds the table full in the cycle of the write of 1 to bit 8 of `SregMarkerCount` leaves the state set, or a partial-write miss while the state holds, and `marker_clean_inv` does not check the UE address log.
 - A clean releases no marker, even when its write-back succeeds. A line whose first clean failed and whose later clean succeeded keeps its marker, so a read miss after its eviction returns poison although memory holds its data.
 - The reference model of the top-level testbench accepts either the cached data or poison for a read hit of a marked line, allows poison from one failed write before the overflow state can be set, and checks `mem_awuser_o` of every memory write only against the partitions that have used the line. The exact owner of a write-back is checked by `wb_owner` alone.
 - The axi half of `stall_set_ops` does not tell a set-level step that is not ordered after the trackers that still hold their line from one that is, because an axi port takes its read data into its own reorder buffer and its write answers into the port, so only the ring half of the case shows a stalled port holding up a set.
