@@ -185,6 +185,7 @@ void MemModel::process() {
       st.b_job = -1;
       st.write_ids &= ~(1ull << job.id);
       if (--st.write_lines[job.line] <= 0) st.write_lines.erase(job.line);
+      write_cycles_of_line[job.line] = g_now - job.t_aw;
       if (job.resp != 0) {
         env_.mem.log_error(job.line, true, failure_status(job.resp));
         env_.model.write_failed(job.line);
@@ -267,6 +268,7 @@ void MemModel::accept_aw(int slice) {
   job.id = st.aw_id;
   job.line = line;
   job.part = st.aw_user;
+  job.t_aw = g_now;
   st.aws.push_back(job);
   std::deque<WriteBeat> early;
   early.swap(st.beats);
@@ -327,6 +329,7 @@ void MemModel::finish_write(int slice, WriteJob& job) {
   BJob b;
   b.id = job.id;
   b.line = job.line;
+  b.t_aw = job.t_aw;
   auto scripted = write_resp_of_line.find(job.line);
   if (scripted != write_resp_of_line.end()) {
     b.resp = scripted->second;

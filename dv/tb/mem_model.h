@@ -37,6 +37,8 @@ class MemModel {
   std::unordered_map<uint64_t, int> reads_of_line;
   std::unordered_map<uint64_t, int> writes_of_line;
   std::unordered_map<uint64_t, int> awuser_of_line;
+  // cycles from the AW handshake to the B handshake of the latest answered write of a line
+  std::unordered_map<uint64_t, uint64_t> write_cycles_of_line;
 
  private:
   struct ReadJob {
@@ -52,6 +54,7 @@ class MemModel {
     int id = 0;
     uint64_t line = 0;
     int part = 0;
+    uint64_t t_aw = 0;
     int beats = 0;
     LineData data{};
     uint64_t mask = 0;
@@ -68,6 +71,7 @@ class MemModel {
     int resp = 0;
     uint64_t ready = 0;
     uint64_t line = 0;
+    uint64_t t_aw = 0;
   };
   struct SliceState {
     bool ar_ready = false;

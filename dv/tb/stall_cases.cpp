@@ -17,14 +17,12 @@ constexpr int kPlacePart = 5;
 constexpr int kEmptyPart = 62;
 
 // bounds from Patrol scrub, Maintenance operations and Performance targets
-constexpr uint64_t kScrubStepCycles = 20;
+constexpr uint64_t kScrubStepCycles = 32;
 constexpr uint64_t kScrubLineCycles = 2;
 constexpr uint64_t kSetWayCycles = 64;
 constexpr uint64_t kHitAccess = 14;
 // each bound adds one APB poll, which may start just inside it
 constexpr uint64_t kPollSlack = 12;
-// AW, W and B handshakes of one write-back on top of the memory latency
-constexpr uint64_t kWriteBackSlack = 64;
 
 struct Group {
   int answered = 0;
@@ -149,17 +147,20 @@ void stall_round(Env& env, int round, int slice, uint32_t op) {
     fail("round %d: port %d has %d of %d requests unanswered with %d response credits held by the block, expected %d",
          round, stopped, held, kStoppedRequests, free_credits, kStoppedRequests - free_credits);
   }
-  const uint64_t held_allowance = uint64_t(held) * kHitAccess;
 
   // requests of the running ports to the same lines
   auto first = std::make_shared<Group>();
   offer_group(env, stopped, lines, kFirstGroup, first);
-  check_group(env, first, kFirstGroup, uint64_t(held + kFirstGroup) * kHitAccess + kPollSlack,
+  check_group(env, first, kFirstGroup, uint64_t(kFirstGroup) * kHitAccess,
               strf("round %d, first requests", round).c_str());
 
-  // patrol scrub must pass the set
-  const uint64_t steps = uint64_t(ahead) + 1;
-  const uint64_t scrub_bound = steps * kScrubStepCycles + kScrubLineCycles * valid_lines + held_allowance + kPollSlack;
+  // patrol scrub must pass the set, each step within its hold bound
+  uint64_t scrub_bound = kPollSlack;
+  for (int step = 0; step <= ahead; step++) {
+    std::vector<uint64_t> set_lines;
+    env.model.lines_in_set(slice, int(start + uint32_t(step)) % kSets, set_lines);
+    scrub_bound += kScrubStepCycles + kScrubLineCycles * set_lines.size();
+  }
   write_reg(env, kRegScrubInterval, 0, "RegScrubInterval");
   write_reg(env, DORL_REG_SCRUB_CTRL, DORL_SCRUB_ENABLE, "RegScrubCtrl");
   const uint64_t scrub_from = g_now;
@@ -185,19 +186,28 @@ void stall_round(Env& env, int round, int slice, uint32_t op) {
 
   // set-and-way operation on the set
   const bool writes_back = op != DORL_MAINT_INV;
-  const uint64_t maint_bound = kSetWayCycles + (writes_back ? uint64_t(env.opt.mem_lat) + kWriteBackSlack : 0) +
-                               held_allowance + kPollSlack;
+  const uint64_t maint_watch = kSetWayCycles + kPollSlack + uint64_t(env.opt.mem_lat) + kWatch;
+  env.memory->write_cycles_of_line.erase(target.line);
   write_reg(env, DORL_REG_MAINT_SET_WAY, DORL_SET_WAY(uint32_t(slice), uint32_t(set), uint32_t(way)),
             "RegMaintSetWay");
   write_reg(env, DORL_REG_MAINT_CMD, DORL_MAINT_CMD(op, DORL_MAINT_SET_WAY), "RegMaintCmd");
   const uint64_t maint_from = g_now;
   const uint64_t model_id = env.model.maint_begin(maint_model_op(op), {target.line}, {});
   uint32_t status = DORL_MAINT_BUSY;
-  while ((status & DORL_MAINT_BUSY) && g_now - maint_from <= maint_bound + kWatch && !g_stop) {
+  while ((status & DORL_MAINT_BUSY) && g_now - maint_from <= maint_watch && !g_stop) {
     status = read_reg(env, DORL_REG_MAINT_STATUS, "RegMaintStatus");
   }
   const uint64_t maint_taken = g_now - maint_from;
   const bool maint_done = !(status & DORL_MAINT_BUSY);
+
+  // a write-back adds its memory write, from its AW handshake to its B handshake
+  const auto write_back = env.memory->write_cycles_of_line.find(target.line);
+  const bool answered = write_back != env.memory->write_cycles_of_line.end();
+  const uint64_t maint_bound = kSetWayCycles + (answered ? write_back->second : 0) + kPollSlack;
+  if (maint_done && writes_back && !answered) {
+    fail("round %d: set-and-way %s of a dirty line cleared busy before the B response of its write-back", round,
+         maint_name(op));
+  }
   if (!maint_done) {
     fail("round %d: set-and-way %s of slice %d set %d way %d still busy %llu cycles after the command, at most %llu "
          "allowed", round, maint_name(op), slice, set, way, (unsigned long long)maint_taken,
@@ -213,7 +223,7 @@ void stall_round(Env& env, int round, int slice, uint32_t op) {
   // more requests of the running ports after the operation
   auto second = std::make_shared<Group>();
   offer_group(env, stopped, lines, kSecondGroup, second);
-  check_group(env, second, kSecondGroup, uint64_t(held + kSecondGroup) * kHitAccess + kPollSlack,
+  check_group(env, second, kSecondGroup, uint64_t(kSecondGroup) * kHitAccess,
               strf("round %d, requests after the set-and-way %s", round, maint_name(op)).c_str());
   if (*stopped_answers != free_credits) {
     fail("round %d: port %d got %d answers while it returned no credits, expected %d", round, stopped,
@@ -272,10 +282,9 @@ void stall_round(Env& env, int round, int slice, uint32_t op) {
 // outstanding. The running ports must reach the same lines, patrol scrub must pass the set and a set-and-way
 // operation on it must finish within their hold bounds. One round for each of the three operations.
 //
-// The requests ahead of a step are the stopped port's unanswered hits to the set. Each is allowed the unloaded
-// read-hit latency for its array access, counted in full and one after another, since the hold bounds start
-// only when they have retired. The requests of the running ports are allowed the same for every request ahead
-// of them, their own included.
+// The stopped port's requests finished their array accesses and gave up their place in the set order long before
+// the running ports' requests and the set-level operations arrive, so nothing is allowed for them. Each request of
+// the running ports is allowed the unloaded read-hit latency for every request of its group, its own included.
 void test_stall_set_ops(Env& env) {
   // a grant held behind the withheld credits must not time out
   write_reg(env, kRegRsvTimeout, DORL_RSV_TIMEOUT_MAX, "RegRsvTimeout");
