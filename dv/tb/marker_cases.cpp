@@ -273,37 +273,54 @@ void test_mem_exokay(Env& env) {
   expect_poison(env.request(2, read_req(written)), table.poisons(written), "read miss of a line whose write-back had EXOKAY");
 }
 
-// a write-back caused by a clean or clean-invalidate of another partition carries the owner partition, and a
-// no-allocate write its requester
+// a write-back caused by a clean or clean-invalidate of another partition carries the owner partition, also when
+// that partition has read the line, and a no-allocate write its requester
 void test_wb_owner(Env& env) {
   Rng& rng = env.rng;
   constexpr int kOwner = 5;
   constexpr int kCleaner = 20;
   constexpr int kNoAlloc = 21;
   env.set_mask(kNoAlloc, 0);
+  env.set_mask(kNoWays, 0);
   for (int round = 0; round < 4; round++) {
     const Op op = round & 1 ? Op::CleanInv : Op::Clean;
+    const bool read_first = round >= 2;
     const uint64_t line = fresh_line(rng);
     expect_status(env.request(round & 3, write_req(rng, line, kAllBytes, false, kOwner)), Status::Ok, "full-line write");
     wait_idle(env);
+
+    // a hit leaves the owner, and it makes the cleaner one of the partitions the memory model accepts
+    if (read_first) {
+      const int before = reads_of(env, line);
+      env.request((round + 2) & 3, read_req(line, kCleaner));
+      if (reads_of(env, line) != before) {
+        fail("read of line %012llx by partition %d after its full-line write missed", (unsigned long long)line, kCleaner);
+      }
+    }
+
     expect_status(env.request((round + 1) & 3, op_req(op, line, kCleaner)), Status::Ok, op_name(op));
     wait_idle(env);
-    expect_writes(env, line, 1, strf("%s of a dirty line by partition %d", op_name(op), kCleaner).c_str());
+    const std::string what = strf("%s of a dirty line by partition %d%s", op_name(op), kCleaner,
+                                  read_first ? " after its read hit" : "");
+    expect_writes(env, line, 1, what.c_str());
     const int carried = env.memory->awuser_of_line[line];
-    if (!env.model.owner_possible(line, carried)) {
-      fail("write-back of line %012llx by a %s of partition %d carries AWUSER %d, expected the owner %s",
-           (unsigned long long)line, op_name(op), kCleaner, carried, env.model.owners_of(line).c_str());
+    if (carried != kOwner) {
+      fail("%s: write-back of line %012llx carries AWUSER %d, expected the owner %d", what.c_str(),
+           (unsigned long long)line, carried, kOwner);
     }
   }
+
+  // a read by a partition without ways allocates nothing, so the line has no owner
   for (uint64_t mask : {kAllBytes, uint64_t(0x00FF00FF00FF00FFull)}) {
     const uint64_t line = fresh_line(rng);
+    env.request(1, read_req(line, kNoWays));
     expect_status(env.request(2, write_req(rng, line, mask, false, kNoAlloc)), Status::Ok, "no-allocate write");
     wait_idle(env);
     expect_writes(env, line, 1, "no-allocate write");
     const int carried = env.memory->awuser_of_line[line];
-    if (!env.model.owner_possible(line, carried)) {
-      fail("no-allocate write of line %012llx carries AWUSER %d, expected the requester %s", (unsigned long long)line,
-           carried, env.model.owners_of(line).c_str());
+    if (carried != kNoAlloc) {
+      fail("no-allocate write of line %012llx after a read by partition %d carries AWUSER %d, expected the requester %d",
+           (unsigned long long)line, kNoWays, carried, kNoAlloc);
     }
   }
 }
