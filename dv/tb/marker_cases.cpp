@@ -249,6 +249,7 @@ void test_mem_exokay(Env& env) {
     if (write.bresp != kSlvErr) fail("partial write miss whose fill has EXOKAY on %s: BRESP %d, expected SLVERR", beats[round], write.bresp);
 #endif
     wait_idle(env);
+    expect_writes(env, written, 0, strf("partial write miss whose fill has EXOKAY on %s", beats[round]).c_str());
 
     // the failed write has no effect, so the line reads as memory holds it
     const Done back = env.request((round + 2) & 3, read_req(written));
@@ -271,6 +272,21 @@ void test_mem_exokay(Env& env) {
   table.fail(written);
   expect_table(env, slice, table, "after a write-back answered EXOKAY");
   expect_poison(env.request(2, read_req(written)), table.poisons(written), "read miss of a line whose write-back had EXOKAY");
+
+  // a no-allocate write answered EXOKAY completes with the memory status and marks its line
+  env.set_mask(kNoWays, 0);
+  const uint64_t direct = fresh_line(slice, (first_set + 17) % kSets);
+  env.memory->write_resp_of_line[direct] = kExOkay;
+  const Done sent = env.request(3, write_req(rng, direct, kAllBytes, false, kNoWays));
+  expect_status(sent, Status::MemErr, "no-allocate write answered EXOKAY");
+#ifdef DORL_VARIANT_AXI
+  if (sent.bresp != kSlvErr) fail("no-allocate write answered EXOKAY: BRESP %d, expected SLVERR", sent.bresp);
+#endif
+  wait_idle(env);
+  expect_writes(env, direct, 1, "no-allocate write answered EXOKAY");
+  table.fail(direct);
+  expect_table(env, slice, table, "after a no-allocate write answered EXOKAY");
+  expect_poison(env.request(0, read_req(direct)), table.poisons(direct), "read miss of a line whose no-allocate write had EXOKAY");
 }
 
 // a write-back caused by a clean or clean-invalidate of another partition carries the owner partition, also when
