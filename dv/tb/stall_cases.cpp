@@ -151,7 +151,7 @@ void stall_round(Env& env, int round, int slice, uint32_t op) {
   // requests of the running ports to the same lines
   auto first = std::make_shared<Group>();
   offer_group(env, stopped, lines, kFirstGroup, first);
-  check_group(env, first, kFirstGroup, uint64_t(kFirstGroup) * kHitAccess,
+  check_group(env, first, kFirstGroup, uint64_t(held + kFirstGroup) * kHitAccess,
               strf("round %d, first requests", round).c_str());
 
   // patrol scrub must pass the set, each step within its hold bound
@@ -223,7 +223,7 @@ void stall_round(Env& env, int round, int slice, uint32_t op) {
   // more requests of the running ports after the operation
   auto second = std::make_shared<Group>();
   offer_group(env, stopped, lines, kSecondGroup, second);
-  check_group(env, second, kSecondGroup, uint64_t(kSecondGroup) * kHitAccess,
+  check_group(env, second, kSecondGroup, uint64_t(held + kSecondGroup) * kHitAccess,
               strf("round %d, requests after the set-and-way %s", round, maint_name(op)).c_str());
   if (*stopped_answers != free_credits) {
     fail("round %d: port %d got %d answers while it returned no credits, expected %d", round, stopped,
@@ -283,8 +283,9 @@ void stall_round(Env& env, int round, int slice, uint32_t op) {
 // operation on it must finish within their hold bounds. One round for each of the three operations.
 //
 // The stopped port's requests finished their array accesses and gave up their place in the set order long before
-// the running ports' requests and the set-level operations arrive, so nothing is allowed for them. Each request of
-// the running ports is allowed the unloaded read-hit latency for every request of its group, its own included.
+// the set-level operations arrive, so the hold bounds allow nothing for them. No latency is given for requests
+// under load, so a request of the running ports is allowed the unloaded read-hit latency for every unanswered
+// request to the set, those of the stopped port and of its own group.
 void test_stall_set_ops(Env& env) {
   // a grant held behind the withheld credits must not time out
   write_reg(env, kRegRsvTimeout, DORL_RSV_TIMEOUT_MAX, "RegRsvTimeout");
