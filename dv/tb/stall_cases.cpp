@@ -276,6 +276,343 @@ void stall_round(Env& env, int round, int slice, uint32_t op) {
   wait_idle(env);
 }
 
+constexpr int kHeldSets = 5;
+constexpr int kHeldReads = 2;
+constexpr int kStoppedPerSet = 7;
+constexpr int kGroupPerSet = 4;
+constexpr int kSweepPart = 9;
+
+// bounds from Maintenance operations and Correctable-error table and retirement
+constexpr uint64_t kEmptySweepCycles = 4 * uint64_t(kSets);
+constexpr uint64_t kCoveredLineCycles = 24;
+constexpr uint64_t kRetireCycles = 64;
+// AR and R handshakes of one fill on top of the memory latency
+constexpr uint64_t kFillSlack = 64;
+
+enum HeldPart { kRangeSet, kPartitionSet, kRetireSet, kStashSet, kOrderSet };
+
+const char* const kPartNames[kHeldSets] = {"range operation", "partition operation", "retirement", "stash",
+                                           "line order"};
+
+// one set with requests of the stopped port, of which line 0 it only reads
+struct HeldSet {
+  int slice = 0;
+  int set = 0;
+  std::vector<uint64_t> lines;
+  LineData first{};
+  bool first_poison = false;
+};
+
+struct Stall {
+  int stopped = 0;
+  int free_credits = 0;
+  uint64_t held_allowance = 0;
+  std::shared_ptr<int> answers = std::make_shared<int>(0);
+  HeldSet sets[kHeldSets];
+  uint64_t retire_line = 0;
+  Req retire_write;
+  uint64_t late_maint = 0;
+};
+
+// the running ports' requests answered and memory quiet, with the stopped port's own still held
+void wait_running(Env& env, const Stall& stall) {
+  env.wait_until([&] {
+    for (int port = 0; port < kPorts; port++) {
+      if (port != stall.stopped && env.ports[port]->pending()) return false;
+    }
+    return !env.memory->busy();
+  }, kDrainLimit);
+}
+
+uint64_t group_bound(int ahead, bool misses, const Env& env) {
+  return uint64_t(ahead) * kHitAccess + (misses ? uint64_t(env.opt.mem_lat) + kFillSlack : 0) + kPollSlack;
+}
+
+// a request of a running port, answered within its bound
+Done timed_request(Env& env, int port, const Req& req, uint64_t bound, const std::string& what) {
+  const Done done = env.request(port, req);
+  const uint64_t waited = done.t_done - done.t_issue;
+  if (done.status != Status::Ok) {
+    fail("%s: %s of line %012llx answered with status %d, expected OK", what.c_str(), op_name(req.op),
+         (unsigned long long)req.line, int(done.status));
+  }
+  if (waited > bound) {
+    fail("%s: %s of line %012llx answered %llu cycles after its handshake, at most %llu allowed", what.c_str(),
+         op_name(req.op), (unsigned long long)req.line, (unsigned long long)waited, (unsigned long long)bound);
+  } else {
+    note("%s: %s of line %012llx answered in %llu cycles, bound %llu", what.c_str(), op_name(req.op),
+         (unsigned long long)req.line, (unsigned long long)waited, (unsigned long long)bound);
+  }
+  return done;
+}
+
+// polls RegMaintStatus until busy clears, and clears done and the interrupt
+bool maint_within(Env& env, uint64_t from, uint64_t bound, uint64_t limit, const std::string& what) {
+  uint32_t status = DORL_MAINT_BUSY;
+  while ((status & DORL_MAINT_BUSY) && g_now - from <= limit && !g_stop) {
+    status = read_reg(env, DORL_REG_MAINT_STATUS, "RegMaintStatus");
+  }
+  const uint64_t taken = g_now - from;
+  if (status & DORL_MAINT_BUSY) {
+    fail("%s still busy %llu cycles after the command, at most %llu allowed", what.c_str(), (unsigned long long)taken,
+         (unsigned long long)bound);
+    return false;
+  }
+  if (taken > bound) {
+    fail("%s took %llu cycles, at most %llu allowed", what.c_str(), (unsigned long long)taken,
+         (unsigned long long)bound);
+  } else {
+    note("%s done in %llu cycles, bound %llu", what.c_str(), (unsigned long long)taken, (unsigned long long)bound);
+  }
+  if (!(status & DORL_MAINT_DONE) || (status & DORL_MAINT_ERROR)) {
+    fail("RegMaintStatus %08x after the %s, expected done without error", status, what.c_str());
+  }
+  write_reg(env, DORL_REG_MAINT_STATUS, DORL_MAINT_DONE | DORL_MAINT_ERROR, "RegMaintStatus");
+  write_reg(env, kRegIrqStatus, DORL_IRQ_MAINT, "RegIrqStatus");
+  return true;
+}
+
+// reads that allocate nothing from the running ports, which show by memory reads which lines are cached
+void probe_lines(Env& env, const Stall& stall, const std::vector<uint64_t>& lines, bool expect_cached,
+                 const std::string& what) {
+  std::vector<int> before;
+  for (uint64_t line : lines) before.push_back(reads_of(env, line));
+  auto group = std::make_shared<Group>();
+  for (size_t i = 0; i < lines.size(); i++) {
+    const int port = (stall.stopped + 1 + int(i) % (kPorts - 1)) % kPorts;
+    const uint64_t line = lines[i];
+    env.offer(port, read_req(line, kEmptyPart), [group, line](const Done& done) {
+      group->answered++;
+      const uint64_t waited = done.t_done - done.t_issue;
+      if (waited >= group->longest) {
+        group->longest = waited;
+        group->longest_line = line;
+      }
+    });
+  }
+  check_group(env, group, int(lines.size()), group_bound(kStoppedPerSet + int(lines.size()), !expect_cached, env),
+              (what + ", reads after it").c_str());
+  for (size_t i = 0; i < lines.size(); i++) {
+    const bool kept = reads_of(env, lines[i]) == before[i];
+    if (kept != expect_cached) {
+      fail("%s: line %012llx is %s, expected %s", what.c_str(), (unsigned long long)lines[i],
+           kept ? "cached" : "not cached", expect_cached ? "cached" : "not cached");
+    }
+  }
+}
+
+// more requests of the running ports to the set
+void later_group(Env& env, const Stall& stall, const HeldSet& held, bool misses, const std::string& what) {
+  auto group = std::make_shared<Group>();
+  offer_group(env, stall.stopped, held.lines, kGroupPerSet, group);
+  check_group(env, group, kGroupPerSet, group_bound(kStoppedPerSet + kGroupPerSet, misses, env),
+              (what + ", requests after it").c_str());
+}
+
+// range or partition operation over the lines of one held set
+bool sweep_held(Env& env, Stall& stall, int index, uint32_t op) {
+  const HeldSet& held = stall.sets[index];
+  const bool range = index == kRangeSet;
+  const std::string what = strf("%s %s", range ? "range" : "partition", maint_name(op));
+  std::vector<int> written;
+  for (uint64_t line : held.lines) written.push_back(writes_of(env, line));
+  const uint16_t occ_addr = slice_addr(held.slice, uint16_t(DORL_SREG_OCC(kSweepPart)));
+  const uint32_t occ_before = read_reg(env, occ_addr, "SregOcc");
+
+  if (range) {
+    const uint64_t first = held.lines.front() << 6;
+    const uint64_t last = held.lines.back() << 6;
+    write_reg(env, DORL_REG_MAINT_ADDR_LO, uint32_t(first), "RegMaintAddrLo");
+    write_reg(env, DORL_REG_MAINT_ADDR_HI, uint32_t(first >> 32), "RegMaintAddrHi");
+    write_reg(env, DORL_REG_MAINT_LIMIT_LO, uint32_t(last), "RegMaintLimitLo");
+    write_reg(env, DORL_REG_MAINT_LIMIT_HI, uint32_t(last >> 32), "RegMaintLimitHi");
+  } else {
+    write_reg(env, DORL_REG_MAINT_PART, kSweepPart, "RegMaintPart");
+  }
+  const bool writes_back = op != DORL_MAINT_INV;
+  const uint64_t covered = held.lines.size();
+  const uint64_t bound = kEmptySweepCycles + kCoveredLineCycles * covered +
+                         (writes_back ? covered * (uint64_t(env.opt.mem_lat) + kWriteBackSlack) : 0) +
+                         stall.held_allowance + kPollSlack;
+  write_reg(env, DORL_REG_MAINT_CMD, DORL_MAINT_CMD(op, range ? DORL_MAINT_RANGE : DORL_MAINT_PART), "RegMaintCmd");
+  const uint64_t from = g_now;
+  const uint64_t model_id = env.model.maint_begin(maint_model_op(op), held.lines, {});
+  const bool done = maint_within(env, from, bound, bound + kWatch, what);
+  if (!done) {
+    stall.late_maint = model_id;
+    return false;
+  }
+  env.model.maint_end(model_id);
+
+  // every covered line was dirty
+  for (size_t i = 0; i < held.lines.size(); i++) {
+    const int count = writes_of(env, held.lines[i]) - written[i];
+    if (count != (writes_back ? 1 : 0)) {
+      fail("%s wrote dirty line %012llx to memory %d times, expected %d", what.c_str(),
+           (unsigned long long)held.lines[i], count, writes_back ? 1 : 0);
+    }
+  }
+  if (!range) {
+    const uint32_t occ_after = read_reg(env, occ_addr, "SregOcc");
+    const uint32_t expected = op == DORL_MAINT_CLEAN ? occ_before : 0;
+    if (occ_after != expected) {
+      fail("%s: slice %d SregOcc[%d] is %u, expected %u", what.c_str(), held.slice, kSweepPart, occ_after, expected);
+    }
+  }
+  probe_lines(env, stall, held.lines, op == DORL_MAINT_CLEAN, what);
+  later_group(env, stall, held, op != DORL_MAINT_CLEAN, what);
+  return true;
+}
+
+// a corrected word at a line of the set reaches a threshold of 1, so its way is retired at once
+void retire_held(Env& env, Stall& stall) {
+  const HeldSet& held = stall.sets[kRetireSet];
+  const int reader = (stall.stopped + 1) % kPorts;
+  const uint16_t count_addr = slice_addr(held.slice, DORL_SREG_RETIRE_COUNT);
+  const uint32_t count_before = read_reg(env, count_addr, "SregRetireCount");
+  const int written = writes_of(env, stall.retire_line);
+  write_reg(env, kRegRetireThreshold, 1, "RegRetireThreshold");
+
+  const uint64_t model_id = env.model.maint_begin(Op::CleanInv, {stall.retire_line}, {});
+  timed_request(env, reader, read_req(stall.retire_line),
+                group_bound(kStoppedPerSet + 1, false, env) + kCorrectionTarget, "corrected read before retirement");
+  const uint64_t from = g_now;
+  const uint64_t bound = kRetireCycles + uint64_t(env.opt.mem_lat) + kWriteBackSlack + stall.held_allowance + kPollSlack;
+  uint32_t count = count_before;
+  while (count == count_before && g_now - from <= bound + kWatch && !g_stop) {
+    count = read_reg(env, count_addr, "SregRetireCount");
+  }
+  const uint64_t taken = g_now - from;
+  write_reg(env, kRegRetireThreshold, 0, "RegRetireThreshold");
+  if (count != count_before + 1) {
+    fail("slice %d SregRetireCount is %u %llu cycles after the corrected read of line %012llx, expected %u within %llu",
+         held.slice, count, (unsigned long long)taken, (unsigned long long)stall.retire_line, count_before + 1,
+         (unsigned long long)bound);
+    env.wait_until([&] { return read_reg(env, count_addr, "SregRetireCount") != count_before; }, kDrainLimit);
+  } else if (taken > bound) {
+    fail("retirement in slice %d set %d counted %llu cycles after the corrected read, at most %llu allowed", held.slice,
+         held.set, (unsigned long long)taken, (unsigned long long)bound);
+  } else {
+    note("retirement in slice %d set %d counted %llu cycles after the corrected read, bound %llu", held.slice, held.set,
+         (unsigned long long)taken, (unsigned long long)bound);
+  }
+  wait_running(env, stall);
+  env.model.maint_end(model_id);
+
+  // the entry of the set retired, and the dirty line written back and removed
+  bool found = false;
+  for (uint32_t i = 0; i < DORL_CE_ENTRIES; i++) {
+    const uint32_t entry = read_reg(env, slice_addr(held.slice, uint16_t(DORL_SREG_CE_ENTRY(i))), "SregCeEntry");
+    if (!(entry & DORL_CE_VALID) || int(DORL_FIELD(entry, DORL_CE_SET_LSB, DORL_CE_SET_W)) != held.set) continue;
+    found = true;
+    if (!(entry & DORL_CE_RETIRED) || DORL_FIELD(entry, DORL_CE_COUNT_LSB, DORL_CE_COUNT_W) != 1) {
+      fail("slice %d SregCeEntry[%u] is %08x after the retirement, expected retired with a count of 1", held.slice, i,
+           entry);
+    }
+  }
+  if (!found) fail("no SregCeEntry of slice %d names set %d after the corrected read", held.slice, held.set);
+  if (writes_of(env, stall.retire_line) != written + 1) {
+    fail("retirement wrote dirty line %012llx to memory %d times, expected once", (unsigned long long)stall.retire_line,
+         writes_of(env, stall.retire_line) - written);
+  }
+  const MemVersion memory = env.mem.current(stall.retire_line);
+  if (memory.data != stall.retire_write.data || memory.poison) {
+    fail("memory holds %s poison %d for retired line %012llx, expected %s poison 0",
+         hex_line(memory.data.data(), kAllBytes).c_str(), memory.poison, (unsigned long long)stall.retire_line,
+         hex_line(stall.retire_write.data.data(), kAllBytes).c_str());
+  }
+  probe_lines(env, stall, {stall.retire_line}, false, "retirement");
+  later_group(env, stall, held, false, "retirement");
+}
+
+// a stash that hits the line the stopped port reads and one that allocates in the set
+void stash_held(Env& env, Stall& stall) {
+  Rng& rng = env.rng;
+  const HeldSet& held = stall.sets[kStashSet];
+  const uint64_t fresh = fresh_line(held.slice, held.set);
+  const uint64_t notices_before = env.notices_received;
+  const uint64_t bound = group_bound(kStoppedPerSet + 2, false, env);
+  const Req hit = stash_req(rng, held.lines[0], 0, int(rng.below(16)));
+  const Req miss = stash_req(rng, fresh, 0, int(rng.below(16)));
+  timed_request(env, (stall.stopped + 1) % kPorts, hit, bound, "stash to a line the stopped port reads");
+  timed_request(env, (stall.stopped + 2) % kPorts, miss, bound, "stash that allocates in the set");
+  env.wait_until([&] { return env.notices_received == notices_before + 2; }, kSettle);
+  if (env.notices_received != notices_before + 2) {
+    fail("%llu notices for two stashes that hit or allocated", (unsigned long long)(env.notices_received - notices_before));
+  }
+  if (reads_of(env, fresh)) fail("allocated stash line %012llx was read from memory", (unsigned long long)fresh);
+  timed_request(env, (stall.stopped + 3) % kPorts, read_req(held.lines[0]), group_bound(kStoppedPerSet + 1, false, env),
+                "read of the stashed line");
+  timed_request(env, (stall.stopped + 1) % kPorts, read_req(fresh), group_bound(kStoppedPerSet + 1, false, env),
+                "read of the allocated stash line");
+  later_group(env, stall, held, false, "stashes");
+}
+
+// a full-line write and then a partial write of the line the stopped port reads
+void order_held(Env& env, Stall& stall) {
+  Rng& rng = env.rng;
+  const HeldSet& held = stall.sets[kOrderSet];
+  const uint64_t line = held.lines[0];
+  const uint64_t bound = group_bound(kStoppedPerSet + 1, false, env);
+  const Req full = write_req(rng, line);
+  timed_request(env, (stall.stopped + 1) % kPorts, full, bound, "full-line write after held reads");
+  const Req partial = write_req(rng, line, (rng.next() | 1) & ~(1ull << 63));
+  timed_request(env, (stall.stopped + 2) % kPorts, partial, bound, "partial write after held reads");
+  LineData expected = full.data;
+  for (int i = 0; i < kLineBytes; i++) {
+    if ((partial.mask >> i) & 1) expected[size_t(i)] = partial.data[size_t(i)];
+  }
+  const Done read = timed_request(env, (stall.stopped + 3) % kPorts, read_req(line), bound, "read after both writes");
+  if (read.data != expected || read.poison) {
+    fail("line %012llx reads %s poison %d after the two writes, expected %s poison 0", (unsigned long long)line,
+         hex_line(read.data.data(), kAllBytes).c_str(), read.poison, hex_line(expected.data(), kAllBytes).c_str());
+  }
+  later_group(env, stall, held, false, "writes after held reads");
+}
+
+// the stopped port's requests, spread over the held sets, and a check of what its reads of line 0 return
+void offer_stopped(Env& env, Stall& stall) {
+  Rng& rng = env.rng;
+  PortDriver& port = *env.ports[stall.stopped];
+#ifdef DORL_VARIANT_RING
+  stall.free_credits = ring(env, stall.stopped).response_credits();
+#endif
+  port.stall_responses = true;
+  for (int i = 0; i < kStoppedPerSet; i++) {
+    for (int index = 0; index < kHeldSets; index++) {
+      const HeldSet& held = stall.sets[index];
+      auto answers = stall.answers;
+      if (i < kHeldReads) {
+        const uint64_t line = held.lines[0];
+        const LineData first = held.first;
+        const bool poison = held.first_poison;
+        env.offer(stall.stopped, read_req(line), [answers, line, first, poison, index](const Done& done) {
+          (*answers)++;
+          if (done.data != first || done.poison != poison) {
+            fail("%s set: held read of line %012llx returned %s poison %d, expected the value before the later "
+                 "writes %s poison %d", kPartNames[index], (unsigned long long)line,
+                 hex_line(done.data.data(), kAllBytes).c_str(), done.poison, hex_line(first.data(), kAllBytes).c_str(),
+                 poison);
+          }
+        });
+      } else {
+        const uint64_t line = held.lines[1 + size_t(i) % (held.lines.size() - 1)];
+        env.offer(stall.stopped, i % 2 == 0 ? write_req(rng, line) : read_req(line), [answers](const Done&) {
+          (*answers)++;
+        });
+      }
+      env.run(2);
+    }
+  }
+  env.run(kSettle);
+  const int total = kStoppedPerSet * kHeldSets;
+  const int held_count = int(port.pending());
+  if (held_count != total - stall.free_credits) {
+    fail("port %d has %d of %d requests unanswered with %d response credits held by the block, expected %d",
+         stall.stopped, held_count, total, stall.free_credits, total - stall.free_credits);
+  }
+  stall.held_allowance = uint64_t(kStoppedPerSet) * kHitAccess;
+}
 }  // namespace
 
 // A port stops returning response credits (ring) or holds its R and B readies low (axi) with requests to one set
@@ -296,6 +633,104 @@ void test_stall_set_ops(Env& env) {
   for (int round = 0; round < 3 && !g_stop; round++) {
     stall_round(env, round, (first_slice + 3 * round) % kSlices, ops[round]);
   }
+  env.set_mask(kEmptyPart, DORL_WAY_MASK_RESET);
+}
+
+// A port stops returning response credits (ring) or holds its R and B readies low (axi) with requests to five
+// sets of five slices outstanding. While it stays stopped, a range operation covering the lines of one set, a
+// partition operation on the owner of another's, a retirement of a way of the third, stashes to the fourth and a
+// full-line and a partial write to the fifth must finish within their bounds, and so must the requests of the
+// running ports to each set afterwards. The stopped port's reads of the line that the later writes and stashes
+// change must return its value from before them.
+void test_stall_set_others(Env& env) {
+  Rng& rng = env.rng;
+  write_reg(env, kRegRsvTimeout, DORL_RSV_TIMEOUT_MAX, "RegRsvTimeout");
+  env.rsv_timeout = DORL_RSV_TIMEOUT_MAX;
+  env.set_mask(kEmptyPart, 0);
+  Stall stall;
+  stall.stopped = int(rng.below(kPorts));
+  const uint32_t ops[] = {DORL_MAINT_CLEAN, DORL_MAINT_CLEAN_INV, DORL_MAINT_INV};
+  const uint32_t range_pick = rng.below(3);
+  const uint32_t range_op = ops[range_pick];
+  const uint32_t partition_op = ops[(range_pick + 1 + rng.below(2)) % 3];
+
+  // five sets in five slices, the lines of each with consecutive tags so a range covers exactly them
+  int slices[kSlices];
+  for (int i = 0; i < kSlices; i++) slices[i] = i;
+  for (int i = kSlices - 1; i > 0; i--) std::swap(slices[i], slices[rng.below(uint32_t(i + 1))]);
+  for (int index = 0; index < kHeldSets; index++) {
+    HeldSet& held = stall.sets[index];
+    held.slice = slices[index];
+    held.set = int(rng.below(kSets));
+    const int part = index == kPartitionSet ? kSweepPart : 0;
+    for (int i = 0; i < kSetLines; i++) {
+      held.lines.push_back(fresh_line(held.slice, held.set));
+      env.offer(i % kPorts, write_req(rng, held.lines.back(), kAllBytes, false, part));
+    }
+  }
+  wait_idle(env);
+
+  // the line to be retired, written with one flipped bit in one word
+  const HeldSet& retire_set = stall.sets[kRetireSet];
+  stall.retire_line = fresh_line(retire_set.slice, retire_set.set);
+  stall.retire_write = write_req(rng, stall.retire_line);
+  Faults::get().arm(kFaultData, 1, retire_set.slice, 1);
+  env.request((stall.stopped + 1) % kPorts, stall.retire_write);
+  wait_idle(env);
+  Faults::get().disarm();
+
+  for (HeldSet& held : stall.sets) {
+    if (!env.model.settled_value(held.lines[0], held.first, held.first_poison)) {
+      fail("the model holds no single value of line %012llx after its write", (unsigned long long)held.lines[0]);
+    }
+  }
+  note("port %d stops, sets %d/%d (range %s), %d/%d (partition %s), %d/%d (retirement), %d/%d (stash), %d/%d "
+       "(line order)", stall.stopped, stall.sets[0].slice, stall.sets[0].set, maint_name(range_op), stall.sets[1].slice,
+       stall.sets[1].set, maint_name(partition_op), stall.sets[2].slice, stall.sets[2].set, stall.sets[3].slice,
+       stall.sets[3].set, stall.sets[4].slice, stall.sets[4].set);
+  offer_stopped(env, stall);
+
+  // requests of the running ports to every held set
+  auto first = std::make_shared<Group>();
+  for (const HeldSet& held : stall.sets) offer_group(env, stall.stopped, held.lines, kGroupPerSet, first);
+  const int first_count = kGroupPerSet * kHeldSets;
+  check_group(env, first, first_count, group_bound(kStoppedPerSet * kHeldSets + first_count, false, env),
+              "first requests");
+
+  // each operation in turn while the port stays stopped
+  bool maint_idle = sweep_held(env, stall, kRangeSet, range_op);
+  if (maint_idle) {
+    maint_idle = sweep_held(env, stall, kPartitionSet, partition_op);
+  } else {
+    fail("partition operation not started, the range operation is still busy");
+  }
+  retire_held(env, stall);
+  stash_held(env, stall);
+  order_held(env, stall);
+  if (*stall.answers != stall.free_credits) {
+    fail("port %d got %d answers while it returned no credits, expected %d", stall.stopped, *stall.answers,
+         stall.free_credits);
+  }
+
+  // the stopped port resumes and everything completes
+  const int total = kStoppedPerSet * kHeldSets;
+  env.ports[stall.stopped]->stall_responses = false;
+  env.progress();
+  env.wait_until([&] { return *stall.answers == total; }, kDrainLimit);
+  if (*stall.answers != total) {
+    fail("port %d got %d of %d answers after it resumed", stall.stopped, *stall.answers, total);
+  }
+  if (!maint_idle) {
+    const uint64_t late_from = g_now;
+    maint_within(env, late_from, kDrainLimit, kDrainLimit, "maintenance after the port resumed");
+    env.model.maint_end(stall.late_maint);
+  }
+  wait_idle(env);
+  for (const HeldSet& held : stall.sets) {
+    for (uint64_t line : held.lines) env.offer(stall.stopped, read_req(line));
+  }
+  env.offer(stall.stopped, read_req(stall.retire_line));
+  wait_idle(env);
   env.set_mask(kEmptyPart, DORL_WAY_MASK_RESET);
 }
 

@@ -281,6 +281,7 @@ const Case kCases[] = {
     {"rsp_last_credit", test_rsp_last_credit, false},
     {"held_rsp_others", test_held_rsp_others, false},
     {"stall_set_ops", test_stall_set_ops, true},
+    {"stall_set_others", test_stall_set_others, false},
     {"marker_overflow_hold", test_marker_overflow_hold, false},
     {"marker_clean_inv", test_marker_clean_inv, false},
     {"mem_exokay", test_mem_exokay, false},
