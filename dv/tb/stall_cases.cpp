@@ -278,7 +278,7 @@ void stall_round(Env& env, int round, int slice, uint32_t op) {
 
 constexpr int kHeldSets = 5;
 constexpr int kHeldReads = 2;
-constexpr int kStoppedPerSet = 7;
+constexpr int kStoppedPerSet = 16;
 constexpr int kGroupPerSet = 4;
 constexpr int kSweepPart = 9;
 
@@ -311,6 +311,9 @@ struct Stall {
   HeldSet sets[kHeldSets];
   uint64_t retire_line = 0;
   Req retire_write;
+  uint32_t retire_count = 0;
+  int retire_writes = 0;
+  uint64_t retire_model = 0;
   uint64_t late_maint = 0;
 };
 
@@ -464,42 +467,12 @@ bool sweep_held(Env& env, Stall& stall, int index, uint32_t op) {
   return true;
 }
 
-// a corrected word at a line of the set reaches a threshold of 1, so its way is retired at once
-void retire_held(Env& env, Stall& stall) {
+// the entry of the set retired, and the dirty line written back and removed
+void retire_checks(Env& env, Stall& stall) {
   const HeldSet& held = stall.sets[kRetireSet];
-  const int reader = (stall.stopped + 1) % kPorts;
-  const uint16_t count_addr = slice_addr(held.slice, DORL_SREG_RETIRE_COUNT);
-  const uint32_t count_before = read_reg(env, count_addr, "SregRetireCount");
-  const int written = writes_of(env, stall.retire_line);
-  write_reg(env, kRegRetireThreshold, 1, "RegRetireThreshold");
-
-  const uint64_t model_id = env.model.maint_begin(Op::CleanInv, {stall.retire_line}, {});
-  timed_request(env, reader, read_req(stall.retire_line),
-                group_bound(kStoppedPerSet + 1, false, env) + kCorrectionTarget, "corrected read before retirement");
-  const uint64_t from = g_now;
-  const uint64_t bound = kRetireCycles + uint64_t(env.opt.mem_lat) + kWriteBackSlack + stall.held_allowance + kPollSlack;
-  uint32_t count = count_before;
-  while (count == count_before && g_now - from <= bound + kWatch && !g_stop) {
-    count = read_reg(env, count_addr, "SregRetireCount");
-  }
-  const uint64_t taken = g_now - from;
-  write_reg(env, kRegRetireThreshold, 0, "RegRetireThreshold");
-  if (count != count_before + 1) {
-    fail("slice %d SregRetireCount is %u %llu cycles after the corrected read of line %012llx, expected %u within %llu",
-         held.slice, count, (unsigned long long)taken, (unsigned long long)stall.retire_line, count_before + 1,
-         (unsigned long long)bound);
-    env.wait_until([&] { return read_reg(env, count_addr, "SregRetireCount") != count_before; }, kDrainLimit);
-  } else if (taken > bound) {
-    fail("retirement in slice %d set %d counted %llu cycles after the corrected read, at most %llu allowed", held.slice,
-         held.set, (unsigned long long)taken, (unsigned long long)bound);
-  } else {
-    note("retirement in slice %d set %d counted %llu cycles after the corrected read, bound %llu", held.slice, held.set,
-         (unsigned long long)taken, (unsigned long long)bound);
-  }
   wait_running(env, stall);
-  env.model.maint_end(model_id);
-
-  // the entry of the set retired, and the dirty line written back and removed
+  env.model.maint_end(stall.retire_model);
+  stall.retire_model = 0;
   bool found = false;
   for (uint32_t i = 0; i < DORL_CE_ENTRIES; i++) {
     const uint32_t entry = read_reg(env, slice_addr(held.slice, uint16_t(DORL_SREG_CE_ENTRY(i))), "SregCeEntry");
@@ -511,9 +484,10 @@ void retire_held(Env& env, Stall& stall) {
     }
   }
   if (!found) fail("no SregCeEntry of slice %d names set %d after the corrected read", held.slice, held.set);
-  if (writes_of(env, stall.retire_line) != written + 1) {
+  const int written = writes_of(env, stall.retire_line) - stall.retire_writes;
+  if (written != 1) {
     fail("retirement wrote dirty line %012llx to memory %d times, expected once", (unsigned long long)stall.retire_line,
-         writes_of(env, stall.retire_line) - written);
+         written);
   }
   const MemVersion memory = env.mem.current(stall.retire_line);
   if (memory.data != stall.retire_write.data || memory.poison) {
@@ -522,6 +496,47 @@ void retire_held(Env& env, Stall& stall) {
          hex_line(stall.retire_write.data.data(), kAllBytes).c_str());
   }
   probe_lines(env, stall, {stall.retire_line}, false, "retirement");
+}
+
+// polls SregRetireCount of the retirement's slice until it has risen or the limit has passed
+bool retire_counted(Env& env, const Stall& stall, uint64_t from, uint64_t limit) {
+  const uint16_t addr = slice_addr(stall.sets[kRetireSet].slice, DORL_SREG_RETIRE_COUNT);
+  uint32_t count = stall.retire_count;
+  while (count == stall.retire_count && g_now - from <= limit && !g_stop) count = read_reg(env, addr, "SregRetireCount");
+  if (count != stall.retire_count && count != stall.retire_count + 1) {
+    fail("slice %d SregRetireCount went from %u to %u for one retirement", stall.sets[kRetireSet].slice,
+         stall.retire_count, count);
+  }
+  return count != stall.retire_count;
+}
+
+// a corrected word at a line of the set reaches a threshold of 1, so its way is retired at once
+void retire_held(Env& env, Stall& stall) {
+  const HeldSet& held = stall.sets[kRetireSet];
+  stall.retire_count = read_reg(env, slice_addr(held.slice, DORL_SREG_RETIRE_COUNT), "SregRetireCount");
+  stall.retire_writes = writes_of(env, stall.retire_line);
+  write_reg(env, kRegRetireThreshold, 1, "RegRetireThreshold");
+  stall.retire_model = env.model.maint_begin(Op::CleanInv, {stall.retire_line}, {});
+  timed_request(env, (stall.stopped + 1) % kPorts, read_req(stall.retire_line),
+                group_bound(kStoppedPerSet + 1, false, env) + kCorrectionTarget, "corrected read before retirement");
+
+  const uint64_t from = g_now;
+  const uint64_t bound = kRetireCycles + uint64_t(env.opt.mem_lat) + kWriteBackSlack + stall.held_allowance + kPollSlack;
+  const bool counted = retire_counted(env, stall, from, bound + kWatch);
+  const uint64_t taken = g_now - from;
+  write_reg(env, kRegRetireThreshold, 0, "RegRetireThreshold");
+  if (!counted) {
+    fail("slice %d SregRetireCount still %u %llu cycles after the corrected read of line %012llx, the retirement "
+         "must be counted within %llu", held.slice, stall.retire_count, (unsigned long long)taken,
+         (unsigned long long)stall.retire_line, (unsigned long long)bound);
+  } else if (taken > bound) {
+    fail("retirement in slice %d set %d counted %llu cycles after the corrected read, at most %llu allowed", held.slice,
+         held.set, (unsigned long long)taken, (unsigned long long)bound);
+  } else {
+    note("retirement in slice %d set %d counted %llu cycles after the corrected read, bound %llu", held.slice, held.set,
+         (unsigned long long)taken, (unsigned long long)bound);
+  }
+  if (counted) retire_checks(env, stall);
   later_group(env, stall, held, false, "retirement");
 }
 
@@ -724,6 +739,10 @@ void test_stall_set_others(Env& env) {
     const uint64_t late_from = g_now;
     maint_within(env, late_from, kDrainLimit, kDrainLimit, "maintenance after the port resumed");
     env.model.maint_end(stall.late_maint);
+  }
+  if (stall.retire_model) {
+    if (!retire_counted(env, stall, g_now, kDrainLimit)) fail("retirement never counted after the port resumed");
+    retire_checks(env, stall);
   }
   wait_idle(env);
   for (const HeldSet& held : stall.sets) {
