@@ -278,6 +278,7 @@ void stall_round(Env& env, int round, int slice, uint32_t op) {
 
 constexpr int kHeldSets = 5;
 constexpr int kHeldReads = 2;
+// more than the response queue and output register of a slice take for one port, so trackers keep the rest
 constexpr int kStoppedPerSet = 16;
 constexpr int kGroupPerSet = 4;
 constexpr int kSweepPart = 9;
@@ -502,7 +503,9 @@ void retire_checks(Env& env, Stall& stall) {
 bool retire_counted(Env& env, const Stall& stall, uint64_t from, uint64_t limit) {
   const uint16_t addr = slice_addr(stall.sets[kRetireSet].slice, DORL_SREG_RETIRE_COUNT);
   uint32_t count = stall.retire_count;
-  while (count == stall.retire_count && g_now - from <= limit && !g_stop) count = read_reg(env, addr, "SregRetireCount");
+  while (count == stall.retire_count && g_now - from <= limit && !g_stop) {
+    count = read_reg(env, addr, "SregRetireCount");
+  }
   if (count != stall.retire_count && count != stall.retire_count + 1) {
     fail("slice %d SregRetireCount went from %u to %u for one retirement", stall.sets[kRetireSet].slice,
          stall.retire_count, count);
@@ -521,7 +524,8 @@ void retire_held(Env& env, Stall& stall) {
                 group_bound(kStoppedPerSet + 1, false, env) + kCorrectionTarget, "corrected read before retirement");
 
   const uint64_t from = g_now;
-  const uint64_t bound = kRetireCycles + uint64_t(env.opt.mem_lat) + kWriteBackSlack + stall.held_allowance + kPollSlack;
+  const uint64_t bound =
+      kRetireCycles + uint64_t(env.opt.mem_lat) + kWriteBackSlack + stall.held_allowance + kPollSlack;
   const bool counted = retire_counted(env, stall, from, bound + kWatch);
   const uint64_t taken = g_now - from;
   write_reg(env, kRegRetireThreshold, 0, "RegRetireThreshold");
@@ -553,7 +557,8 @@ void stash_held(Env& env, Stall& stall) {
   timed_request(env, (stall.stopped + 2) % kPorts, miss, bound, "stash that allocates in the set");
   env.wait_until([&] { return env.notices_received == notices_before + 2; }, kSettle);
   if (env.notices_received != notices_before + 2) {
-    fail("%llu notices for two stashes that hit or allocated", (unsigned long long)(env.notices_received - notices_before));
+    fail("%llu notices for two stashes that hit or allocated",
+         (unsigned long long)(env.notices_received - notices_before));
   }
   if (reads_of(env, fresh)) fail("allocated stash line %012llx was read from memory", (unsigned long long)fresh);
   timed_request(env, (stall.stopped + 3) % kPorts, read_req(held.lines[0]), group_bound(kStoppedPerSet + 1, false, env),
@@ -628,6 +633,7 @@ void offer_stopped(Env& env, Stall& stall) {
   }
   stall.held_allowance = uint64_t(kStoppedPerSet) * kHitAccess;
 }
+
 }  // namespace
 
 // A port stops returning response credits (ring) or holds its R and B readies low (axi) with requests to one set
@@ -651,12 +657,12 @@ void test_stall_set_ops(Env& env) {
   env.set_mask(kEmptyPart, DORL_WAY_MASK_RESET);
 }
 
-// A port stops returning response credits (ring) or holds its R and B readies low (axi) with requests to five
-// sets of five slices outstanding. While it stays stopped, a range operation covering the lines of one set, a
-// partition operation on the owner of another's, a retirement of a way of the third, stashes to the fourth and a
-// full-line and a partial write to the fifth must finish within their bounds, and so must the requests of the
-// running ports to each set afterwards. The stopped port's reads of the line that the later writes and stashes
-// change must return its value from before them.
+// A port stops returning response credits (ring) or holds its R and B readies low (axi) with sixteen requests
+// to each of five sets in five slices outstanding. While it stays stopped, a range operation covering the lines
+// of one set, a partition operation on the owner of another's, a retirement of a way of the third, stashes to
+// the fourth and a full-line and a partial write to the fifth must finish within their bounds, and so must the
+// requests of the running ports to each set afterwards. The stopped port's reads of the line that the later
+// writes and stashes change must return its value from before them.
 void test_stall_set_others(Env& env) {
   Rng& rng = env.rng;
   write_reg(env, kRegRsvTimeout, DORL_RSV_TIMEOUT_MAX, "RegRsvTimeout");
