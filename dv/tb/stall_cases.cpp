@@ -287,8 +287,9 @@ constexpr int kSweepPart = 9;
 constexpr uint64_t kEmptySweepCycles = 4 * uint64_t(kSets);
 constexpr uint64_t kCoveredLineCycles = 24;
 constexpr uint64_t kRetireCycles = 64;
-// AR and R handshakes of one fill on top of the memory latency
+// AR and R handshakes of one fill, or AW, W and B of one write-back, on top of the memory latency
 constexpr uint64_t kFillSlack = 64;
+constexpr uint64_t kWriteBackSlack = 64;
 
 enum HeldPart { kRangeSet, kPartitionSet, kRetireSet, kStashSet, kOrderSet };
 
@@ -307,7 +308,6 @@ struct HeldSet {
 struct Stall {
   int stopped = 0;
   int free_credits = 0;
-  uint64_t held_allowance = 0;
   std::shared_ptr<int> answers = std::make_shared<int>(0);
   HeldSet sets[kHeldSets];
   uint64_t retire_line = 0;
@@ -437,7 +437,7 @@ bool sweep_held(Env& env, Stall& stall, int index, uint32_t op) {
   const uint64_t covered = held.lines.size();
   const uint64_t bound = kEmptySweepCycles + kCoveredLineCycles * covered +
                          (writes_back ? covered * (uint64_t(env.opt.mem_lat) + kWriteBackSlack) : 0) +
-                         stall.held_allowance + kPollSlack;
+                         kPollSlack;
   write_reg(env, DORL_REG_MAINT_CMD, DORL_MAINT_CMD(op, range ? DORL_MAINT_RANGE : DORL_MAINT_PART), "RegMaintCmd");
   const uint64_t from = g_now;
   const uint64_t model_id = env.model.maint_begin(maint_model_op(op), held.lines, {});
@@ -525,7 +525,7 @@ void retire_held(Env& env, Stall& stall) {
 
   const uint64_t from = g_now;
   const uint64_t bound =
-      kRetireCycles + uint64_t(env.opt.mem_lat) + kWriteBackSlack + stall.held_allowance + kPollSlack;
+      kRetireCycles + uint64_t(env.opt.mem_lat) + kWriteBackSlack + kPollSlack;
   const bool counted = retire_counted(env, stall, from, bound + kWatch);
   const uint64_t taken = g_now - from;
   write_reg(env, kRegRetireThreshold, 0, "RegRetireThreshold");
@@ -631,7 +631,6 @@ void offer_stopped(Env& env, Stall& stall) {
     fail("port %d has %d of %d requests unanswered with %d response credits held by the block, expected %d",
          stall.stopped, held_count, total, stall.free_credits, total - stall.free_credits);
   }
-  stall.held_allowance = uint64_t(kStoppedPerSet) * kHitAccess;
 }
 
 }  // namespace
@@ -662,7 +661,8 @@ void test_stall_set_ops(Env& env) {
 // of one set, a partition operation on the owner of another's, a retirement of a way of the third, stashes to
 // the fourth and a full-line and a partial write to the fifth must finish within their bounds, and so must the
 // requests of the running ports to each set afterwards. The stopped port's reads of the line that the later
-// writes and stashes change must return its value from before them.
+// writes and stashes change must return its value from before them. As in stall_set_ops, the bounds of the
+// set-level operations allow nothing for the stopped port's requests, which have given up their place.
 void test_stall_set_others(Env& env) {
   Rng& rng = env.rng;
   write_reg(env, kRegRsvTimeout, DORL_RSV_TIMEOUT_MAX, "RegRsvTimeout");
