@@ -321,7 +321,7 @@ The architecture was reviewed before design work by working concrete cases throu
      - A ring port stops returning response credits with 16 unanswered requests to set S. A scrub step or set-and-way operation on S took every live tracker of S as older and waited for them to be freed, so it and every later request of the other ports to S waited as long as the port stayed stopped.
      - hang
      - A set-level step is ordered only after the trackers of its set that still hold their line, and drops each one as it lets go. A tracker lets go only once every tag and data access of its request has been made.
-     - Top-level case stall_set_ops (both builds), assertions ``sop_older_keeps_holders`` and ``let_go_is_decided`` of ``dorl_trk_adm`` in every test, tracker unit testbench
+     - Top-level cases stall_set_ops and stall_set_others (range and partition operations, retirement, stash and line order, both builds), assertions ``sop_older_keeps_holders`` and ``let_go_is_decided`` of ``dorl_trk_adm`` in every test, tracker unit testbench
    * - 63
      - A fill is answered EXOKAY on one or both beats, or a write-back is answered EXOKAY on B. Only SLVERR and DECERR were taken as failures, so a read returned the line as good data, a partial write miss merged into it, and the failed write-back left no marker.
      - data corruption
