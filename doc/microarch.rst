@@ -717,7 +717,7 @@ Each boundary between the blocks is registered on at least one side. A registere
      - line addresses (bypass test)
      - ``dorl_trk_adm`` (CAM flops)
    * - ``dorl_trk_ent`` to ``dorl_trk_req``
-     - tag, data op, memory read and no-allocate write requests with their fields, waiting for a lookup
+     - tag, data op, memory read and no-allocate write requests with their fields, waiting for a lookup, hold
      - ``dorl_trk_ent`` (``out_q`` of each entry for the requests and tag fields, entry flops for the rest)
    * - ``dorl_trk_req`` to ``dorl_trk_ent``
      - takes with the data op credit flag, data op accepted
@@ -895,7 +895,7 @@ An admission leaves out ``next_q``, so the search over the trackers other than `
 
 A grant reserves the highest open tracker. When a new request is admitted in the same cycle, it reserves the highest open tracker other than ``next_q``, because ``next_q`` is not always the lowest open tracker once a returned reservation has been taken into it. Both candidates are found from flops and the admission selects one. A grant and a new request meet in one cycle only when the request is ``AdmitWait`` and the counts hold two trackers for a new request, so the second candidate always exists.
 
-``dorl_trk_req`` loads a lookup into the tag channel's output register in its admission cycle only when no tracker that is live in that cycle has the request's set and no set-level step holds the set. It forms that test itself from the CAM flops of ``dorl_trk_adm``, the ``out_q`` flags of the entries and the step flops of ``dorl_sop``, because the full issue check of ``dorl_trk_adm`` is logic. The bypass test is stricter than the issue check, since a set with a live tracker blocks it even when the tracker has decided or holds another line. Such a request is issued from the pick register two cycles later. The unloaded hit never meets another live tracker of its set, so it keeps its cycle count.
+``dorl_trk_req`` loads a lookup into the tag channel's output register in its admission cycle only when no tracker that holds its line in that cycle has the request's set and no set-level step holds the set. It forms that test itself from the CAM flops of ``dorl_trk_adm``, the ``out_q`` hold flags of the entries and the step flops of ``dorl_sop``, because the full issue check of ``dorl_trk_adm`` is logic. The bypass test is stricter than the issue check, since a set with a tracker that holds its line blocks it even when the tracker has decided or holds another line. Such a request is issued from the pick register two cycles later. A tracker that has let go of its line is decided, has no victim in flight and requests no tag, data or memory op, which an assertion checks, so a tracker whose response waits only for a credit does not slow the lookups of its set. The unloaded hit never meets a tracker of its set that holds its line, so it keeps its cycle count.
 
 The retry block is built from these modules.
 
@@ -997,8 +997,11 @@ The boundaries of ``dorl_trk_adm`` and the retry block are registered on the sid
    * - ``dorl_trk_ent`` to ``dorl_trk_adm``
      - busy, fill owner, way
      - ``dorl_trk_ent`` (entry flops)
-   * - ``dorl_trk_ent`` to ``dorl_trk_adm`` and ``dorl_trk_req``
+   * - ``dorl_trk_ent`` to ``dorl_trk_adm``
      - active, free, hold, undecided, victim live, in pipe, write class
+     - ``dorl_trk_ent`` (``out_q`` of each entry)
+   * - ``dorl_trk_ent`` to ``dorl_trk_req``
+     - hold
      - ``dorl_trk_ent`` (``out_q`` of each entry)
 
 The wake of parked misses compares every tracker's set with the set of the released way in the cycle of the release and leaves ``dorl_trk_adm`` from a register in the next cycle. The registers that drive a port of ``dorl_trk_adm`` alone hold the inverted value, like the ready vectors.

@@ -15,8 +15,7 @@ module dorl_trk_req
     input adm_flags_t adm_flags_i,
     input logic [NumTrk-1:0] lbuf_poison_i,
 
-    input logic [NumTrk-1:0] active_i,
-    input logic [NumTrk-1:0] free_i,
+    input logic [NumTrk-1:0] hold_i,
     input line_addr_t [NumTrk-1:0] addr_i,
     input logic sop_open_valid_i,
     input logic [SetW-1:0] sop_open_set_i,
@@ -104,11 +103,12 @@ module dorl_trk_req
   assign adm_valid = adm.valid;
   assign adm_trk = adm.trk;
 
-  // A lookup bypasses the pick register only when no live tracker and no set-level step holds
-  // its set. The full issue check of dorl_trk_adm is logic, so this stricter test is formed here
-  // from the CAM, entry and step flops.
+  // A lookup bypasses the pick register only when no tracker that still holds its line and no
+  // set-level step holds its set. The full issue check of dorl_trk_adm is logic, so this stricter
+  // test is formed here from the CAM, entry and step flops. A tracker that has let go of its line
+  // is decided and issues nothing more, so one whose response waits for a credit is passed.
   logic [SetW-1:0] req_set;
-  logic [NumTrk-1:0] set_live;
+  logic [NumTrk-1:0] set_hold;
   logic [NumSop-1:0] set_step;
   logic open_prev_q;
   logic [SetW-1:0] open_prev_set_q;
@@ -118,14 +118,14 @@ module dorl_trk_req
 
   always_comb begin
     for (int m = 0; m < NumTrk; m++) begin
-      set_live[m] = active_i[m] && !free_i[m] && set_of(addr_i[m]) == req_set;
+      set_hold[m] = hold_i[m] && set_of(addr_i[m]) == req_set;
     end
     for (int k = 0; k < NumSop; k++) begin
       set_step[k] = sop_active_i[k] && sop_set_i[k] == req_set;
     end
   end
 
-  assign adm_clear = !(|set_live) && !(|set_step) && !(open_prev_q && open_prev_set_q == req_set);
+  assign adm_clear = !(|set_hold) && !(|set_step) && !(open_prev_q && open_prev_set_q == req_set);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -599,6 +599,8 @@ module dorl_trk_req
   `DORL_ASSERT(nreq_pay_not_written, nreq_move && adm_valid |-> nreq_idx != adm_trk)
   `DORL_ASSERT(one_admission, $onehot0(adm_sel) && (|adm_sel) == adm_valid)
   `DORL_ASSERT(bypass_passes_issue_check, (fresh_take_q & ~issue_ok_i) == '0)
+  `DORL_ASSERT(let_go_issues_nothing, ((tp_wait_i | tp_replay_want_i | tp_fill_want_i | dop_want_i |
+                                        mreq_want_i | nreq_want_i) & ~hold_i) == '0)
 
 `ifdef DORL_ASSERT_ON
   // owner of the line each tracker writes back, kept apart from the victim RAM
