@@ -473,7 +473,7 @@ A step is finished when its tag stream is idle, no returned way is left, no queu
 Meeting other operations
 ^^^^^^^^^^^^^^^^^^^^^^^^
 
-Demand requests and fills never meet a running step in its own set. The step runs only once every tracker active in the set at its open has been freed, and a tracker holds its way until its fill, its corrected write-back and its data ops have finished, so no pending entry, busy way or queued write of the set remains. Requests admitted later wait in their trackers until the slot is idle. A retirement step raised by a correctable word that a scrub read or a victim read of the step found waits in the step register until the slot has closed the set, because two open slots never hold one set, and it then runs as a step of its own.
+Demand requests and fills never meet a running step in its own set. The step runs only once every tracker of the set that held its line at the open has let go of it, and a tracker holds its line until its fill, its corrected write-back and its data ops have finished, so no pending entry, busy way or queued write of the set remains. Requests admitted later wait in their trackers until the slot is idle. A retirement step raised by a correctable word that a scrub read or a victim read of the step found waits in the step register until the slot has closed the set, because two open slots never hold one set, and it then runs as a step of its own.
 
 Other sets go on. The data array serves set-level ops first, so the reads of a stream start every second cycle, and a tracker op that has waited 16 cycles goes ahead of them. ``dorl_data`` keeps set-level reads and tracker ops apart by set (Data array, Ordering). A corrected write-back of a scrub read or of the read of a kept line uses the write port at its reserved cycles, so fills and writes of other sets meet it as they meet the write-back of a demand read. A ``DoRdVictim`` writes nothing back, so a line that its own ``TpSetWay`` already removed is never written in the array by the stream. A tracker request that takes T0 between two ops of a chain breaks it, and the next ``TpSetWay`` then waits until its set is free and reads the bank as an ordinary op.
 
@@ -547,7 +547,7 @@ The scan and the ``TpUpdate`` ops of a step have one request in flight. ``TpRepl
 Line and set order
 ~~~~~~~~~~~~~~~~~~
 
-Admission compares the request's line address and set with every live tracker. A lookup may leave in the admission cycle only if no live tracker of the same line conflicts with it (any tracker for a write-class request, a write-class tracker for a read), no live tracker of the same set is undecided or has a victim read in flight, and no set-level step holds the set. Otherwise the tracker waits in ``StWait`` until ``dorl_trk_adm`` reports it clear.
+Admission compares the request's line address and set with every live tracker. A lookup may leave in the admission cycle only if no tracker that still holds the same line conflicts with it (any tracker for a write-class request, a write-class tracker for a read), no live tracker of the same set is undecided or has a victim read in flight, and no set-level step holds the set. Otherwise the tracker waits in ``StWait`` until ``dorl_trk_adm`` reports it clear.
 
 The waiting state is kept as chains rather than as older-than matrices. Each tracker records at admission the one older tracker it waits behind in its set (the youngest live tracker of the set, marked by a tail flag), the youngest older write-class tracker of its line (also marked by a tail flag), and, for a write-class request, every read of its line that is still waiting for a following write, each of which then names the new tracker as its following write. A tracker is blocked while its set link points to a tracker that is undecided or has a victim in flight, while its line link points to a tracker that still holds its line, or, if it is write-class, while a read that names it still holds its line. A tracker that sends a marker release holds its line until the release has been taken, so a read admitted after it cannot miss and check the marker table before the marker is gone.
 
