@@ -920,7 +920,7 @@ A command written during initialization is accepted, busy reads 1 from the write
 Progress and isolation
 ----------------------
 
-A port that stops returning response credits (ring) or holds ``sub_rready_i`` or ``sub_bready_i`` low (axi) stalls only itself. Each port may hold at most ``RegTrkLimit`` trackers (reservations included) in each slice, so the other ports keep at least 48 minus that number. A request whose response cannot leave finishes its array access, gives up its place in the line and set order and answers later from its line buffer, so set-level operations and requests of other ports to its line and set proceed. Grants skip a source whose port has a full response path.
+A port that stops returning response credits (ring) or holds ``sub_rready_i`` or ``sub_bready_i`` low (axi) stalls only itself. Each port may hold at most ``RegTrkLimit`` trackers (reservations included) in each slice, so the other ports keep at least 48 minus that number. A request whose response cannot leave finishes its array access, gives up its place in the line and set order and answers later from its line buffer, so set-level operations and requests of other ports to its line and set proceed. With no other request in flight, a read hit of another port to that set meets the unloaded read hit latency of Performance targets. Grants skip a source whose port has a full response path.
 
 A stash target that stops taking notices loses notices and does not stall the cache. The memory ports keep ``mem_rready_o`` and ``mem_bready_o`` high, so the cache does not hold off memory responses.
 
