@@ -337,3 +337,8 @@ The architecture was reviewed before design work by working concrete cases throu
      - missed check
      - The gate-level and boundary checks synthesize the netlist of each build again when it is missing or older than any file under ``rtl/`` or the synthesis script, and the gate-level check runs a reset check and one transaction on each build.
      - ``make gl_check`` on both builds
+   * - 66
+     - A ring port stops returning response credits with finished requests to set S. A read hit of another port to S could not bypass the tracker's pick register, because the bypass test took every live tracker of S, so it was answered two cycles after the unloaded read hit latency while the port stayed stopped.
+     - performance
+     - The bypass test takes only the trackers of the set that still hold their line, which issue nothing more once they have let go.
+     - Top-level case stall_hit_latency (both builds), assertions ``let_go_issues_nothing`` and ``bypass_passes_issue_check`` of ``dorl_trk_req`` in every test
