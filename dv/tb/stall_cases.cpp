@@ -319,10 +319,10 @@ struct Stall {
 };
 
 // the running ports' requests answered and memory quiet, with the stopped port's own still held
-void wait_running(Env& env, const Stall& stall) {
+void wait_running(Env& env, int stopped) {
   env.wait_until([&] {
     for (int port = 0; port < kPorts; port++) {
-      if (port != stall.stopped && env.ports[port]->pending()) return false;
+      if (port != stopped && env.ports[port]->pending()) return false;
     }
     return !env.memory->busy();
   }, kDrainLimit);
@@ -471,7 +471,7 @@ bool sweep_held(Env& env, Stall& stall, int index, uint32_t op) {
 // the entry of the set retired, and the dirty line written back and removed
 void retire_checks(Env& env, Stall& stall) {
   const HeldSet& held = stall.sets[kRetireSet];
-  wait_running(env, stall);
+  wait_running(env, stall.stopped);
   env.model.maint_end(stall.retire_model);
   stall.retire_model = 0;
   bool found = false;
@@ -633,6 +633,34 @@ void offer_stopped(Env& env, Stall& stall) {
   }
 }
 
+constexpr int kTouchedLines = 5;
+// more than the block's response credits and the slice's response path take for one port, so trackers keep the rest
+constexpr int kStoppedHits = 32;
+constexpr uint64_t kQuiet = 50;
+
+// one read hit of a running port with nothing else in flight, timed as the latency measurement times it
+void hit_alone(Env& env, int stopped, int port, uint64_t line, const LineData& expected, const std::string& what) {
+  wait_running(env, stopped);
+  env.run(kQuiet);
+  const Done done = env.request(port, read_req(line));
+  const uint64_t latency = done.t_first - done.t_issue;
+  if (done.status != Status::Ok) {
+    fail("%s: port %d read of line %012llx answered with status %d, expected OK", what.c_str(), port,
+         (unsigned long long)line, int(done.status));
+  } else if (done.data != expected || done.poison) {
+    fail("%s: port %d read of line %012llx returned %s poison %d, expected %s poison 0", what.c_str(), port,
+         (unsigned long long)line, hex_line(done.data.data(), kAllBytes).c_str(), done.poison,
+         hex_line(expected.data(), kAllBytes).c_str());
+  }
+  if (latency > uint64_t(kLatencyTarget)) {
+    fail("%s: port %d read hit of line %012llx has data %llu cycles after its handshake, target %d", what.c_str(),
+         port, (unsigned long long)line, (unsigned long long)latency, kLatencyTarget);
+  } else {
+    note("%s: port %d read hit of line %012llx has data %llu cycles after its handshake, target %d", what.c_str(),
+         port, (unsigned long long)line, (unsigned long long)latency, kLatencyTarget);
+  }
+}
+
 }  // namespace
 
 // A port stops returning response credits (ring) or holds its R and B readies low (axi) with requests to one set
@@ -757,6 +785,96 @@ void test_stall_set_others(Env& env) {
   env.offer(stall.stopped, read_req(stall.retire_line));
   wait_idle(env);
   env.set_mask(kEmptyPart, DORL_WAY_MASK_RESET);
+}
+
+// A port stops returning response credits (ring) or holds its R and B readies low (axi) with 32 reads and
+// full-line writes to lines of one set outstanding, more than its response path at the slice takes. With nothing
+// else in flight, each running port in turn reads a line of the set that the stopped port never touched and the
+// line that it only reads, and one running port reads a line of another set of the slice. Each read hit must have
+// its data within the unloaded read hit latency, and once the port resumes every request is answered.
+void test_stall_hit_latency(Env& env) {
+  Rng& rng = env.rng;
+  write_reg(env, kRegRsvTimeout, DORL_RSV_TIMEOUT_MAX, "RegRsvTimeout");
+  env.rsv_timeout = DORL_RSV_TIMEOUT_MAX;
+  const int stopped = int(rng.below(kPorts));
+  const int slice = int(rng.below(kSlices));
+  const int set = int(rng.below(kSets));
+  const int other_set = (set + 1 + int(rng.below(kSets - 1))) % kSets;
+
+  // lines of the set and one of another set, written and read once
+  std::vector<uint64_t> lines;
+  for (int i = 0; i <= kSetLines; i++) lines.push_back(fresh_line(slice, i < kSetLines ? set : other_set));
+  const uint64_t control = lines.back();
+  for (size_t i = 0; i < lines.size(); i++) env.offer(int(i) % kPorts, write_req(rng, lines[i]));
+  wait_idle(env);
+  for (size_t i = 0; i < lines.size(); i++) env.offer(int(i + 1) % kPorts, read_req(lines[i]));
+  wait_idle(env);
+  std::vector<LineData> values(lines.size());
+  for (size_t i = 0; i < lines.size(); i++) {
+    bool poison = false;
+    if (!env.model.settled_value(lines[i], values[i], poison) || poison) {
+      fail("the model holds no single clean value of line %012llx after its write", (unsigned long long)lines[i]);
+    }
+  }
+  note("port %d stops, slice %d set %d holds %d lines, control line %012llx in set %d", stopped, slice, set,
+       kSetLines, (unsigned long long)control, other_set);
+
+  // the stopped port's requests, with a read of line 0 in every four
+  PortDriver& port = *env.ports[stopped];
+  int free_credits = 0;
+#ifdef DORL_VARIANT_RING
+  free_credits = ring(env, stopped).response_credits();
+#endif
+  port.stall_responses = true;
+  auto answers = std::make_shared<int>(0);
+  for (int i = 0; i < kStoppedHits; i++) {
+    if (i % 4 == 3) {
+      const uint64_t line = lines[0];
+      const LineData first = values[0];
+      env.offer(stopped, read_req(line), [answers, line, first](const Done& done) {
+        (*answers)++;
+        if (done.data != first || done.poison) {
+          fail("held read of line %012llx returned %s poison %d, expected %s poison 0", (unsigned long long)line,
+               hex_line(done.data.data(), kAllBytes).c_str(), done.poison, hex_line(first.data(), kAllBytes).c_str());
+        }
+      });
+    } else {
+      const uint64_t line = lines[1 + size_t(i) % kTouchedLines];
+      env.offer(stopped, i % 2 == 0 ? write_req(rng, line) : read_req(line), [answers](const Done&) {
+        (*answers)++;
+      });
+    }
+    env.run(2);
+  }
+  env.run(kSettle);
+  const int held = int(port.pending());
+  if (held != kStoppedHits - free_credits) {
+    fail("port %d has %d of %d requests unanswered with %d response credits held by the block, expected %d",
+         stopped, held, kStoppedHits, free_credits, kStoppedHits - free_credits);
+  }
+
+  // read hits of each running port in turn
+  for (int step = 1; step < kPorts; step++) {
+    const int runner = (stopped + step) % kPorts;
+    const size_t untouched = 1 + kTouchedLines + rng.below(kSetLines - kTouchedLines - 1);
+    hit_alone(env, stopped, runner, lines[untouched], values[untouched],
+              "line of the set the stopped port never touched");
+    hit_alone(env, stopped, runner, lines[0], values[0], "line of the set the stopped port only reads");
+  }
+  hit_alone(env, stopped, (stopped + 1 + int(rng.below(kPorts - 1))) % kPorts, control, values.back(),
+            "line of another set of the slice");
+  if (*answers != free_credits) {
+    fail("port %d got %d answers while it returned no credits, expected %d", stopped, *answers, free_credits);
+  }
+
+  // the stopped port resumes and everything completes
+  port.stall_responses = false;
+  env.progress();
+  env.wait_until([&] { return *answers == kStoppedHits; }, kDrainLimit);
+  if (*answers != kStoppedHits) fail("port %d got %d of %d answers after it resumed", stopped, *answers, kStoppedHits);
+  wait_idle(env);
+  for (uint64_t line : lines) env.offer(stopped, read_req(line));
+  wait_idle(env);
 }
 
 }  // namespace tb

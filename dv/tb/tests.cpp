@@ -282,6 +282,7 @@ const Case kCases[] = {
     {"held_rsp_others", test_held_rsp_others, false},
     {"stall_set_ops", test_stall_set_ops, true},
     {"stall_set_others", test_stall_set_others, false},
+    {"stall_hit_latency", test_stall_hit_latency, false},
     {"marker_overflow_hold", test_marker_overflow_hold, false},
     {"marker_clean_inv", test_marker_clean_inv, false},
     {"mem_exokay", test_mem_exokay, false},

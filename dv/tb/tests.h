@@ -113,6 +113,7 @@ void test_late_resend_pair(Env& env);
 void test_held_rsp_others(Env& env);
 void test_stall_set_ops(Env& env);
 void test_stall_set_others(Env& env);
+void test_stall_hit_latency(Env& env);
 void test_marker_overflow_hold(Env& env);
 void test_marker_clean_inv(Env& env);
 void test_mem_exokay(Env& env);
