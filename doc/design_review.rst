@@ -341,4 +341,4 @@ The architecture was reviewed before design work by working concrete cases throu
      - A ring port stops returning response credits with finished requests to set S. A read hit of another port to S could not bypass the tracker's pick register, because the bypass test took every live tracker of S, so it was answered two cycles after the unloaded read hit latency while the port stayed stopped.
      - performance
      - The bypass test takes only the trackers of the set that still hold their line, which issue nothing more once they have let go.
-     - Top-level case stall_hit_latency (both builds), assertions ``let_go_issues_nothing`` and ``bypass_passes_issue_check`` of ``dorl_trk_req`` in every test
+     - Top-level case stall_hit_latency (fails on the ring build without the fix, passes on both builds), assertions ``let_go_issues_nothing`` and ``bypass_passes_issue_check`` of ``dorl_trk_req`` in every test

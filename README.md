@@ -143,6 +143,6 @@ The items of all kinds share one pool, so a kind has no wall time of its own. At
 - No case checks that reset ends the overflow state of the poison marker table, that a failure which finds the table full in the cycle of the write of 1 to bit 8 of `SregMarkerCount` leaves the state set, or a partial-write miss while the state holds, and `marker_clean_inv` does not check the UE address log.
 - A clean releases no marker, even when its write-back succeeds. A line whose first clean failed and whose later clean succeeded keeps its marker, so a read miss after its eviction returns poison although memory holds its data.
 - The reference model of the top-level testbench accepts either the cached data or poison for a read hit of a marked line, allows poison from one failed write before the overflow state can be set, and checks `mem_awuser_o` of every memory write only against the partitions that have used the line. The exact owner of a write-back is checked by `wb_owner` alone.
-- The axi halves of `stall_set_ops` and `stall_set_others` do not tell a set-level step that is not ordered after the trackers that still hold their line from one that is, because an axi port takes its read data into its own reorder buffer and its write answers into the port, so only the ring halves show a stalled port holding up a set.
+- The axi halves of `stall_set_ops`, `stall_set_others` and `stall_hit_latency` do not tell a set-level step that is not ordered after the trackers that still hold their line from one that is, because an axi port takes its read data into its own reorder buffer and its write answers into the port, so only the ring halves show a stalled port holding up a set or slowing the lookups of the other ports there.
 - In `ecc_words_3bit` on the axi build (commit d12d072) the count of 3-bit patterns in place rose from 88 before the read-back to 89 after it. The case passed, and the cause was not looked into.
 - The `.ci/run` of commit 35c1dc2 took 2,181 s, past the 30 minutes, on eight cores that a synthesis, a gate-level check and two layouts shared for part of the run. No run on an idle machine was made on the present RTL.
