@@ -278,7 +278,7 @@ The flow's slang front end is used with ``SYNTH_ARGS = -noabc`` so that the only
    * - GDS
      - the fakeram and fakeregfile macros have no layout (``GDS_ALLOW_EMPTY``)
 
-A block is pin-bound when its ports need more of the die edge than its cells give it. In the pnr-size netlist of ``make synth-pnr`` on commit b375dba, ``dorl_hash`` (8,020 ports), ``dorl_trk_ent`` (6,952), ``dorl_trk_req`` (5,348), ``dorl_trk_rsp`` (4,773) and ``dorl_trk_adm`` (4,000) have 2,100 to 4,800 um2 of cells and macros each. The pin placer puts each pin next to the cells it connects, so with pins on every track of M4 and M5 the pins fill every track of a stretch of the edge, and the router, which derates M4 and M5 by a quarter, has fewer tracks there than pins. The pin-bound blocks therefore place their pins on every second track of two layers in each direction, and their utilization gives about 1.5 pin positions per port. At 40 % the ring port (``dorl_ingress_ring_port``, 2,465 ports and about 4,800 um2 in the same netlist) has 3.6 positions per port on every track of M4 and M5, and the axi port (2,004 ports) 4.6, so both keep the default.
+A block is pin-bound when its ports need more of the die edge than its cells give it. In the pnr-size netlist of ``make synth-pnr`` on commit cc564a4, ``dorl_hash`` (8,020 ports), ``dorl_trk_ent`` (6,952), ``dorl_trk_req`` (5,300), ``dorl_trk_rsp`` (4,773) and ``dorl_trk_adm`` (4,000) have 2,100 to 4,800 um2 of cells and macros each. The pin placer puts each pin next to the cells it connects, so with pins on every track of M4 and M5 the pins fill every track of a stretch of the edge, and the router, which derates M4 and M5 by a quarter, has fewer tracks there than pins. The pin-bound blocks therefore place their pins on every second track of two layers in each direction, and their utilization gives about 1.5 pin positions per port. At 40 % the ring port (``dorl_ingress_ring_port``, 2,465 ports and about 4,800 um2 in the same netlist) has 3.6 positions per port on every track of M4 and M5, and the axi port (2,004 ports) 4.6, so both keep the default.
 
 At the ``finish`` stage, ``syn/signoff.tcl`` is run on each block's final database, and ``syn/pnr_report.py`` then reads the block's reports and fails the block if any value is missing or cannot be parsed, if the block has more than 60,000 synthesized cells, if any net with two or more pins has no routed wire, if the detailed router reports a DRC violation, or if the worst setup or hold slack at WC or BC is negative. Because the block's folders are removed before its run, a block whose flow stops with an error has no result in the table and fails. After the last block the table of all blocks is written to ``build/pnr/signoff.txt``, and ``make gl_check`` follows. The target fails if any block fails or the gate-level check fails.
 
@@ -377,13 +377,25 @@ Each testbench prints a ``gate-level reset check`` and a ``gate-level transactio
      - passed
      - 40
      - 15, both beats
+   * - cc564a4
+     - ``make gl_check``
+     - ring
+     - passed
+     - 37
+     - 13
+   * - cc564a4
+     - ``make gl_check``
+     - axi
+     - passed
+     - 40
+     - 15, both beats
 
-The runs before commit 44d0dda checked the ring build only, and they did not check that the control outputs are low during reset. The netlists of commit 44d0dda were synthesized on commit 8a966f4 (``bash syn/synth.sh pnr`` and ``bash syn/synth.sh pnr dorl_top axi``), whose RTL and synthesis script are unchanged on commit 44d0dda. In every run each of the eleven wrapper sizes gave the same read data with and without the macros. The netlists of commit b375dba were written by ``make synth-pnr`` on that commit, whose RTL is the present one.
+The runs before commit 44d0dda checked the ring build only, and they did not check that the control outputs are low during reset. The netlists of commit 44d0dda were synthesized on commit 8a966f4 (``bash syn/synth.sh pnr`` and ``bash syn/synth.sh pnr dorl_top axi``), whose RTL and synthesis script are unchanged on commit 44d0dda. In every run each of the eleven wrapper sizes gave the same read data with and without the macros. The netlists of commits b375dba and cc564a4 were written by ``make synth-pnr`` on those commits, and the RTL of commit cc564a4 is the present one.
 
 Results
 -------
 
-The RTL has not changed since commit b375dba. The table gives the sign-off targets on that RTL, and the paragraphs after it keep the runs of earlier commits.
+The RTL last changed in commit 74812a5, which lets a lookup bypass the tracker's pick register past trackers that have let go of their line (``dorl_trk_req`` and its wiring in ``dorl_trk``). The table gives the sign-off targets on that RTL, and the paragraphs after it keep the runs of earlier commits.
 
 .. list-table:: Synthesis and gate-level results of the present RTL
    :header-rows: 1
@@ -395,83 +407,85 @@ The RTL has not changed since commit b375dba. The table gives the sign-off targe
      - macros
      - worst setup slack (ps)
      - result
-   * - ``make synth``
-     - 998e671
-     - ``dorl_slice`` alone, full size
-     - 288,439
-     - 281
-     - 150.9, ``req_i`` into the reservation table
-     - pass
-   * - ``make synth``
-     - 998e671
-     - whole ring design, full size
-     - 2,531,713
-     - 2,248
-     - 167.2, ``ring_req_crd_o``
-     - pass
-   * - ``make synth``
-     - 998e671
-     - whole axi design, full size
-     - 2,507,690
-     - 2,304
-     - 153.1, ``sub_rvalid_o``
-     - pass
-   * - ``make synth``
-     - 998e671
-     - ``dorl_ingress_ring_port`` alone, full size
-     - 32,180
-     - 0
-     - 167.2, ``ring_req_crd_o``
-     - pass
-   * - ``make synth``
-     - 998e671
-     - ``dorl_ingress_axi_port`` alone, full size
-     - 25,498
-     - 14
-     - 157.3, ``rvalid_o``
-     - pass
-   * - ``make synth``
-     - 998e671
-     - ``dorl_hash`` alone, full size
-     - 78,683
-     - 0
-     - 173.7, ``slice_rsp_ready_o``
-     - pass
    * - ``make synth-pnr``
-     - b375dba
+     - cc564a4
      - whole ring design, pnr size
-     - 403,338
+     - 403,965
      - 174
      - 167.2, ``ring_req_crd_o``
      - pass
    * - ``make synth-pnr``
-     - b375dba
+     - cc564a4
      - axi ingress alone, pnr size
      - 101,984
      - 56
      - 156.8, ``sub_rvalid_o``
      - pass
    * - ``make synth-pnr``
-     - b375dba
+     - cc564a4
      - whole axi design, pnr size
-     - 384,111
+     - 382,106
      - 230
      - 156.8, ``sub_rvalid_o``
      - pass
    * - ``make synth-pnr``
-     - b375dba
+     - cc564a4
      - boundary check, ring and axi
      - 
      - 
-     - 0 of 587 and 0 of 683 port buses with logic at both ends
+     - 0 of 586 and 0 of 682 port buses with logic at both ends
      - pass
    * - ``make gl_check``
-     - b375dba
+     - cc564a4
      - ring and axi netlists of ``make synth-pnr``
      - 
      - 
      - write and read answered after 37 and 13 cycles (ring), 40 and 15 (axi)
      - pass
+   * - ``make synth``
+     - cc564a4
+     - ``dorl_slice`` alone, full size
+     - 288,407
+     - 281
+     - 150.9, ``req_i`` into the reservation table
+     - pass
+   * - ``make synth``
+     - cc564a4
+     - whole ring design, full size
+     - 2,531,457
+     - 2,248
+     - 167.2, ``ring_req_crd_o``
+     - pass
+   * - ``make synth``
+     - cc564a4
+     - whole axi design, full size
+     - 2,507,434
+     - 2,304
+     - 153.1, ``sub_rvalid_o``
+     - pass
+   * - ``make synth``
+     - cc564a4
+     - ``dorl_ingress_ring_port`` alone, full size
+     - 32,180
+     - 0
+     - 167.2, ``ring_req_crd_o``
+     - pass
+   * - ``make synth``
+     - cc564a4
+     - ``dorl_ingress_axi_port`` alone, full size
+     - 25,498
+     - 14
+     - 157.3, ``rvalid_o``
+     - pass
+   * - ``make synth``
+     - cc564a4
+     - ``dorl_hash`` alone, full size
+     - 78,683
+     - 0
+     - 173.7, ``slice_rsp_ready_o``
+     - pass
+
+Before that change, ``make synth`` passed on commit 998e671 with the same worst slacks (the slice alone 288,439 cells, the whole ring design 2,531,713 cells and the whole axi design 2,507,690 cells), and ``make synth-pnr`` and ``make gl_check`` passed on commit b375dba (the ring design 403,338 cells, the axi design 384,111 cells, none of 587 and 683 port buses with logic at both ends).
 
 The figures below were measured by ``make synth-pnr`` (Yosys and ABC at the SS corner) on commit 4209de7, before the tracker blocks, the pipelined set step and the parallel marker release. The ring build had 224,224 cells and 235 macros at the pnr size. On commit f524cdd the same target gave 235,182 cells and 234 macros, with the tracker units at 96,775 cells (``dorl_trk_adm`` 35,182, ``dorl_trk_ent`` 29,113, ``dorl_trk_retry`` 15,390, ``dorl_trk_rsp`` 10,226, ``dorl_trk_req`` 6,864), and a worst slack of -230.7 ps with 1,235 failing endpoints in the slice, from the tag pipeline's partition decode register through the tag result into tracker entry state. A group in the slice counts one slice. The axi ingress is synthesized by the same target from ``rtl/axi.f``.
 
@@ -647,13 +661,13 @@ On the netlists of commit 8a966f4, ``bash syn/boundary.sh ring`` (commit 9c739c4
 
 OpenSTA on that netlist at the WC corner, without wire parasitics, fails 575 MHz in ``dorl_trk`` with a worst setup slack of -151.1 ps and 850 failing endpoints (a tracker entry's state into the retry unit's per-port count flags and into the control-response register). ``dorl_evict`` meets timing with 20.3 ps, below the 150 ps margin, on the path from ``dorl_mem``'s line-check address through the marker compare into the range-release mask. Every other unit has at least 150 ps (ingress 172.0 ps, ``dorl_cfg`` 179.2 ps, ``dorl_ras`` 184.5 ps, ``dorl_sop`` 394.8 ps, the rest more). Timed alone with ``bash syn/synth.sh pnr dorl_ingress_axi``, the axi ingress (56 macros) fails 575 MHz by 14.7 ps on 24 endpoints of port 0, in the reorder buffer's direct retire, and ports 1 to 3 have 8.8 ps.
 
-The table below was produced by ``make pnr BLOCK=NAME PNR_STAGE=finish`` through ``syn/pnr_report.py``, each block on the RTL and with the constraints of the commit in its row, with a flop side of 300 ps. A block whose RTL changes after its commit has to be run again. The RTL of these five blocks is the same on the present commit, and ``dorl_mem`` did not change between commits be82518 and 1e005f6. At BC the worst setup slack of ``dorl_cfg`` is 217.0 ps.
+The table below was produced by ``make pnr BLOCK=NAME PNR_STAGE=finish`` through ``syn/pnr_report.py``, each block on the RTL and with the constraints of the commit in its row, with a flop side of 300 ps. A block whose RTL changes after its commit has to be run again, and every row is of the present RTL of its block. The rows of ``dorl_notice_arb`` and ``dorl_stash`` were run before the hold margin of Flow settings.
 
 On commit fc0d8b5 ``dorl_stash`` failed hold at BC by 3.8 ps, because its notice input went straight into the write data of the notice queue's register file macro, which needs 50 ps of hold (``notice_i[51]`` into ``wdata_in[5]``). Every input of ``dorl_stash`` now enters a flop that loads in every cycle, and the queue is written from that register, so the block passes on commit 1e005f6.
 
 ``dorl_ingress_ring`` on commit be82518, with registers on both sides of its FIFO macros, passed clock tree synthesis and was stopped in global routing to leave the machine to other runs. Its clock tree has an insertion delay of about 520 ps on the pin-bound die, hold repair still found 3,182 endpoints short, nearly all write data pins of the request FIFO macros (worst -128.8 ps before repair), and inserted 10,010 hold buffers, and the worst setup slack after clock tree synthesis was -22.6 ps. Its RTL changed after that commit (the initialization flag is registered at its input). On commit fbad85c the block stopped in clock tree synthesis. Hold repair found 2,199 endpoints short (worst -152.5 ps, again the write data of the request FIFO macros), inserted 7,632 hold buffers, and detailed placement could not place them at 30 % utilization. Setup repair left -63.3 ps on 1,181 endpoints into the same macros. After these two attempts the ring ingress was split into four copies of one port block, ``dorl_ingress_ring_port``, with its request FIFO in flops (the microarchitecture manual, Ring ingress), so no path ends at a macro write pin and the die is sized by the pins of one port. ``bash syn/synth.sh pnr dorl_ingress_ring_port`` on commit c07c54c gives 32,187 cells (5,014 um2) and 3,837 ports, with 482.9 ps of worst slack inside the block and 167.2 ps at its output ports. At the full size the slack is 563.6 ps inside and 167.2 ps at the outputs. ``make pnr BLOCK=dorl_ingress_ring_port PNR_STAGE=finish`` on commit e6f291b passed clock tree synthesis with no hold violation and so no hold buffer (332 clock buffers, 104.1 ps of setup and 16.7 ps of hold slack) and global routing (58.3 ps of setup and 23.9 ps of hold slack). Its detailed routing was restarted once after the run had been stopped and had not finished when these results were taken, so the block has no row in the table. ``dorl_evict`` on commit 9f89746, whose RTL of the block is the present one, routed every net with no DRC violation and 73.2 ps of setup slack at WC (188.1 ps at BC), but its worst hold slack at BC was -0.2 ps, with 10.6 ps at WC. The flow repairs hold at WC only, so commit d328760 asks the repair for 20 ps of hold slack there (Flow settings). With that setting the block passes on commit d328760 (20,726 synthesized cells, 22.4 ps of hold slack at BC, 70.0 ps of setup slack at WC). The detailed routing of ``dorl_ingress_ring_port`` was restarted from the global routing of commit e6f291b and was stopped by the kernel for want of memory after 55 minutes, in its second iteration, with 5,121 violations left after the first, while the run of ``dorl_evict`` and eight other jobs shared the 23 GB of the machine. The block therefore still has no result. ``dorl_cfg``, whose initialization flag register changed after its run on commit fbad85c, and ``dorl_sop``, whose stream priority is new, pass on commit 37e5078 with 10,257 and 11,344 synthesized cells, both run with the hold margin above. ``dorl_rspq`` on commit 9f89746 reached detailed routing and was stopped there to free memory for other runs. The other blocks were not run on the present RTL, except ``dorl_cfg``.
 
-On the RTL of commit 1c3cb0c, ``dorl_ingress_ring_port``, ``dorl_ingress_axi_port``, ``dorl_trk_adm``, ``dorl_trk_retry`` and ``dorl_trk_rsp`` pass (table below, the pin-bound blocks with the settings of Flow settings). Seven blocks did not finish. ``dorl_trk_req`` stopped in global routing with overflow at the die edge at 6 % utilization, and its rerun with the pin-bound settings reused the placement of that run, because the flow does not see a changed setting, so it was not a run of those settings. ``dorl_rspq`` (40 %) and ``dorl_data`` stopped in global routing with overflow. ``dorl_lbuf`` stopped in clock tree synthesis when hold repair reached the flow's buffer limit, with 2,207 endpoints short of hold, the worst -133.3 ps at the write data pins of its register file macros, which are written from a capture register. ``dorl_tagpipe`` (14 GB) and ``dorl_hash`` (20 GB) were stopped by the kernel for want of memory in detailed routing while another layout shared the machine, and ``dorl_trk_ent`` stopped with an error whose cause was not read. On commit 8063006, whose RTL is the present one, ``dorl_mem`` and ``dorl_ras`` pass. The RTL of ``dorl_trk_adm``, ``dorl_evict``, ``dorl_sop``, ``dorl_trk_ent``, ``dorl_trk_req`` and ``dorl_tagpipe`` changed after their rows or runs above and has no layout result. ``dorl_trk_adm`` on commit 2e3d924 (in detailed routing) and ``dorl_evict`` on commit 8063006 (in its first stages), both with the present RTL of the block, had no result when these figures were taken, and ``dorl_trk_ent`` on commit 8a966f4, before the marker release change, passed clock tree synthesis and global routing and was stopped in detailed routing.
+On the present RTL ``dorl_ingress_ring_port``, ``dorl_ingress_axi_port``, ``dorl_trk_retry`` and ``dorl_trk_rsp`` pass on commit 1c3cb0c, ``dorl_mem`` and ``dorl_ras`` on commit 8063006, ``dorl_cfg`` on commit 37e5078, ``dorl_stash`` on commit 1e005f6, ``dorl_notice_arb`` on commit bba67d4, ``dorl_sop`` on commit 4274032 and ``dorl_trk_adm`` on commit 2e3d924, whose RTL of the block is the present one. The run of ``dorl_trk_adm`` was stopped in detailed routing and continued from its global routing with the flow's ``finish`` target, followed by the sign-off and report steps of ``syn/pnr.sh``. ``dorl_trk_ent`` on commit 4274032, whose RTL of the block is the present one, passed clock tree synthesis (909 hold buffers for 482 endpoints) and global routing, and its detailed routing was stopped by the kernel for want of memory at 13.9 GB while a CI run, a synthesis and another layout shared the machine. It was continued from its global routing and had not finished when these results were taken. ``dorl_evict`` on commit cc564a4, with the present RTL, was paused in detailed routing during a CI run and had not finished when these results were taken, so it has no result on the present RTL. ``dorl_trk_req``, whose RTL changed in commit 74812a5, and ``dorl_tagpipe`` were not run on the present RTL. On the RTL of commit 1c3cb0c, which is the present RTL of these blocks, ``dorl_rspq`` (40 %) and ``dorl_data`` stopped in global routing with overflow, ``dorl_lbuf`` stopped in clock tree synthesis when hold repair reached the flow's buffer limit, with 2,207 endpoints short of hold, the worst -133.3 ps at the write data pins of its register file macros, which are written from a capture register, and ``dorl_hash`` (20 GB) was stopped by the kernel for want of memory in detailed routing while another layout shared the machine. On that commit ``dorl_trk_req`` stopped in global routing with overflow at the die edge at 6 % utilization, with a rerun that reused that placement and so was not a run of the pin-bound settings, and ``dorl_tagpipe`` (14 GB) was stopped for want of memory in detailed routing.
 
 .. list-table:: Layout results (``make pnr BLOCK=NAME PNR_STAGE=finish``)
    :header-rows: 1
@@ -690,17 +704,6 @@ On the RTL of commit 1c3cb0c, ``dorl_ingress_ring_port``, ``dorl_ingress_axi_por
      - 31,242
      - 5,506
      - 43.6 %
-     - pass
-   * - ``dorl_trk_adm``
-     - 1c3cb0c
-     - 37,890 of 37,890
-     - 0
-     - 65.3
-     - 0.0
-     - 19.8
-     - 38,787
-     - 4,749
-     - 32.7 %
      - pass
    * - ``dorl_trk_retry``
      - 1c3cb0c
@@ -769,17 +772,6 @@ On the RTL of commit 1c3cb0c, ``dorl_ingress_ring_port``, ``dorl_ingress_axi_por
      - 45.5 %
      - pass
    * - ``dorl_cfg``
-     - fbad85c
-     - 11,918 of 11,918
-     - 0
-     - 113.5
-     - 0.0
-     - 10.1
-     - 12,560
-     - 1,571
-     - 44.4 %
-     - pass
-   * - ``dorl_cfg``
      - 37e5078
      - 12,026 of 12,026
      - 0
@@ -790,38 +782,27 @@ On the RTL of commit 1c3cb0c, ``dorl_ingress_ring_port``, ``dorl_ingress_axi_por
      - 1,576
      - 44.5 %
      - pass
-   * - ``dorl_evict``
-     - 9f89746
-     - 25,362 of 25,362
+   * - ``dorl_trk_adm``
+     - 2e3d924
+     - 37,981 of 37,981
      - 0
-     - 73.2
+     - 59.9
      - 0.0
-     - -0.2
-     - 24,630
-     - 5,037
-     - 42.5 %
-     - fail (hold at BC)
-   * - ``dorl_evict``
-     - d328760
-     - 26,676 of 26,676
-     - 0
-     - 70.0
-     - 0.0
-     - 22.4
-     - 25,944
-     - 5,133
-     - 43.3 %
+     - 24.0
+     - 38,879
+     - 4,753
+     - 33.0 %
      - pass
    * - ``dorl_sop``
-     - 37e5078
-     - 13,096 of 13,096
+     - 4274032
+     - 12,846 of 12,846
      - 0
-     - 131.4
+     - 102.8
      - 0.0
-     - 26.1
-     - 13,378
-     - 1,550
-     - 43.4 %
+     - 21.6
+     - 13,122
+     - 1,539
+     - 43.8 %
      - pass
 
 In the run of commit fc0d8b5 the worst hold slack of ``dorl_mem`` at WC is 11.0 ps and its worst setup slack at BC is 162.2 ps. With the constraints and settings of commit d82b5f5, three blocks stopped before routing. ``dorl_mem`` stopped in clock tree synthesis because its hold repair reached the flow's buffer limit. Its 352 hold violations (worst -69 ps) were inputs that go straight into flops (``mem_rdata_i`` into the read data register), whose port delays were referred to the ideal clock edge while the flops saw the insertion delay. The fix is in the constraints (port delays referred to a flop's clock pin). ``dorl_ingress_ring`` (9,830 ports) and ``dorl_hash`` (8,012 ports) stopped in pin placement for want of positions on the die edge. The fix is in the floorplan settings of ``syn/config.mk`` (pins on every track and a lower utilization). No fix is needed in the RTL for these stops.
@@ -995,7 +976,7 @@ With that engine, two faults planted by hand in copies of the present ``dorl_trk
      - every cover reached within depth 36 (cycles 17, 21 and 34)
      - 63 s
 
-Every result and time is from the ``.ci/run`` of commit 35c1dc2, whose RTL is the present one, as ``dv/formal/run.sh`` printed it, on eight cores that other jobs shared for part of the run. The last cover of ``trk_cover_events`` to be reached there is the grant, in cycle 17.
+Every result and time is from the ``.ci/run`` of commit 35c1dc2, on the RTL before the lookup bypass change of commit 74812a5, and every task passed again in the ``.ci/run`` of commit 464fc18 on the present RTL. The times are those of the first run, as ``dv/formal/run.sh`` printed them, on eight cores that other jobs shared for part of the run. The last cover of ``trk_cover_events`` to be reached there is the grant, in cycle 17.
 
 Harness environments
 ~~~~~~~~~~~~~~~~~~~~
@@ -1099,4 +1080,4 @@ The progress tasks keep a tag pipeline without allocation or hits, so fills, mer
 Known failures
 ~~~~~~~~~~~~~~
 
-No task fails in the ``.ci/run`` of commit 35c1dc2, and ``dv/formal/known_failures.txt`` lists none.
+No task fails in the ``.ci/run`` of commit 464fc18, and ``dv/formal/known_failures.txt`` lists none.

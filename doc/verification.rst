@@ -34,7 +34,7 @@ No default arm, and no code of one build, is excluded. A default arm that no cas
 Results
 ~~~~~~~
 
-The figures below come from the ``make coverage`` stage of the ``.ci/run`` of commit 35c1dc2, whose RTL is the present one, over every case that ``make test`` takes from ``dv/tests/tests.txt`` on both builds (seed 1, 92 ring and 80 axi cases) and the unit testbenches of the data array, the tag pipeline and the trackers. Both targets are met, and every unit except ``pkg`` is at or above 90 %.
+The figures below come from the ``make coverage`` stage of the ``.ci/run`` of commit 35c1dc2, on the RTL before the lookup bypass change of commit 74812a5, over every case that ``make test`` takes from ``dv/tests/tests.txt`` on both builds (seed 1, 92 ring and 80 axi cases) and the unit testbenches of the data array, the tag pipeline and the trackers. Both targets are met, and every unit except ``pkg`` is at or above 90 %.
 
 .. list-table:: Line and branch coverage
    :header-rows: 1

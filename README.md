@@ -90,9 +90,9 @@ The figures are measured on both builds with seed 1 (`dv/tests/run_tests.sh VARI
 | the same for partition clean-invalidates, timed by reads of lines of the set that are not cached (`maint_step_dirty_inv`) | 64 cycles or less | 59 cycles | 52 cycles |
 | the same for range cleans and clean-invalidates in turn, hit and uncached read (`maint_step_dirty_range`) | 64 cycles or less | 59 and 47 cycles | 58 and 46 cycles |
 
-Every row except the `ecc_words` rows comes from the case logs of the `.ci/run` of commit 35c1dc2, whose RTL is the present one. The `ecc_words` rows come from `dv/tests/run_tests.sh VARIANT 1 CASE` with `CASE_TIMEOUT=0`, which turns off the time limit of the script, on commit d12d072, whose RTL is older than the present one. In that run the two builds together injected 1,890, 2,061 and 2,098 words of weight 1, 2 and 3, and every case met its own minimum. The `ecc_words` cases and `make measure` as one target were not run on the present RTL.
+Every row except the `ecc_words` rows comes from the case logs of the `.ci/run` of commit 35c1dc2, on the RTL before the lookup bypass change of commit 74812a5. The `ecc_words` rows come from `dv/tests/run_tests.sh VARIANT 1 CASE` with `CASE_TIMEOUT=0`, which turns off the time limit of the script, on commit d12d072, whose RTL is older than the present one. In that run the two builds together injected 1,890, 2,061 and 2,098 words of weight 1, 2 and 3, and every case met its own minimum. The `ecc_words` cases and `make measure` as one target were not run on the present RTL.
 
-`make synth-pnr` passed as a whole target on commit b375dba, whose RTL is the present one. The ring design at the pnr size has 403,338 cells and 174 macros and the axi design 384,111 cells and 230 macros, with no endpoint below the 150 ps margin (167.2 ps at `ring_req_crd_o`, 156.8 ps at `sub_rvalid_o`, and 156.8 ps for the axi ingress alone), and its boundary check finds none of the 587 ring and 683 axi port buses with logic at both ends. `make synth` passed as a whole target on commit 998e671, whose RTL is the present one, with no endpoint below the margin in any of its runs. The slice alone at the full size (288,439 cells, 281 macros) has 150.9 ps, from its `req_i` into the generation and source registers of the reservation table, the whole ring design (2,531,713 cells, 2,248 macros) 167.2 ps at `ring_req_crd_o`, the whole axi design (2,507,690 cells, 2,304 macros) 153.1 ps at `sub_rvalid_o`, the ring port block alone (32,180 cells) 167.2 ps, the axi port block alone (25,498 cells, 14 macros) 157.3 ps and `dorl_hash` alone (78,683 cells) 173.7 ps at `slice_rsp_ready_o`. `make gl_check` passed on the ring and axi netlists of `make synth-pnr` on commit b375dba. The units, the runs of earlier commits and the layout results are given in the implementation manual, Results.
+`make synth-pnr` passed as a whole target on commit cc564a4, whose RTL is the present one. The ring design at the pnr size has 403,965 cells and 174 macros and the axi design 382,106 cells and 230 macros, with no endpoint below the 150 ps margin (167.2 ps at `ring_req_crd_o`, 156.8 ps at `sub_rvalid_o`, and 156.8 ps for the axi ingress alone), and its boundary check finds none of the 586 ring and 682 axi port buses with logic at both ends. `make synth` passed as a whole target on the same commit, with no endpoint below the margin in any of its runs. The slice alone at the full size (288,407 cells, 281 macros) has 150.9 ps, from its `req_i` into the generation and source registers of the reservation table, the whole ring design (2,531,457 cells, 2,248 macros) 167.2 ps at `ring_req_crd_o`, the whole axi design (2,507,434 cells, 2,304 macros) 153.1 ps at `sub_rvalid_o`, the ring port block alone (32,180 cells) 167.2 ps, the axi port block alone (25,498 cells, 14 macros) 157.3 ps and `dorl_hash` alone (78,683 cells) 173.7 ps at `slice_rsp_ready_o`. `make gl_check` passed on the ring and axi netlists of `make synth-pnr` on commit cc564a4. The units, the runs of earlier commits and the layout results are given in the implementation manual, Results.
 
 ## Continuous integration
 
@@ -110,26 +110,26 @@ Every row except the `ecc_words` rows comes from the case logs of the `.ci/run` 
 
 Items start in order of their own cost plus that of the longest item that waits for them, so the builds and the unit testbenches lead. The costs are read from `.ci/costs.txt`, which `.ci/costs.sh` generates from the status files of a run and which is used for nothing but this order. Every item writes `build/ci/ITEM.log` and `build/ci/ITEM.status` (exit code, wall time and CPU time). After the pool the case, mutant and proof verdicts are collected, a case, row or task that left no result fails, and `coverage` reads the data of the same builds and unit runs. A top-level case may run 1,200 s (2,400 s inside a mutant row), a mutant row 2,400 s and a proof task 1,260 s. A mutant row stops at the first case that fails, and a kill needs that case's own FAIL summary.
 
-`.ci/run` of commit 35c1dc2, whose RTL is the present one, passed all 238 items in 2,181 s with 13,065 s of CPU time, past the 30 minutes, in a clone with an empty HOME on the eight-core machine, which a synthesis, a gate-level check and two layouts shared for part of the run. The two model builds of that clone were up to date and took no time. It ran 172 top-level cases (92 ring, 80 axi), the 19 proof tasks, the five unit testbench items and the 30 mutant rows (28 caught, row 4 proved equivalent and row 30 waived), and `coverage` found 99.2 % of lines, 99.1 % of branches and 145 cover points hit, none missed.
+`.ci/run` of commit 464fc18, whose RTL and testbench are the present ones, passed all 244 items in 4,272 s with 13,949 s of CPU time, past the 30 minutes, in a clone with an empty HOME on the eight-core machine, which `make synth` and two layouts shared for the whole run. It ran 178 top-level cases (95 ring, 83 axi), the 19 proof tasks, the five unit testbench items and the 30 mutant rows (28 caught, row 4 proved equivalent and row 30 waived), and `coverage` found 99.2 % of lines, 99.1 % of branches and 145 cover points hit, none missed.
 
 | kind | items | CPU time | longest item |
 |---|---|---|---|
-| build | 2 | 0 s | 1 s |
-| case | 172 | 6,550 s | 375 s (`rsp_last_credit`, axi) |
-| mutant | 30 | 2,376 s | 379 s (row 36) |
-| unit | 5 | 890 s | 462 s (`unit-trk-pnr`) |
-| formal | 19 | 2,351 s | 394 s (`trk_count`) |
-| lint, slang and elab | 10 | 867 s | 271 s (`elab-axi`) |
+| build | 2 | 917 s | 513 s (`build-axi`) |
+| case | 178 | 6,306 s | 469 s (`rsp_last_credit`, axi) |
+| mutant | 30 | 2,244 s | 594 s (row 30) |
+| unit | 5 | 1,643 s | 1,439 s (`unit-trk-full`) |
+| formal | 19 | 2,096 s | 785 s (`trk_order_set_retry`) |
+| lint, slang and elab | 10 | 715 s | 385 s (`elab-axi`) |
 
-The items of all kinds share one pool, so a kind has no wall time of its own. At that CPU time, which includes no model build, a two-core machine would need at least 6,533 s, inside the 120 minutes, but no run was made on two cores. `.ci/costs.txt` holds the costs of an earlier run, with the 156 top-level cases of its time, and `.ci/catches.txt` the case that caught each mutant row, which `dv/mutants/run_mutants.sh` runs first.
+The items of all kinds share one pool, so a kind has no wall time of its own. At that CPU time a two-core machine would need at least 6,975 s, inside the 120 minutes, but no run was made on two cores. `.ci/costs.txt` holds the costs of an earlier run, with the 156 top-level cases of its time, and `.ci/catches.txt` the case that caught each mutant row, which `dv/mutants/run_mutants.sh` runs first.
 
 ## Known issues
 
-- Timing at 575 MHz keeps its 150 ps margin at every endpoint of the slice alone and of both whole designs, at the full size and at the pnr size, on the present RTL (`make synth` on commit 998e671 and `make synth-pnr` on commit b375dba, Measured results). The slice alone at the full size keeps only 0.9 ps above the margin, on a path from `req_i` into the reservation table, so the mapping of another run can put it below. `make gl_check` passed on both of its netlists on commit b375dba (every control output known after reset from unknown state, a ring write and read-back answered after 37 and 13 cycles, an AXI write and read-back after 40 and 15 cycles). The output ports of a unit timed alone miss the margin where they are driven straight from a register file macro, because the macro's clock-to-output of 218 ps in its Liberty view leaves about 80 ps of the 300 ps flop-side budget.
-- Layout: on the present RTL `dorl_mem` and `dorl_ras` pass (commit 8063006, `doc/implementation.rst`, Layout). The RTL of `dorl_trk_adm`, `dorl_evict`, `dorl_sop`, `dorl_trk_ent`, `dorl_trk_req` and `dorl_tagpipe` changed after their last runs, so none of them has a result on the present RTL, though the first three had passed on earlier RTL. `dorl_trk_adm` and `dorl_evict` were still running on the present RTL of the block when this was written, and `dorl_trk_ent` on the RTL before the marker release change (commit 8a966f4) passed global routing and was stopped in detailed routing. `dorl_ingress_ring_port`, `dorl_ingress_axi_port`, `dorl_trk_retry` and `dorl_trk_rsp` pass on commit 1c3cb0c, and `dorl_cfg`, `dorl_stash` and `dorl_notice_arb` on earlier commits with their present RTL. `dorl_rspq` and `dorl_data` fail global routing with overflow, `dorl_lbuf` fails hold repair at its macro write data (-133.3 ps), and `dorl_hash` ran out of memory in detailed routing. `syn/pnr.sh` removes a block's own work folders before every run, because the flow reuses earlier stages after a setting changes (`doc/implementation.rst`, Layout).
-- The whole ring design at the pnr size has 403,338 cells (`make synth-pnr`, commit b375dba), of which the ring ingress has 122,422, because each port keeps its request FIFO in flops (6 × 656 bits), and the trackers 123,097. The cell budgets of the implementation manual, Results are missed and are not worked on for their own sake.
+- Timing at 575 MHz keeps its 150 ps margin at every endpoint of the slice alone and of both whole designs, at the full size and at the pnr size, on the present RTL (`make synth` and `make synth-pnr` on commit cc564a4, Measured results). The slice alone at the full size keeps only 0.9 ps above the margin, on a path from `req_i` into the reservation table, so the mapping of another run can put it below. `make gl_check` passed on both of its netlists on commit cc564a4 (every control output known after reset from unknown state, a ring write and read-back answered after 37 and 13 cycles, an AXI write and read-back after 40 and 15 cycles). The output ports of a unit timed alone miss the margin where they are driven straight from a register file macro, because the macro's clock-to-output of 218 ps in its Liberty view leaves about 80 ps of the 300 ps flop-side budget.
+- Layout (`make pnr BLOCK=NAME PNR_STAGE=finish`, the implementation manual, Results): on the present RTL `dorl_ingress_ring_port`, `dorl_ingress_axi_port`, `dorl_trk_retry`, `dorl_trk_rsp`, `dorl_mem`, `dorl_ras`, `dorl_cfg`, `dorl_stash`, `dorl_notice_arb`, `dorl_sop` and `dorl_trk_adm` pass, each on the commit of its row. `dorl_trk_ent` passed global routing on the present RTL, and its detailed routing was stopped by the kernel for want of memory and had not finished after a restart, so it has no result. `dorl_evict` had not finished detailed routing when these results were taken, and `dorl_trk_req`, whose RTL changed last, and `dorl_tagpipe` were not run on the present RTL. `dorl_rspq` and `dorl_data` fail global routing with overflow, `dorl_lbuf` fails hold repair at its macro write data (-133.3 ps), and `dorl_hash` ran out of memory in detailed routing, all on their present RTL. `syn/pnr.sh` removes a block's own work folders before every run, because the flow reuses earlier stages after a setting changes.
+- The whole ring design at the pnr size has 403,965 cells (`make synth-pnr`, commit cc564a4), of which the ring ingress has 122,422, because each port keeps its request FIFO in flops (6 × 656 bits), and the trackers 123,309. The cell budgets of the implementation manual, Results are missed and are not worked on for their own sake.
 - Yosys maps each module with ABC on its own, so a path that crosses several modules of a unit can come out more than 100 ps apart in a run of the unit and in the whole design (142 ps on the axi port's offer path on commit 9f89746). A unit's own figure is therefore only a guide, and the whole-design runs of `make synth` and `make synth-pnr` decide.
-- Formal proofs (`make formal`): every task passed in the `.ci/run` of commit 35c1dc2, whose RTL is the present one. The ring credit properties and the tracker count invariants are proved, the other property tasks are bounded, and the cover tasks reach every cover (the implementation manual, Formal proofs). With reads from one port and every ready high, a full round of retry, grant, resend, fill and answer at two trackers is covered by `trk_cover_round`, whose covers are reached in cycles 17, 21 and 34 in that run, and the round takes 26 cycles from its retry (commit 13faaea). No tracker task is bounded at two rounds, which need 66 cycles. The ordering tasks without retries reach 28 to 34 cycles, the tasks with retries other than the two progress tasks 18 to 28 cycles, inside the first round, and `trk_answer_bound` and `trk_grant_bound` 48 and 40 cycles. `abc pdr`, tried on earlier RTL, closed none of `trk_order_line_write`, `trk_alloc_once` and `trk_port_count`.
+- Formal proofs (`make formal`): every task passed in the `.ci/run` of commit 464fc18, whose RTL is the present one. The ring credit properties and the tracker count invariants are proved, the other property tasks are bounded, and the cover tasks reach every cover (the implementation manual, Formal proofs). With reads from one port and every ready high, a full round of retry, grant, resend, fill and answer at two trackers is covered by `trk_cover_round`, whose covers are reached in cycles 17, 21 and 34 in that run, and the round takes 26 cycles from its retry (commit 13faaea). No tracker task is bounded at two rounds, which need 66 cycles. The ordering tasks without retries reach 28 to 34 cycles, the tasks with retries other than the two progress tasks 18 to 28 cycles, inside the first round, and `trk_answer_bound` and `trk_grant_bound` 48 and 40 cycles. `abc pdr`, tried on earlier RTL, closed none of `trk_order_line_write`, `trk_alloc_once` and `trk_port_count`.
 - The rumur models finish within five minutes only after cuts. The two-port pipeline checks run with three requests, which leaves out a later request of the running port behind the stalled one. The retry model holds two reservations per source only with two trackers and no port that stops (`retry_two`), because at that size a stopped port holds every tracker and three trackers run past five minutes. A key therefore holds at most two reservations, and the refused resend that must leave the ranks of two unsent rows of its key alone is not reached (Protocol and pipeline models).
 - The miss-stream memory bandwidth is below the 32 B/cycle per slice of the memory port. A fill or tag update reads the tag row before writing it, so a miss takes four tag-RAM slots instead of three, and the memory port checks a read's line one cycle before it decides it. On the axi build the four 32-byte subordinate ports shared by eight slices bound the figure at 16 B/cycle per slice.
 - A maintenance set step with N covered lines holds its set for at most 32 + 2 × N cycles (64 for a full set) only while it is the only step of its slice with covered lines. Steps that stream together share one marker release and one line read every two cycles, so four full sets swept together are held for up to 160 cycles (the interface specification, Maintenance operations). The way streams of a slice go ahead of the scans of other steps, so a scan waits until the streams have sent their ops. Four full sets swept together therefore add 129 cycles to a partition clean (`maint_step_hold`, Measured results), 31 cycles inside the bound, and a step alone on one full set with four dirty lines adds 57 cycles to a read of its set (`maint_step_alone`), 7 inside its bound. A write-back waits for a write buffer entry only while 32 memory writes of its slice are unanswered, so the 4 or 16 write-backs of a step on an otherwise idle slice never wait (the interface specification, Maintenance operations).
@@ -145,4 +145,4 @@ The items of all kinds share one pool, so a kind has no wall time of its own. At
 - The reference model of the top-level testbench accepts either the cached data or poison for a read hit of a marked line, allows poison from one failed write before the overflow state can be set, and checks `mem_awuser_o` of every memory write only against the partitions that have used the line. The exact owner of a write-back is checked by `wb_owner` alone.
 - The axi halves of `stall_set_ops`, `stall_set_others` and `stall_hit_latency` do not tell a set-level step that is not ordered after the trackers that still hold their line from one that is, because an axi port takes its read data into its own reorder buffer and its write answers into the port, so only the ring halves show a stalled port holding up a set or slowing the lookups of the other ports there.
 - In `ecc_words_3bit` on the axi build (commit d12d072) the count of 3-bit patterns in place rose from 88 before the read-back to 89 after it. The case passed, and the cause was not looked into.
-- The `.ci/run` of commit 35c1dc2 took 2,181 s, past the 30 minutes, on eight cores that a synthesis, a gate-level check and two layouts shared for part of the run. No run on an idle machine was made on the present RTL.
+- The `.ci/run` of commit 464fc18 took 4,272 s, past the 30 minutes, on eight cores that `make synth` and two layouts shared for the whole run, and the run of commit 35c1dc2 took 2,181 s with other jobs for part of it. No run on an idle machine was made on the present RTL.
