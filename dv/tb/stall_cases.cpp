@@ -95,6 +95,16 @@ void check_group(Env& env, const std::shared_ptr<Group>& group, int count, uint6
   }
 }
 
+// after a settle every request of the stopped port is held but those its free response credits answered
+int expect_held(const PortDriver& port, int stopped, int offered, int free_credits, const std::string& what) {
+  const int held = int(port.pending());
+  if (held != offered - free_credits) {
+    fail("%sport %d has %d of %d requests unanswered with %d response credits held by the block, expected %d",
+         what.c_str(), stopped, held, offered, free_credits, offered - free_credits);
+  }
+  return held;
+}
+
 // a read with a partition of no ways, which shows by a memory read whether the line was cached
 bool cached(Env& env, int port, uint64_t line) {
   const int before = reads_of(env, line);
@@ -142,11 +152,7 @@ void stall_round(Env& env, int round, int slice, uint32_t op) {
     env.run(2);
   }
   env.run(kSettle);
-  const int held = int(port.pending());
-  if (held != kStoppedRequests - free_credits) {
-    fail("round %d: port %d has %d of %d requests unanswered with %d response credits held by the block, expected %d",
-         round, stopped, held, kStoppedRequests, free_credits, kStoppedRequests - free_credits);
-  }
+  const int held = expect_held(port, stopped, kStoppedRequests, free_credits, strf("round %d: ", round));
 
   // requests of the running ports to the same lines
   auto first = std::make_shared<Group>();
@@ -625,12 +631,7 @@ void offer_stopped(Env& env, Stall& stall) {
     }
   }
   env.run(kSettle);
-  const int total = kStoppedPerSet * kHeldSets;
-  const int held_count = int(port.pending());
-  if (held_count != total - stall.free_credits) {
-    fail("port %d has %d of %d requests unanswered with %d response credits held by the block, expected %d",
-         stall.stopped, held_count, total, stall.free_credits, total - stall.free_credits);
-  }
+  expect_held(port, stall.stopped, kStoppedPerSet * kHeldSets, stall.free_credits, "");
 }
 
 constexpr int kTouchedLines = 5;
@@ -847,11 +848,7 @@ void test_stall_hit_latency(Env& env) {
     env.run(2);
   }
   env.run(kSettle);
-  const int held = int(port.pending());
-  if (held != kStoppedHits - free_credits) {
-    fail("port %d has %d of %d requests unanswered with %d response credits held by the block, expected %d",
-         stopped, held, kStoppedHits, free_credits, kStoppedHits - free_credits);
-  }
+  expect_held(port, stopped, kStoppedHits, free_credits, "");
 
   // read hits of each running port in turn
   for (int step = 1; step < kPorts; step++) {
