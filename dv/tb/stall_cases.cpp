@@ -95,6 +95,16 @@ void check_group(Env& env, const std::shared_ptr<Group>& group, int count, uint6
   }
 }
 
+// the port stops taking responses, and the ring block still holds its free response credits
+int stop_port(Env& env, int stopped) {
+  int free_credits = 0;
+#ifdef DORL_VARIANT_RING
+  free_credits = ring(env, stopped).response_credits();
+#endif
+  env.ports[stopped]->stall_responses = true;
+  return free_credits;
+}
+
 // after a settle every request of the stopped port is held but those its free response credits answered
 int expect_held(const PortDriver& port, int stopped, int offered, int free_credits, const std::string& what) {
   const int held = int(port.pending());
@@ -138,11 +148,7 @@ void stall_round(Env& env, int round, int slice, uint32_t op) {
 
   // the stopped port's requests, of which only those its credits cover are answered
   PortDriver& port = *env.ports[stopped];
-  int free_credits = 0;
-#ifdef DORL_VARIANT_RING
-  free_credits = ring(env, stopped).response_credits();
-#endif
-  port.stall_responses = true;
+  const int free_credits = stop_port(env, stopped);
   auto stopped_answers = std::make_shared<int>(0);
   for (int i = 0; i < kStoppedRequests; i++) {
     const uint64_t line = lines[size_t(i) % lines.size()];
@@ -600,10 +606,7 @@ void order_held(Env& env, Stall& stall) {
 void offer_stopped(Env& env, Stall& stall) {
   Rng& rng = env.rng;
   PortDriver& port = *env.ports[stall.stopped];
-#ifdef DORL_VARIANT_RING
-  stall.free_credits = ring(env, stall.stopped).response_credits();
-#endif
-  port.stall_responses = true;
+  stall.free_credits = stop_port(env, stall.stopped);
   for (int i = 0; i < kStoppedPerSet; i++) {
     for (int index = 0; index < kHeldSets; index++) {
       const HeldSet& held = stall.sets[index];
@@ -822,11 +825,7 @@ void test_stall_hit_latency(Env& env) {
 
   // the stopped port's requests, with a read of line 0 in every four
   PortDriver& port = *env.ports[stopped];
-  int free_credits = 0;
-#ifdef DORL_VARIANT_RING
-  free_credits = ring(env, stopped).response_credits();
-#endif
-  port.stall_responses = true;
+  const int free_credits = stop_port(env, stopped);
   auto answers = std::make_shared<int>(0);
   for (int i = 0; i < kStoppedHits; i++) {
     if (i % 4 == 3) {
