@@ -110,18 +110,18 @@ Every row except the `ecc_words` rows comes from the case logs of the `.ci/run` 
 
 Items start in order of their own cost plus that of the longest item that waits for them, so the builds and the unit testbenches lead. The costs are read from `.ci/costs.txt`, which `.ci/costs.sh` generates from the status files of a run and which is used for nothing but this order. Every item writes `build/ci/ITEM.log` and `build/ci/ITEM.status` (exit code, wall time and CPU time). After the pool the case, mutant and proof verdicts are collected, a case, row or task that left no result fails, and `coverage` reads the data of the same builds and unit runs. A top-level case may run 1,200 s (2,400 s inside a mutant row), a mutant row 2,400 s and a proof task 1,260 s. A mutant row stops at the first case that fails, and a kill needs that case's own FAIL summary.
 
-`.ci/run` of commit 464fc18, whose RTL and testbench are the present ones, passed all 244 items in 4,272 s with 13,949 s of CPU time, past the 30 minutes, in a clone with an empty HOME on the eight-core machine, which `make synth` and two layouts shared for the whole run. It ran 178 top-level cases (95 ring, 83 axi), the 19 proof tasks, the five unit testbench items and the 30 mutant rows (28 caught, row 4 proved equivalent and row 30 waived), and `coverage` found 99.2 % of lines, 99.1 % of branches and 145 cover points hit, none missed.
+`.ci/run` of commit bb5fd7e, whose RTL and testbench are the present ones, passed all 244 items in 2,025 s with 14,541 s of CPU time, past the 30 minutes, in a clone with an empty HOME on the eight-core machine with no other heavy job. It ran 178 top-level cases (95 ring, 83 axi), the 19 proof tasks, the five unit testbench items and the 30 mutant rows (28 caught, row 4 proved equivalent and row 30 waived), and `coverage` found 99.2 % of lines, 99.1 % of branches and 145 cover points hit, none missed. The run of commit 464fc18, with the same RTL, passed as well, in 4,272 s beside `make synth` and two layouts.
 
 | kind | items | CPU time | longest item |
 |---|---|---|---|
-| build | 2 | 917 s | 513 s (`build-axi`) |
-| case | 178 | 6,306 s | 469 s (`rsp_last_credit`, axi) |
-| mutant | 30 | 2,244 s | 594 s (row 30) |
-| unit | 5 | 1,643 s | 1,439 s (`unit-trk-full`) |
-| formal | 19 | 2,096 s | 785 s (`trk_order_set_retry`) |
-| lint, slang and elab | 10 | 715 s | 385 s (`elab-axi`) |
+| build | 2 | 780 s | 216 s (`build-axi`) |
+| case | 178 | 6,486 s | 305 s (`rsp_last_credit`, axi) |
+| mutant | 30 | 2,641 s | 299 s (row 36) |
+| unit | 5 | 1,605 s | 593 s (`unit-trk-full`) |
+| formal | 19 | 2,173 s | 296 s (`trk_count`) |
+| lint, slang and elab | 10 | 821 s | 205 s (`elab-axi`) |
 
-The items of all kinds share one pool, so a kind has no wall time of its own. At that CPU time a two-core machine would need at least 6,975 s, inside the 120 minutes, but no run was made on two cores. `.ci/costs.txt` holds the costs of an earlier run, with the 156 top-level cases of its time, and `.ci/catches.txt` the case that caught each mutant row, which `dv/mutants/run_mutants.sh` runs first.
+The items of all kinds share one pool, so a kind has no wall time of its own. At that CPU time a two-core machine would need at least 7,271 s, inside the 120 minutes, but no run was made on two cores. `.ci/costs.txt` holds the costs of an earlier run, with the 156 top-level cases of its time, and `.ci/catches.txt` the case that caught each mutant row, which `dv/mutants/run_mutants.sh` runs first.
 
 ## Known issues
 
@@ -145,4 +145,4 @@ The items of all kinds share one pool, so a kind has no wall time of its own. At
 - The reference model of the top-level testbench accepts either the cached data or poison for a read hit of a marked line, allows poison from one failed write before the overflow state can be set, and checks `mem_awuser_o` of every memory write only against the partitions that have used the line. The exact owner of a write-back is checked by `wb_owner` alone.
 - The axi halves of `stall_set_ops`, `stall_set_others` and `stall_hit_latency` do not tell a set-level step that is not ordered after the trackers that still hold their line from one that is, because an axi port takes its read data into its own reorder buffer and its write answers into the port, so only the ring halves show a stalled port holding up a set or slowing the lookups of the other ports there.
 - In `ecc_words_3bit` on the axi build (commit d12d072) the count of 3-bit patterns in place rose from 88 before the read-back to 89 after it. The case passed, and the cause was not looked into.
-- The `.ci/run` of commit 464fc18 took 4,272 s, past the 30 minutes, on eight cores that `make synth` and two layouts shared for the whole run, and the run of commit 35c1dc2 took 2,181 s with other jobs for part of it. No run on an idle machine was made on the present RTL.
+- The `.ci/run` of commit bb5fd7e took 2,025 s on the eight-core machine with no other heavy job, past the 30 minutes of the CI target.
