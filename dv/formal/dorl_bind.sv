@@ -40,6 +40,8 @@ bind dorl_trk dorl_trk_check u_formal_check (
     .sop_open_set_i(sop_open_set_i),
     .sop_active_i(sop_active_i),
     .sop_set_i(sop_set_i),
+    .tp_wait_i(tp_wait),
+    .issue_ok_i(issue_ok),
     .trk_active_i(active),
     .trk_port_i(port),
     .trk_reserved_i(u_retry.u_rsv.rsv_q),

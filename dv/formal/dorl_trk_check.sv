@@ -24,6 +24,8 @@ module dorl_trk_check
     input logic [SetW-1:0] sop_open_set_i,
     input logic [NumSop-1:0] sop_active_i,
     input logic [NumSop-1:0][SetW-1:0] sop_set_i,
+    input logic [NumTrk-1:0] tp_wait_i,
+    input logic [NumTrk-1:0] issue_ok_i,
     input logic [NumTrk-1:0] trk_active_i,
     input logic [NumTrk-1:0][PortW-1:0] trk_port_i,
     input logic [NumTrk-1:0] trk_reserved_i,
@@ -148,6 +150,12 @@ module dorl_trk_check
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !decide || (older_of_set == '0 && behind_sop_q[decide_trk] == '0))
   else $error("request decided ahead of an older request or open step of its set");
+
+  // a waiting lookup once allowed stays allowed, so the tag request pick never holds one back
+  issue_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ($past(tp_wait_i & issue_ok_i) & tp_wait_i & ~issue_ok_i) == '0)
+  else $error("waiting tracker lost its permission to issue its lookup");
 
   alloc_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -1238,6 +1238,19 @@ module dorl_trk_formal
   end
 `endif
 
+`ifdef CHECK_ISSUE_KEPT
+  // issue permission of the trackers, reached by name
+  logic [NumTrk-1:0] issue_open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_open_q <= '0;
+    end else begin
+      issue_open_q <= u_dut.tp_wait & u_dut.issue_ok;
+    end
+  end
+`endif
+
   // properties
   always_comb begin
     if (rst_ni) begin
@@ -1286,6 +1299,10 @@ module dorl_trk_formal
       if (hop_take) assert (live_q[hop_trk] && txn_q[hop_trk] == hop_slot);
       if (crsp_final && !(refused_q[crsp_slot])) assert (crsp_trk != '0);
       if (decide) assert (live_q[decide_trk] && undecided_q[decide_trk]);
+`endif
+`ifdef CHECK_ISSUE_KEPT
+      // a waiting lookup once allowed stays allowed, so the tag request pick never holds one back
+      assert ((issue_open_q & u_dut.tp_wait & ~u_dut.issue_ok) == '0);
 `endif
 `ifdef CHECK_ALLOC_ONCE
       if (adm_valid) assert (!live_q[adm_trk] || freed[adm_trk]);

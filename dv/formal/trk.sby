@@ -7,6 +7,7 @@ order_line_read proofs depth34
 order_set proofs depth32
 sop_older proofs depth28
 order_set_retry proofs depth28
+issue_kept proofs depth28
 one_response proofs depth18
 alloc_once proofs depth25
 port_count proofs depth24
@@ -46,6 +47,7 @@ order_line_write: read_slang -DDORL_FORMAL -DDORL_FORMAL_SMALL -DCHECK_ORDER_LIN
 order_line_read: read_slang -DDORL_FORMAL -DDORL_FORMAL_SMALL -DCHECK_ORDER_LINE_READ -DWAIT_ONLY -DONE_SET -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
 order_set: read_slang -DDORL_FORMAL -DDORL_FORMAL_SMALL -DCHECK_ORDER_SET -DWAIT_ONLY -DONE_SET -DWITH_SOP -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
 order_set_retry: read_slang -DDORL_FORMAL -DDORL_FORMAL_SMALL -DCHECK_ORDER_SET -DONE_SET -DWITH_SOP -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
+issue_kept: read_slang -DDORL_FORMAL -DDORL_FORMAL_SMALL -DCHECK_ISSUE_KEPT -DWAIT_ONLY -DWITH_SOP -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
 sop_older: read_slang -DDORL_FORMAL -DDORL_FORMAL_SMALL -DCHECK_SOP_OLDER -DWAIT_ONLY -DONE_SET -DWITH_SOP -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
 one_response: read_slang -DDORL_FORMAL -DDORL_FORMAL_SMALL -DCHECK_ONE_RESPONSE -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
 alloc_once: read_slang -DDORL_FORMAL -DDORL_FORMAL_SMALL -DCHECK_ALLOC_ONCE -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
