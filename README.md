@@ -137,7 +137,7 @@ The items of all kinds share one pool, so a kind has no wall time of its own. At
 - Mutants (`dv/mutants/mutants.tsv`, deliberate test bugs applied to copies only): 30 rows stand. Row 4 is proved equivalent by eqy, row 30 is waived with its reason, and every other row is caught in the `.ci/run` of commit 35c1dc2.
 - At one or two trackers (the formal configuration) the time-out check reads a row's arm time in the cycle in which it writes it, so an age counts only if the row was already armed when it was read, and no reservation expires before `rsv_timeout` + 1 cycles after its grant left at any tracker count. At 48 trackers the next read of a row comes 46 cycles after its write. The assertion `expire_not_early` checks the window in every simulation, and the reservation table's own testbench (`dv/unit/trk/tb_rsv.sv`, run by `dv/unit/trk/run.sh`) times 255 to 267 expiries per seed against it at two trackers and at 48 (the `.ci/run` of commit 35c1dc2). No proof task checks the earliest expiry.
 - The reference model of the ring testbench cannot tell which reservation a late resend takes once that reservation may have expired. From then on it accepts any refusal for that source and generation until the reservations it models for them are used, it stops checking the time-out and link error counters of that slice exactly for the rest of the run, and it accepts an admission without a modelled reservation only when a grant of the same generation reached the port at most 2 cycles before or after the resend. The case of two unsent grants of one generation waiting in the slice when a late resend arrives is run only by the tracker unit testbench, not at the top level.
-- A fault planted by hand that leaves the set-level block out of the admission's clear condition in `dorl_trk_adm` passed `trk_order_set_retry` at depth 28. The term looks redundant, because a held tracker is already blocked by its registered wait flag in the cycle it could move, but no equivalence check was run on it (the implementation manual, Formal proofs).
+- A fault planted by hand that leaves the set-level block out of the admission's clear condition in `dorl_trk_adm` passed `trk_order_set_retry` at depth 28, because the tracker's registered wait flag holds it back in the first cycle in which it could move. The term is not redundant, though. A miter of the two units in the tracker harness differs in step 10, where the faulty copy loads the blocked tracker into the pick register of the tag requests and another tracker's lookup leaves a cycle late. `trk_issue_kept` and the simulation assertion `issue_kept` catch the fault, but the task is bounded at depth 28 only and `abc pdr` did not decide it within 900 s (the implementation manual, Formal proofs).
 - The step times of the measured results are the longest waits seen, so they are lower estimates of the hold, not bounds. No case fills the write buffer, so a step whose write-backs wait for a free entry is not timed, and a set-and-way operation, which covers one entry, has no full-set case.
 - After software ends the overflow state of the poison marker table, a line whose failed write was not recorded is read from memory as good data. The hardware cannot name such lines, so software has to invalidate every line whose write may have failed before it writes the overflow bit (the interface specification, Poison marker table).
 - No case checks that reset ends the overflow state of the poison marker table, that a failure which finds the table full in the cycle of the write of 1 to bit 8 of `SregMarkerCount` leaves the state set, or a partial-write miss while the state holds, and `marker_clean_inv` does not check the UE address log.
