@@ -931,6 +931,10 @@ With that engine, two faults planted by hand in copies of the present ``dorl_trk
      - The property of ``trk_order_set`` with retries, grants and resends.
      - bounded at depth 28
      - 281 s
+   * - ``trk_issue_kept``
+     - A waiting tracker that has been allowed to issue its lookup stays allowed until the lookup is taken, so the pick register of the tag requests never holds a tracker that may not issue.
+     - bounded at depth 28
+     - 143 s
    * - ``trk_one_response``
      - Every answer on the control and line-buffer channels, every read answered by the data array and every read hit op of the tag pipeline belongs to a waiting request and ends it, a retry goes only to a request that allowed one, a completion goes to a live tracker unless the request was refused, and each decision is for a live undecided tracker.
      - bounded at depth 18
