@@ -91,41 +91,6 @@ bool maint_busy(Env& env) {
   return !error && (status & DORL_MAINT_BUSY);
 }
 
-// polls for the end of the running operation, checks and clears its done bit, returns the cycles until busy cleared or -1
-int64_t maint_wait(Env& env, uint64_t limit, bool expect_error = false) {
-  const uint64_t start = g_now;
-  uint32_t status = 0;
-  bool error = false;
-  do {
-    status = env.apb_read(DORL_REG_MAINT_STATUS, &error);
-    if (error) {
-      fail("RegMaintStatus read answered with pslverr");
-      return -1;
-    }
-  } while ((status & DORL_MAINT_BUSY) && g_now - start < limit && !g_stop);
-  if (status & DORL_MAINT_BUSY) {
-    fail("maintenance still busy %llu cycles after it started", (unsigned long long)(g_now - start));
-    return -1;
-  }
-  const int64_t taken = int64_t(g_now - start);
-  if (!(status & DORL_MAINT_DONE)) fail("RegMaintStatus %08x at the end of an operation, done not set", status);
-  if (bool(status & DORL_MAINT_ERROR) != expect_error) {
-    fail("RegMaintStatus %08x, error expected %d", status, expect_error);
-  }
-  if (!(env.apb_read(kRegIrqStatus) & DORL_IRQ_MAINT)) fail("maintenance interrupt status not set at done");
-  const bool enabled = env.apb_read(kRegIrqEnable) & DORL_IRQ_MAINT;
-  env.run(2);
-  if (bool(env.top->irq_maint_o) != enabled) {
-    fail("irq_maint_o is %d with the maintenance interrupt pending and %s", int(env.top->irq_maint_o),
-         enabled ? "enabled" : "disabled");
-  }
-  must_write(env, DORL_REG_MAINT_STATUS, DORL_MAINT_DONE | DORL_MAINT_ERROR, "RegMaintStatus");
-  must_write(env, kRegIrqStatus, DORL_IRQ_MAINT, "RegIrqStatus");
-  env.run(2);
-  if (env.top->irq_maint_o) fail("irq_maint_o still high after its status bit was cleared");
-  return taken;
-}
-
 // a whole operation, with the model told which lines it covers
 int64_t maint_run(Env& env, const MaintCmd& cmd, const std::vector<uint64_t>& exact, const std::vector<uint64_t>& maybe,
                   uint64_t limit = kSweepLimit) {
@@ -213,19 +178,6 @@ int ce_way(Env& env, int slice, int set) {
   return 0;
 }
 
-// polls SregRetireCount until it reaches the model's count
-bool wait_retired(Env& env, int slice, const CeTable& table, uint64_t since, uint64_t limit = kRetireStepLimit) {
-  const uint16_t addr = slice_addr(slice, DORL_SREG_RETIRE_COUNT);
-  uint32_t count = 0;
-  do {
-    count = must_read(env, addr, "SregRetireCount");
-  } while (count < table.retire_count() && g_now < since + limit && !g_stop);
-  if (count == table.retire_count()) return true;
-  fail("slice %d SregRetireCount is %u %llu cycles after the error that reached the threshold, expected %u", slice, count,
-       (unsigned long long)(g_now - since), table.retire_count());
-  return false;
-}
-
 std::string reset_outputs_wrong(Env& env, bool in_reset) {
   Vdorl_top* top = env.top;
   std::string wrong;
@@ -262,6 +214,54 @@ std::string reset_outputs_wrong(Env& env, bool in_reset) {
 }
 
 }  // namespace
+
+// polls for the end of the running operation, checks and clears its done bit, returns the cycles until busy cleared or -1
+int64_t maint_wait(Env& env, uint64_t limit, bool expect_error) {
+  const uint64_t start = g_now;
+  uint32_t status = 0;
+  bool error = false;
+  do {
+    status = env.apb_read(DORL_REG_MAINT_STATUS, &error);
+    if (error) {
+      fail("RegMaintStatus read answered with pslverr");
+      return -1;
+    }
+  } while ((status & DORL_MAINT_BUSY) && g_now - start < limit && !g_stop);
+  if (status & DORL_MAINT_BUSY) {
+    fail("maintenance still busy %llu cycles after it started", (unsigned long long)(g_now - start));
+    return -1;
+  }
+  const int64_t taken = int64_t(g_now - start);
+  if (!(status & DORL_MAINT_DONE)) fail("RegMaintStatus %08x at the end of an operation, done not set", status);
+  if (bool(status & DORL_MAINT_ERROR) != expect_error) {
+    fail("RegMaintStatus %08x, error expected %d", status, expect_error);
+  }
+  if (!(env.apb_read(kRegIrqStatus) & DORL_IRQ_MAINT)) fail("maintenance interrupt status not set at done");
+  const bool enabled = env.apb_read(kRegIrqEnable) & DORL_IRQ_MAINT;
+  env.run(2);
+  if (bool(env.top->irq_maint_o) != enabled) {
+    fail("irq_maint_o is %d with the maintenance interrupt pending and %s", int(env.top->irq_maint_o),
+         enabled ? "enabled" : "disabled");
+  }
+  must_write(env, DORL_REG_MAINT_STATUS, DORL_MAINT_DONE | DORL_MAINT_ERROR, "RegMaintStatus");
+  must_write(env, kRegIrqStatus, DORL_IRQ_MAINT, "RegIrqStatus");
+  env.run(2);
+  if (env.top->irq_maint_o) fail("irq_maint_o still high after its status bit was cleared");
+  return taken;
+}
+
+// polls SregRetireCount of a slice until it reaches the expected count
+bool wait_retired(Env& env, int slice, uint32_t expected, uint64_t since, uint64_t limit) {
+  const uint16_t addr = slice_addr(slice, DORL_SREG_RETIRE_COUNT);
+  uint32_t count = 0;
+  do {
+    count = must_read(env, addr, "SregRetireCount");
+  } while (count < expected && g_now < since + limit && !g_stop);
+  if (count == expected) return true;
+  fail("slice %d SregRetireCount is %u after %llu cycles, expected %u", slice, count, (unsigned long long)(g_now - since),
+       expected);
+  return false;
+}
 
 // a write to any other slice register leaves the corrected-error counts alone
 void check_counter_writes(Env& env) {
@@ -1324,7 +1324,7 @@ void test_ce_retire(Env& env) {
       way = ce_way(env, slice, set);
     }
     const bool retired = table.record(set, way, threshold);
-    if (retired) wait_retired(env, slice, table, answered);
+    if (retired) wait_retired(env, slice, table.retire_count(), answered, kRetireStepLimit);
     wait_idle(env);
     env.model.maint_end(retire_id);
     compare_ce_table(env, slice, table, strf("after corrected error %d", round).c_str());
@@ -1378,7 +1378,7 @@ void test_ce_retire(Env& env) {
     env.offer(2, racing, [&](const Done&) { finished++; });
     env.wait_until([&] { return finished == 2; }, 20000);
     table.record(race_set, race_way, threshold);
-    wait_retired(env, slice, table, answered ? answered : g_now);
+    wait_retired(env, slice, table.retire_count(), answered ? answered : g_now, kRetireStepLimit);
     wait_idle(env);
     env.model.maint_end(retire_id);
     compare_ce_table(env, slice, table, "after a retirement raced by a write");
@@ -1449,7 +1449,7 @@ void test_ce_retire(Env& env) {
   const uint32_t occ_scrub = occupancy(env, slice, part);
   const uint64_t scrub_id = env.model.maint_begin(Op::CleanInv, {scrubbed}, {});
   if (!table.record(scrub_set, scrub_way, threshold)) fail("the model does not retire the location at the threshold");
-  if (scrub_on(env, 0)) wait_retired(env, slice, table, g_now, scrub_pass_limit(0));
+  if (scrub_on(env, 0)) wait_retired(env, slice, table.retire_count(), g_now, scrub_pass_limit(0));
   scrub_off(env);
   wait_idle(env);
   env.model.maint_end(scrub_id);
@@ -2189,7 +2189,7 @@ void test_marker_retire(Env& env) {
            hex_line(dirty.data.data(), kAllBytes).c_str());
     }
     if (!table.record(set, way, threshold)) fail("%s: the model does not retire the location at the threshold", what.c_str());
-    wait_retired(env, slice, table, hit.t_done);
+    wait_retired(env, slice, table.retire_count(), hit.t_done, kRetireStepLimit);
     wait_idle(env);
     env.model.maint_end(retire_id);
     compare_ce_table(env, slice, table, (what + ", after the retirement").c_str());

@@ -28,6 +28,8 @@ void expect_poison(const Done& done, bool poison, const char* what);
 int reads_of(Env& env, uint64_t line);
 int writes_of(Env& env, uint64_t line);
 void wait_idle(Env& env);
+int64_t maint_wait(Env& env, uint64_t limit, bool expect_error = false);
+bool wait_retired(Env& env, int slice, uint32_t expected, uint64_t since, uint64_t limit);
 void fill_mix(Traffic& traffic, double read, double write_full, double write_part, double stash, double clean,
               double clean_inv, double inv);
 void random_pool(Env& env);
