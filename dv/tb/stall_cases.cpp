@@ -362,29 +362,20 @@ Done timed_request(Env& env, int port, const Req& req, uint64_t bound, const std
   return done;
 }
 
-// polls RegMaintStatus until busy clears, and clears done and the interrupt
-bool maint_within(Env& env, uint64_t from, uint64_t bound, uint64_t limit, const std::string& what) {
-  uint32_t status = DORL_MAINT_BUSY;
-  while ((status & DORL_MAINT_BUSY) && g_now - from <= limit && !g_stop) {
-    status = read_reg(env, DORL_REG_MAINT_STATUS, "RegMaintStatus");
-  }
-  const uint64_t taken = g_now - from;
-  if (status & DORL_MAINT_BUSY) {
-    fail("%s still busy %llu cycles after the command, at most %llu allowed", what.c_str(), (unsigned long long)taken,
+// the running operation timed against its bound. the watch limit includes its last cycle, so a poll may still start
+// there.
+bool maint_within(Env& env, uint64_t bound, uint64_t limit, const std::string& what) {
+  const int64_t taken = maint_wait(env, limit + 1);
+  if (taken < 0) {
+    fail("%s not done %llu cycles after the command, at most %llu allowed", what.c_str(), (unsigned long long)limit,
          (unsigned long long)bound);
     return false;
   }
-  if (taken > bound) {
-    fail("%s took %llu cycles, at most %llu allowed", what.c_str(), (unsigned long long)taken,
-         (unsigned long long)bound);
+  if (uint64_t(taken) > bound) {
+    fail("%s took %lld cycles, at most %llu allowed", what.c_str(), (long long)taken, (unsigned long long)bound);
   } else {
-    note("%s done in %llu cycles, bound %llu", what.c_str(), (unsigned long long)taken, (unsigned long long)bound);
+    note("%s done in %lld cycles, bound %llu", what.c_str(), (long long)taken, (unsigned long long)bound);
   }
-  if (!(status & DORL_MAINT_DONE) || (status & DORL_MAINT_ERROR)) {
-    fail("RegMaintStatus %08x after the %s, expected done without error", status, what.c_str());
-  }
-  write_reg(env, DORL_REG_MAINT_STATUS, DORL_MAINT_DONE | DORL_MAINT_ERROR, "RegMaintStatus");
-  write_reg(env, kRegIrqStatus, DORL_IRQ_MAINT, "RegIrqStatus");
   return true;
 }
 
@@ -451,9 +442,8 @@ bool sweep_held(Env& env, Stall& stall, int index, uint32_t op) {
                          (writes_back ? covered * (uint64_t(env.opt.mem_lat) + kWriteBackSlack) : 0) +
                          kPollSlack;
   write_reg(env, DORL_REG_MAINT_CMD, DORL_MAINT_CMD(op, range ? DORL_MAINT_RANGE : DORL_MAINT_PART), "RegMaintCmd");
-  const uint64_t from = g_now;
   const uint64_t model_id = env.model.maint_begin(maint_model_op(op), held.lines, {});
-  const bool done = maint_within(env, from, bound, bound + kWatch, what);
+  const bool done = maint_within(env, bound, bound + kWatch, what);
   if (!done) {
     stall.late_maint = model_id;
     return false;
@@ -511,18 +501,9 @@ void retire_checks(Env& env, Stall& stall) {
   probe_lines(env, stall, {stall.retire_line}, false, "retirement");
 }
 
-// polls SregRetireCount of the retirement's slice until it has risen or the limit has passed
+// one retirement counted in the slice of the retirement set, with the watch limit including its last cycle
 bool retire_counted(Env& env, const Stall& stall, uint64_t from, uint64_t limit) {
-  const uint16_t addr = slice_addr(stall.sets[kRetireSet].slice, DORL_SREG_RETIRE_COUNT);
-  uint32_t count = stall.retire_count;
-  while (count == stall.retire_count && g_now - from <= limit && !g_stop) {
-    count = read_reg(env, addr, "SregRetireCount");
-  }
-  if (count != stall.retire_count && count != stall.retire_count + 1) {
-    fail("slice %d SregRetireCount went from %u to %u for one retirement", stall.sets[kRetireSet].slice,
-         stall.retire_count, count);
-  }
-  return count != stall.retire_count;
+  return wait_retired(env, stall.sets[kRetireSet].slice, stall.retire_count + 1, from, limit + 1);
 }
 
 // a corrected word at a line of the set reaches a threshold of 1, so its way is retired at once
@@ -542,9 +523,9 @@ void retire_held(Env& env, Stall& stall) {
   const uint64_t taken = g_now - from;
   write_reg(env, kRegRetireThreshold, 0, "RegRetireThreshold");
   if (!counted) {
-    fail("slice %d SregRetireCount still %u %llu cycles after the corrected read of line %012llx, the retirement "
-         "must be counted within %llu", held.slice, stall.retire_count, (unsigned long long)taken,
-         (unsigned long long)stall.retire_line, (unsigned long long)bound);
+    fail("retirement in slice %d set %d not counted %llu cycles after the corrected read of line %012llx, at most %llu "
+         "allowed", held.slice, held.set, (unsigned long long)taken, (unsigned long long)stall.retire_line,
+         (unsigned long long)bound);
   } else if (taken > bound) {
     fail("retirement in slice %d set %d counted %llu cycles after the corrected read, at most %llu allowed", held.slice,
          held.set, (unsigned long long)taken, (unsigned long long)bound);
@@ -774,8 +755,7 @@ void test_stall_set_others(Env& env) {
     fail("port %d got %d of %d answers after it resumed", stall.stopped, *stall.answers, total);
   }
   if (!maint_idle) {
-    const uint64_t late_from = g_now;
-    maint_within(env, late_from, kDrainLimit, kDrainLimit, "maintenance after the port resumed");
+    maint_within(env, kDrainLimit, kDrainLimit, "maintenance after the port resumed");
     env.model.maint_end(stall.late_maint);
   }
   if (stall.retire_model) {
