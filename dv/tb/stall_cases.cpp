@@ -250,18 +250,8 @@ void stall_round(Env& env, int round, int slice, uint32_t op) {
     fail("round %d: port %d got %d of %d answers after it resumed", round, stopped, *stopped_answers,
          kStoppedRequests);
   }
-  const uint64_t late_from = g_now;
-  while ((status & DORL_MAINT_BUSY) && g_now - late_from < kDrainLimit && !g_stop) {
-    status = read_reg(env, DORL_REG_MAINT_STATUS, "RegMaintStatus");
-  }
+  if (maint_wait(env, kDrainLimit) < 0) fail("round %d: set-and-way %s never finished", round, maint_name(op));
   env.model.maint_end(model_id);
-  if (status & DORL_MAINT_BUSY) fail("round %d: set-and-way %s never finished", round, maint_name(op));
-  if (!(status & DORL_MAINT_DONE) || (status & DORL_MAINT_ERROR)) {
-    fail("round %d: RegMaintStatus %08x after the set-and-way %s, expected done without error", round, status,
-         maint_name(op));
-  }
-  write_reg(env, DORL_REG_MAINT_STATUS, DORL_MAINT_DONE | DORL_MAINT_ERROR, "RegMaintStatus");
-  write_reg(env, kRegIrqStatus, DORL_IRQ_MAINT, "RegIrqStatus");
   wait_idle(env);
 
   // the operation's own line
