@@ -15,6 +15,13 @@ int failure_status(int resp) { return resp == kAxiExOkay ? kAxiSlvErr : resp; }
 
 MemModel::MemModel(Env& env) : env_(env), rng_(env.opt.seed ^ 0x3E3E3E3Eull) {}
 
+MemModel::~MemModel() {
+  if (owner_exact + owner_set) {
+    note("AWUSER of %llu memory writes checked against one partition and of %llu against a set",
+         (unsigned long long)owner_exact, (unsigned long long)owner_set);
+  }
+}
+
 void MemModel::reset() {
   for (SliceState& st : s_) st = SliceState();
   read_resp_of_line.clear();
@@ -209,6 +216,7 @@ void MemModel::accept_ar(int slice) {
     fail("slice %d AR for line %llx carries partition %d, which no request in flight for the line has", slice,
          (unsigned long long)line, st.ar_user);
   }
+  env_.model.fill_issued(line, st.ar_user);
 
   ReadJob job;
   job.id = st.ar_id;
@@ -256,10 +264,14 @@ void MemModel::accept_aw(int slice) {
     fail("slice %d write of line %llx issued while an older write of it waits for its B response", slice,
          (unsigned long long)line);
   }
-  if (!env_.model.owner_possible(line, st.aw_user)) {
-    fail("slice %d write of line %llx carries AWUSER %d, but the owner or requester is one of: %s", slice,
-         (unsigned long long)line, st.aw_user, env_.model.owners_of(line).c_str());
+  bool exact = false;
+  const uint64_t owners = env_.model.owner_candidates(line, exact);
+  (exact ? owner_exact : owner_set)++;
+  if (!((owners >> (st.aw_user & (kParts - 1))) & 1)) {
+    fail("slice %d write of line %llx carries AWUSER %d, but the owner or requester is %s%s", slice,
+         (unsigned long long)line, st.aw_user, exact ? "" : "one of: ", RefModel::parts_text(owners).c_str());
   }
+  env_.model.owner_written(line);
   st.write_ids |= 1ull << (st.aw_id & 63);
   st.write_lines[line]++;
   awuser_of_line[line] = st.aw_user;

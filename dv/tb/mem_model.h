@@ -8,6 +8,7 @@ namespace tb {
 class MemModel {
  public:
   explicit MemModel(Env& env);
+  ~MemModel();
   void reset();
   void drive();
   void sample();
@@ -37,6 +38,9 @@ class MemModel {
   std::unordered_map<uint64_t, int> reads_of_line;
   std::unordered_map<uint64_t, int> writes_of_line;
   std::unordered_map<uint64_t, int> awuser_of_line;
+  // memory writes whose AWUSER the model knew exactly, and those it could narrow only to a set
+  uint64_t owner_exact = 0;
+  uint64_t owner_set = 0;
   // cycles from the AW handshake to the B handshake of the latest answered write of a line
   std::unordered_map<uint64_t, uint64_t> write_cycles_of_line;
 

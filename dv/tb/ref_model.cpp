@@ -167,6 +167,7 @@ uint64_t RefModel::read_begin(uint64_t line, int cls, uint64_t seq) {
   ls.read_issues.insert(g_now);
   const uint64_t id = next_id_++;
   reads_[id] = std::move(rec);
+  link_claim(id, line, ClaimKind::Read);
   return id;
 }
 
@@ -179,6 +180,7 @@ ReadCheck RefModel::read_end(uint64_t id, const uint8_t* data, uint64_t need, bo
   }
   ReadRec rec = std::move(found->second);
   reads_.erase(found);
+  close_claim(id, true);
   const uint64_t line = rec.line;
   LineState& ls = state(line);
   auto issue = ls.read_issues.find(rec.t_issue);
@@ -385,6 +387,7 @@ void RefModel::read_drop(uint64_t id) {
   auto issue = issues.find(found->second.t_issue);
   if (issue != issues.end()) issues.erase(issue);
   reads_.erase(found);
+  close_claim(id, false);
   prune(line);
 }
 
@@ -412,6 +415,11 @@ uint64_t RefModel::write_begin(uint64_t line, const WriteInfo& info) {
   const uint64_t id = next_id_++;
   writes_[id] = rec;
   ls.writes.push_back(id);
+  if (info.mem_value) {
+    removal_begin(line);
+  } else {
+    link_claim(id, line, info.mask == kAllBytes ? ClaimKind::Full : ClaimKind::Partial);
+  }
   return id;
 }
 
@@ -428,6 +436,8 @@ void RefModel::write_end(uint64_t id, bool uncertain) {
   if (found == writes_.end()) return;
   WriteRec& rec = found->second;
   const uint64_t line = rec.line;
+  close_claim(id, !uncertain);
+  if (rec.value.mem && !rec.done) removal_end(line);
   if (!rec.folded) {
     complete(rec, uncertain);
   } else {
@@ -446,6 +456,8 @@ void RefModel::write_drop(uint64_t id) {
   auto found = writes_.find(id);
   if (found == writes_.end()) return;
   const uint64_t line = found->second.line;
+  close_claim(id, false);
+  if (found->second.value.mem && !found->second.done) removal_end(line);
   auto& ids = state(line).writes;
   ids.erase(std::remove(ids.begin(), ids.end(), id), ids.end());
   writes_.erase(found);
@@ -499,6 +511,8 @@ void RefModel::maybe_poison(uint64_t line) {
 }
 
 void RefModel::fill_error(uint64_t line, uint64_t window) {
+  auto owner = owners_.find(line);
+  if (owner != owners_.end()) owner->second.dirty_owner = -1;
   LineState& ls = state(line);
   WriteRec rec;
   rec.line = line;
@@ -548,19 +562,140 @@ void RefModel::write_failed(uint64_t line) {
   if (++write_failures_[slice] >= uint32_t(kMarkerEntries)) overflow_[slice] = true;
 }
 
-void RefModel::note_owner(uint64_t line, int part) { owners_[line] |= 1ull << (part & (kParts - 1)); }
+void RefModel::note_owner(uint64_t line, int part) {
+  const uint64_t id = next_id_++;
+  Claim& claim = claims_[id];
+  claim.line = line;
+  claim.part = part & (kParts - 1);
+  claim.t_issue = g_now;
+  const bool fresh = !owners_.count(line);
+  OwnerState& owner = owners_[line];
+  owner.open.push_back(id);
+  if (fresh) {
+    owner.first_claim = id;
+    owner.first_writes = owner.writes;
+  } else {
+    owner.first_claim = 0;
+    if (owner.first_done == g_now) owner.dirty_owner = -1;
+  }
 
-bool RefModel::owner_possible(uint64_t line, int part) const {
-  auto found = owners_.find(line);
-  return found != owners_.end() && ((found->second >> (part & (kParts - 1))) & 1);
+  // the drivers call this next to read_begin or write_begin of the same line, in either order
+  if (unlinked_request_.line == line && unlinked_request_.time == g_now) {
+    claim.kind = unlinked_kind_;
+    claim_of_request_[unlinked_request_.id] = id;
+    unlinked_request_ = PendingLink();
+    return;
+  }
+  unlinked_claim_ = {id, line, g_now};
 }
 
-std::string RefModel::owners_of(uint64_t line) const {
+void RefModel::link_claim(uint64_t request, uint64_t line, ClaimKind kind) {
+  if (unlinked_claim_.line == line && unlinked_claim_.time == g_now) {
+    auto claim = claims_.find(unlinked_claim_.id);
+    if (claim != claims_.end()) {
+      claim->second.kind = kind;
+      claim_of_request_[request] = unlinked_claim_.id;
+    }
+    unlinked_claim_ = PendingLink();
+    return;
+  }
+  unlinked_request_ = {request, line, g_now};
+  unlinked_kind_ = kind;
+}
+
+// A claim that was never linked stays open, which only keeps its partition among the candidates.
+void RefModel::close_claim(uint64_t request, bool performed) {
+  auto link = claim_of_request_.find(request);
+  if (link == claim_of_request_.end()) return;
+  auto claim = claims_.find(link->second);
+  claim_of_request_.erase(link);
+  if (claim == claims_.end()) return;
+  OwnerState& owner = owners_[claim->second.line];
+  owner.open.erase(std::remove(owner.open.begin(), owner.open.end(), claim->first), owner.open.end());
+  uint64_t& last = owner.closed[claim->second.part];
+  last = std::max(last, g_now);
+
+  // A full-line write or stash that met an empty line and no other request either allocated the line dirty or
+  // went to memory, which would have shown as a memory write before its answer. Only a removal or a write-back of
+  // that copy can come next.
+  if (owner.first_claim == claim->first) {
+    owner.first_claim = 0;
+    owner.first_done = g_now;
+    if (performed && claim->second.kind == ClaimKind::Full && owner.writes == owner.first_writes &&
+        !owner.removals_open) {
+      owner.dirty_owner = claim->second.part;
+    }
+  }
+  claims_.erase(claim);
+}
+
+void RefModel::removal_begin(uint64_t line) {
+  OwnerState& owner = owners_[line];
+  owner.removals_open++;
+  owner.dirty_owner = -1;
+  owner.first_claim = 0;
+}
+
+void RefModel::removal_end(uint64_t line) {
+  OwnerState& owner = owners_[line];
+  if (owner.removals_open > 0) owner.removals_open--;
+}
+
+// The fill shows that the line was missing when the request of the partition was admitted, and that request was
+// presented no earlier than the oldest open read or partial write of the partition. A read waits for every older
+// memory write of its line, so write-backs of earlier copies have all been answered and only requests that may
+// have been admitted after it can own the next copy. When that request can only be a partial write, the fill
+// installs a dirty line of the partition, which a hit cannot take over and which only an invalidate removes
+// without a write-back, so the next memory write of the line carries exactly that partition.
+void RefModel::fill_issued(uint64_t line, int part) {
+  part &= kParts - 1;
+  OwnerState& owner = owners_[line];
+  uint64_t t_first = ~0ull;
+  bool read = false;
+  for (uint64_t id : owner.open) {
+    const Claim& claim = claims_.at(id);
+    if (claim.part != part || claim.kind == ClaimKind::Full) continue;
+    t_first = std::min(t_first, claim.t_issue);
+    read |= claim.kind == ClaimKind::Read;
+  }
+  if (t_first == ~0ull) return;
+
+  for (auto it = owner.closed.begin(); it != owner.closed.end();) {
+    it = it->second < t_first ? owner.closed.erase(it) : std::next(it);
+  }
+  owner.dirty_owner = read || owner.removals_open ? -1 : part;
+}
+
+uint64_t RefModel::owner_candidates(uint64_t line, bool& exact) const {
+  exact = false;
   auto found = owners_.find(line);
-  if (found == owners_.end()) return "none";
+  if (found == owners_.end()) return 0;
+  const OwnerState& owner = found->second;
+
+  // a lost tag entry may have dropped the dirty line
+  if (owner.dirty_owner >= 0 && !Faults::get().tag_lost(slice_of(line), set_of(line), g_now)) {
+    exact = true;
+    return 1ull << owner.dirty_owner;
+  }
+  uint64_t mask = 0;
+  for (uint64_t id : owner.open) mask |= 1ull << claims_.at(id).part;
+  for (const auto& entry : owner.closed) mask |= 1ull << entry.first;
+  exact = mask && !(mask & (mask - 1));
+  return mask;
+}
+
+void RefModel::owner_written(uint64_t line) {
+  auto found = owners_.find(line);
+  if (found == owners_.end()) return;
+  found->second.dirty_owner = -1;
+  found->second.writes++;
+}
+
+std::string RefModel::parts_text(uint64_t mask) {
+  if (!mask) return "none";
   std::string text;
   for (int part = 0; part < kParts; part++) {
-    if ((found->second >> part) & 1) text += strf("%s%d", text.empty() ? "" : " ", part);
+    if ((mask >> part) & 1) text += strf("%s%d", text.empty() ? "" : " ", part);
   }
   return text;
 }
@@ -599,6 +734,7 @@ uint64_t RefModel::maint_begin(Op op, const std::vector<uint64_t>& exact, const 
     WriteInfo info;
     info.mem_value = true;
     for (uint64_t line : exact) rec.writes.push_back(write_begin(line, info));
+    for (uint64_t line : maybe) removal_begin(line);
   }
   const uint64_t id = next_id_++;
   maints_[id] = std::move(rec);
@@ -612,7 +748,9 @@ void RefModel::maint_end(uint64_t id) {
   maints_.erase(found);
   for (uint64_t write_id : rec.writes) write_end(write_id, false);
   for (uint64_t line : rec.maybe) {
-    if (rec.op == Op::Inv) maybe_memory(line, rec.t_begin);
+    if (rec.op != Op::Inv) continue;
+    maybe_memory(line, rec.t_begin);
+    removal_end(line);
   }
 }
 
@@ -633,6 +771,10 @@ void RefModel::reset() {
   for (bool& flag : overflow_) flag = false;
   for (uint32_t& count : write_failures_) count = 0;
   owners_.clear();
+  claims_.clear();
+  claim_of_request_.clear();
+  unlinked_claim_ = PendingLink();
+  unlinked_request_ = PendingLink();
   std::memset(grant_generations_, 0, sizeof(grant_generations_));
   for (auto& port : reservations_) {
     for (auto& src : port) {

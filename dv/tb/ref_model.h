@@ -145,10 +145,15 @@ class RefModel {
   bool poison_possible(uint64_t line, uint64_t t_to, int port = -1);
   bool poison_seen(uint64_t line);
 
-  // partitions that may own a line (those that read, wrote or stashed it), which a memory write must carry
+  // a read, write or stash of the line by a partition, any of which may allocate it
   void note_owner(uint64_t line, int part);
-  bool owner_possible(uint64_t line, int part) const;
-  std::string owners_of(uint64_t line) const;
+  // a memory read of the line, so the line was missing when a request of the partition was admitted
+  void fill_issued(uint64_t line, int part);
+  // partitions that a memory write of the line may carry, and whether that partition is known exactly
+  uint64_t owner_candidates(uint64_t line, bool& exact) const;
+  // a memory write of the line was issued
+  void owner_written(uint64_t line);
+  static std::string parts_text(uint64_t mask);
 
   // generation that the next grant to a ring source from a slice must carry, flipped by each call
   int grant_generation(int port, int src, int slice);
@@ -251,13 +256,48 @@ class RefModel {
     std::vector<uint64_t> maybe;
   };
 
+  enum class ClaimKind { Read, Partial, Full };
+  struct Claim {
+    uint64_t line = 0;
+    int part = 0;
+    uint64_t t_issue = 0;
+    ClaimKind kind = ClaimKind::Read;
+  };
+  // requests that may have allocated the cached copy, from the latest memory read of the line on
+  struct OwnerState {
+    std::vector<uint64_t> open;
+    std::map<int, uint64_t> closed;
+    int dirty_owner = -1;
+    int removals_open = 0;
+    uint64_t writes = 0;
+    // the first request of the line since reset, while no other request or memory write may precede it
+    uint64_t first_claim = 0;
+    uint64_t first_writes = 0;
+    uint64_t first_done = ~0ull;
+  };
+  struct PendingLink {
+    uint64_t id = 0;
+    uint64_t line = 0;
+    uint64_t time = ~0ull;
+  };
+
+  void link_claim(uint64_t request, uint64_t line, ClaimKind kind);
+  void close_claim(uint64_t request, bool performed);
+  void removal_begin(uint64_t line);
+  void removal_end(uint64_t line);
+
   MemImage& mem_;
   std::unordered_map<uint64_t, MaintRec> maints_;
   std::unordered_map<uint64_t, LineState> lines_;
   std::deque<PendingNotice> pending_notices_;
   bool overflow_[kSlices] = {};
   uint32_t write_failures_[kSlices] = {};
-  std::unordered_map<uint64_t, uint64_t> owners_;
+  std::unordered_map<uint64_t, OwnerState> owners_;
+  std::unordered_map<uint64_t, Claim> claims_;
+  std::unordered_map<uint64_t, uint64_t> claim_of_request_;
+  PendingLink unlinked_claim_;
+  PendingLink unlinked_request_;
+  ClaimKind unlinked_kind_ = ClaimKind::Read;
   std::unordered_map<uint64_t, WriteRec> writes_;
   std::unordered_map<uint64_t, ReadRec> reads_;
   std::unordered_map<uint64_t, DeferredRead> deferred_;
