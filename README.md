@@ -142,7 +142,7 @@ The items of all kinds share one pool, so a kind has no wall time of its own. At
 - After software ends the overflow state of the poison marker table, a line whose failed write was not recorded is read from memory as good data. The hardware cannot name such lines, so software has to invalidate every line whose write may have failed before it writes the overflow bit (the interface specification, Poison marker table).
 - No case checks that reset ends the overflow state of the poison marker table, that a failure which finds the table full in the cycle of the write of 1 to bit 8 of `SregMarkerCount` leaves the state set, or a partial-write miss while the state holds, and `marker_clean_inv` does not check the UE address log.
 - A clean releases no marker, even when its write-back succeeds. A line whose first clean failed and whose later clean succeeded keeps its marker, so a read miss after its eviction returns poison although memory holds its data.
-- The reference model of the top-level testbench accepts either the cached data or poison for a read hit of a marked line, allows poison from one failed write before the overflow state can be set, and checks `mem_awuser_o` of every memory write only against the partitions that have used the line. The exact owner of a write-back is checked by `wb_owner` alone.
+- The reference model of the top-level testbench accepts either the cached data or poison for a read hit of a marked line, and allows poison from one failed write before the overflow state can be set. It knows the partition that `mem_awuser_o` must carry exactly only for the first memory write of a line after a partial write that filled it, or after a full-line write or stash that met the line empty with no other request to it, and only while no invalidate of the line may intervene. Any other memory write is checked against every partition with a read, write or stash of the line that may have been admitted after the latest memory read of the line (or since reset), because a clean line can be replaced without a memory write and then allocated again by a later request. Each run prints how many memory writes were checked against one partition and how many against a set.
 - The axi halves of `stall_set_ops`, `stall_set_others` and `stall_hit_latency` do not tell a set-level step that is not ordered after the trackers that still hold their line from one that is, because an axi port takes its read data into its own reorder buffer and its write answers into the port, so only the ring halves show a stalled port holding up a set or slowing the lookups of the other ports there.
 - In `ecc_words_3bit` on the axi build (commit d12d072) the count of 3-bit patterns in place rose from 88 before the read-back to 89 after it. The case passed, and the cause was not looked into.
 - The `.ci/run` of commit bb5fd7e took 2,025 s on the eight-core machine with no other heavy job, past the 30 minutes of the CI target.
