@@ -87,6 +87,27 @@ void expect_writes(Env& env, uint64_t line, int want, const char* what) {
   if (got != want) fail("%s: line %012llx written to memory %d times, expected %d", what, (unsigned long long)line, got, want);
 }
 
+// a full-line write, then a clean-invalidate whose write-back memory answers SLVERR
+void fail_write_back(Env& env, int port, uint64_t line, MarkerTable& table) {
+  expect_status(env.request(port & 3, write_req(env.rng, line)), Status::Ok, "full-line write");
+  env.memory->write_resp_of_line[line] = kSlvErr;
+  expect_status(env.request((port + 1) & 3, op_req(Op::CleanInv, line)), Status::Ok, "clean-invalidate of a dirty line");
+  wait_idle(env);
+  expect_writes(env, line, 1, "clean-invalidate of a dirty line");
+  table.fail(line);
+}
+
+// 17 failed write-backs in one slice, so its table is full and the last failure set the overflow state
+std::vector<uint64_t> overflow_slice(Env& env, int slice, int first_set, MarkerTable& table) {
+  std::vector<uint64_t> lines;
+  for (int i = 0; i <= kMarkerEntries; i++) {
+    lines.push_back(fresh_line(slice, (first_set + 61 * i) % kSets));
+    fail_write_back(env, i, lines.back(), table);
+  }
+  expect_table(env, slice, table, "after 17 failed write-backs");
+  return lines;
+}
+
 }  // namespace
 
 // 17 failed write-backs in one slice overflow its marker table, and the overflow state outlives the release of
@@ -96,18 +117,7 @@ void test_marker_overflow_hold(Env& env) {
   const int slice = int(rng.below(kSlices));
   const int first_set = int(rng.below(kSets));
   MarkerTable table;
-  std::vector<uint64_t> lines;
-  for (int i = 0; i <= kMarkerEntries; i++) {
-    const uint64_t line = fresh_line(slice, (first_set + 61 * i) % kSets);
-    lines.push_back(line);
-    expect_status(env.request(i & 3, write_req(rng, line)), Status::Ok, "full-line write");
-    env.memory->write_resp_of_line[line] = kSlvErr;
-    expect_status(env.request((i + 1) & 3, op_req(Op::CleanInv, line)), Status::Ok, "clean-invalidate of a dirty line");
-    wait_idle(env);
-    expect_writes(env, line, 1, "clean-invalidate of a dirty line");
-    table.fail(line);
-  }
-  expect_table(env, slice, table, "after 17 failed write-backs");
+  const std::vector<uint64_t> lines = overflow_slice(env, slice, first_set, table);
 
   // releasing every marker leaves the overflow state
   for (int i = 0; i < kMarkerEntries; i++) {
