@@ -23,7 +23,11 @@ void expect_table(Env& env, int slice, const MarkerTable& table, const char* whe
   expect_slice_reg(env, slice, kSregMarkerCount, table.count_reg(), "SregMarkerCount", when);
   expect_slice_reg(env, slice, kSregDataUeCount, table.failures(), "SregDataUeCount", when);
   uint64_t first = 0;
-  if (!table.first_failed(first)) return;
+  if (!table.first_failed(first)) {
+    expect_slice_reg(env, slice, kSregUeAddrHi, 0, "SregUeAddrHi", when);
+    expect_slice_reg(env, slice, kSregUeAddrLo, 0, "SregUeAddrLo", when);
+    return;
+  }
   const uint32_t hi = env.slice_reg(slice, kSregUeAddrHi);
   const uint32_t lo = env.slice_reg(slice, kSregUeAddrLo);
   const uint64_t logged = (uint64_t(DORL_FIELD(hi, DORL_UE_ADDR_HI_LSB, DORL_UE_ADDR_HI_W)) << 32) |
@@ -145,7 +149,7 @@ void test_marker_overflow_hold(Env& env) {
 
 // a line whose clean failed is kept clean and marked, and a clean-invalidate of it by line request, range,
 // partition or set and way writes nothing and keeps the marker, so a later read returns poison, never the
-// stale data in memory
+// stale data in memory, and each slice logs the first line that failed there
 void test_marker_clean_inv(Env& env) {
   Rng& rng = env.rng;
   constexpr int kPart = 7;
@@ -183,22 +187,24 @@ void test_marker_clean_inv(Env& env) {
       expect_status(env.request(port++ & 3, op_req(Op::Clean, entry.line, entry.part)), Status::Ok, "clean of a dirty line");
     }
   }
+  // the line cleans fail first, so each slice logs the first of them that it holds
+  wait_idle(env);
   Command clean;
   clean.op = DORL_MAINT_CLEAN;
   clean.first = base;
   clean.last = base + 1;
   run_command(env, clean, true, "range clean whose write-backs fail");
   wait_idle(env);
+  for (bool range_clean : {false, true}) {
+    for (const Marked& entry : marked) {
+      if (entry.range_clean == range_clean) tables[slice_of(entry.line)].fail(entry.line);
+    }
+  }
   for (const Marked& entry : marked) {
     expect_writes(env, entry.line, 1, entry.name);
-    tables[slice_of(entry.line)].fail(entry.line);
     if (!kept(env, port++ & 3, entry.line)) fail("%s: line %012llx not kept after its clean failed", entry.name, (unsigned long long)entry.line);
   }
-  for (int slice = 0; slice < kSlices; slice++) {
-    expect_slice_reg(env, slice, kSregMarkerCount, tables[slice].count_reg(), "SregMarkerCount", "after the failed cleans");
-    expect_slice_reg(env, slice, kSregDataUeCount, tables[slice].failures(), "SregDataUeCount", "after the failed cleans");
-  }
-  if (!(env.apb_read(kRegIrqStatus) & DORL_IRQ_UE)) fail("UE status not set after failed cleans");
+  for (int slice = 0; slice < kSlices; slice++) expect_table(env, slice, tables[slice], "after the failed cleans");
 
   // clean-invalidates of the now clean lines, which write nothing and so release nothing
   expect_status(env.request(port++ & 3, op_req(Op::CleanInv, marked[0].line, kPart)), Status::Ok, "clean-invalidate");
@@ -232,9 +238,7 @@ void test_marker_clean_inv(Env& env) {
            (unsigned long long)entry.line);
     }
   }
-  for (int slice = 0; slice < kSlices; slice++) {
-    expect_slice_reg(env, slice, kSregMarkerCount, tables[slice].count_reg(), "SregMarkerCount", "after the clean-invalidates");
-  }
+  for (int slice = 0; slice < kSlices; slice++) expect_table(env, slice, tables[slice], "after the clean-invalidates");
 }
 
 // memory answers EXOKAY, which fails a fill or a write as SLVERR does
