@@ -355,4 +355,45 @@ void test_wb_owner(Env& env) {
   }
 }
 
+// reset ends the overflow state and clears the table, counts and log, and lines whose write-backs failed before
+// it read what memory holds
+void test_marker_overflow_reset(Env& env) {
+  Rng& rng = env.rng;
+  const int slice = int(rng.below(kSlices));
+  const int first_set = int(rng.below(kSets));
+  MarkerTable table;
+  const std::vector<uint64_t> lines = overflow_slice(env, slice, first_set, table);
+  const uint64_t before = fresh_line(slice, (first_set + 5) % kSets);
+  expect_poison(env.request(0, read_req(before)), table.poisons(before), "read miss of a new line in an overflowed slice");
+
+  env.reset_block(4);
+  env.wait_init();
+  configure(env);
+  table = MarkerTable();
+  expect_table(env, slice, table, "after reset");
+  const uint32_t status = env.apb_read(kRegIrqStatus);
+  if (status & DORL_IRQ_UE) fail("RegIrqStatus %08x after reset, expected the UE bit clear", status);
+
+  // the recorded lines, the one that found the table full and one never written
+  const uint64_t unwritten = fresh_line(slice, (first_set + 9) % kSets);
+  int port = 1;
+  for (uint64_t line : {lines[0], lines[kMarkerEntries - 1], lines[kMarkerEntries], unwritten}) {
+    const Done read = env.request(port++ & 3, read_req(line));
+    const MemVersion memory = env.mem.current(line);
+    expect_poison(read, false, "read miss after reset");
+    if (!read.poison && read.data != memory.data) {
+      fail("read miss of line %012llx after reset is %s, expected what memory holds %s", (unsigned long long)line,
+           hex_line(read.data.data(), kAllBytes).c_str(), hex_line(memory.data.data(), kAllBytes).c_str());
+    }
+  }
+
+  // the table starts empty, so one failure records its line without overflow
+  const uint64_t again = fresh_line(slice, (first_set + 13) % kSets);
+  fail_write_back(env, 2, again, table);
+  expect_table(env, slice, table, "after one failed write-back following reset");
+  const uint64_t other = fresh_line(slice, (first_set + 17) % kSets);
+  expect_poison(env.request(0, read_req(other)), table.poisons(other), "read miss of a new line after reset and one failure");
+  expect_poison(env.request(1, read_req(again)), table.poisons(again), "read miss of the line that failed after reset");
+}
+
 }  // namespace tb

@@ -285,6 +285,7 @@ const Case kCases[] = {
     {"stall_hit_latency", test_stall_hit_latency, false},
     {"marker_overflow_hold", test_marker_overflow_hold, false},
     {"marker_clean_inv", test_marker_clean_inv, false},
+    {"marker_overflow_reset", test_marker_overflow_reset, false},
     {"mem_exokay", test_mem_exokay, false},
     {"wb_owner", test_wb_owner, false},
 };

@@ -118,6 +118,7 @@ void test_stall_set_others(Env& env);
 void test_stall_hit_latency(Env& env);
 void test_marker_overflow_hold(Env& env);
 void test_marker_clean_inv(Env& env);
+void test_marker_overflow_reset(Env& env);
 void test_mem_exokay(Env& env);
 void test_wb_owner(Env& env);
 
