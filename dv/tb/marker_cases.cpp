@@ -10,6 +10,10 @@ constexpr int kExOkay = 1;
 constexpr int kSlvErr = 2;
 constexpr int kNoWays = 62;
 constexpr uint64_t kSweepLimit = 40ull * kSets + 40000;
+constexpr int kRaceLead = 80;
+constexpr int kRaceNear = 16;
+constexpr int kRaceFar = 32;
+constexpr int kRaceMargin = 24;
 
 uint16_t slice_addr(int slice, uint16_t offset) { return uint16_t(kRegSliceBase + kRegSliceStride * slice + offset); }
 
@@ -394,6 +398,114 @@ void test_marker_overflow_reset(Env& env) {
   const uint64_t other = fresh_line(slice, (first_set + 17) % kSets);
   expect_poison(env.request(0, read_req(other)), table.poisons(other), "read miss of a new line after reset and one failure");
   expect_poison(env.request(1, read_req(again)), table.poisons(again), "read miss of the line that failed after reset");
+}
+
+// with the table full and the overflow state set, the B answer of one more failed write-back is moved across the
+// APB write of 1 to the overflow bit, one offset per round
+void test_marker_overflow_race(Env& env) {
+  Rng& rng = env.rng;
+  const int slice = int(rng.below(kSlices));
+  const uint16_t marker_reg = slice_addr(slice, kSregMarkerCount);
+  MarkerTable table;
+  overflow_slice(env, slice, int(rng.below(kSets)), table);
+  if (!env.apb_write(kRegIrqEnable, DORL_IRQ_UE)) fail("RegIrqEnable write refused");
+
+  // a write of 0 changes nothing and gives the APB delay
+  const uint64_t start = g_now;
+  env.apb_write(marker_reg, 0);
+  const uint64_t apb_delay = g_now - start;
+  expect_table(env, slice, table, "after a write of 0 to SregMarkerCount");
+
+  std::vector<int> offsets;
+  for (int offset = -kRaceFar; offset <= kRaceFar; offset += std::abs(offset) < kRaceNear ? 1 : 4) offsets.push_back(offset);
+  std::vector<std::pair<int64_t, bool>> outcomes;
+  int round = 0;
+  for (int offset : offsets) {
+    if (g_stop) return;
+    const std::string when = strf("round %d, B answer %+d cycles from the write to the overflow bit", round, offset);
+    if (!table.overflow()) {
+      fail_write_back(env, round, fresh_line(slice, int(rng.below(kSets))), table);
+      expect_table(env, slice, table, strf("%s, after a failure that found the table full", when.c_str()).c_str());
+    }
+    env.apb_write(kRegIrqStatus, DORL_IRQ_UE);
+    env.run(3);
+    if (env.apb_read(kRegIrqStatus) & DORL_IRQ_UE) fail("%s: UE status still set after a write of 1 to clear it", when.c_str());
+    if (env.top->irq_ue_o) fail("%s: irq_ue_o high after the UE status was cleared", when.c_str());
+
+    // B is answered exactly kRaceLead cycles after the last write beat
+    const uint64_t line = fresh_line(slice, int(rng.below(kSets)));
+    expect_status(env.request(round & 3, write_req(rng, line)), Status::Ok, "full-line write");
+    wait_idle(env);
+    env.memory->write_resp_of_line[line] = kSlvErr;
+    env.memory->latency = 2 * kRaceLead;
+    env.offer((round + 1) & 3, op_req(Op::CleanInv, line));
+    if (!env.wait_until([&] { return writes_of(env, line) > 0; }, kDrainLimit)) fail("%s: no write-back of line %012llx", when.c_str(), (unsigned long long)line);
+    env.memory->latency = env.opt.mem_lat;
+    const uint64_t push_at = g_now + kRaceLead - offset - apb_delay;
+
+    uint64_t written = 0;
+    uint64_t answered = 0;
+    bool pushed = false;
+    bool refused = false;
+    const uint64_t limit = g_now + 4 * kRaceLead;
+    while ((!written || !answered) && g_now < limit && !g_stop) {
+      if (!pushed && g_now >= push_at) {
+        env.apb->push(true, marker_reg, DORL_MARKER_OVERFLOW, [&](uint32_t, bool error) {
+          written = g_now;
+          refused = error;
+        });
+        pushed = true;
+      }
+      env.step();
+      if (!answered && env.memory->write_cycles_of_line.count(line)) answered = g_now;
+    }
+    if (!written || !answered) {
+      fail("%s: APB write done at %llu and B answer at %llu, both expected before cycle %llu", when.c_str(),
+           (unsigned long long)written, (unsigned long long)answered, (unsigned long long)limit);
+      return;
+    }
+    if (refused) fail("%s: write of 1 to the overflow bit answered with pslverr", when.c_str());
+    wait_idle(env);
+
+    // the failure finds the table full, and the write ends the state only if it comes after it
+    const int64_t distance = int64_t(answered) - int64_t(written);
+    const uint32_t markers = env.slice_reg(slice, kSregMarkerCount);
+    const bool set = markers & DORL_MARKER_OVERFLOW;
+    if (distance <= -kRaceMargin && set) {
+      fail("%s: B answered %lld cycles before the write, SregMarkerCount %08x, expected the overflow state clear",
+           when.c_str(), (long long)-distance, markers);
+    }
+    if (distance >= kRaceMargin && !set) {
+      fail("%s: B answered %lld cycles after the write, SregMarkerCount %08x, expected the overflow state set",
+           when.c_str(), (long long)distance, markers);
+    }
+    table.fail(line);
+    if (!set) {
+      table.clear_overflow();
+      env.model.clear_overflow(slice);
+    }
+    expect_table(env, slice, table, when.c_str());
+    env.run(3);
+    if (!env.top->irq_ue_o) fail("%s: irq_ue_o low after a failed write-back with the UE interrupt enabled", when.c_str());
+    outcomes.emplace_back(distance, set);
+    round++;
+  }
+
+  // both ends of the sweep were reached, and the state never goes from set back to clear as the answer moves later
+  std::sort(outcomes.begin(), outcomes.end());
+  if (outcomes.front().first > -kRaceMargin || outcomes.back().first < kRaceMargin) {
+    fail("B answers from %lld to %lld cycles after the write, expected a sweep from at most %d to at least %d",
+         (long long)outcomes.front().first, (long long)outcomes.back().first, -kRaceMargin, kRaceMargin);
+  }
+  std::string seen;
+  for (const auto& outcome : outcomes) seen += strf(" %lld:%d", (long long)outcome.first, outcome.second);
+  note("overflow state after the write, by B answer cycles after it:%s", seen.c_str());
+  for (size_t i = 1; i < outcomes.size(); i++) {
+    if (outcomes[i - 1].second && !outcomes[i].second) {
+      fail("overflow state set with the B answer %lld cycles after the write but clear with it %lld cycles after",
+           (long long)outcomes[i - 1].first, (long long)outcomes[i].first);
+    }
+  }
 }
 
 }  // namespace tb
