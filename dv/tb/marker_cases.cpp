@@ -10,6 +10,7 @@ constexpr int kExOkay = 1;
 constexpr int kSlvErr = 2;
 constexpr int kNoWays = 62;
 constexpr uint64_t kSweepLimit = 40ull * kSets + 40000;
+constexpr uint64_t kPartialMask = 0x0FF000FF00FFFF0Full;
 constexpr int kRaceLead = 80;
 constexpr int kRaceNear = 16;
 constexpr int kRaceFar = 32;
@@ -506,6 +507,80 @@ void test_marker_overflow_race(Env& env) {
            (long long)outcomes[i - 1].first, (long long)outcomes[i].first);
     }
   }
+}
+
+// a partial write miss while the overflow state holds installs the line poisoned and dirty with its bytes merged,
+// and after the state ends the same write installs good data
+void test_marker_overflow_partial(Env& env) {
+  Rng& rng = env.rng;
+  const int slice = int(rng.below(kSlices));
+  const int first_set = int(rng.below(kSets));
+  MarkerTable table;
+  overflow_slice(env, slice, first_set, table);
+
+  for (bool overflowed : {true, false}) {
+    const char* state = overflowed ? "in an overflowed slice" : "after the overflow state ended";
+    if (!overflowed) {
+      env.apb_write(slice_addr(slice, kSregMarkerCount), DORL_MARKER_OVERFLOW);
+      table.clear_overflow();
+      env.model.clear_overflow(slice);
+      expect_slice_reg(env, slice, kSregMarkerCount, table.count_reg(), "SregMarkerCount", "after a write of 1 to the overflow bit");
+    }
+    env.apb_write(slice_addr(slice, kSregErrLogInfo), DORL_ERR_LOG_VALID);
+    env.apb_write(kRegIrqStatus, DORL_IRQ_UE);
+    const uint32_t counted = env.slice_reg(slice, kSregDataUeCount);
+    const uint64_t line = fresh_line(slice, (first_set + (overflowed ? 3 : 7)) % kSets);
+    const MemVersion before = env.mem.current(line);
+    const Req partial = write_req(rng, line, kPartialMask);
+    const std::string what = strf("partial write miss %s", state);
+    expect_status(env.request(0, partial), Status::Ok, what.c_str());
+    wait_idle(env);
+    expect_writes(env, line, 0, what.c_str());
+
+    // a poisoned line holds no uncorrectable word, so nothing is counted or logged
+    const std::string after = strf("after a %s", what.c_str());
+    expect_slice_reg(env, slice, kSregMarkerCount, table.count_reg(), "SregMarkerCount", after.c_str());
+    expect_slice_reg(env, slice, kSregDataUeCount, counted, "SregDataUeCount", after.c_str());
+    expect_slice_reg(env, slice, kSregErrLogInfo, 0, "SregErrLogInfo", after.c_str());
+    const uint32_t status = env.apb_read(kRegIrqStatus);
+    if (status & DORL_IRQ_UE) fail("%s: RegIrqStatus %08x, expected the UE bit clear", after.c_str(), status);
+
+    // a read that hits shows the installed line
+    const int fills = reads_of(env, line);
+    const Done read = env.request(1, read_req(line));
+    if (reads_of(env, line) != fills) fail("%s: line %012llx not installed", what.c_str(), (unsigned long long)line);
+    expect_poison(read, overflowed, strf("read hit after a %s", what.c_str()).c_str());
+    LineData merged = before.data;
+    for (int i = 0; i < kLineBytes; i++) {
+      if ((kPartialMask >> i) & 1) merged[i] = partial.data[i];
+    }
+    if (!read.poison && read.data != merged) {
+      fail("read hit after a %s: line %012llx is %s, expected %s", what.c_str(), (unsigned long long)line,
+           hex_line(read.data.data(), kAllBytes).c_str(), hex_line(merged.data(), kAllBytes).c_str());
+    }
+
+    // the clean writes the dirty line back with its poison and the merged bytes
+    const uint64_t poison_writes = env.memory->poison_writes;
+    const std::string clean = strf("clean after a %s", what.c_str());
+    expect_status(env.request(2, op_req(Op::Clean, line)), Status::Ok, clean.c_str());
+    wait_idle(env);
+    expect_writes(env, line, 1, clean.c_str());
+    const MemVersion written = env.mem.current(line);
+    if (written.poison != overflowed || env.memory->poison_writes - poison_writes != uint64_t(overflowed)) {
+      fail("%s: line %012llx has memory poison %d after %llu writes with WUSER, expected %d", clean.c_str(),
+           (unsigned long long)line, written.poison,
+           (unsigned long long)(env.memory->poison_writes - poison_writes), overflowed);
+    }
+    const uint64_t checked = overflowed ? kPartialMask : kAllBytes;
+    if (hex_line(written.data.data(), checked) != hex_line(merged.data(), checked)) {
+      fail("%s: memory holds %s for line %012llx, expected %s", clean.c_str(), hex_line(written.data.data(), checked).c_str(),
+           (unsigned long long)line, hex_line(merged.data(), checked).c_str());
+    }
+  }
+
+  // the UE status was cleared above, so the count is cleared too, because the end of the run ties one to the other
+  env.apb_write(slice_addr(slice, kSregDataUeCount), 0);
+  expect_slice_reg(env, slice, kSregDataUeCount, 0, "SregDataUeCount", "after a write to clear it");
 }
 
 }  // namespace tb

@@ -287,6 +287,7 @@ const Case kCases[] = {
     {"marker_clean_inv", test_marker_clean_inv, false},
     {"marker_overflow_reset", test_marker_overflow_reset, false},
     {"marker_overflow_race", test_marker_overflow_race, false},
+    {"marker_overflow_partial", test_marker_overflow_partial, false},
     {"mem_exokay", test_mem_exokay, false},
     {"wb_owner", test_wb_owner, false},
 };

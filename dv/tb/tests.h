@@ -120,6 +120,7 @@ void test_marker_overflow_hold(Env& env);
 void test_marker_clean_inv(Env& env);
 void test_marker_overflow_reset(Env& env);
 void test_marker_overflow_race(Env& env);
+void test_marker_overflow_partial(Env& env);
 void test_mem_exokay(Env& env);
 void test_wb_owner(Env& env);
 
