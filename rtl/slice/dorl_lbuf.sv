@@ -20,6 +20,9 @@ module dorl_lbuf
     input logic [WordIdxW-1:0] fbeat_word_i,
     input logic [WordBits-1:0] fbeat_data_i,
 
+    input logic fevt_valid_i,
+    input fill_evt_t fevt_i,
+
     input logic lwr_valid_i,
     input trk_id_t lwr_trk_i,
     input code_line_t lwr_data_i,
@@ -94,6 +97,8 @@ module dorl_lbuf
   logic [WordsPerLine-1:0] mask_empty_q[NumTrk];
   logic [WordsPerLine-1:0] mask_full_q[NumTrk];
   logic [NumTrk-1:0] poison_q;
+  logic fill_marked;
+  logic unused_fevt;
 
   // read requests
   logic merge_rd;
@@ -445,6 +450,9 @@ module dorl_lbuf
   assign fill_we = fill2_q.valid && !fill2_q.keep;
   assign fill_wdata = merged;
 
+  assign fill_marked = fevt_valid_i && (fevt_i.status == FillMarked);
+  assign unused_fevt = fevt_i.dec_err;
+
   // word sources, mask classes and merge poison
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -461,6 +469,15 @@ module dorl_lbuf
       if (fill_we && fill2_q.merge && !stored_clean) begin
         poison_q[fill2_q.trk] <= 1'b1;
       end
+
+      // A marked line is installed without a fill, so its words are classed whole and written
+      // from the request copy, because a read-modify-write would merge them over the words that
+      // another line left in the way.
+      if (fill_marked) begin
+        mask_empty_q[fevt_i.trk] <= '0;
+        mask_full_q[fevt_i.trk]  <= '1;
+      end
+
       if (lwr_valid_i) begin
         src_q[lwr_trk_i] <= {WordsPerLine{FromLwr}};
       end
@@ -519,6 +536,7 @@ module dorl_lbuf
 
   `DORL_ASSERT_KNOWN(adm_wr_valid_known, adm_wr_valid_i)
   `DORL_ASSERT_KNOWN(fbeat_valid_known, fbeat_valid_i)
+  `DORL_ASSERT_KNOWN(fevt_valid_known, fevt_valid_i)
   `DORL_ASSERT_KNOWN(lwr_valid_known, lwr_valid_i)
   `DORL_ASSERT_KNOWN(lrd_valid_known, lrd_valid_i)
   `DORL_ASSERT_KNOWN(nrd_valid_known, nrd_valid_i)
@@ -526,6 +544,7 @@ module dorl_lbuf
   `DORL_ASSERT_KNOWN(lrsp_ready_known, lrsp_ready_i)
   `DORL_ASSERT(adm_trk_in_range, adm_wr_valid_i |-> (32'(adm_wr_trk_i) < NumTrk))
   `DORL_ASSERT(fbeat_trk_in_range, fbeat_valid_i |-> (32'(fbeat_trk_i) < NumTrk))
+  `DORL_ASSERT(fevt_trk_in_range, fevt_valid_i |-> (32'(fevt_i.trk) < NumTrk))
   `DORL_ASSERT(lwr_trk_in_range, lwr_valid_i |-> (32'(lwr_trk_i) < NumTrk))
   `DORL_ASSERT(rd_trk_in_range, rd_d.valid |-> (32'(rd_d.trk) < NumTrk))
   `DORL_ASSERT(lcls_trk_in_range, 32'(lcls_trk_i) < NumTrk)
@@ -560,5 +579,27 @@ module dorl_lbuf
   `DORL_ASSERT(merge_on_request_data, fill2_q.merge |-> rd2_adm_q[fill2_q.word])
   `DORL_ASSERT(merge_select, (|rd2_merge_q) == fill2_q.merge)
   `DORL_ASSERT(one_copy_per_word, (rd2_adm_q ^ rd2_lwr_q ^ rd2_fill_q) == '1)
+  `DORL_ASSERT(mark_not_under_adm, !(adm_wr_valid_i && fill_marked && (adm_wr_trk_i == fevt_i.trk)))
+
+`ifdef DORL_ASSERT_ON
+  // trackers whose line was marked, until their next admission
+  logic [NumTrk-1:0] marked_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      marked_q <= '0;
+    end else begin
+      if (fill_marked) begin
+        marked_q[fevt_i.trk] <= 1'b1;
+      end
+      if (adm_wr_valid_i) begin
+        marked_q[adm_wr_trk_i] <= 1'b0;
+      end
+    end
+  end
+
+  // the whole classes of a marked line hold only while no fill beat comes for it
+  `DORL_ASSERT(no_beat_when_marked, fbeat_valid_i |-> !marked_q[fbeat_trk_i])
+`endif
 
 endmodule

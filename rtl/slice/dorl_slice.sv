@@ -372,6 +372,8 @@ module dorl_slice
       .fbeat_trk_i(fbeat_trk),
       .fbeat_word_i(fbeat_word),
       .fbeat_data_i(fbeat_data),
+      .fevt_valid_i(fevt_valid),
+      .fevt_i(fevt),
       .lwr_valid_i(lwr_valid),
       .lwr_trk_i(lwr_trk),
       .lwr_data_i(lwr_data),
