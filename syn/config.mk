@@ -95,4 +95,11 @@ else
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
 
+# The payload macros of dorl_trk_req are placed apart in the middle of its die. The macro placer
+# packs four of them against one edge, where they stand between a quarter of the pins and the
+# logic, and those wires can cross the macros only on M6, which global routing overflows.
+ifeq ($(BLOCK),dorl_trk_req)
+export MACRO_PLACEMENT_TCL = $(DORL_ROOT)/syn/trk_req_macros.tcl
+endif
+
 export NUM_CORES ?= 4
