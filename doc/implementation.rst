@@ -280,7 +280,7 @@ The flow's slang front end is used with ``SYNTH_ARGS = -noabc`` so that the only
 
 A block is pin-bound when its ports need more of the die edge than its cells give it. In the pnr-size netlist of ``make synth-pnr`` on commit cc564a4, ``dorl_hash`` (8,020 ports), ``dorl_trk_ent`` (6,952), ``dorl_trk_req`` (5,300), ``dorl_trk_rsp`` (4,773) and ``dorl_trk_adm`` (4,000) have 2,100 to 4,800 um2 of cells and macros each. The pin placer puts each pin next to the cells it connects, so with pins on every track of M4 and M5 the pins fill every track of a stretch of the edge, and the router, which derates M4 and M5 by a quarter, has fewer tracks there than pins. The pin-bound blocks therefore place their pins on every second track of two layers in each direction, and their utilization gives about 1.5 pin positions per port. At 40 % the ring port (``dorl_ingress_ring_port``, 2,465 ports and about 4,800 um2 in the same netlist) has 3.6 positions per port on every track of M4 and M5, and the axi port (2,004 ports) 4.6, so both keep the default.
 
-The macro placer put four of the five payload macros of ``dorl_trk_req`` side by side against the left edge of its die, over a strip 21 um wide and 60 um tall. The macros block M1 to M4, so the wires from the pins on that edge to the logic could cross them only on M6 and M7, and global routing on commit 74812a5 ended with an overflow of 2,796 (1,771 on M6), all within 30 um of that edge. The macros are therefore placed by ``syn/trk_req_macros.tcl`` in two rows in the middle of the die, at least 20 um from every edge and 20 um from each other.
+The macro placer put four of the five payload macros of ``dorl_trk_req`` side by side against the left edge of its die, over a strip 21 um wide and 60 um tall. The macros block M1 to M4, so the wires from the pins on that edge to the logic could cross them only on M6 and M7, and global routing on commit 74812a5 ended with an overflow of 2,796 (1,771 on M6), all within 30 um of that edge. The macros are therefore placed by ``syn/trk_req_macros.tcl`` in two rows away from the edges, at least 17 um from every edge and 18 um from each other.
 
 At the ``finish`` stage, ``syn/signoff.tcl`` is run on each block's final database, and ``syn/pnr_report.py`` then reads the block's reports and fails the block if any value is missing or cannot be parsed, if the block has more than 60,000 synthesized cells, if any net with two or more pins has no routed wire, if the detailed router reports a DRC violation, or if the worst setup or hold slack at WC or BC is negative. Because the block's folders are removed before its run, a block whose flow stops with an error has no result in the table and fails. After the last block the table of all blocks is written to ``build/pnr/signoff.txt``, and ``make gl_check`` follows. The target fails if any block fails or the gate-level check fails.
 
