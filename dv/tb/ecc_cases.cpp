@@ -190,4 +190,169 @@ void measure_ecc_words(Env& env) {
   }
 }
 
+namespace {
+
+uint64_t ue_address(Env& env, int slice, uint32_t& hi) {
+  hi = env.slice_reg(slice, kSregUeAddrHi);
+  const uint32_t lo = env.slice_reg(slice, kSregUeAddrLo);
+  return (uint64_t(DORL_FIELD(hi, DORL_UE_ADDR_HI_LSB, DORL_UE_ADDR_HI_W)) << 32) |
+         (uint64_t(DORL_FIELD(lo, DORL_UE_ADDR_LO_LSB, DORL_UE_ADDR_LO_W)) << 6);
+}
+
+// nothing counted, logged or signalled since the logs and the UE status were cleared
+// A step that finds something takes the counts again and clears the logs and status, so that the next step is
+// judged on its own and not failed for what an earlier one did.
+void expect_quiet(Env& env, int slice, SliceCounts& counted, const std::string& when) {
+  bool quiet = true;
+  const SliceCounts now = slice_counts(env, slice);
+  if (now.ue != counted.ue || now.ce != counted.ce) {
+    fail("%s: slice %d SregDataUeCount %u and SregDataCeCount %u, expected %u and %u", when.c_str(), slice, now.ue,
+         now.ce, counted.ue, counted.ce);
+    quiet = false;
+  }
+  const uint32_t info = env.slice_reg(slice, kSregErrLogInfo);
+  if (info) {
+    fail("%s: slice %d SregErrLogInfo %08x, expected 0 after it was cleared", when.c_str(), slice, info);
+    quiet = false;
+  }
+  uint32_t hi = 0;
+  const uint64_t address = ue_address(env, slice, hi);
+  if (hi || address) {
+    fail("%s: slice %d SregUeAddrHi %08x with address %012llx, expected 0 after it was cleared", when.c_str(), slice,
+         hi, (unsigned long long)address);
+    quiet = false;
+  }
+  const uint32_t status = env.apb_read(kRegIrqStatus);
+  if (status & DORL_IRQ_UE) {
+    fail("%s: RegIrqStatus %08x, expected the UE bit clear", when.c_str(), status);
+    quiet = false;
+  }
+  env.run(3);
+  if (env.top->irq_ue_o) {
+    fail("%s: irq_ue_o high with the UE status cleared", when.c_str());
+    quiet = false;
+  }
+  if (quiet) return;
+  counted = now;
+  clear_logs(env, slice);
+  env.apb_write(kRegIrqStatus, DORL_IRQ_UE);
+}
+
+}  // namespace
+
+// one uncorrectable word in a clean line is counted by the first read, and then partial write hits on either word,
+// reads, a clean or an eviction meet it again in a poisoned line, so they return poison without a further count
+void test_ecc_rmw_poisoned(Env& env) {
+  Rng& rng = env.rng;
+  env.apb_write(kRegIrqEnable, DORL_IRQ_UE);
+  for (int round = 0; round < 4; round++) {
+    // bad word, write order and ending by round
+    const int slice = round % kSlices;
+    const int word = round & 1;
+    const bool bad_first = !(round & 2);
+    const bool evict = ((round ^ (round >> 1)) & 1) != 0;
+    const int set = int(rng.below(kSets));
+    const uint64_t line = fresh_line(slice, set);
+    const std::string what = strf("3-bit error in word %d of line %012llx", word, (unsigned long long)line);
+
+    // fill with the pattern in one word
+    wait_idle(env);
+    clear_logs(env, slice);
+    env.apb_write(kRegIrqStatus, DORL_IRQ_UE);
+    const SliceCounts before = slice_counts(env, slice);
+    const uint64_t injected = Faults::get().count(kFaultData, 3);
+    Faults::get().arm_word(kFaultData, 3, slice, word);
+    env.request(round & 3, read_req(line));
+    wait_idle(env);
+    Faults::get().disarm();
+    if (Faults::get().count(kFaultData, 3) != injected + 1) {
+      fail("%s: the fill wrote fewer data words than the pattern needs", what.c_str());
+      continue;
+    }
+    const Injection pattern = *Faults::get().last();
+    if (pattern.word >= 0 && pattern.word != word) fail("%s: the pattern went into word %d", what.c_str(), pattern.word);
+    const int fills = reads_of(env, line);
+
+    // first read counts, logs and signals the word
+    const Done first = env.request((round + 1) & 3, read_req(line));
+    expect_status(first, Status::Ok, what.c_str());
+    expect_poison(first, true, (what + ", first read").c_str());
+    SliceCounts counted = slice_counts(env, slice);
+    if (counted.ue != before.ue + 1 || counted.ce != before.ce) {
+      fail("%s: first read counted %u uncorrectable and %u corrected words, expected 1 and 0", what.c_str(),
+           counted.ue - before.ue, counted.ce - before.ce);
+    }
+    const uint32_t info = env.slice_reg(slice, kSregErrLogInfo);
+    if (!(info & DORL_ERR_LOG_VALID) || (info & DORL_ERR_LOG_OVERFLOW) ||
+        DORL_FIELD(info, DORL_ERR_LOG_CLASS_LSB, DORL_ERR_LOG_CLASS_W) != DORL_ERR_DATA_UE ||
+        bool(info & DORL_ERR_LOG_WORD) != bool(word) ||
+        DORL_FIELD(info, DORL_ERR_LOG_SOURCE_LSB, DORL_ERR_LOG_SOURCE_W) != DORL_ERR_SRC_REQUEST ||
+        DORL_FIELD(info, DORL_ERR_LOG_SET_LSB, DORL_ERR_LOG_SET_W) != uint32_t(set)) {
+      fail("%s: SregErrLogInfo %08x after the first read, expected an uncorrectable word %d in set %d found by a request",
+           what.c_str(), info, word, set);
+    }
+    uint32_t hi = 0;
+    const uint64_t address = ue_address(env, slice, hi);
+    if (!(hi & DORL_UE_ADDR_VALID) || address != (line << 6)) {
+      fail("%s: SregUeAddrHi %08x with address %012llx after the first read, expected the line address", what.c_str(),
+           hi, (unsigned long long)address);
+    }
+    if (!(env.apb_read(kRegIrqStatus) & DORL_IRQ_UE)) fail("%s: UE status not set by the first read", what.c_str());
+    env.run(3);
+    if (!env.top->irq_ue_o) fail("%s: irq_ue_o low after the first read with the UE interrupt enabled", what.c_str());
+
+    clear_logs(env, slice);
+    env.apb_write(kRegIrqStatus, DORL_IRQ_UE);
+    expect_quiet(env, slice, counted, what + ", after the logs and the UE status were cleared");
+
+    // the read-modify-writes must meet the stored pattern, or the case shows nothing
+    const Injection* stored = Faults::get().last();
+    if (stored->t_start != pattern.t_start || stored->t_end != ~0ull) {
+      fail("%s: the pattern left the array before the first partial write, so no partial write can meet it", what.c_str());
+    }
+
+    // partial write hits on the bad word and on the other word, each followed by a read
+    for (int step = 0; step < 2; step++) {
+      const bool bad = (step == 0) == bad_first;
+      const int target = bad ? word : 1 - word;
+      const uint64_t mask = 0xFFull << (32 * target + 8 * int(rng.below(4)));
+      const bool in_place = Faults::get().last()->t_end == ~0ull;
+      const std::string when = strf("%s, partial write to word %d with the pattern %s", what.c_str(), target,
+                                    in_place ? "in the array" : "overwritten");
+      note("%s at cycle %llu", when.c_str(), (unsigned long long)g_now);
+      expect_status(env.request((round + 2 + step) & 3, write_req(rng, line, mask)), Status::Ok, when.c_str());
+      wait_idle(env);
+      expect_quiet(env, slice, counted, when);
+      const Done read = env.request((round + 3 + step) & 3, read_req(line));
+      expect_poison(read, true, (when + ", read after it").c_str());
+      expect_quiet(env, slice, counted, when + ", read after it");
+      if (reads_of(env, line) != fills) fail("%s: line read from memory, so the write or the read missed", when.c_str());
+    }
+
+    // clean or eviction writes the line back with WUSER
+    const int writes = writes_of(env, line);
+    const std::string ending = what + (evict ? ", eviction" : ", clean");
+    if (evict) {
+      for (int i = 0; i < 4 * kWays && writes_of(env, line) == writes; i++) {
+        env.request(i & 3, write_req(rng, fresh_line(slice, set)));
+      }
+    } else {
+      expect_status(env.request(round & 3, op_req(Op::Clean, line)), Status::Ok, ending.c_str());
+    }
+    wait_idle(env);
+    if (writes_of(env, line) != writes + 1) {
+      fail("%s: line written to memory %d times, expected once", ending.c_str(), writes_of(env, line) - writes);
+    } else if (!env.mem.current(line).poison) {
+      fail("%s: the write-back reached memory with WUSER clear", ending.c_str());
+    }
+    expect_quiet(env, slice, counted, ending);
+    expect_poison(env.request((round + 1) & 3, read_req(line)), true, (ending + ", read after it").c_str());
+    expect_quiet(env, slice, counted, ending + ", read after it");
+    if (!evict && reads_of(env, line) != fills) fail("%s: the kept line was read from memory", ending.c_str());
+
+    // the end of the run ties the UE status to the count, so the count is cleared with the status
+    env.apb_write(uint16_t(kRegSliceBase + kRegSliceStride * slice + kSregDataUeCount), 0);
+  }
+}
+
 }  // namespace tb

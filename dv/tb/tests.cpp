@@ -278,6 +278,7 @@ const Case kCases[] = {
     {"fill_decerr", test_fill_decerr, false},
     {"noalloc_decerr", test_noalloc_decerr, false},
     {"ecc_rmw_2bit", test_ecc_rmw_2bit, false},
+    {"ecc_rmw_poisoned", test_ecc_rmw_poisoned, false},
     {"rsp_last_credit", test_rsp_last_credit, false},
     {"held_rsp_others", test_held_rsp_others, false},
     {"stall_set_ops", test_stall_set_ops, true},

@@ -140,6 +140,7 @@ The items of all kinds share one pool, so a kind has no wall time of its own. At
 - A fault planted by hand that leaves the set-level block out of the admission's clear condition in `dorl_trk_adm` passed `trk_order_set_retry` at depth 28, because the tracker's registered wait flag holds it back in the first cycle in which it could move. The term is not redundant, though. A miter of the two units in the tracker harness differs in step 10, where the faulty copy loads the blocked tracker into the pick register of the tag requests and another tracker's lookup leaves a cycle late. `trk_issue_kept` and the simulation assertion `issue_kept` catch the fault, but the task is bounded at depth 28 only and `abc pdr` did not decide it within 900 s (the implementation manual, Formal proofs).
 - The step times of the measured results are the longest waits seen, so they are lower estimates of the hold, not bounds. No case fills the write buffer, so a step whose write-backs wait for a free entry is not timed, and a set-and-way operation, which covers one entry, has no full-set case.
 - After software ends the overflow state of the poison marker table, a line whose failed write was not recorded is read from memory as good data. The hardware cannot name such lines, so software has to invalidate every line whose write may have failed before it writes the overflow bit (the interface specification, Poison marker table).
+- A partial write that hits a line already poisoned by a 3-bit error in one of its words, and merges into that word, counts the word a second time in `SregDataUeCount`, logs it in `SregErrLogInfo` and the UE address registers and raises the UE interrupt. The interface specification, Data protection, applies its rules to every read of the data array, so an uncorrectable word in a line that is already poisoned must not be counted, logged or signalled again. Reads of the line and a partial write into its other word, made while the bad word is still stored, count nothing, and the line stays poisoned and is written back with `WUSER` set. `ecc_rmw_poisoned` fails on both builds and is listed in `dv/tests/known_issues.txt`.
 - `marker_overflow_race` cannot see the cycle in which the write of 1 to bit 8 of `SregMarkerCount` takes effect in the slice. It requires the overflow state to be clear when the failed write-back is answered 24 or more cycles before the APB write and set when it is answered 24 or more cycles after, and in between only that the state never goes from set back to clear as the answer moves later. In its runs on both builds the state stays set for answers up to 4 cycles before the write.
 - A clean releases no marker, even when its write-back succeeds. A line whose first clean failed and whose later clean succeeded keeps its marker, so a read miss after its eviction returns poison although memory holds its data.
 - The reference model of the top-level testbench accepts either the cached data or poison for a read hit of a marked line, and allows poison from one failed write before the overflow state can be set. It knows the partition that `mem_awuser_o` must carry exactly only for the first memory write of a line after a partial write that filled it, or after a full-line write or stash that met the line empty with no other request to it, and only while no invalidate of the line may intervene. Any other memory write is checked against every partition with a read, write or stash of the line that may have been admitted after the latest memory read of the line (or since reset), because a clean line can be replaced without a memory write and then allocated again by a later request. Each run prints how many memory writes were checked against one partition and how many against a set.
