@@ -4,11 +4,23 @@ Each entry gives the command that reproduces the failure, the first wrong respon
 
 ## Open
 
-No failure is open.
+### A partial write into the uncorrectable word of a poisoned line counts the word again
+
+    ./build/ring/Vdorl_top --seed 111 --test ecc_rmw_poisoned
+
+Line 0x60001b21 (slice 0, set 0x364) is filled clean with three bit errors in word 0. The first read returns poison, counts the word in `SregDataUeCount`, logs it and raises the UE interrupt, and the case clears the log, the UE address and the UE status. At cycle 1379 a partial write that hits word 0 is sent, and it completes OK. At cycle 1467 `SregDataUeCount` reads 2, `SregErrLogInfo` reads 0x03640005, `SregUeAddrHi` reads 0x80000018 and `irq_ue_o` is high.
+
+The specification (Data protection) counts an uncorrectable word in a line that is already poisoned never again, for every read of the data array, so the count must stay 1, the log and UE address empty and the interrupt low. A partial write into the other word, the reads, the clean and the eviction behave as specified. The axi build and seed 112 fail the same way.
 
 ## Fixed
 
 The failures below were found on earlier RTL. Their listed cases pass in the `.ci/run` of commit 35c1dc2 and stay in the list.
+
+### A partial write miss of a marked line counts the words that another line left in its way
+
+    ./build/ring/Vdorl_top --seed 109 --test marker_overflow_partial
+
+Slice 7 is in the overflow state of its poison marker table after 17 failed write-backs. A partial write miss of line 0x60023cbe installs the line poisoned, and at cycle 3549 `SregDataUeCount` of slice 7 reads 0x13 where 0x11 is required, `SregErrLogInfo` reads 0x03970007 and the UE status is set. The line was installed without a fill, so the merge read the old words of way 0 of set 919 and counted two of them as uncorrectable words of the new line. The specification (Poison marker table, Data protection) installs such a line poisoned and dirty with its bytes merged, and counts nothing. The same happens for a marked line outside the overflow state. The case passes since the line buffer writes every word of such a line from the request copy.
 
 ### A read of a full set waits one cycle too long behind a partition clean step alone
 
