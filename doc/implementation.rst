@@ -806,6 +806,17 @@ On the present RTL ``dorl_ingress_ring_port``, ``dorl_ingress_axi_port``, ``dorl
      - 1,539
      - 43.8 %
      - pass
+   * - ``dorl_trk_req``
+     - 7db2732
+     - 17,645 of 17,645
+     - 0
+     - 5.6
+     - 0.0
+     - 15.9
+     - 17,386
+     - 2,892
+     - 23.6 %
+     - pass
 
 In the run of commit fc0d8b5 the worst hold slack of ``dorl_mem`` at WC is 11.0 ps and its worst setup slack at BC is 162.2 ps. With the constraints and settings of commit d82b5f5, three blocks stopped before routing. ``dorl_mem`` stopped in clock tree synthesis because its hold repair reached the flow's buffer limit. Its 352 hold violations (worst -69 ps) were inputs that go straight into flops (``mem_rdata_i`` into the read data register), whose port delays were referred to the ideal clock edge while the flops saw the insertion delay. The fix is in the constraints (port delays referred to a flop's clock pin). ``dorl_ingress_ring`` (9,830 ports) and ``dorl_hash`` (8,012 ports) stopped in pin placement for want of positions on the die edge. The fix is in the floorplan settings of ``syn/config.mk`` (pins on every track and a lower utilization). No fix is needed in the RTL for these stops.
 
