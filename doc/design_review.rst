@@ -342,3 +342,8 @@ The architecture was reviewed before design work by working concrete cases throu
      - performance
      - The bypass test takes only the trackers of the set that still hold their line, which issue nothing more once they have let go.
      - Top-level case stall_hit_latency (fails on the ring build without the fix, passes on both builds), assertions ``let_go_issues_nothing`` and ``bypass_passes_issue_check`` of ``dorl_trk_req`` in every test
+   * - 67
+     - Line L is in the poison marker table, or its slice is in the overflow state, and a partial write of L misses. The slice installs L without a fill, but the line buffer kept the request's words classed as partial, so the data write merged them over the old words of the chosen way. Uncorrectable words of the line that way held before were counted, logged and signalled as errors of L, and the words of that line were written back in L with ``WUSER`` set.
+     - wrong output
+     - The fill event of a marked line reaches the line buffer, which classes every word of that tracker as whole, so the line is written from the request copy with no read of the way.
+     - Top-level case marker_overflow_partial (fails on both builds without the fix, passes with it), assertions ``mark_not_under_adm`` and ``no_beat_when_marked`` of ``dorl_lbuf`` in every test
