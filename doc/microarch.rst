@@ -1059,7 +1059,7 @@ Fill status
      - nothing installed, way written invalid, poisoned data with status OK
      - line installed poisoned and dirty with the bytes merged, completion OK
 
-``FillErr`` covers every response other than OKAY, and ``fill_evt_t.dec_err`` is set when either beat of the fill was answered DECERR. A partial write then completes with ``StsDecErr``, and otherwise with ``StsSlvErr``. ``FillMarked`` is the status of a fill of a line held in the poison marker table, and of every fill while the table is in its overflow state. A way freed after ``FillErr`` or a read with ``FillMarked`` is written invalid by ``TpFill`` with state ``TagInvalid``, which the tag pipeline counts as a failed fill in the occupancy counters. A full-line write never fetches, so it never sees a fill status.
+``FillErr`` covers every response other than OKAY, and ``fill_evt_t.dec_err`` is set when either beat of the fill was answered DECERR. A partial write then completes with ``StsDecErr``, and otherwise with ``StsSlvErr``. ``FillMarked`` is the status of a fill of a line held in the poison marker table, and of every fill while the table is in its overflow state. No beat comes for such a fill, so ``dorl_lbuf`` classes every word of the tracker as whole when it sees the ``FillMarked`` event, and a partial write is installed from the request copy without reading the old words of its way. A way freed after ``FillErr`` or a read with ``FillMarked`` is written invalid by ``TpFill`` with state ``TagInvalid``, which the tag pipeline counts as a failed fill in the occupancy counters. A full-line write never fetches, so it never sees a fill status.
 
 Slice ports
 -----------
@@ -1565,8 +1565,8 @@ Memory port
      - ``mreq_ready``, ``fevt_valid``, ``fevt``
      - ``dorl_mem`` (ready register, fill event register)
    * - ``dorl_mem`` to ``dorl_lbuf``
-     - ``fbeat_valid``, ``fbeat_trk``, ``fbeat_word``, ``fbeat_data``
-     - ``dorl_mem`` (beat register)
+     - ``fbeat_valid``, ``fbeat_trk``, ``fbeat_word``, ``fbeat_data``, ``fevt_valid``, ``fevt``
+     - ``dorl_mem`` (beat register, fill event register)
    * - ``dorl_mem`` to ``dorl_evict``
      - ``lchk_addr``
      - ``dorl_mem`` (address register)
