@@ -806,6 +806,17 @@ On the present RTL ``dorl_ingress_ring_port``, ``dorl_ingress_axi_port``, ``dorl
      - 1,539
      - 43.8 %
      - pass
+   * - ``dorl_evict``
+     - 1e38125
+     - 27,203 of 27,203
+     - 0
+     - 77.9
+     - 0.0
+     - 19.5
+     - 26,483
+     - 5,147
+     - 44.0 %
+     - pass
    * - ``dorl_trk_req``
      - 7db2732
      - 17,645 of 17,645
