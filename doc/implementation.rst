@@ -397,7 +397,7 @@ The runs before commit 44d0dda checked the ring build only, and they did not che
 Results
 -------
 
-The RTL last changed in commit 74812a5, which lets a lookup bypass the tracker's pick register past trackers that have let go of their line (``dorl_trk_req`` and its wiring in ``dorl_trk``). The table gives the sign-off targets on that RTL, and the paragraphs after it keep the runs of earlier commits.
+The RTL last changed in commit 1f1b78b, which gives the line buffer the fill events of ``dorl_mem`` so that a line installed for a marked partial write is written from the request copy (``dorl_lbuf`` and its wiring in ``dorl_slice``). The table gives the sign-off targets on commit dc84c36, whose RTL is the present one, and the paragraphs after it keep the runs of earlier commits.
 
 .. list-table:: Synthesis and gate-level results of the present RTL
    :header-rows: 1
@@ -410,84 +410,84 @@ The RTL last changed in commit 74812a5, which lets a lookup bypass the tracker's
      - worst setup slack (ps)
      - result
    * - ``make synth-pnr``
-     - cc564a4
+     - dc84c36
      - whole ring design, pnr size
-     - 403,965
+     - 404,269
      - 174
      - 167.2, ``ring_req_crd_o``
      - pass
    * - ``make synth-pnr``
-     - cc564a4
+     - dc84c36
      - axi ingress alone, pnr size
      - 101,984
      - 56
      - 156.8, ``sub_rvalid_o``
      - pass
    * - ``make synth-pnr``
-     - cc564a4
+     - dc84c36
      - whole axi design, pnr size
-     - 382,106
+     - 382,398
      - 230
      - 156.8, ``sub_rvalid_o``
      - pass
    * - ``make synth-pnr``
-     - cc564a4
+     - dc84c36
      - boundary check, ring and axi
      - 
      - 
-     - 0 of 586 and 0 of 682 port buses with logic at both ends
+     - 0 of 588 and 0 of 684 port buses with logic at both ends
      - pass
    * - ``make gl_check``
-     - cc564a4
+     - dc84c36
      - ring and axi netlists of ``make synth-pnr``
      - 
      - 
      - write and read answered after 37 and 13 cycles (ring), 40 and 15 (axi)
      - pass
    * - ``make synth``
-     - cc564a4
+     - dc84c36
      - ``dorl_slice`` alone, full size
-     - 288,407
+     - 288,009
      - 281
-     - 150.9, ``req_i`` into the reservation table
+     - 157.4, ``req_i`` into the reservation table
      - pass
    * - ``make synth``
-     - cc564a4
+     - dc84c36
      - whole ring design, full size
-     - 2,531,457
+     - 2,528,273
      - 2,248
      - 167.2, ``ring_req_crd_o``
      - pass
    * - ``make synth``
-     - cc564a4
+     - dc84c36
      - whole axi design, full size
-     - 2,507,434
+     - 2,504,250
      - 2,304
      - 153.1, ``sub_rvalid_o``
      - pass
    * - ``make synth``
-     - cc564a4
+     - dc84c36
      - ``dorl_ingress_ring_port`` alone, full size
      - 32,180
      - 0
      - 167.2, ``ring_req_crd_o``
      - pass
    * - ``make synth``
-     - cc564a4
+     - dc84c36
      - ``dorl_ingress_axi_port`` alone, full size
      - 25,498
      - 14
      - 157.3, ``rvalid_o``
      - pass
    * - ``make synth``
-     - cc564a4
+     - dc84c36
      - ``dorl_hash`` alone, full size
      - 78,683
      - 0
      - 173.7, ``slice_rsp_ready_o``
      - pass
 
-Before that change, ``make synth`` passed on commit 998e671 with the same worst slacks (the slice alone 288,439 cells, the whole ring design 2,531,713 cells and the whole axi design 2,507,690 cells), and ``make synth-pnr`` and ``make gl_check`` passed on commit b375dba (the ring design 403,338 cells, the axi design 384,111 cells, none of 587 and 683 port buses with logic at both ends).
+Before that change, the four targets passed on commit cc564a4, after the lookup bypass change of commit 74812a5: ``make synth`` with the slice alone at 288,407 cells and 150.9 ps, the whole ring design at 2,531,457 cells and the whole axi design at 2,507,434 cells with the worst slacks of the table, ``make synth-pnr`` with the ring design at 403,965 cells and the axi design at 382,106, and none of 586 and 682 port buses with logic at both ends, and ``make gl_check`` with the same cycle counts. Before the bypass change, ``make synth`` passed on commit 998e671 (the slice alone 288,439 cells, the whole ring design 2,531,713 cells and the whole axi design 2,507,690 cells), and ``make synth-pnr`` and ``make gl_check`` passed on commit b375dba (the ring design 403,338 cells, the axi design 384,111 cells, none of 587 and 683 port buses with logic at both ends).
 
 The figures below were measured by ``make synth-pnr`` (Yosys and ABC at the SS corner) on commit 4209de7, before the tracker blocks, the pipelined set step and the parallel marker release. The ring build had 224,224 cells and 235 macros at the pnr size. On commit f524cdd the same target gave 235,182 cells and 234 macros, with the tracker units at 96,775 cells (``dorl_trk_adm`` 35,182, ``dorl_trk_ent`` 29,113, ``dorl_trk_retry`` 15,390, ``dorl_trk_rsp`` 10,226, ``dorl_trk_req`` 6,864), and a worst slack of -230.7 ps with 1,235 failing endpoints in the slice, from the tag pipeline's partition decode register through the tag result into tracker entry state. A group in the slice counts one slice. The axi ingress is synthesized by the same target from ``rtl/axi.f``.
 
