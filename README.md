@@ -92,7 +92,7 @@ The figures are measured on both builds with seed 1 (`dv/tests/run_tests.sh VARI
 
 Every row except the `ecc_words` rows comes from the case logs of the `.ci/run` of commit 35c1dc2, on the RTL before the lookup bypass change of commit 74812a5. The `ecc_words` rows come from `dv/tests/run_tests.sh VARIANT 1 CASE` with `CASE_TIMEOUT=0`, which turns off the time limit of the script, on commit d12d072, whose RTL is older than the present one. In that run the two builds together injected 1,890, 2,061 and 2,098 words of weight 1, 2 and 3, and every case met its own minimum. The `ecc_words` cases and `make measure` as one target were not run on the present RTL.
 
-`make synth-pnr` passed as a whole target on commit cc564a4, whose RTL is the present one. The ring design at the pnr size has 403,965 cells and 174 macros and the axi design 382,106 cells and 230 macros, with no endpoint below the 150 ps margin (167.2 ps at `ring_req_crd_o`, 156.8 ps at `sub_rvalid_o`, and 156.8 ps for the axi ingress alone), and its boundary check finds none of the 586 ring and 682 axi port buses with logic at both ends. `make synth` passed as a whole target on the same commit, with no endpoint below the margin in any of its runs. The slice alone at the full size (288,407 cells, 281 macros) has 150.9 ps, from its `req_i` into the generation and source registers of the reservation table, the whole ring design (2,531,457 cells, 2,248 macros) 167.2 ps at `ring_req_crd_o`, the whole axi design (2,507,434 cells, 2,304 macros) 153.1 ps at `sub_rvalid_o`, the ring port block alone (32,180 cells) 167.2 ps, the axi port block alone (25,498 cells, 14 macros) 157.3 ps and `dorl_hash` alone (78,683 cells) 173.7 ps at `slice_rsp_ready_o`. `make gl_check` passed on the ring and axi netlists of `make synth-pnr` on commit cc564a4. The units, the runs of earlier commits and the layout results are given in the implementation manual, Results.
+`make synth-pnr` passed as a whole target on commit dc84c36, whose RTL is the present one. The ring design at the pnr size has 404,269 cells and 174 macros and the axi design 382,398 cells and 230 macros, with no endpoint below the 150 ps margin (167.2 ps at `ring_req_crd_o`, 156.8 ps at `sub_rvalid_o`, and 156.8 ps for the axi ingress alone), and its boundary check finds none of the 588 ring and 684 axi port buses with logic at both ends. `make synth` passed as a whole target on the same commit, with no endpoint below the margin in any of its runs. The slice alone at the full size (288,009 cells, 281 macros) has 157.4 ps, from its `req_i` into the generation register of the reservation table, the whole ring design (2,528,273 cells, 2,248 macros) 167.2 ps at `ring_req_crd_o`, the whole axi design (2,504,250 cells, 2,304 macros) 153.1 ps at `sub_rvalid_o`, the ring port block alone (32,180 cells) 167.2 ps, the axi port block alone (25,498 cells, 14 macros) 157.3 ps and `dorl_hash` alone (78,683 cells) 173.7 ps at `slice_rsp_ready_o`. `make gl_check` passed on the ring and axi netlists of `make synth-pnr` on commit dc84c36. The units, the runs of earlier commits and the layout results are given in the implementation manual, Results.
 
 ## Continuous integration
 
@@ -125,9 +125,9 @@ The items of all kinds share one pool, so a kind has no wall time of its own. At
 
 ## Known issues
 
-- Timing at 575 MHz keeps its 150 ps margin at every endpoint of the slice alone and of both whole designs, at the full size and at the pnr size, on the present RTL (`make synth` and `make synth-pnr` on commit cc564a4, Measured results). The slice alone at the full size keeps only 0.9 ps above the margin, on a path from `req_i` into the reservation table, so the mapping of another run can put it below. `make gl_check` passed on both of its netlists on commit cc564a4 (every control output known after reset from unknown state, a ring write and read-back answered after 37 and 13 cycles, an AXI write and read-back after 40 and 15 cycles). The output ports of a unit timed alone miss the margin where they are driven straight from a register file macro, because the macro's clock-to-output of 218 ps in its Liberty view leaves about 80 ps of the 300 ps flop-side budget.
-- Layout (`make pnr BLOCK=NAME PNR_STAGE=finish`, the implementation manual, Results): on the present RTL `dorl_ingress_ring_port`, `dorl_ingress_axi_port`, `dorl_trk_retry`, `dorl_trk_rsp`, `dorl_mem`, `dorl_ras`, `dorl_cfg`, `dorl_stash`, `dorl_notice_arb`, `dorl_sop` and `dorl_trk_adm` pass, each on the commit of its row. `dorl_trk_ent` passed global routing on the present RTL, and its detailed routing was stopped by the kernel for want of memory and, after a restart, stopped to leave the machine to a CI run, so it has no result. `dorl_evict` was stopped in detailed routing for the same CI run, and `dorl_trk_req`, whose RTL changed last, and `dorl_tagpipe` were not run on the present RTL. `dorl_rspq` and `dorl_data` fail global routing with overflow, `dorl_lbuf` fails hold repair at its macro write data (-133.3 ps), and `dorl_hash` ran out of memory in detailed routing, all on their present RTL. `syn/pnr.sh` removes a block's own work folders before every run, because the flow reuses earlier stages after a setting changes.
-- The whole ring design at the pnr size has 403,965 cells (`make synth-pnr`, commit cc564a4), of which the ring ingress has 122,422, because each port keeps its request FIFO in flops (6 × 656 bits), and the trackers 123,309. The cell budgets of the implementation manual, Results are missed and are not worked on for their own sake.
+- Timing at 575 MHz keeps its 150 ps margin at every endpoint of the slice alone and of both whole designs, at the full size and at the pnr size, on the present RTL (`make synth` and `make synth-pnr` on commit dc84c36, Measured results). The slice alone at the full size keeps only 7.4 ps above the margin, on a path from `req_i` into the reservation table, and had 0.9 ps on commit cc564a4, so the mapping of another run can put it below. `make gl_check` passed on both of its netlists on commit dc84c36 (every control output known after reset from unknown state, a ring write and read-back answered after 37 and 13 cycles, an AXI write and read-back after 40 and 15 cycles). The output ports of a unit timed alone miss the margin where they are driven straight from a register file macro, because the macro's clock-to-output of 218 ps in its Liberty view leaves about 80 ps of the 300 ps flop-side budget.
+- Layout (`make pnr BLOCK=NAME PNR_STAGE=finish`, the implementation manual, Results): on the present RTL `dorl_ingress_ring_port`, `dorl_ingress_axi_port`, `dorl_trk_retry`, `dorl_trk_rsp`, `dorl_mem`, `dorl_ras`, `dorl_cfg`, `dorl_stash`, `dorl_notice_arb`, `dorl_sop`, `dorl_trk_adm`, `dorl_evict` and `dorl_trk_req` pass, each on the commit of its row. `dorl_tagpipe` routes with no DRC violation but fails setup at WC by 19.0 ps on the paths from `part_wr_i` straight into the write data of the partition table's register file, where hold buffers for the macro took the setup margin, and a register before the macro write is needed. `dorl_lbuf` fails hold repair at its macro write data (-217.1 ps before repair). `dorl_trk_ent` passed global routing, and its detailed routing was stopped by the kernel for want of memory at 18.6 GB in its third iteration, with 1,370 violations after the second, so it has no result and needs the machine nearly alone. `dorl_rspq` and `dorl_data` fail global routing with overflow and `dorl_hash` ran out of memory in detailed routing, on their present RTL. `syn/pnr.sh` removes a block's own work folders before every run, because the flow reuses earlier stages after a setting changes.
+- The whole ring design at the pnr size has 404,269 cells (`make synth-pnr`, commit dc84c36), of which the ring ingress has 122,422, because each port keeps its request FIFO in flops (6 × 656 bits), and the trackers 123,368. The cell budgets of the implementation manual, Results are missed and are not worked on for their own sake.
 - Yosys maps each module with ABC on its own, so a path that crosses several modules of a unit can come out more than 100 ps apart in a run of the unit and in the whole design (142 ps on the axi port's offer path on commit 9f89746). A unit's own figure is therefore only a guide, and the whole-design runs of `make synth` and `make synth-pnr` decide.
 - Formal proofs (`make formal`): every task passed in the `.ci/run` of commit 464fc18, whose RTL is the present one. The ring credit properties and the tracker count invariants are proved, the other property tasks are bounded, and the cover tasks reach every cover (the implementation manual, Formal proofs). With reads from one port and every ready high, a full round of retry, grant, resend, fill and answer at two trackers is covered by `trk_cover_round`, whose covers are reached in cycles 17, 21 and 34 in that run, and the round takes 26 cycles from its retry (commit 13faaea). No tracker task is bounded at two rounds, which need 66 cycles. The ordering tasks without retries reach 28 to 34 cycles, the tasks with retries other than the two progress tasks 18 to 28 cycles, inside the first round, and `trk_answer_bound` and `trk_grant_bound` 48 and 40 cycles. `abc pdr`, tried on earlier RTL, closed none of `trk_order_line_write`, `trk_alloc_once` and `trk_port_count`.
 - The rumur models finish within five minutes only after cuts. The two-port pipeline checks run with three requests, which leaves out a later request of the running port behind the stalled one. The retry model holds two reservations per source only with two trackers and no port that stops (`retry_two`), because at that size a stopped port holds every tracker and three trackers run past five minutes. A key therefore holds at most two reservations, and the refused resend that must leave the ranks of two unsent rows of its key alone is not reached (Protocol and pipeline models).
