@@ -14,7 +14,7 @@ The specification (Data protection) counts an uncorrectable word in a line that 
 
 ## Fixed
 
-The failures below were found on earlier RTL. Their listed cases pass in the `.ci/run` of commit 35c1dc2 and stay in the list.
+The failures below were found on earlier RTL. Their listed cases pass in the `.ci/run` of commit 70de315 and stay in the list.
 
 ### A partial write miss of a marked line counts the words that another line left in its way
 
