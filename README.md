@@ -114,14 +114,14 @@ Items start in order of their own cost plus that of the longest item that waits 
 
 | kind | items | CPU time | longest item |
 |---|---|---|---|
-| build | 2 | 780 s | 216 s (`build-axi`) |
-| case | 178 | 6,486 s | 305 s (`rsp_last_credit`, axi) |
-| mutant | 30 | 2,641 s | 299 s (row 36) |
-| unit | 5 | 1,605 s | 593 s (`unit-trk-full`) |
-| formal | 19 | 2,173 s | 296 s (`trk_count`) |
-| lint, slang and elab | 10 | 821 s | 205 s (`elab-axi`) |
+| build | 2 | 793 s | 212 s (`build-ring`) |
+| case | 186 | 6,778 s | 252 s (`rsp_last_credit`, axi) |
+| mutant | 30 | 2,471 s | 264 s (row 36) |
+| unit | 5 | 1,467 s | 538 s (`unit-trk-full`) |
+| formal | 20 | 2,086 s | 340 s (`trk_count`) |
+| lint, slang and elab | 10 | 850 s | 213 s (`elab-axi`) |
 
-The items of all kinds share one pool, so a kind has no wall time of its own. At that CPU time a two-core machine would need at least 7,271 s, inside the 120 minutes, but no run was made on two cores. `.ci/costs.txt` holds the costs of an earlier run, with the 156 top-level cases of its time, and `.ci/catches.txt` the case that caught each mutant row, which `dv/mutants/run_mutants.sh` runs first.
+The items of all kinds share one pool, so a kind has no wall time of its own. At that CPU time a two-core machine would need at least 7,244 s, inside the 120 minutes, but no run was made on two cores. `.ci/costs.txt` holds the costs of an earlier run, with the 156 top-level cases of its time, and `.ci/catches.txt` the case that caught each mutant row, which `dv/mutants/run_mutants.sh` runs first.
 
 ## Known issues
 
