@@ -121,7 +121,7 @@ Items start in order of their own cost plus that of the longest item that waits 
 | formal | 20 | 2,086 s | 340 s (`trk_count`) |
 | lint, slang and elab | 10 | 850 s | 213 s (`elab-axi`) |
 
-The items of all kinds share one pool, so a kind has no wall time of its own. At that CPU time a two-core machine would need at least 7,244 s, inside the 120 minutes, but no run was made on two cores. `.ci/costs.txt` holds the costs of an earlier run, with the 156 top-level cases of its time, and `.ci/catches.txt` the case that caught each mutant row, which `dv/mutants/run_mutants.sh` runs first.
+The items of all kinds share one pool, so a kind has no wall time of its own. At that CPU time a two-core machine would need at least 7,244 s, 44 s past the 120 minutes, and no run was made on two cores. `.ci/costs.txt` holds the costs of an earlier run, with the 156 top-level cases of its time, and `.ci/catches.txt` the case that caught each mutant row, which `dv/mutants/run_mutants.sh` runs first.
 
 ## Known issues
 
@@ -146,4 +146,4 @@ The items of all kinds share one pool, so a kind has no wall time of its own. At
 - The reference model of the top-level testbench accepts either the cached data or poison for a read hit of a marked line, and allows poison from one failed write before the overflow state can be set. It knows the partition that `mem_awuser_o` must carry exactly only for the first memory write of a line after a partial write that filled it, or after a full-line write or stash that met the line empty with no other request to it, and only while no invalidate of the line may intervene. Any other memory write is checked against every partition with a read, write or stash of the line that may have been admitted after the latest memory read of the line (or since reset), because a clean line can be replaced without a memory write and then allocated again by a later request. Each run prints how many memory writes were checked against one partition and how many against a set.
 - The axi halves of `stall_set_ops`, `stall_set_others` and `stall_hit_latency` do not tell a set-level step that is not ordered after the trackers that still hold their line from one that is, because an axi port takes its read data into its own reorder buffer and its write answers into the port, so only the ring halves show a stalled port holding up a set or slowing the lookups of the other ports there.
 - In `ecc_words_3bit` on the axi build (commit d12d072) the count of 3-bit patterns in place rose from 88 before the read-back to 89 after it. The case passed, and the cause was not looked into.
-- The `.ci/run` of commit 70de315 took 2,048 s on the eight-core machine with no other heavy job, past the 30 minutes of the CI target.
+- The `.ci/run` of commit 70de315 took 2,048 s on the eight-core machine with no other heavy job, past the 30 minutes of the CI target, and its 14,488 s of CPU time would need at least 7,244 s on two cores, past 120 minutes.
