@@ -25,6 +25,13 @@ void clear_logs(Env& env, int slice) {
   env.apb_write(uint16_t(base + kSregUeAddrHi), DORL_UE_ADDR_VALID);
 }
 
+uint64_t ue_address(Env& env, int slice, uint32_t& hi) {
+  hi = env.slice_reg(slice, kSregUeAddrHi);
+  const uint32_t lo = env.slice_reg(slice, kSregUeAddrLo);
+  return (uint64_t(DORL_FIELD(hi, DORL_UE_ADDR_HI_LSB, DORL_UE_ADDR_HI_W)) << 32) |
+         (uint64_t(DORL_FIELD(lo, DORL_UE_ADDR_LO_LSB, DORL_UE_ADDR_LO_W)) << 6);
+}
+
 // the logged word is checked against the RAM the pattern went to, and stands in for it only where the RAM
 // name gives no word
 int logged_word(Env& env, int slice, uint64_t line, const char* what) {
@@ -86,12 +93,11 @@ void test_ecc_line_word(Env& env) {
       const int hit_word = pattern->word >= 0 ? pattern->word : logged;
       if (hit_word >= 0) words_seen[hit_word]++;
       if (bits == 3) {
-        const uint32_t hi = env.slice_reg(slice, kSregUeAddrHi);
-        const uint32_t lo = env.slice_reg(slice, kSregUeAddrLo);
-        const uint64_t address = (uint64_t(DORL_FIELD(hi, DORL_UE_ADDR_HI_LSB, DORL_UE_ADDR_HI_W)) << 32) |
-                                 (uint64_t(DORL_FIELD(lo, DORL_UE_ADDR_LO_LSB, DORL_UE_ADDR_LO_W)) << 6);
+        uint32_t hi = 0;
+        const uint64_t address = ue_address(env, slice, hi);
         if (!(hi & DORL_UE_ADDR_VALID) || address != (line << 6)) {
-          fail("%s: SregUeAddr %08x %08x, expected the line address", what.c_str(), hi, lo);
+          fail("%s: SregUeAddrHi %08x with address %012llx, expected the line address", what.c_str(), hi,
+               (unsigned long long)address);
         }
       }
 
@@ -191,13 +197,6 @@ void measure_ecc_words(Env& env) {
 }
 
 namespace {
-
-uint64_t ue_address(Env& env, int slice, uint32_t& hi) {
-  hi = env.slice_reg(slice, kSregUeAddrHi);
-  const uint32_t lo = env.slice_reg(slice, kSregUeAddrLo);
-  return (uint64_t(DORL_FIELD(hi, DORL_UE_ADDR_HI_LSB, DORL_UE_ADDR_HI_W)) << 32) |
-         (uint64_t(DORL_FIELD(lo, DORL_UE_ADDR_LO_LSB, DORL_UE_ADDR_LO_W)) << 6);
-}
 
 // nothing counted, logged or signalled since the logs and the UE status were cleared
 // A step that finds something takes the counts again and clears the logs and status, so that the next step is
