@@ -56,7 +56,8 @@ module dorl_data
   typedef logic [BankAddrW-1:0] bank_addr_t;
   typedef logic [WordBits-1:0] word_data_t;
 
-  // a line in the read pipeline, DoWrLbuf marks the array read of a read-modify-write
+  // a line in the read pipeline, DoWrLbuf marks the array read of a read-modify-write, whose
+  // poison bit is that of the line it reads
   typedef struct packed {
     data_op_t op;
     logic [WordsPerLine-1:0] used;
@@ -168,6 +169,7 @@ module dorl_data
   logic [SetW-1:0] wq_push_set;
   logic [WayW-1:0] wq_push_way;
   line_addr_t wq_addr;
+  logic wq_poison;
   logic [WqDepth-1:0] wq_valid;
   logic [WqDepth-1:0][SetW-1:0] wq_set;
   logic [WqDepth-1:0][WayW-1:0] wq_way;
@@ -175,6 +177,7 @@ module dorl_data
   logic [SetW-1:0] cur_set;
   logic [WayW-1:0] cur_way;
   line_addr_t cur_addr;
+  logic cur_poison;
   logic [WordsPerLine-1:0] cur_part;
   logic eng_hazard;
   logic eng_rmw_want;
@@ -222,6 +225,7 @@ module dorl_data
       .cur_set_i      (cur_set),
       .cur_way_i      (cur_way),
       .cur_addr_i     (cur_addr),
+      .cur_poison_i   (cur_poison),
       .cur_part_i     (cur_part),
       .rmw_want_i     (eng_rmw_want),
       .word0_now_i    (word0_now),
@@ -246,6 +250,7 @@ module dorl_data
       .wq_set_o       (wq_push_set),
       .wq_way_o       (wq_push_way),
       .wq_addr_o      (wq_addr),
+      .wq_poison_o    (wq_poison),
       .take_o         (take)
   );
 
@@ -519,6 +524,7 @@ module dorl_data
       .push_set_i   (wq_push_set),
       .push_way_i   (wq_push_way),
       .push_addr_i  (wq_addr),
+      .push_poison_i(wq_poison),
       .full_o       (wq_full),
       .queued_o     (wq_valid),
       .queued_set_o (wq_set),
@@ -527,6 +533,7 @@ module dorl_data
       .cur_set_o    (cur_set),
       .cur_way_o    (cur_way),
       .cur_addr_o   (cur_addr),
+      .cur_poison_o (cur_poison),
       .cur_part_o   (cur_part),
       .hazard_i     (eng_hazard),
       .rmw_want_o   (eng_rmw_want),
@@ -566,9 +573,9 @@ module dorl_data
   );
 
   // A read of a line that is already poisoned logs no uncorrectable word, because the line was
-  // counted when it was poisoned. Its data event still carries the class.
-  assign err_poisoned = (line_d_q.op.op != DoWrLbuf) && line_d_q.op.poison &&
-      (cor_status == EccUncorrectable);
+  // counted when it was poisoned. The array read of a read-modify-write carries the poison of the
+  // line it reads. The data event still carries the class.
+  assign err_poisoned = line_d_q.op.poison && (cor_status == EccUncorrectable);
   assign err_now = (|dirty_q[3:2]) && (cor_status != EccClean) && !err_poisoned;
   assign rd_done = out_valid && !out_rmw;
 

@@ -27,6 +27,7 @@ module dorl_data_in
     input logic [SetW-1:0] cur_set_i,
     input logic [WayW-1:0] cur_way_i,
     input line_addr_t cur_addr_i,
+    input logic cur_poison_i,
     input logic [WordsPerLine-1:0] cur_part_i,
     input logic rmw_want_i,
     input logic [NumPairs-1:0] word0_now_i,
@@ -53,6 +54,7 @@ module dorl_data_in
     output logic [SetW-1:0] wq_set_o,
     output logic [WayW-1:0] wq_way_o,
     output line_addr_t wq_addr_o,
+    output logic wq_poison_o,
     output logic take_o
 );
 
@@ -346,6 +348,7 @@ module dorl_data_in
       rd_op_o.set = cur_set_i;
       rd_op_o.way = cur_way_i;
       rd_op_o.addr = cur_addr_i;
+      rd_op_o.poison = cur_poison_i;
       rd_used_o = cur_part_i;
     end else if (go[HitPort]) begin
       rd_op_o = head[HitPort];
@@ -361,6 +364,7 @@ module dorl_data_in
   assign wq_set_o  = head[TrkPort].set;
   assign wq_way_o  = head[TrkPort].way;
   assign wq_addr_o = head[TrkPort].addr;
+  assign wq_poison_o = head[TrkPort].poison;
 
   logic unused_fields;
   assign unused_fields = ^{line_a_i.poison, line_a_i.port, line_a_i.src, line_a_i.txn, line_a_i.addr,

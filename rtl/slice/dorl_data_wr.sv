@@ -15,6 +15,7 @@ module dorl_data_wr
     input logic [SetW-1:0] push_set_i,
     input logic [WayW-1:0] push_way_i,
     input line_addr_t push_addr_i,
+    input logic push_poison_i,
     output logic full_o,
     output logic [WqDepth-1:0] queued_o,
     output logic [WqDepth-1:0][SetW-1:0] queued_set_o,
@@ -24,6 +25,7 @@ module dorl_data_wr
     output logic [SetW-1:0] cur_set_o,
     output logic [WayW-1:0] cur_way_o,
     output line_addr_t cur_addr_o,
+    output logic cur_poison_o,
     output logic [WordsPerLine-1:0] cur_part_o,
     input logic hazard_i,
     output logic rmw_want_o,
@@ -93,6 +95,7 @@ module dorl_data_wr
     logic [SetW-1:0] set;
     logic [WayW-1:0] way;
     line_addr_t addr;
+    logic poison;
   } wr_op_t;
 
   typedef enum logic [1:0] {
@@ -166,7 +169,13 @@ module dorl_data_wr
   // write queue
   assign wq_full = (wq_tail_q - wq_head_q) == (WqW + 1)'(WqDepth);
   assign cur_op = cur_op_q;
-  assign push_op = '{trk: push_trk_i, set: push_set_i, way: push_way_i, addr: push_addr_i};
+  assign push_op = '{
+          trk: push_trk_i,
+          set: push_set_i,
+          way: push_way_i,
+          addr: push_addr_i,
+          poison: push_poison_i
+      };
 
   // The engine looks up the classes of the op after the one it is writing, so that a line
   // without a partial word starts two cycles after the previous one.
@@ -447,6 +456,7 @@ module dorl_data_wr
   assign cur_set_o = cur_op.set;
   assign cur_way_o = cur_op.way;
   assign cur_addr_o = cur_op.addr;
+  assign cur_poison_o = cur_op.poison;
   assign cur_part_o = cls_part_q;
   assign rmw_want_o = eng_rmw_want;
 

@@ -69,6 +69,7 @@ module dorl_trk_entry_decide
             d.rd_out    = tp_rsp_i.data_op;
             d.rd_pend   = !tp_rsp_i.data_op;
           end else if (is_write) begin
+            d.rd_poison = tp_rsp_i.line_poison;
             d.wr_poison = q.poison || (tp_rsp_i.line_poison && !q.full);
             d.wr_pend = 1'b1;
             d.notice_pend = is_stash;

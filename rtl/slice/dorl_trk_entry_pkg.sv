@@ -228,7 +228,9 @@ package dorl_trk_entry_pkg;
     end else begin
       out.dop_kind = s.wr_pend ? DoWrLbuf : DoRdRsp;
     end
-    out.dop_poison = s.vic_pend ? s.vic_poison : (s.wr_pend ? s.wr_poison : s.rd_poison);
+    // A write op carries the poison of the line as its lookup found it, which is the poison of the
+    // line that its read-modify-write reads, not the poison that the write leaves.
+    out.dop_poison = s.vic_pend ? s.vic_poison : s.rd_poison;
     out.mreq_want = s.mreq_pend && !s.vic_pend && !s.in_slot;
 
     // responses and events

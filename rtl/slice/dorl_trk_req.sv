@@ -383,8 +383,7 @@ module dorl_trk_req
         dop_pick_op = data_op_e'(dop_pick_op | ((dop_kind_i[n] == DoRdRsp && !credit_i[n]) ?
                                                 DoRdLbuf : dop_kind_i[n]));
         dop_pick_way = dop_pick_way | way_i[n];
-        dop_pick_poison = dop_pick_poison | dop_poison_i[n] |
-            (dop_kind_i[n] == DoWrLbuf && lbuf_poison_i[n]);
+        dop_pick_poison = dop_pick_poison | dop_poison_i[n];
         dop_pick_port = dop_pick_port | port_i[n];
         // a victim address is rebuilt from its tag, a dirty maintenance hit writes its own line
         dop_pick_victim = dop_pick_victim | (dop_kind_i[n] == DoRdVictim &&
