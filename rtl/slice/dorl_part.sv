@@ -162,11 +162,29 @@ module dorl_part
   end
 
   // masks and limits, with the reset values until a partition is written
+  logic part_wr_valid_q;
+  part_wr_t part_wr_q;
   part_cfg_t cfg_wdata;
   part_cfg_t cfg_rdata;
   part_cfg_t cfg_t2;
 
-  assign cfg_wdata = '{mask: part_wr_i.mask, limit: part_wr_i.limit};
+  // A partition write is registered before it reaches the table, so the write pins of the
+  // register file are driven from flops of this block. It takes effect one cycle after its input.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      part_wr_valid_q <= 1'b0;
+    end else begin
+      part_wr_valid_q <= part_wr_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (part_wr_valid_i) begin
+      part_wr_q <= part_wr_i;
+    end
+  end
+
+  assign cfg_wdata = '{mask: part_wr_q.mask, limit: part_wr_q.limit};
 
   dorl_ram_1r1w #(
       .Depth(NumParts),
@@ -175,8 +193,8 @@ module dorl_part
   ) u_cfg (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .we_i   (part_wr_valid_i),
-      .waddr_i(part_wr_i.idx),
+      .we_i   (part_wr_valid_q),
+      .waddr_i(part_wr_q.idx),
       .wdata_i(cfg_wdata),
       .re_i   (t1_valid_i),
       .raddr_i(t1_part_i),
@@ -188,8 +206,8 @@ module dorl_part
       written_q <= '0;
       written_t2_q <= 1'b0;
     end else begin
-      if (part_wr_valid_i) begin
-        written_q[part_wr_i.idx] <= 1'b1;
+      if (part_wr_valid_q) begin
+        written_q[part_wr_q.idx] <= 1'b1;
       end
       if (t1_valid_i) begin
         written_t2_q <= written_q[t1_part_i];
