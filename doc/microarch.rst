@@ -1173,9 +1173,9 @@ A demand read (``DoRdRsp`` or ``DoRdLbuf``), a scrub read (``DoRdScrub``) or the
 Write path
 ~~~~~~~~~~
 
-The write side (``dorl_data_wr``) holds the write queue, the write engine, the schedule of the write port and the merge of partial words. Accepted ``DoWrLbuf`` ops wait in a four-entry queue that holds the tracker, set, way and line address. The write engine takes them in order and first registers the word classes of the op's tracker from ``dorl_lbuf`` (a word is empty, whole, or partial when only some of its bytes are written). The op under the engine and the tracker number of the class lookup are kept in registers that load from the queue slot they will name in the next cycle, or from the op being pushed into that slot, so neither the read start nor the line buffer port sees the queue read. A line with no partial word is read from the line buffer in one request, which returns both codewords with their byte masks and a flag per word for a nonzero syndrome. Word 0 is written to the array in the cycle the line returns, ``LbufRdLatency`` (3) cycles after the request, and word 1 in the next cycle. The request valid is a flop, set in the cycle before from the next engine state and the next write-port schedule. A corrected write-back decided in the take cycle or the cycle after would need the same slots. The first is known from the syndromes in the cycle before, and the second is not known yet, so the request is also withheld while word 1 of a read that writes back is in its second RAM cycle. In a stream of read hits this leaves the engine every second cycle, which is its own rate. A whole word keeps the line buffer's codeword, so a bit flipped in the buffer is still found by the array's check when the line is read. An empty word is neither read nor written.
+The write side (``dorl_data_wr``) holds the write queue, the write engine, the schedule of the write port and the merge of partial words. Accepted ``DoWrLbuf`` ops wait in a four-entry queue that holds the tracker, set, way, line address and poison bit. The write engine takes them in order and first registers the word classes of the op's tracker from ``dorl_lbuf`` (a word is empty, whole, or partial when only some of its bytes are written). The op under the engine and the tracker number of the class lookup are kept in registers that load from the queue slot they will name in the next cycle, or from the op being pushed into that slot, so neither the read start nor the line buffer port sees the queue read. A line with no partial word is read from the line buffer in one request, which returns both codewords with their byte masks and a flag per word for a nonzero syndrome. Word 0 is written to the array in the cycle the line returns, ``LbufRdLatency`` (3) cycles after the request, and word 1 in the next cycle. The request valid is a flop, set in the cycle before from the next engine state and the next write-port schedule. A corrected write-back decided in the take cycle or the cycle after would need the same slots. The first is known from the syndromes in the cycle before, and the second is not known yet, so the request is also withheld while word 1 of a read that writes back is in its second RAM cycle. In a stream of read hits this leaves the engine every second cycle, which is its own rate. A whole word keeps the line buffer's codeword, so a bit flipped in the buffer is still found by the array's check when the line is read. An empty word is neither read nor written.
 
-A line with a partial word is a read-modify-write. The engine waits until its older writes have landed, reads the line through the read pipeline ahead of new read ops, and keeps its data bits in a two-word register file (``dorl_ram_1r1w``) and an uncorrectable flag per word in flops. It then reads the line buffer as above, merges each partial word over the held word under its byte mask and encodes it with the write path's encoder. Each old word is written into the register file as it passes the syndrome register and again as it leaves the corrector when the line is dirty, and it is read in the cycle before its write slot. One read-modify-write is in progress at a time. The engine registers the word classes of the next op while it writes the current one, so lines without a partial word start every second cycle, which is the write port's rate.
+A line with a partial word is a read-modify-write. The engine waits until its older writes have landed, reads the line through the read pipeline ahead of new read ops, and keeps its data bits in a two-word register file (``dorl_ram_1r1w``) and an uncorrectable flag per word in flops. It then reads the line buffer as above, merges each partial word over the held word under its byte mask and encodes it with the write path's encoder. Each old word is written into the register file as it passes the syndrome register and again as it leaves the corrector when the line is dirty, and it is read in the cycle before its write slot. One read-modify-write is in progress at a time. The engine registers the word classes of the next op while it writes the current one, so lines without a partial word start every second cycle, which is the write port's rate. The array read carries the poison bit of the write op. That bit is the poison of the line as the write's lookup found it (``rd_poison`` of the tracker entry), not the poison that the write leaves, which the tag write of the lookup records.
 
 The data event of a write is sent with its last word. Its status is uncorrectable when a word read from the line buffer had a nonzero syndrome or a partial word was merged over an uncorrectable held word, and clean otherwise.
 
@@ -1224,7 +1224,7 @@ Set-level ops
 
 The set-level port carries only reads, with ``trk`` set to ``SopTrkBase`` + slot. A ``DoRdVictim`` from this port is the same read as from the tracker port, and ``data_op_t.maint`` reaches ``victim_t.maint``. A ``DoRdKeep`` writes the victim buffer in the same way and also writes a corrected word back. A ``DoRdScrub`` reads both words through the syndrome unit and the corrector as a demand read does and writes a corrected word back, but sends no data on any channel. Its data event carries the slot's number and the worst class of the two words, and ``devt_way_o`` gives its way. Data errors of every op are logged with the op's ``source``.
 
-A read op with ``data_op_t.poison`` set names a line that is already poisoned. Its uncorrectable words raise no error event, so they are not counted again, while its correctable words are corrected, written back and logged as for any read. The class in its data event is not changed by this rule. The array read of a read-modify-write is not a read op in this sense, because its poison bit is that of the write.
+A read op with ``data_op_t.poison`` set names a line that is already poisoned. Its uncorrectable words raise no error event, so they are not counted again, while its correctable words are corrected, written back and logged as for any read. The class in its data event is not changed by this rule. The array read of a read-modify-write follows the same rule with the poison bit of its write op, so a write that carries poison into a line that was not poisoned still counts the uncorrectable words that its read finds.
 
 Boundaries
 ~~~~~~~~~~
@@ -1627,6 +1627,9 @@ Error counters and slice registers
    * - ``dorl_ras`` to ``dorl_cfg``
      - ``irq``, ``maint_done``, ``maint_err``
      - ``dorl_ras``
+   * - ``dorl_cfg`` to ``dorl_tagpipe``
+     - ``part_wr_valid``, ``part_wr``
+     - both sides (partition write register of ``dorl_cfg``, input register of ``dorl_part``)
    * - ``dorl_ras`` to ``dorl_tagpipe``
      - ``occ_rd_valid``, ``occ_rd_part``
      - ``dorl_tagpipe`` (tied high, and the bus address into the RAM address)
@@ -1803,7 +1806,7 @@ A pending entry is never changed by ``TpSetWay``, because the step that sends it
    * - ``part_wr_valid_i``, ``part_wr_i``
      - in
      - 1, ``part_wr_t``
-     - mask and limit of one partition, used by operations accepted from the same cycle on
+     - mask and limit of one partition, used by operations accepted from the cycle after its input on
    * - ``scan_row_o``
      - out
      - ``tag_entry_t [NumWays-1:0]``
@@ -1861,6 +1864,8 @@ Partitions and replacement
 --------------------------
 
 ``dorl_part`` holds the partition state and chooses the victim. The masks and limits are kept in a ``dorl_ram_1r1w`` of ``NumParts`` words, read at T1. A partition that has not been written since reset reads as all ways with a limit of ``NumSets * NumWays`` lines, which is tracked by one flag per partition, so the table itself needs no initialization.
+
+In the layout the clock of the table's register file arrives about 80 ps before that of the flops, so a partition write is registered at the input of ``dorl_part`` (``part_wr_valid_q``, ``part_wr_q``) and written into the table and the written flags in the next cycle. ``dorl_cfg`` drives the write from its partition write register in the cycle before the APB write completes, so the table holds the new value from the first cycle after the completion. A request presented at a port in that cycle reaches T1 no earlier than four cycles later, after the ingress output or offer register, the crossbar register toward the slice, the tracker's tag request register and T0.
 
 Occupancy is the difference of two counts per partition, lines allocated and lines freed, taken modulo ``2 ** CapW``. An allocation counts one line allocated to the requester, and replacing or invalidating a valid or pending line, or a failed fill, counts one line freed to its owner. This way each count table takes at most one write per cycle. An update decided at T3 is read from its table at T4 and written back incremented at T5. Each count table is kept in three copies written alike, one for each read port (the update read, the T1 lookup and the register read).
 
