@@ -291,6 +291,7 @@ const Case kCases[] = {
     {"marker_overflow_partial", test_marker_overflow_partial, false},
     {"mem_exokay", test_mem_exokay, false},
     {"wb_owner", test_wb_owner, false},
+    {"part_write_then_request", test_part_write_then_request, true},
 };
 
 }  // namespace

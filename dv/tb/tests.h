@@ -124,6 +124,7 @@ void test_marker_overflow_race(Env& env);
 void test_marker_overflow_partial(Env& env);
 void test_mem_exokay(Env& env);
 void test_wb_owner(Env& env);
+void test_part_write_then_request(Env& env);
 
 void check_counter_writes(Env& env);
 bool run_ras_case(Env& env, const std::string& name);
