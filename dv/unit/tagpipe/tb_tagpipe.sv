@@ -130,6 +130,8 @@ module tb_tagpipe;
   int model_occ[NumParts];
   logic [NumWays-1:0] model_mask[NumParts];
   int model_limit[NumParts];
+  bit part_wr_pend_valid;
+  part_wr_t part_wr_pend;
   int model_vb_free;
   fix_t fix_log[$];
 
@@ -190,6 +192,7 @@ module tb_tagpipe;
       model_mask[p]  = '1;
       model_limit[p] = LineCount;
     end
+    part_wr_pend_valid = 1'b0;
     model_vb_free = VbEntries;
     fix_log.delete();
     flight.delete();
@@ -605,6 +608,7 @@ module tb_tagpipe;
   always @(posedge clk) begin
     if (!rst_n) begin
       cycle <= 0;
+      part_wr_pend_valid = 1'b0;
     end else begin
       // the row faults are taken at T3, before the write of the cycle after
       for (int i = 0; i < flight.size(); i++) begin
@@ -685,9 +689,15 @@ module tb_tagpipe;
         end
       end
 
+      // The partition table takes a write one cycle after its input, so an op accepted in the
+      // input's own cycle still reads the old mask and limit.
+      if (part_wr_pend_valid) begin
+        model_mask[part_wr_pend.idx]  = part_wr_pend.mask;
+        model_limit[part_wr_pend.idx] = int'(part_wr_pend.limit);
+      end
+      part_wr_pend_valid = part_wr_valid;
       if (part_wr_valid) begin
-        model_mask[part_wr.idx]  = part_wr.mask;
-        model_limit[part_wr.idx] = int'(part_wr.limit);
+        part_wr_pend = part_wr;
       end
 
       if (err_valid) begin
@@ -1319,6 +1329,49 @@ module tb_tagpipe;
     fill(s + 10, int'(got.way), tags[43], TagValid, 1'b0, 1'b0);
     lookup(OpRead, s + 10, tags[43], 1, got);
     expect_result(got, TpHit, "fill finished outside the new mask");
+
+    // a write empties the mask of partition 6 for ops accepted from the cycle after its input
+    begin
+      tp_req_t same_cycle;
+      tp_req_t next_cycle;
+      tp_rsp_t last_two[2];
+      longint offered;
+      same_cycle = make_req(TpLookup, OpRead, s + 12, tags[44], 6, 0);
+      next_cycle = make_req(TpLookup, OpRead, s + 13, tags[45], 6, 0);
+      @(negedge clk);
+      offered = cycle;
+      req = same_cycle;
+      req_valid = 1'b1;
+      acc_seen = 1'b0;
+      part_wr_valid = 1'b1;
+      part_wr.idx = PartW'(6);
+      part_wr.mask = '0;
+      part_wr.limit = CapW'(LineCount);
+      @(negedge clk);
+      part_wr_valid = 1'b0;
+      if (!acc_seen || last_accept_cycle != offered) begin
+        fail("lookup beside a partition write not taken at once");
+      end
+      req = next_cycle;
+      acc_seen = 1'b0;
+      @(negedge clk);
+      req_valid = 1'b0;
+      if (!acc_seen || last_accept_cycle != offered + 1) begin
+        fail("lookup after a partition write not taken at once");
+      end
+      settle();
+
+      last_two[0] = rsp_log[rsp_log.size()-2];
+      last_two[1] = rsp_log[rsp_log.size()-1];
+      if (last_two[0].trk != same_cycle.trk || last_two[1].trk != next_cycle.trk) begin
+        fail("results of the lookups beside a partition write missing or out of order");
+      end
+      expect_result(last_two[0], TpMissAlloc, "lookup in the cycle of the partition write");
+      expect_result(last_two[1], TpMissNoAlloc, "lookup one cycle after the partition write");
+      if (last_two[0].result == TpMissAlloc) begin
+        fill(s + 12, int'(last_two[0].way), tags[44], TagValid, 1'b0, 1'b0);
+      end
+    end
     check_occ();
   endtask
 
