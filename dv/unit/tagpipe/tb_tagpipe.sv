@@ -38,6 +38,7 @@ module tb_tagpipe;
     logic [NumWays-1:0] busy;
     longint accepted;
     maint_cmd_t cmd;
+    bit chained;
     int flips[NumWays];
   } flight_t;
 
@@ -241,6 +242,29 @@ module tb_tagpipe;
       end
     end
     return 1'b0;
+  endfunction
+
+  // A slot set-way op whose set is at T2 or T3 only behind set-way ops of its own slot, and not
+  // at T1, reads no bank. It takes the row its predecessor leaves at T4, so it never sees a flip
+  // that the hook put into the row's last write.
+  function automatic bit chains(tp_req_t q);
+    bit behind;
+    behind = 1'b0;
+    if (q.kind != TpSetWay) begin
+      return 1'b0;
+    end
+    foreach (flight[i]) begin
+      if (flight[i].req.set == q.set && flight[i].accepted + 3 >= cycle) begin
+        if (flight[i].accepted + 1 == cycle) begin
+          return 1'b0;
+        end
+        if (flight[i].req.kind != TpSetWay || flight[i].req.trk != q.trk) begin
+          return 1'b0;
+        end
+        behind = 1'b1;
+      end
+    end
+    return behind;
   endfunction
 
   function automatic void occ_add(int p, int change);
@@ -616,7 +640,7 @@ module tb_tagpipe;
           int fs;
           fs = int'(flight[i].req.set);
           for (int w = 0; w < NumWays; w++) begin
-            flight[i].flips[w] = fix_holds(fs, w) ? 0 :
+            flight[i].flips[w] = (flight[i].chained || fix_holds(fs, w)) ? 0 :
                 tb_fault_count(fs % 2, fs / 2, w * TagCodeW, (w + 1) * TagCodeW);
           end
         end
@@ -825,6 +849,11 @@ module tb_tagpipe;
         f.busy = '0;
         f.accepted = cycle;
         f.cmd = maint_cmd;
+        f.chained = u_dut.u_in.sop_take && chains(f.req);
+        if (u_dut.u_in.sop_take && u_dut.u_in.t0_chain_o != f.chained) begin
+          fail($sformatf("set-way op of set %0d way %0d chained %0d, expected %0d", f.req.set,
+                         f.req.way, u_dut.u_in.t0_chain_o, f.chained));
+        end
         flight.push_back(f);
         if (u_dut.u_in.sop_take) begin
           sop_acc_seen = 1'b1;
