@@ -230,6 +230,7 @@ module tb_trk;
   int stale_refused;
   int err_comps;
   int hit_decisions;
+  int poisoned_writes;
   int hit_latency_n;
   int fast_lookups;
 
@@ -1426,6 +1427,14 @@ module tb_trk;
         arr[arr_key(set, way)] = merge_bytes(
             arr.exists(arr_key(set, way)) ? arr[arr_key(set, way)] : '0, lb_data[n], lb_mask[n]);
         e_wr[n] = 0;
+        // a write op carries the poison of the line as its lookup found it, not the poison it leaves
+        if (dop.poison != t_line_poison[n]) begin
+          fail($sformatf("tracker %0d write op poison %0d, its lookup found line poison %0d", n,
+                         dop.poison, t_line_poison[n]));
+        end
+        if (dop.poison) begin
+          poisoned_writes++;
+        end
         // the read of a read-modify-write may find an uncorrectable word
         e.ue = !t_alloc[n] && !(&lb_mask[n]) && chance(pct_ue);
         t_fill_written[n] = t_alloc[n];
@@ -2474,6 +2483,12 @@ module tb_trk;
     end
     if (late_q.size() != 0) begin
       fail($sformatf("%0d late resends never sent", late_q.size()));
+    end
+    if (test_name == "errors") begin
+      $display("errors: %0d write ops into a poisoned line", poisoned_writes);
+    end
+    if (test_name == "errors" && poisoned_writes == 0) begin
+      fail("no write op into a poisoned line");
     end
     $display(
         "%s seed %0d: %0d cycles, %0d admitted, %0d retries, %0d grants, %0d releases, %0d time-outs, %0d of %0d read hits next cycle, %0d late resends (%0d refused, %0d on a later grant, %0d beside unsent reservations), %0d errors",
