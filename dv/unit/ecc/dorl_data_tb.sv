@@ -5,7 +5,8 @@ module dorl_data_tb;
 
   localparam int unsigned Timeout = 200;
   localparam int unsigned SopWaitLimit = 0;
-  localparam int unsigned NumChecks = 15;
+  localparam int unsigned NumChecks = 19;
+  localparam int unsigned RandomRmws = 32;
 
   typedef logic [WordBits-1:0] word_t;
 
@@ -29,7 +30,11 @@ module dorl_data_tb;
     ChkPartialWrite,
     ChkHitPort,
     ChkSopKeep,
-    ChkPoisonedRead
+    ChkPoisonedRead,
+    ChkRmwEvent,
+    ChkRmwError,
+    ChkRmwPoisoned,
+    ChkRmwData
   } check_e;
 
   string check_names[NumChecks] = '{
@@ -47,7 +52,11 @@ module dorl_data_tb;
       "partial write over a corrected old line",
       "read through the hit op port",
       "kept victim read writes the corrected word back",
-      "poisoned line read logs no uncorrectable word"
+      "poisoned line read logs no uncorrectable word",
+      "read-modify-write data event class",
+      "read-modify-write error events",
+      "poisoned read-modify-write logs no uncorrectable word",
+      "read after a read-modify-write"
   };
 
   tally_t tally[NumChecks];
@@ -373,6 +382,121 @@ module dorl_data_tb;
           $sformatf("%s: %0d cycles against %0d", what, drsp_cycle - start, trk_cycles));
   endtask
 
+  function automatic ecc_status_e class_of(int unsigned flips);
+    if (flips == 0) return EccClean;
+    return (flips < 3) ? EccCorrected : EccUncorrectable;
+  endfunction
+
+  // A partial write over a stored line whose words carry the given flips. Only partial words are
+  // read, and an uncorrectable one raises an error event unless the op names the line as poisoned.
+  task automatic rmw_write(int unsigned trk, int unsigned set, int unsigned way, logic poison,
+                           logic [WordsPerLine-1:0] part, int unsigned flips[WordsPerLine],
+                           int unsigned first[WordsPerLine], word_t old[WordsPerLine],
+                           word_t fresh[WordsPerLine], line_mask_t mask, string what);
+    code_line_t stored;
+    code_line_t expect_line;
+    ecc_status_e expect_status;
+    err_class_e expect_cls[WordsPerLine];
+    int unsigned expect_word[WordsPerLine];
+    int unsigned expect_count;
+    int unsigned hidden;
+    word_t merged;
+    data_evt_t found;
+    logic ok;
+    int unsigned rsp_before;
+    int unsigned vwr_before;
+    int unsigned lwr_before;
+
+    for (int w = 0; w < WordsPerLine; w++) begin
+      stored[w] = flip(encode(old[w]), flips[w], first[w]);
+    end
+    write_line(trk, set, way, stored);
+
+    // expected outcome
+    expect_status = EccClean;
+    expect_count = 0;
+    hidden = 0;
+    for (int w = 0; w < WordsPerLine; w++) begin
+      if (part[w]) begin
+        if (class_of(flips[w]) == EccUncorrectable) begin
+          expect_status = EccUncorrectable;
+          if (poison) hidden++;
+        end
+        if ((class_of(flips[w]) == EccCorrected) ||
+            ((class_of(flips[w]) == EccUncorrectable) && !poison)) begin
+          expect_cls[expect_count] = (class_of(flips[w]) == EccCorrected) ? ErrDataCe : ErrDataUe;
+          expect_word[expect_count] = w;
+          expect_count++;
+        end
+        merged = old[w];
+        for (int b = 0; b < WordBytes; b++) begin
+          if (mask[WordBytes*w+b]) merged[8*b+:8] = fresh[w][8*b+:8];
+        end
+        expect_line[w] = encode(merged);
+      end else begin
+        expect_line[w] = encode(fresh[w]);
+      end
+    end
+
+    // the write itself
+    for (int w = 0; w < WordsPerLine; w++) begin
+      lbuf_line[w] = encode(fresh[w]);
+      lbuf_mask[WordBytes*w+:WordBytes] = part[w] ? mask[WordBytes*w+:WordBytes] : '1;
+    end
+    lbuf_part = part;
+    rsp_before = drsp_seen.size();
+    vwr_before = vwr_seen.size();
+    lwr_before = lwr_count;
+    err_seen.delete();
+    err_addr_seen.delete();
+    send_trk(make_op(DoWrLbuf, trk + 1, set, way, poison, SrcRequest, 1'b0));
+    wait_event(trk + 1, found, ok);
+    check(ChkRmwEvent, ok && (found.status == expect_status),
+          $sformatf("%s: write status %0d, %0d expected", what, found.status, expect_status));
+    settle();
+    lbuf_part = '0;
+    lbuf_mask = '1;
+    check(ChkRmwEvent, (drsp_seen.size() == rsp_before) && (vwr_seen.size() == vwr_before) &&
+          (lwr_count == lwr_before), $sformatf("%s: old line sent nowhere", what));
+
+    // error events against the model
+    check((hidden != 0) ? ChkRmwPoisoned : ChkRmwError, err_seen.size() == expect_count,
+          $sformatf("%s: %0d error events, %0d expected", what, err_seen.size(), expect_count));
+    for (int i = 0; i < err_seen.size() && i < expect_count; i++) begin
+      check(ChkRmwError, (err_seen[i].cls == expect_cls[i]) &&
+            (err_seen[i].word == 1'(expect_word[i])) && (err_seen[i].set == SetW'(set)) &&
+            (err_seen[i].way == WayW'(way)) && (err_seen[i].source == SrcRequest) &&
+            (err_seen[i].syn != '0) && (err_addr_seen[i] == line_addr_t'(64'h1000 + 16 * set + way)),
+            $sformatf("%s: error event %0d fields", what, i));
+    end
+
+    // the merged line reads back clean, and only the written bytes of an uncorrectable word are known
+    err_seen.delete();
+    drsp_seen.delete();
+    send_trk(make_op(DoRdRsp, trk + 2, set, way, 1'b0, SrcRequest, 1'b0));
+    wait_event(trk + 2, found, ok);
+    settle();
+    check(ChkRmwData, ok && (found.status == EccClean) && (err_seen.size() == 0),
+          $sformatf("%s: read class", what));
+    check(ChkRmwData, (drsp_seen.size() == 1) && !drsp_seen[0].poison,
+          $sformatf("%s: one clean response", what));
+    if (drsp_seen.size() == 1) begin
+      for (int w = 0; w < WordsPerLine; w++) begin
+        if (part[w] && (class_of(flips[w]) == EccUncorrectable)) begin
+          for (int b = 0; b < WordBytes; b++) begin
+            if (mask[WordBytes*w+b]) begin
+              check(ChkRmwData, drsp_seen[0].data[w][8*b+:8] == fresh[w][8*b+:8],
+                    $sformatf("%s: word %0d byte %0d", what, w, b));
+            end
+          end
+        end else begin
+          check(ChkRmwData, drsp_seen[0].data[w] == expect_line[w],
+                $sformatf("%s: word %0d", what, w));
+        end
+      end
+    end
+  endtask
+
   code_line_t clean_a;
   code_line_t clean_b;
   code_line_t clean_c;
@@ -545,6 +669,61 @@ module dorl_data_tb;
       check(ChkPartialWrite, ok && (found.status == EccClean), "read after partial write");
       check(ChkPartialWrite, (drsp_seen.size() == 1) && (drsp_seen[0].data == merged_line),
             "merged line");
+    end
+
+    // partial writes over correctable and uncorrectable old words, with and without poison
+    begin
+      int unsigned flips[WordsPerLine];
+      int unsigned first[WordsPerLine];
+      word_t old[WordsPerLine];
+      word_t fresh[WordsPerLine];
+      line_mask_t mask;
+      for (int w = 0; w < WordsPerLine; w++) begin
+        old[w] = pattern(60 + w);
+        fresh[w] = pattern(70 + w);
+      end
+      mask = '0;
+      mask[3:0] = '1;
+      mask[WordBytes+8+:6] = '1;
+      first = '{11, 150};
+
+      flips = '{0, 3};
+      rmw_write(43, 50, 3, 1'b0, 2'b10, flips, first, old, fresh, mask,
+                "unpoisoned partial write over three errors");
+      rmw_write(43, 50, 3, 1'b1, 2'b10, flips, first, old, fresh, mask,
+                "poisoned partial write over three errors");
+
+      flips = '{1, 0};
+      rmw_write(43, 51, 4, 1'b0, 2'b01, flips, first, old, fresh, mask,
+                "unpoisoned partial write over one error");
+      rmw_write(43, 51, 4, 1'b1, 2'b01, flips, first, old, fresh, mask,
+                "poisoned partial write over one error");
+
+      flips = '{1, 3};
+      rmw_write(43, 52, 5, 1'b1, 2'b11, flips, first, old, fresh, mask,
+                "poisoned partial write over one and three errors");
+      rmw_write(43, 52, 5, 1'b0, 2'b11, flips, first, old, fresh, mask,
+                "unpoisoned partial write over one and three errors");
+    end
+
+    // seeded random partial writes, every word class under either poison
+    for (int unsigned n = 0; n < RandomRmws; n++) begin
+      int unsigned flips[WordsPerLine];
+      int unsigned first[WordsPerLine];
+      word_t old[WordsPerLine];
+      word_t fresh[WordsPerLine];
+      line_mask_t mask;
+      logic [WordsPerLine-1:0] part;
+      for (int w = 0; w < WordsPerLine; w++) begin
+        flips[w] = $urandom_range(3, 0);
+        first[w] = $urandom_range(CodeBits - 1, 0);
+        old[w] = pattern($urandom);
+        fresh[w] = pattern($urandom);
+      end
+      for (int b = 0; b < LineBytes; b += 32) mask[b+:32] = $urandom;
+      part = WordsPerLine'($urandom_range(3, 1));
+      rmw_write(43, 56 + n % 8, $urandom_range(NumWays - 1, 0), 1'($urandom), part, flips, first,
+                old, fresh, mask, $sformatf("random partial write %0d", n));
     end
 
     // a set-op goes ahead of a stream of tracker reads and waits only for a read start

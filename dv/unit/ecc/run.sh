@@ -61,7 +61,7 @@ data_modules="rtl/lib/dorl_fifo.sv rtl/lib/dorl_rr_arb.sv rtl/lib/dorl_ram_sp.sv
 data_modules="$data_modules rtl/ecc/dorl_ecc_enc.sv rtl/ecc/dorl_ecc_syn.sv rtl/ecc/dorl_ecc_cor.sv"
 data_modules="$data_modules rtl/slice/dorl_data_skid.sv rtl/slice/dorl_data_in.sv rtl/slice/dorl_data_evt.sv"
 data_modules="$data_modules rtl/slice/dorl_data_wr.sv rtl/slice/dorl_data.sv"
-data_checks=15
+data_checks=19
 mkdir -p build/cover/ecc
 if verilator --binary --timing --assert +define+DORL_ASSERT_ON -Irtl/lib -j 2 --coverage-line \
   --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
