@@ -264,16 +264,16 @@ The testbench drives the encoder, the syndrome stage and the corrector as one pi
      - 9032
      - pass
 
-The same script builds a directed testbench of ``dorl_data`` (``dorl_data_tb.sv``) with the behavioural RAM models. Its stimulus codewords are encoded from the generated check rows and given 1, 2 or 3 flipped bits, and the expected classes and data follow from the number of flips and the written data. It checks scrub reads on the set-level op port (class in the data event, no data on any channel, error events with source and location, the corrected word written back and read clean afterwards), the rule for a scrub of a poisoned line, a victim read with ``maint`` on that port, a partial write over a corrected old line, and the priority of a set-level op over a stream of tracker reads. An assertion failure stops the simulation, and the script then fails the run because the summary is incomplete.
+The same script builds a directed testbench of ``dorl_data`` (``dorl_data_tb.sv``) with the behavioural RAM models. Its stimulus codewords are encoded from the generated check rows and given 1, 2 or 3 flipped bits, and the expected classes and data follow from the number of flips and the written data. It checks scrub reads on the set-level op port (class in the data event, no data on any channel, error events with source and location, the corrected word written back and read clean afterwards), the rule for a scrub of a poisoned line, a victim read with ``maint`` on that port, a partial write over a corrected old line, the priority of a set-level op over a stream of tracker reads, and partial writes over old words with one or three flipped bits, with the write op's poison set and clear, in directed cases and a sweep of 32 random writes. A poisoned write's uncorrectable old word must raise no error event while the write's status stays uncorrectable. An assertion failure stops the simulation, and the script then fails the run because the summary is incomplete.
 
-.. list-table:: Data array directed checks (seed 1)
+.. list-table:: Data array checks (``make unit-ecc``, seed 1)
    :header-rows: 1
 
    * - check
      - checked
      - result
    * - write events
-     - 5
+     - 45
      - pass
    * - scrub data event class
      - 6
@@ -285,13 +285,13 @@ The same script builds a directed testbench of ``dorl_data`` (``dorl_data_tb.sv`
      - 8
      - pass
    * - scrub writes the corrected word back
-     - 4
+     - 6
      - pass
    * - poisoned line scrub logs no uncorrectable word
      - 2
      - pass
    * - demand read after scrub
-     - 9
+     - 12
      - pass
    * - set-op victim read
      - 4
@@ -299,7 +299,7 @@ The same script builds a directed testbench of ``dorl_data`` (``dorl_data_tb.sv`
    * - set-op error source
      - 1
      - pass
-   * - set-op wait bound (at most 18 cycles, measured 18)
+   * - set-op wait bound (at most 18 cycles)
      - 5
      - pass
    * - tracker events under set-op traffic
@@ -307,6 +307,27 @@ The same script builds a directed testbench of ``dorl_data`` (``dorl_data_tb.sv`
      - pass
    * - partial write over a corrected old line
      - 3
+     - pass
+   * - read through the hit op port
+     - 4
+     - pass
+   * - kept victim read writes the corrected word back
+     - 3
+     - pass
+   * - poisoned line read logs no uncorrectable word
+     - 5
+     - pass
+   * - read-modify-write data event class
+     - 76
+     - pass
+   * - read-modify-write error events
+     - 61
+     - pass
+   * - poisoned read-modify-write logs no uncorrectable word
+     - 7
+     - pass
+   * - read after a read-modify-write
+     - 360
      - pass
 
 Most of the run time goes to galois, which decodes about 58,000 patterns on two processes at 2 to 4 ms each. On the shared build machine, at a load average of 10 to 12 on eight cores, the whole script took between 2.2 and 3 minutes.
