@@ -354,4 +354,112 @@ void test_ecc_rmw_poisoned(Env& env) {
   }
 }
 
+// A partial write hit merges into the uncorrectable word of a clean line that is not poisoned yet. The poison that
+// half of the writes carry does not make the line already poisoned, so the read-modify-write counts, logs and
+// signals the word once either way.
+void test_ecc_rmw_poison_carry(Env& env) {
+  Rng& rng = env.rng;
+  env.apb_write(kRegIrqEnable, DORL_IRQ_UE);
+  std::set<uint64_t> sets_used;
+  for (int round = 0; round < 8; round++) {
+    // poison, bad word and place by round
+    const bool carry = !(round & 2);
+    const int word = round & 1;
+    const int slice = (3 * round) % kSlices;
+    int set = int(rng.below(kSets));
+    while (!sets_used.insert((uint64_t(slice) << 32) | uint64_t(set)).second) set = int(rng.below(kSets));
+    const uint64_t line = fresh_line(slice, set);
+    const std::string what = strf("3-bit error in word %d of line %012llx, partial write %s poison", word,
+                                  (unsigned long long)line, carry ? "with" : "without");
+
+    // fill with the pattern in one word
+    wait_idle(env);
+    clear_logs(env, slice);
+    env.apb_write(kRegIrqStatus, DORL_IRQ_UE);
+    SliceCounts counted = slice_counts(env, slice);
+    const uint64_t injected = Faults::get().count(kFaultData, 3);
+    Faults::get().arm_word(kFaultData, 3, slice, word);
+    expect_poison(env.request(round & 3, read_req(line)), false, (what + ", read miss").c_str());
+    wait_idle(env);
+    Faults::get().disarm();
+    if (Faults::get().count(kFaultData, 3) != injected + 1) {
+      fail("%s: the fill wrote fewer data words than the pattern needs", what.c_str());
+      continue;
+    }
+    const Injection pattern = *Faults::get().last();
+    if (pattern.word >= 0 && pattern.word != word) fail("%s: the pattern went into word %d", what.c_str(), pattern.word);
+    const int fills = reads_of(env, line);
+    expect_quiet(env, slice, counted, what + ", after the fill");
+    if (Faults::get().last()->t_start != pattern.t_start || Faults::get().last()->t_end != ~0ull) {
+      fail("%s: the pattern left the array before the partial write, so the write cannot meet it", what.c_str());
+    }
+
+    // partial write into the bad word
+    const uint64_t mask = 0xFFull << (32 * word + 8 * int(rng.below(4)));
+    note("%s, mask %016llx at cycle %llu", what.c_str(), (unsigned long long)mask, (unsigned long long)g_now);
+    const Done write = env.request((round + 1) & 3, write_req(rng, line, mask, carry));
+    const std::string when = strf("%s (cycles %llu to %llu)", what.c_str(), (unsigned long long)write.t_issue,
+                                  (unsigned long long)write.t_done);
+    expect_status(write, Status::Ok, when.c_str());
+    wait_idle(env);
+    if (reads_of(env, line) != fills) fail("%s: line read from memory, so the write missed", when.c_str());
+
+    // counted, logged and signalled once
+    const SliceCounts after = slice_counts(env, slice);
+    if (after.ue != counted.ue + 1 || after.ce != counted.ce) {
+      fail("%s: the write counted %u uncorrectable and %u corrected words, expected 1 and 0", when.c_str(),
+           after.ue - counted.ue, after.ce - counted.ce);
+    }
+    const uint32_t info = env.slice_reg(slice, kSregErrLogInfo);
+    if (!(info & DORL_ERR_LOG_VALID) || (info & DORL_ERR_LOG_OVERFLOW) ||
+        DORL_FIELD(info, DORL_ERR_LOG_CLASS_LSB, DORL_ERR_LOG_CLASS_W) != DORL_ERR_DATA_UE ||
+        bool(info & DORL_ERR_LOG_WORD) != bool(word) ||
+        DORL_FIELD(info, DORL_ERR_LOG_SOURCE_LSB, DORL_ERR_LOG_SOURCE_W) != DORL_ERR_SRC_REQUEST ||
+        DORL_FIELD(info, DORL_ERR_LOG_WAY_LSB, DORL_ERR_LOG_WAY_W) != 0 ||
+        DORL_FIELD(info, DORL_ERR_LOG_SET_LSB, DORL_ERR_LOG_SET_W) != uint32_t(set)) {
+      fail("%s: SregErrLogInfo %08x, expected an uncorrectable word %d in way 0 of set %d found by a request",
+           when.c_str(), info, word, set);
+    }
+    uint32_t hi = 0;
+    const uint64_t address = ue_address(env, slice, hi);
+    if (!(hi & DORL_UE_ADDR_VALID) || address != (line << 6)) {
+      fail("%s: SregUeAddrHi %08x with address %012llx, expected the line address", when.c_str(), hi,
+           (unsigned long long)address);
+    }
+    if (!(env.apb_read(kRegIrqStatus) & DORL_IRQ_UE)) fail("%s: UE status not set by the write", when.c_str());
+    env.run(3);
+    if (!env.top->irq_ue_o) fail("%s: irq_ue_o low after the write with the UE interrupt enabled", when.c_str());
+
+    counted = after;
+    clear_logs(env, slice);
+    env.apb_write(kRegIrqStatus, DORL_IRQ_UE);
+    expect_quiet(env, slice, counted, what + ", after the logs and the UE status were cleared");
+
+    // reads of the poisoned line find the word without a further count
+    for (int read = 0; read < 2; read++) {
+      const std::string step = strf("%s, read %d after the write", what.c_str(), read + 1);
+      const Done done = env.request((round + 2 + read) & 3, read_req(line));
+      expect_status(done, Status::Ok, step.c_str());
+      expect_poison(done, true, step.c_str());
+      expect_quiet(env, slice, counted, step);
+      if (reads_of(env, line) != fills) fail("%s: line read from memory, so the read missed", step.c_str());
+    }
+
+    // the write left the line dirty, so a clean writes it back with WUSER
+    const int writes = writes_of(env, line);
+    const std::string ending = what + ", clean";
+    expect_status(env.request(round & 3, op_req(Op::Clean, line)), Status::Ok, ending.c_str());
+    wait_idle(env);
+    if (writes_of(env, line) != writes + 1) {
+      fail("%s: line written to memory %d times, expected once", ending.c_str(), writes_of(env, line) - writes);
+    } else if (!env.mem.current(line).poison) {
+      fail("%s: the write-back reached memory with WUSER clear", ending.c_str());
+    }
+    expect_quiet(env, slice, counted, ending);
+
+    // the end of the run ties the UE status to the count, so the count is cleared with the status
+    env.apb_write(uint16_t(kRegSliceBase + kRegSliceStride * slice + kSregDataUeCount), 0);
+  }
+}
+
 }  // namespace tb

@@ -279,6 +279,7 @@ const Case kCases[] = {
     {"noalloc_decerr", test_noalloc_decerr, false},
     {"ecc_rmw_2bit", test_ecc_rmw_2bit, false},
     {"ecc_rmw_poisoned", test_ecc_rmw_poisoned, false},
+    {"ecc_rmw_poison_carry", test_ecc_rmw_poison_carry, false},
     {"rsp_last_credit", test_rsp_last_credit, false},
     {"held_rsp_others", test_held_rsp_others, false},
     {"stall_set_ops", test_stall_set_ops, true},

@@ -104,6 +104,7 @@ void test_fill_decerr(Env& env);
 void test_noalloc_decerr(Env& env);
 void test_ecc_rmw_2bit(Env& env);
 void test_ecc_rmw_poisoned(Env& env);
+void test_ecc_rmw_poison_carry(Env& env);
 void test_rsp_last_credit(Env& env);
 #ifdef DORL_VARIANT_RING
 void test_resend_read(Env& env);
