@@ -4,6 +4,12 @@ Each entry gives the command that reproduces the failure, the first wrong respon
 
 ## Open
 
+No failure is open.
+
+## Fixed
+
+The failures below were found on earlier RTL. Their listed cases pass in the `.ci/run` of commit 70de315 and stay in the list, except ecc_rmw_poisoned, which failed in that run and passes on commit aa8d71f.
+
 ### A partial write into the uncorrectable word of a poisoned line counts the word again
 
     ./build/ring/Vdorl_top --seed 111 --test ecc_rmw_poisoned
@@ -12,9 +18,7 @@ Line 0x60001b21 (slice 0, set 0x364) is filled clean with three bit errors in wo
 
 The specification (Data protection) counts an uncorrectable word in a line that is already poisoned never again, for every read of the data array, so the count must stay 1, the log and UE address empty and the interrupt low. A partial write into the other word, the reads, the clean and the eviction behave as specified. The axi build and seed 112 fail the same way.
 
-## Fixed
-
-The failures below were found on earlier RTL. Their listed cases pass in the `.ci/run` of commit 70de315 and stay in the list.
+The case passes since the array read of a read-modify-write carries the poison of the line it reads.
 
 ### A partial write miss of a marked line counts the words that another line left in its way
 
