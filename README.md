@@ -81,7 +81,7 @@ The figures are measured on both builds with seed 1 (`dv/tests/run_tests.sh VARI
 | memory read bandwidth per slice on a miss stream, averaged over the eight slices (`miss_bandwidth`) | 32 B/cycle (0.5 misses per cycle) | 20.6 B/cycle | 7.1 B/cycle |
 | injected 1- and 2-bit data errors at 1e-3 per word over 12,000 cycles of random traffic (`correction_1bit`, `correction_2bit`) | all corrected | 29 and 18 words injected, 19 and 13 counted corrected, the others overwritten or not read, no wrong data | 19 and 10 words injected, 8 and 4 counted corrected, the others overwritten or not read, no wrong data |
 | injected 3-bit data errors at 1e-3 per word over 12,000 cycles (`correction_3bit`) | all detected | 28 words injected, 18 counted uncorrectable, none counted corrected or returned as good data | 21 words injected, 10 counted uncorrectable, none counted corrected or returned as good data |
-| words injected at 1e-3 per word written over 600,000 (ring 1-bit), 700,000 (ring 2- and 3-bit) and 450,000 (axi) cycles of random traffic, then read back (`ecc_words_1bit`, `_2bit`, `_3bit`) | at least 1,000 of each weight across both builds, all 1- and 2-bit words corrected, all 3-bit words detected | 1,392, 1,594 and 1,628 words, none left uncorrected, no 3-bit word counted corrected, and 1,208 uncorrectable words counted in 942 poisoned lines | 498, 467 and 470 words, none left uncorrected, no 3-bit word counted corrected, and 461 uncorrectable words counted in 337 poisoned lines |
+| words injected at 1e-3 per word written over 600,000 (ring 1-bit), 700,000 (ring 2- and 3-bit) and 450,000 (axi) cycles of random traffic, then read back (`ecc_words_1bit`, `_2bit`, `_3bit`) | at least 1,000 of each weight across both builds, all 1- and 2-bit words corrected, all 3-bit words detected | 1,394, 1,594 and 1,628 words, none left uncorrected, no 3-bit word counted corrected, and 998 uncorrectable words counted in 918 poisoned lines | 498, 467 and 470 words, none left uncorrected, no 3-bit word counted corrected, and 358 uncorrectable words counted in 320 poisoned lines |
 | added wait of a read of a full 16-way set under patrol scrub (`hot_set_sweep`) | 64 cycles or less | 57 cycles (105 with scrub, 48 without) | 56 cycles (105 with scrub, 49 without) |
 | cycles added to a partition clean by four neighbouring full 16-way sets of one slice (`maint_step_hold`) | 160 cycles or less (32 + 2 × 64) | 129 cycles | 129 cycles |
 | added wait of a read of those sets during the cleans (`maint_step_hold`) | 416 cycles or less (160 and 4 for each covered line) | 118 cycles (161 with cleans, 43 without) | 132 cycles (175 with cleans, 43 without) |
@@ -90,7 +90,7 @@ The figures are measured on both builds with seed 1 (`dv/tests/run_tests.sh VARI
 | the same for partition clean-invalidates, timed by reads of lines of the set that are not cached (`maint_step_dirty_inv`) | 64 cycles or less | 59 cycles | 52 cycles |
 | the same for range cleans and clean-invalidates in turn, hit and uncached read (`maint_step_dirty_range`) | 64 cycles or less | 59 and 47 cycles | 58 and 46 cycles |
 
-Every row except the `ecc_words` rows comes from the case logs of the `.ci/run` of commit 70de315, whose RTL is the present one. The `ecc_words` rows come from `dv/tests/run_tests.sh VARIANT 1 CASE` with `CASE_TIMEOUT=0`, which turns off the time limit of the script, on commit d12d072, whose RTL is older than the present one. In that run the two builds together injected 1,890, 2,061 and 2,098 words of weight 1, 2 and 3, and every case met its own minimum. The `ecc_words` cases and `make measure` as one target were not run on the present RTL.
+Every row except the `ecc_words` rows comes from the case logs of the `.ci/run` of commit 70de315, whose RTL is the present one. The `ecc_words` rows come from `dv/tests/run_tests.sh VARIANT 1 CASE` on commit a10ef2d, whose RTL is the present one, where each case took 14 to 22 minutes. The two builds together injected 1,892, 2,061 and 2,098 words of weight 1, 2 and 3, and every case met its own minimum. `make measure` as one target was not run on the present RTL.
 
 `make synth-pnr` passed as a whole target on commit dc84c36, whose RTL is the present one. The ring design at the pnr size has 404,269 cells and 174 macros and the axi design 382,398 cells and 230 macros, with no endpoint below the 150 ps margin (167.2 ps at `ring_req_crd_o`, 156.8 ps at `sub_rvalid_o`, and 156.8 ps for the axi ingress alone), and its boundary check finds none of the 588 ring and 684 axi port buses with logic at both ends. `make synth` passed as a whole target on the same commit, with no endpoint below the margin in any of its runs. The slice alone at the full size (288,009 cells, 281 macros) has 157.4 ps, from its `req_i` into the generation register of the reservation table, the whole ring design (2,528,273 cells, 2,248 macros) 167.2 ps at `ring_req_crd_o`, the whole axi design (2,504,250 cells, 2,304 macros) 153.1 ps at `sub_rvalid_o`, the ring port block alone (32,180 cells) 167.2 ps, the axi port block alone (25,498 cells, 14 macros) 157.3 ps and `dorl_hash` alone (78,683 cells) 173.7 ps at `slice_rsp_ready_o`. `make gl_check` passed on the ring and axi netlists of `make synth-pnr` on commit dc84c36. The units, the runs of earlier commits and the layout results are given in the implementation manual, Results.
 
@@ -140,10 +140,9 @@ The items of all kinds share one pool, so a kind has no wall time of its own. At
 - A fault planted by hand that leaves the set-level block out of the admission's clear condition in `dorl_trk_adm` passed `trk_order_set_retry` at depth 28, because the tracker's registered wait flag holds it back in the first cycle in which it could move. The term is not redundant, though. A miter of the two units in the tracker harness differs in step 10, where the faulty copy loads the blocked tracker into the pick register of the tag requests and another tracker's lookup leaves a cycle late. `trk_issue_kept` and the simulation assertion `issue_kept` catch the fault, but the task is bounded at depth 28 only and `abc pdr` did not decide it within 900 s (the implementation manual, Formal proofs).
 - The step times of the measured results are the longest waits seen, so they are lower estimates of the hold, not bounds. No case fills the write buffer, so a step whose write-backs wait for a free entry is not timed, and a set-and-way operation, which covers one entry, has no full-set case.
 - After software ends the overflow state of the poison marker table, a line whose failed write was not recorded is read from memory as good data. The hardware cannot name such lines, so software has to invalidate every line whose write may have failed before it writes the overflow bit (the interface specification, Poison marker table).
-- A partial write that hits a line already poisoned by a 3-bit error in one of its words, and merges into that word, counts the word a second time in `SregDataUeCount`, logs it in `SregErrLogInfo` and the UE address registers and raises the UE interrupt. The interface specification, Data protection, applies its rules to every read of the data array, so an uncorrectable word in a line that is already poisoned must not be counted, logged or signalled again. Reads of the line and a partial write into its other word, made while the bad word is still stored, count nothing, and the line stays poisoned and is written back with `WUSER` set. `ecc_rmw_poisoned` fails on both builds and is listed in `dv/tests/known_issues.txt`.
 - `marker_overflow_race` cannot see the cycle in which the write of 1 to bit 8 of `SregMarkerCount` takes effect in the slice. It requires the overflow state to be clear when the failed write-back is answered 24 or more cycles before the APB write and set when it is answered 24 or more cycles after, and in between only that the state never goes from set back to clear as the answer moves later. In its runs on both builds the state stays set for answers up to 4 cycles before the write.
 - A clean releases no marker, even when its write-back succeeds. A line whose first clean failed and whose later clean succeeded keeps its marker, so a read miss after its eviction returns poison although memory holds its data.
 - The reference model of the top-level testbench accepts either the cached data or poison for a read hit of a marked line, and allows poison from one failed write before the overflow state can be set. It knows the partition that `mem_awuser_o` must carry exactly only for the first memory write of a line after a partial write that filled it, or after a full-line write or stash that met the line empty with no other request to it, and only while no invalidate of the line may intervene. Any other memory write is checked against every partition with a read, write or stash of the line that may have been admitted after the latest memory read of the line (or since reset), because a clean line can be replaced without a memory write and then allocated again by a later request. Each run prints how many memory writes were checked against one partition and how many against a set.
 - The axi halves of `stall_set_ops`, `stall_set_others` and `stall_hit_latency` do not tell a set-level step that is not ordered after the trackers that still hold their line from one that is, because an axi port takes its read data into its own reorder buffer and its write answers into the port, so only the ring halves show a stalled port holding up a set or slowing the lookups of the other ports there.
-- In `ecc_words_3bit` on the axi build (commit d12d072) the count of 3-bit patterns in place rose from 88 before the read-back to 89 after it. The case passed, and the cause was not looked into.
+- In `ecc_words_3bit` on the axi build (commit d12d072) the count of 3-bit patterns in place rose from 88 before the read-back to 89 after it. The case passed, and the cause was not looked into. On commit a10ef2d the count was 93 before and after.
 - The `.ci/run` of commit 70de315 took 2,048 s on the eight-core machine with no other heavy job, past the 30 minutes of the CI target, and its 14,488 s of CPU time would need at least 7,244 s on two cores, past 120 minutes.
