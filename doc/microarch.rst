@@ -1108,7 +1108,7 @@ Slice ports
    * - ``sreg_valid_i``, ``sreg_i``, ``sreg_rdata_o``
      - in, in, out
      - 1, ``sreg_req_t``, 32
-     - slice register access, read data valid four cycles after the request
+     - slice register access, read data valid three cycles after the request
    * - ``irq_o``
      - out
      - ``slice_irq_t``
@@ -1610,7 +1610,7 @@ Error counters and slice registers
 
 ``dorl_ras`` counts and logs the error events of the slice, keeps the correctable-error table, issues the set-level steps and answers the slice register bus. The error events of ``dorl_data``, ``dorl_tagpipe`` and ``dorl_evict`` and the marker count are taken into registers at the ports with nothing in front of them, and the counters, logs, interrupts and table act on them one cycle later. Every event takes that cycle, so data and tag events keep their order in the log.
 
-``dorl_cfg`` raises ``sreg_valid`` for one cycle and takes ``sreg_rdata`` four cycles later. ``dorl_ras`` loads its read data register in the request cycle. The occupancy copy of ``dorl_tagpipe`` is read in every cycle (``occ_rd_valid_o`` is tied high) at the partition given by the bus address, which reaches the input register of ``dorl_part`` from the bus register of ``dorl_cfg`` through wires only. The occupancy arrives two cycles after the request and is captured in ``occ_data_q``, which loads in every cycle. In the next cycle either that register or the read data register is selected into ``sreg_rdata_q``, which drives ``sreg_rdata_o``. A slice register access, read or write, therefore completes with six wait states on the APB port, within the eight that the interface allows.
+``dorl_cfg`` raises ``sreg_valid`` for one cycle and takes ``sreg_rdata`` three cycles later. ``dorl_ras`` loads its read data register in the request cycle. The occupancy copy of ``dorl_tagpipe`` is read in every cycle (``occ_rd_valid_o`` is tied high) at the partition given by the bus address, which reaches the RAM address of ``dorl_tagpipe`` from the bus register of ``dorl_cfg`` through wires only. The occupancy arrives in the cycle after the request and is captured in ``occ_data_q``, which loads in every cycle. In the next cycle either that register or the read data register is selected into ``sreg_rdata_q``, which drives ``sreg_rdata_o``. Every slice register read therefore completes with five wait states on the APB port, within the eight that the interface allows.
 
 .. list-table::
    :header-rows: 1
@@ -1632,7 +1632,7 @@ Error counters and slice registers
      - both sides (partition write register of ``dorl_cfg``, input register of ``dorl_part``)
    * - ``dorl_ras`` to ``dorl_tagpipe``
      - ``occ_rd_valid``, ``occ_rd_part``
-     - ``dorl_tagpipe`` (input register of ``dorl_part``, fed by the tie-off and the bus address)
+     - ``dorl_tagpipe`` (tied high, and the bus address into the RAM address)
    * - ``dorl_tagpipe`` to ``dorl_ras``
      - ``occ_rd_data``
      - ``dorl_ras`` (``occ_data_q``, loaded in every cycle)
@@ -1818,7 +1818,7 @@ A pending entry is never changed by ``TpSetWay``, because the step that sends it
    * - ``occ_rd_valid_i``, ``occ_rd_part_i``, ``occ_rd_data_o``
      - in, in, out
      - 1, ``PartW``, ``CapW``
-     - occupancy read, data two cycles after the request and held until the next read
+     - occupancy read, data in the next cycle
    * - ``init_done_o``
      - out
      - 1
@@ -1865,7 +1865,7 @@ Partitions and replacement
 
 ``dorl_part`` holds the partition state and chooses the victim. The masks and limits are kept in a ``dorl_ram_1r1w`` of ``NumParts`` words, read at T1. A partition that has not been written since reset reads as all ways with a limit of ``NumSets * NumWays`` lines, which is tracked by one flag per partition, so the table itself needs no initialization.
 
-In the layout the clock of the table's register file arrives about 80 ps before that of the flops, so a partition write is registered at the input of ``dorl_part`` (``part_wr_valid_q``, ``part_wr_q``) and written into the table and the written flags in the next cycle. ``dorl_cfg`` drives the write from its partition write register in the cycle before the APB write completes, so the table holds the new value from the first cycle after the completion. A request presented at a port in that cycle reaches T1 no earlier than four cycles later, after the ingress output or offer register, the crossbar register toward the slice, the tracker's tag request register and T0. The occupancy read is registered at the same input for the same reason (``occ_rd_valid_q``, ``occ_rd_part_q``) and reads the count tables in the next cycle.
+In the layout the clock of the table's register file arrives about 80 ps before that of the flops, so a partition write is registered at the input of ``dorl_part`` (``part_wr_valid_q``, ``part_wr_q``) and written into the table and the written flags in the next cycle. ``dorl_cfg`` drives the write from its partition write register in the cycle before the APB write completes, so the table holds the new value from the first cycle after the completion. A request presented at a port in that cycle reaches T1 no earlier than four cycles later, after the ingress output or offer register, the crossbar register toward the slice, the tracker's tag request register and T0.
 
 Occupancy is the difference of two counts per partition, lines allocated and lines freed, taken modulo ``2 ** CapW``. An allocation counts one line allocated to the requester, and replacing or invalidating a valid or pending line, or a failed fill, counts one line freed to its owner. This way each count table takes at most one write per cycle. An update decided at T3 is read from its table at T4 and written back incremented at T5. Each count table is kept in three copies written alike, one for each read port (the update read, the T1 lookup and the register read).
 
