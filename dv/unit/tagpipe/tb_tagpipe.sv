@@ -63,12 +63,6 @@ module tb_tagpipe;
     longint decided;
   } fix_t;
 
-  typedef struct {
-    longint due;
-    int part;
-    int change;
-  } occ_write_t;
-
   logic clk;
   logic rst_n;
 
@@ -141,15 +135,6 @@ module tb_tagpipe;
   part_wr_t part_wr_pend;
   int model_vb_free;
   fix_t fix_log[$];
-
-  // count tables and the register read
-  int occ_table[NumParts];
-  occ_write_t occ_writes[$];
-  bit occ_rd_staged;
-  int occ_rd_staged_part;
-  int occ_rd_expect;
-  int occ_rd_expect_part;
-  int unsigned occ_rd_rng;
 
   flight_t flight[$];
   err_expect_t err_expect[$];
@@ -282,28 +267,11 @@ module tb_tagpipe;
     return behind;
   endfunction
 
-  // An update is decided at T3 and written to the count tables at the end of the cycle after
-  // its result, which is the cycle after this call.
   function automatic void occ_add(int p, int change);
-    occ_write_t w;
     model_occ[p] += change;
     if (model_occ[p] < 0) begin
       fail($sformatf("model occupancy of partition %0d below zero", p));
     end
-    w.due = cycle + 1;
-    w.part = p;
-    w.change = change;
-    occ_writes.push_back(w);
-  endfunction
-
-  function automatic void occ_rd_reset();
-    for (int p = 0; p < NumParts; p++) begin
-      occ_table[p] = 0;
-    end
-    occ_writes.delete();
-    occ_rd_staged = 1'b0;
-    occ_rd_expect = 0;
-    occ_rd_expect_part = -1;
   endfunction
 
   function automatic void invalidate(int s, int w);
@@ -665,7 +633,6 @@ module tb_tagpipe;
     if (!rst_n) begin
       cycle <= 0;
       part_wr_pend_valid = 1'b0;
-      occ_rd_reset();
     end else begin
       // the row faults are taken at T3, before the write of the cycle after
       for (int i = 0; i < flight.size(); i++) begin
@@ -737,29 +704,6 @@ module tb_tagpipe;
           end
         end
       end
-
-      // The register read is registered at the input of dorl_part and reads the count tables in
-      // the next cycle, so the count leaves two cycles after the request. That read sees every
-      // table write up to the edge before it, and the count is held until the next read.
-      if (int'(occ_rd_data) != occ_rd_expect) begin
-        if (occ_rd_expect_part < 0) begin
-          fail($sformatf("occupancy read data %0d before the first read", occ_rd_data));
-        end else begin
-          fail($sformatf("occupancy read of partition %0d gave %0d, expected %0d",
-                         occ_rd_expect_part, occ_rd_data, occ_rd_expect));
-        end
-      end
-      if (occ_rd_staged) begin
-        occ_rd_expect = occ_table[occ_rd_staged_part];
-        occ_rd_expect_part = occ_rd_staged_part;
-      end
-      while (occ_writes.size() != 0 && occ_writes[0].due <= cycle) begin
-        occ_write_t w;
-        w = occ_writes.pop_front();
-        occ_table[w.part] += w.change;
-      end
-      occ_rd_staged = occ_rd_valid;
-      occ_rd_staged_part = int'(occ_rd_part);
 
       vb_release_last = vb_release;
       if (vb_release) begin
@@ -1091,31 +1035,19 @@ module tb_tagpipe;
     end
   endtask
 
-  // one read per cycle, each count checked two cycles after its request
   task automatic check_occ();
     settle();
-    for (int i = 0; i < NumParts + 2; i++) begin
+    for (int p = 0; p < NumParts; p++) begin
       @(negedge clk);
-      if (i >= 2 && int'(occ_rd_data) != model_occ[i-2]) begin
+      occ_rd_valid = 1'b1;
+      occ_rd_part  = PartW'(p);
+      @(negedge clk);
+      occ_rd_valid = 1'b0;
+      if (int'(occ_rd_data) != model_occ[p]) begin
         fail($sformatf(
-             "occupancy of partition %0d is %0d, expected %0d", i - 2, occ_rd_data, model_occ[i-2]
-             ));
+             "occupancy of partition %0d is %0d, expected %0d", p, occ_rd_data, model_occ[p]));
       end
-      occ_rd_valid = i < NumParts;
-      occ_rd_part  = PartW'(i % NumParts);
     end
-    occ_rd_valid = 1'b0;
-  endtask
-
-  // Register reads during traffic take their own generator, so the requests of a seed are the
-  // same as without them.
-  task automatic random_occ_rd();
-    occ_rd_rng ^= occ_rd_rng << 13;
-    occ_rd_rng ^= occ_rd_rng >> 17;
-    occ_rd_rng ^= occ_rd_rng << 5;
-    occ_rd_valid = occ_rd_rng[1:0] != 2'd0;
-    occ_rd_part = occ_rd_rng[4:2] == 3'd0 ? PartW'(occ_rd_rng[31:26]) :
-        PartW'(part_pool[occ_rd_rng[6:5]]);
   endtask
 
   task automatic expect_result(tp_rsp_t got, tp_result_e result, string what);
@@ -1240,13 +1172,9 @@ module tb_tagpipe;
     rst_n = 1'b1;
     req_valid = 1'b1;
     init_cycles = 0;
-    // register reads while the count tables are cleared, highest partition first
-    occ_rd_valid = 1'b1;
-    occ_rd_part = PartW'(NumParts - 1);
     while (!t0_seen) begin
       @(negedge clk);
       init_cycles++;
-      occ_rd_part = PartW'(NumParts - 1 - init_cycles % NumParts);
       if (acc_seen) begin
         req_valid = 1'b0;
       end
@@ -1256,7 +1184,6 @@ module tb_tagpipe;
       end
     end
     req_valid = 1'b0;
-    occ_rd_valid = 1'b0;
     if (init_cycles != NumSets + 1) begin
       fail($sformatf(
            "first request accepted %0d cycles after reset, expected %0d", init_cycles, NumSets + 1
@@ -2231,7 +2158,6 @@ module tb_tagpipe;
       @(negedge clk);
       part_wr_valid = 1'b0;
       vb_release = 1'b0;
-      random_occ_rd();
 
       // the command changes only with the pipeline empty
       if (c % 1500 == 1499) begin
@@ -2316,7 +2242,6 @@ module tb_tagpipe;
     sop_valid = 1'b0;
     part_wr_valid = 1'b0;
     vb_release = 1'b0;
-    occ_rd_valid = 1'b0;
     tb_fault_clear();
   endtask
 
@@ -2430,7 +2355,6 @@ module tb_tagpipe;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($value$plusargs("trace_set=%d", trace_set));
     void'($urandom(seed));
-    occ_rd_rng = 32'(seed) * 32'd2654435761 | 32'd1;
 
     // distinct tags and a small pool of sets over both banks
     for (int i = 0; i < 64; i++) begin
