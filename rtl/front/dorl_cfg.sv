@@ -56,7 +56,6 @@ module dorl_cfg
     ApbSliceIssue,
     ApbSliceRead,
     ApbSliceHold,
-    ApbSliceWait,
     ApbSliceData,
     ApbBroadcast
   } apb_state_e;
@@ -282,11 +281,10 @@ module dorl_cfg
             end
           end
         end
-        // the slice read data leaves a register of dorl_ras four cycles after the request
+        // the slice read data leaves a register of dorl_ras three cycles after the request
         ApbSliceIssue: state_q <= ApbSliceRead;
         ApbSliceRead: state_q <= ApbSliceHold;
-        ApbSliceHold: state_q <= ApbSliceWait;
-        ApbSliceWait: state_q <= ApbSliceData;
+        ApbSliceHold: state_q <= ApbSliceData;
         ApbSliceData: begin
           prdata_q <= sreg_q.write ? '0 : sreg_rdata_i[slice_q];
           pready_q <= 1'b1;

@@ -71,8 +71,6 @@ module dorl_part
   logic dec_late_q;
   logic [PartW-1:0] dec_late_part_q;
 
-  logic occ_rd_valid_q;
-  logic [PartW-1:0] occ_rd_part_q;
   logic occ_rd_ready_q;
 
   fwd_t step_t2_q;
@@ -258,8 +256,8 @@ module dorl_part
       .lookup_valid_i(t1_valid_i),
       .lookup_part_i (t1_part_i),
       .lookup_count_o(alloc_lookup),
-      .read_valid_i  (occ_rd_valid_q),
-      .read_part_i   (occ_rd_part_q),
+      .read_valid_i  (occ_rd_valid_i),
+      .read_part_i   (occ_rd_part_i),
       .read_count_o  (alloc_read)
   );
 
@@ -273,26 +271,16 @@ module dorl_part
       .lookup_valid_i(t1_valid_i),
       .lookup_part_i (t1_part_i),
       .lookup_count_o(free_lookup),
-      .read_valid_i  (occ_rd_valid_q),
-      .read_part_i   (occ_rd_part_q),
+      .read_valid_i  (occ_rd_valid_i),
+      .read_part_i   (occ_rd_part_i),
       .read_count_o  (free_read)
   );
 
-  // The register read is registered before the count tables for the same reason as the partition
-  // write, so its count arrives two cycles after the request.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      occ_rd_valid_q <= 1'b0;
-      occ_rd_part_q  <= '0;
       occ_rd_ready_q <= 1'b0;
-    end else begin
-      occ_rd_valid_q <= occ_rd_valid_i;
-      if (occ_rd_valid_i) begin
-        occ_rd_part_q <= occ_rd_part_i;
-      end
-      if (occ_rd_valid_q) begin
-        occ_rd_ready_q <= !clear_q;
-      end
+    end else if (occ_rd_valid_i) begin
+      occ_rd_ready_q <= !clear_q;
     end
   end
 

@@ -379,7 +379,7 @@ module dorl_ras
   // Register reads. The occupancy copy of the tag pipeline is read in every cycle at the partition
   // of the bus address, which comes from a register of dorl_cfg, so neither read pin has logic in
   // this block. Its data is captured without an enable and the read data leaves a register, so
-  // dorl_cfg takes it four cycles after the bus request.
+  // dorl_cfg takes it three cycles after the bus request.
   assign occ_rd = rd && (sreg_i.addr >= SregOccBase);
   assign occ_rd_valid_o = 1'b1;
   assign occ_rd_part_o = sreg_i.addr[2+:PartW];
@@ -476,7 +476,7 @@ module dorl_ras
   `DORL_ASSERT(tag_err_class, tag_err_valid_q |-> tag_err_q.cls inside {ErrTagCe, ErrTagUe})
   `DORL_ASSERT(marker_count_range, 32'(marker_count_i) <= MarkerEntries)
   `DORL_ASSERT(log_valid_fields, !log_valid_q |-> log_q == '0 && !log_overflow_q)
-  `DORL_ASSERT(occ_two_cycles, $past(rd && occ_rd, 2) |-> !$isunknown(occ_rd_data_i))
+  `DORL_ASSERT(occ_one_cycle, rd && occ_rd |=> !$isunknown(occ_rd_data_i))
   `DORL_ASSERT_KNOWN(sreg_valid_known, sreg_valid_i)
   `DORL_ASSERT_KNOWN(data_err_valid_known, data_err_valid_i)
   `DORL_ASSERT_KNOWN(tag_err_valid_known, tag_err_valid_i)
