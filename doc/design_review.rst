@@ -351,9 +351,9 @@ The architecture was reviewed before design work by working concrete cases throu
      - A partial write hits a line that is already poisoned and merges into a word with three flipped bits. The array read of the read-modify-write carried no poison bit and was kept out of the rule for poisoned lines, so the word was counted again in ``SregDataUeCount``, logged in ``SregErrLogInfo`` and the UE address registers, and raised the UE interrupt.
      - wrong output
      - The write op carries the poison of the line as its lookup found it (``rd_poison`` of the tracker entry), the write queue of ``dorl_data`` keeps it, and the array read of the read-modify-write takes it into the rule, so its uncorrectable words raise no error event. A write that carries poison into a line that was not poisoned still counts what its read finds.
-     - Top-level case ecc_rmw_poisoned (fails on both builds without the fix), and ecc_rmw for lines that are not poisoned
+     - Top-level cases ecc_rmw_poisoned (fails on both builds without the fix, passes with it) and ecc_rmw_poison_carry (a poisoned partial write into a line that is not poisoned counts its uncorrectable word once), the data array checks of ``make unit-ecc`` and the write op poison check of ``make unit-trk``
    * - 69
      - The write pins of the partition table's register file in ``dorl_part`` were driven straight from the ``part_wr_valid_i`` and ``part_wr_i`` inputs of ``dorl_tagpipe``. The macro's clock arrives about 80 ps before that of the flops, hold repair buffered those paths, and with the input budget of the neighbour's flop side the layout of ``dorl_tagpipe`` failed setup by 19.0 ps on ``part_wr_i``.
      - missed target (timing)
      - ``dorl_part`` registers a partition write before it writes the table and the written flags, so the write pins are driven from flops of the block, and the write is used by operations accepted from the cycle after its input. ``dorl_cfg`` sends the write in the cycle before the APB write completes, so the table holds the new value from the first cycle after the completion, four cycles before a request presented in that cycle can reach T1. The rule for mask and limit writes in the interface specification (Ordering) still holds.
-     - The layout of ``dorl_tagpipe``, not yet rerun with the register
+     - The layout of ``dorl_tagpipe`` on commit aa8d71f, where no partition write path fails. The block still misses setup at WC by 0.4 ps on one path of the same kind, from the ``occ_rd_part_i`` input into the read address of an occupancy count table (the implementation manual, Layout).

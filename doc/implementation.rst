@@ -820,15 +820,15 @@ On the present RTL ``dorl_ingress_ring_port``, ``dorl_ingress_axi_port``, ``dorl
      - 44.0 %
      - pass
    * - ``dorl_tagpipe``
-     - 9f2343a
-     - 30,777 of 30,777
+     - aa8d71f
+     - 30,865 of 30,865
      - 0
-     - -19.0
-     - -263.1
-     - 16.6
-     - 32,310
-     - 17,092
-     - 41.1 %
+     - -0.4
+     - -0.4
+     - 18.7
+     - 32,527
+     - 17,118
+     - 41.2 %
      - fail
    * - ``dorl_trk_req``
      - 7db2732
