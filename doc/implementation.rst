@@ -819,6 +819,17 @@ On the present RTL ``dorl_ingress_ring_port``, ``dorl_ingress_axi_port``, ``dorl
      - 5,147
      - 44.0 %
      - pass
+   * - ``dorl_trk_ent``
+     - aa8d71f
+     - 45,525 of 45,525
+     - 0
+     - 37.8
+     - 0.0
+     - 18.8
+     - 47,085
+     - 5,423
+     - 22.7 %
+     - pass
    * - ``dorl_tagpipe``
      - aa8d71f
      - 30,865 of 30,865

@@ -74,11 +74,10 @@ module dorl_trk_req
   trk_victim_t adm_victim;
   logic victim_we;
 
-  // Request and victim fields are written once into a RAM per output channel. The tag request
-  // and data op channels read their copy when a tracker enters the pick register, so the payload
-  // is registered with the rest of the request when it moves on. The memory channels read theirs
-  // at the move, and the read data is the payload half of the output register. The stash target
-  // is not stored here, because only notices carry it.
+  // Request and victim fields are written once into a RAM per output channel. Every channel reads
+  // its copy when a tracker enters the pick register, so the payload is registered with the rest
+  // of the request when it moves on and no output is driven from a RAM. The stash target is not
+  // stored here, because only notices carry it.
   assign adm_pay = '{
           addr: req_i.addr,
           part: req_i.part,
@@ -452,10 +451,11 @@ module dorl_trk_req
   trk_id_t mreq_idx;
   logic mreq_pick_full;
   logic [NumTrk-1:0] mreq_moved_unused;
-  logic mreq_load_unused;
-  trk_id_t mreq_next_idx_unused;
+  logic mreq_pick_load;
+  trk_id_t mreq_next_idx;
   trk_id_t mreq_trk_q;
   trk_pay_t mreq_pay;
+  trk_pay_t mreq_pay_q;
 
   dorl_trk_pick #(
       .N(NumTrk)
@@ -473,8 +473,8 @@ module dorl_trk_req
       .take_o(mreq_take_o),
       .moved_o(mreq_moved_unused),
       .full_o(mreq_pick_full),
-      .load_o(mreq_load_unused),
-      .next_idx_o(mreq_next_idx_unused)
+      .load_o(mreq_pick_load),
+      .next_idx_o(mreq_next_idx)
   );
 
   dorl_ram_1r1w #(
@@ -486,18 +486,19 @@ module dorl_trk_req
       .we_i(adm_valid),
       .waddr_i(adm_trk),
       .wdata_i(adm_pay),
-      .re_i(mreq_move),
-      .raddr_i(mreq_idx),
+      .re_i(mreq_pick_load),
+      .raddr_i(mreq_next_idx),
       .rdata_o(mreq_pay)
   );
 
   always_ff @(posedge clk_i) begin
     if (mreq_move) begin
       mreq_trk_q <= mreq_idx;
+      mreq_pay_q <= mreq_pay;
     end
   end
 
-  assign mreq_o = '{trk: mreq_trk_q, addr: mreq_pay.addr, part: mreq_pay.part};
+  assign mreq_o = '{trk: mreq_trk_q, addr: mreq_pay_q.addr, part: mreq_pay_q.part};
 
   // no-allocate writes
   logic nreq_pick_valid;
@@ -506,11 +507,12 @@ module dorl_trk_req
   trk_id_t nreq_idx;
   logic nreq_pick_full;
   logic [NumTrk-1:0] nreq_moved_unused;
-  logic nreq_load_unused;
-  trk_id_t nreq_next_idx_unused;
+  logic nreq_pick_load;
+  trk_id_t nreq_next_idx;
   trk_id_t nreq_trk_q;
   logic nreq_poison_q;
   trk_pay_t nreq_pay;
+  trk_pay_t nreq_pay_q;
 
   dorl_trk_pick #(
       .N(NumTrk)
@@ -528,8 +530,8 @@ module dorl_trk_req
       .take_o(nreq_take_o),
       .moved_o(nreq_moved_unused),
       .full_o(nreq_pick_full),
-      .load_o(nreq_load_unused),
-      .next_idx_o(nreq_next_idx_unused)
+      .load_o(nreq_pick_load),
+      .next_idx_o(nreq_next_idx)
   );
 
   dorl_ram_1r1w #(
@@ -541,33 +543,32 @@ module dorl_trk_req
       .we_i(adm_valid),
       .waddr_i(adm_trk),
       .wdata_i(adm_pay),
-      .re_i(nreq_move),
-      .raddr_i(nreq_idx),
+      .re_i(nreq_pick_load),
+      .raddr_i(nreq_next_idx),
       .rdata_o(nreq_pay)
   );
 
   always_ff @(posedge clk_i) begin
     if (nreq_move) begin
       nreq_trk_q <= nreq_idx;
+      nreq_pay_q <= nreq_pay;
       nreq_poison_q <= |(nreq_gnt & (nreq_poison_i | lbuf_poison_i));
     end
   end
 
   assign nreq_o = '{
           trk: nreq_trk_q,
-          addr: nreq_pay.addr,
-          part: nreq_pay.part,
+          addr: nreq_pay_q.addr,
+          part: nreq_pay_q.part,
           poison: nreq_poison_q
       };
 
   // each channel uses only some payload and request fields
   logic unused_fields;
-  assign unused_fields = ^{tp_pay, dop_pay, mreq_pay, nreq_pay, tp_pick_full, dop_pick_full,
+  assign unused_fields = ^{tp_pay, dop_pay, mreq_pay_q, nreq_pay_q, tp_pick_full, dop_pick_full,
                            mreq_pick_full, nreq_pick_full, mreq_gnt, req_i.data, req_i.stash_tgt, addr_i,
                            tp_take_unused, dop_moved_unused, mreq_moved_unused, nreq_moved_unused,
-                           mreq_load_unused, nreq_load_unused, mreq_next_idx_unused,
                            mreq_pick_valid, nreq_pick_valid, tp_out_unused,
-                           nreq_next_idx_unused,
                            tp_rsp_i.lost, tp_rsp_i.victim_valid,
                            tp_rsp_i.victim_dirty, tp_rsp_i.victim_poison, tp_rsp_i.ways,
                            tp_rsp_i.way, tp_rsp_i.line_poison, tp_rsp_i.data_op, tp_rsp_i.credit,
@@ -587,15 +588,17 @@ module dorl_trk_req
   `DORL_ASSERT(look_credit_held, (tp_fresh || tp_move) && tp_next.credit |-> look_free[tp_next.port])
 
   // no channel reads the payload of the tracker admitted in the same cycle, and the payload of a
-  // tracker in the tag request or data op pick register stays unwritten until it moves on
+  // tracker in a pick register stays unwritten until it moves on
   `DORL_ASSERT(tp_pay_not_written, adm_valid |-> !tp_want[adm_trk])
   `DORL_ASSERT(tp_pay_held, tp_pick_valid && adm_valid |-> tp_idx != adm_trk)
   `DORL_ASSERT(dop_pay_not_written, adm_valid |-> !dop_want_i[adm_trk])
   `DORL_ASSERT(dop_pay_held, dop_pick_valid && adm_valid |-> dop_idx != adm_trk)
   `DORL_ASSERT(dop_victim_not_written, victim_we |-> !dop_want_i[tp_rsp_i.trk])
   `DORL_ASSERT(dop_victim_held, dop_pick_valid && victim_we |-> dop_idx != tp_rsp_i.trk)
-  `DORL_ASSERT(mreq_pay_not_written, mreq_move && adm_valid |-> mreq_idx != adm_trk)
-  `DORL_ASSERT(nreq_pay_not_written, nreq_move && adm_valid |-> nreq_idx != adm_trk)
+  `DORL_ASSERT(mreq_pay_not_written, adm_valid |-> !mreq_want_i[adm_trk])
+  `DORL_ASSERT(mreq_pay_held, mreq_pick_valid && adm_valid |-> mreq_idx != adm_trk)
+  `DORL_ASSERT(nreq_pay_not_written, adm_valid |-> !nreq_want_i[adm_trk])
+  `DORL_ASSERT(nreq_pay_held, nreq_pick_valid && adm_valid |-> nreq_idx != adm_trk)
   `DORL_ASSERT(one_admission, $onehot0(adm_sel) && (|adm_sel) == adm_valid)
   `DORL_ASSERT(bypass_passes_issue_check, (fresh_take_q & ~issue_ok_i) == '0)
   `DORL_ASSERT(let_go_issues_nothing, ((tp_wait_i | tp_replay_want_i | tp_fill_want_i | dop_want_i |
