@@ -126,7 +126,7 @@ The items of all kinds share one pool, so a kind has no wall time of its own. At
 ## Known issues
 
 - Timing at 575 MHz keeps its 150 ps margin at every endpoint of the slice alone and of both whole designs, at the full size and at the pnr size, on the present RTL (`make synth` and `make synth-pnr` on commit dc84c36, Measured results). The slice alone at the full size keeps only 7.4 ps above the margin, on a path from `req_i` into the reservation table, and had 0.9 ps on commit cc564a4, so the mapping of another run can put it below. `make gl_check` passed on both of its netlists on commit dc84c36 (every control output known after reset from unknown state, a ring write and read-back answered after 37 and 13 cycles, an AXI write and read-back after 40 and 15 cycles). The output ports of a unit timed alone miss the margin where they are driven straight from a register file macro, because the macro's clock-to-output of 218 ps in its Liberty view leaves about 80 ps of the 300 ps flop-side budget.
-- Layout (`make pnr BLOCK=NAME PNR_STAGE=finish`, the implementation manual, Results): on the present RTL `dorl_ingress_ring_port`, `dorl_ingress_axi_port`, `dorl_trk_retry`, `dorl_trk_rsp`, `dorl_mem`, `dorl_ras`, `dorl_cfg`, `dorl_stash`, `dorl_notice_arb`, `dorl_sop`, `dorl_trk_adm`, `dorl_evict` and `dorl_trk_req` pass, each on the commit of its row. `dorl_tagpipe` routes with no DRC violation but fails setup at WC by 19.0 ps on the paths from `part_wr_i` straight into the write data of the partition table's register file, where hold buffers for the macro took the setup margin, and a register before the macro write is needed. `dorl_lbuf` fails hold repair at its macro write data (-217.1 ps before repair). `dorl_trk_ent` passed global routing, and its detailed routing was stopped by the kernel for want of memory at 18.6 GB in its third iteration, with 1,370 violations after the second, so it has no result and needs the machine nearly alone. `dorl_rspq` and `dorl_data` fail global routing with overflow and `dorl_hash` ran out of memory in detailed routing, on their present RTL. `syn/pnr.sh` removes a block's own work folders before every run, because the flow reuses earlier stages after a setting changes.
+- Layout (`make pnr BLOCK=NAME PNR_STAGE=finish`, the implementation manual, Layout): on the present RTL `dorl_ingress_ring_port`, `dorl_ingress_axi_port`, `dorl_trk_retry`, `dorl_trk_rsp`, `dorl_mem`, `dorl_ras`, `dorl_cfg`, `dorl_stash`, `dorl_notice_arb`, `dorl_sop`, `dorl_trk_adm`, `dorl_evict`, `dorl_trk_ent` and `dorl_trk_req` pass, each on the commit of its row. `dorl_tagpipe` routes with no DRC violation but misses setup at WC by 0.4 ps on one path from `occ_rd_part_i` into the read address of an occupancy count table's register file, whose early clock and hold buffers took the margin (commit aa8d71f, which fixed the 19.0 ps miss on the partition write the same way). A register on that read as well made the block stop in clock tree synthesis with the tag RAM macros' clock late (hold -209.9 ps at their write data before repair), so it was taken back, and 0.4 ps is the block's best result after these attempts. `dorl_lbuf` fails hold repair at its macro write data (-217.1 ps before repair). `dorl_data` stops in power grid generation on the present RTL (channels between its macros that the flow cannot repair) after it had stopped in global routing on earlier RTL, `dorl_rspq` fails global routing with overflow and `dorl_hash` ran out of memory in detailed routing, on their present RTL. `syn/pnr.sh` removes a block's own work folders before every run, because the flow reuses earlier stages after a setting changes.
 - The whole ring design at the pnr size has 404,269 cells (`make synth-pnr`, commit dc84c36), of which the ring ingress has 122,422, because each port keeps its request FIFO in flops (6 × 656 bits), and the trackers 123,368. The cell budgets of the implementation manual, Results are missed and are not worked on for their own sake.
 - Yosys maps each module with ABC on its own, so a path that crosses several modules of a unit can come out more than 100 ps apart in a run of the unit and in the whole design (142 ps on the axi port's offer path on commit 9f89746). A unit's own figure is therefore only a guide, and the whole-design runs of `make synth` and `make synth-pnr` decide.
 - Formal proofs (`make formal`): every task passed in the `.ci/run` of commit 70de315, whose RTL is the present one. The ring credit properties and the tracker count invariants are proved, the other property tasks are bounded, and the cover tasks reach every cover (the implementation manual, Formal proofs). With reads from one port and every ready high, a full round of retry, grant, resend, fill and answer at two trackers is covered by `trk_cover_round`, whose covers were reached in cycles 17, 21 and 34 in the `.ci/run` of commit 464fc18, and the round takes 26 cycles from its retry (commit 13faaea). No tracker task is bounded at two rounds, which need 66 cycles. The ordering tasks without retries reach 28 to 34 cycles, the tasks with retries other than the two progress tasks 18 to 28 cycles, inside the first round, and `trk_answer_bound` and `trk_grant_bound` 48 and 40 cycles. `abc pdr`, tried on earlier RTL, closed none of `trk_order_line_write`, `trk_alloc_once` and `trk_port_count`.
