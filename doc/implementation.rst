@@ -397,7 +397,7 @@ The runs before commit 44d0dda checked the ring build only, and they did not che
 Results
 -------
 
-The RTL last changed in commit 1f1b78b, which gives the line buffer the fill events of ``dorl_mem`` so that a line installed for a marked partial write is written from the request copy (``dorl_lbuf`` and its wiring in ``dorl_slice``). The table gives the sign-off targets on commit dc84c36, whose RTL is the present one, and the paragraphs after it keep the runs of earlier commits.
+The RTL last changed in commit f5179a4, which reads the memory request payloads of ``dorl_trk_req`` ahead of the move, after commit fe21af5 gave the read of a read-modify-write the poison of its line and commit aa8d71f registered the partition write in ``dorl_part``. The table gives the sign-off targets on commit f5179a4, and the paragraphs after it keep the runs of earlier commits. ``make synth`` fails there on the slice alone, and on commit aa8d71f, before the payload change, the same path had 151.6 ps, and ``make synth``, ``make synth-pnr`` and ``make gl_check`` passed whole, with cell counts within 0.2 % of the table (ring 403,226 and axi 381,952 at the pnr size).
 
 .. list-table:: Synthesis and gate-level results of the present RTL
    :header-rows: 1
@@ -410,77 +410,77 @@ The RTL last changed in commit 1f1b78b, which gives the line buffer the fill eve
      - worst setup slack (ps)
      - result
    * - ``make synth-pnr``
-     - dc84c36
+     - f5179a4
      - whole ring design, pnr size
-     - 404,269
+     - 403,698
      - 174
      - 167.2, ``ring_req_crd_o``
      - pass
    * - ``make synth-pnr``
-     - dc84c36
+     - f5179a4
      - axi ingress alone, pnr size
      - 101,984
      - 56
      - 156.8, ``sub_rvalid_o``
      - pass
    * - ``make synth-pnr``
-     - dc84c36
+     - f5179a4
      - whole axi design, pnr size
-     - 382,398
+     - 382,334
      - 230
      - 156.8, ``sub_rvalid_o``
      - pass
    * - ``make synth-pnr``
-     - dc84c36
+     - f5179a4
      - boundary check, ring and axi
      - 
      - 
      - 0 of 588 and 0 of 684 port buses with logic at both ends
      - pass
    * - ``make gl_check``
-     - dc84c36
+     - f5179a4
      - ring and axi netlists of ``make synth-pnr``
      - 
      - 
      - write and read answered after 37 and 13 cycles (ring), 40 and 15 (axi)
      - pass
    * - ``make synth``
-     - dc84c36
+     - f5179a4
      - ``dorl_slice`` alone, full size
-     - 288,009
+     - 288,341
      - 281
-     - 157.4, ``req_i`` into the reservation table
-     - pass
+     - 144.9, ``req_i`` into the reservation table
+     - fail
    * - ``make synth``
-     - dc84c36
+     - f5179a4
      - whole ring design, full size
-     - 2,528,273
+     - 2,530,929
      - 2,248
      - 167.2, ``ring_req_crd_o``
      - pass
    * - ``make synth``
-     - dc84c36
+     - f5179a4
      - whole axi design, full size
-     - 2,504,250
+     - 2,506,906
      - 2,304
      - 153.1, ``sub_rvalid_o``
      - pass
    * - ``make synth``
-     - dc84c36
+     - f5179a4
      - ``dorl_ingress_ring_port`` alone, full size
      - 32,180
      - 0
      - 167.2, ``ring_req_crd_o``
      - pass
    * - ``make synth``
-     - dc84c36
+     - f5179a4
      - ``dorl_ingress_axi_port`` alone, full size
      - 25,498
      - 14
      - 157.3, ``rvalid_o``
      - pass
    * - ``make synth``
-     - dc84c36
+     - f5179a4
      - ``dorl_hash`` alone, full size
      - 78,683
      - 0

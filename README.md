@@ -92,7 +92,7 @@ The figures are measured on both builds with seed 1 (`dv/tests/run_tests.sh VARI
 
 Every row except the `ecc_words` rows comes from the case logs of the `.ci/run` of commit 70de315, whose RTL is the present one. The `ecc_words` rows come from `dv/tests/run_tests.sh VARIANT 1 CASE` on commit a10ef2d, whose RTL is the present one, where each case took 14 to 22 minutes. The two builds together injected 1,892, 2,061 and 2,098 words of weight 1, 2 and 3, and every case met its own minimum. `make measure` as one target was not run on the present RTL.
 
-`make synth-pnr` passed as a whole target on commit dc84c36, whose RTL is the present one. The ring design at the pnr size has 404,269 cells and 174 macros and the axi design 382,398 cells and 230 macros, with no endpoint below the 150 ps margin (167.2 ps at `ring_req_crd_o`, 156.8 ps at `sub_rvalid_o`, and 156.8 ps for the axi ingress alone), and its boundary check finds none of the 588 ring and 684 axi port buses with logic at both ends. `make synth` passed as a whole target on the same commit, with no endpoint below the margin in any of its runs. The slice alone at the full size (288,009 cells, 281 macros) has 157.4 ps, from its `req_i` into the generation register of the reservation table, the whole ring design (2,528,273 cells, 2,248 macros) 167.2 ps at `ring_req_crd_o`, the whole axi design (2,504,250 cells, 2,304 macros) 153.1 ps at `sub_rvalid_o`, the ring port block alone (32,180 cells) 167.2 ps, the axi port block alone (25,498 cells, 14 macros) 157.3 ps and `dorl_hash` alone (78,683 cells) 173.7 ps at `slice_rsp_ready_o`. `make gl_check` passed on the ring and axi netlists of `make synth-pnr` on commit dc84c36. The units, the runs of earlier commits and the layout results are given in the implementation manual, Results.
+`make synth-pnr` passed as a whole target on commit f5179a4, whose RTL is the present one. The ring design at the pnr size has 403,698 cells and 174 macros and the axi design 382,334 cells and 230 macros, with no endpoint below the 150 ps margin (167.2 ps at `ring_req_crd_o`, 156.8 ps at `sub_rvalid_o`, and 156.8 ps for the axi ingress alone), and its boundary check finds none of the 588 ring and 684 axi port buses with logic at both ends. `make gl_check` passed on the ring and axi netlists of that run (every control output known after reset from unknown state, a ring write and read-back answered after 37 and 13 cycles, an AXI write and read-back after 40 and 15 cycles). `make synth` on the same commit fails: the slice alone at the full size (288,341 cells, 281 macros) has 144.9 ps, 5.1 ps below the margin, from its `req_i` into the generation register of the reservation table. Every other run of the target keeps the margin: the whole ring design (2,530,929 cells, 2,248 macros) 167.2 ps at `ring_req_crd_o`, the whole axi design (2,506,906 cells, 2,304 macros) 153.1 ps at `sub_rvalid_o`, the ring port block alone (32,180 cells) 167.2 ps, the axi port block alone (25,498 cells, 14 macros) 157.3 ps and `dorl_hash` alone (78,683 cells) 173.7 ps at `slice_rsp_ready_o`. The units, the runs of earlier commits and the layout results are given in the implementation manual, Results.
 
 ## Continuous integration
 
@@ -125,7 +125,7 @@ The items of all kinds share one pool, so a kind has no wall time of its own. At
 
 ## Known issues
 
-- Timing at 575 MHz keeps its 150 ps margin at every endpoint of the slice alone and of both whole designs, at the full size and at the pnr size, on the present RTL (`make synth` and `make synth-pnr` on commit dc84c36, Measured results). The slice alone at the full size keeps only 7.4 ps above the margin, on a path from `req_i` into the reservation table, and had 0.9 ps on commit cc564a4, so the mapping of another run can put it below. `make gl_check` passed on both of its netlists on commit dc84c36 (every control output known after reset from unknown state, a ring write and read-back answered after 37 and 13 cycles, an AXI write and read-back after 40 and 15 cycles). The output ports of a unit timed alone miss the margin where they are driven straight from a register file macro, because the macro's clock-to-output of 218 ps in its Liberty view leaves about 80 ps of the 300 ps flop-side budget.
+- Timing at 575 MHz misses its 150 ps margin in one run of `make synth` on the present RTL (commit f5179a4): the slice alone at the full size has 144.9 ps, 5.1 ps short, on the path from `req_i` through the admission of a resend into the generation and source registers of the reservation table in `dorl_trk_retry`. The RTL of that unit did not change. The same path had 151.6 ps on commit aa8d71f, 157.4 ps on commit dc84c36 and 0.9 ps above the margin on commit cc564a4, so the mapping of each run moves it by several picoseconds, and the fix is to shorten the path in the RTL, which was not done. The whole designs keep the margin at both sizes (`make synth` and `make synth-pnr` on commit f5179a4, Measured results), and `make gl_check` passed on both netlists of `make synth-pnr` on that commit. The output ports of a unit timed alone miss the margin where they are driven straight from a register file macro, because the macro's clock-to-output of 218 ps in its Liberty view leaves about 80 ps of the 300 ps flop-side budget.
 - Layout (`make pnr BLOCK=NAME PNR_STAGE=finish`, the implementation manual, Layout): on the present RTL `dorl_ingress_ring_port`, `dorl_ingress_axi_port`, `dorl_trk_retry`, `dorl_trk_rsp`, `dorl_mem`, `dorl_ras`, `dorl_cfg`, `dorl_stash`, `dorl_notice_arb`, `dorl_sop`, `dorl_trk_adm`, `dorl_evict`, `dorl_trk_ent` and `dorl_trk_req` pass, each on the commit of its row. `dorl_tagpipe` routes with no DRC violation but misses setup at WC by 0.4 ps on one path from `occ_rd_part_i` into the read address of an occupancy count table's register file, whose early clock and hold buffers took the margin (commit aa8d71f, which fixed the 19.0 ps miss on the partition write the same way). A register on that read as well made the block stop in clock tree synthesis with the tag RAM macros' clock late (hold -209.9 ps at their write data before repair), so it was taken back, and 0.4 ps is the block's best result after these attempts. `dorl_lbuf` fails hold repair at its macro write data (-217.1 ps before repair). `dorl_data` stops in power grid generation on the present RTL (channels between its macros that the flow cannot repair) after it had stopped in global routing on earlier RTL, `dorl_rspq` fails global routing with overflow and `dorl_hash` ran out of memory in detailed routing, on their present RTL. `syn/pnr.sh` removes a block's own work folders before every run, because the flow reuses earlier stages after a setting changes.
 - The whole ring design at the pnr size has 404,269 cells (`make synth-pnr`, commit dc84c36), of which the ring ingress has 122,422, because each port keeps its request FIFO in flops (6 × 656 bits), and the trackers 123,368. The cell budgets of the implementation manual, Results are missed and are not worked on for their own sake.
 - Yosys maps each module with ABC on its own, so a path that crosses several modules of a unit can come out more than 100 ps apart in a run of the unit and in the whole design (142 ps on the axi port's offer path on commit 9f89746). A unit's own figure is therefore only a guide, and the whole-design runs of `make synth` and `make synth-pnr` decide.
