@@ -237,6 +237,23 @@ void expect_quiet(Env& env, int slice, SliceCounts& counted, const std::string& 
   env.apb_write(kRegIrqStatus, DORL_IRQ_UE);
 }
 
+// a read miss fills the line with a 3-bit pattern in one word, false when the fill did not take it
+bool fill_with_pattern(Env& env, int port, uint64_t line, int slice, int word, const std::string& what, Done& read,
+                       Injection& pattern) {
+  const uint64_t injected = Faults::get().count(kFaultData, 3);
+  Faults::get().arm_word(kFaultData, 3, slice, word);
+  read = env.request(port, read_req(line));
+  wait_idle(env);
+  Faults::get().disarm();
+  if (Faults::get().count(kFaultData, 3) != injected + 1) {
+    fail("%s: the fill wrote fewer data words than the pattern needs", what.c_str());
+    return false;
+  }
+  pattern = *Faults::get().last();
+  if (pattern.word >= 0 && pattern.word != word) fail("%s: the pattern went into word %d", what.c_str(), pattern.word);
+  return true;
+}
+
 }  // namespace
 
 // one uncorrectable word in a clean line is counted by the first read, and then partial write hits on either word,
@@ -259,17 +276,9 @@ void test_ecc_rmw_poisoned(Env& env) {
     clear_logs(env, slice);
     env.apb_write(kRegIrqStatus, DORL_IRQ_UE);
     const SliceCounts before = slice_counts(env, slice);
-    const uint64_t injected = Faults::get().count(kFaultData, 3);
-    Faults::get().arm_word(kFaultData, 3, slice, word);
-    env.request(round & 3, read_req(line));
-    wait_idle(env);
-    Faults::get().disarm();
-    if (Faults::get().count(kFaultData, 3) != injected + 1) {
-      fail("%s: the fill wrote fewer data words than the pattern needs", what.c_str());
-      continue;
-    }
-    const Injection pattern = *Faults::get().last();
-    if (pattern.word >= 0 && pattern.word != word) fail("%s: the pattern went into word %d", what.c_str(), pattern.word);
+    Done fill;
+    Injection pattern;
+    if (!fill_with_pattern(env, round & 3, line, slice, word, what, fill, pattern)) continue;
     const int fills = reads_of(env, line);
 
     // first read counts, logs and signals the word
@@ -377,17 +386,10 @@ void test_ecc_rmw_poison_carry(Env& env) {
     clear_logs(env, slice);
     env.apb_write(kRegIrqStatus, DORL_IRQ_UE);
     SliceCounts counted = slice_counts(env, slice);
-    const uint64_t injected = Faults::get().count(kFaultData, 3);
-    Faults::get().arm_word(kFaultData, 3, slice, word);
-    expect_poison(env.request(round & 3, read_req(line)), false, (what + ", read miss").c_str());
-    wait_idle(env);
-    Faults::get().disarm();
-    if (Faults::get().count(kFaultData, 3) != injected + 1) {
-      fail("%s: the fill wrote fewer data words than the pattern needs", what.c_str());
-      continue;
-    }
-    const Injection pattern = *Faults::get().last();
-    if (pattern.word >= 0 && pattern.word != word) fail("%s: the pattern went into word %d", what.c_str(), pattern.word);
+    Done fill;
+    Injection pattern;
+    if (!fill_with_pattern(env, round & 3, line, slice, word, what, fill, pattern)) continue;
+    expect_poison(fill, false, (what + ", read miss").c_str());
     const int fills = reads_of(env, line);
     expect_quiet(env, slice, counted, what + ", after the fill");
     if (Faults::get().last()->t_start != pattern.t_start || Faults::get().last()->t_end != ~0ull) {
