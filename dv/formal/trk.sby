@@ -37,7 +37,7 @@ timeout 1200
 [engines]
 covers: smtbmc yices
 proofs: abc bmc3 -c
-invariants: smtbmc yices
+invariants: smtbmc bitwuzla
 
 [script]
 cover_events: read_slang -DDORL_FORMAL -DDORL_FORMAL_SMALL -DCOVER_EVENTS -DWITH_SOP -I rtl/lib -f rtl/ring.f dorl_trk_formal.sv --top dorl_trk_formal
