@@ -45,7 +45,7 @@ run_size() {
   if ! verilator --binary --timing --timescale 1ns/1ps --assert -Wno-fatal -Wno-lint -Wno-style --coverage-line \
       -fno-inline-funcs -Wno-IMPURE $defines +define+DORL_ASSERT_ON +define+DORL_RAM_FAULTS -Irtl/lib \
       --x-assign unique --x-initial unique --build-jobs "$jobs" \
-      -CFLAGS -O1 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" \
+      -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
       -Mdir "$dir/obj" --top-module tb_tagpipe -o ../Vtb_tagpipe \
       "${sources[@]}" > "$dir/build.log" 2>&1; then
     echo "$size: build failed, see $dir/build.log"
