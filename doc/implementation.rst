@@ -936,7 +936,7 @@ Formal proofs
 
 ``make formal`` runs the SymbiYosys tasks of ``dv/formal`` on the small configuration selected by ``DORL_FORMAL`` in ``dorl_pkg``, which has 2 slices, 4 sets, 2 ways, 4 trackers, 2 ports and 2 sources per port. The tracker tasks other than ``trk_count``, ``trk_rsv_once``, ``trk_answer_bound`` and ``trk_grant_bound`` also define ``DORL_FORMAL_SMALL``, which cuts the trackers to 2. That is the smallest number at which a full retry round takes place, since one port's request must hold a tracker while another request is retried. The sources stay at 2 per port because the tracker indexes a source by its port and source numbers side by side, and one source per port would leave the source field without bits. The harness sends from one source per port. Each harness instantiates one unit, drives its inputs from a model of the units around it and states one property per task as immediate assertions. The design's own assertions are not compiled (``DORL_ASSERT_ON`` is left undefined), because Yosys reads only immediate assertions.
 
-The tasks run in parallel, one per core (``FORMAL_JOBS`` overrides the count), and each is stopped after 1,200 s. ``dv/formal/run.sh`` prints one line per task with its result and run time: proved (k-induction), bounded at depth N (no failure in the first N cycles after reset), every cover reached within depth N, or FAILED with the solver status. The run fails on any failure, undecided result, error or time-out. A task listed in ``dv/formal/known_failures.txt`` with its reason prints KNOWN and does not fail the run, and a listed task that passes fails it, so the list stays current. The list is empty. Each task starts from an empty folder, so no status of an earlier run can stand for it, and a run whose task list cannot be read fails. The bounded tracker tasks run ABC's ``bmc3`` with the CaDiCaL solver (``abc bmc3 -c``). ``bmc3`` also reports a pass when it stops at a resource limit, so a bounded task passes only when the last frame count that ``bmc3`` prints reaches the task's depth, and is reported as unknown otherwise.
+The tasks run in parallel, one per core (``FORMAL_JOBS`` overrides the count), and each is stopped after 1,200 s. ``dv/formal/run.sh`` prints one line per task with its result and run time: proved (k-induction), bounded at depth N (no failure in the first N cycles after reset), every cover reached within depth N, or FAILED with the solver status. The run fails on any failure, undecided result, error or time-out. A task listed in ``dv/formal/known_failures.txt`` with its reason prints KNOWN and does not fail the run, and a listed task that passes fails it, so the list stays current. The list is empty. Each task starts from an empty folder, so no status of an earlier run can stand for it, and a run whose task list cannot be read fails. The bounded tracker tasks run ABC's ``bmc3`` with the CaDiCaL solver (``abc bmc3 -c``). ``bmc3`` also reports a pass when it stops at a resource limit, so a bounded task passes only when the last frame count that ``bmc3`` prints reaches the task's depth, and is reported as unknown otherwise. ``trk_count`` runs its k-induction with ``smtbmc`` and Bitwuzla, which proves it in about 30 s where Yices needed about 200 s for the induction step. The cover tasks stay on Yices, because Bitwuzla took 965 s on ``trk_cover_events``.
 
 With that engine, two faults planted by hand in copies of the present ``dorl_trk_adm`` were found: a tracker that never waits for a set-level step (``sop_wait_q`` held low) fails ``trk_order_set_retry`` in step 10, and a step that does not take the admitted tracker as older (``open_older`` not updated) fails ``trk_sop_older`` in step 5. A third fault leaves the set-level block out of the admission's clear condition (``adm_clear``). It passed ``trk_order_set_retry`` at depth 28, because the tracker's registered wait flag already holds it back in the cycle after it is first offered, which is the first cycle in which it could leave the pick register of the tag requests. The term is still not redundant. A miter of ``dorl_trk`` and the faulty copy, run with ``smtbmc`` and Yices in the environment of ``trk_issue_kept`` and comparing every output while it is valid, shows the two apart in step 10. There the faulty copy offers the lookup of a tracker admitted behind a step, loads it into the pick register and moves the round-robin pointer past it, so the lookup of the other tracker, which may issue, reaches ``tp_req_valid_o`` a cycle late. From the cycle after that offer both copies give the tracker the same permission, so the difference is one of timing and order among lookups that may all issue, which the ordering tasks do not see. ``trk_issue_kept`` checks that a waiting tracker that has been allowed to issue its lookup stays allowed until the lookup is taken. It fails on the faulty copy in step 5 and is bounded at depth 28 on the present RTL, in 143 s of a run of every tracker task one at a time in which all of them passed, and ``abc pdr`` did not decide it within 900 s. The same property is checked in simulation as ``issue_kept`` in ``dorl_trk_check``. It fires in cycle 7,835 of ``maint_step_alone`` on a ring build of the faulty copy, and the case passes on the present RTL.
 

@@ -34,7 +34,7 @@ The documents are under `doc/`. Everything visible at the ports and registers is
 
 ## Build and test
 
-The tools are Verilator 5.052, Yosys 0.69 with `read_slang`, slang, SymbiYosys with yices and ABC, eqy, rumur and Python 3 with `galois` (from PyPI). `.ci/run` installs the Debian and Python packages and runs the CI stages (Continuous integration below).
+The tools are Verilator 5.052, Yosys 0.69 with `read_slang`, slang, SymbiYosys with Yices, Bitwuzla and ABC, eqy, rumur and Python 3 with `galois` (from PyPI). `.ci/run` installs the Debian and Python packages and runs the CI stages (Continuous integration below).
 
 | command | what it does |
 |---|---|
