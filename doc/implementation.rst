@@ -950,85 +950,85 @@ With that engine, two faults planted by hand in copies of the present ``dorl_trk
    * - ``ring_credit_req_credits``
      - On each port, the request credits held by the sender, the flits in the request FIFO, the credits owed and the credit pulse on its way sum to ``RingFifoDepth``, and the sender never holds more.
      - proved
-     - 6 s
+     - 4 s
    * - ``ring_credit_rsp_credits``
      - On each port, the response credits held by the receiver, the flits it holds, the flit on the link and the credits held by the block sum to 8, and the block never holds more than 8.
      - proved
-     - 5 s
+     - 4 s
    * - ``tagpipe_tag_once``
      - No row written to the tag array holds one tag in two ways that are valid or pending. Rows change only through writes and initialization writes every row invalid, so no set holds a tag twice.
      - bounded at depth 28
-     - 85 s
+     - 75 s
    * - ``trk_order_line_write``
      - Write-class requests to one line are decided (a tag result other than ``TpPark`` or ``TpReplay``) in admission order.
      - bounded at depth 34
-     - 137 s
+     - 112 s
    * - ``trk_order_line_read``
      - A read is never decided while an older write-class request to its line is undecided.
      - bounded at depth 34
-     - 129 s
+     - 110 s
    * - ``trk_order_set``
      - Requests to one set are decided in admission order, and a request admitted while a set-level step holds its set is not decided until the step ends (Dorab-LLC microarchitecture, Line and set order).
      - bounded at depth 32
-     - 83 s
+     - 80 s
    * - ``trk_sop_older``
      - Once a step has started, no tracker whose last request was to its set has a tag, data or memory access in flight, is undecided or is taken on a channel, until that tracker is admitted again.
      - bounded at depth 28
-     - 188 s
+     - 138 s
    * - ``trk_order_set_retry``
      - The property of ``trk_order_set`` with retries, grants and resends.
      - bounded at depth 28
-     - 270 s
+     - 208 s
    * - ``trk_issue_kept``
      - A waiting tracker that has been allowed to issue its lookup stays allowed until the lookup is taken, so the pick register of the tag requests never holds a tracker that may not issue.
      - bounded at depth 28
-     - 84 s
+     - 92 s
    * - ``trk_one_response``
      - Every answer on the control and line-buffer channels, every read answered by the data array and every read hit op of the tag pipeline belongs to a waiting request and ends it, a retry goes only to a request that allowed one, a completion goes to a live tracker unless the request was refused, and each decision is for a live undecided tracker.
      - bounded at depth 18
-     - 102 s
+     - 89 s
    * - ``trk_alloc_once``
      - A tracker is never allocated while its request is still unanswered.
      - bounded at depth 25
-     - 220 s
+     - 160 s
    * - ``trk_port_count``
      - A new request is admitted only while its port holds fewer trackers than ``trk_limit`` and at least one tracker of the slice is neither live nor reserved.
      - bounded at depth 24
-     - 135 s
+     - 101 s
    * - ``trk_count``
      - The registered free count and per-port counts of ``dorl_trk_retry`` equal the population counts of the entries and reservations in every cycle.
      - proved
-     - 339 s
+     - 33 s
    * - ``trk_rsv_once``
      - Resends admitted on reservations and expiries never outnumber the grants that have left the response queues before them, so no reservation is used twice, both used and expired in one cycle, or expired before its grant has left. A grant leaves only for an unsent reservation of its own port that no unsent reservation of its source and generation precedes.
      - bounded at depth 25
-     - 49 s
+     - 58 s
    * - ``trk_rsv_once_small``
      - The property of ``trk_rsv_once`` at two trackers.
      - bounded at depth 28
-     - 233 s
+     - 177 s
    * - ``trk_answer_bound``
      - With every ready high, lookups never allocated, hit, parked or replayed, memory answering after two cycles and no new request after cycle 8, every admitted request is answered within 28 cycles.
      - bounded at depth 48
-     - 215 s
+     - 171 s
    * - ``trk_grant_bound``
      - Under the same environment, a port with a pending grant, no tracker or reservation of its own and two trackers free receives its grant within 16 cycles.
      - bounded at depth 40
-     - 94 s
+     - 78 s
    * - ``trk_cover_events``
      - Two write-class requests of one line, a read behind a write, a step opened on a busy set, a request admitted behind an open step, a retry, a grant, a hit, a merge, a victim read, a read answered by the data array and a read hit op of the tag pipeline, taken at once and after a wait, all occur within 18 cycles.
      - every cover reached within depth 18
-     - 68 s
+     - 52 s
    * - ``trk_cover_fill``
      - A line-buffer answer and a fill written valid occur within 19 cycles.
      - every cover reached within depth 19
-     - 30 s
+     - 22 s
    * - ``trk_cover_round``
      - A grant that follows a retry, the admission of the resend on it, and the answer of that resend after an allocating miss and an OK fill occur within 36 cycles.
      - every cover reached within depth 36
-     - 66 s
+     - 57 s
 
-Every result and time is from the ``.ci/run`` of commit 70de315, whose RTL is the present one, as ``dv/formal/run.sh`` printed them, on eight cores that the other items of the run shared.
+Every result and time is from the ``.ci/run`` of commit b52d878, whose RTL is the present one, as ``dv/formal/run.sh`` printed them, on eight cores that the other items of the run shared.
 
 Harness environments
 ~~~~~~~~~~~~~~~~~~~~
@@ -1132,4 +1132,4 @@ The progress tasks keep a tag pipeline without allocation or hits, so fills, mer
 Known failures
 ~~~~~~~~~~~~~~
 
-No task fails in the ``.ci/run`` of commit 70de315, and ``dv/formal/known_failures.txt`` lists none.
+No task fails in the ``.ci/run`` of commit b52d878, and ``dv/formal/known_failures.txt`` lists none.

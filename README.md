@@ -80,7 +80,7 @@ The figures are measured on both builds with seed 1 (`dv/tests/run_tests.sh VARI
 | victim partition misses alone and with a thrashing neighbour (`isolation`) | identical | 260 and 260 | 260 and 260 |
 | memory read bandwidth per slice on a miss stream, averaged over the eight slices (`miss_bandwidth`) | 32 B/cycle (0.5 misses per cycle) | 20.6 B/cycle | 7.1 B/cycle |
 | injected 1- and 2-bit data errors at 1e-3 per word over 12,000 cycles of random traffic (`correction_1bit`, `correction_2bit`) | all corrected | 29 and 18 words injected, 19 and 13 counted corrected, the others overwritten or not read, no wrong data | 19 and 10 words injected, 8 and 4 counted corrected, the others overwritten or not read, no wrong data |
-| injected 3-bit data errors at 1e-3 per word over 12,000 cycles (`correction_3bit`) | all detected | 28 words injected, 18 counted uncorrectable, none counted corrected or returned as good data | 21 words injected, 10 counted uncorrectable, none counted corrected or returned as good data |
+| injected 3-bit data errors at 1e-3 per word over 12,000 cycles (`correction_3bit`) | all detected | 28 words injected, 15 counted uncorrectable, none counted corrected or returned as good data | 21 words injected, 10 counted uncorrectable, none counted corrected or returned as good data |
 | words injected at 1e-3 per word written over 600,000 (ring 1-bit), 700,000 (ring 2- and 3-bit) and 450,000 (axi) cycles of random traffic, then read back (`ecc_words_1bit`, `_2bit`, `_3bit`) | at least 1,000 of each weight across both builds, all 1- and 2-bit words corrected, all 3-bit words detected | 1,394, 1,594 and 1,628 words, none left uncorrected, no 3-bit word counted corrected, and 998 uncorrectable words counted in 918 poisoned lines | 498, 467 and 470 words, none left uncorrected, no 3-bit word counted corrected, and 358 uncorrectable words counted in 320 poisoned lines |
 | added wait of a read of a full 16-way set under patrol scrub (`hot_set_sweep`) | 64 cycles or less | 57 cycles (105 with scrub, 48 without) | 56 cycles (105 with scrub, 49 without) |
 | cycles added to a partition clean by four neighbouring full 16-way sets of one slice (`maint_step_hold`) | 160 cycles or less (32 + 2 × 64) | 129 cycles | 129 cycles |
@@ -90,13 +90,13 @@ The figures are measured on both builds with seed 1 (`dv/tests/run_tests.sh VARI
 | the same for partition clean-invalidates, timed by reads of lines of the set that are not cached (`maint_step_dirty_inv`) | 64 cycles or less | 59 cycles | 52 cycles |
 | the same for range cleans and clean-invalidates in turn, hit and uncached read (`maint_step_dirty_range`) | 64 cycles or less | 59 and 47 cycles | 58 and 46 cycles |
 
-Every row except the `ecc_words` rows comes from the case logs of the `.ci/run` of commit 70de315, whose RTL is the present one. The `ecc_words` rows come from `dv/tests/run_tests.sh VARIANT 1 CASE` on commit a10ef2d, whose RTL is the present one, where each case took 14 to 22 minutes. The two builds together injected 1,892, 2,061 and 2,098 words of weight 1, 2 and 3, and every case met its own minimum. `make measure` as one target was not run on the present RTL.
+Every row except the `ecc_words` rows comes from the case logs of the `.ci/run` of commit b52d878, whose RTL is the present one. The `ecc_words` rows come from `dv/tests/run_tests.sh VARIANT 1 CASE` on commit a10ef2d, whose RTL is the present one, where each case took 14 to 22 minutes. The two builds together injected 1,892, 2,061 and 2,098 words of weight 1, 2 and 3, and every case met its own minimum. `make measure` as one target was not run on the present RTL.
 
 `make synth-pnr` passed as a whole target on commit f5179a4, whose RTL is the present one. The ring design at the pnr size has 403,698 cells and 174 macros and the axi design 382,334 cells and 230 macros, with no endpoint below the 150 ps margin (167.2 ps at `ring_req_crd_o`, 156.8 ps at `sub_rvalid_o`, and 156.8 ps for the axi ingress alone), and its boundary check finds none of the 588 ring and 684 axi port buses with logic at both ends. `make gl_check` passed on the ring and axi netlists of that run (every control output known after reset from unknown state, a ring write and read-back answered after 37 and 13 cycles, an AXI write and read-back after 40 and 15 cycles). `make synth` on the same commit fails: the slice alone at the full size (288,341 cells, 281 macros) has 144.9 ps, 5.1 ps below the margin, from its `req_i` into the generation register of the reservation table. Every other run of the target keeps the margin: the whole ring design (2,530,929 cells, 2,248 macros) 167.2 ps at `ring_req_crd_o`, the whole axi design (2,506,906 cells, 2,304 macros) 153.1 ps at `sub_rvalid_o`, the ring port block alone (32,180 cells) 167.2 ps, the axi port block alone (25,498 cells, 14 macros) 157.3 ps and `dorl_hash` alone (78,683 cells) 173.7 ps at `slice_rsp_ready_o`. The units, the runs of earlier commits and the layout results are given in the implementation manual, Results.
 
 ## Continuous integration
 
-`.ci/run` installs the Debian and Python packages, checks that the tools are present and hands every check to `.ci/pool` as one pool of items, with as many items at a time as `nproc` gives cores. Nothing is kept under HOME, and ccache keeps its objects under `build`. The top-level model and the tracker testbench are built without output groups, so a mutant build compiles only the files that its fault changed. `make build` verilates the model without Verilator's `--build` and then compiles it, because the makefile that `--build` runs with `-j` started two verilations of the slice block into one folder at once, and a compile could read a generated file that the second was still writing. The tracker and tag pipeline testbenches are built with their functions out of line (`-fno-inline-funcs`), because inlined into the main loop they make coroutines so large that they take most of each build.
+`.ci/run` installs the Debian and Python packages, checks that the tools are present and hands every check to `.ci/pool` as one pool of items, with as many items at a time as `nproc` gives cores. Nothing is kept under HOME, and ccache keeps its objects under `build`. The top-level model and the tracker testbench are built without output groups, so a mutant build compiles only the files that its fault changed. The top-level model inlines every module (`--inline-mult -1`), which makes the cases about a tenth faster at the same build cost. `make build` verilates the model without Verilator's `--build` and then compiles it, because the makefile that `--build` runs with `-j` started two verilations of the slice block into one folder at once, and a compile could read a generated file that the second was still writing. The tracker and tag pipeline testbenches are built with their functions out of line (`-fno-inline-funcs`), because inlined into the main loop they make coroutines so large that they take most of each build.
 
 | item | command | waits for |
 |---|---|---|
@@ -110,18 +110,18 @@ Every row except the `ecc_words` rows comes from the case logs of the `.ci/run` 
 
 Items start in order of their own cost plus that of the longest item that waits for them, so the builds and the unit testbenches lead. The costs are read from `.ci/costs.txt`, which `.ci/costs.sh` generates from the status files of a run and which is used for nothing but this order. Every item writes `build/ci/ITEM.log` and `build/ci/ITEM.status` (exit code, wall time and CPU time). After the pool the case, mutant and proof verdicts are collected, a case, row or task that left no result fails, and `coverage` reads the data of the same builds and unit runs. A top-level case may run 1,200 s (2,400 s inside a mutant row), a mutant row 2,400 s and a proof task 1,260 s. A mutant row stops at the first case that fails, and a kill needs that case's own FAIL summary.
 
-`.ci/run` of commit 70de315, whose RTL and testbench are the present ones, passed all 253 items in 2,048 s with 14,488 s of CPU time, past the 30 minutes, in a clone with an empty HOME on the eight-core machine with no other heavy job. It ran 186 top-level cases (99 ring, 87 axi, of which `ecc_rmw_poisoned` on each build fails as a listed known issue), the 20 proof tasks, the five unit testbench items and the 30 mutant rows (28 caught, row 4 proved equivalent and row 30 waived), and `coverage` found 99.2 % of lines, 99.1 % of branches and 145 cover points hit, none missed. An earlier run of commit d00ab35, with the same RTL, passed every item except `elab-ring` and `elab-axi`, whose Yosys runs the kernel stopped for want of memory while a layout and `make synth` shared the machine.
+`.ci/run` of commit b52d878, whose RTL and testbench are the present ones, passed all 260 items in 1,513 s with 8,305 s of CPU time in a clone with an empty HOME on the eight-core machine, which a testbench build and simulation run at the lowest priority shared for part of the time. It ran 190 top-level cases (101 ring, 89 axi, none failing and none listed as a known issue), the 20 proof tasks, the five unit testbench items and the 33 mutant rows (31 caught, row 4 proved equivalent and row 30 waived), and `coverage` found 99.3 % of lines, 99.2 % of branches and 145 cover points hit, none missed. The commits after it change documents only.
 
 | kind | items | CPU time | longest item |
 |---|---|---|---|
-| build | 2 | 793 s | 212 s (`build-ring`) |
-| case | 186 | 6,778 s | 252 s (`rsp_last_credit`, axi) |
-| mutant | 30 | 2,471 s | 264 s (row 36) |
-| unit | 5 | 1,467 s | 538 s (`unit-trk-full`) |
-| formal | 20 | 2,086 s | 340 s (`trk_count`) |
-| lint, slang and elab | 10 | 850 s | 213 s (`elab-axi`) |
+| build | 2 | 541 s | 278 s (`build-axi`) |
+| case | 190 | 3,306 s | 123 s (`rsp_last_credit`, ring) |
+| mutant | 33 | 1,855 s | 180 s (row 44) |
+| unit | 5 | 920 s | 334 s (`unit-trk-full`) |
+| formal | 20 | 1,090 s | 114 s (`trk_order_set_retry`) |
+| lint, slang and elab | 10 | 572 s | 157 s (`elab-axi`) |
 
-The items of all kinds share one pool, so a kind has no wall time of its own. At that CPU time a two-core machine would need at least 7,244 s, 44 s past the 120 minutes, and no run was made on two cores. `.ci/costs.txt` holds the costs of an earlier run, with the 156 top-level cases of its time, and `.ci/catches.txt` the case that caught each mutant row, which `dv/mutants/run_mutants.sh` runs first.
+The items of all kinds share one pool, so a kind has no wall time of its own. At that CPU time a two-core machine would need at least 4,153 s, and no run was made on two cores. The earlier run of commit 70de315 took 2,048 s and 14,488 s of CPU on the same kind of machine; the inlined model, the Bitwuzla engine of `trk_count` and the tag pipeline testbench compiled as its build asks account for part of the difference, and the rest was not traced. `.ci/costs.txt` holds the costs of an earlier run, with the 156 top-level cases of its time, and `.ci/catches.txt` the case that caught each mutant row, which `dv/mutants/run_mutants.sh` runs first.
 
 ## Known issues
 
@@ -129,12 +129,12 @@ The items of all kinds share one pool, so a kind has no wall time of its own. At
 - Layout (`make pnr BLOCK=NAME PNR_STAGE=finish`, the implementation manual, Layout): on the present RTL `dorl_ingress_ring_port`, `dorl_ingress_axi_port`, `dorl_trk_retry`, `dorl_trk_rsp`, `dorl_mem`, `dorl_ras`, `dorl_cfg`, `dorl_stash`, `dorl_notice_arb`, `dorl_sop`, `dorl_trk_adm`, `dorl_evict`, `dorl_trk_ent` and `dorl_trk_req` pass, each on the commit of its row. `dorl_tagpipe` routes with no DRC violation but misses setup at WC by 0.4 ps on one path from `occ_rd_part_i` into the read address of an occupancy count table's register file, whose early clock and hold buffers took the margin (commit aa8d71f, which fixed the 19.0 ps miss on the partition write the same way). A register on that read as well made the block stop in clock tree synthesis with the tag RAM macros' clock late (hold -209.9 ps at their write data before repair), so it was taken back, and 0.4 ps is the block's best result after these attempts. `dorl_lbuf` fails hold repair at its macro write data (-217.1 ps before repair). `dorl_data` stops in power grid generation on the present RTL (channels between its macros that the flow cannot repair) after it had stopped in global routing on earlier RTL, `dorl_rspq` fails global routing with overflow and `dorl_hash` ran out of memory in detailed routing, on their present RTL. `syn/pnr.sh` removes a block's own work folders before every run, because the flow reuses earlier stages after a setting changes.
 - The whole ring design at the pnr size has 404,269 cells (`make synth-pnr`, commit dc84c36), of which the ring ingress has 122,422, because each port keeps its request FIFO in flops (6 × 656 bits), and the trackers 123,368. The cell budgets of the implementation manual, Results are missed and are not worked on for their own sake.
 - Yosys maps each module with ABC on its own, so a path that crosses several modules of a unit can come out more than 100 ps apart in a run of the unit and in the whole design (142 ps on the axi port's offer path on commit 9f89746). A unit's own figure is therefore only a guide, and the whole-design runs of `make synth` and `make synth-pnr` decide.
-- Formal proofs (`make formal`): every task passed in the `.ci/run` of commit 70de315, whose RTL is the present one. The ring credit properties and the tracker count invariants are proved, the other property tasks are bounded, and the cover tasks reach every cover (the implementation manual, Formal proofs). With reads from one port and every ready high, a full round of retry, grant, resend, fill and answer at two trackers is covered by `trk_cover_round`, whose covers were reached in cycles 17, 21 and 34 in the `.ci/run` of commit 464fc18, and the round takes 26 cycles from its retry (commit 13faaea). No tracker task is bounded at two rounds, which need 66 cycles. The ordering tasks without retries reach 28 to 34 cycles, the tasks with retries other than the two progress tasks 18 to 28 cycles, inside the first round, and `trk_answer_bound` and `trk_grant_bound` 48 and 40 cycles. `abc pdr`, tried on earlier RTL, closed none of `trk_order_line_write`, `trk_alloc_once` and `trk_port_count`.
+- Formal proofs (`make formal`): every task passed in the `.ci/run` of commit b52d878, whose RTL is the present one. The ring credit properties and the tracker count invariants are proved, the other property tasks are bounded, and the cover tasks reach every cover (the implementation manual, Formal proofs). With reads from one port and every ready high, a full round of retry, grant, resend, fill and answer at two trackers is covered by `trk_cover_round`, whose covers were reached in cycles 17, 21 and 34 in the `.ci/run` of commit 464fc18, and the round takes 26 cycles from its retry (commit 13faaea). No tracker task is bounded at two rounds, which need 66 cycles. The ordering tasks without retries reach 28 to 34 cycles, the tasks with retries other than the two progress tasks 18 to 28 cycles, inside the first round, and `trk_answer_bound` and `trk_grant_bound` 48 and 40 cycles. `abc pdr`, tried on earlier RTL, closed none of `trk_order_line_write`, `trk_alloc_once` and `trk_port_count`.
 - The rumur models finish within five minutes only after cuts. The two-port pipeline checks run with three requests, which leaves out a later request of the running port behind the stalled one. The retry model holds two reservations per source only with two trackers and no port that stops (`retry_two`), because at that size a stopped port holds every tracker and three trackers run past five minutes. A key therefore holds at most two reservations, and the refused resend that must leave the ranks of two unsent rows of its key alone is not reached (Protocol and pipeline models).
 - The miss-stream memory bandwidth is below the 32 B/cycle per slice of the memory port. A fill or tag update reads the tag row before writing it, so a miss takes four tag-RAM slots instead of three, and the memory port checks a read's line one cycle before it decides it. On the axi build the four 32-byte subordinate ports shared by eight slices bound the figure at 16 B/cycle per slice.
 - A maintenance set step with N covered lines holds its set for at most 32 + 2 × N cycles (64 for a full set) only while it is the only step of its slice with covered lines. Steps that stream together share one marker release and one line read every two cycles, so four full sets swept together are held for up to 160 cycles (the interface specification, Maintenance operations). The way streams of a slice go ahead of the scans of other steps, so a scan waits until the streams have sent their ops. Four full sets swept together therefore add 129 cycles to a partition clean (`maint_step_hold`, Measured results), 31 cycles inside the bound, and a step alone on one full set with four dirty lines adds 57 cycles to a read of its set (`maint_step_alone`), 7 inside its bound. A write-back waits for a write buffer entry only while 32 memory writes of its slice are unanswered, so the 4 or 16 write-backs of a step on an otherwise idle slice never wait (the interface specification, Maintenance operations).
 - A resend takes only a reservation whose grant has left the slice and whose generation equals bit 7 of its `txn`, so a tracker is never granted again while an earlier grant into it is still in the slice (the microarchitecture manual, Reservations). A resend whose own reservation expired can still take the reservation of a later grant of the same generation once that grant has left, and that grant's own resend is then refused (the interface specification, Retry and credit grant, and case `late_resend_taken`). The rumur retry model checks the choice of the oldest of two sent reservations of one key against the grant order at a tracker limit of two (`retry_two` on commit cd81dfe), while the tracker proofs and the top-level cases check it on the RTL. The tracker proofs, whose harness resends both generations, pass with `trk_rsv_once_small` in the `.ci/run` of commit 35c1dc2.
-- Mutants (`dv/mutants/mutants.tsv`, deliberate test bugs applied to copies only): 30 rows stand. Row 4 is proved equivalent by eqy, row 30 is waived with its reason, and every other row is caught in the `.ci/run` of commit 70de315.
+- Mutants (`dv/mutants/mutants.tsv`, deliberate test bugs applied to copies only): 33 rows stand. Row 4 is proved equivalent by eqy, row 30 is waived with its reason, and every other row is caught in the `.ci/run` of commit b52d878.
 - At one or two trackers (the formal configuration) the time-out check reads a row's arm time in the cycle in which it writes it, so an age counts only if the row was already armed when it was read, and no reservation expires before `rsv_timeout` + 1 cycles after its grant left at any tracker count. At 48 trackers the next read of a row comes 46 cycles after its write. The assertion `expire_not_early` checks the window in every simulation, and the reservation table's own testbench (`dv/unit/trk/tb_rsv.sv`, run by `dv/unit/trk/run.sh`) times 255 to 267 expiries per seed against it at two trackers and at 48 (the `.ci/run` of commit 35c1dc2). No proof task checks the earliest expiry.
 - The reference model of the ring testbench cannot tell which reservation a late resend takes once that reservation may have expired. From then on it accepts any refusal for that source and generation until the reservations it models for them are used, it stops checking the time-out and link error counters of that slice exactly for the rest of the run, and it accepts an admission without a modelled reservation only when a grant of the same generation reached the port at most 2 cycles before or after the resend. The case of two unsent grants of one generation waiting in the slice when a late resend arrives is run only by the tracker unit testbench, not at the top level.
 - A fault planted by hand that leaves the set-level block out of the admission's clear condition in `dorl_trk_adm` passed `trk_order_set_retry` at depth 28, because the tracker's registered wait flag holds it back in the first cycle in which it could move. The term is not redundant, though. A miter of the two units in the tracker harness differs in step 10, where the faulty copy loads the blocked tracker into the pick register of the tag requests and another tracker's lookup leaves a cycle late. `trk_issue_kept` and the simulation assertion `issue_kept` catch the fault, but the task is bounded at depth 28 only and `abc pdr` did not decide it within 900 s (the implementation manual, Formal proofs).
@@ -145,4 +145,3 @@ The items of all kinds share one pool, so a kind has no wall time of its own. At
 - The reference model of the top-level testbench accepts either the cached data or poison for a read hit of a marked line, and allows poison from one failed write before the overflow state can be set. It knows the partition that `mem_awuser_o` must carry exactly only for the first memory write of a line after a partial write that filled it, or after a full-line write or stash that met the line empty with no other request to it, and only while no invalidate of the line may intervene. Any other memory write is checked against every partition with a read, write or stash of the line that may have been admitted after the latest memory read of the line (or since reset), because a clean line can be replaced without a memory write and then allocated again by a later request. Each run prints how many memory writes were checked against one partition and how many against a set.
 - The axi halves of `stall_set_ops`, `stall_set_others` and `stall_hit_latency` do not tell a set-level step that is not ordered after the trackers that still hold their line from one that is, because an axi port takes its read data into its own reorder buffer and its write answers into the port, so only the ring halves show a stalled port holding up a set or slowing the lookups of the other ports there.
 - In `ecc_words_3bit` on the axi build (commit d12d072) the count of 3-bit patterns in place rose from 88 before the read-back to 89 after it. The case passed, and the cause was not looked into. On commit a10ef2d the count was 93 before and after.
-- The `.ci/run` of commit 70de315 took 2,048 s on the eight-core machine with no other heavy job, past the 30 minutes of the CI target, and its 14,488 s of CPU time would need at least 7,244 s on two cores, past 120 minutes.

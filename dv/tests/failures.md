@@ -8,7 +8,7 @@ No failure is open.
 
 ## Fixed
 
-The failures below were found on earlier RTL. Their listed cases pass in the `.ci/run` of commit 70de315 and stay in the list, except ecc_rmw_poisoned, which failed in that run and passes on commit aa8d71f.
+The failures below were found on earlier RTL. Their listed cases pass in the `.ci/run` of commit b52d878 and stay in the list.
 
 ### A partial write into the uncorrectable word of a poisoned line counts the word again
 
