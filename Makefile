@@ -14,8 +14,7 @@ LINT_FLAGS := --lint-only -Wall -Irtl/lib +define+DORL_ASSERT_ON rtl/lint/waiver
 VL_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O2
 # Output groups are off, so a mutant build recompiles only the files that its fault changed, whatever
 # the job count, instead of the whole group that holds them.
-# Modules are inlined whatever their size, because the cases then run about 8 % faster at the same build cost.
-VL_FLAGS := --cc --exe --hierarchical --assert -O2 --inline-mult -1 --x-assign unique --x-initial unique \
+VL_FLAGS := --cc --exe --hierarchical --assert -O2 --x-assign unique --x-initial unique \
 	-Wno-fatal -Irtl/lib +define+DORL_ASSERT_ON +define+DORL_RAM_FAULTS \
 	--verilate-jobs $(JOBS) --output-groups 0 -CFLAGS "-std=c++17" rtl/lint/waivers.vlt dv/tb/hier.vlt \
 	--coverage-line --coverage-user
