@@ -110,7 +110,7 @@ Every row except the `ecc_words` rows comes from the case logs of the `.ci/run` 
 
 Items start in order of their own cost plus that of the longest item that waits for them, so the builds and the unit testbenches lead. The costs are read from `.ci/costs.txt`, which `.ci/costs.sh` generates from the status files of a run and which is used for nothing but this order. Every item writes `build/ci/ITEM.log` and `build/ci/ITEM.status` (exit code, wall time and CPU time). After the pool the case, mutant and proof verdicts are collected, a case, row or task that left no result fails, and `coverage` reads the data of the same builds and unit runs. A top-level case may run 1,200 s (2,400 s inside a mutant row), a mutant row 2,400 s and a proof task 1,260 s. A mutant row stops at the first case that fails, and a kill needs that case's own FAIL summary.
 
-`.ci/run` of commit b52d878, whose RTL and testbench are the present ones but whose top-level model inlined every module (taken back in commit e44d0a3, because it made line coverage count four lines of `dorl_trk_entry_decide.sv` as hit through an intermediate evaluation), passed all 260 items in 1,513 s with 8,305 s of CPU time in a clone with an empty HOME on the eight-core machine, which a testbench build and simulation run at the lowest priority shared for part of the time. It ran 190 top-level cases (101 ring, 89 axi, none failing and none listed as a known issue), the 20 proof tasks, the five unit testbench items and the 33 mutant rows (31 caught, row 4 proved equivalent and row 30 waived), and `coverage` found 99.3 % of lines, 99.2 % of branches and 145 cover points hit, none missed. The commits after it change documents only.
+`.ci/run` of commit e44d0a3, the present code, passed all 260 items in 1,521 s with 9,509 s of CPU time in its items, in a clone with an empty HOME on the eight-core machine. It ran 190 top-level cases (101 ring, 89 axi, none failing and none listed as a known issue), the 20 proof tasks, the five unit testbench items and the 33 mutant rows (31 caught, row 4 proved equivalent and row 30 waived), and `coverage` found 99.2 % of lines, 99.1 % of branches and 145 cover points hit, none missed. The table below is from the run of commit b52d878, which passed the same items with the top-level model built with every module inlined (taken back in commit e44d0a3, because it made line coverage count four lines of `dorl_trk_entry_decide.sv` as hit through an intermediate evaluation), in 1,513 s with 8,305 s of CPU.
 
 | kind | items | CPU time | longest item |
 |---|---|---|---|
@@ -121,7 +121,7 @@ Items start in order of their own cost plus that of the longest item that waits 
 | formal | 20 | 1,090 s | 114 s (`trk_order_set_retry`) |
 | lint, slang and elab | 10 | 572 s | 157 s (`elab-axi`) |
 
-The items of all kinds share one pool, so a kind has no wall time of its own. At that CPU time a two-core machine would need at least 4,153 s, and no run was made on two cores. The earlier run of commit 70de315 took 2,048 s and 14,488 s of CPU on the same kind of machine; the Bitwuzla engine of `trk_count` and the tag pipeline testbench compiled as its build asks account for part of the difference, and the rest was not traced. `.ci/costs.txt` holds the costs of an earlier run, with the 156 top-level cases of its time, and `.ci/catches.txt` the case that caught each mutant row, which `dv/mutants/run_mutants.sh` runs first.
+The items of all kinds share one pool, so a kind has no wall time of its own. At the 9,509 s of commit e44d0a3 a two-core machine would need at least 4,755 s, and no run was made on two cores. The earlier run of commit 70de315 took 2,048 s and 14,488 s of CPU on the same kind of machine; the Bitwuzla engine of `trk_count` and the tag pipeline testbench compiled as its build asks account for part of the difference, and the rest was not traced. `.ci/costs.txt` holds the costs of an earlier run, with the 156 top-level cases of its time, and `.ci/catches.txt` the case that caught each mutant row, which `dv/mutants/run_mutants.sh` runs first.
 
 ## Known issues
 
